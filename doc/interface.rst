@@ -1,0 +1,867 @@
+Casiquiare-DBA interface specification
+======================================
+
+Casiquiare-DBA computes one upstream allocation list per PON port for every
+125 us frame. You program SLA tables and per-port parameters through an
+AXI4-Lite slave, the deframer feeds it one descriptor per received XGEM header,
+and the block streams each port's list to the framer. Everything runs on one
+clock (``i_clk``, about 425 MHz, 53,125 clock cycles per frame) with one
+synchronous active-low reset (``i_rst_n``).
+
+This document specifies everything that can be seen at the ports and
+registers. A test that agrees with it passes, whatever the RTL does inside.
+Where this document and the RTL disagree, the RTL is wrong.
+
+Parameters
+----------
+
+One parameter picks the variant. The population parameters default to the
+variant's full size and can be lowered for reduced builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - XGS-PON
+     - GPON
+     - Small build
+     - Meaning
+   * - ``VARIANT``
+     - 0
+     - 1
+     - 0
+     - variant select
+   * - ``NUM_PORTS``
+     - 8
+     - 16
+     - 2
+     - PON ports, even, at most 16
+   * - ``TCONTS_PER_PORT``
+     - 1,024
+     - 512
+     - 128
+     - T-CONTs per port, a power of two from 16 to 1,024
+   * - ``ONUS_PER_PORT``
+     - 256
+     - 128
+     - 32
+     - ONUs per port, a power of two from 4 to 256
+   * - ``ID_W`` (derived)
+     - 14
+     - 12
+     - 14
+     - alloc-ID width
+   * - frame units (derived)
+     - 38,880 words
+     - 19,440 bytes
+     - 38,880 words
+     - upstream units per frame, ``FRAME``
+   * - largest grant per record (derived)
+     - 16,383
+     - 19,440
+     - 16,383
+     - ``MAX_GRANT``
+   * - PLOAMu size (derived)
+     - 12 words
+     - 13 bytes
+     - 12 words
+     - ``PLOAMU``
+   * - split size (derived)
+     - 16,371
+     - 19,427
+     - 16,371
+     - ``SPLIT = MAX_GRANT - PLOAMU``
+
+Each port has 512 records per frame. A T-CONT is named by its port and its
+local index ``0 .. TCONTS_PER_PORT-1``. Engine 0 serves ports ``0 ..
+NUM_PORTS/2-1`` and engine 1 the others.
+
+Ports
+-----
+
+Per-port signals are packed arrays ``[NUM_PORTS-1:0][W-1:0]`` with port 0 in
+the low bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_axi_aw*``, ``i_axi_w*``, ``o_axi_b*``, ``i_axi_ar*``, ``o_axi_r*``
+     - 
+     - 
+     - AXI4-Lite slave, 12-bit address, 32-bit data (``awaddr awvalid
+       awready wdata wstrb wvalid wready bresp bvalid bready araddr arvalid
+       arready rdata rresp rvalid rready``, each prefixed ``i_axi_`` or
+       ``o_axi_`` by direction)
+   * - ``o_irq``
+     - out
+     - 1
+     - interrupt, level, ``|(IRQ_STATUS & IRQ_ENABLE)``
+   * - ``i_frame_sync``
+     - in
+     - P
+     - one-cycle pulse per port at its frame start
+   * - ``i_desc_valid``
+     - in
+     - P
+     - descriptor present, no ready
+   * - ``i_desc_alloc_id``
+     - in
+     - P x ``ID_W``
+     - alloc-ID of the allocation the header belongs to
+   * - ``i_desc_length``
+     - in
+     - P x 16
+     - XGEM frame length in units, header included
+   * - ``i_desc_idle``
+     - in
+     - P
+     - idle XGEM frame
+   * - ``i_desc_header_error``
+     - in
+     - P
+     - header failed its check
+   * - ``i_desc_burst_start``
+     - in
+     - P
+     - first descriptor of a burst
+   * - ``i_desc_burst_end``
+     - in
+     - P
+     - last descriptor of a burst
+   * - ``i_desc_lost``
+     - in
+     - P
+     - lost descriptor for an allocation that a loss cut off
+   * - ``i_dbru_valid``
+     - in
+     - P
+     - DBRu report present, no ready
+   * - ``i_dbru_alloc_id``
+     - in
+     - P x ``ID_W``
+     - alloc-ID of the report
+   * - ``i_dbru_occupancy``
+     - in
+     - P x 24
+     - reported buffer occupancy in units
+   * - ``i_dbru_crc_error``
+     - in
+     - P
+     - report failed its CRC
+   * - ``o_list_valid``
+     - out
+     - P
+     - list beat present
+   * - ``o_list_data``
+     - out
+     - P x 64
+     - header beat or record beat
+   * - ``o_list_last``
+     - out
+     - P
+     - last beat of the list
+   * - ``i_list_ready``
+     - in
+     - P
+     - framer takes the beat
+
+Descriptor stream
+~~~~~~~~~~~~~~~~~
+
+The deframer sends at most one descriptor every three clock cycles per port.
+The stream cannot be stalled. A descriptor describes one XGEM frame of
+``i_desc_length`` units inside the allocation of ``i_desc_alloc_id``. Idle
+frames count as idle units, other frames as data units, and both count toward
+the allocation's received units ``G``.
+
+An allocation is a run of descriptors of one alloc-ID inside one burst. It
+opens on a descriptor whose alloc-ID differs from the open allocation's or that
+has ``burst_start`` set. It closes when the next allocation opens, and on a
+descriptor with ``burst_end`` or ``lost`` set, after that descriptor is
+counted. A closed allocation of a mapped alloc-ID adds its data units, idle
+units and invalid flag to its T-CONT's observation entry.
+
+A descriptor with ``header_error`` set marks its allocation invalid and its
+length is not counted. A descriptor with ``lost`` set marks its allocation
+invalid, its length is not counted, and it closes the allocation. When a burst
+is lost, the deframer, which holds the bandwidth map, must send one lost
+descriptor for the allocation being received and one for every later
+allocation of that burst, so that every allocation the loss cut off gives an
+invalid update. An alloc-ID that is not in the map is counted once per
+allocation in ``UNMAPPED`` and its units are dropped.
+
+Descriptors pass through an 8-entry queue. A descriptor that arrives while
+the queue is full is dropped, the allocation open when the next accepted
+descriptor is taken is marked invalid, the port's bit in ``OVERFLOW_STICKY``
+is set and ``FIFO_OVERFLOWS`` counts the drop. At the stated rate the queue
+never fills. Descriptors are ignored until the init sweep ends.
+
+DBRu report stream
+~~~~~~~~~~~~~~~~~~
+
+The report stream is present at the ports and is not used yet: reports are
+ignored, and every T-CONT is estimated as non-reporting (see Known limits).
+
+List stream
+~~~~~~~~~~~
+
+Each port streams one list per frame, starting at its frame sync: a header
+beat, then the records in start-time order, with ``o_list_last`` on the final
+beat. A beat moves when ``o_list_valid`` and ``i_list_ready`` are both high;
+``o_list_data`` and ``o_list_last`` hold while valid is high and ready is low.
+The framer may hold ready low for any time.
+
+.. list-table:: Header beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - frame number of the list
+   * - 25:16
+     - record count, 0 to 512
+   * - 26
+     - missed: the list was not ready at its sync and is empty
+   * - 63:27
+     - zero
+
+.. list-table:: Record beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 13:0
+     - alloc-ID
+   * - 29:14
+     - start time in units from the frame start
+   * - 45:30
+     - grant size in units
+   * - 46
+     - DBRu flag
+   * - 47
+     - PLOAM flag
+   * - 49:48
+     - burst-profile index
+   * - 63:50
+     - zero
+
+A list with no records is a header beat with ``o_list_last`` set.
+
+Frame timeline
+--------------
+
+Each port has a 16-bit frame counter, reset to zero. A sync of port ``p``
+whose counter holds ``n`` is sync ``n``. In its clock cycle:
+
+1. The list buffer of ``p`` starts streaming list ``n`` if the computation of
+   list ``n`` has finished. Otherwise it streams an empty list with
+   ``missed`` set, and counts a miss if list ``n`` was requested. If list
+   ``n-1`` is still streaming, list ``n`` is skipped entirely and
+   ``OVERRUNS`` counts it.
+2. If the port is enabled, a request for list ``n+1`` is queued with the
+   port's engine. The request is a snapshot taken in this clock cycle: frame
+   number ``n+1``, whether frame ``n+1`` opens a DBA cycle, whether an armed
+   SLA commit applies, every per-port parameter, the quiet window of frame
+   ``n+1`` and the spill of the window of frame ``n``. Nothing that happens
+   later changes it.
+3. The observation store of ``p`` counts one more frame in its open bank and,
+   if frame ``n+1`` opens a DBA cycle and the closed bank has been read, swaps
+   banks.
+4. The counter becomes ``n+1``.
+
+A disabled port still counts frames and swaps banks, queues no request and
+streams nothing. Syncs before the end of the init sweep are ignored
+entirely.
+
+The DBA cycle is ``L = 2^CYCLE_LOG2`` frames (1, 2, 4 or 8). Frame ``m``
+opens a DBA cycle when ``m mod L = 0``, using the ``L`` of the snapshot.
+
+Each engine serves its requests in sync order, one port at a time. A request
+whose port already has one waiting replaces the waiting one in its queue
+position, counts a miss, and takes the replaced request's DBA-cycle and
+commit flags ORed into its own. A computation that is not finished at its
+port's next sync runs to the end, so the T-CONT state stays consistent, but
+its list is discarded.
+
+The latency of a computation is the number of clock cycles from the sync that
+queued it to the clock cycle its list is complete. ``LATENCY_LAST`` and
+``LATENCY_MAX`` hold it per port.
+
+Observation banks
+~~~~~~~~~~~~~~~~~
+
+Each port has two observation banks with one entry per T-CONT: data units,
+idle units (20 bits each, saturating) and a sticky invalid flag. Closed
+allocations add into the open bank. Each bank carries an unread bit, set at a
+swap and cleared at the end of the estimate pass that reads it, and a frame
+count (5 bits, saturating at 31). Every sync adds one to the open bank's frame
+count. A swap makes the open bank the closed one with its count, and the new
+open bank starts at count 0. A sync that would swap while the closed bank is
+unread does not swap.
+
+An allocation counts in the bank that is open in the clock cycle its update
+is taken, so allocations that close after the sync count toward the new DBA
+cycle. The estimate pass of a request that opens a DBA cycle reads and clears
+every entry of the closed bank.
+
+Computation
+-----------
+
+A computation builds one list from its request. It has an estimate pass, a
+burst layout and a placement pass. Every pass over T-CONTs visits all local
+indices of the port in the order ``start, start+1, ... `` modulo
+``TCONTS_PER_PORT``, where ``start`` is the port's guaranteed start pointer
+(reset to 0). The burst layout visits ONUs in the order ``onu_start,
+onu_start+1, ...`` modulo ``ONUS_PER_PORT``; ``onu_start`` is reset to 0 and
+advances by one at the end of every computation of the port.
+
+All arithmetic below is on unsigned integers unless marked signed. ``>>`` on
+a signed value is an arithmetic shift (floor). ``clamp(x, lo, hi)`` is
+``min(max(x, lo), hi)``.
+
+Reciprocal table
+~~~~~~~~~~~~~~~~
+
+``RECIP[n] = floor(65536 / n)`` for ``n`` from 1 to 31, and ``RECIP[0] = 0``.
+It is 17 bits wide (``RECIP[1] = 65536``).
+
+Per-T-CONT figures
+~~~~~~~~~~~~~~~~~~
+
+From the active SLA entry and the request:
+
+* fixed rate ``F = (fixed_size x RECIP[fixed_interval + 1]) >> 16``
+* scaled assured ``As = (assured x assured_scale) >> 16``, with the
+  request's assured scale (65,536 when no scaling is in force)
+* ``lo = min(F + As, 65535)``
+* ``hi = max(maximum, lo)``
+
+Estimate pass
+~~~~~~~~~~~~~
+
+For each T-CONT in visiting order:
+
+1. If its active SLA entry is not active, its state valid bit is cleared and
+   nothing else happens.
+2. If it is active and its state is not valid, the state is initialized:
+   ``integral = lo << 8``, ``demand = lo``, every other field zero, valid
+   set.
+3. If the request opens a DBA cycle, the PI update below runs.
+4. Fixed grant: if ``fixed_size = 0`` the countdown is set to 0 and the
+   fixed grant is 0. Otherwise, if the countdown is 0, the fixed grant is
+   ``fixed_size`` and the countdown is reloaded with ``fixed_interval``
+   (the interval minus one); if not, the fixed grant is 0 and the countdown
+   drops by one.
+5. Guaranteed total ``T = fixed grant + min(As, demand) + carry``. The grant
+   is ``g = min(T, FRAME - GMAX - PLOAMU)``, where ``GMAX`` is the largest of
+   the port's four profile gaps.
+6. If ``g > 0`` it needs ``r = ceil(g / SPLIT)`` records (1 to 3). If at
+   least ``r`` of the guaranteed record budget are left, it takes them, its
+   ONU is marked as holding records, ``carry = min(T - g, FRAME)``, and
+   ``last_grant = g``. If not, it takes none, ``carry = min(T, FRAME)``,
+   ``last_grant = 0``, and it is refused. The budget starts at ``512 -
+   SURPLUS_RESERVE`` and each taking lowers it by ``r``.
+7. The closed observation entry is cleared when the request opens a DBA
+   cycle.
+
+At the end of the pass the start pointer moves to the first refused T-CONT
+in visiting order and stays where it was if none was refused.
+
+PI update
+~~~~~~~~~
+
+The closed observation entry gives ``Gsum = data + idle`` and ``Isum =
+idle``, and the closed bank its frame count ``c``.
+
+* ``G = min((Gsum x RECIP[c]) >> 16, 65535)`` and ``I = min((Isum x
+  RECIP[c]) >> 16, 65535)``
+* If the entry is invalid (freeze) or ``G = 0`` (hold): ``demand =
+  clamp(demand, lo, hi)``, ``integral = clamp(integral, lo << 8, hi << 8)``.
+* Otherwise, with ``s`` the idle setpoint if ``I > 0`` and the saturation
+  setpoint if ``I = 0`` (U4.12):
+
+  - ``e = ((s x G) >> 12) - I``, signed 24 bits
+  - ``P = (Kp x e) >> 12``, signed (Kp is U4.12)
+  - ``u = P + (integral >> 8)``, signed
+  - ``demand = clamp(u, lo, hi)``
+  - the update integrates when ``lo <= u <= hi``, or ``u > hi`` and ``e <
+    0``, or ``u < lo`` and ``e > 0``. Then ``integral = clamp(integral +
+    ((Ki x e) >> 4), lo << 8, hi << 8)`` (Ki is U4.12, the sum signed).
+    Otherwise ``integral = clamp(integral, lo << 8, hi << 8)``.
+
+The integral is U16.8 in 24 bits and the demand is in units per frame. Both
+always lie inside ``[lo, hi]`` (the integral scaled by 256).
+
+Burst layout
+~~~~~~~~~~~~
+
+Each ONU that holds records has a burst length ``B = gap[profile] + (sum of
+its T-CONTs' g) + (PLOAMU if its PLOAM request is set)`` and a record count
+(sum of its T-CONTs' ``r``). The quiet region of the frame is ``[0, spill)``
+and ``[quiet_start, quiet_end)`` from the request. The cursor starts at
+``spill`` and the records used at 0. For each ONU in layout order that holds
+records:
+
+1. ``start = cursor``. If ``start < quiet_end`` and ``start + B >
+   quiet_start``, then ``start = quiet_end``.
+2. If ``start + B > FRAME`` or ``used + count > 512``, the burst is deferred
+   and ``DEFERRED_BURSTS`` counts it.
+3. Otherwise the burst is placed at ``start``, its record base is ``used``,
+   ``used = used + count`` and ``cursor = start + B``.
+
+Placement pass
+~~~~~~~~~~~~~~
+
+The placement pass visits T-CONTs in the same order as the estimate pass.
+Each T-CONT that took records in the estimate pass:
+
+* If its ONU's burst was deferred, ``carry = min(carry + g, FRAME)`` and
+  ``last_grant = 0``.
+* Otherwise it gets ``r`` records at the ONU's next record slots and the
+  ONU's cursor, which starts at the burst start plus the gap. The first
+  ``r-1`` records have size ``SPLIT`` and the last the rest of ``g``. The
+  first record of the burst also carries the PLOAMu: its size grows by
+  ``PLOAMU`` and its PLOAM flag is set, when the ONU's PLOAM request is set.
+  The first record of a T-CONT whose SLA entry is status-reporting has its
+  DBRu flag set. Every record carries the ONU's profile index. The cursor
+  advances by each record's size.
+
+The record count of the list is the sum of the placed records.
+``GRANTED_UNITS`` is the sum of their sizes and ``CAPACITY_UNITS`` is
+``FRAME - spill - (quiet_end - quiet_start) - (sum of the gaps of ONUs
+holding records)``.
+
+Quiet windows
+~~~~~~~~~~~~~
+
+A port's quiet window has a target frame ``f``, a start ``s`` and a length
+``len`` (at most ``FRAME``). Writing ``QUIET_WINDOW`` arms it. At sync ``n``
+the request for frame ``n+1`` takes an armed window whose target is ``n+1``:
+its ``quiet_start = s`` and ``quiet_end = min(s + len, FRAME)``, and the
+window's spill into frame ``n+2`` is ``max(s + len - FRAME, 0)``, which the
+next request takes. The window is then disarmed and ``applied`` is set. An
+armed window whose target lies before ``n+1`` (the 16-bit difference ``f -
+(n+1)`` is negative) is disarmed, ``late`` is set and ``IRQ.QUIET_LATE``
+raised. A window armed in the clock cycle of the sync that queues its frame
+is therefore late. A request with no window has ``quiet_start = quiet_end =
+0``. Rearming never changes a spill that a request has already taken.
+
+SLA tables and commit
+---------------------
+
+Every T-CONT has an active and a shadow SLA entry. The engine reads only the
+active one. You write the shadow entry and commit a set of ports.
+
+Writing ``COMMIT`` with a port set starts the oversubscription check, which
+takes exactly ``24 x NUM_PORTS`` clock cycles after the write's handshake.
+For each port of the set, with the shadow sums of the active shadow entries
+(``fixed_sum`` of fixed sizes, ``assured_sum`` of assured figures) and the
+port's guarantee capacity ``cap``:
+
+* If ``fixed_sum > cap`` the port's commit is refused: its bit in
+  ``COMMIT_REFUSED`` and ``IRQ.COMMIT_REFUSED`` are set.
+* Otherwise, if ``fixed_sum + assured_sum > cap``, the pending scale is
+  ``floor((cap - fixed_sum) x 65536 / assured_sum)``, its bit in
+  ``COMMIT_SCALED`` and ``IRQ.ASSURED_SCALED`` are set.
+* Otherwise the pending scale is 65,536.
+
+A port that is not refused is then armed. The first request of that port
+whose frame opens a DBA cycle and whose sync comes after the arming takes the
+commit. The snapshot takes the pending scale, which becomes the port's assured
+scale at that sync, and when the computation starts the port's active and
+shadow banks swap. A commit written in
+the clock cycle of such a sync, or while the check runs, therefore waits for
+the next boundary. The computation's estimate pass copies every new active
+entry into the new shadow bank.
+
+From the commit write until the end of that copy, shadow writes to the port
+answer busy, so the banks that take effect are the ones that were checked.
+Deactivation is still accepted. A ``COMMIT`` write while a check runs is
+ignored.
+
+Deactivation
+~~~~~~~~~~~~
+
+A deactivation command names the port, the local index and the alloc-ID. It
+deletes the alloc-ID from the port's map, clears the active bit in both SLA
+entries, subtracts the shadow entry from the shadow sums if it was active,
+and clears the T-CONT state's valid bit. A list already finished keeps the
+T-CONT's grant, lists whose computation starts after the command has
+finished do not have it, and a computation already running may go either
+way. Descriptors for the old alloc-ID then count as unmapped. The next
+activation of the index goes through the shadow bank and a commit, and its
+first estimate pass finds invalid state and initializes it.
+
+Registers
+---------
+
+Registers are 32 bits at 4-byte aligned addresses. An access to an address
+that is not listed, or to the block of a port at or above ``NUM_PORTS``,
+answers SLVERR (reads return 0). Writes to read-only registers are ignored
+and answer OKAY. Write strobes are honoured on read-write registers; on
+command and write-one-to-clear registers a byte whose strobe is low reads as
+zero. The slave takes one write and one read at a time, back to back, and
+holds ``awready``, ``wready`` and ``arready`` low while ``i_rst_n`` is low.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4351_0001
+   * - 0x004
+     - CONFIG0
+     - RO
+     - [0] variant, [12:8] ports
+   * - 0x008
+     - CONFIG1
+     - RO
+     - [10:0] T-CONTs per port, [24:16] ONUs per port
+   * - 0x00C
+     - STATUS
+     - RO
+     - [0] init done
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - [0] MISS, [1] OVERRUN, [2] FIFO_OVERFLOW, [3] COMMIT_REFUSED,
+       [4] ASSURED_SCALED, [5] QUIET_LATE
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - same bits, reset 0
+   * - 0x018
+     - OVERFLOW_STICKY
+     - W1C
+     - [15:0] descriptor queue overflow per port
+   * - 0x020
+     - TBL_CMD
+     - WO
+     - [2:0] table, [5:4] operation, [11:8] port, [25:16] local index or ONU
+   * - 0x024
+     - TBL_STATUS
+     - RO
+     - [0] busy, [7:4] result of the last command, [8] a command was written
+       while busy (cleared by the next accepted command)
+   * - 0x030 to 0x03C
+     - TBL_DATA0 to TBL_DATA3
+     - RW
+     - entry bits 31:0 to 127:96
+   * - 0x040
+     - COMMIT
+     - WO
+     - [15:0] port set
+   * - 0x044
+     - COMMIT_PENDING
+     - RO
+     - [15:0] ports checking or armed, [31] check running
+   * - 0x048
+     - COMMIT_REFUSED
+     - RO
+     - [15:0] result of each port's last check
+   * - 0x04C
+     - COMMIT_SCALED
+     - RO
+     - [15:0] result of each port's last check
+
+Per-port parameter registers lie at ``0x100 + 0x40 x p``. They take effect at
+the next sync of the port, through the request snapshot.
+
+.. list-table:: Per-port parameters (offset from the port block)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+     - Reset
+   * - 0x00
+     - PORT_CTRL
+     - [0] enable, [5:4] CYCLE_LOG2
+     - 0
+   * - 0x04
+     - SETPOINTS
+     - [15:0] idle setpoint, [31:16] saturation setpoint, U4.12
+     - 0x4000_0080
+   * - 0x08
+     - GAINS
+     - [15:0] Kp, [31:16] Ki, U4.12
+     - 0x0400_0800
+   * - 0x0C
+     - POLL
+     - [15:0] poll size, [23:16] poll interval, [27:24] staleness limit
+     - 0x0408_0000
+   * - 0x10
+     - GAPS01
+     - [15:0] profile 0 gap, [31:16] profile 1 gap
+     - 0
+   * - 0x14
+     - GAPS23
+     - [15:0] profile 2 gap, [31:16] profile 3 gap
+     - 0
+   * - 0x18
+     - GUARANTEE
+     - [15:0] guarantee capacity, [25:16] SURPLUS_RESERVE
+     - FRAME, 32
+   * - 0x1C
+     - QUIET_FRAME
+     - [15:0] target frame
+     - 0
+   * - 0x20
+     - QUIET_WINDOW
+     - [15:0] start, [31:16] length; a write arms the window
+     - 0
+   * - 0x24
+     - QUIET_STATUS
+     - RO: [0] armed, [1] applied, [2] late (cleared by the next arming)
+     - 0
+
+Per-port counters lie at ``0x800 + 0x40 x p``. They are 32 bits, wrap, and
+are read-only except ``LATENCY_MAX``, which a write clears.
+
+.. list-table:: Per-port counters (offset from the counter block)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts or holds
+   * - 0x00
+     - MISSES
+     - empty lists sent for a requested list, and replaced requests
+   * - 0x04
+     - OVERRUNS
+     - lists skipped because the previous one was still streaming
+   * - 0x08
+     - FIFO_OVERFLOWS
+     - descriptors dropped at a full queue
+   * - 0x0C
+     - UNMAPPED
+     - allocations of unknown alloc-IDs
+   * - 0x10
+     - HEADER_ERRORS
+     - descriptors with a header error
+   * - 0x14
+     - LOST_BURSTS
+     - lost descriptors
+   * - 0x18
+     - CRC_ERRORS
+     - DBRu reports with a CRC error
+   * - 0x1C
+     - DEFERRED_BURSTS
+     - bursts deferred by the layout
+   * - 0x20
+     - LATENCY_LAST
+     - latency of the last finished computation
+   * - 0x24
+     - LATENCY_MAX
+     - largest latency since reset or the last write
+   * - 0x28
+     - GRANTED_UNITS
+     - granted units of the last finished list
+   * - 0x2C
+     - CAPACITY_UNITS
+     - capacity units of the last finished list
+   * - 0x30
+     - ASSURED_SCALE
+     - [16:0] assured scale in force
+   * - 0x34
+     - FRAME_NUMBER
+     - [15:0] frame counter
+
+Interrupt status bits are set by their event (MISS, OVERRUN and
+FIFO_OVERFLOW by any port) and cleared by writing one.
+
+Indirect tables
+---------------
+
+You reach a table entry by writing its data to ``TBL_DATA0..3`` (for a
+write) and then ``TBL_CMD``. ``TBL_STATUS.busy`` is high until the command
+has finished, then the result code tells the outcome and a read leaves the
+entry in ``TBL_DATA0..3``. A command takes at most 64 clock cycles.
+
+.. list-table:: Tables and operations
+   :header-rows: 1
+
+   * - Table
+     - Operation 0
+     - Operation 1
+     - Operation 2
+     - Entry
+   * - 0 SLA shadow
+     - read
+     - write
+     - 
+     - SLA entry
+   * - 1 SLA active
+     - read
+     - 
+     - 
+     - SLA entry
+   * - 2 T-CONT state
+     - read
+     - 
+     - 
+     - state entry
+   * - 3 alloc-ID map
+     - lookup
+     - insert
+     - delete
+     - DATA0 [13:0] alloc-ID; the lookup returns DATA0 [25:16] index and
+       [31] found; the insert takes the index from ``TBL_CMD``
+   * - 4 ONU config
+     - read
+     - write
+     - 
+     - DATA0 [1:0] profile, [2] PLOAM request
+   * - 5 deactivate
+     - 
+     - deactivate
+     - 
+     - DATA0 [13:0] alloc-ID
+
+.. list-table:: Result codes
+   :header-rows: 1
+
+   * - Code
+     - Meaning
+   * - 0
+     - done
+   * - 1
+     - busy: init sweep running, or a shadow write to a port inside its
+       commit window; nothing was done
+   * - 2
+     - map full: both buckets and the stash are full
+   * - 3
+     - map duplicate: the alloc-ID is already mapped
+   * - 4
+     - map not found
+   * - 5
+     - fixed size above ``MAX_GRANT``; nothing was written
+   * - 6
+     - bad command: unknown table or operation, port or index out of range
+
+The SLA entry is the packed record below, bit 0 in ``TBL_DATA0[0]``.
+
+.. list-table:: SLA entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - surplus weight
+   * - 23:8
+     - maximum, units per frame
+   * - 39:24
+     - non-assured, units per frame
+   * - 55:40
+     - assured, units per frame
+   * - 71:56
+     - fixed size, units per service
+   * - 74:72
+     - fixed interval minus one (1 to 8 frames)
+   * - 75
+     - status-reporting
+   * - 83:76
+     - ONU
+   * - 97:84
+     - alloc-ID
+   * - 98
+     - active
+
+.. list-table:: T-CONT state entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - last grant
+   * - 19:16
+     - DBRu age
+   * - 23:20
+     - DBRu sequence
+   * - 43:24
+     - best-effort deficit, signed
+   * - 63:44
+     - non-assured deficit, signed
+   * - 79:64
+     - carry
+   * - 82:80
+     - fixed countdown
+   * - 98:83
+     - demand
+   * - 122:99
+     - integral, U16.8
+   * - 123
+     - valid
+
+The alloc-ID map of a port holds two halves of ``TCONTS_PER_PORT / 4``
+four-way buckets and an 8-entry stash. An insert goes to the emptier of the
+alloc-ID's two buckets (bucket 0 on a tie), then to the stash, and moves no
+resident entry. With random distinct alloc-IDs every port reaches its full
+population; the capacity figures are measured by the map's unit test.
+
+An ONU's PLOAM request stays set until you clear it, and every burst of the
+ONU carries the PLOAMu while it is set.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Shadow write and copy-back of the same port
+     - the write answers busy
+   * - Table access and the engine's pass on the same entry
+     - the access waits until the entry is written back, then takes effect;
+       the pass never overwrites it
+   * - Map update and lookup of the same alloc-ID in one clock cycle
+     - the lookup sees the old or the new mapping, never a mix
+   * - ``COMMIT`` write in the clock cycle of a DBA-cycle boundary sync
+     - the commit waits for the next boundary
+   * - Quiet window armed in the clock cycle of its sync
+     - late, not applied
+   * - Two updates of one observation entry in flight
+     - both are summed
+   * - Sync and a finished computation of the same port in one clock cycle
+     - the list counts as finished in time
+   * - Deactivation and a running computation of its port
+     - the computation may keep or drop the grant; later ones drop it
+   * - Sync while the previous list streams
+     - the new list is skipped, ``OVERRUNS`` counts it
+
+Reset and init
+--------------
+
+While ``i_rst_n`` is low every register returns to its reset value, every
+stream is idle (``o_list_valid`` low) and no AXI channel accepts a transfer.
+After reset the init sweep clears every valid bit, counter and accumulator in
+RAM. It ends within ``TCONTS_PER_PORT x NUM_PORTS / 4 + 64`` clock cycles,
+and ``STATUS.init_done`` goes high. Until then syncs, descriptors and reports
+are ignored and table commands answer busy. Register reads and writes work
+from the first clock cycle after reset.
+
+Known limits
+------------
+
+These parts are specified by the architecture and are not built yet:
+DBRu intake and status-reporting demand, the surplus allocator and poll
+grants, and statistics. Grants are therefore the fixed and assured figures
+and the carry. ``CRC_ERRORS`` stays zero.

@@ -1,0 +1,427 @@
+Casiquiare-DBA microarchitecture
+================================
+
+The block is split into the units below. Each unit has one module, and the
+top level ``cq_dba_top`` connects them by name. Types, records and fixed
+latencies are in ``cq_pkg``. This document gives the ports and protocols
+between units; the behaviour seen outside is in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Job
+   * - ``cq_regs``
+     - 1
+     - AXI4-Lite slave, registers, counters, interrupts, table access engine
+   * - ``cq_sla_ctrl``
+     - 1
+     - shadow sums, commit check, commit window
+   * - ``cq_sla_table``
+     - per engine
+     - active and shadow SLA banks, even and odd halves
+   * - ``cq_allocmap``
+     - per port
+     - two-choice hashed alloc-ID map
+   * - ``cq_burst_acct``
+     - per port
+     - descriptor queue, allocation tracking, observation updates
+   * - ``cq_obs_store``
+     - per port
+     - two observation banks with read-modify-write
+   * - ``cq_frame_seq``
+     - 1
+     - frame counters, request snapshots and queues, latency
+   * - ``cq_engine``
+     - 2
+     - pass control, T-CONT state and scratch RAMs
+   * - ``cq_pi_lane``
+     - per engine
+     - per-T-CONT figures and PI update
+   * - ``cq_guar_alloc``
+     - per engine
+     - fixed and assured grants, record budget
+   * - ``cq_burst_packer``
+     - per engine
+     - ONU config and work tables, burst layout, record placement
+   * - ``cq_list_buf``
+     - per port
+     - double-buffered list and record stream
+   * - ``cq_ram_1rw``, ``cq_ram_1r1w``
+     - 
+     - RAM wrappers, two-cycle registered read
+   * - ``cq_fifo``, ``cq_div_serial``, ``cq_alloc_hash``
+     - 
+     - FIFO, radix-2 serial divider, the two map hashes
+
+Conventions
+-----------
+
+Every unit has ``i_clk`` and ``i_rst_n``. Per-port buses are packed arrays
+with port 0 in the low bits. A "pulse" is high for one clock cycle. Unless a
+handshake is named, a valid signal is taken in the clock cycle it is high.
+Engine ``e`` owns ports ``e x PPE`` to ``e x PPE + PPE - 1`` with ``PPE =
+NUM_PORTS / 2``. An engine-local T-CONT index is ``{port in engine, local
+index}``. Every RAM wrapper returns read data exactly ``RAM_LATENCY`` (2)
+clock cycles after the read, already registered, and takes one access per
+clock cycle.
+
+Every unit that owns RAM runs its own init sweep after reset and raises
+``o_init_done`` at its end. The top level ANDs them into ``init_done``, which
+goes to ``cq_regs``, ``cq_frame_seq`` and ``cq_burst_acct``.
+
+Register file
+-------------
+
+``cq_regs`` holds the registers of the interface specification and the
+counters. It takes per-port event pulses (``cq_port_events_t``) and counts
+them. It drives ``o_port_cfg[P]`` (``cq_port_cfg_t``), ``o_guar_cap[P]`` and
+``o_quiet[P]`` (``cq_quiet_t``), and takes ``i_quiet_applied[P]`` and
+``i_quiet_late[P]`` pulses, which disarm the window and set its status. An
+arming write in the same clock cycle as such a pulse wins.
+
+The table access engine runs one command at a time and answers busy while
+``init_done`` is low. It reaches the other units through these ports.
+
+.. list-table:: Engine slot, one per engine
+   :header-rows: 1
+
+   * - Signal
+     - Dir (regs)
+     - Meaning
+   * - ``o_slot_req``
+     - out
+     - held high until ``i_slot_done``
+   * - ``o_slot_op``
+     - out
+     - ``cq_slot_op_e``: SLA read, SLA write, state read, state write
+   * - ``o_slot_shadow``
+     - out
+     - SLA access to the shadow bank (else active)
+   * - ``o_slot_index``
+     - out
+     - engine-local T-CONT index
+   * - ``o_slot_wdata``
+     - out
+     - 128 bits, SLA or state entry in the low bits
+   * - ``i_slot_done``
+     - in
+     - pulse, the access is complete
+   * - ``i_slot_rdata``
+     - in
+     - read entry, valid with ``i_slot_done``
+
+The engine grants a slot within 16 clock cycles and at most one in 16, and
+holds it while the entry lies between read and write-back in a pass. A
+shadow write first reads the old entry through a slot, then writes, then
+sends the sum update. A deactivation is: map delete, active SLA read and
+write with ``active`` clear, shadow SLA read and write with ``active`` clear
+(and its sum update), state write of all zeros. A map error on the delete is
+reported and the rest still runs.
+
+.. list-table:: Map update, shared buses with one request line per port
+   :header-rows: 1
+
+   * - Signal
+     - Dir (regs)
+     - Meaning
+   * - ``o_map_req[P]``
+     - out
+     - held high until that port's ``i_map_done``
+   * - ``o_map_op``
+     - out
+     - ``cq_map_op_e``
+   * - ``o_map_alloc_id``
+     - out
+     - 14 bits
+   * - ``o_map_index``
+     - out
+     - local index for an insert
+   * - ``i_map_done[P]``
+     - in
+     - pulse
+   * - ``i_map_status[P]``
+     - in
+     - ``cq_map_status_e``, valid with done
+   * - ``i_map_index[P]``
+     - in
+     - index found by a lookup, valid with done
+
+The sum update to ``cq_sla_ctrl`` is one pulse ``o_sum_valid`` with
+``o_sum_port``, ``o_sum_sub`` and ``o_sum_add`` (each a fixed size and an
+assured figure, zero for an inactive entry). ``i_shadow_busy[P]`` from
+``cq_sla_ctrl`` refuses shadow writes.
+
+ONU config lives in the packer. The table engine writes it with
+``o_onu_we[2]``, ``o_onu_addr`` (``{port in engine, ONU}``) and
+``o_onu_wdata`` (``cq_onu_cfg_t``), and reads it with ``o_onu_re[2]`` and
+``i_onu_rdata[2]``, valid one clock cycle after the read.
+
+SLA control
+-----------
+
+``cq_sla_ctrl`` keeps ``fixed_sum`` (26 bits) and ``assured_sum`` (26 bits)
+per port, changed by every sum update. ``i_commit_valid`` with
+``i_commit_ports`` starts the check, which walks all ports in
+``CHECK_CYCLES_PER_PORT`` clock cycles each with ``cq_div_serial``. It
+drives ``o_checking``, ``o_armed[P]``, ``o_pending_scale[P]``,
+``o_refused[P]``, ``o_scaled[P]`` and the pulses ``o_irq_refused`` and
+``o_irq_scaled``. ``o_shadow_busy[P]`` is high from the commit write until
+``i_copy_done`` for the port, or until the end of the check for a refused
+port. ``i_commit_taken[P]`` from the frame sequencer clears ``o_armed``.
+
+SLA table
+---------
+
+``cq_sla_table`` has two physical banks, each split into even and odd halves
+by the lowest index bit, with ``PPE x TCONTS_PER_PORT`` entries per bank. It
+has a read port (``i_rd_en``, ``i_rd_bank``, ``i_rd_index``, ``o_rd_data``
+after ``RAM_LATENCY``) and a write port (``i_wr_en``, ``i_wr_bank``,
+``i_wr_index``, ``i_wr_data``). A read and a write in one clock cycle must
+fall on different RAMs (other bank or other half). The engine keeps each
+port's bank select and maps active and shadow to physical banks.
+
+Alloc-ID map
+------------
+
+``cq_allocmap`` has one lookup port and one update port. A lookup
+(``i_lookup_valid``, ``i_lookup_alloc_id``) reads one bucket in each half in
+one clock cycle and answers ``o_lookup_valid``, ``o_lookup_found`` and
+``o_lookup_index`` exactly ``MAP_LOOKUP_LATENCY`` clock cycles later. One
+lookup can be issued every clock cycle. The update port (``i_update_req``
+held until ``o_update_done``, ``i_update_op``, ``i_update_alloc_id``,
+``i_update_index``, ``o_update_status``, ``o_update_index``) runs one
+read-modify-write at a time in clock cycles with no lookup. Its single write
+is the step that changes the mapping. The stash is a flop array compared in
+the lookup's last stage.
+
+Burst accounting
+----------------
+
+``cq_burst_acct`` takes one port's descriptors, ignored until ``init_done``.
+It issues one lookup per allocation on the map's lookup port and sends one
+``cq_obs_update_t`` per closed allocation of a mapped alloc-ID with
+``o_update_valid`` and ``i_update_ready``. It raises event pulses for a
+queue overflow, an unmapped allocation, a header error and a lost
+descriptor, and drives ``o_overflow_sticky`` set by overflow until
+``i_overflow_clear``.
+
+Observation store
+-----------------
+
+``cq_obs_store`` holds the open and closed banks of one port, each split
+even and odd (four RAMs). ``i_update_valid``, ``i_update`` and
+``o_update_ready`` take updates into the open bank through a
+read-modify-write pipeline that forwards in-flight sums to a later update of
+the same entry. Saturation is at ``2^20 - 1`` per field.
+
+``i_sync`` with ``i_opens_cycle`` counts a frame and swaps as the interface
+specification says. The engine side has ``i_eng_rd_en``,
+``i_eng_rd_index`` and ``o_eng_rd_data`` (``cq_obs_t`` after
+``RAM_LATENCY``) on the closed bank, ``i_eng_clr_en`` and
+``i_eng_clr_index``, which write zero to the closed bank, ``o_closed_count``
+and ``i_eng_read_done``, which clears the unread bit. A read and a clear in
+one clock cycle fall on different halves.
+
+The top level registers the engine's requests once and the read data once,
+so the engine sees its read data ``OBS_LATENCY`` (4) clock cycles after its
+request.
+
+Frame sequencer
+---------------
+
+``cq_frame_seq`` takes ``i_frame_sync[P]`` (ignored until ``init_done``) and
+keeps per port the frame counter, the spill taken by the last request, the
+assured scale in force, and the time of the sync of the waiting or running
+request. Per engine it keeps a queue of port numbers in sync order and one
+request register per port, so a replacing request keeps the queue position.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir (seq)
+     - Meaning
+   * - ``o_req_valid[2]``, ``o_req[2]``
+     - out
+     - head request of each engine's queue, ``cq_request_t``
+   * - ``i_req_pop[2]``
+     - in
+     - the engine takes the head
+   * - ``i_done[2]``, ``i_done_port[2]``
+     - in
+     - a computation finished, pulse
+   * - ``o_obs_sync[P]``, ``o_obs_opens_cycle[P]``
+     - out
+     - to the observation stores, at each sync
+   * - ``o_list_sync[P]``, ``o_list_frame[P]``, ``o_list_requested[P]``, ``o_list_enabled[P]``
+     - out
+     - to the list buffers, at each sync
+   * - ``i_commit_armed[P]``, ``o_commit_taken[P]``
+     - in, out
+     - the snapshot takes an armed commit and clears it
+   * - ``i_pending_scale[P]``, ``o_assured_scale[P]``
+     - in, out
+     - the scale taken by a commit and the one in force
+   * - ``i_quiet[P]``, ``o_quiet_applied[P]``, ``o_quiet_late[P]``
+     - in, out
+     - quiet windows
+   * - ``o_replaced[P]``
+     - out
+     - a waiting request was replaced, pulse
+   * - ``o_latency_valid[P]``, ``o_latency[P]``
+     - out
+     - latency of a finished computation, 32 bits
+   * - ``o_frame_number[P]``
+     - out
+     - frame counters
+
+Scheduling engine
+-----------------
+
+``cq_engine`` pops a request when idle and runs its passes. It owns the T-CONT
+state RAM (``PPE x TCONTS_PER_PORT`` entries, even and odd) and the scratch
+RAM (``TCONTS_PER_PORT`` entries, even and odd), the per-port bank selects,
+start pointers and ONU start pointers, and instantiates ``cq_pi_lane``,
+``cq_guar_alloc`` and ``cq_burst_packer``. Each pass issues one T-CONT per
+clock cycle and writes back the T-CONT issued an odd, fixed number of clock
+cycles earlier. A slot freezes the whole pass pipeline for one clock cycle.
+
+It drives the SLA table ports, the observation ports (``o_obs_port`` and the
+requests above), ``o_copy_done`` with ``o_copy_port`` to ``cq_sla_ctrl``,
+``o_done`` with ``o_done_port``, and the list writes below. At a computation
+start with ``commit`` set it flips the port's bank select, and its estimate
+pass copies each active entry into the other bank.
+
+.. list-table:: List writes, to the list buffer of ``o_list_port``
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``o_list_start``
+     - pulse, a computation of ``o_list_port`` for ``o_list_frame`` begins
+   * - ``o_list_wr_en``, ``o_list_wr_slot``, ``o_list_wr_data``
+     - one record (``cq_record_t``) at its slot
+   * - ``o_list_done``, ``o_list_count``
+     - pulse, the list is complete
+   * - ``o_list_granted``, ``o_list_capacity``, ``o_list_deferred``
+     - figures of the finished list, valid with done
+
+PI lane
+~~~~~~~
+
+``cq_pi_lane`` is a pipeline of exactly ``PI_LATENCY`` clock cycles that
+takes one T-CONT per clock cycle and stalls with ``i_stall``. Inputs:
+``i_valid``, ``i_init`` (state invalid), ``i_update`` (run the PI update),
+``i_freeze`` (observation invalid), ``i_gsum`` and ``i_isum`` (21 bits),
+``i_count``, the SLA figures (fixed size and interval, assured, maximum),
+``i_scale``, the setpoints and gains, ``i_integral`` and ``i_demand``.
+Outputs: ``o_valid``, ``o_integral``, ``o_demand``, ``o_assured_scaled``,
+``o_lo`` and ``o_hi``. With ``i_update`` low the integral and demand pass
+through (after initialization).
+
+Guaranteed allocator
+~~~~~~~~~~~~~~~~~~~~
+
+``cq_guar_alloc`` takes the lane's outputs with the fixed size, interval,
+countdown and carry, and gives the fixed grant, the new countdown, ``g``,
+``r``, the new carry, ``last_grant`` and whether records were taken. The
+record budget is its one loop-carried value and is loaded at the start of
+each estimate pass. It also reports the first refused index of the pass.
+
+Burst packer
+~~~~~~~~~~~~
+
+``cq_burst_packer`` holds the ONU config table of its engine (flops, with
+the software port) and the ONU work table of the current port (flops with a
+valid vector that clears in one clock cycle at ``i_comp_start``).
+
+* Accumulate, during the estimate pass: ``i_acc_valid``, ``i_acc_onu``,
+  ``i_acc_units`` (``g``), ``i_acc_records`` (``r``), one per clock cycle.
+* Layout: ``i_layout_start``, then ``o_layout_done`` after at most two clock
+  cycles per ONU plus a fixed turnaround, with ``o_deferred_count``,
+  ``o_gap_total`` and ``o_records_used``.
+* Placement: ``i_place_valid``, ``i_place_onu``, ``i_place_units``,
+  ``i_place_records``, ``i_place_alloc_id``, ``i_place_dbru``. The engine
+  leaves ``r - 1`` idle clock cycles after a T-CONT with ``r`` records. The
+  packer writes the records (``o_rec_valid``, ``o_rec_slot``, ``o_rec``) and
+  answers ``o_place_deferred`` a fixed number of clock cycles after the
+  input, stated in the module.
+* ``o_granted_units`` is the sum of the placed record sizes.
+
+List buffer
+-----------
+
+``cq_list_buf`` holds two banks of 512 records for one port. ``i_wr_start``
+with ``i_wr_frame`` picks the bank that is not streaming for the new list,
+``i_wr_en``/``i_wr_slot``/``i_wr_data`` fill it and ``i_wr_done`` with
+``i_wr_count`` marks it complete. At ``i_sync`` it streams as the interface
+specification says and raises ``o_miss`` or ``o_overrun``. A list completed
+for a frame other than the one expected at the next sync is discarded.
+
+Engine unit ports
+-----------------
+
+The engine's units are built apart, so their ports are fixed here. Widths
+named in capitals come from ``cq_pkg``; ``LIDX_W = $clog2(TCONTS_PER_PORT)``,
+``EIDX_W = $clog2(PPE) + LIDX_W``, ``PIE_W = max($clog2(PPE), 1)`` and
+``OIDX_W = $clog2(ONUS_PER_PORT)``.
+
+``cq_pi_lane #(VARIANT)``: ``i_stall``; ``i_valid``, ``i_init``,
+``i_update``, ``i_freeze``; ``i_gsum``, ``i_isum`` [``OBS_W``:0];
+``i_count`` [``FRAME_CNT_W``]; ``i_fixed_size`` [``UNIT_W``],
+``i_fixed_interval`` [3]; ``i_assured``, ``i_maximum`` [``UNIT_W``];
+``i_scale`` [``SCALE_W``]; ``i_idle_setpoint``, ``i_saturation_setpoint``
+[``SETPOINT_W``]; ``i_kp``, ``i_ki`` [``GAIN_W``]; ``i_integral``
+[``INTEGRAL_W``], ``i_demand`` [``UNIT_W``]. Outputs after exactly
+``PI_LATENCY`` unstalled clock cycles: ``o_valid``, ``o_integral``,
+``o_demand``, ``o_assured_scaled``, ``o_lo``, ``o_hi``. ``i_stall`` holds
+every stage, valid included.
+
+``cq_guar_alloc #(VARIANT)``: ``i_stall``; ``i_pass_start`` loads the
+budget from ``i_budget`` [``COUNT_W``] and clears the first-refused record;
+``i_valid``, ``i_index`` [``LOCAL_W``], ``i_active``, ``i_fixed_size``,
+``i_fixed_interval``, ``i_countdown`` [3], ``i_assured_scaled``,
+``i_demand``, ``i_carry``, ``i_grant_cap`` [``UNIT_W``] (``FRAME - GMAX -
+PLOAMU``). Outputs after exactly ``GUAR_LATENCY`` unstalled clock cycles:
+``o_valid``, ``o_index``, ``o_countdown``, ``o_grant`` (``g``),
+``o_records`` [2], ``o_took``, ``o_carry``, ``o_last_grant``. Held outputs:
+``o_refused_any`` and ``o_first_refused`` [``LOCAL_W``]. An inactive T-CONT
+passes with zero grant and is never refused.
+
+``cq_burst_packer #(VARIANT, PPE, ONUS_PER_PORT)``: ONU config port
+``i_onu_we``, ``i_onu_re``, ``i_onu_addr`` [``PIE_W + OIDX_W``],
+``i_onu_wdata``, ``o_onu_rdata`` (``cq_onu_cfg_t``, one clock cycle after
+``i_onu_re``); computation ``i_comp_start``, ``i_port`` [``PIE_W``],
+``i_gap`` [``NUM_PROFILES``][``UNIT_W``], ``i_quiet_start``,
+``i_quiet_end``, ``i_spill`` [``UNIT_W``], ``i_onu_start`` [``OIDX_W``];
+accumulate ``i_acc_valid``, ``i_acc_onu`` [``OIDX_W``], ``i_acc_units``
+[``UNIT_W``], ``i_acc_records`` [2]; layout ``i_layout_start``,
+``o_layout_done``, ``o_deferred_count`` [``COUNT_W``], ``o_gap_total`` [24],
+``o_records_used`` [``COUNT_W``]; placement ``i_place_valid``,
+``i_place_onu`` [``OIDX_W``], ``i_place_units`` [``UNIT_W``],
+``i_place_records`` [2], ``i_place_alloc_id`` [``ALLOC_ID_W``],
+``i_place_dbru``; ``o_place_valid`` and ``o_place_deferred`` exactly
+``PLACE_LATENCY`` clock cycles after ``i_place_valid``; ``o_rec_valid``,
+``o_rec_slot`` [``SLOT_W``], ``o_rec`` (``cq_record_t``);
+``o_granted_units`` [24], the sum since ``i_comp_start``. Placement has no
+stall input: the engine spaces T-CONTs with ``r`` records ``r`` clock cycles
+apart.
+
+``cq_engine #(VARIANT, ENGINE, NUM_PORTS, TCONTS_PER_PORT, ONUS_PER_PORT)``:
+``o_init_done``; ``i_req_valid``, ``i_req``, ``o_req_pop``; ``o_sla_rd_en``,
+``o_sla_rd_bank``, ``o_sla_rd_index`` [``EIDX_W``], ``i_sla_rd_data``;
+``o_sla_wr_en``, ``o_sla_wr_bank``, ``o_sla_wr_index``, ``o_sla_wr_data``;
+``o_obs_port`` [``PIE_W``], ``o_obs_rd_en``, ``o_obs_rd_index``
+[``LIDX_W``], ``i_obs_rd_data``, ``o_obs_clr_en``, ``o_obs_clr_index``,
+``i_obs_count``, ``o_obs_read_done``; ``i_slot_req``, ``i_slot_op``,
+``i_slot_shadow``, ``i_slot_index`` [``EIDX_W``], ``i_slot_wdata`` [128],
+``o_slot_done``, ``o_slot_rdata`` [128]; ``i_onu_we``, ``i_onu_re``,
+``i_onu_addr``, ``i_onu_wdata``, ``o_onu_rdata`` (to the packer);
+``o_copy_done``, ``o_copy_port`` [``PORT_W``]; ``o_list_port``
+[``PORT_W``], ``o_list_frame``, ``o_list_start``, ``o_list_wr_en``,
+``o_list_wr_slot``, ``o_list_wr_data``, ``o_list_done``, ``o_list_count``
+[``COUNT_W``], ``o_list_granted`` [32], ``o_list_capacity`` [32],
+``o_list_deferred`` [``COUNT_W``]. Ports are global numbers on every
+output. ``i_obs_count`` is the closed count of the port on ``o_obs_port``.

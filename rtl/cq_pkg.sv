@@ -1,0 +1,225 @@
+// Casiquiare-DBA types and constants
+
+package cq_pkg;
+
+  // Variants
+  localparam int VARIANT_XGS = 0;
+  localparam int VARIANT_GPON = 1;
+
+  // Full-size bounds, used for field widths at the ports and registers
+  localparam int MAX_PORTS = 16;
+  localparam int PORT_W = 4;
+  localparam int LOCAL_W = 10;
+  localparam int ONU_W = 8;
+  localparam int TCONT_W = 13;
+  localparam int ALLOC_ID_W = 14;
+  localparam int UNIT_W = 16;
+  localparam int FRAME_NUM_W = 16;
+  localparam int RECORDS_PER_FRAME = 512;
+  localparam int SLOT_W = 9;
+  localparam int COUNT_W = 10;
+  localparam int PROFILE_W = 2;
+  localparam int NUM_PROFILES = 4;
+  localparam int SEQ_W = 4;
+  localparam int AGE_W = 4;
+
+  // Observation accumulators
+  localparam int OBS_W = 20;
+  localparam int FRAME_CNT_W = 5;
+
+  // PI formats
+  localparam int SETPOINT_W = 16;
+  localparam int SETPOINT_FRAC = 12;
+  localparam int GAIN_W = 16;
+  localparam int GAIN_FRAC = 12;
+  localparam int ERROR_W = 24;
+  localparam int INTEGRAL_W = 24;
+  localparam int INTEGRAL_FRAC = 8;
+  localparam int RECIP_W = 17;
+  localparam int RECIP_FRAC = 16;
+  localparam int SCALE_W = 17;
+  localparam int SCALE_FRAC = 16;
+  localparam int DEFICIT_W = 20;
+
+  // Fixed latencies between units
+  localparam int RAM_LATENCY = 2;
+  localparam int MAP_LOOKUP_LATENCY = 3;
+  localparam int OBS_LATENCY = 4;
+  localparam int PI_LATENCY = 12;
+  localparam int GUAR_LATENCY = 2;
+  localparam int PLACE_LATENCY = 2;
+  localparam int CHECK_CYCLES_PER_PORT = 24;
+  localparam int QUEUE_DEPTH = 8;
+
+  // Derived per-variant figures
+  function automatic int frame_units(input int variant);
+    return (variant == VARIANT_GPON) ? 19440 : 38880;
+  endfunction
+
+  function automatic int max_grant(input int variant);
+    return (variant == VARIANT_GPON) ? 19440 : 16383;
+  endfunction
+
+  function automatic int ploamu_units(input int variant);
+    return (variant == VARIANT_GPON) ? 13 : 12;
+  endfunction
+
+  function automatic int split_units(input int variant);
+    return max_grant(variant) - ploamu_units(variant);
+  endfunction
+
+  function automatic int alloc_id_width(input int variant);
+    return (variant == VARIANT_GPON) ? 12 : 14;
+  endfunction
+
+  // Reciprocal of a frame count or service interval, 2^16 / n truncated
+  function automatic logic [RECIP_W-1:0] recip(input int n);
+    return (n == 0) ? '0 : RECIP_W'((1 << RECIP_FRAC) / n);
+  endfunction
+
+  // SLA entry, one per T-CONT and bank
+  typedef struct packed {
+    logic                  active;
+    logic [ALLOC_ID_W-1:0] alloc_id;
+    logic [ONU_W-1:0]      onu;
+    logic                  reporting;
+    logic [2:0]            fixed_interval;  // interval minus one
+    logic [UNIT_W-1:0]     fixed_size;
+    logic [UNIT_W-1:0]     assured;
+    logic [UNIT_W-1:0]     nonassured;
+    logic [UNIT_W-1:0]     maximum;
+    logic [7:0]            weight;
+  } cq_sla_t;
+
+  localparam int SLA_W = $bits(cq_sla_t);
+
+  // T-CONT state, one per T-CONT
+  typedef struct packed {
+    logic                        valid;
+    logic [INTEGRAL_W-1:0]       integral;
+    logic [UNIT_W-1:0]           demand;
+    logic [2:0]                  fixed_countdown;
+    logic [UNIT_W-1:0]           carry;
+    logic signed [DEFICIT_W-1:0] deficit_na;
+    logic signed [DEFICIT_W-1:0] deficit_be;
+    logic [SEQ_W-1:0]            dbru_seq;
+    logic [AGE_W-1:0]            dbru_age;
+    logic [UNIT_W-1:0]           last_grant;
+  } cq_state_t;
+
+  localparam int STATE_W = $bits(cq_state_t);
+
+  // Observation entry, one per T-CONT and bank
+  typedef struct packed {
+    logic             invalid;
+    logic [OBS_W-1:0] data_units;
+    logic [OBS_W-1:0] idle_units;
+  } cq_obs_t;
+
+  localparam int OBS_ENTRY_W = $bits(cq_obs_t);
+
+  // Allocation update, burst accounting to observation store
+  typedef struct packed {
+    logic [LOCAL_W-1:0] index;
+    logic [UNIT_W-1:0]  data_units;
+    logic [UNIT_W-1:0]  idle_units;
+    logic               invalid;
+  } cq_obs_update_t;
+
+  // ONU configuration
+  typedef struct packed {
+    logic [PROFILE_W-1:0] profile;
+    logic                 ploam_request;
+  } cq_onu_cfg_t;
+
+  // Per-port parameters, sampled into every request
+  typedef struct packed {
+    logic                                enable;
+    logic [1:0]                          cycle_log2;
+    logic [SETPOINT_W-1:0]               idle_setpoint;
+    logic [SETPOINT_W-1:0]               saturation_setpoint;
+    logic [GAIN_W-1:0]                   kp;
+    logic [GAIN_W-1:0]                   ki;
+    logic [UNIT_W-1:0]                   poll_size;
+    logic [7:0]                          poll_interval;
+    logic [AGE_W-1:0]                    stale_limit;
+    logic [NUM_PROFILES-1:0][UNIT_W-1:0] gap;
+    logic [COUNT_W-1:0]                  surplus_reserve;
+  } cq_port_cfg_t;
+
+  // Quiet window as programmed
+  typedef struct packed {
+    logic                   armed;
+    logic [FRAME_NUM_W-1:0] frame;
+    logic [UNIT_W-1:0]      start;
+    logic [UNIT_W-1:0]      length;
+  } cq_quiet_t;
+
+  // Computation request, a snapshot taken at the sync
+  typedef struct packed {
+    logic [PORT_W-1:0]      port;
+    logic [FRAME_NUM_W-1:0] frame;
+    logic                   opens_cycle;
+    logic                   commit;
+    logic [SCALE_W-1:0]     assured_scale;
+    logic [UNIT_W-1:0]      quiet_start;
+    logic [UNIT_W-1:0]      quiet_end;
+    logic [UNIT_W-1:0]      spill;
+    cq_port_cfg_t           cfg;
+  } cq_request_t;
+
+  // Allocation record and list header, one 64-bit beat each
+  typedef struct packed {
+    logic [13:0]           reserved;
+    logic [PROFILE_W-1:0]  profile;
+    logic                  ploam;
+    logic                  dbru;
+    logic [UNIT_W-1:0]     size;
+    logic [UNIT_W-1:0]     start;
+    logic [ALLOC_ID_W-1:0] alloc_id;
+  } cq_record_t;
+
+  typedef struct packed {
+    logic [36:0]            reserved;
+    logic                   missed;
+    logic [COUNT_W-1:0]     count;
+    logic [FRAME_NUM_W-1:0] frame;
+  } cq_header_t;
+
+  localparam int BEAT_W = 64;
+
+  // Engine slot operations from the table access engine
+  typedef enum logic [1:0] {
+    SLOT_SLA_READ = 2'd0,
+    SLOT_SLA_WRITE = 2'd1,
+    SLOT_STATE_READ = 2'd2,
+    SLOT_STATE_WRITE = 2'd3
+  } cq_slot_op_e;
+
+  // Alloc-ID map operations
+  typedef enum logic [1:0] {
+    MAP_LOOKUP = 2'd0,
+    MAP_INSERT = 2'd1,
+    MAP_DELETE = 2'd2
+  } cq_map_op_e;
+
+  typedef enum logic [1:0] {
+    MAP_OK        = 2'd0,
+    MAP_FULL      = 2'd1,
+    MAP_DUPLICATE = 2'd2,
+    MAP_NOT_FOUND = 2'd3
+  } cq_map_status_e;
+
+  // Per-port event pulses towards the counters
+  typedef struct packed {
+    logic miss;
+    logic overrun;
+    logic fifo_overflow;
+    logic unmapped;
+    logic header_error;
+    logic lost_burst;
+    logic crc_error;
+    logic late_quiet;
+  } cq_port_events_t;
+
+endpackage
