@@ -1,0 +1,10 @@
+"""Casiquiare-DBA reference model."""
+
+from .entries import FrameList, Header, Record, SlaEntry, StateEntry
+from .model import CqModel, ModelAmbiguity, ModelError
+from .params import Params
+
+__all__ = [
+    "CqModel", "FrameList", "Header", "ModelAmbiguity", "ModelError", "Params", "Record",
+    "SlaEntry", "StateEntry",
+]
