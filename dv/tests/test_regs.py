@@ -1,0 +1,733 @@
+"""Register file smoke tests: AXI4-Lite access, counters, interrupts and table commands."""
+
+import random
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb_bus.bus import Bus
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiLiteReadBus, AxiLiteWriteBus, AxiResp
+from cocotbext.axi.axil_channels import (AxiLiteARBus, AxiLiteAWBus, AxiLiteBBus, AxiLiteRBus,
+                                         AxiLiteWBus)
+
+# Build under test
+NUM_PORTS = 2
+TCONTS_PER_PORT = 128
+ONUS_PER_PORT = 32
+PPE = NUM_PORTS // 2
+LIDX_W = (TCONTS_PER_PORT - 1).bit_length()
+EIDX_W = max(PPE - 1, 0).bit_length() + LIDX_W
+OIDX_W = (ONUS_PER_PORT - 1).bit_length()
+FRAME = 38880
+MAX_GRANT = 16383
+
+# Register addresses
+ID, CONFIG0, CONFIG1, STATUS = 0x000, 0x004, 0x008, 0x00C
+IRQ_STATUS, IRQ_ENABLE, OVERFLOW_STICKY = 0x010, 0x014, 0x018
+TBL_CMD, TBL_STATUS, TBL_DATA0 = 0x020, 0x024, 0x030
+COMMIT, COMMIT_PENDING = 0x040, 0x044
+
+
+def param(port, offset):
+    return 0x100 + 0x40 * port + offset
+
+
+def counter(port, offset):
+    return 0x800 + 0x40 * port + offset
+
+
+# Enumerations from the specification
+SLOT_SLA_READ, SLOT_SLA_WRITE, SLOT_STATE_READ, SLOT_STATE_WRITE = range(4)
+MAP_LOOKUP, MAP_INSERT, MAP_DELETE = range(3)
+MAP_OK, MAP_FULL, MAP_DUPLICATE, MAP_NOT_FOUND = range(4)
+
+# Event bits of one port, miss in the top bit
+EVENT_BITS = ["miss", "overrun", "fifo_overflow", "unmapped", "header_error", "lost_burst",
+              "crc_error", "late_quiet"]
+
+
+def sla_entry(active=1, alloc_id=0, onu=0, reporting=0, fixed_interval=0, fixed_size=0,
+              assured=0, nonassured=0, maximum=0, weight=0):
+    return (weight | maximum << 8 | nonassured << 24 | assured << 40 | fixed_size << 56
+            | fixed_interval << 72 | reporting << 75 | onu << 76 | alloc_id << 84 | active << 98)
+
+
+def sla_fields(value):
+    return {"active": value >> 98 & 1, "fixed_size": value >> 56 & 0xFFFF,
+            "assured": value >> 40 & 0xFFFF}
+
+
+def field(value, index, width):
+    return value >> (index * width) & ((1 << width) - 1)
+
+
+def set_field(handle, index, width, value):
+    current = int(handle.value)
+    mask = ((1 << width) - 1) << (index * width)
+    handle.value = (current & ~mask) | (value << (index * width))
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.slot_log = []
+        self.map_log = []
+        self.sum_log = []
+        self.onu_writes = []
+        self.sla = {}
+        self.state = {}
+        self.maps = [dict() for _ in range(NUM_PORTS)]
+        self.onu_cfg = {}
+        self.slot_delay = (1, 16)
+
+    def axi_bus(self):
+        dut = self.dut
+        outputs = {"awready", "wready", "bresp", "bvalid", "arready", "rdata", "rresp", "rvalid"}
+
+        def channel(bus_class):
+            def port(signal):
+                return ("o_axi_" if signal in outputs else "i_axi_") + signal
+            bus = bus_class.__new__(bus_class)
+            Bus.__init__(bus, dut, None, {signal: port(signal) for signal in bus_class._signals},
+                         optional_signals={signal: port(signal)
+                                           for signal in bus_class._optional_signals})
+            return bus
+
+        return AxiLiteBus(AxiLiteWriteBus(channel(AxiLiteAWBus), channel(AxiLiteWBus),
+                                          channel(AxiLiteBBus)),
+                          AxiLiteReadBus(channel(AxiLiteARBus), channel(AxiLiteRBus)))
+
+    async def start(self, init_done=1, master=True):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        for name in ["i_init_done", "i_axi_awaddr", "i_axi_awvalid", "i_axi_wdata", "i_axi_wstrb",
+                     "i_axi_wvalid", "i_axi_bready", "i_axi_araddr", "i_axi_arvalid",
+                     "i_axi_rready", "i_events", "i_replaced", "i_deferred_valid",
+                     "i_deferred_port", "i_deferred_count", "i_list_done", "i_list_port",
+                     "i_list_granted", "i_list_capacity", "i_latency_valid", "i_latency",
+                     "i_frame_number", "i_assured_scale", "i_overflow_sticky", "i_quiet_applied",
+                     "i_quiet_late", "i_commit_pending", "i_commit_checking", "i_commit_refused",
+                     "i_commit_scaled", "i_irq_refused", "i_irq_scaled", "i_shadow_busy",
+                     "i_slot_done", "i_slot_rdata", "i_map_done", "i_map_status", "i_map_index",
+                     "i_onu_rdata"]:
+            getattr(dut, name).value = 0
+        dut.i_rst_n.value = 0
+        await Timer(1, "ns")
+        self.master = AxiLiteMaster(self.axi_bus(), dut.i_clk) if master else None
+        for _ in range(3):
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            assert int(dut.o_axi_awready.value) == 0, "awready high in reset"
+            assert int(dut.o_axi_wready.value) == 0, "wready high in reset"
+            assert int(dut.o_axi_arready.value) == 0, "arready high in reset"
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        dut.i_init_done.value = init_done
+        cocotb.start_soon(self.count_cycles())
+        cocotb.start_soon(self.slot_responder())
+        cocotb.start_soon(self.map_responder())
+        cocotb.start_soon(self.onu_responder())
+        cocotb.start_soon(self.sum_monitor())
+
+    async def count_cycles(self):
+        while True:
+            await RisingEdge(self.dut.i_clk)
+            self.cycle += 1
+
+    async def read(self, address):
+        response = await self.master.read(address, 4)
+        return int.from_bytes(response.data, "little"), response.resp
+
+    async def write(self, address, value):
+        response = await self.master.write(address, value.to_bytes(4, "little"))
+        return response.resp
+
+    async def read_ok(self, address):
+        value, resp = await self.read(address)
+        assert resp == AxiResp.OKAY, f"read of 0x{address:03x} answered {resp}"
+        return value
+
+    async def write_ok(self, address, value):
+        resp = await self.write(address, value)
+        assert resp == AxiResp.OKAY, f"write of 0x{address:03x} answered {resp}"
+
+    # Answer engine slots after a random delay from the Python tables
+    async def slot_responder(self):
+        dut = self.dut
+        pending = [None, None]
+        while True:
+            await FallingEdge(dut.i_clk)
+            done = 0
+            rdata = int(dut.i_slot_rdata.value)
+            for engine in range(2):
+                request = int(dut.o_slot_req.value) >> engine & 1
+                current = (field(int(dut.o_slot_op.value), engine, 2),
+                           int(dut.o_slot_shadow.value) >> engine & 1,
+                           field(int(dut.o_slot_index.value), engine, EIDX_W),
+                           field(int(dut.o_slot_wdata.value), engine, 128))
+                if pending[engine] is None:
+                    if request:
+                        pending[engine] = [random.randint(*self.slot_delay), current]
+                        self.slot_log.append((engine,) + current)
+                    continue
+                assert request, "slot request dropped before done"
+                assert current == pending[engine][1], "slot request changed before done"
+                pending[engine][0] -= 1
+                if pending[engine][0] > 0:
+                    continue
+                op, shadow, index, wdata = current
+                if op == SLOT_SLA_READ:
+                    value = self.sla.get((engine, shadow, index), 0)
+                elif op == SLOT_SLA_WRITE:
+                    self.sla[(engine, shadow, index)] = wdata
+                    value = random.getrandbits(128)
+                elif op == SLOT_STATE_READ:
+                    value = self.state.get((engine, index), 0)
+                else:
+                    self.state[(engine, index)] = wdata
+                    value = random.getrandbits(128)
+                mask = ((1 << 128) - 1) << (128 * engine)
+                rdata = (rdata & ~mask) | (value << (128 * engine))
+                done |= 1 << engine
+                pending[engine] = None
+            dut.i_slot_done.value = done
+            dut.i_slot_rdata.value = rdata
+
+    # Answer map updates from a Python map per port
+    async def map_responder(self):
+        dut = self.dut
+        pending = [None] * NUM_PORTS
+        while True:
+            await FallingEdge(dut.i_clk)
+            done = 0
+            for port in range(NUM_PORTS):
+                request = int(dut.o_map_req.value) >> port & 1
+                current = (int(dut.o_map_op.value), int(dut.o_map_alloc_id.value),
+                           int(dut.o_map_index.value))
+                if pending[port] is None:
+                    if request:
+                        pending[port] = [random.randint(1, 6), current]
+                        self.map_log.append((port,) + current)
+                    continue
+                assert request, "map request dropped before done"
+                assert current == pending[port][1], "map request changed before done"
+                pending[port][0] -= 1
+                if pending[port][0] > 0:
+                    continue
+                op, alloc_id, index = current
+                table = self.maps[port]
+                found_index = 0
+                if op == MAP_INSERT:
+                    status = MAP_DUPLICATE if alloc_id in table else MAP_OK
+                    table.setdefault(alloc_id, index)
+                elif op == MAP_LOOKUP:
+                    status = MAP_OK if alloc_id in table else MAP_NOT_FOUND
+                    found_index = table.get(alloc_id, random.getrandbits(10))
+                else:
+                    status = MAP_OK if table.pop(alloc_id, None) is not None else MAP_NOT_FOUND
+                set_field(dut.i_map_status, port, 2, status)
+                set_field(dut.i_map_index, port, 10, found_index)
+                done |= 1 << port
+                pending[port] = None
+            dut.i_map_done.value = done
+
+    # ONU config answers in the clock cycle after the read, garbage otherwise
+    async def onu_responder(self):
+        dut = self.dut
+        answer = [None, None]
+        while True:
+            await FallingEdge(dut.i_clk)
+            rdata = 0
+            for engine in range(2):
+                cfg = answer[engine] if answer[engine] is not None else random.getrandbits(3)
+                rdata |= cfg << (3 * engine)
+                answer[engine] = None
+                address = int(dut.o_onu_addr.value)
+                if int(dut.o_onu_we.value) >> engine & 1:
+                    self.onu_cfg[(engine, address)] = int(dut.o_onu_wdata.value)
+                    self.onu_writes.append((engine, address, int(dut.o_onu_wdata.value)))
+                if int(dut.o_onu_re.value) >> engine & 1:
+                    answer[engine] = self.onu_cfg.get((engine, address), 0)
+            dut.i_onu_rdata.value = rdata
+
+    async def sum_monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.i_clk)
+            if int(dut.o_sum_valid.value):
+                self.sum_log.append((int(dut.o_sum_port.value), int(dut.o_sum_sub_fixed.value),
+                                     int(dut.o_sum_sub_assured.value),
+                                     int(dut.o_sum_add_fixed.value),
+                                     int(dut.o_sum_add_assured.value)))
+
+    async def command(self, table, op, port, index, data=None):
+        """Run one table command and return its result code and duration in clock cycles."""
+        if data is not None:
+            for word in range(4):
+                await self.write_ok(TBL_DATA0 + 4 * word, data >> (32 * word) & 0xFFFFFFFF)
+        self.slot_log.clear()
+        self.map_log.clear()
+        self.sum_log.clear()
+        await self.write_ok(TBL_CMD, table | op << 4 | port << 8 | index << 16)
+        start = self.cycle
+        while True:
+            status = await self.read_ok(TBL_STATUS)
+            if not status & 1:
+                break
+            assert self.cycle - start < 400, "table command never finished"
+        return status >> 4 & 0xF, self.cycle - start
+
+    async def data(self):
+        value = 0
+        for word in range(4):
+            value |= await self.read_ok(TBL_DATA0 + 4 * word) << (32 * word)
+        return value
+
+    async def pulse(self, name, value):
+        handle = getattr(self.dut, name)
+        await FallingEdge(self.dut.i_clk)
+        handle.value = value
+        await FallingEdge(self.dut.i_clk)
+        handle.value = 0
+
+
+def slot_index(port, index):
+    return ((port % PPE) << LIDX_W | index) if PPE > 1 else index
+
+
+@cocotb.test()
+async def test_identity_and_reset_values(dut):
+    """Identity, configuration and per-port reset values."""
+    bench = Bench(dut)
+    await bench.start()
+    assert await bench.read_ok(ID) == 0x43510001
+    assert await bench.read_ok(CONFIG0) == NUM_PORTS << 8
+    assert await bench.read_ok(CONFIG1) == ONUS_PER_PORT << 16 | TCONTS_PER_PORT
+    assert await bench.read_ok(STATUS) == 1
+    for port in range(NUM_PORTS):
+        dut._log.info("checking reset values of port %d", port)
+        expected = {0x00: 0, 0x04: 0x40000080, 0x08: 0x04000800, 0x0C: 0x04080000, 0x10: 0,
+                    0x14: 0, 0x18: 32 << 16 | FRAME, 0x1C: 0, 0x20: 0, 0x24: 0}
+        for offset, value in expected.items():
+            got = await bench.read_ok(param(port, offset))
+            assert got == value, f"port {port} offset 0x{offset:02x}: 0x{got:08x} != 0x{value:08x}"
+        for offset in range(0, 0x34, 4):
+            assert await bench.read_ok(counter(port, offset)) == 0
+    assert int(dut.o_guar_cap.value) == FRAME | FRAME << 16
+
+
+@cocotb.test()
+async def test_read_write_strobes_and_errors(dut):
+    """Read-write registers honour strobes, read-only ignore writes, unmapped answer SLVERR."""
+    bench = Bench(dut)
+    await bench.start()
+
+    # Full writes and readback
+    await bench.write_ok(param(1, 0x04), 0x12345678)
+    assert await bench.read_ok(param(1, 0x04)) == 0x12345678
+    await bench.write_ok(param(0, 0x00), 0xFFFFFFFF)
+    assert await bench.read_ok(param(0, 0x00)) == 0x31
+
+    # One byte at a time through the strobes
+    dut._log.info("checking write strobes")
+    response = await bench.master.write(param(0, 0x08) + 2, b"\xAB")
+    assert response.resp == AxiResp.OKAY
+    assert await bench.read_ok(param(0, 0x08)) == 0x04AB0800
+    response = await bench.master.write(param(0, 0x10) + 1, b"\xCD\xEF")
+    assert await bench.read_ok(param(0, 0x10)) == 0x00EFCD00
+
+    # Parameters reach the ports
+    cfg = int(dut.o_port_cfg.value)
+    cfg_w = len(dut.o_port_cfg) // NUM_PORTS
+    port0 = cfg >> 0 & ((1 << cfg_w) - 1)
+    assert port0 >> (cfg_w - 1) & 1 == 1, "enable not driven"
+    assert port0 >> (cfg_w - 3) & 3 == 3, "cycle_log2 not driven"
+    assert port0 >> 10 & 0xFFFF == 0xCD00, "gap of profile 0 not driven"
+    assert port0 >> 26 & 0xFFFF == 0x00EF, "gap of profile 1 not driven"
+
+    # Read-only registers keep their value
+    assert await bench.write(ID, 0) == AxiResp.OKAY
+    assert await bench.read_ok(ID) == 0x43510001
+    assert await bench.write(counter(0, 0x00), 5) == AxiResp.OKAY
+
+    # Unmapped addresses and absent ports
+    dut._log.info("checking unmapped addresses")
+    for address in [0x01C, 0x028, 0x02C, 0x050, 0x0FC, param(0, 0x28), param(1, 0x3C),
+                    param(NUM_PORTS, 0), param(15, 0), 0x500, 0x7FC, counter(0, 0x38),
+                    counter(NUM_PORTS, 0), counter(15, 0x34), 0xC00, 0xFFC]:
+        value, resp = await bench.read(address)
+        assert resp == AxiResp.SLVERR, f"read of 0x{address:03x} answered {resp}"
+        assert value == 0
+        assert await bench.write(address, 0xFFFFFFFF) == AxiResp.SLVERR
+    assert await bench.read_ok(param(1, 0x04)) == 0x12345678
+
+
+@cocotb.test()
+async def test_write_channel_orders(dut):
+    """Address and data in either order or together, with a slow response taker."""
+    bench = Bench(dut)
+    await bench.start(master=False)
+    dut.i_axi_rready.value = 1
+
+    async def raw_write(address, data, strobe, order):
+        await FallingEdge(dut.i_clk)
+        if order in ("aw", "both"):
+            dut.i_axi_awaddr.value = address
+            dut.i_axi_awvalid.value = 1
+        if order in ("w", "both"):
+            dut.i_axi_wdata.value = data
+            dut.i_axi_wstrb.value = strobe
+            dut.i_axi_wvalid.value = 1
+        for _ in range(3):
+            await ReadOnly()
+            aw_done = int(dut.i_axi_awvalid.value) and int(dut.o_axi_awready.value)
+            w_done = int(dut.i_axi_wvalid.value) and int(dut.o_axi_wready.value)
+            await FallingEdge(dut.i_clk)
+            if aw_done:
+                dut.i_axi_awvalid.value = 0
+            if w_done:
+                dut.i_axi_wvalid.value = 0
+            if order == "aw" and aw_done:
+                dut.i_axi_wdata.value = data
+                dut.i_axi_wstrb.value = strobe
+                dut.i_axi_wvalid.value = 1
+                order = "done"
+            elif order == "w" and w_done:
+                dut.i_axi_awaddr.value = address
+                dut.i_axi_awvalid.value = 1
+                order = "done"
+        assert not int(dut.i_axi_awvalid.value) and not int(dut.i_axi_wvalid.value), \
+            "write not accepted"
+        waited = 0
+        await FallingEdge(dut.i_clk)
+        while not int(dut.o_axi_bvalid.value):
+            await FallingEdge(dut.i_clk)
+            waited += 1
+            assert waited < 10, "no write response"
+        for _ in range(2):
+            await FallingEdge(dut.i_clk)
+            assert int(dut.o_axi_bvalid.value), "response dropped before bready"
+            assert int(dut.o_axi_awready.value) == 0, "second write taken while response waits"
+        resp = int(dut.o_axi_bresp.value)
+        dut.i_axi_bready.value = 1
+        await FallingEdge(dut.i_clk)
+        dut.i_axi_bready.value = 0
+        return resp
+
+    async def raw_read(address):
+        await FallingEdge(dut.i_clk)
+        dut.i_axi_araddr.value = address
+        dut.i_axi_arvalid.value = 1
+        await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        dut.i_axi_arvalid.value = 0
+        while not int(dut.o_axi_rvalid.value):
+            await FallingEdge(dut.i_clk)
+        return int(dut.o_axi_rdata.value), int(dut.o_axi_rresp.value)
+
+    for order, value in [("aw", 0x11111111), ("w", 0x22222222), ("both", 0x33333333)]:
+        dut._log.info("writing with %s first", order)
+        assert await raw_write(param(0, 0x14), value, 0xF, order) == 0
+        assert (await raw_read(param(0, 0x14)))[0] == value
+    assert await raw_write(param(0, 0x14), 0xAABBCCDD, 0b0101, "both") == 0
+    assert (await raw_read(param(0, 0x14)))[0] == 0x33BB33DD
+    assert await raw_write(0x500, 0, 0xF, "w") == 2
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Queued writes and reads complete at the rate of the slave's handshakes."""
+    bench = Bench(dut)
+    await bench.start()
+    values = [random.getrandbits(32) for _ in range(8)]
+    handshakes = {"b": [], "r": [], "aw": [], "ar": []}
+
+    async def watch():
+        cycle = 0
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            cycle += 1
+            if int(dut.o_axi_bvalid.value) and int(dut.i_axi_bready.value):
+                handshakes["b"].append(cycle)
+            if int(dut.o_axi_rvalid.value) and int(dut.i_axi_rready.value):
+                handshakes["r"].append(cycle)
+            if int(dut.i_axi_awvalid.value) and int(dut.o_axi_awready.value):
+                handshakes["aw"].append(cycle)
+            if int(dut.i_axi_arvalid.value) and int(dut.o_axi_arready.value):
+                handshakes["ar"].append(cycle)
+
+    cocotb.start_soon(watch())
+    offsets = [0x04, 0x08, 0x10, 0x14]
+    writes = [cocotb.start_soon(bench.master.write(param(index % 2, offsets[index // 2]),
+                                                   value.to_bytes(4, "little")))
+              for index, value in enumerate(values)]
+    for task in writes:
+        await task
+    reads = [cocotb.start_soon(bench.master.read(param(index % 2, offsets[index // 2]), 4))
+             for index in range(8)]
+    results = [await task for task in reads]
+    for index, result in enumerate(results):
+        assert int.from_bytes(result.data, "little") == values[index], f"read {index} mismatch"
+    dut._log.info("handshake cycles %s", handshakes)
+    for response, request in (("b", "aw"), ("r", "ar")):
+        for cycle in handshakes[response][:-1]:
+            following = [c for c in handshakes[request] if c > cycle]
+            assert following and following[0] - cycle <= 1, \
+                f"{request} not taken in the clock cycle after the {response} handshake"
+
+
+@cocotb.test()
+async def test_interrupts_and_counters(dut):
+    """Interrupt status, enable and W1C, sticky overflow clear, counters."""
+    bench = Bench(dut)
+    await bench.start()
+    events_w = len(EVENT_BITS)
+
+    def event(port, name):
+        return 1 << (port * events_w + (events_w - 1 - EVENT_BITS.index(name)))
+
+    # Event pulses count and raise interrupts
+    for name in EVENT_BITS:
+        await bench.pulse("i_events", event(1, name))
+    await bench.pulse("i_events", event(0, "miss") | event(1, "miss"))
+    await bench.pulse("i_replaced", 0b10)
+    await bench.pulse("i_irq_refused", 1)
+    await bench.pulse("i_quiet_late", 0b01)
+    expected_counts = [3, 1, 1, 1, 1, 1, 1]
+    for offset, count in enumerate(expected_counts):
+        got = await bench.read_ok(counter(1, 4 * offset))
+        assert got == count, f"counter 0x{4 * offset:02x} of port 1: {got} != {count}"
+    assert await bench.read_ok(counter(0, 0)) == 1
+    status = await bench.read_ok(IRQ_STATUS)
+    assert status == 0b101111, f"IRQ_STATUS 0x{status:x}"
+    assert int(dut.o_irq.value) == 0, "irq raised while disabled"
+
+    # Enable one bit, clear through the strobes
+    dut._log.info("checking interrupt enable and write-one-to-clear")
+    await bench.write_ok(IRQ_ENABLE, 0b000010)
+    await FallingEdge(dut.i_clk)
+    assert int(dut.o_irq.value) == 1
+    response = await bench.master.write(IRQ_STATUS + 1, b"\xFF")
+    assert await bench.read_ok(IRQ_STATUS) == 0b101111, "byte with low strobe cleared bits"
+    await bench.write_ok(IRQ_STATUS, 0b000010)
+    assert await bench.read_ok(IRQ_STATUS) == 0b101101
+    await FallingEdge(dut.i_clk)
+    assert int(dut.o_irq.value) == 0
+    await bench.write_ok(IRQ_STATUS, 0xFFFFFFFF)
+    assert await bench.read_ok(IRQ_STATUS) == 0
+
+    # Sticky overflow reads the input and clears by pulse
+    dut.i_overflow_sticky.value = 0b10
+    assert await bench.read_ok(OVERFLOW_STICKY) == 0b10
+    clears = []
+
+    async def watch_clear():
+        while True:
+            await FallingEdge(dut.i_clk)
+            if int(dut.o_overflow_clear.value):
+                clears.append(int(dut.o_overflow_clear.value))
+
+    cocotb.start_soon(watch_clear())
+    await bench.write_ok(OVERFLOW_STICKY, 0b10)
+    for _ in range(3):
+        await FallingEdge(dut.i_clk)
+    assert clears == [0b10], f"overflow clear pulses {clears}"
+
+    # Deferred bursts, list figures and latency
+    dut._log.info("checking list figures and latency")
+    dut.i_deferred_port.value = 1 << 4
+    dut.i_deferred_count.value = 7 << 10
+    await bench.pulse("i_deferred_valid", 0b10)
+    dut.i_list_port.value = 1 << 4
+    dut.i_list_granted.value = 1234 << 32
+    dut.i_list_capacity.value = 5678 << 32
+    await bench.pulse("i_list_done", 0b10)
+    for latency in [300, 900, 500]:
+        dut.i_latency.value = latency
+        await bench.pulse("i_latency_valid", 0b01)
+    dut.i_assured_scale.value = 40000 << 17 | 65536
+    dut.i_frame_number.value = 0xBEEF
+    assert await bench.read_ok(counter(1, 0x1C)) == 7
+    assert await bench.read_ok(counter(1, 0x28)) == 1234
+    assert await bench.read_ok(counter(1, 0x2C)) == 5678
+    assert await bench.read_ok(counter(0, 0x20)) == 500
+    assert await bench.read_ok(counter(0, 0x24)) == 900
+    await bench.write_ok(counter(0, 0x24), 0)
+    assert await bench.read_ok(counter(0, 0x24)) == 0
+    assert await bench.read_ok(counter(1, 0x30)) == 40000
+    assert await bench.read_ok(counter(0, 0x30)) == 65536
+    assert await bench.read_ok(counter(0, 0x34)) == 0xBEEF
+
+
+@cocotb.test()
+async def test_quiet_and_commit(dut):
+    """Quiet window arming and status, commit pulse and status registers."""
+    bench = Bench(dut)
+    await bench.start()
+    quiet_w = len(dut.o_quiet) // NUM_PORTS
+    await bench.write_ok(param(1, 0x1C), 77)
+    await bench.write_ok(param(1, 0x20), 500 << 16 | 1000)
+    quiet = int(dut.o_quiet.value) >> quiet_w
+    assert quiet == 1 << 48 | 77 << 32 | 1000 << 16 | 500, f"quiet window 0x{quiet:x}"
+    assert await bench.read_ok(param(1, 0x24)) == 0b001
+    await bench.pulse("i_quiet_applied", 0b10)
+    assert await bench.read_ok(param(1, 0x24)) == 0b010
+    await bench.write_ok(param(1, 0x20), 500 << 16 | 1000)
+    await bench.pulse("i_quiet_late", 0b10)
+    assert await bench.read_ok(param(1, 0x24)) == 0b100
+
+    # Commit pulse in the clock cycle of the write
+    pulses = []
+
+    async def watch_commit():
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            if int(dut.o_commit_valid.value):
+                pulses.append((bench.cycle, int(dut.o_commit_ports.value)))
+
+    cocotb.start_soon(watch_commit())
+    await bench.write_ok(COMMIT, 0xFFFF)
+    assert len(pulses) == 1 and pulses[0][1] == 0b11, f"commit pulses {pulses}"
+    dut.i_commit_pending.value = 0b10
+    dut.i_commit_checking.value = 1
+    dut.i_commit_refused.value = 0b01
+    dut.i_commit_scaled.value = 0b10
+    assert await bench.read_ok(COMMIT_PENDING) == 1 << 31 | 0b10
+    assert await bench.read_ok(0x048) == 0b01
+    assert await bench.read_ok(0x04C) == 0b10
+
+
+@cocotb.test()
+async def test_table_commands(dut):
+    """Table commands against Python slot, map and ONU responders."""
+    bench = Bench(dut)
+    await bench.start()
+    port, index = 1, 5
+    engine = port // PPE
+    local = slot_index(port, index)
+
+    # Shadow write of an inactive slot
+    dut._log.info("shadow write")
+    entry = sla_entry(alloc_id=0x123, onu=3, fixed_size=100, assured=200, maximum=900)
+    result, cycles = await bench.command(0, 1, port, index, entry)
+    assert result == 0
+    assert [(e, op, sh, ix) for e, op, sh, ix, _ in bench.slot_log] == \
+        [(engine, SLOT_SLA_READ, 1, local), (engine, SLOT_SLA_WRITE, 1, local)]
+    assert bench.slot_log[1][4] == entry
+    assert bench.sum_log == [(port, 0, 0, 100, 200)]
+    dut._log.info("shadow write took %d clock cycles", cycles)
+
+    # Second write subtracts the old entry
+    second = sla_entry(alloc_id=0x123, onu=3, fixed_size=50, assured=70)
+    result, _ = await bench.command(0, 1, port, index, second)
+    assert result == 0 and bench.sum_log == [(port, 100, 200, 50, 70)]
+
+    # Reads of shadow, active and state
+    dut._log.info("table reads")
+    bench.sla[(engine, 0, local)] = sla_entry(fixed_size=9)
+    bench.state[(engine, local)] = (1 << 123) | 0xABCDEF
+    result, _ = await bench.command(0, 0, port, index)
+    assert result == 0 and await bench.data() == second
+    result, _ = await bench.command(1, 0, port, index)
+    assert result == 0 and await bench.data() == sla_entry(fixed_size=9)
+    result, _ = await bench.command(2, 0, port, index)
+    assert result == 0 and await bench.data() == (1 << 123) | 0xABCDEF
+
+    # Refusals
+    dut._log.info("refused commands")
+    big = sla_entry(fixed_size=MAX_GRANT + 1)
+    result, _ = await bench.command(0, 1, port, index, big)
+    assert result == 5 and bench.slot_log == []
+    result, _ = await bench.command(0, 1, port, index, sla_entry(fixed_size=MAX_GRANT))
+    assert result == 0
+    dut.i_shadow_busy.value = 1 << port
+    result, _ = await bench.command(0, 1, port, index, second)
+    assert result == 1 and bench.slot_log == [] and bench.sum_log == []
+    dut.i_shadow_busy.value = 0
+    for table, op, cmd_port, cmd_index in [(6, 0, 0, 0), (7, 0, 0, 0), (1, 1, 0, 0),
+                                           (2, 1, 0, 0), (3, 3, 0, 0), (5, 0, 0, 0),
+                                           (4, 2, 0, 0), (0, 0, NUM_PORTS, 0),
+                                           (0, 0, 0, TCONTS_PER_PORT), (4, 0, 0, ONUS_PER_PORT),
+                                           (3, 1, 0, TCONTS_PER_PORT)]:
+        result, _ = await bench.command(table, op, cmd_port, cmd_index)
+        assert result == 6, f"table {table} op {op} port {cmd_port} index {cmd_index}: {result}"
+        assert bench.slot_log == [] and bench.map_log == []
+
+    # Map insert, duplicate, lookup, delete
+    dut._log.info("map commands")
+    result, _ = await bench.command(3, 1, port, 7, 0x123)
+    assert result == 0 and bench.map_log == [(port, MAP_INSERT, 0x123, 7)]
+    result, _ = await bench.command(3, 1, port, 9, 0x123)
+    assert result == 3
+    result, _ = await bench.command(3, 0, port, 0, 0x123)
+    assert result == 0 and (await bench.data()) & 0xFFFFFFFF == 1 << 31 | 7 << 16 | 0x123
+    result, _ = await bench.command(3, 0, port, 0, 0x456)
+    assert result == 4 and (await bench.data()) & 0xFFFFFFFF == 0x456
+    result, _ = await bench.command(3, 1, 0, 3, 0x456)
+    assert result == 0 and bench.map_log == [(0, MAP_INSERT, 0x456, 3)]
+
+    # ONU config write and read
+    dut._log.info("ONU config")
+    result, _ = await bench.command(4, 1, port, 3, 0b110)
+    onu_address = ((port % PPE) << OIDX_W | 3) if PPE > 1 else 3
+    assert result == 0 and bench.onu_writes == [(engine, onu_address, 0b101)]
+    result, _ = await bench.command(4, 0, port, 3, 0)
+    assert result == 0 and await bench.data() == 0b110
+
+    # Deactivation of a mapped T-CONT
+    dut._log.info("deactivation")
+    active = sla_entry(alloc_id=0x123, fixed_size=40, assured=60)
+    shadow = sla_entry(alloc_id=0x123, fixed_size=30, assured=20)
+    bench.sla[(engine, 0, local)] = active
+    bench.sla[(engine, 1, local)] = shadow
+    result, cycles = await bench.command(5, 1, port, index, 0x123)
+    assert result == 0
+    assert bench.map_log == [(port, MAP_DELETE, 0x123, index)]
+    assert [(e, op, sh, ix, wd) for e, op, sh, ix, wd in bench.slot_log] == [
+        (engine, SLOT_SLA_READ, 0, local, bench.slot_log[0][4]),
+        (engine, SLOT_SLA_WRITE, 0, local, active & ~(1 << 98)),
+        (engine, SLOT_SLA_READ, 1, local, bench.slot_log[2][4]),
+        (engine, SLOT_SLA_WRITE, 1, local, shadow & ~(1 << 98)),
+        (engine, SLOT_STATE_WRITE, 0, local, 0)]
+    assert bench.sum_log == [(port, 30, 20, 0, 0)]
+    dut._log.info("deactivation took %d clock cycles", cycles)
+
+    # A second deactivation finds no mapping and still clears
+    result, _ = await bench.command(5, 1, port, index, 0x123)
+    assert result == 4 and len(bench.slot_log) == 5 and bench.sum_log == [(port, 0, 0, 0, 0)]
+
+
+@cocotb.test()
+async def test_command_timing_and_busy(dut):
+    """Busy during init, a command written while busy, and the 64-cycle bound with slow slots."""
+    bench = Bench(dut)
+    await bench.start(init_done=0)
+    result, _ = await bench.command(0, 0, 0, 0)
+    assert result == 1 and bench.slot_log == []
+    dut.i_init_done.value = 1
+
+    # Slots answer in exactly 16 clock cycles
+    bench.slot_delay = (16, 16)
+    longest = 0
+    for table, op in [(0, 0), (0, 1), (1, 0), (2, 0), (3, 0), (4, 0), (4, 1)]:
+        result, cycles = await bench.command(table, op, 0, 1, sla_entry(fixed_size=1))
+        assert result in (0, 4)
+        longest = max(longest, cycles)
+    dut._log.info("longest command without deactivation: %d clock cycles", longest)
+    assert longest <= 64
+
+    # A command written while another runs is flagged and dropped
+    await bench.write_ok(TBL_CMD, 0 | 1 << 4 | 0 << 8 | 2 << 16)
+    await bench.write_ok(TBL_CMD, 6)
+    status = await bench.read_ok(TBL_STATUS)
+    assert status & 1 and status >> 8 & 1, f"TBL_STATUS 0x{status:x}"
+    while (await bench.read_ok(TBL_STATUS)) & 1:
+        pass
+    status = await bench.read_ok(TBL_STATUS)
+    assert status >> 4 & 0xF == 0 and status >> 8 & 1
+    await bench.write_ok(TBL_CMD, 6)
+    while (status := await bench.read_ok(TBL_STATUS)) & 1:
+        pass
+    assert status >> 4 & 0xF == 6 and not status >> 8 & 1

@@ -1,0 +1,758 @@
+// Register file and counters
+
+module cq_regs
+  import cq_pkg::*;
+#(
+    parameter int VARIANT = VARIANT_XGS,
+    parameter int NUM_PORTS = 8,
+    parameter int TCONTS_PER_PORT = 1024,
+    parameter int ONUS_PER_PORT = 256
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_init_done,
+
+    input  logic [11:0] i_axi_awaddr,
+    input  logic        i_axi_awvalid,
+    output logic        o_axi_awready,
+    input  logic [31:0] i_axi_wdata,
+    input  logic [ 3:0] i_axi_wstrb,
+    input  logic        i_axi_wvalid,
+    output logic        o_axi_wready,
+    output logic [ 1:0] o_axi_bresp,
+    output logic        o_axi_bvalid,
+    input  logic        i_axi_bready,
+    input  logic [11:0] i_axi_araddr,
+    input  logic        i_axi_arvalid,
+    output logic        o_axi_arready,
+    output logic [31:0] o_axi_rdata,
+    output logic [ 1:0] o_axi_rresp,
+    output logic        o_axi_rvalid,
+    input  logic        i_axi_rready,
+    output logic        o_irq,
+
+    input cq_port_events_t [NUM_PORTS-1:0] i_events,
+    input logic [NUM_PORTS-1:0] i_replaced,
+    input logic [1:0] i_deferred_valid,
+    input logic [1:0][PORT_W-1:0] i_deferred_port,
+    input logic [1:0][COUNT_W-1:0] i_deferred_count,
+    input logic [1:0] i_list_done,
+    input logic [1:0][PORT_W-1:0] i_list_port,
+    input logic [1:0][31:0] i_list_granted,
+    input logic [1:0][31:0] i_list_capacity,
+    input logic [NUM_PORTS-1:0] i_latency_valid,
+    input logic [NUM_PORTS-1:0][31:0] i_latency,
+    input logic [NUM_PORTS-1:0][FRAME_NUM_W-1:0] i_frame_number,
+    input logic [NUM_PORTS-1:0][SCALE_W-1:0] i_assured_scale,
+    input logic [NUM_PORTS-1:0] i_overflow_sticky,
+    output logic [NUM_PORTS-1:0] o_overflow_clear,
+
+    output cq_port_cfg_t [NUM_PORTS-1:0] o_port_cfg,
+    output logic [NUM_PORTS-1:0][UNIT_W-1:0] o_guar_cap,
+    output cq_quiet_t [NUM_PORTS-1:0] o_quiet,
+    input logic [NUM_PORTS-1:0] i_quiet_applied,
+    input logic [NUM_PORTS-1:0] i_quiet_late,
+
+    output logic o_commit_valid,
+    output logic [NUM_PORTS-1:0] o_commit_ports,
+    input logic [NUM_PORTS-1:0] i_commit_pending,
+    input logic i_commit_checking,
+    input logic [NUM_PORTS-1:0] i_commit_refused,
+    input logic [NUM_PORTS-1:0] i_commit_scaled,
+    input logic i_irq_refused,
+    input logic i_irq_scaled,
+    input logic [NUM_PORTS-1:0] i_shadow_busy,
+
+    output logic        [1:0]                                                      o_slot_req,
+    output cq_slot_op_e [1:0]                                                      o_slot_op,
+    output logic        [1:0]                                                      o_slot_shadow,
+    output logic        [1:0][$clog2(NUM_PORTS / 2) + $clog2(TCONTS_PER_PORT)-1:0] o_slot_index,
+    output logic        [1:0][                                              127:0] o_slot_wdata,
+    input  logic        [1:0]                                                      i_slot_done,
+    input  logic        [1:0][                                              127:0] i_slot_rdata,
+
+    output logic           [ NUM_PORTS-1:0]              o_map_req,
+    output cq_map_op_e                                   o_map_op,
+    output logic           [ALLOC_ID_W-1:0]              o_map_alloc_id,
+    output logic           [   LOCAL_W-1:0]              o_map_index,
+    input  logic           [ NUM_PORTS-1:0]              i_map_done,
+    input  cq_map_status_e [ NUM_PORTS-1:0]              i_map_status,
+    input  logic           [ NUM_PORTS-1:0][LOCAL_W-1:0] i_map_index,
+
+    output logic [1:0] o_onu_we,
+    output logic [1:0] o_onu_re,
+    output logic [(NUM_PORTS > 2 ? $clog2(
+NUM_PORTS / 2
+) : 1) + $clog2(
+ONUS_PER_PORT
+)-1:0] o_onu_addr,
+    output cq_onu_cfg_t o_onu_wdata,
+    input cq_onu_cfg_t [1:0] i_onu_rdata,
+
+    output logic              o_sum_valid,
+    output logic [PORT_W-1:0] o_sum_port,
+    output logic [UNIT_W-1:0] o_sum_sub_fixed,
+    output logic [UNIT_W-1:0] o_sum_sub_assured,
+    output logic [UNIT_W-1:0] o_sum_add_fixed,
+    output logic [UNIT_W-1:0] o_sum_add_assured
+);
+
+  localparam int PPE = NUM_PORTS / 2;
+  localparam int FRAME = frame_units(VARIANT);
+  localparam int IRQ_W = 6;
+  localparam int WORDS_PER_BLOCK = 16;
+  localparam int DATA_WORDS = 4;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // Global register words, address bits 7:2
+  localparam logic [5:0] WORD_ID = 6'd0;
+  localparam logic [5:0] WORD_CONFIG0 = 6'd1;
+  localparam logic [5:0] WORD_CONFIG1 = 6'd2;
+  localparam logic [5:0] WORD_STATUS = 6'd3;
+  localparam logic [5:0] WORD_IRQ_STATUS = 6'd4;
+  localparam logic [5:0] WORD_IRQ_ENABLE = 6'd5;
+  localparam logic [5:0] WORD_OVERFLOW_STICKY = 6'd6;
+  localparam logic [5:0] WORD_TBL_CMD = 6'd8;
+  localparam logic [5:0] WORD_TBL_STATUS = 6'd9;
+  localparam logic [5:0] WORD_TBL_DATA0 = 6'd12;
+  localparam logic [5:0] WORD_TBL_DATA3 = 6'd15;
+  localparam logic [5:0] WORD_COMMIT = 6'd16;
+  localparam logic [5:0] WORD_COMMIT_PENDING = 6'd17;
+  localparam logic [5:0] WORD_COMMIT_REFUSED = 6'd18;
+  localparam logic [5:0] WORD_COMMIT_SCALED = 6'd19;
+
+  // Per-port parameter words
+  localparam logic [3:0] PARAM_PORT_CTRL = 4'd0;
+  localparam logic [3:0] PARAM_SETPOINTS = 4'd1;
+  localparam logic [3:0] PARAM_GAINS = 4'd2;
+  localparam logic [3:0] PARAM_POLL = 4'd3;
+  localparam logic [3:0] PARAM_GAPS01 = 4'd4;
+  localparam logic [3:0] PARAM_GAPS23 = 4'd5;
+  localparam logic [3:0] PARAM_GUARANTEE = 4'd6;
+  localparam logic [3:0] PARAM_QUIET_FRAME = 4'd7;
+  localparam logic [3:0] PARAM_QUIET_WINDOW = 4'd8;
+  localparam logic [3:0] PARAM_QUIET_STATUS = 4'd9;
+
+  // Per-port counter words
+  localparam logic [3:0] COUNTER_LATENCY_MAX = 4'd9;
+  localparam logic [3:0] COUNTER_FRAME_NUMBER = 4'd13;
+
+  // Reset values
+  localparam logic [31:0] ID_VALUE = 32'h4351_0001;
+  localparam logic [31:0] SETPOINTS_RESET = 32'h4000_0080;
+  localparam logic [31:0] GAINS_RESET = 32'h0400_0800;
+  localparam logic [27:0] POLL_RESET = 28'h408_0000;
+  localparam logic [25:0] GUARANTEE_RESET = {10'd32, UNIT_W'(FRAME)};
+
+  typedef struct packed {
+    logic              mapped;
+    logic              in_global;
+    logic              in_param;
+    logic              in_counter;
+    logic [PORT_W-1:0] port;
+    logic [5:0]        word;
+  } decode_t;
+
+  // Decode an address into its block, port and word, ignoring the byte offset
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic decode_t decode(input logic [11:0] address);
+    decode_t result;
+    logic [4:0] param_slot;
+    logic [4:0] param_port;
+    logic [4:0] counter_port;
+    logic [3:0] offset;
+
+    result = '0;
+    param_slot = address[10:6];
+    param_port = param_slot - 5'd4;
+    counter_port = {1'b0, address[9:6]};
+    offset = address[5:2];
+
+    if (address[11:8] == 4'h0) begin
+      result.in_global = 1'b1;
+      result.word = address[7:2];
+      result.mapped = (address[7:2] <= WORD_OVERFLOW_STICKY) || (address[7:2] == WORD_TBL_CMD) ||
+          (address[7:2] == WORD_TBL_STATUS) ||
+          ((address[7:2] >= WORD_TBL_DATA0) && (address[7:2] <= WORD_COMMIT_SCALED));
+    end else if (!address[11] && param_slot >= 5'd4 && param_slot < 5'd20) begin
+      result.in_param = 1'b1;
+      result.port = param_port[PORT_W-1:0];
+      result.word = {2'b00, offset};
+      result.mapped = (param_port < 5'(NUM_PORTS)) && (offset <= PARAM_QUIET_STATUS);
+    end else if (address[11:10] == 2'b10) begin
+      result.in_counter = 1'b1;
+      result.port = counter_port[PORT_W-1:0];
+      result.word = {2'b00, offset};
+      result.mapped = (counter_port < 5'(NUM_PORTS)) && (offset <= COUNTER_FRAME_NUMBER);
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Write channel
+  logic aw_held_r;
+  logic [11:0] aw_addr_r;
+  logic w_held_r;
+  logic [31:0] w_data_r;
+  logic [3:0] w_strb_r;
+  logic bvalid_r;
+  logic [1:0] bresp_r;
+  logic aw_take;
+  logic w_take;
+  logic write_go;
+  logic [11:0] write_addr;
+  logic [31:0] write_data;
+  logic [3:0] write_strb;
+  logic [31:0] write_mask;
+  logic [31:0] write_bits;
+  decode_t write_decode;
+  logic write_global;
+  logic [NUM_PORTS-1:0] write_param;
+  logic [NUM_PORTS-1:0] write_counter;
+
+  // Read channel
+  logic read_busy_r;
+  logic read_stage_r;
+  logic [11:0] ar_addr_r;
+  logic rvalid_r;
+  logic [1:0] rresp_r;
+  logic [31:0] rdata_r;
+  logic ar_take;
+  decode_t read_decode;
+  logic [31:0] read_value;
+
+  // Global registers
+  logic [IRQ_W-1:0] irq_status_r;
+  logic [IRQ_W-1:0] irq_enable_r;
+  logic [IRQ_W-1:0] irq_set;
+  logic [NUM_PORTS-1:0] miss_any;
+  logic [NUM_PORTS-1:0] overrun_any;
+  logic [NUM_PORTS-1:0] fifo_overflow_any;
+  logic [NUM_PORTS-1:0] quiet_late_any;
+  logic [NUM_PORTS-1:0] overflow_clear_r;
+  logic [DATA_WORDS-1:0][31:0] tbl_data_r;
+  logic tbl_overlap_r;
+  logic [MAX_PORTS-1:0] overflow_view;
+  logic [MAX_PORTS-1:0] pending_view;
+  logic [MAX_PORTS-1:0] refused_view;
+  logic [MAX_PORTS-1:0] scaled_view;
+
+  // Table engine
+  logic cmd_valid;
+  logic engine_busy;
+  logic [3:0] engine_result;
+  logic engine_data_we;
+  logic [127:0] engine_data;
+
+  // Per-port parameters
+  logic [NUM_PORTS-1:0] enable_r;
+  logic [NUM_PORTS-1:0][1:0] cycle_log2_r;
+  logic [NUM_PORTS-1:0][31:0] setpoints_r;
+  logic [NUM_PORTS-1:0][31:0] gains_r;
+  logic [NUM_PORTS-1:0][27:0] poll_r;
+  logic [NUM_PORTS-1:0][31:0] gaps01_r;
+  logic [NUM_PORTS-1:0][31:0] gaps23_r;
+  logic [NUM_PORTS-1:0][25:0] guarantee_r;
+  logic [NUM_PORTS-1:0][15:0] quiet_frame_r;
+  logic [NUM_PORTS-1:0][31:0] quiet_window_r;
+  logic [NUM_PORTS-1:0] quiet_armed_r;
+  logic [NUM_PORTS-1:0] quiet_applied_r;
+  logic [NUM_PORTS-1:0] quiet_late_r;
+
+  // Per-port counters
+  logic [NUM_PORTS-1:0][31:0] misses_r;
+  logic [NUM_PORTS-1:0][31:0] overruns_r;
+  logic [NUM_PORTS-1:0][31:0] fifo_overflows_r;
+  logic [NUM_PORTS-1:0][31:0] unmapped_r;
+  logic [NUM_PORTS-1:0][31:0] header_errors_r;
+  logic [NUM_PORTS-1:0][31:0] lost_bursts_r;
+  logic [NUM_PORTS-1:0][31:0] crc_errors_r;
+  logic [NUM_PORTS-1:0][31:0] deferred_bursts_r;
+  logic [NUM_PORTS-1:0][31:0] latency_last_r;
+  logic [NUM_PORTS-1:0][31:0] latency_max_r;
+  logic [NUM_PORTS-1:0][31:0] granted_units_r;
+  logic [NUM_PORTS-1:0][31:0] capacity_units_r;
+
+  // Read views, padded to the full port count and block size
+  logic [MAX_PORTS-1:0][WORDS_PER_BLOCK-1:0][31:0] param_view;
+  logic [MAX_PORTS-1:0][WORDS_PER_BLOCK-1:0][31:0] counter_view;
+
+  if (NUM_PORTS < 2 || NUM_PORTS > MAX_PORTS || NUM_PORTS % 2 != 0) begin : g_ports_check
+    $error("cq_regs needs an even NUM_PORTS from 2 to MAX_PORTS");
+  end
+
+  // Accept address and data in either order, then answer
+  assign o_axi_awready = i_rst_n & ~aw_held_r & ~bvalid_r;
+  assign o_axi_wready = i_rst_n & ~w_held_r & ~bvalid_r;
+  assign aw_take = i_axi_awvalid & o_axi_awready;
+  assign w_take = i_axi_wvalid & o_axi_wready;
+  assign write_go = (aw_held_r | aw_take) & (w_held_r | w_take);
+  assign write_addr = aw_held_r ? aw_addr_r : i_axi_awaddr;
+  assign write_data = w_held_r ? w_data_r : i_axi_wdata;
+  assign write_strb = w_held_r ? w_strb_r : i_axi_wstrb;
+  assign write_decode = decode(write_addr);
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) write_mask[8*b+:8] = {8{write_strb[b]}};
+  end
+  assign write_bits = write_data & write_mask;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_held_r <= 1'b0;
+      aw_addr_r <= '0;
+      w_held_r  <= 1'b0;
+      w_data_r  <= '0;
+      w_strb_r  <= '0;
+      bvalid_r  <= 1'b0;
+      bresp_r   <= RESP_OKAY;
+    end else begin
+      if (write_go) begin
+        aw_held_r <= 1'b0;
+        w_held_r  <= 1'b0;
+        bvalid_r  <= 1'b1;
+        bresp_r   <= write_decode.mapped ? RESP_OKAY : RESP_SLVERR;
+      end else begin
+        if (aw_take) begin
+          aw_held_r <= 1'b1;
+          aw_addr_r <= i_axi_awaddr;
+        end
+        if (w_take) begin
+          w_held_r <= 1'b1;
+          w_data_r <= i_axi_wdata;
+          w_strb_r <= i_axi_wstrb;
+        end
+        if (bvalid_r && i_axi_bready) begin
+          bvalid_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_axi_bvalid = bvalid_r;
+  assign o_axi_bresp  = bresp_r;
+
+  // Route the write to its register
+  assign write_global = write_go & write_decode.in_global & write_decode.mapped;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      write_param[p] = write_go && write_decode.in_param && write_decode.mapped &&
+          (write_decode.port == PORT_W'(p));
+      write_counter[p] = write_go && write_decode.in_counter && write_decode.mapped &&
+          (write_decode.port == PORT_W'(p));
+    end
+  end
+
+  // Take one read, answer two clock cycles later
+  assign o_axi_arready = i_rst_n & ~read_busy_r;
+  assign ar_take = i_axi_arvalid & o_axi_arready;
+  assign read_decode = decode(ar_addr_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_busy_r <= 1'b0;
+      read_stage_r <= 1'b0;
+      ar_addr_r <= '0;
+      rvalid_r <= 1'b0;
+      rresp_r <= RESP_OKAY;
+      rdata_r <= '0;
+    end else begin
+      if (ar_take) begin
+        read_busy_r <= 1'b1;
+        read_stage_r <= 1'b1;
+        ar_addr_r <= i_axi_araddr;
+      end
+      if (read_stage_r) begin
+        read_stage_r <= 1'b0;
+        rvalid_r <= 1'b1;
+        rresp_r <= read_decode.mapped ? RESP_OKAY : RESP_SLVERR;
+        rdata_r <= read_decode.mapped ? read_value : '0;
+      end
+      if (rvalid_r && i_axi_rready) begin
+        rvalid_r <= 1'b0;
+        read_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_axi_rvalid = rvalid_r;
+  assign o_axi_rresp  = rresp_r;
+  assign o_axi_rdata  = rdata_r;
+
+  // Pad the per-port status inputs
+  always_comb begin
+    overflow_view = '0;
+    pending_view = '0;
+    refused_view = '0;
+    scaled_view = '0;
+    overflow_view[NUM_PORTS-1:0] = i_overflow_sticky;
+    pending_view[NUM_PORTS-1:0] = i_commit_pending;
+    refused_view[NUM_PORTS-1:0] = i_commit_refused;
+    scaled_view[NUM_PORTS-1:0] = i_commit_scaled;
+  end
+
+  // Select the read word
+  always_comb begin
+    read_value = '0;
+    if (read_decode.in_global) begin
+      case (read_decode.word)
+        WORD_ID: read_value = ID_VALUE;
+        WORD_CONFIG0: read_value = {19'd0, 5'(NUM_PORTS), 7'd0, VARIANT == VARIANT_GPON};
+        WORD_CONFIG1: read_value = {7'd0, 9'(ONUS_PER_PORT), 5'd0, 11'(TCONTS_PER_PORT)};
+        WORD_STATUS: read_value = {31'd0, i_init_done};
+        WORD_IRQ_STATUS: read_value = 32'(irq_status_r);
+        WORD_IRQ_ENABLE: read_value = 32'(irq_enable_r);
+        WORD_OVERFLOW_STICKY: read_value = 32'(overflow_view);
+        WORD_TBL_STATUS: read_value = {23'd0, tbl_overlap_r, engine_result, 3'd0, engine_busy};
+        WORD_COMMIT_PENDING: read_value = {i_commit_checking, 15'd0, pending_view};
+        WORD_COMMIT_REFUSED: read_value = 32'(refused_view);
+        WORD_COMMIT_SCALED: read_value = 32'(scaled_view);
+        default: begin
+          if (read_decode.word >= WORD_TBL_DATA0 && read_decode.word <= WORD_TBL_DATA3) begin
+            read_value = tbl_data_r[read_decode.word[1:0]];
+          end
+        end
+      endcase
+    end else if (read_decode.in_param) begin
+      read_value = param_view[read_decode.port][read_decode.word[3:0]];
+    end else if (read_decode.in_counter) begin
+      read_value = counter_view[read_decode.port][read_decode.word[3:0]];
+    end
+  end
+
+  // Raise interrupts, clear on a write of one
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      miss_any[p] = i_events[p].miss | i_replaced[p];
+      overrun_any[p] = i_events[p].overrun;
+      fifo_overflow_any[p] = i_events[p].fifo_overflow;
+      quiet_late_any[p] = i_events[p].late_quiet | i_quiet_late[p];
+    end
+  end
+
+  assign irq_set = {
+    |quiet_late_any, i_irq_scaled, i_irq_refused, |fifo_overflow_any, |overrun_any, |miss_any
+  };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      irq_enable_r <= '0;
+      overflow_clear_r <= '0;
+    end else begin
+      irq_status_r <= irq_status_r | irq_set;
+      overflow_clear_r <= '0;
+      if (write_global) begin
+        case (write_decode.word)
+          WORD_IRQ_STATUS: irq_status_r <= (irq_status_r & ~write_bits[IRQ_W-1:0]) | irq_set;
+          WORD_IRQ_ENABLE:
+          irq_enable_r <= (irq_enable_r & ~write_mask[IRQ_W-1:0]) | write_bits[IRQ_W-1:0];
+          WORD_OVERFLOW_STICKY: overflow_clear_r <= write_bits[NUM_PORTS-1:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign o_irq = |(irq_status_r & irq_enable_r);
+  assign o_overflow_clear = overflow_clear_r;
+
+  // Commit a port set
+  assign o_commit_valid = write_global & (write_decode.word == WORD_COMMIT);
+  assign o_commit_ports = write_bits[NUM_PORTS-1:0];
+
+  // Start a table command, or flag one written while busy
+  assign cmd_valid = write_global & (write_decode.word == WORD_TBL_CMD) & ~engine_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tbl_overlap_r <= 1'b0;
+      tbl_data_r <= '0;
+    end else begin
+      if (cmd_valid) begin
+        tbl_overlap_r <= 1'b0;
+      end else if (write_global && write_decode.word == WORD_TBL_CMD) begin
+        tbl_overlap_r <= 1'b1;
+      end
+
+      // Hold the data words while a command runs
+      if (engine_data_we) begin
+        tbl_data_r <= engine_data;
+      end else if (write_global && !engine_busy && write_decode.word >= WORD_TBL_DATA0 &&
+                   write_decode.word <= WORD_TBL_DATA3) begin
+        tbl_data_r[write_decode.word[1:0]] <= (tbl_data_r[write_decode.word[1:0]] & ~write_mask) |
+            write_bits;
+      end
+    end
+  end
+
+  cq_table_engine #(
+      .VARIANT        (VARIANT),
+      .NUM_PORTS      (NUM_PORTS),
+      .TCONTS_PER_PORT(TCONTS_PER_PORT),
+      .ONUS_PER_PORT  (ONUS_PER_PORT)
+  ) u_table_engine (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init_done      (i_init_done),
+      .i_cmd_valid      (cmd_valid),
+      .i_cmd_table      (write_bits[2:0]),
+      .i_cmd_op         (write_bits[5:4]),
+      .i_cmd_port       (write_bits[11:8]),
+      .i_cmd_index      (write_bits[25:16]),
+      .i_data           (tbl_data_r),
+      .o_busy           (engine_busy),
+      .o_result         (engine_result),
+      .o_data_we        (engine_data_we),
+      .o_data           (engine_data),
+      .i_shadow_busy    (i_shadow_busy),
+      .o_slot_req       (o_slot_req),
+      .o_slot_op        (o_slot_op),
+      .o_slot_shadow    (o_slot_shadow),
+      .o_slot_index     (o_slot_index),
+      .o_slot_wdata     (o_slot_wdata),
+      .i_slot_done      (i_slot_done),
+      .i_slot_rdata     (i_slot_rdata),
+      .o_map_req        (o_map_req),
+      .o_map_op         (o_map_op),
+      .o_map_alloc_id   (o_map_alloc_id),
+      .o_map_index      (o_map_index),
+      .i_map_done       (i_map_done),
+      .i_map_status     (i_map_status),
+      .i_map_index      (i_map_index),
+      .o_onu_we         (o_onu_we),
+      .o_onu_re         (o_onu_re),
+      .o_onu_addr       (o_onu_addr),
+      .o_onu_wdata      (o_onu_wdata),
+      .i_onu_rdata      (i_onu_rdata),
+      .o_sum_valid      (o_sum_valid),
+      .o_sum_port       (o_sum_port),
+      .o_sum_sub_fixed  (o_sum_sub_fixed),
+      .o_sum_sub_assured(o_sum_sub_assured),
+      .o_sum_add_fixed  (o_sum_add_fixed),
+      .o_sum_add_assured(o_sum_add_assured)
+  );
+
+  // Per-port registers and counters
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    localparam int ENGINE = p / PPE;
+
+    logic [31:0] param_merged;
+    logic arm;
+    logic deferred_hit;
+    logic list_hit;
+    logic [1:0] miss_count;
+    logic [31:0] latency_max_base;
+
+    assign param_merged = (param_view[p][write_decode.word[3:0]] & ~write_mask) | write_bits;
+    assign arm = write_param[p] && (write_decode.word[3:0] == PARAM_QUIET_WINDOW);
+
+    // Write the parameters
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        enable_r[p] <= 1'b0;
+        cycle_log2_r[p] <= '0;
+        setpoints_r[p] <= SETPOINTS_RESET;
+        gains_r[p] <= GAINS_RESET;
+        poll_r[p] <= POLL_RESET;
+        gaps01_r[p] <= '0;
+        gaps23_r[p] <= '0;
+        guarantee_r[p] <= GUARANTEE_RESET;
+        quiet_frame_r[p] <= '0;
+        quiet_window_r[p] <= '0;
+      end else if (write_param[p]) begin
+        case (write_decode.word[3:0])
+          PARAM_PORT_CTRL: begin
+            enable_r[p] <= param_merged[0];
+            cycle_log2_r[p] <= param_merged[5:4];
+          end
+          PARAM_SETPOINTS: setpoints_r[p] <= param_merged;
+          PARAM_GAINS: gains_r[p] <= param_merged;
+          PARAM_POLL: poll_r[p] <= param_merged[27:0];
+          PARAM_GAPS01: gaps01_r[p] <= param_merged;
+          PARAM_GAPS23: gaps23_r[p] <= param_merged;
+          PARAM_GUARANTEE: guarantee_r[p] <= param_merged[25:0];
+          PARAM_QUIET_FRAME: quiet_frame_r[p] <= param_merged[15:0];
+          PARAM_QUIET_WINDOW: quiet_window_r[p] <= param_merged;
+          default: ;
+        endcase
+      end
+    end
+
+    // Arm the quiet window, an arming write wins over the sequencer
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        quiet_armed_r[p] <= 1'b0;
+        quiet_applied_r[p] <= 1'b0;
+        quiet_late_r[p] <= 1'b0;
+      end else if (arm) begin
+        quiet_armed_r[p] <= 1'b1;
+        quiet_applied_r[p] <= 1'b0;
+        quiet_late_r[p] <= 1'b0;
+      end else if (i_quiet_applied[p]) begin
+        quiet_armed_r[p]   <= 1'b0;
+        quiet_applied_r[p] <= 1'b1;
+      end else if (i_quiet_late[p]) begin
+        quiet_armed_r[p] <= 1'b0;
+        quiet_late_r[p]  <= 1'b1;
+      end
+    end
+
+    // Count events and take list figures
+    assign deferred_hit = i_deferred_valid[ENGINE] && (i_deferred_port[ENGINE] == PORT_W'(p));
+    assign list_hit = i_list_done[ENGINE] && (i_list_port[ENGINE] == PORT_W'(p));
+    assign miss_count = {1'b0, i_events[p].miss} + {1'b0, i_replaced[p]};
+
+    // A latency arriving with the clearing write is kept
+    assign latency_max_base = (write_counter[p] && write_decode.word[3:0] == COUNTER_LATENCY_MAX) ?
+        '0 : latency_max_r[p];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        misses_r[p] <= '0;
+        overruns_r[p] <= '0;
+        fifo_overflows_r[p] <= '0;
+        unmapped_r[p] <= '0;
+        header_errors_r[p] <= '0;
+        lost_bursts_r[p] <= '0;
+        crc_errors_r[p] <= '0;
+        deferred_bursts_r[p] <= '0;
+        latency_last_r[p] <= '0;
+        latency_max_r[p] <= '0;
+        granted_units_r[p] <= '0;
+        capacity_units_r[p] <= '0;
+      end else begin
+        misses_r[p] <= misses_r[p] + 32'(miss_count);
+        overruns_r[p] <= overruns_r[p] + 32'(i_events[p].overrun);
+        fifo_overflows_r[p] <= fifo_overflows_r[p] + 32'(i_events[p].fifo_overflow);
+        unmapped_r[p] <= unmapped_r[p] + 32'(i_events[p].unmapped);
+        header_errors_r[p] <= header_errors_r[p] + 32'(i_events[p].header_error);
+        lost_bursts_r[p] <= lost_bursts_r[p] + 32'(i_events[p].lost_burst);
+        crc_errors_r[p] <= crc_errors_r[p] + 32'(i_events[p].crc_error);
+        if (deferred_hit) begin
+          deferred_bursts_r[p] <= deferred_bursts_r[p] + 32'(i_deferred_count[ENGINE]);
+        end
+        latency_max_r[p] <= latency_max_base;
+        if (i_latency_valid[p]) begin
+          latency_last_r[p] <= i_latency[p];
+          if (i_latency[p] > latency_max_base) begin
+            latency_max_r[p] <= i_latency[p];
+          end
+        end
+        if (list_hit) begin
+          granted_units_r[p]  <= i_list_granted[ENGINE];
+          capacity_units_r[p] <= i_list_capacity[ENGINE];
+        end
+      end
+    end
+
+    // Build the read views
+    always_comb begin
+      param_view[p] = '0;
+      param_view[p][PARAM_PORT_CTRL] = {26'd0, cycle_log2_r[p], 3'd0, enable_r[p]};
+      param_view[p][PARAM_SETPOINTS] = setpoints_r[p];
+      param_view[p][PARAM_GAINS] = gains_r[p];
+      param_view[p][PARAM_POLL] = {4'd0, poll_r[p]};
+      param_view[p][PARAM_GAPS01] = gaps01_r[p];
+      param_view[p][PARAM_GAPS23] = gaps23_r[p];
+      param_view[p][PARAM_GUARANTEE] = {6'd0, guarantee_r[p]};
+      param_view[p][PARAM_QUIET_FRAME] = {16'd0, quiet_frame_r[p]};
+      param_view[p][PARAM_QUIET_WINDOW] = quiet_window_r[p];
+      param_view[p][PARAM_QUIET_STATUS] = {
+        29'd0, quiet_late_r[p], quiet_applied_r[p], quiet_armed_r[p]
+      };
+    end
+
+    always_comb begin
+      counter_view[p] = '0;
+      counter_view[p][0] = misses_r[p];
+      counter_view[p][1] = overruns_r[p];
+      counter_view[p][2] = fifo_overflows_r[p];
+      counter_view[p][3] = unmapped_r[p];
+      counter_view[p][4] = header_errors_r[p];
+      counter_view[p][5] = lost_bursts_r[p];
+      counter_view[p][6] = crc_errors_r[p];
+      counter_view[p][7] = deferred_bursts_r[p];
+      counter_view[p][8] = latency_last_r[p];
+      counter_view[p][9] = latency_max_r[p];
+      counter_view[p][10] = granted_units_r[p];
+      counter_view[p][11] = capacity_units_r[p];
+      counter_view[p][12] = 32'(i_assured_scale[p]);
+      counter_view[p][13] = 32'(i_frame_number[p]);
+    end
+
+    // Drive the parameters
+    always_comb begin
+      o_port_cfg[p] = '0;
+      o_port_cfg[p].enable = enable_r[p];
+      o_port_cfg[p].cycle_log2 = cycle_log2_r[p];
+      o_port_cfg[p].idle_setpoint = setpoints_r[p][15:0];
+      o_port_cfg[p].saturation_setpoint = setpoints_r[p][31:16];
+      o_port_cfg[p].kp = gains_r[p][15:0];
+      o_port_cfg[p].ki = gains_r[p][31:16];
+      o_port_cfg[p].poll_size = poll_r[p][15:0];
+      o_port_cfg[p].poll_interval = poll_r[p][23:16];
+      o_port_cfg[p].stale_limit = poll_r[p][27:24];
+      o_port_cfg[p].gap = {gaps23_r[p], gaps01_r[p]};
+      o_port_cfg[p].surplus_reserve = guarantee_r[p][25:16];
+    end
+
+    assign o_guar_cap[p] = guarantee_r[p][15:0];
+    assign o_quiet[p] = '{
+            armed: quiet_armed_r[p],
+            frame: quiet_frame_r[p],
+            start: quiet_window_r[p][15:0],
+            length: quiet_window_r[p][31:16]
+        };
+  end
+
+  for (genvar p = NUM_PORTS; p < MAX_PORTS; p++) begin : g_pad
+    assign param_view[p]   = '0;
+    assign counter_view[p] = '0;
+  end
+
+`ifndef SYNTHESIS
+  // Readies low in reset
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_awready && !o_axi_wready && !o_axi_arready);
+
+  // Responses held and stable until taken
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_bvalid && !i_axi_bready |=> o_axi_bvalid && $stable(
+      o_axi_bresp
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_rvalid && !i_axi_rready |=> o_axi_rvalid && $stable(
+      o_axi_rresp
+  ) && $stable(
+      o_axi_rdata
+  ));
+
+  // Requests held and stable until accepted
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axi_awvalid && !o_axi_awready |=> i_axi_awvalid && $stable(
+      i_axi_awaddr
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axi_wvalid && !o_axi_wready |=> i_axi_wvalid && $stable(
+      i_axi_wdata
+  ) && $stable(
+      i_axi_wstrb
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axi_arvalid && !o_axi_arready |=> i_axi_arvalid && $stable(
+      i_axi_araddr
+  ));
+
+  // One write and one read at a time
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_bvalid |-> !o_axi_awready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_rvalid |-> !o_axi_arready);
+
+  // No unknown control
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_axi_awvalid, i_axi_wvalid, i_axi_bready, i_axi_arvalid, i_axi_rready}
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,622 @@
+// Indirect table access engine
+
+module cq_table_engine
+  import cq_pkg::*;
+#(
+    parameter int VARIANT = VARIANT_XGS,
+    parameter int NUM_PORTS = 8,
+    parameter int TCONTS_PER_PORT = 1024,
+    parameter int ONUS_PER_PORT = 256
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_init_done,
+
+    input  logic               i_cmd_valid,
+    input  logic [        2:0] i_cmd_table,
+    input  logic [        1:0] i_cmd_op,
+    input  logic [ PORT_W-1:0] i_cmd_port,
+    input  logic [LOCAL_W-1:0] i_cmd_index,
+    input  logic [      127:0] i_data,
+    output logic               o_busy,
+    output logic [        3:0] o_result,
+    output logic               o_data_we,
+    output logic [      127:0] o_data,
+
+    input logic [NUM_PORTS-1:0] i_shadow_busy,
+
+    output logic        [1:0]                                                      o_slot_req,
+    output cq_slot_op_e [1:0]                                                      o_slot_op,
+    output logic        [1:0]                                                      o_slot_shadow,
+    output logic        [1:0][$clog2(NUM_PORTS / 2) + $clog2(TCONTS_PER_PORT)-1:0] o_slot_index,
+    output logic        [1:0][                                              127:0] o_slot_wdata,
+    input  logic        [1:0]                                                      i_slot_done,
+    input  logic        [1:0][                                              127:0] i_slot_rdata,
+
+    output logic           [ NUM_PORTS-1:0]              o_map_req,
+    output cq_map_op_e                                   o_map_op,
+    output logic           [ALLOC_ID_W-1:0]              o_map_alloc_id,
+    output logic           [   LOCAL_W-1:0]              o_map_index,
+    input  logic           [ NUM_PORTS-1:0]              i_map_done,
+    input  cq_map_status_e [ NUM_PORTS-1:0]              i_map_status,
+    input  logic           [ NUM_PORTS-1:0][LOCAL_W-1:0] i_map_index,
+
+    output logic [1:0] o_onu_we,
+    output logic [1:0] o_onu_re,
+    output logic [(NUM_PORTS > 2 ? $clog2(
+NUM_PORTS / 2
+) : 1) + $clog2(
+ONUS_PER_PORT
+)-1:0] o_onu_addr,
+    output cq_onu_cfg_t o_onu_wdata,
+    input cq_onu_cfg_t [1:0] i_onu_rdata,
+
+    output logic              o_sum_valid,
+    output logic [PORT_W-1:0] o_sum_port,
+    output logic [UNIT_W-1:0] o_sum_sub_fixed,
+    output logic [UNIT_W-1:0] o_sum_sub_assured,
+    output logic [UNIT_W-1:0] o_sum_add_fixed,
+    output logic [UNIT_W-1:0] o_sum_add_assured
+);
+
+  localparam int PPE = NUM_PORTS / 2;
+  localparam int LIDX_W = $clog2(TCONTS_PER_PORT);
+  localparam int EIDX_W = $clog2(PPE) + LIDX_W;
+  localparam int PIE_W = PPE > 1 ? $clog2(PPE) : 1;
+  localparam int OIDX_W = $clog2(ONUS_PER_PORT);
+  localparam int ONU_ADDR_W = PIE_W + OIDX_W;
+  localparam int DATA_W = 128;
+  localparam logic [UNIT_W-1:0] MAX_GRANT = UNIT_W'(max_grant(VARIANT));
+
+  // Result codes
+  localparam logic [3:0] RESULT_DONE = 4'd0;
+  localparam logic [3:0] RESULT_BUSY = 4'd1;
+  localparam logic [3:0] RESULT_MAP_FULL = 4'd2;
+  localparam logic [3:0] RESULT_MAP_DUPLICATE = 4'd3;
+  localparam logic [3:0] RESULT_MAP_NOT_FOUND = 4'd4;
+  localparam logic [3:0] RESULT_FIXED_SIZE = 4'd5;
+  localparam logic [3:0] RESULT_BAD_COMMAND = 4'd6;
+
+  // Tables
+  localparam logic [2:0] TABLE_SHADOW = 3'd0;
+  localparam logic [2:0] TABLE_ACTIVE = 3'd1;
+  localparam logic [2:0] TABLE_STATE = 3'd2;
+  localparam logic [2:0] TABLE_MAP = 3'd3;
+  localparam logic [2:0] TABLE_ONU = 3'd4;
+  localparam logic [2:0] TABLE_DEACTIVATE = 3'd5;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_CHECK,
+    ST_READ_SHADOW,
+    ST_WRITE_SHADOW,
+    ST_READ_ACTIVE,
+    ST_CLEAR_ACTIVE,
+    ST_CLEAR_SHADOW,
+    ST_CLEAR_STATE,
+    ST_READ_STATE,
+    ST_MAP,
+    ST_MAP_WAIT,
+    ST_ONU_READ,
+    ST_ONU_CAPTURE
+  } state_e;
+
+  // Command
+  state_e state_r;
+  state_e state_nxt;
+  logic [2:0] table_r;
+  logic [1:0] op_r;
+  logic [PORT_W-1:0] port_r;
+  logic [LOCAL_W-1:0] index_r;
+  logic engine_r;
+  logic engine_nxt;
+  logic [3:0] result_r;
+  logic [3:0] result_nxt;
+  logic finish;
+
+  // Decoded command
+  logic is_shadow_read;
+  logic is_shadow_write;
+  logic is_active_read;
+  logic is_state_read;
+  logic is_map;
+  logic is_onu_read;
+  logic is_onu_write;
+  logic is_deactivate;
+  logic known;
+  logic port_ok;
+  logic index_ok;
+  logic [PORT_W-1:0] port_in_engine;
+  cq_sla_t new_entry;
+  logic shadow_busy;
+
+  // Engine slot
+  logic slot_req_r;
+  logic slot_req_nxt;
+  cq_slot_op_e slot_op_r;
+  cq_slot_op_e slot_op_nxt;
+  logic slot_shadow_r;
+  logic slot_shadow_nxt;
+  logic [EIDX_W-1:0] slot_index_r;
+  logic [EIDX_W-1:0] slot_index_nxt;
+  logic [DATA_W-1:0] slot_wdata_r;
+  logic [DATA_W-1:0] slot_wdata_nxt;
+  logic slot_done;
+  // The widest entry leaves the top bits of the slot bus unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DATA_W-1:0] slot_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cq_sla_t slot_entry;
+  cq_sla_t entry_r;
+  cq_sla_t cleared_entry;
+
+  // Map update
+  logic map_req_r;
+  logic map_start;
+  logic map_done;
+  cq_map_op_e map_op_r;
+  cq_map_op_e map_op_nxt;
+  logic [ALLOC_ID_W-1:0] map_alloc_id_r;
+  cq_map_status_e map_status;
+  logic [LOCAL_W-1:0] map_index;
+  logic [3:0] map_result;
+  logic [3:0] map_result_r;
+
+  // ONU config
+  logic onu_we_r;
+  logic onu_we_nxt;
+  logic onu_re_r;
+  logic onu_re_nxt;
+  logic [ONU_ADDR_W-1:0] onu_addr_r;
+  cq_onu_cfg_t onu_rdata;
+
+  // Sum update
+  logic sum_valid_r;
+  logic sum_valid_nxt;
+  logic [UNIT_W-1:0] sum_sub_fixed_r;
+  logic [UNIT_W-1:0] sum_sub_fixed_nxt;
+  logic [UNIT_W-1:0] sum_sub_assured_r;
+  logic [UNIT_W-1:0] sum_sub_assured_nxt;
+  logic [UNIT_W-1:0] sum_add_fixed_r;
+  logic [UNIT_W-1:0] sum_add_fixed_nxt;
+  logic [UNIT_W-1:0] sum_add_assured_r;
+  logic [UNIT_W-1:0] sum_add_assured_nxt;
+
+  // Data write-back
+  logic data_we;
+  logic [DATA_W-1:0] data_value;
+
+  if (NUM_PORTS < 2 || NUM_PORTS > MAX_PORTS || NUM_PORTS % 2 != 0) begin : g_ports_check
+    $error("cq_table_engine needs an even NUM_PORTS from 2 to MAX_PORTS");
+  end
+
+  // Decode the command
+  assign is_shadow_read = (table_r == TABLE_SHADOW) && (op_r == 2'd0);
+  assign is_shadow_write = (table_r == TABLE_SHADOW) && (op_r == 2'd1);
+  assign is_active_read = (table_r == TABLE_ACTIVE) && (op_r == 2'd0);
+  assign is_state_read = (table_r == TABLE_STATE) && (op_r == 2'd0);
+  assign is_map = (table_r == TABLE_MAP) && (op_r != 2'd3);
+  assign is_onu_read = (table_r == TABLE_ONU) && (op_r == 2'd0);
+  assign is_onu_write = (table_r == TABLE_ONU) && (op_r == 2'd1);
+  assign is_deactivate = (table_r == TABLE_DEACTIVATE) && (op_r == 2'd1);
+  assign known = is_shadow_read | is_shadow_write | is_active_read | is_state_read | is_map |
+      is_onu_read | is_onu_write | is_deactivate;
+
+  // Check the port and the index against the build
+  assign port_ok = {1'b0, port_r} < (PORT_W + 1)'(NUM_PORTS);
+
+  always_comb begin
+    index_ok = 1'b1;
+    if (is_onu_read || is_onu_write) begin
+      index_ok = {1'b0, index_r} < (LOCAL_W + 1)'(ONUS_PER_PORT);
+    end else if (!is_map || map_op_nxt == MAP_INSERT) begin
+      index_ok = {1'b0, index_r} < (LOCAL_W + 1)'(TCONTS_PER_PORT);
+    end
+  end
+
+  // Place the port in its engine
+  assign engine_nxt = {1'b0, port_r} >= (PORT_W + 1)'(PPE);
+  assign port_in_engine = engine_nxt ? port_r - PORT_W'(PPE) : port_r;
+
+  always_comb begin
+    shadow_busy = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_r == PORT_W'(p)) shadow_busy = i_shadow_busy[p];
+    end
+  end
+
+  assign new_entry  = cq_sla_t'(i_data[SLA_W-1:0]);
+
+  // Take the slot answer of the command's engine
+  assign slot_done  = slot_req_r & i_slot_done[engine_r];
+  assign slot_rdata = i_slot_rdata[engine_r];
+  assign slot_entry = cq_sla_t'(slot_rdata[SLA_W-1:0]);
+
+  always_comb begin
+    cleared_entry = entry_r;
+    cleared_entry.active = 1'b0;
+  end
+
+  // Map operation of the command
+  always_comb begin
+    map_op_nxt = MAP_DELETE;
+    if (table_r == TABLE_MAP) begin
+      case (op_r)
+        2'd0: map_op_nxt = MAP_LOOKUP;
+        2'd1: map_op_nxt = MAP_INSERT;
+        default: map_op_nxt = MAP_DELETE;
+      endcase
+    end
+  end
+
+  always_comb begin
+    map_done   = 1'b0;
+    map_status = MAP_OK;
+    map_index  = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_r == PORT_W'(p)) begin
+        map_done   = map_req_r & i_map_done[p];
+        map_status = i_map_status[p];
+        map_index  = i_map_index[p];
+      end
+    end
+  end
+
+  always_comb begin
+    case (map_status)
+      MAP_FULL: map_result = RESULT_MAP_FULL;
+      MAP_DUPLICATE: map_result = RESULT_MAP_DUPLICATE;
+      MAP_NOT_FOUND: map_result = RESULT_MAP_NOT_FOUND;
+      default: map_result = RESULT_DONE;
+    endcase
+  end
+
+  assign onu_rdata = i_onu_rdata[engine_r];
+
+  // Sequence the command
+  always_comb begin
+    state_nxt = state_r;
+    result_nxt = result_r;
+    finish = 1'b0;
+    map_start = 1'b0;
+    slot_req_nxt = slot_req_r;
+    slot_op_nxt = slot_op_r;
+    slot_shadow_nxt = slot_shadow_r;
+    slot_index_nxt = slot_index_r;
+    slot_wdata_nxt = slot_wdata_r;
+    onu_we_nxt = 1'b0;
+    onu_re_nxt = 1'b0;
+    sum_valid_nxt = 1'b0;
+    sum_sub_fixed_nxt = sum_sub_fixed_r;
+    sum_sub_assured_nxt = sum_sub_assured_r;
+    sum_add_fixed_nxt = sum_add_fixed_r;
+    sum_add_assured_nxt = sum_add_assured_r;
+    data_we = 1'b0;
+    data_value = i_data;
+
+    case (state_r)
+      ST_IDLE: begin
+        if (i_cmd_valid) state_nxt = ST_CHECK;
+      end
+
+      // Refuse or dispatch
+      ST_CHECK: begin
+        slot_index_nxt = EIDX_W'({port_in_engine, index_r[LIDX_W-1:0]});
+        if (!i_init_done) begin
+          finish = 1'b1;
+          result_nxt = RESULT_BUSY;
+        end else if (!known || !port_ok || !index_ok) begin
+          finish = 1'b1;
+          result_nxt = RESULT_BAD_COMMAND;
+        end else if (is_shadow_write && new_entry.fixed_size > MAX_GRANT) begin
+          finish = 1'b1;
+          result_nxt = RESULT_FIXED_SIZE;
+        end else if (is_shadow_write && shadow_busy) begin
+          finish = 1'b1;
+          result_nxt = RESULT_BUSY;
+        end else if (is_shadow_read || is_shadow_write) begin
+          state_nxt = ST_READ_SHADOW;
+        end else if (is_active_read) begin
+          state_nxt = ST_READ_ACTIVE;
+        end else if (is_state_read) begin
+          state_nxt = ST_READ_STATE;
+        end else if (is_map) begin
+          state_nxt = ST_MAP;
+          map_start = 1'b1;
+        end else if (is_onu_read) begin
+          state_nxt  = ST_ONU_READ;
+          onu_re_nxt = 1'b1;
+        end else if (is_onu_write) begin
+          finish = 1'b1;
+          result_nxt = RESULT_DONE;
+          onu_we_nxt = 1'b1;
+        end else begin
+          state_nxt = ST_READ_ACTIVE;
+          map_start = 1'b1;
+        end
+      end
+
+      ST_READ_SHADOW, ST_READ_ACTIVE, ST_READ_STATE: begin
+        if (!slot_req_r) begin
+          slot_req_nxt = 1'b1;
+          slot_op_nxt = (state_r == ST_READ_STATE) ? SLOT_STATE_READ : SLOT_SLA_READ;
+          slot_shadow_nxt = state_r == ST_READ_SHADOW;
+        end else if (slot_done) begin
+          slot_req_nxt = 1'b0;
+          if (is_shadow_write) begin
+            state_nxt = ST_WRITE_SHADOW;
+          end else if (is_deactivate) begin
+            state_nxt = (state_r == ST_READ_ACTIVE) ? ST_CLEAR_ACTIVE : ST_CLEAR_SHADOW;
+          end else begin
+            finish = 1'b1;
+            result_nxt = RESULT_DONE;
+            data_we = 1'b1;
+            data_value = (state_r == ST_READ_STATE) ? DATA_W'(slot_rdata[STATE_W-1:0]) :
+                DATA_W'(slot_rdata[SLA_W-1:0]);
+          end
+        end
+      end
+
+      // Recheck the commit window after the read, then send the sums with the write
+      ST_WRITE_SHADOW: begin
+        if (!slot_req_r) begin
+          if (shadow_busy) begin
+            finish = 1'b1;
+            result_nxt = RESULT_BUSY;
+          end else begin
+            slot_req_nxt = 1'b1;
+            slot_op_nxt = SLOT_SLA_WRITE;
+            slot_shadow_nxt = 1'b1;
+            slot_wdata_nxt = DATA_W'(new_entry);
+            sum_valid_nxt = 1'b1;
+            sum_sub_fixed_nxt = entry_r.active ? entry_r.fixed_size : '0;
+            sum_sub_assured_nxt = entry_r.active ? entry_r.assured : '0;
+            sum_add_fixed_nxt = new_entry.active ? new_entry.fixed_size : '0;
+            sum_add_assured_nxt = new_entry.active ? new_entry.assured : '0;
+          end
+        end else if (slot_done) begin
+          slot_req_nxt = 1'b0;
+          finish = 1'b1;
+          result_nxt = RESULT_DONE;
+        end
+      end
+
+      ST_CLEAR_ACTIVE, ST_CLEAR_SHADOW: begin
+        if (!slot_req_r) begin
+          slot_req_nxt = 1'b1;
+          slot_op_nxt = SLOT_SLA_WRITE;
+          slot_shadow_nxt = state_r == ST_CLEAR_SHADOW;
+          slot_wdata_nxt = DATA_W'(cleared_entry);
+          if (state_r == ST_CLEAR_SHADOW) begin
+            sum_valid_nxt = 1'b1;
+            sum_sub_fixed_nxt = entry_r.active ? entry_r.fixed_size : '0;
+            sum_sub_assured_nxt = entry_r.active ? entry_r.assured : '0;
+            sum_add_fixed_nxt = '0;
+            sum_add_assured_nxt = '0;
+          end
+        end else if (slot_done) begin
+          slot_req_nxt = 1'b0;
+          state_nxt = (state_r == ST_CLEAR_ACTIVE) ? ST_READ_SHADOW : ST_CLEAR_STATE;
+        end
+      end
+
+      ST_CLEAR_STATE: begin
+        if (!slot_req_r) begin
+          slot_req_nxt = 1'b1;
+          slot_op_nxt = SLOT_STATE_WRITE;
+          slot_shadow_nxt = 1'b0;
+          slot_wdata_nxt = '0;
+        end else if (slot_done) begin
+          slot_req_nxt = 1'b0;
+          state_nxt = ST_MAP_WAIT;
+        end
+      end
+
+      // Finish a deactivation with the result of its delete
+      ST_MAP_WAIT: begin
+        if (!map_req_r) begin
+          finish = 1'b1;
+          result_nxt = map_result_r;
+        end
+      end
+
+      ST_MAP: begin
+        if (map_done) begin
+          finish = 1'b1;
+          result_nxt = map_result;
+          if (op_r == 2'd0) begin
+            data_we = 1'b1;
+            data_value[31:0] = '0;
+            data_value[ALLOC_ID_W-1:0] = map_alloc_id_r;
+            if (map_status == MAP_OK) begin
+              data_value[31] = 1'b1;
+              data_value[16+:LOCAL_W] = map_index;
+            end
+          end
+        end
+      end
+
+      ST_ONU_READ: begin
+        state_nxt = ST_ONU_CAPTURE;
+      end
+
+      ST_ONU_CAPTURE: begin
+        finish = 1'b1;
+        result_nxt = RESULT_DONE;
+        data_we = 1'b1;
+        data_value = {125'd0, onu_rdata.ploam_request, onu_rdata.profile};
+      end
+
+      default: begin
+        state_nxt = ST_IDLE;
+      end
+    endcase
+
+    if (finish) state_nxt = ST_IDLE;
+  end
+
+  // Command and step registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      table_r <= '0;
+      op_r <= '0;
+      port_r <= '0;
+      index_r <= '0;
+      engine_r <= 1'b0;
+      result_r <= RESULT_DONE;
+      entry_r <= '0;
+    end else begin
+      state_r  <= state_nxt;
+      result_r <= result_nxt;
+      if (state_r == ST_IDLE && i_cmd_valid) begin
+        table_r <= i_cmd_table;
+        op_r <= i_cmd_op;
+        port_r <= i_cmd_port;
+        index_r <= i_cmd_index;
+      end
+      if (state_r == ST_CHECK) begin
+        engine_r <= engine_nxt;
+      end
+      if (slot_done) begin
+        entry_r <= slot_entry;
+      end
+    end
+  end
+
+  // Slot, ONU and sum registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_req_r <= 1'b0;
+      slot_op_r <= SLOT_SLA_READ;
+      slot_shadow_r <= 1'b0;
+      slot_index_r <= '0;
+      slot_wdata_r <= '0;
+      onu_we_r <= 1'b0;
+      onu_re_r <= 1'b0;
+      onu_addr_r <= '0;
+      sum_valid_r <= 1'b0;
+      sum_sub_fixed_r <= '0;
+      sum_sub_assured_r <= '0;
+      sum_add_fixed_r <= '0;
+      sum_add_assured_r <= '0;
+    end else begin
+      slot_req_r <= slot_req_nxt;
+      slot_op_r <= slot_op_nxt;
+      slot_shadow_r <= slot_shadow_nxt;
+      slot_index_r <= slot_index_nxt;
+      slot_wdata_r <= slot_wdata_nxt;
+      onu_we_r <= onu_we_nxt;
+      onu_re_r <= onu_re_nxt;
+      if (state_r == ST_CHECK) begin
+        onu_addr_r <= ONU_ADDR_W'({port_in_engine, index_r[OIDX_W-1:0]});
+      end
+      sum_valid_r <= sum_valid_nxt;
+      sum_sub_fixed_r <= sum_sub_fixed_nxt;
+      sum_sub_assured_r <= sum_sub_assured_nxt;
+      sum_add_fixed_r <= sum_add_fixed_nxt;
+      sum_add_assured_r <= sum_add_assured_nxt;
+    end
+  end
+
+  // Map request, held until done
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      map_req_r <= 1'b0;
+      map_op_r <= MAP_LOOKUP;
+      map_alloc_id_r <= '0;
+      map_result_r <= RESULT_DONE;
+    end else begin
+      if (map_start) begin
+        map_req_r <= 1'b1;
+        map_op_r <= map_op_nxt;
+        map_alloc_id_r <= i_data[ALLOC_ID_W-1:0];
+      end else if (map_done) begin
+        map_req_r <= 1'b0;
+        map_result_r <= map_result;
+      end
+    end
+  end
+
+  // Outputs
+  assign o_busy = state_r != ST_IDLE;
+  assign o_result = result_r;
+  assign o_data_we = data_we;
+  assign o_data = data_value;
+
+  assign o_slot_req = {slot_req_r & engine_r, slot_req_r & ~engine_r};
+  assign o_slot_op = {slot_op_r, slot_op_r};
+  assign o_slot_shadow = {slot_shadow_r, slot_shadow_r};
+  assign o_slot_index = {slot_index_r, slot_index_r};
+  assign o_slot_wdata = {slot_wdata_r, slot_wdata_r};
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_map_req[p] = map_req_r && (port_r == PORT_W'(p));
+    end
+  end
+  assign o_map_op = map_op_r;
+  assign o_map_alloc_id = map_alloc_id_r;
+  assign o_map_index = index_r;
+
+  assign o_onu_we = {onu_we_r & engine_r, onu_we_r & ~engine_r};
+  assign o_onu_re = {onu_re_r & engine_r, onu_re_r & ~engine_r};
+  assign o_onu_addr = onu_addr_r;
+  assign o_onu_wdata.profile = i_data[PROFILE_W-1:0];
+  assign o_onu_wdata.ploam_request = i_data[PROFILE_W];
+
+  assign o_sum_valid = sum_valid_r;
+  assign o_sum_port = port_r;
+  assign o_sum_sub_fixed = sum_sub_fixed_r;
+  assign o_sum_sub_assured = sum_sub_assured_r;
+  assign o_sum_add_fixed = sum_add_fixed_r;
+  assign o_sum_add_assured = sum_add_assured_r;
+
+`ifndef SYNTHESIS
+  // Slot requests held and stable until done
+  for (genvar e = 0; e < 2; e++) begin : g_slot_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_slot_req[e] && !i_slot_done[e] |=> o_slot_req[e] && $stable(
+        o_slot_op[e]
+    ) && $stable(
+        o_slot_shadow[e]
+    ) && $stable(
+        o_slot_index[e]
+    ) && $stable(
+        o_slot_wdata[e]
+    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_done[e] |-> o_slot_req[e]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_onu_re[e] |=> !$isunknown(
+        i_onu_rdata[e]
+    ));
+  end
+
+  // Map requests held and stable until done
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_map_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_map_req[p] && !i_map_done[p] |=> o_map_req[p] && $stable(
+        o_map_op
+    ) && $stable(
+        o_map_alloc_id
+    ) && $stable(
+        o_map_index
+    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_map_done[p] |-> o_map_req[p]);
+  end
+
+  // One request of each kind at a time
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_slot_req));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_map_req));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_onu_we, o_onu_re}));
+
+  // Commands only while idle, and a started command ends
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> !o_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |=> o_busy);
+
+  // No unknown control
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_cmd_valid, i_slot_done, i_map_done}
+  ));
+`endif
+
+endmodule
