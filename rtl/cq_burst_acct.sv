@@ -1,0 +1,354 @@
+// Descriptor queue and allocation accounting
+
+module cq_burst_acct
+  import cq_pkg::*;
+#(
+    parameter int ID_W = 14
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_init_done,
+    input  logic                         i_desc_valid,
+    input  logic           [   ID_W-1:0] i_desc_alloc_id,
+    input  logic           [ UNIT_W-1:0] i_desc_length,
+    input  logic                         i_desc_idle,
+    input  logic                         i_desc_header_error,
+    input  logic                         i_desc_burst_start,
+    input  logic                         i_desc_burst_end,
+    input  logic                         i_desc_lost,
+    output logic                         o_lookup_valid,
+    output logic           [   ID_W-1:0] o_lookup_alloc_id,
+    input  logic                         i_lookup_valid,
+    input  logic                         i_lookup_found,
+    input  logic           [LOCAL_W-1:0] i_lookup_index,
+    output logic                         o_update_valid,
+    output cq_obs_update_t               o_update,
+    input  logic                         i_update_ready,
+    output logic                         o_overflow_sticky,
+    input  logic                         i_overflow_clear,
+    output logic                         o_fifo_overflow,
+    output logic                         o_unmapped,
+    output logic                         o_header_error,
+    output logic                         o_lost_burst
+);
+
+  // Allocations opened and not yet sent, which bounds both pairing queues
+  localparam int PENDING_LIMIT = 4;
+  localparam int PENDING_W = $clog2(PENDING_LIMIT + 1);
+  localparam logic [PENDING_W-1:0] PENDING_FULL = PENDING_W'(PENDING_LIMIT);
+  localparam logic [UNIT_W-1:0] UNIT_MAX = '1;
+
+  // One queued descriptor
+  typedef struct packed {
+    logic [ID_W-1:0]   alloc_id;
+    logic [UNIT_W-1:0] length;
+    logic              idle;
+    logic              header_error;
+    logic              burst_start;
+    logic              burst_end;
+    logic              lost;
+    logic              overflow_mark;
+  } descriptor_t;
+
+  localparam int DESCRIPTOR_W = $bits(descriptor_t);
+
+  // One closed allocation
+  typedef struct packed {
+    logic [UNIT_W-1:0] data_units;
+    logic [UNIT_W-1:0] idle_units;
+    logic              invalid;
+  } closed_t;
+
+  localparam int CLOSED_W = $bits(closed_t);
+
+  // One lookup answer
+  typedef struct packed {
+    logic               found;
+    logic [LOCAL_W-1:0] index;
+  } answer_t;
+
+  localparam int ANSWER_W = $bits(answer_t);
+
+  // Descriptor queue
+  descriptor_t queue_in;
+  descriptor_t head;
+  logic [DESCRIPTOR_W-1:0] head_bits;
+  logic queue_full;
+  // The queue depth is only watched through full and empty
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  logic [$clog2(PENDING_LIMIT+1)-1:0] closed_count;
+  logic [$clog2(PENDING_LIMIT+1)-1:0] answer_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic queue_empty;
+  logic queue_push;
+  logic queue_pop;
+  logic drop;
+  logic drop_pending_r;
+  logic overflow_sticky_r;
+
+  // Open allocation
+  logic open_r;
+  logic [ID_W-1:0] open_id_r;
+  closed_t open_sum_r;
+  closed_t head_sum;
+  logic head_opens;
+  logic close_previous;
+  logic take;
+  logic open_new;
+  logic close_own;
+  logic [UNIT_W:0] data_wide;
+  logic [UNIT_W:0] idle_wide;
+  logic [UNIT_W-1:0] counted_data;
+  logic [UNIT_W-1:0] counted_idle;
+
+  // Lookup and pairing
+  logic [PENDING_W-1:0] pending_r;
+  logic lookup_valid_r;
+  logic [ID_W-1:0] lookup_id_r;
+  logic closed_push;
+  closed_t closed_in;
+  closed_t closed_head;
+  logic [CLOSED_W-1:0] closed_head_bits;
+  logic closed_full;
+  logic closed_empty;
+  answer_t answer_in;
+  answer_t answer_head;
+  logic [ANSWER_W-1:0] answer_head_bits;
+  logic answer_full;
+  logic answer_empty;
+  logic pair_ready;
+  logic pair_pop;
+
+  // Event pulses
+  logic fifo_overflow_r;
+  logic unmapped_r;
+  logic header_error_r;
+  logic lost_burst_r;
+
+  // Queue descriptors after the init sweep
+  assign queue_push = i_desc_valid & i_init_done;
+  assign drop = queue_push & queue_full;
+
+  assign queue_in = '{
+          alloc_id: i_desc_alloc_id,
+          length: i_desc_length,
+          idle: i_desc_idle,
+          header_error: i_desc_header_error,
+          burst_start: i_desc_burst_start,
+          burst_end: i_desc_burst_end,
+          lost: i_desc_lost,
+          overflow_mark: drop_pending_r
+      };
+
+  cq_fifo #(
+      .WIDTH(DESCRIPTOR_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (queue_push),
+      .i_data (queue_in),
+      .o_full (queue_full),
+      .i_pop  (queue_pop),
+      .o_data (head_bits),
+      .o_empty(queue_empty),
+      .o_count(queue_count)
+  );
+
+  assign head = descriptor_t'(head_bits);
+
+  // Remember a drop for the next accepted descriptor
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_pending_r <= 1'b0;
+      overflow_sticky_r <= 1'b0;
+    end else begin
+      if (drop) begin
+        drop_pending_r <= 1'b1;
+      end else if (queue_push) begin
+        drop_pending_r <= 1'b0;
+      end
+      if (drop) begin
+        overflow_sticky_r <= 1'b1;
+      end else if (i_overflow_clear) begin
+        overflow_sticky_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_overflow_sticky = overflow_sticky_r;
+
+  // Step the head descriptor
+  // A descriptor that opens an allocation while another is open first closes the old one in a
+  // clock cycle of its own and stays at the head, so every clock cycle closes at most one.
+  assign head_opens = ~open_r | (head.alloc_id != open_id_r) | head.burst_start;
+  assign close_previous = ~queue_empty & open_r & head_opens;
+  assign take = ~queue_empty & ~close_previous & (open_r | (pending_r != PENDING_FULL));
+  assign open_new = take & ~open_r;
+  assign close_own = take & (head.burst_end | head.lost);
+  assign queue_pop = take;
+
+  // Count the head descriptor into its allocation
+  always_comb begin
+    counted_data = '0;
+    counted_idle = '0;
+    if (!head.header_error && !head.lost) begin
+      if (head.idle) begin
+        counted_idle = head.length;
+      end else begin
+        counted_data = head.length;
+      end
+    end
+    if (open_r) begin
+      data_wide = {1'b0, open_sum_r.data_units} + {1'b0, counted_data};
+      idle_wide = {1'b0, open_sum_r.idle_units} + {1'b0, counted_idle};
+      head_sum.invalid = open_sum_r.invalid;
+    end else begin
+      data_wide = {1'b0, counted_data};
+      idle_wide = {1'b0, counted_idle};
+      head_sum.invalid = 1'b0;
+    end
+    head_sum.data_units = data_wide[UNIT_W] ? UNIT_MAX : data_wide[UNIT_W-1:0];
+    head_sum.idle_units = idle_wide[UNIT_W] ? UNIT_MAX : idle_wide[UNIT_W-1:0];
+    head_sum.invalid = head_sum.invalid | head.header_error | head.lost | head.overflow_mark;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= 1'b0;
+    end else if (close_previous) begin
+      open_r <= 1'b0;
+    end else if (take) begin
+      open_r <= ~close_own;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      open_id_r  <= head.alloc_id;
+      open_sum_r <= head_sum;
+    end
+  end
+
+  // Issue one lookup per allocation
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_valid_r <= 1'b0;
+    end else begin
+      lookup_valid_r <= open_new;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (open_new) begin
+      lookup_id_r <= head.alloc_id;
+    end
+  end
+
+  assign o_lookup_valid = lookup_valid_r;
+  assign o_lookup_alloc_id = lookup_id_r;
+
+  // Queue closed allocations and lookup answers in allocation order
+  assign closed_push = close_previous | close_own;
+  assign closed_in = close_previous ? open_sum_r : head_sum;
+
+  cq_fifo #(
+      .WIDTH(CLOSED_W),
+      .DEPTH(PENDING_LIMIT)
+  ) u_closed (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (closed_push),
+      .i_data (closed_in),
+      .o_full (closed_full),
+      .i_pop  (pair_pop),
+      .o_data (closed_head_bits),
+      .o_empty(closed_empty),
+      .o_count(closed_count)
+  );
+
+  assign closed_head = closed_t'(closed_head_bits);
+  assign answer_in   = '{found: i_lookup_found, index: i_lookup_index};
+
+  cq_fifo #(
+      .WIDTH(ANSWER_W),
+      .DEPTH(PENDING_LIMIT)
+  ) u_answer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_lookup_valid),
+      .i_data (answer_in),
+      .o_full (answer_full),
+      .i_pop  (pair_pop),
+      .o_data (answer_head_bits),
+      .o_empty(answer_empty),
+      .o_count(answer_count)
+  );
+
+  assign answer_head = answer_t'(answer_head_bits);
+
+  // Send mapped allocations and count the others
+  assign pair_ready = ~closed_empty & ~answer_empty;
+  assign o_update_valid = pair_ready & answer_head.found;
+  assign pair_pop = pair_ready & (~answer_head.found | i_update_ready);
+
+  assign o_update = '{
+          index: answer_head.index,
+          data_units: closed_head.data_units,
+          idle_units: closed_head.idle_units,
+          invalid: closed_head.invalid
+      };
+
+  // Credit the allocations in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else if (open_new && !pair_pop) begin
+      pending_r <= pending_r + 1'b1;
+    end else if (pair_pop && !open_new) begin
+      pending_r <= pending_r - 1'b1;
+    end
+  end
+
+  // Register the event pulses
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fifo_overflow_r <= 1'b0;
+      unmapped_r <= 1'b0;
+      header_error_r <= 1'b0;
+      lost_burst_r <= 1'b0;
+    end else begin
+      fifo_overflow_r <= drop;
+      unmapped_r <= pair_pop & ~answer_head.found;
+      header_error_r <= take & head.header_error;
+      lost_burst_r <= take & head.lost;
+    end
+  end
+
+  assign o_fifo_overflow = fifo_overflow_r;
+  assign o_unmapped = unmapped_r;
+  assign o_header_error = header_error_r;
+  assign o_lost_burst = lost_burst_r;
+
+`ifndef SYNTHESIS
+  // Pairing queues never overflow
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_push |-> !closed_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lookup_valid |-> !answer_full);
+
+  // Every answer follows a lookup
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lookup_valid |-> pending_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lookup_valid |-> ##MAP_LOOKUP_LATENCY i_lookup_valid);
+
+  // Update held until taken
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_update_valid && !i_update_ready |=> o_update_valid && $stable(
+      o_update
+  ));
+
+  // Credits within the limit
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= PENDING_FULL);
+`endif
+
+endmodule
