@@ -1,0 +1,86 @@
+#!/usr/bin/env bash
+# Run one test registry row on the simulator
+set -u
+
+repo_root=$(cd "$(dirname "$0")/.." && pwd)
+src_root=${SRC_ROOT:-$repo_root}
+file_lists=${FILE_LISTS:-rtl/cq_dba.f rtl/macros.f}
+seed=${SEED:-1}
+
+if [ $# -ne 2 ]; then
+  echo "usage: $0 ROW OUT_DIR (ROW: name, toplevel, module, parameters, timeout; tab separated)" >&2
+  exit 2
+fi
+row=$1
+out_base=$2
+
+# Split the row
+IFS=$'\t' read -r name toplevel module params timeout_s extra <<<"$row"
+if [ -z "${timeout_s:-}" ] || [ -n "${extra:-}" ] || ! [[ $timeout_s =~ ^[0-9]+$ ]]; then
+  echo "run_cocotb: malformed registry row: $row" >&2
+  exit 2
+fi
+
+out=$out_base/$name
+rm -rf "$out"
+mkdir -p "$out"
+cd "$out" || exit 2
+
+# Mirror the source tree
+ln -s "$src_root/rtl" rtl
+ln -s "$repo_root/dv" dv
+
+lists=()
+for list in $file_lists; do
+  lists+=(-f "$list")
+done
+
+gparams=()
+if [ "$params" != "-" ]; then
+  for assignment in $params; do
+    gparams+=("-G$assignment")
+  done
+fi
+
+python_bin=$(python3 -c 'import sys; print(sys.executable)')
+vpi_lib=$(cocotb-config --lib-name-path vpi icarus)
+export COCOTB_TEST_MODULES=$module
+export COCOTB_TOPLEVEL=$toplevel
+export COCOTB_RANDOM_SEED=$seed
+export PYGPI_PYTHON_BIN=$python_bin
+GPI_USERS="$(cocotb-config --libpython);$("$python_bin" -m cocotb_tools.config --pygpi-entry-point)"
+export GPI_USERS
+
+read -r -a sim_flags <<<"${SIM_FLAGS:-}"
+common=("${lists[@]}" --top "$toplevel" --timescale 1ns/1ps "${gparams[@]}" "${sim_flags[@]}")
+start=$SECONDS
+shown_params=${params#-}
+echo "start $name ($module on $toplevel${shown_params:+ $shown_params})"
+
+# Check that the sources build
+timeout --kill-after=10 "$timeout_s" poppy sim --lint-only "${common[@]}" >build.log 2>&1
+rc=$?
+if [ $rc -ne 0 ]; then
+  if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
+    echo "timeout $timeout_s" >status
+  else
+    echo "build-error $rc" >status
+  fi
+  echo "done  $name: build failed (status $rc, see $out/build.log)"
+  exit 1
+fi
+
+# Run the tests in what is left of the time
+remaining=$((timeout_s - (SECONDS - start)))
+[ $remaining -ge 1 ] || remaining=1
+timeout --kill-after=10 "$remaining" \
+  poppy sim "${common[@]}" -vpi "$vpi_lib" >sim.log 2>&1
+rc=$?
+if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
+  echo "timeout $timeout_s" >status
+  echo "done  $name: timed out after $timeout_s s"
+  exit 1
+fi
+echo "exit $rc" >status
+echo "done  $name: simulator exit status $rc, $((SECONDS - start)) s"
+[ $rc -eq 0 ]

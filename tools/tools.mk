@@ -1,0 +1,9 @@
+# Tool command lines
+
+# Simulator: one test registry row through cocotb
+SIM_RUN_ROW = $(CURDIR)/tools/run_cocotb.sh
+
+# Synthesis lint with chip rules, no latches
+# $(1): top module, $(2): -G parameters, $(3): file lists, $(4): black-box modules
+ELAB_LINT = gatesyn lint --top $(1) --rules chip --no-latches \
+	$(addprefix --blackbox ,$(4)) $(2) $(addprefix -f ,$(3))
