@@ -1,0 +1,209 @@
+#!/usr/bin/env python3
+"""Test registry rows and results summary."""
+
+import argparse
+import re
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.-]+$")
+PARAMETER_PATTERN = re.compile(r"^[A-Z][A-Z0-9_]*=\S+$")
+
+# Exit codes of the report
+ALL_PASSED = 0
+TEST_FAILED = 1
+NOT_RUN = 2
+
+
+class RegistryError(Exception):
+    pass
+
+
+def read_registry(path, only=None):
+    rows = []
+    names = set()
+    for number, line in enumerate(Path(path).read_text().splitlines(), start=1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = line.split("\t")
+        where = f"{path}:{number}"
+        if len(fields) != 5:
+            raise RegistryError(f"{where}: expected 5 tab-separated columns, found {len(fields)}")
+        name, toplevel, module, parameters, timeout = (field.strip() for field in fields)
+        if not NAME_PATTERN.match(name):
+            raise RegistryError(f"{where}: bad test name {name!r}")
+        if name in names:
+            raise RegistryError(f"{where}: test name {name!r} appears twice")
+        if not toplevel or not module:
+            raise RegistryError(f"{where}: toplevel and test module are required")
+        if parameters == "-":
+            parameters = ""
+        for assignment in parameters.split():
+            if not PARAMETER_PATTERN.match(assignment):
+                raise RegistryError(f"{where}: bad parameter {assignment!r} (want NAME=VALUE)")
+        if not timeout.isdigit() or int(timeout) == 0:
+            raise RegistryError(f"{where}: bad timeout {timeout!r} (want whole seconds)")
+        names.add(name)
+        rows.append((name, toplevel, module, parameters, timeout))
+    if only:
+        rows = [row for row in rows if row[0] == only]
+        if not rows:
+            raise RegistryError(f"{path}: no row named {only!r}")
+    if not rows:
+        raise RegistryError(f"{path}: no test rows")
+    return rows
+
+
+def read_known_failures(path):
+    known = set()
+    if not path:
+        return known
+    for line in Path(path).read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            known.add(line.split()[0])
+    return known
+
+
+def read_status(folder):
+    try:
+        words = (folder / "status").read_text().split()
+        return words[0], int(words[1])
+    except (OSError, IndexError, ValueError):
+        return None, None
+
+
+def read_cases(results):
+    """Return [(case name, outcome, message)] with outcome pass, fail or skip."""
+    cases = []
+    for testcase in ElementTree.parse(results).getroot().iter("testcase"):
+        name = f"{testcase.get('classname')}.{testcase.get('name')}"
+        failure = testcase.find("failure")
+        if failure is None:
+            failure = testcase.find("error")
+        if failure is not None:
+            message = (failure.get("message") or failure.text or "").strip().splitlines()
+            cases.append((name, "fail", message[0] if message else ""))
+        elif testcase.find("skipped") is not None:
+            cases.append((name, "skip", ""))
+        else:
+            cases.append((name, "pass", ""))
+    return cases
+
+
+def row_problem(folder):
+    """Describe why a row as a whole failed, or return None."""
+    state, code = read_status(folder)
+    if state is None:
+        return f"no run status in {folder}"
+    if state == "timeout":
+        return f"timed out after {code} s"
+    if state == "build-error":
+        return f"sources did not build (status {code}, see {folder}/build.log)"
+    if code != 0:
+        return f"simulator exited with status {code} (see {folder}/sim.log)"
+    return None
+
+
+def report(rows, out, known):
+    passed = failed = skipped = known_failed = 0
+    worst = ALL_PASSED
+    for name, *_ in rows:
+        folder = Path(out) / name
+        results = folder / "results.xml"
+        cases = []
+        problem = None
+        if results.is_file():
+            try:
+                cases = read_cases(results)
+            except ElementTree.ParseError as error:
+                problem = f"unreadable {results}: {error}"
+        else:
+            problem = f"no {results}"
+        status_problem = row_problem(folder)
+        if status_problem:
+            problem = status_problem if problem is None else f"{status_problem}; {problem}"
+        if not cases and problem is None:
+            problem = f"no test case ran ({results})"
+
+        # Report each test case
+        for case, outcome, message in cases:
+            if outcome == "skip":
+                skipped += 1
+                print(f"SKIP   {name}: {case}")
+            elif outcome == "pass" and case in known:
+                passed += 1
+                print(f"PASS   {name}: {case} (listed as a known failure, passes now)")
+            elif outcome == "pass":
+                passed += 1
+                print(f"PASS   {name}: {case}")
+            elif case in known:
+                known_failed += 1
+                print(f"KNOWN  {name}: {case} (known failure): {message}")
+            else:
+                failed += 1
+                worst = max(worst, TEST_FAILED)
+                print(f"FAIL   {name}: {case}: {message}")
+
+        # Report a failure of the row as a whole
+        if problem is None:
+            continue
+        state, _ = read_status(folder)
+        if name in known:
+            known_failed += 1
+            print(f"KNOWN  {name}: {problem} (known failure)")
+        else:
+            failed += 1
+            ran = cases and state == "exit"
+            worst = max(worst, TEST_FAILED if ran else NOT_RUN)
+            print(f"FAIL   {name}: {problem}")
+
+    if known_failed:
+        plural = "s" if known_failed != 1 else ""
+        print(f"{known_failed} known failure{plural}, not counted below")
+    if passed + failed == 0:
+        print("no test case passed or failed")
+        worst = max(worst, NOT_RUN)
+    line = f"{passed} passed, {failed} failed"
+    if skipped:
+        line += f", {skipped} skipped"
+    print(line)
+    return worst
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("command", choices=["rows", "report"])
+    parser.add_argument("--registry", required=True)
+    parser.add_argument("--only", default="", help="one row by name")
+    parser.add_argument("--out", help="folder that holds one folder per row")
+    parser.add_argument("--known", help="known failures list")
+    args = parser.parse_args()
+
+    try:
+        rows = read_registry(args.registry, args.only or None)
+    except (OSError, RegistryError) as error:
+        print(f"test registry: {error}", file=sys.stderr)
+        if args.command == "report":
+            print("0 passed, 1 failed")
+        return NOT_RUN
+
+    if args.command == "rows":
+        for name, toplevel, module, parameters, timeout in rows:
+            print("\t".join((name, toplevel, module, parameters or "-", timeout)))
+        return ALL_PASSED
+
+    if not args.out:
+        parser.error("report needs --out")
+    try:
+        known = read_known_failures(args.known)
+    except OSError as error:
+        print(f"known failures: {error}", file=sys.stderr)
+        print("0 passed, 1 failed")
+        return NOT_RUN
+    return report(rows, args.out, known)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

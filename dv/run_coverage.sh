@@ -1,0 +1,100 @@
+#!/usr/bin/env bash
+# Run one test registry row under Verilator with coverage
+set -u
+
+repo_root=$(cd "$(dirname "$0")/.." && pwd)
+src_root=${SRC_ROOT:-$repo_root}
+file_lists=${FILE_LISTS:-rtl/cq_dba.f rtl/macros.f}
+waivers=${WAIVERS:-$repo_root/rtl/lint_waivers.vlt}
+seed=${SEED:-1}
+build_jobs=${COVERAGE_BUILD_JOBS:-2}
+
+if [ $# -ne 2 ]; then
+  echo "usage: $0 ROW OUT_DIR (ROW: name, toplevel, module, parameters, timeout; tab separated)" >&2
+  exit 2
+fi
+row=$1
+out_base=$2
+
+IFS=$'\t' read -r name toplevel module params timeout_s extra <<<"$row"
+if [ -z "${timeout_s:-}" ] || [ -n "${extra:-}" ] || ! [[ $timeout_s =~ ^[0-9]+$ ]]; then
+  echo "run_coverage: malformed registry row: $row" >&2
+  exit 2
+fi
+
+lists=()
+for list in $file_lists; do
+  lists+=(-f "$list")
+done
+
+gparams=()
+if [ "$params" != "-" ]; then
+  for assignment in $params; do
+    gparams+=("-G$assignment")
+  done
+fi
+
+# Share one model between rows with the same toplevel and parameters
+key=$(echo "$toplevel ${gparams[*]}" | sha256sum | cut -c1-16)
+model=$out_base/models/$toplevel-$key
+mkdir -p "$out_base/models"
+out=$out_base/$name
+rm -rf "$out"
+mkdir -p "$out"
+shown_params=${params#-}
+echo "start $name ($module on $toplevel${shown_params:+ $shown_params})"
+
+python_bin=$(python3 -c 'import sys; print(sys.executable)')
+libs_dir=$(cocotb-config --lib-dir)
+main_cpp=$(cocotb-config --share)/lib/verilator/verilator.cpp
+
+# Build the model once
+(
+  flock 9
+  if [ -f "$model.failed" ]; then
+    exit 1
+  fi
+  if [ ! -f "$model/built" ]; then
+    echo "build $toplevel-$key for $name"
+    if (cd "$src_root" &&
+      verilator -cc --exe -Mdir "$model" --top-module "$toplevel" \
+        --vpi --public-flat-rw --prefix Vtop -o Vtop \
+        -LDFLAGS "-Wl,-rpath,$libs_dir -L$libs_dir -lcocotbvpi_verilator" \
+        --timescale 1ns/1ps --assert -Wno-fatal \
+        --coverage-line --coverage-user \
+        "${gparams[@]}" "$main_cpp" "$waivers" "${lists[@]}" &&
+      make -j "$build_jobs" -C "$model" -f Vtop.mk) >"$model.log" 2>&1; then
+      touch "$model/built"
+    else
+      touch "$model.failed"
+      exit 1
+    fi
+  fi
+) 9>"$model.lock"
+if [ $? -ne 0 ]; then
+  cp "$model.log" "$out/build.log" 2>/dev/null
+  echo "build-error 1" >"$out/status"
+  echo "done  $name: build failed (see $model.log)"
+  exit 1
+fi
+
+# Run the tests
+cd "$out" || exit 2
+export COCOTB_TEST_MODULES=$module
+export COCOTB_TOPLEVEL=$toplevel
+export COCOTB_RANDOM_SEED=$seed
+export COCOTB_TRUST_INERTIAL_WRITES=1
+export PYGPI_PYTHON_BIN=$python_bin
+GPI_USERS="$(cocotb-config --libpython);$("$python_bin" -m cocotb_tools.config --pygpi-entry-point)"
+export GPI_USERS
+start=$SECONDS
+timeout --kill-after=10 "$timeout_s" "$model/Vtop" >sim.log 2>&1
+rc=$?
+if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
+  echo "timeout $timeout_s" >status
+  echo "done  $name: timed out after $timeout_s s"
+  exit 1
+fi
+echo "exit $rc" >status
+echo "done  $name: exit status $rc, $((SECONDS - start)) s"
+[ $rc -eq 0 ]

@@ -1,0 +1,20 @@
+rtl/cq_pkg.sv
+rtl/cq_ram_1rw.sv
+rtl/cq_ram_1r1w.sv
+rtl/cq_fifo.sv
+rtl/cq_div_serial.sv
+rtl/cq_alloc_hash.sv
+rtl/cq_table_engine.sv
+rtl/cq_regs.sv
+rtl/cq_sla_ctrl.sv
+rtl/cq_sla_table.sv
+rtl/cq_allocmap.sv
+rtl/cq_burst_acct.sv
+rtl/cq_obs_store.sv
+rtl/cq_frame_seq.sv
+rtl/cq_pi_lane.sv
+rtl/cq_guar_alloc.sv
+rtl/cq_burst_packer.sv
+rtl/cq_engine.sv
+rtl/cq_list_buf.sv
+rtl/cq_dba_top.sv
