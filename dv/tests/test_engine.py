@@ -1,0 +1,617 @@
+"""Scheduling engine pipeline against an independent computation model."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+# Fixed latencies of the surrounding units
+RAM_LATENCY = 2
+OBS_LATENCY = 4
+
+# Variant figures: FRAME, MAX_GRANT, PLOAMU
+VARIANTS = {0: (38880, 16383, 12), 1: (19440, 19440, 13)}
+RECORDS_PER_FRAME = 512
+UNIT_MAX = 0xFFFF
+
+# Slot operations
+SLOT_SLA_READ, SLOT_SLA_WRITE, SLOT_STATE_READ, SLOT_STATE_WRITE = range(4)
+
+# Grant bound of a slot outside an in-flight hold, plus the longest hold
+SLOT_GRANT_LIMIT = 16
+SLOT_HOLD_LIMIT = 24
+
+# Packed layouts, (name, width) from bit 0 upwards
+SLA_FIELDS = (("weight", 8), ("maximum", 16), ("nonassured", 16), ("assured", 16),
+              ("fixed_size", 16), ("fixed_interval", 3), ("reporting", 1), ("onu", 8),
+              ("alloc_id", 14), ("active", 1))
+STATE_FIELDS = (("last_grant", 16), ("dbru_age", 4), ("dbru_seq", 4), ("deficit_be", 20),
+                ("deficit_na", 20), ("carry", 16), ("countdown", 3), ("demand", 16),
+                ("integral", 24), ("valid", 1))
+RECORD_FIELDS = (("alloc_id", 14), ("start", 16), ("size", 16), ("dbru", 1), ("ploam", 1),
+                 ("profile", 2))
+CFG_FIELDS = (("surplus_reserve", 10), ("gap0", 16), ("gap1", 16), ("gap2", 16), ("gap3", 16),
+              ("stale_limit", 4), ("poll_interval", 8), ("poll_size", 16), ("ki", 16),
+              ("kp", 16), ("saturation_setpoint", 16), ("idle_setpoint", 16),
+              ("cycle_log2", 2), ("enable", 1))
+CFG_W = sum(width for _, width in CFG_FIELDS)
+REQUEST_FIELDS = (("cfg", CFG_W), ("spill", 16), ("quiet_end", 16), ("quiet_start", 16),
+                  ("assured_scale", 17), ("commit", 1), ("opens_cycle", 1), ("frame", 16),
+                  ("port", 4))
+
+
+def pack(fields, values):
+    word, shift = 0, 0
+    for name, width in fields:
+        word |= (values.get(name, 0) & ((1 << width) - 1)) << shift
+        shift += width
+    return word
+
+
+def unpack(fields, word):
+    values, shift = {}, 0
+    for name, width in fields:
+        values[name] = (word >> shift) & ((1 << width) - 1)
+        shift += width
+    return values
+
+
+def recip(n):
+    return 0 if n == 0 else 65536 // n
+
+
+def clamp(value, low, high):
+    return min(max(value, low), high)
+
+
+def new_state():
+    return {name: 0 for name, _ in STATE_FIELDS}
+
+
+class EngineModel:
+    """Estimate, layout and placement of one port, written from the interface specification."""
+
+    def __init__(self, variant, tconts, onus):
+        self.frame, max_grant, self.ploamu = VARIANTS[variant]
+        self.split = max_grant - self.ploamu
+        self.tconts = tconts
+        self.onus = onus
+        self.state = [new_state() for _ in range(tconts)]
+        self.start = 0
+        self.onu_start = 0
+        self.bank = 0
+
+    def pi_update(self, st, low, high, obs, frames, cfg):
+        served = min(((obs["data"] + obs["idle"]) * recip(frames)) >> 16, UNIT_MAX)
+        idle = min((obs["idle"] * recip(frames)) >> 16, UNIT_MAX)
+        if obs["invalid"] or served == 0:
+            st["demand"] = clamp(st["demand"], low, high)
+            st["integral"] = clamp(st["integral"], low << 8, high << 8)
+            return
+        setpoint = cfg["idle_setpoint"] if idle > 0 else cfg["saturation_setpoint"]
+        error = ((setpoint * served) >> 12) - idle
+        control = ((cfg["kp"] * error) >> 12) + (st["integral"] >> 8)
+        st["demand"] = clamp(control, low, high)
+        integrates = (low <= control <= high or (control > high and error < 0)
+                      or (control < low and error > 0))
+        if integrates:
+            st["integral"] = clamp(st["integral"] + ((cfg["ki"] * error) >> 4), low << 8,
+                                   high << 8)
+        else:
+            st["integral"] = clamp(st["integral"], low << 8, high << 8)
+
+    def compute(self, req, sla, obs, frames, onu_cfg):
+        """Return the list figures and the records by slot."""
+        cfg = req["cfg"]
+        gaps = [cfg[f"gap{i}"] for i in range(4)]
+        grant_cap = max(self.frame - max(gaps) - self.ploamu, 0)
+        budget = max(RECORDS_PER_FRAME - cfg["surplus_reserve"], 0)
+        visit_start = self.start
+        order = [(self.start + k) % self.tconts for k in range(self.tconts)]
+        took = {}
+        first_refused = None
+
+        # Estimate pass
+        for index in order:
+            entry = sla[index]
+            st = self.state[index]
+            if not entry["active"]:
+                st["valid"] = 0
+                continue
+            fixed_rate = (entry["fixed_size"] * recip(entry["fixed_interval"] + 1)) >> 16
+            assured = min((entry["assured"] * req["assured_scale"]) >> 16, UNIT_MAX)
+            low = min(fixed_rate + assured, UNIT_MAX)
+            high = max(entry["maximum"], low)
+            if not st["valid"]:
+                st.update(new_state())
+                st.update(integral=low << 8, demand=low, valid=1)
+            if req["opens_cycle"]:
+                self.pi_update(st, low, high, obs[index], frames, cfg)
+            if entry["fixed_size"] == 0:
+                fixed, st["countdown"] = 0, 0
+            elif st["countdown"] == 0:
+                fixed, st["countdown"] = entry["fixed_size"], entry["fixed_interval"]
+            else:
+                fixed = 0
+                st["countdown"] -= 1
+            total = fixed + min(assured, st["demand"]) + st["carry"]
+            grant = min(total, grant_cap)
+            records = -(-grant // self.split)
+            if grant > 0 and records <= budget:
+                budget -= records
+                took[index] = (grant, records)
+                st["carry"] = min(total - grant, self.frame)
+                st["last_grant"] = grant
+            else:
+                if grant > 0 and first_refused is None:
+                    first_refused = index
+                st["carry"] = min(total, self.frame)
+                st["last_grant"] = 0
+        if first_refused is not None:
+            self.start = first_refused
+        self.estimated = [dict(st) for st in self.state]
+
+        # Burst layout
+        bursts = {}
+        for index in order:
+            if index in took:
+                onu = sla[index]["onu"] % self.onus
+                burst = bursts.setdefault(onu, {"units": 0, "count": 0})
+                burst["units"] += took[index][0]
+                burst["count"] += took[index][1]
+        cursor, used, deferred, gap_total = req["spill"], 0, 0, 0
+        placed = {}
+        for k in range(self.onus):
+            onu = (self.onu_start + k) % self.onus
+            if onu not in bursts:
+                continue
+            profile, ploam = onu_cfg[onu]
+            gap_total += gaps[profile]
+            length = gaps[profile] + bursts[onu]["units"] + (self.ploamu if ploam else 0)
+            start = cursor
+            if start < req["quiet_end"] and start + length > req["quiet_start"]:
+                start = req["quiet_end"]
+            if start + length > self.frame or used + bursts[onu]["count"] > RECORDS_PER_FRAME:
+                deferred += 1
+                continue
+            placed[onu] = {"cursor": start + gaps[profile], "slot": used, "first": True}
+            used += bursts[onu]["count"]
+            cursor = start + length
+
+        # Placement pass
+        records = {}
+        for index in order:
+            if index not in took:
+                continue
+            grant, count = took[index]
+            onu = sla[index]["onu"] % self.onus
+            if onu not in placed:
+                st = self.state[index]
+                st["carry"] = min(st["carry"] + grant, self.frame)
+                st["last_grant"] = 0
+                continue
+            burst = placed[onu]
+            profile, ploam = onu_cfg[onu]
+            for k in range(count):
+                size = self.split if k < count - 1 else grant - self.split * (count - 1)
+                first_of_burst = burst["first"] and ploam
+                if first_of_burst:
+                    size += self.ploamu
+                records[burst["slot"]] = {
+                    "alloc_id": sla[index]["alloc_id"], "start": burst["cursor"], "size": size,
+                    "dbru": int(k == 0 and sla[index]["reporting"]),
+                    "ploam": int(bool(first_of_burst)), "profile": profile}
+                burst["first"] = False
+                burst["cursor"] += size
+                burst["slot"] += 1
+        self.onu_start = (self.onu_start + 1) % self.onus
+        capacity = (self.frame - req["spill"] - (req["quiet_end"] - req["quiet_start"])
+                    - gap_total) & 0xFFFFFFFF
+        granted = sum(r["size"] for r in records.values())
+        return {"records": records, "count": len(records), "granted": granted,
+                "capacity": capacity, "deferred": deferred, "visit_start": visit_start}
+
+
+class Bench:
+    """Stand-ins for the SLA table, observation store, request queue and slot user."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.variant = int(dut.VARIANT.value)
+        self.tconts = int(dut.TCONTS_PER_PORT.value)
+        self.onus = int(dut.ONUS_PER_PORT.value)
+        self.num_ports = int(dut.NUM_PORTS.value)
+        assert self.num_ports == 2, "the bench drives one port per engine"
+        self.port = int(dut.ENGINE.value) * self.num_ports // 2
+        self.model = EngineModel(self.variant, self.tconts, self.onus)
+        self.banks = [[unpack(SLA_FIELDS, 0) for _ in range(self.tconts)] for _ in range(2)]
+        self.obs = [{"data": 0, "idle": 0, "invalid": 0} for _ in range(self.tconts)]
+        self.obs_count = 1
+        self.onu_cfg = [(0, 0)] * self.onus
+        self.cycle = 0
+        self.events = []
+        self.lists = []
+        self.current = None
+        self.sla_reads = []
+        self.obs_cleared = set()
+        self.pops = 0
+        self.history = [[new_state() for _ in range(self.tconts)]] * 2
+
+    def start(self):
+        cocotb.start_soon(Clock(self.dut.i_clk, 2, unit="ns").start())
+        cocotb.start_soon(self.serve())
+
+    async def reset(self):
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        dut.i_req_valid.value = 0
+        dut.i_req.value = 0
+        dut.i_sla_rd_data.value = 0
+        dut.i_obs_rd_data.value = 0
+        dut.i_obs_count.value = self.obs_count
+        dut.i_slot_req.value = 0
+        dut.i_slot_op.value = 0
+        dut.i_slot_shadow.value = 0
+        dut.i_slot_index.value = 0
+        dut.i_slot_wdata.value = 0
+        dut.i_onu_we.value = 0
+        dut.i_onu_re.value = 0
+        dut.i_onu_addr.value = 0
+        dut.i_onu_wdata.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        for _ in range(self.tconts * 2 + 16):
+            await RisingEdge(dut.i_clk)
+            if int(dut.o_init_done.value):
+                break
+        assert int(dut.o_init_done.value), "init sweep did not finish"
+        dut._log.info("init sweep done")
+
+    async def serve(self):
+        """Answer the engine's reads and watch its outputs, once per clock cycle."""
+        dut = self.dut
+        sla_pipe = [None] * RAM_LATENCY
+        obs_pipe = [None] * OBS_LATENCY
+        while True:
+            await FallingEdge(dut.i_clk)
+            self.cycle += 1
+
+            # Land reads issued RAM_LATENCY and OBS_LATENCY cycles ago
+            landed = sla_pipe.pop(0)
+            if landed is not None:
+                dut.i_sla_rd_data.value = landed
+            landed = obs_pipe.pop(0)
+            if landed is not None:
+                dut.i_obs_rd_data.value = landed
+
+            # Take this cycle's reads and writes
+            rd_en = int(dut.o_sla_rd_en.value)
+            wr_en = int(dut.o_sla_wr_en.value)
+            if rd_en:
+                bank = int(dut.o_sla_rd_bank.value)
+                index = int(dut.o_sla_rd_index.value)
+                sla_pipe.append(pack(SLA_FIELDS, self.banks[bank][index]))
+                self.sla_reads.append((self.cycle, bank, index))
+            else:
+                sla_pipe.append(None)
+            if wr_en:
+                bank = int(dut.o_sla_wr_bank.value)
+                index = int(dut.o_sla_wr_index.value)
+                if rd_en:
+                    assert (bank, index % 2) != (int(dut.o_sla_rd_bank.value),
+                                                 int(dut.o_sla_rd_index.value) % 2), \
+                        "SLA read and write on one RAM"
+                self.banks[bank][index] = unpack(SLA_FIELDS, int(dut.o_sla_wr_data.value))
+                self.events.append((self.cycle, "sla_write", bank, index))
+            if int(dut.o_obs_rd_en.value):
+                index = int(dut.o_obs_rd_index.value)
+                entry = self.obs[index]
+                obs_pipe.append((entry["invalid"] << 40) | (entry["data"] << 20) | entry["idle"])
+            else:
+                obs_pipe.append(None)
+            if int(dut.o_obs_clr_en.value):
+                index = int(dut.o_obs_clr_index.value)
+                if int(dut.o_obs_rd_en.value):
+                    assert index % 2 != int(dut.o_obs_rd_index.value) % 2, \
+                        "observation read and clear on one half"
+                self.obs_cleared.add(index)
+
+            # Watch the list and pass events
+            if int(dut.o_req_pop.value):
+                self.pops += 1
+            if int(dut.o_list_start.value):
+                self.current = {"start": self.cycle, "records": {},
+                                "port": int(dut.o_list_port.value),
+                                "frame": int(dut.o_list_frame.value)}
+            if self.current is not None and int(dut.i_slot_req.value):
+                self.current["slots"] = True
+            if int(dut.o_list_wr_en.value):
+                slot = int(dut.o_list_wr_slot.value)
+                assert slot not in self.current["records"], f"slot {slot} written twice"
+                self.current["records"][slot] = unpack(RECORD_FIELDS,
+                                                       int(dut.o_list_wr_data.value))
+            if int(dut.o_obs_read_done.value):
+                self.current["read_done"] = self.cycle
+            if int(dut.o_copy_done.value):
+                self.current["copy_done"] = self.cycle
+                self.current["copy_port"] = int(dut.o_copy_port.value)
+            if int(dut.o_list_done.value):
+                self.current.update(
+                    done=self.cycle, count=int(dut.o_list_count.value),
+                    granted=int(dut.o_list_granted.value),
+                    capacity=int(dut.o_list_capacity.value),
+                    deferred=int(dut.o_list_deferred.value))
+                self.lists.append(self.current)
+
+    async def write_onu(self, onu, profile, ploam):
+        dut = self.dut
+        await RisingEdge(dut.i_clk)
+        dut.i_onu_we.value = 1
+        dut.i_onu_addr.value = onu
+        dut.i_onu_wdata.value = (profile << 1) | ploam
+        await RisingEdge(dut.i_clk)
+        dut.i_onu_we.value = 0
+        self.onu_cfg[onu] = (profile, ploam)
+
+    def request(self, frame, opens_cycle=0, commit=0, scale=65536, quiet=(0, 0), spill=0,
+                gaps=(0, 0, 0, 0), reserve=32, kp=0x0400, ki=0x0800, idle_sp=0x0080,
+                sat_sp=0x4000):
+        cfg = {"enable": 1, "idle_setpoint": idle_sp, "saturation_setpoint": sat_sp, "kp": kp,
+               "ki": ki, "poll_size": 0, "poll_interval": 8, "stale_limit": 4,
+               "surplus_reserve": reserve}
+        for i, gap in enumerate(gaps):
+            cfg[f"gap{i}"] = gap
+        return {"port": self.port, "frame": frame, "opens_cycle": opens_cycle, "commit": commit,
+                "assured_scale": scale, "quiet_start": quiet[0], "quiet_end": quiet[1],
+                "spill": spill, "cfg": cfg}
+
+    async def run(self, req, timeout=4000):
+        """Queue one request, wait for its list and check it against the model."""
+        dut = self.dut
+        expected_bank = self.model.bank ^ req["commit"]
+        self.model.bank = expected_bank
+        active = [dict(entry) for entry in self.banks[expected_bank]]
+        obs = [dict(entry) for entry in self.obs]
+        word = pack(REQUEST_FIELDS, {**req, "cfg": pack(CFG_FIELDS, req["cfg"])})
+        done_before = len(self.lists)
+        pops_before = self.pops
+        self.obs_cleared = set()
+        await RisingEdge(dut.i_clk)
+        dut.i_req.value = word
+        dut.i_req_valid.value = 1
+        while self.pops == pops_before:
+            await RisingEdge(dut.i_clk)
+        dut.i_req_valid.value = 0
+        for _ in range(timeout):
+            await RisingEdge(dut.i_clk)
+            if len(self.lists) > done_before:
+                break
+        assert len(self.lists) > done_before, f"list of frame {req['frame']} never finished"
+        await FallingEdge(dut.i_clk)
+        result = self.lists[-1]
+        expected = self.model.compute(req, active, obs, self.obs_count, self.onu_cfg)
+        self.history.append(self.model.estimated)
+        self.history.append([dict(st) for st in self.model.state])
+        if not result.get("slots"):
+            first_read = next(index for cycle, _, index in self.sla_reads
+                              if cycle > result["start"])
+            assert first_read == expected["visit_start"], \
+                f"frame {req['frame']}: pass began at {first_read}, expected {expected['visit_start']}"
+        self.check_list(req, result, expected)
+        if req["opens_cycle"]:
+            assert "read_done" in result, "no observation read done"
+            assert self.obs_cleared == set(range(self.tconts)), "closed entries not all cleared"
+            for index in range(self.tconts):
+                self.obs[index] = {"data": 0, "idle": 0, "invalid": 0}
+        else:
+            assert "read_done" not in result, "observation read done without a DBA cycle"
+        if req["commit"]:
+            assert result.get("copy_port") == self.port, "no copy done for the committed port"
+            assert self.banks[expected_bank ^ 1] == self.banks[expected_bank], \
+                "copy-back left the shadow bank different"
+        else:
+            assert "copy_done" not in result, "copy done without a commit"
+        return result
+
+    def check_list(self, req, result, expected):
+        frame = req["frame"]
+        assert result["frame"] == frame and result["port"] == self.port
+        for name in ("count", "granted", "capacity", "deferred"):
+            assert result[name] == expected[name], \
+                f"frame {frame}: {name} {result[name]} != expected {expected[name]}"
+        assert sorted(result["records"]) == sorted(expected["records"]), \
+            f"frame {frame}: slots {sorted(result['records'])} != {sorted(expected['records'])}"
+        for slot, record in expected["records"].items():
+            if result["records"][slot] != record:
+                for number in sorted(expected["records"]):
+                    self.dut._log.error("slot %d: got %s, expected %s", number,
+                                        result["records"][number], expected["records"][number])
+            assert result["records"][slot] == record, \
+                f"frame {frame} slot {slot}: {result['records'][slot]} != expected {record}"
+        self.dut._log.info(
+            "frame %d: %d records, granted %d, capacity %d, %d deferred, %d cycles",
+            frame, result["count"], result["granted"], result["capacity"], result["deferred"],
+            result["done"] - result["start"])
+
+    async def slot(self, op, index, shadow=0, wdata=0):
+        """Run one slot access; return (read data, cycles from request to done)."""
+        dut = self.dut
+        await RisingEdge(dut.i_clk)
+        dut.i_slot_req.value = 1
+        dut.i_slot_op.value = op
+        dut.i_slot_shadow.value = shadow
+        dut.i_slot_index.value = index
+        dut.i_slot_wdata.value = wdata
+        begin = self.cycle
+        while True:
+            await FallingEdge(dut.i_clk)
+            if int(dut.o_slot_done.value):
+                break
+            assert self.cycle - begin < SLOT_GRANT_LIMIT + SLOT_HOLD_LIMIT + 8, "slot never done"
+        rdata = int(dut.o_slot_rdata.value)
+        waited = self.cycle - begin
+        await RisingEdge(dut.i_clk)
+        dut.i_slot_req.value = 0
+        return rdata, waited
+
+    async def check_state(self):
+        """Read every state entry through the slot and compare with the model."""
+        for index in range(self.tconts):
+            rdata, _ = await self.slot(SLOT_STATE_READ, index)
+            got = unpack(STATE_FIELDS, rdata)
+            want = self.model.state[index]
+            assert got == want, f"state {index}: {got} != expected {want}"
+        self.dut._log.info("state of %d T-CONTs matches", self.tconts)
+
+
+def random_sla(rng, index, onus, big=False):
+    fixed = rng.choice([0, 0, rng.randint(1, 400), rng.randint(1000, 9000)])
+    assured = rng.choice([0, rng.randint(1, 300), rng.randint(500, 6000)])
+    if big:
+        assured = rng.randint(12000, 30000)
+    return {"weight": rng.randint(0, 255), "maximum": assured + rng.randint(0, 2000),
+            "nonassured": rng.randint(0, 100), "assured": assured, "fixed_size": fixed,
+            "fixed_interval": rng.randint(0, 7), "reporting": rng.randint(0, 1),
+            "onu": rng.randrange(onus), "alloc_id": 1000 + index * 7, "active": 1}
+
+
+def fill_bank(bench, bank, rng, inactive=(), big=()):
+    for index in range(bench.tconts):
+        entry = random_sla(rng, index, bench.onus, big=index in big)
+        entry["active"] = int(index not in inactive)
+        bench.banks[bank][index] = entry
+
+
+async def setup(dut, seed):
+    bench = Bench(dut)
+    bench.start()
+    await bench.reset()
+    rng = random.Random(seed)
+    for onu in range(bench.onus):
+        await bench.write_onu(onu, rng.randrange(4), int(onu % 3 == 0))
+    return bench, rng
+
+
+@cocotb.test()
+async def test_lists(dut):
+    """Lists of several frames, with DBA cycles, quiet windows, refusals and deferrals."""
+    bench, rng = await setup(dut, 5)
+    fill_bank(bench, 0, rng, inactive={3, 9}, big={1, 6})
+    gaps = (40, 120, 8, 300)
+
+    # Plain frames without a DBA cycle
+    for frame in range(1, 4):
+        await bench.run(bench.request(frame, gaps=gaps))
+
+    # DBA cycles with observations, one entry frozen and one idle-heavy
+    for frame in range(4, 8):
+        for index in range(bench.tconts):
+            bench.obs[index] = {"data": rng.randint(0, 20000), "idle": rng.randint(0, 3000),
+                                "invalid": int(index == 5)}
+        bench.obs[2] = {"data": 0, "idle": 0, "invalid": 0}
+        bench.obs_count = rng.randint(1, 8)
+        dut.i_obs_count.value = bench.obs_count
+        await bench.run(bench.request(frame, opens_cycle=1, gaps=gaps, scale=50000,
+                                      kp=rng.randint(0, 0x3000), ki=rng.randint(0, 0x3000)))
+
+    # Quiet window, spill and a small record budget with refusals
+    await bench.run(bench.request(8, gaps=gaps, quiet=(9000, 21000), spill=700, reserve=506))
+    await bench.run(bench.request(9, gaps=gaps, reserve=505))
+    await bench.run(bench.request(10, gaps=gaps, reserve=600))
+
+    # Deferred bursts from a crowded frame
+    await bench.run(bench.request(11, gaps=gaps, quiet=(2000, 30000)))
+    await bench.run(bench.request(12, gaps=gaps))
+
+    # Tight budgets move the start pointer from frame to frame
+    for frame in range(13, 21):
+        await bench.run(bench.request(frame, gaps=gaps, reserve=rng.randint(498, 508),
+                                      opens_cycle=frame % 3 == 0))
+    await bench.check_state()
+
+
+@cocotb.test()
+async def test_commit_copy(dut):
+    """A commit swaps the banks and the estimate pass copies the new active bank."""
+    bench, rng = await setup(dut, 11)
+    fill_bank(bench, 0, rng)
+    fill_bank(bench, 1, rng, inactive={0, 7, 8})
+    await bench.run(bench.request(1, gaps=(16, 32, 48, 64)))
+    assert bench.banks[0] != bench.banks[1]
+    result = await bench.run(bench.request(2, opens_cycle=1, commit=1, gaps=(16, 32, 48, 64)))
+    dut._log.info("copy done %d cycles after the list start", result["copy_done"] - result["start"])
+
+    # The new active bank is bank 1, its entries now in both banks
+    rdata, _ = await bench.slot(SLOT_SLA_READ, 7, shadow=0)
+    assert unpack(SLA_FIELDS, rdata) == bench.banks[1][7]
+    entry = dict(bench.banks[1][4], assured=77, active=1)
+    await bench.slot(SLOT_SLA_WRITE, 4, shadow=1, wdata=pack(SLA_FIELDS, entry))
+    assert bench.banks[0][4] == entry, "shadow write missed the new shadow bank"
+    await bench.run(bench.request(3, gaps=(16, 32, 48, 64)))
+
+    # Commit back to bank 0 with the edited entry
+    await bench.run(bench.request(4, commit=1, opens_cycle=1, gaps=(16, 32, 48, 64)))
+    await bench.check_state()
+
+
+@cocotb.test()
+async def test_slots_racing(dut):
+    """Slot reads and writes while passes run leave the lists exact."""
+    bench, rng = await setup(dut, 23)
+    fill_bank(bench, 0, rng, inactive={4}, big={2})
+    fill_bank(bench, 1, rng)
+    gaps = (10, 20, 30, 40)
+    stop = False
+    waits = []
+    mismatches = []
+
+    async def slot_user():
+        while not stop:
+            for _ in range(rng.randint(0, 12)):
+                await RisingEdge(dut.i_clk)
+            index = rng.randrange(bench.tconts)
+            op = rng.choice([SLOT_SLA_READ, SLOT_SLA_READ, SLOT_STATE_READ, SLOT_SLA_WRITE])
+            if op == SLOT_SLA_READ:
+                shadow = rng.randint(0, 1)
+                bank = bench.model.bank ^ shadow
+                want = pack(SLA_FIELDS, bench.banks[bank][index])
+                rdata, waited = await bench.slot(op, index, shadow=shadow)
+                if rdata != want:
+                    mismatches.append(("sla", index, shadow))
+            elif op == SLOT_SLA_WRITE:
+                entry = dict(bench.banks[bench.model.bank ^ 1][index], weight=rng.randint(0, 255))
+                _, waited = await bench.slot(op, index, shadow=1, wdata=pack(SLA_FIELDS, entry))
+                if bench.banks[bench.model.bank ^ 1][index] != entry:
+                    mismatches.append(("shadow write", index))
+            else:
+                finished = len(bench.history) - 1
+                rdata, waited = await bench.slot(op, index)
+                bench.state_reads.append((index, unpack(STATE_FIELDS, rdata), finished))
+            waits.append(waited)
+
+    bench.state_reads = []
+    user = cocotb.start_soon(slot_user())
+    for frame in range(1, 9):
+        opens = int(frame % 2 == 0)
+        if opens:
+            for index in range(bench.tconts):
+                bench.obs[index] = {"data": rng.randint(0, 9000), "idle": rng.randint(0, 900),
+                                    "invalid": 0}
+        await bench.run(bench.request(frame, opens_cycle=opens, gaps=gaps, reserve=rng.choice(
+            [32, 500])))
+    stop = True
+    await user
+    assert not mismatches, f"slot data wrong: {mismatches[:4]}"
+    assert max(waits) <= SLOT_GRANT_LIMIT + SLOT_HOLD_LIMIT, f"slot waited {max(waits)} cycles"
+    dut._log.info("%d slots during the passes, longest wait %d cycles", len(waits), max(waits))
+
+    # A state read racing a computation sees the entry before it, after its estimate
+    # pass or after its placement pass
+    for index, got, finished in bench.state_reads:
+        forms = [bench.history[n][index] for n in range(finished, min(finished + 3,
+                                                                       len(bench.history)))]
+        assert got in forms, f"state {index} read {got}, expected one of {forms}"
+    dut._log.info("%d racing state reads consistent", len(bench.state_reads))
+    await bench.check_state()

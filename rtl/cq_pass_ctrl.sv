@@ -1,0 +1,368 @@
+// Engine computation sequencer and slot arbiter
+
+module cq_pass_ctrl
+  import cq_pkg::*;
+#(
+    parameter int VARIANT = VARIANT_XGS,
+    parameter int ENGINE = 0,
+    parameter int NUM_PORTS = 8,
+    parameter int TCONTS_PER_PORT = 1024,
+    parameter int ONUS_PER_PORT = 256,
+    parameter int EST_WRITE_STAGE = 19,
+    parameter int PLACE_WRITE_STAGE = 7,
+    localparam int PPE = NUM_PORTS / 2,
+    localparam int PIE_W = (PPE > 1) ? $clog2(PPE) : 1,
+    localparam int LIDX_W = $clog2(TCONTS_PER_PORT),
+    localparam int EIDX_W = $clog2(PPE) + LIDX_W,
+    localparam int OIDX_W = $clog2(ONUS_PER_PORT),
+    localparam int CAPACITY_W = 32
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_init_done,
+
+    // Requests
+    input  cq_request_t             i_req,
+    input  logic                    i_req_valid,
+    output logic                    o_req_pop,
+    output cq_request_t             o_req,
+    output logic        [PIE_W-1:0] o_port_in_engine,
+
+    // Figures of the running computation
+    output logic                  o_comp_start,
+    output logic                  o_active_bank,
+    output logic [    OIDX_W-1:0] o_onu_start,
+    output logic [   COUNT_W-1:0] o_budget,
+    output logic [    UNIT_W-1:0] o_grant_cap,
+    output logic [CAPACITY_W-1:0] o_capacity_base,
+
+    // Passes
+    output logic              o_est_running,
+    output logic              o_place_running,
+    output logic              o_issue,
+    output logic [LIDX_W-1:0] o_issue_index,
+    output logic              o_freeze,
+    input  logic              i_refused_any,
+    input  logic [LIDX_W-1:0] i_first_refused,
+    output logic              o_est_done,
+    output logic              o_layout_start,
+    input  logic              i_layout_done,
+    input  logic              i_place_feed,
+    input  logic [       1:0] i_place_records,
+    input  logic              i_records_complete,
+    output logic              o_finish,
+
+    // Software slot
+    input  logic              i_slot_req,
+    input  logic              i_slot_shadow,
+    input  logic [EIDX_W-1:0] i_slot_index,
+    output logic              o_slot_go,
+    output logic              o_slot_bank
+);
+
+  localparam int TICK_W = $clog2(TCONTS_PER_PORT + EST_WRITE_STAGE + 1);
+  localparam int INFLIGHT_W = LIDX_W + 1;
+  localparam logic [TICK_W-1:0] PASS_ITEMS = TICK_W'(TCONTS_PER_PORT);
+  localparam logic [TICK_W-1:0] EST_DEPTH = TICK_W'(EST_WRITE_STAGE);
+  localparam logic [TICK_W-1:0] PLACE_DEPTH = TICK_W'(PLACE_WRITE_STAGE);
+  localparam logic [TICK_W-1:0] EST_LAST = TICK_W'(TCONTS_PER_PORT + EST_WRITE_STAGE - 1);
+  localparam logic [TICK_W-1:0] PLACE_LAST = TICK_W'(TCONTS_PER_PORT + PLACE_WRITE_STAGE - 1);
+  localparam logic [UNIT_W:0] GRANT_ROOM = (UNIT_W + 1)'(frame_units(
+      VARIANT
+  ) - ploamu_units(
+      VARIANT
+  ));
+  localparam logic [COUNT_W:0] RECORD_BUDGET = (COUNT_W + 1)'(RECORDS_PER_FRAME);
+  localparam logic [CAPACITY_W-1:0] FRAME = CAPACITY_W'(frame_units(VARIANT));
+  localparam int GUARD_W = 4;
+  localparam logic [GUARD_W-1:0] SLOT_GUARD = GUARD_W'(14);
+  localparam int SLOT_BUSY_STAGES = 3;
+  localparam int DRAIN_W = 3;
+  localparam logic [PIE_W:0] PORT_END = (PIE_W + 1)'(PPE);
+  localparam int ENGINE_BASE = ENGINE * PPE;
+  localparam int PORT_ENTRIES = 1 << PIE_W;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_SETUP,
+    ST_PREP,
+    ST_EST,
+    ST_EST_END,
+    ST_LAYOUT,
+    ST_PLACE,
+    ST_DRAIN,
+    ST_FINISH
+  } state_e;
+
+  state_e state_r;
+  state_e state_nxt;
+  cq_request_t req_r;
+  logic [PIE_W-1:0] pie_r;
+
+  // Per-port pointers, a power of two of entries so every index is defined
+  logic [PORT_ENTRIES-1:0] bank_sel_r;
+  logic [PORT_ENTRIES-1:0][LIDX_W-1:0] start_r;
+  logic [PORT_ENTRIES-1:0][OIDX_W-1:0] onu_start_r;
+
+  // Setup figures
+  logic [UNIT_W-1:0] gap_pair_r[2];
+  logic [UNIT_W-1:0] gap_max;
+  logic [UNIT_W:0] grant_room;
+  logic [COUNT_W-1:0] budget_r;
+  logic [UNIT_W-1:0] grant_cap_r;
+  logic [CAPACITY_W-1:0] frame_less_spill_r;
+  logic [CAPACITY_W-1:0] quiet_length_r;
+  logic [CAPACITY_W-1:0] capacity_base_r;
+
+  // Pass progress
+  logic running;
+  logic advance;
+  logic pass_end;
+  logic [TICK_W-1:0] tick_r;
+  logic [LIDX_W-1:0] visit_start_r;
+  logic [TICK_W-1:0] write_depth;
+  logic [TICK_W-1:0] last_tick;
+  logic issue;
+  logic retire;
+  logic [LIDX_W-1:0] issue_index_r;
+  logic [LIDX_W-1:0] oldest_r;
+  logic [INFLIGHT_W-1:0] inflight_r;
+  logic [1:0] idle_count_r;
+  logic [DRAIN_W-1:0] drain_count_r;
+
+  // Slot arbitration
+  logic [PIE_W-1:0] slot_pie;
+  logic [LIDX_W-1:0] slot_local;
+  logic [LIDX_W-1:0] slot_offset;
+  logic slot_hit;
+  logic slot_busy;
+  logic slot_ready;
+  logic slot_go_r;
+  logic [SLOT_BUSY_STAGES-1:0] slot_stage_r;
+  logic [GUARD_W-1:0] guard_r;
+
+  // Sequence the computation
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE: if (i_req_valid && i_init_done) state_nxt = ST_SETUP;
+      ST_SETUP: state_nxt = ST_PREP;
+      ST_PREP: state_nxt = ST_EST;
+      ST_EST: if (pass_end) state_nxt = ST_EST_END;
+      ST_EST_END: state_nxt = ST_LAYOUT;
+      ST_LAYOUT: if (i_layout_done) state_nxt = ST_PLACE;
+      ST_PLACE: if (pass_end) state_nxt = ST_DRAIN;
+      ST_DRAIN: if (i_records_complete || drain_count_r == '1) state_nxt = ST_FINISH;
+      ST_FINISH: state_nxt = ST_IDLE;
+      default: state_nxt = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  // Take the request
+  assign o_req_pop = (state_r == ST_IDLE) & i_req_valid & i_init_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_r <= '0;
+      pie_r <= '0;
+    end else if (o_req_pop) begin
+      req_r <= i_req;
+      pie_r <= PIE_W'(i_req.port - PORT_W'(ENGINE_BASE));
+    end
+  end
+
+  // Flip the banks, move the pointers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_sel_r <= '0;
+      start_r <= '0;
+      onu_start_r <= '0;
+    end else begin
+      if (state_r == ST_SETUP && req_r.commit) begin
+        bank_sel_r[pie_r] <= ~bank_sel_r[pie_r];
+      end
+      if (state_r == ST_EST_END && i_refused_any) begin
+        start_r[pie_r] <= i_first_refused;
+      end
+      if (state_r == ST_FINISH) begin
+        onu_start_r[pie_r] <= onu_start_r[pie_r] + 1'b1;
+      end
+    end
+  end
+
+  // Derive budget, grant cap and capacity base
+  assign gap_max = (gap_pair_r[0] > gap_pair_r[1]) ? gap_pair_r[0] : gap_pair_r[1];
+  assign grant_room = GRANT_ROOM - (UNIT_W + 1)'(gap_max);
+
+  // Both passes visit from the start pointer the computation began with
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      visit_start_r <= '0;
+    end else if (state_r == ST_SETUP) begin
+      visit_start_r <= start_r[pie_r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_SETUP) begin
+      gap_pair_r[0] <= (req_r.cfg.gap[0] > req_r.cfg.gap[1]) ? req_r.cfg.gap[0] : req_r.cfg.gap[1];
+      gap_pair_r[1] <= (req_r.cfg.gap[2] > req_r.cfg.gap[3]) ? req_r.cfg.gap[2] : req_r.cfg.gap[3];
+      budget_r <= ({1'b0, req_r.cfg.surplus_reserve} > RECORD_BUDGET) ? '0
+          : COUNT_W'(RECORD_BUDGET - {1'b0, req_r.cfg.surplus_reserve});
+      frame_less_spill_r <= FRAME - CAPACITY_W'(req_r.spill);
+      quiet_length_r <= CAPACITY_W'(req_r.quiet_end) - CAPACITY_W'(req_r.quiet_start);
+    end
+    if (state_r == ST_PREP) begin
+      grant_cap_r <= grant_room[UNIT_W] ? '0 : grant_room[UNIT_W-1:0];
+      capacity_base_r <= frame_less_spill_r - quiet_length_r;
+    end
+  end
+
+  // Count the unfrozen cycles of a pass
+  assign running = (state_r == ST_EST) | (state_r == ST_PLACE);
+  assign advance = running & ~o_freeze;
+  assign write_depth = (state_r == ST_EST) ? EST_DEPTH : PLACE_DEPTH;
+  assign last_tick = (state_r == ST_EST) ? EST_LAST : PLACE_LAST;
+  assign issue = advance & (tick_r < PASS_ITEMS);
+  assign retire = advance & (tick_r >= write_depth);
+  assign pass_end = advance & (tick_r == last_tick);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_r <= '0;
+      issue_index_r <= '0;
+      oldest_r <= '0;
+      inflight_r <= '0;
+    end else if (!running) begin
+      tick_r <= '0;
+      issue_index_r <= visit_start_r;
+      oldest_r <= visit_start_r;
+      inflight_r <= '0;
+    end else begin
+      if (advance) begin
+        tick_r <= tick_r + 1'b1;
+      end
+      if (issue) begin
+        issue_index_r <= issue_index_r + 1'b1;
+      end
+      if (retire) begin
+        oldest_r <= oldest_r + 1'b1;
+      end
+      inflight_r <= inflight_r + INFLIGHT_W'(issue) - INFLIGHT_W'(retire);
+    end
+  end
+
+  // Leave idle cycles after a placed T-CONT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_count_r <= '0;
+    end else if (i_place_feed) begin
+      idle_count_r <= i_place_records - 1'b1;
+    end else if (idle_count_r != '0) begin
+      idle_count_r <= idle_count_r - 1'b1;
+    end
+  end
+
+  // Bound the wait for the last records
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_count_r <= '0;
+    end else if (state_r == ST_DRAIN) begin
+      drain_count_r <= drain_count_r + 1'b1;
+    end else begin
+      drain_count_r <= '0;
+    end
+  end
+
+  assign o_freeze = slot_go_r | (idle_count_r != '0);
+
+  // Hold a slot on an entry between read and write-back
+  assign slot_pie = PIE_W'({1'b0, i_slot_index} >> LIDX_W);
+  assign slot_local = i_slot_index[LIDX_W-1:0];
+  assign slot_offset = slot_local - oldest_r;
+  assign slot_hit = running & (slot_pie == pie_r) & ({1'b0, slot_offset} <= inflight_r);
+
+  // Grant one slot in sixteen cycles during a pass
+  assign slot_busy = slot_go_r | (|slot_stage_r);
+  assign slot_ready = i_slot_req & i_init_done & ~slot_busy & ~slot_hit
+      & (~running | (guard_r == '0));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_go_r <= 1'b0;
+      slot_stage_r <= '0;
+      guard_r <= '0;
+    end else begin
+      slot_go_r <= slot_ready;
+      slot_stage_r <= {slot_stage_r[SLOT_BUSY_STAGES-2:0], slot_go_r};
+      if (slot_go_r) begin
+        guard_r <= SLOT_GUARD;
+      end else if (guard_r != '0) begin
+        guard_r <= guard_r - 1'b1;
+      end
+    end
+  end
+
+  // Drive the outputs
+  assign o_req = req_r;
+  assign o_port_in_engine = pie_r;
+  assign o_comp_start = state_r == ST_PREP;
+  assign o_active_bank = bank_sel_r[pie_r];
+  assign o_onu_start = onu_start_r[pie_r];
+  assign o_budget = budget_r;
+  assign o_grant_cap = grant_cap_r;
+  assign o_capacity_base = capacity_base_r;
+  assign o_est_running = state_r == ST_EST;
+  assign o_place_running = state_r == ST_PLACE;
+  assign o_issue = issue;
+  assign o_issue_index = issue_index_r;
+  assign o_est_done = state_r == ST_EST_END;
+  assign o_layout_start = state_r == ST_EST_END;
+  assign o_finish = state_r == ST_FINISH;
+  assign o_slot_go = slot_go_r;
+  assign o_slot_bank = bank_sel_r[slot_pie] ^ i_slot_shadow;
+
+`ifndef SYNTHESIS
+  // Pop only a waiting request
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_pop |-> i_req_valid);
+
+  // Requests of this engine only
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_pop |-> ({1'b0, PIE_W'(i_req.port - PORT_W'(ENGINE_BASE))} < PORT_END)
+      && (int'(i_req.port) >= ENGINE_BASE));
+
+  // Slot on a port of this engine
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_slot_req |-> {1'b0, slot_pie} < PORT_END);
+
+  // No granted slot on an entry in flight
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_go_r && running && slot_pie == pie_r |-> {1'b0, slot_offset} >= inflight_r);
+
+  // Slots spaced during a pass
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_go_r && running |-> ##1 (!slot_go_r || !running) [* 15]);
+
+  // Placement spacing respected
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_place_feed |-> !o_freeze);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_place_feed |-> i_place_records != '0);
+
+  // Records of the list complete at its end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_DRAIN && state_nxt == ST_FINISH |-> i_records_complete);
+
+  // No unknown control
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_req_valid, i_slot_req, i_layout_done, i_place_feed}
+  ));
+`endif
+
+endmodule
