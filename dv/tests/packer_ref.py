@@ -1,0 +1,224 @@
+"""Burst layout and placement reference for one port's computation."""
+
+from dataclasses import dataclass, field
+
+VARIANT_XGS = 0
+VARIANT_GPON = 1
+RECORDS_PER_FRAME = 512
+
+
+def frame_units(variant):
+    return 19440 if variant == VARIANT_GPON else 38880
+
+
+def max_grant(variant):
+    return 19440 if variant == VARIANT_GPON else 16383
+
+
+def ploamu_units(variant):
+    return 13 if variant == VARIANT_GPON else 12
+
+
+def split_units(variant):
+    return max_grant(variant) - ploamu_units(variant)
+
+
+def records_needed(grant, variant):
+    """Records a grant needs, ceil(g / SPLIT), zero for no grant."""
+    split = split_units(variant)
+    return (grant + split - 1) // split
+
+
+@dataclass
+class TCont:
+    onu: int
+    grant: int
+    records: int
+    alloc_id: int
+    dbru: bool
+
+
+@dataclass
+class Request:
+    gaps: list
+    quiet_start: int
+    quiet_end: int
+    spill: int
+    onu_start: int
+
+
+@dataclass
+class Burst:
+    onu: int
+    length: int
+    count: int
+    gap: int
+    profile: int
+    ploam: bool
+    start: int = 0
+    base: int = 0
+    deferred: bool = False
+
+
+@dataclass
+class Record:
+    slot: int
+    alloc_id: int
+    start: int
+    size: int
+    dbru: bool
+    ploam: bool
+    profile: int
+
+    def key(self):
+        return (self.slot, self.alloc_id, self.start, self.size, self.dbru, self.ploam, self.profile)
+
+
+@dataclass
+class Result:
+    bursts: dict = field(default_factory=dict)
+    layout_order: list = field(default_factory=list)
+    deferred_count: int = 0
+    moved_count: int = 0
+    gap_total: int = 0
+    records_used: int = 0
+    tcont_deferred: list = field(default_factory=list)
+    records: list = field(default_factory=list)
+    granted_units: int = 0
+
+
+def compute(variant, onus_per_port, request, onu_config, tconts):
+    """Lay out and place one computation.
+
+    onu_config maps an ONU to (profile, ploam_request); tconts lists the
+    T-CONTs that took records, in visiting order.
+    """
+    frame = frame_units(variant)
+    ploamu = ploamu_units(variant)
+    split = split_units(variant)
+    result = Result()
+
+    # Burst length and record count of every ONU that holds records
+    units = {}
+    counts = {}
+    for tcont in tconts:
+        if tcont.records == 0:
+            continue
+        units[tcont.onu] = units.get(tcont.onu, 0) + tcont.grant
+        counts[tcont.onu] = counts.get(tcont.onu, 0) + tcont.records
+    for onu, total in units.items():
+        profile, ploam = onu_config.get(onu, (0, False))
+        gap = request.gaps[profile]
+        length = gap + total + (ploamu if ploam else 0)
+        result.bursts[onu] = Burst(onu, length, counts[onu], gap, profile, ploam)
+
+    # Burst layout in ONU order from onu_start
+    cursor = request.spill
+    used = 0
+    for step in range(onus_per_port):
+        onu = (request.onu_start + step) % onus_per_port
+        burst = result.bursts.get(onu)
+        if burst is None:
+            continue
+        result.layout_order.append(onu)
+        result.gap_total += burst.gap
+        start = cursor
+        if start < request.quiet_end and start + burst.length > request.quiet_start:
+            start = request.quiet_end
+            result.moved_count += 1
+        if start + burst.length > frame or used + burst.count > RECORDS_PER_FRAME:
+            burst.deferred = True
+            result.deferred_count += 1
+            continue
+        burst.start = start
+        burst.base = used
+        used += burst.count
+        cursor = start + burst.length
+    result.records_used = used
+
+    # Placement in T-CONT visiting order
+    next_slot = {onu: burst.base for onu, burst in result.bursts.items()}
+    next_start = {onu: burst.start + burst.gap for onu, burst in result.bursts.items()}
+    ploam_owed = {onu: burst.ploam for onu, burst in result.bursts.items()}
+    for tcont in tconts:
+        if tcont.records == 0:
+            continue
+        burst = result.bursts[tcont.onu]
+        if burst.deferred:
+            result.tcont_deferred.append(True)
+            continue
+        result.tcont_deferred.append(False)
+        for index in range(tcont.records):
+            if index < tcont.records - 1:
+                size = split
+            else:
+                size = tcont.grant - split * (tcont.records - 1)
+            ploam = False
+            if ploam_owed[tcont.onu]:
+                size += ploamu
+                ploam = True
+                ploam_owed[tcont.onu] = False
+            record = Record(
+                slot=next_slot[tcont.onu],
+                alloc_id=tcont.alloc_id,
+                start=next_start[tcont.onu],
+                size=size,
+                dbru=tcont.dbru and index == 0,
+                ploam=ploam,
+                profile=burst.profile,
+            )
+            result.records.append(record)
+            result.granted_units += size
+            next_slot[tcont.onu] += 1
+            next_start[tcont.onu] += size
+    return result
+
+
+def check_list(variant, request, result):
+    """Return the invariant violations of a placed list, an empty list when clean."""
+    frame = frame_units(variant)
+    problems = []
+    records = sorted(result.records, key=lambda record: record.slot)
+    slots = [record.slot for record in records]
+    if slots != list(range(len(records))):
+        problems.append(f"slots are not 0..{len(records) - 1}: {slots[:8]}...")
+    previous_end = request.spill
+    for record in records:
+        end = record.start + record.size
+        if record.start < previous_end:
+            problems.append(f"slot {record.slot} starts at {record.start} before {previous_end}")
+        if end > frame:
+            problems.append(f"slot {record.slot} ends at {end} past the frame")
+        if record.start < request.quiet_end and end > request.quiet_start:
+            problems.append(f"slot {record.slot} [{record.start}, {end}) meets the quiet region")
+        if record.size == 0:
+            problems.append(f"slot {record.slot} has size 0")
+        previous_end = end
+
+    # Each burst is one gap then contiguous records, clear of the quiet region
+    previous_end = request.spill
+    for burst in sorted(result.bursts.values(), key=lambda burst: burst.base):
+        if burst.deferred:
+            continue
+        own = [record for record in records if burst.base <= record.slot < burst.base + burst.count]
+        if len(own) != burst.count:
+            problems.append(f"ONU {burst.onu} has {len(own)} records, expected {burst.count}")
+            continue
+        burst_start = own[0].start - burst.gap
+        position = own[0].start
+        for record in own:
+            if record.start != position:
+                problems.append(
+                    f"ONU {burst.onu} slot {record.slot} starts at {record.start}, not {position}"
+                )
+            position = record.start + record.size
+        if position - burst_start != burst.length:
+            problems.append(f"ONU {burst.onu} burst spans {position - burst_start}, not {burst.length}")
+        if burst_start < previous_end:
+            problems.append(f"ONU {burst.onu} burst starts at {burst_start} before {previous_end}")
+        if burst_start < request.quiet_end and position > request.quiet_start:
+            problems.append(f"ONU {burst.onu} burst [{burst_start}, {position}) meets the quiet region")
+        if position > frame:
+            problems.append(f"ONU {burst.onu} burst ends at {position} past the frame")
+        previous_end = position
+    return problems

@@ -1,0 +1,483 @@
+"""Burst packer testbench."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+import packer_ref as ref
+
+CLOCK_NS = 10
+PLACE_LATENCY = 2
+# The packer states o_layout_done ONUS_PER_PORT + 4 clock cycles after the start
+LAYOUT_TURNAROUND = 4
+WATCHDOG_MS = 40
+
+
+def field(value, low, width):
+    return (value >> low) & ((1 << width) - 1)
+
+
+def decode_record(slot, value):
+    return ref.Record(
+        slot=slot,
+        alloc_id=field(value, 0, 14),
+        start=field(value, 14, 16),
+        size=field(value, 30, 16),
+        dbru=bool(field(value, 46, 1)),
+        ploam=bool(field(value, 47, 1)),
+        profile=field(value, 48, 2),
+    )
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.variant = int(dut.VARIANT.value)
+        self.ppe = int(dut.PPE.value)
+        self.onus = int(dut.ONUS_PER_PORT.value)
+        self.port_bits = len(dut.i_port)
+        self.frame = ref.frame_units(self.variant)
+        self.split = ref.split_units(self.variant)
+        self.ploamu = ref.ploamu_units(self.variant)
+        self.alloc_id_mask = (1 << (12 if self.variant == ref.VARIANT_GPON else 14)) - 1
+        self.config = {}
+        self.cycle = 0
+        self.records = []
+        self.place_out = []
+        self.layout_done = []
+        self.rdata = []
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start())
+        self.idle_inputs()
+        self.dut.i_rst_n.value = 0
+        for _ in range(3):
+            await FallingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+        await FallingEdge(self.dut.i_clk)
+
+    def idle_inputs(self):
+        dut = self.dut
+        for name in ("i_onu_we", "i_onu_re", "i_comp_start", "i_acc_valid", "i_layout_start", "i_place_valid"):
+            getattr(dut, name).value = 0
+
+    def sample(self):
+        dut = self.dut
+        if int(dut.o_rec_valid.value):
+            self.records.append((self.cycle, decode_record(int(dut.o_rec_slot.value), int(dut.o_rec.value))))
+        if int(dut.o_place_valid.value):
+            self.place_out.append((self.cycle, bool(int(dut.o_place_deferred.value))))
+        if int(dut.o_layout_done.value):
+            self.layout_done.append(
+                (
+                    self.cycle,
+                    int(dut.o_deferred_count.value),
+                    int(dut.o_gap_total.value),
+                    int(dut.o_records_used.value),
+                )
+            )
+
+    async def tick(self):
+        """End the current clock cycle and sample the outputs of the next."""
+        await FallingEdge(self.dut.i_clk)
+        self.idle_inputs()
+        self.cycle += 1
+        self.sample()
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.tick()
+
+    # ONU config port
+    async def write_config(self, port, onu, profile, ploam):
+        dut = self.dut
+        dut.i_onu_we.value = 1
+        dut.i_onu_addr.value = (port << (self.onus.bit_length() - 1)) | onu
+        dut.i_onu_wdata.value = (profile << 1) | int(ploam)
+        if port < self.ppe:
+            self.config[(port, onu)] = (profile, ploam)
+        await self.tick()
+
+    async def read_config(self, port, onu):
+        dut = self.dut
+        dut.i_onu_re.value = 1
+        dut.i_onu_addr.value = (port << (self.onus.bit_length() - 1)) | onu
+        await self.tick()
+        value = int(dut.o_onu_rdata.value)
+        return (value >> 1) & 3, bool(value & 1)
+
+    def port_config(self, port):
+        return {onu: self.config.get((port, onu), (0, False)) for onu in range(self.onus)}
+
+    # One computation, checked against the reference
+    async def computation(self, port, request, tconts, label):
+        dut = self.dut
+        expected = ref.compute(self.variant, self.onus, request, self.port_config(port), tconts)
+        self.records = []
+        self.place_out = []
+        self.layout_done = []
+
+        # Start with the request figures
+        dut.i_comp_start.value = 1
+        dut.i_port.value = port
+        dut.i_gap.value = sum(gap << (16 * profile) for profile, gap in enumerate(request.gaps))
+        dut.i_quiet_start.value = request.quiet_start
+        dut.i_quiet_end.value = request.quiet_end
+        dut.i_spill.value = request.spill
+        dut.i_onu_start.value = request.onu_start
+        await self.tick()
+        dut.i_port.value = self.rng.randrange(1 << self.port_bits)
+        dut.i_spill.value = self.rng.randrange(1 << 16)
+        dut.i_quiet_end.value = self.rng.randrange(1 << 16)
+
+        # Accumulate one T-CONT per clock cycle, refused ones included
+        estimate = list(tconts)
+        for _ in range(self.rng.randrange(4)):
+            position = self.rng.randrange(len(estimate) + 1)
+            refused = ref.TCont(self.rng.randrange(self.onus), self.rng.randrange(1, 2000), 0, 0, False)
+            estimate.insert(position, refused)
+        for tcont in estimate:
+            while self.rng.random() < 0.15:
+                await self.tick()
+            dut.i_acc_valid.value = 1
+            dut.i_acc_onu.value = tcont.onu
+            dut.i_acc_units.value = tcont.grant
+            dut.i_acc_records.value = tcont.records
+            await self.tick()
+        await self.idle(self.rng.randrange(3))
+
+        # Lay out the bursts
+        dut.i_layout_start.value = 1
+        layout_cycle = self.cycle
+        limit = 2 * self.onus + 16
+        for _ in range(limit):
+            await self.tick()
+            if self.layout_done:
+                break
+        assert self.layout_done, f"{label}: no o_layout_done within {limit} clock cycles"
+        done_cycle, deferred_count, gap_total, records_used = self.layout_done[0]
+        took = done_cycle - layout_cycle
+        assert took <= 2 * self.onus + LAYOUT_TURNAROUND, f"{label}: layout took {took} clock cycles"
+        assert took == self.onus + LAYOUT_TURNAROUND, (
+            f"{label}: layout took {took} clock cycles, stated {self.onus + LAYOUT_TURNAROUND}"
+        )
+        assert deferred_count == expected.deferred_count, (
+            f"{label}: deferred count {deferred_count}, expected {expected.deferred_count}"
+        )
+        assert gap_total == expected.gap_total, f"{label}: gap total {gap_total}, expected {expected.gap_total}"
+        assert records_used == expected.records_used, (
+            f"{label}: records used {records_used}, expected {expected.records_used}"
+        )
+        await self.idle(self.rng.randrange(3))
+
+        # Place the T-CONTs, r clock cycles apart or more
+        place_cycles = []
+        for tcont in tconts:
+            dut.i_place_valid.value = 1
+            dut.i_place_onu.value = tcont.onu
+            dut.i_place_units.value = tcont.grant
+            dut.i_place_records.value = tcont.records
+            dut.i_place_alloc_id.value = tcont.alloc_id
+            dut.i_place_dbru.value = int(tcont.dbru)
+            place_cycles.append(self.cycle)
+            await self.tick()
+            await self.idle(tcont.records - 1)
+            while self.rng.random() < 0.1:
+                await self.tick()
+        await self.idle(PLACE_LATENCY + 4)
+
+        # Deferral answers exactly PLACE_LATENCY clock cycles after each T-CONT
+        answer_cycles = [cycle for cycle, _ in self.place_out]
+        assert answer_cycles == [cycle + PLACE_LATENCY for cycle in place_cycles], (
+            f"{label}: placement answers at {answer_cycles[:6]}..., "
+            f"T-CONTs at {place_cycles[:6]}..."
+        )
+        deferred_flags = [deferred for _, deferred in self.place_out]
+        assert deferred_flags == expected.tcont_deferred, f"{label}: deferred flags differ"
+
+        # Records in T-CONT order, record k at PLACE_LATENCY + k
+        expected_cycles = []
+        for tcont, cycle, deferred in zip(tconts, place_cycles, expected.tcont_deferred):
+            if not deferred:
+                expected_cycles += [cycle + PLACE_LATENCY + index for index in range(tcont.records)]
+        got = [record for _, record in self.records]
+        assert len(got) == len(expected.records), (
+            f"{label}: {len(got)} records, expected {len(expected.records)}"
+        )
+        for index, (mine, theirs) in enumerate(zip(got, expected.records)):
+            assert mine.key() == theirs.key(), f"{label}: record {index} is {mine}, expected {theirs}"
+        assert [cycle for cycle, _ in self.records] == expected_cycles, f"{label}: record timing differs"
+        granted = int(dut.o_granted_units.value)
+        assert granted == expected.granted_units, (
+            f"{label}: granted units {granted}, expected {expected.granted_units}"
+        )
+
+        # List invariants on the records as written
+        placed = ref.Result(bursts=expected.bursts, records=got)
+        problems = ref.check_list(self.variant, request, placed)
+        assert not problems, f"{label}: " + "; ".join(problems[:5])
+        dut._log.info(
+            "%s: %d T-CONTs, %d bursts, %d deferred, %d records, %d units granted",
+            label,
+            len(tconts),
+            len(expected.bursts),
+            expected.deferred_count,
+            len(got),
+            expected.granted_units,
+        )
+        return expected
+
+    # Scenario pieces
+    def random_gaps(self, large=False):
+        top = 4000 if large else 300
+        return [self.rng.randrange(top) for _ in range(4)]
+
+    def grant_cap(self, gaps):
+        return self.frame - max(gaps) - self.ploamu
+
+    def random_grant(self, gaps, mix):
+        cap = self.grant_cap(gaps)
+        roll = self.rng.random()
+        if roll < mix:
+            return self.rng.randrange(self.split + 1, cap + 1) if cap > self.split else self.rng.randrange(1, cap + 1)
+        if roll < mix + 0.1:
+            return self.rng.choice([1, self.split, min(self.split + 1, cap), cap])
+        return self.rng.randrange(1, 1500)
+
+    def random_tconts(self, gaps, count, onu_pool, mix=0.1, record_budget=512):
+        tconts = []
+        used = 0
+        for _ in range(count):
+            grant = self.random_grant(gaps, mix)
+            records = ref.records_needed(grant, self.variant)
+            if used + records > record_budget:
+                break
+            used += records
+            tconts.append(
+                ref.TCont(
+                    onu=self.rng.choice(onu_pool),
+                    grant=grant,
+                    records=records,
+                    alloc_id=self.rng.randrange(self.alloc_id_mask + 1),
+                    dbru=self.rng.random() < 0.3,
+                )
+            )
+        return tconts
+
+    def random_quiet(self, spill):
+        """Return a request window and the spill it leaves for the next frame."""
+        kind = self.rng.random()
+        if kind < 0.35:
+            return 0, 0, 0
+        start = self.rng.randrange(self.frame)
+        if kind < 0.7:
+            length = self.rng.randrange(1, max(2, self.frame - start))
+        else:
+            length = self.rng.randrange(self.frame - start, self.frame + 1)
+        end = min(start + length, self.frame)
+        return start, end, max(start + length - self.frame, 0)
+
+    async def random_config(self, ports, ploam_share=0.3):
+        for port in ports:
+            for onu in range(self.onus):
+                if self.rng.random() < 0.5:
+                    await self.write_config(port, onu, self.rng.randrange(4), self.rng.random() < ploam_share)
+
+
+def seed_of(name):
+    return sum(ord(character) * (index + 1) for index, character in enumerate(name))
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def test_onu_config(dut):
+    """Reset values, writes and read-back of the ONU config table."""
+    bench = Bench(dut, seed_of("config"))
+    await bench.start()
+    ports = 1 << bench.port_bits
+    for port in range(ports):
+        for onu in range(bench.onus):
+            got = await bench.read_config(port, onu)
+            assert got == (0, False), f"config ({port}, {onu}) reads {got} after reset"
+    for port in range(ports):
+        for onu in range(bench.onus):
+            await bench.write_config(port, onu, bench.rng.randrange(4), bench.rng.random() < 0.5)
+    for _ in range(4 * bench.onus):
+        port = bench.rng.randrange(ports)
+        onu = bench.rng.randrange(bench.onus)
+        got = await bench.read_config(port, onu)
+        want = bench.config.get((port, onu), (0, False))
+        assert got == want, f"config ({port}, {onu}) reads {got}, expected {want}"
+    dut._log.info("config table of %d ports x %d ONUs checked", bench.ppe, bench.onus)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 10, timeout_unit="ms")
+async def test_random_frames(dut):
+    """Random grant sets over a run of frames with quiet windows and spills."""
+    bench = Bench(dut, seed_of("random"))
+    await bench.start()
+    await bench.random_config(range(bench.ppe))
+    spill = 0
+    seen = {"moved": 0, "spill": 0, "deferred": 0, "ploam": 0, "dbru": 0, "split": 0}
+    for frame in range(60):
+        port = bench.rng.randrange(bench.ppe)
+        gaps = bench.random_gaps(large=frame % 5 == 4)
+        quiet_start, quiet_end, next_spill = bench.random_quiet(spill)
+        request = ref.Request(gaps, quiet_start, quiet_end, spill, bench.rng.randrange(bench.onus))
+        pool = bench.rng.sample(range(bench.onus), bench.rng.randrange(1, min(bench.onus, 40) + 1))
+        tconts = bench.random_tconts(gaps, bench.rng.randrange(1, 60), pool, mix=0.15)
+        result = await bench.computation(port, request, tconts, f"frame {frame}")
+        seen["moved"] += result.moved_count
+        seen["spill"] += spill > 0 and len(result.records) > 0
+        seen["deferred"] += result.deferred_count
+        seen["ploam"] += sum(record.ploam for record in result.records)
+        seen["dbru"] += sum(record.dbru for record in result.records)
+        seen["split"] += sum(record.size == bench.split for record in result.records)
+        spill = next_spill
+        if frame % 6 == 5:
+            await bench.random_config([port])
+
+    # The run must have reached every case it is meant to cover
+    dut._log.info("cases reached: %s", seen)
+    needed = ["moved", "spill", "deferred", "ploam", "dbru"]
+    if bench.variant == ref.VARIANT_XGS:
+        needed.append("split")
+    for case in needed:
+        assert seen[case] > 0, f"no frame reached the {case} case"
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def test_same_onu_runs(dut):
+    """The same ONU on consecutive clock cycles, in accumulate and placement."""
+    bench = Bench(dut, seed_of("same"))
+    await bench.start()
+    await bench.random_config(range(bench.ppe), ploam_share=0.8)
+    shared_ploam = 0
+    for frame in range(6):
+        port = bench.rng.randrange(bench.ppe)
+        gaps = bench.random_gaps()
+        pool = bench.rng.sample(range(bench.onus), 2)
+        await bench.write_config(port, pool[0], bench.rng.randrange(4), True)
+        await bench.write_config(port, pool[1], bench.rng.randrange(4), bench.rng.random() < 0.5)
+        tconts = bench.random_tconts(gaps, 30, pool, mix=0.0)
+        tconts.sort(key=lambda tcont: tcont.onu)
+        request = ref.Request(gaps, 0, 0, bench.rng.randrange(200), bench.rng.randrange(bench.onus))
+        result = await bench.computation(port, request, tconts, f"runs {frame}")
+        burst = result.bursts.get(pool[0])
+        if burst is not None and not burst.deferred and burst.count > 1:
+            shared_ploam += 1
+    assert shared_ploam > 0, "no placed PLOAM burst held several T-CONTs"
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def test_split_records(dut):
+    """Grants above SPLIT that need two or three records."""
+    bench = Bench(dut, seed_of("split"))
+    await bench.start()
+    await bench.random_config(range(bench.ppe), ploam_share=0.5)
+    for frame in range(8):
+        gaps = bench.random_gaps()
+        pool = bench.rng.sample(range(bench.onus), min(bench.onus, 6))
+        tconts = bench.random_tconts(gaps, 5, pool, mix=0.7)
+        request = ref.Request(gaps, 0, 0, 0, bench.rng.randrange(bench.onus))
+        await bench.computation(bench.rng.randrange(bench.ppe), request, tconts, f"split {frame}")
+        if bench.variant == ref.VARIANT_XGS and frame == 0:
+            assert any(tcont.records > 1 for tcont in tconts), "no grant needed a split"
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def test_frame_end_deferral(dut):
+    """Bursts that do not fit before the frame end, with quiet regions."""
+    bench = Bench(dut, seed_of("frame end"))
+    await bench.start()
+    await bench.random_config(range(bench.ppe))
+    deferred = 0
+    for frame in range(8):
+        gaps = bench.random_gaps(large=frame % 2 == 1)
+        quiet_start = bench.rng.randrange(bench.frame // 2)
+        quiet_end = min(bench.frame, quiet_start + bench.rng.randrange(bench.frame // 3))
+        spill = bench.rng.randrange(bench.frame // 4)
+        request = ref.Request(gaps, quiet_start, quiet_end, spill, bench.rng.randrange(bench.onus))
+        pool = bench.rng.sample(range(bench.onus), min(bench.onus, 12))
+        tconts = bench.random_tconts(gaps, 20, pool, mix=0.3)
+        result = await bench.computation(bench.rng.randrange(bench.ppe), request, tconts, f"frame end {frame}")
+        deferred += result.deferred_count
+    assert deferred > 0, "no burst was deferred at the frame end"
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def test_record_limit(dut):
+    """More than 512 records asked for, so late bursts defer on the record limit."""
+    bench = Bench(dut, seed_of("records"))
+    await bench.start()
+    for frame in range(3):
+        gaps = [bench.rng.randrange(4) for _ in range(4)]
+        pool = list(range(bench.onus))
+        tconts = [
+            ref.TCont(
+                onu=bench.rng.choice(pool),
+                grant=bench.rng.randrange(1, 40),
+                records=1,
+                alloc_id=bench.rng.randrange(bench.alloc_id_mask + 1),
+                dbru=bench.rng.random() < 0.5,
+            )
+            for _ in range(560 + 20 * frame)
+        ]
+        request = ref.Request(gaps, 0, 0, 0, bench.rng.randrange(bench.onus))
+        result = await bench.computation(bench.rng.randrange(bench.ppe), request, tconts, f"records {frame}")
+        assert result.deferred_count > 0, "no burst was deferred on the record limit"
+        assert result.records_used <= ref.RECORDS_PER_FRAME
+
+
+def single_record_tconts(bench, onu, units):
+    """Split a burst's units into single-record T-CONTs of one ONU."""
+    tconts = []
+    while units > 0:
+        grant = min(units, bench.split, bench.rng.randrange(1000, 16000))
+        tconts.append(ref.TCont(onu, grant, 1, bench.rng.randrange(bench.alloc_id_mask + 1), False))
+        units -= grant
+    return tconts
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def test_exact_boundaries(dut):
+    """Bursts that end exactly at the frame end, the quiet start and the record limit."""
+    bench = Bench(dut, seed_of("boundaries"))
+    await bench.start()
+    gap = 50
+    gaps = [gap, 70, 90, 110]
+    frame = bench.frame
+
+    # Case name, request, burst units per ONU, deferred bursts and moved bursts expected
+    quiet_end = frame // 2
+    cases = []
+    for extra in (0, 1):
+        first = 10000
+        second = frame - 1000 - (gap + first) - gap + extra
+        cases.append((f"frame end +{extra}", ref.Request(gaps, 0, 0, 1000, 0), [first, second], extra, 0))
+    cases.append(("quiet start", ref.Request(gaps, gap + 5000, gap + 6000, 0, 0), [5000, 100], 0, 1))
+    for extra in (0, 1):
+        units = frame - quiet_end - gap + extra
+        cases.append((f"after quiet +{extra}", ref.Request(gaps, 100, quiet_end, 0, 0), [units], extra, 1))
+    cases.append(("saturated sum", ref.Request(gaps, 0, 0, 0, 0), [9 * 16000, 500], 1, 0))
+
+    for label, request, bursts, deferred, moved in cases:
+        tconts = []
+        for onu, units in enumerate(bursts):
+            tconts += single_record_tconts(bench, onu, units)
+        bench.rng.shuffle(tconts)
+        result = await bench.computation(bench.rng.randrange(bench.ppe), request, tconts, label)
+        assert result.deferred_count == deferred, f"{label}: case built wrong, {result.deferred_count} deferred"
+        assert result.moved_count == moved, f"{label}: case built wrong, {result.moved_count} moved"
+
+    # Exactly 512 records, then one more
+    for extra in (0, 1):
+        tconts = [
+            ref.TCont(index % bench.onus, 5, 1, bench.rng.randrange(bench.alloc_id_mask + 1), False)
+            for index in range(ref.RECORDS_PER_FRAME + extra)
+        ]
+        label = f"records {ref.RECORDS_PER_FRAME + extra}"
+        result = await bench.computation(0, ref.Request(gaps, 0, 0, 0, 0), tconts, label)
+        assert result.deferred_count == extra, f"{label}: case built wrong, {result.deferred_count} deferred"

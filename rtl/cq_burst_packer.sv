@@ -1,0 +1,712 @@
+// Burst packer
+
+module cq_burst_packer
+  import cq_pkg::*;
+#(
+    parameter int VARIANT = VARIANT_XGS,
+    parameter int PPE = 4,
+    parameter int ONUS_PER_PORT = 256,
+    localparam int PIE_W = (PPE > 1) ? $clog2(PPE) : 1,
+    localparam int OIDX_W = $clog2(ONUS_PER_PORT),
+    localparam int TOTAL_W = 24
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // ONU config port
+    input  logic                           i_onu_we,
+    input  logic                           i_onu_re,
+    input  logic        [PIE_W+OIDX_W-1:0] i_onu_addr,
+    input  cq_onu_cfg_t                    i_onu_wdata,
+    output cq_onu_cfg_t                    o_onu_rdata,
+
+    // Computation parameters
+    input logic                                i_comp_start,
+    input logic [       PIE_W-1:0]             i_port,
+    input logic [NUM_PROFILES-1:0][UNIT_W-1:0] i_gap,
+    input logic [      UNIT_W-1:0]             i_quiet_start,
+    input logic [      UNIT_W-1:0]             i_quiet_end,
+    input logic [      UNIT_W-1:0]             i_spill,
+    input logic [      OIDX_W-1:0]             i_onu_start,
+
+    // Accumulate
+    input logic              i_acc_valid,
+    input logic [OIDX_W-1:0] i_acc_onu,
+    input logic [UNIT_W-1:0] i_acc_units,
+    input logic [       1:0] i_acc_records,
+
+    // Layout
+    input  logic               i_layout_start,
+    output logic               o_layout_done,
+    output logic [COUNT_W-1:0] o_deferred_count,
+    output logic [TOTAL_W-1:0] o_gap_total,
+    output logic [COUNT_W-1:0] o_records_used,
+
+    // Placement
+    input  logic                        i_place_valid,
+    input  logic       [    OIDX_W-1:0] i_place_onu,
+    input  logic       [    UNIT_W-1:0] i_place_units,
+    input  logic       [           1:0] i_place_records,
+    input  logic       [ALLOC_ID_W-1:0] i_place_alloc_id,
+    input  logic                        i_place_dbru,
+    output logic                        o_place_valid,
+    output logic                        o_place_deferred,
+    output logic                        o_rec_valid,
+    output logic       [    SLOT_W-1:0] o_rec_slot,
+    output cq_record_t                  o_rec,
+    output logic       [   TOTAL_W-1:0] o_granted_units
+);
+
+  // o_layout_done comes exactly ONUS_PER_PORT + LAYOUT_TURNAROUND clock
+  // cycles after i_layout_start. Record k of a placed T-CONT leaves
+  // PLACE_LATENCY + k clock cycles after its i_place_valid.
+  localparam int LAYOUT_TURNAROUND = 4;
+
+  localparam int CFG_ADDR_W = PIE_W + OIDX_W;
+  localparam int SUM_W = 17;
+  localparam int BURST_W = 18;
+  localparam logic [UNIT_W-1:0] FRAME_UNITS = UNIT_W'(frame_units(VARIANT));
+  localparam logic [UNIT_W-1:0] PLOAM_UNITS = UNIT_W'(ploamu_units(VARIANT));
+  localparam logic [UNIT_W-1:0] SPLIT_UNITS = UNIT_W'(split_units(VARIANT));
+  localparam logic [UNIT_W:0] TWO_SPLITS = (UNIT_W + 1)'(2 * split_units(VARIANT));
+  localparam logic [COUNT_W:0] RECORD_LIMIT = (COUNT_W + 1)'(RECORDS_PER_FRAME);
+  localparam logic [OIDX_W-1:0] LAST_ONU = OIDX_W'(ONUS_PER_PORT - 1);
+  localparam logic [PIE_W:0] PORT_END = (PIE_W + 1)'(PPE);
+
+  // Work entry of one ONU, sums until the layout and placement state after
+  typedef struct packed {
+    logic [SUM_W-1:0]     units_cursor;
+    logic [COUNT_W-1:0]   records_slot;
+    logic                 deferred;
+    logic                 ploam_owed;
+    logic [PROFILE_W-1:0] profile;
+  } work_entry_t;
+
+  // ONU config table
+  cq_onu_cfg_t onu_cfg_r[PPE][ONUS_PER_PORT];
+  cq_onu_cfg_t onu_rdata_r;
+  logic [PIE_W-1:0] cfg_access_port;
+  logic [OIDX_W-1:0] cfg_access_onu;
+  cq_onu_cfg_t cfg_access_read;
+  cq_onu_cfg_t layout_cfg;
+
+  // Computation parameters
+  logic [PIE_W-1:0] port_r;
+  logic [NUM_PROFILES-1:0][UNIT_W-1:0] gap_r;
+  logic [UNIT_W-1:0] quiet_start_r;
+  logic [UNIT_W-1:0] quiet_end_r;
+  logic [UNIT_W-1:0] spill_r;
+  logic [OIDX_W-1:0] onu_start_r;
+
+  // Work table
+  work_entry_t work_r[ONUS_PER_PORT];
+  logic [ONUS_PER_PORT-1:0] holds_r;
+  logic [OIDX_W-1:0] work_read_onu;
+  work_entry_t work_read;
+  logic work_read_holds;
+  logic work_write;
+  logic [OIDX_W-1:0] work_write_onu;
+  work_entry_t work_write_data;
+
+  // Accumulate stage
+  logic acc_valid_r;
+  logic [OIDX_W-1:0] acc_onu_r;
+  logic [UNIT_W-1:0] acc_units_r;
+  logic [1:0] acc_records_r;
+  logic [SUM_W-1:0] acc_base_units;
+  logic [COUNT_W-1:0] acc_base_records;
+  logic [SUM_W:0] acc_units_sum;
+  logic [COUNT_W:0] acc_records_sum;
+  work_entry_t acc_entry;
+
+  // Layout walk
+  logic walk_r;
+  logic [OIDX_W-1:0] walk_index_r;
+  logic [OIDX_W-1:0] walk_onu_r;
+
+  // Layout burst figures
+  logic fig_valid_r;
+  logic fig_last_r;
+  logic [OIDX_W-1:0] fig_onu_r;
+  logic fig_holds_r;
+  logic [COUNT_W-1:0] fig_records_r;
+  logic [PROFILE_W-1:0] fig_profile_r;
+  logic fig_ploam_r;
+  logic [UNIT_W-1:0] fig_gap_r;
+  logic [BURST_W-1:0] fig_burst_r;
+  logic [UNIT_W-1:0] walk_gap;
+  logic [BURST_W-1:0] walk_burst;
+
+  // Layout limits
+  logic lim_valid_r;
+  logic lim_last_r;
+  logic [OIDX_W-1:0] lim_onu_r;
+  logic lim_holds_r;
+  logic [COUNT_W-1:0] lim_records_r;
+  logic [PROFILE_W-1:0] lim_profile_r;
+  logic lim_ploam_r;
+  logic [UNIT_W-1:0] lim_gap_r;
+  logic [BURST_W-1:0] lim_burst_r;
+  logic lim_cross_any_r;
+  logic [UNIT_W-1:0] lim_cross_limit_r;
+  logic lim_frame_ok_r;
+  logic [UNIT_W-1:0] lim_frame_limit_r;
+  logic lim_late_fits_r;
+  logic [UNIT_W-1:0] lim_late_end_r;
+  logic [BURST_W:0] fig_late_end;
+
+  // Layout loop
+  logic [UNIT_W-1:0] cursor_r;
+  logic [UNIT_W-1:0] cursor_nxt;
+  logic [COUNT_W-1:0] used_r;
+  logic [COUNT_W-1:0] used_nxt;
+  logic [COUNT_W:0] used_sum;
+  logic loop_crosses;
+  logic loop_fits_frame;
+  logic loop_fits_records;
+  logic loop_place;
+  logic loop_defer;
+  logic [UNIT_W-1:0] loop_start;
+  logic [COUNT_W-1:0] deferred_count_r;
+  logic [TOTAL_W-1:0] gap_total_r;
+
+  // Layout write-back
+  logic put_valid_r;
+  logic put_last_r;
+  logic [OIDX_W-1:0] put_onu_r;
+  logic put_holds_r;
+  logic put_defer_r;
+  logic [UNIT_W-1:0] put_start_r;
+  logic [UNIT_W-1:0] put_gap_r;
+  logic [COUNT_W-1:0] put_base_r;
+  logic [PROFILE_W-1:0] put_profile_r;
+  logic put_ploam_r;
+  work_entry_t put_entry;
+  logic layout_done_r;
+
+  // Placement stage
+  logic place_valid_r;
+  logic [OIDX_W-1:0] place_onu_r;
+  logic [UNIT_W-1:0] place_units_r;
+  logic [1:0] place_records_r;
+  logic [ALLOC_ID_W-1:0] place_alloc_id_r;
+  logic place_dbru_r;
+  logic place_open;
+  logic [UNIT_W-1:0] place_ploam_units;
+  logic [UNIT_W-1:0] place_first_size;
+  logic [UNIT_W:0] place_split_total;
+  logic [UNIT_W-1:0] place_last_size;
+  logic [SUM_W-1:0] place_tcont_units;
+  work_entry_t place_entry;
+
+  // Record output
+  logic place_done_r;
+  logic place_deferred_r;
+  logic rec_valid_r;
+  logic rec_valid_nxt;
+  logic [SLOT_W-1:0] rec_slot_r;
+  logic [SLOT_W-1:0] rec_slot_nxt;
+  cq_record_t rec_r;
+  cq_record_t rec_nxt;
+  logic [1:0] extra_r;
+  logic [1:0] extra_nxt;
+  logic [UNIT_W-1:0] last_size_r;
+  logic [UNIT_W-1:0] last_size_nxt;
+  logic [TOTAL_W-1:0] granted_r;
+
+  if (ONUS_PER_PORT < 4 || ONUS_PER_PORT > 256 || (1 << OIDX_W) != ONUS_PER_PORT)
+  begin : g_onus_check
+    $error("cq_burst_packer needs ONUS_PER_PORT a power of two from 4 to 256");
+  end
+
+  if (PPE < 1 || PPE > MAX_PORTS / 2) begin : g_ppe_check
+    $error("cq_burst_packer needs PPE from 1 to %0d", MAX_PORTS / 2);
+  end
+
+  // Write and read the ONU config, rows beyond PPE read as zero
+  assign cfg_access_port = i_onu_addr[CFG_ADDR_W-1:OIDX_W];
+  assign cfg_access_onu  = i_onu_addr[OIDX_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < PPE; port++) begin
+      if (!i_rst_n) begin
+        for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
+          onu_cfg_r[port][onu] <= '0;
+        end
+      end else if (i_onu_we && (cfg_access_port == PIE_W'(port))) begin
+        onu_cfg_r[port][cfg_access_onu] <= i_onu_wdata;
+      end
+    end
+  end
+
+  always_comb begin
+    cfg_access_read = '0;
+    layout_cfg = '0;
+    for (int port = 0; port < PPE; port++) begin
+      if (cfg_access_port == PIE_W'(port)) begin
+        cfg_access_read = onu_cfg_r[port][cfg_access_onu];
+      end
+      if (port_r == PIE_W'(port)) begin
+        layout_cfg = onu_cfg_r[port][walk_onu_r];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      onu_rdata_r <= '0;
+    end else if (i_onu_re) begin
+      onu_rdata_r <= cfg_access_read;
+    end
+  end
+
+  assign o_onu_rdata = onu_rdata_r;
+
+  // Sample the computation parameters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_r <= '0;
+      gap_r <= '0;
+      quiet_start_r <= '0;
+      quiet_end_r <= '0;
+      spill_r <= '0;
+      onu_start_r <= '0;
+    end else if (i_comp_start) begin
+      port_r <= i_port;
+      gap_r <= i_gap;
+      quiet_start_r <= i_quiet_start;
+      quiet_end_r <= i_quiet_end;
+      spill_r <= i_spill;
+      onu_start_r <= i_onu_start;
+    end
+  end
+
+  // Share one work table read port between the phases
+  always_comb begin
+    work_read_onu = walk_onu_r;
+    if (acc_valid_r) begin
+      work_read_onu = acc_onu_r;
+    end else if (place_valid_r) begin
+      work_read_onu = place_onu_r;
+    end
+  end
+
+  assign work_read = work_r[work_read_onu];
+  assign work_read_holds = holds_r[work_read_onu];
+
+  // Register accumulate inputs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_valid_r <= 1'b0;
+    end else begin
+      acc_valid_r <= i_acc_valid && (i_acc_records != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_acc_valid) begin
+      acc_onu_r <= i_acc_onu;
+      acc_units_r <= i_acc_units;
+      acc_records_r <= i_acc_records;
+    end
+  end
+
+  // Add into the ONU with saturation
+  always_comb begin
+    acc_base_units = work_read_holds ? work_read.units_cursor : '0;
+    acc_base_records = work_read_holds ? work_read.records_slot : '0;
+    acc_units_sum = {1'b0, acc_base_units} + (SUM_W + 1)'(acc_units_r);
+    acc_records_sum = {1'b0, acc_base_records} + (COUNT_W + 1)'(acc_records_r);
+    acc_entry = '0;
+    acc_entry.units_cursor = acc_units_sum[SUM_W] ? '1 : acc_units_sum[SUM_W-1:0];
+    acc_entry.records_slot = acc_records_sum[COUNT_W] ? '1 : acc_records_sum[COUNT_W-1:0];
+  end
+
+  // Walk the ONUs of the port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_r <= 1'b0;
+      walk_index_r <= '0;
+      walk_onu_r <= '0;
+    end else if (i_layout_start) begin
+      walk_r <= 1'b1;
+      walk_index_r <= '0;
+      walk_onu_r <= onu_start_r;
+    end else if (walk_r) begin
+      walk_r <= walk_index_r != LAST_ONU;
+      walk_index_r <= walk_index_r + 1'b1;
+      walk_onu_r <= walk_onu_r + 1'b1;
+    end
+  end
+
+  // Size the burst
+  assign walk_gap = gap_r[layout_cfg.profile];
+  assign walk_burst = BURST_W'(walk_gap) + BURST_W'(work_read.units_cursor) +
+      (layout_cfg.ploam_request ? BURST_W'(PLOAM_UNITS) : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fig_valid_r <= 1'b0;
+      fig_last_r  <= 1'b0;
+    end else begin
+      fig_valid_r <= walk_r;
+      fig_last_r  <= walk_r && (walk_index_r == LAST_ONU);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fig_onu_r <= walk_onu_r;
+    fig_holds_r <= work_read_holds;
+    fig_records_r <= work_read.records_slot;
+    fig_profile_r <= layout_cfg.profile;
+    fig_ploam_r <= layout_cfg.ploam_request;
+    fig_gap_r <= walk_gap;
+    fig_burst_r <= walk_burst;
+  end
+
+  // Turn the burst into limits on the cursor
+  assign fig_late_end = (BURST_W + 1)'(quiet_end_r) + (BURST_W + 1)'(fig_burst_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lim_valid_r <= 1'b0;
+      lim_last_r  <= 1'b0;
+    end else begin
+      lim_valid_r <= fig_valid_r;
+      lim_last_r  <= fig_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lim_onu_r <= fig_onu_r;
+    lim_holds_r <= fig_holds_r;
+    lim_records_r <= fig_records_r;
+    lim_profile_r <= fig_profile_r;
+    lim_ploam_r <= fig_ploam_r;
+    lim_gap_r <= fig_gap_r;
+    lim_burst_r <= fig_burst_r;
+    lim_cross_any_r <= fig_burst_r > BURST_W'(quiet_start_r);
+    lim_cross_limit_r <= quiet_start_r - fig_burst_r[UNIT_W-1:0];
+    lim_frame_ok_r <= fig_burst_r <= BURST_W'(FRAME_UNITS);
+    lim_frame_limit_r <= FRAME_UNITS - fig_burst_r[UNIT_W-1:0];
+    lim_late_fits_r <= fig_late_end <= (BURST_W + 1)'(FRAME_UNITS);
+    lim_late_end_r <= fig_late_end[UNIT_W-1:0];
+  end
+
+  // Place or defer one burst per clock cycle
+  always_comb begin
+    loop_crosses = (cursor_r < quiet_end_r) && (lim_cross_any_r || (cursor_r > lim_cross_limit_r));
+    loop_fits_frame = loop_crosses ? lim_late_fits_r :
+        (lim_frame_ok_r && (cursor_r <= lim_frame_limit_r));
+    used_sum = {1'b0, used_r} + {1'b0, lim_records_r};
+    loop_fits_records = used_sum <= RECORD_LIMIT;
+    loop_place = lim_valid_r && lim_holds_r && loop_fits_frame && loop_fits_records;
+    loop_defer = lim_valid_r && lim_holds_r && !(loop_fits_frame && loop_fits_records);
+    loop_start = loop_crosses ? quiet_end_r : cursor_r;
+    cursor_nxt = cursor_r;
+    used_nxt = used_r;
+    if (i_layout_start) begin
+      cursor_nxt = spill_r;
+      used_nxt   = '0;
+    end else if (loop_place) begin
+      cursor_nxt = loop_crosses ? lim_late_end_r : cursor_r + lim_burst_r[UNIT_W-1:0];
+      used_nxt   = used_sum[COUNT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cursor_r <= '0;
+      used_r <= '0;
+      deferred_count_r <= '0;
+      gap_total_r <= '0;
+    end else if (i_comp_start) begin
+      cursor_r <= '0;
+      used_r <= '0;
+      deferred_count_r <= '0;
+      gap_total_r <= '0;
+    end else begin
+      cursor_r <= cursor_nxt;
+      used_r   <= used_nxt;
+      if (i_layout_start) begin
+        deferred_count_r <= '0;
+        gap_total_r <= '0;
+      end else if (lim_valid_r && lim_holds_r) begin
+        deferred_count_r <= deferred_count_r + COUNT_W'(loop_defer);
+        gap_total_r <= gap_total_r + TOTAL_W'(lim_gap_r);
+      end
+    end
+  end
+
+  // Write the burst back to its ONU
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      put_valid_r <= 1'b0;
+      put_last_r <= 1'b0;
+      layout_done_r <= 1'b0;
+    end else begin
+      put_valid_r <= lim_valid_r;
+      put_last_r <= lim_last_r;
+      layout_done_r <= put_valid_r && put_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    put_onu_r <= lim_onu_r;
+    put_holds_r <= lim_holds_r;
+    put_defer_r <= loop_defer;
+    put_start_r <= loop_start;
+    put_gap_r <= lim_gap_r;
+    put_base_r <= used_r;
+    put_profile_r <= lim_profile_r;
+    put_ploam_r <= lim_ploam_r;
+  end
+
+  always_comb begin
+    put_entry = '0;
+    put_entry.units_cursor = SUM_W'(put_start_r) + SUM_W'(put_gap_r);
+    put_entry.records_slot = put_base_r;
+    put_entry.deferred = put_defer_r;
+    put_entry.ploam_owed = put_ploam_r;
+    put_entry.profile = put_profile_r;
+  end
+
+  assign o_layout_done = layout_done_r;
+  assign o_deferred_count = deferred_count_r;
+  assign o_gap_total = gap_total_r;
+  assign o_records_used = used_r;
+
+  // Register placement inputs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      place_valid_r <= 1'b0;
+    end else begin
+      place_valid_r <= i_place_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_place_valid) begin
+      place_onu_r <= i_place_onu;
+      place_units_r <= i_place_units;
+      place_records_r <= i_place_records;
+      place_alloc_id_r <= i_place_alloc_id;
+      place_dbru_r <= i_place_dbru;
+    end
+  end
+
+  // Size the first and last records of the T-CONT
+  always_comb begin
+    place_open = work_read_holds && !work_read.deferred && (place_records_r != '0);
+    place_ploam_units = work_read.ploam_owed ? PLOAM_UNITS : '0;
+    place_first_size = ((place_records_r > 2'd1) ? SPLIT_UNITS : place_units_r) + place_ploam_units;
+    case (place_records_r)
+      2'd2: place_split_total = {1'b0, SPLIT_UNITS};
+      2'd3: place_split_total = TWO_SPLITS;
+      default: place_split_total = '0;
+    endcase
+    place_last_size = place_units_r - place_split_total[UNIT_W-1:0];
+    place_tcont_units = SUM_W'(place_units_r) + SUM_W'(place_ploam_units);
+    place_entry = work_read;
+    place_entry.units_cursor = work_read.units_cursor + place_tcont_units;
+    place_entry.records_slot = work_read.records_slot + COUNT_W'(place_records_r);
+    place_entry.ploam_owed = 1'b0;
+  end
+
+  // Pick the one work table writer of this clock cycle
+  always_comb begin
+    work_write = 1'b0;
+    work_write_onu = put_onu_r;
+    work_write_data = put_entry;
+    if (acc_valid_r) begin
+      work_write = 1'b1;
+      work_write_onu = acc_onu_r;
+      work_write_data = acc_entry;
+    end else if (place_valid_r) begin
+      work_write = place_open;
+      work_write_onu = place_onu_r;
+      work_write_data = place_entry;
+    end else if (put_valid_r) begin
+      work_write = put_holds_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (work_write) begin
+      work_r[work_write_onu] <= work_write_data;
+    end
+  end
+
+  // Clear the valid vector at the computation start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      holds_r <= '0;
+    end else if (i_comp_start) begin
+      holds_r <= '0;
+    end else if (acc_valid_r) begin
+      holds_r[acc_onu_r] <= 1'b1;
+    end
+  end
+
+  // Emit the first record, then the split records
+  always_comb begin
+    rec_valid_nxt = 1'b0;
+    rec_slot_nxt = rec_slot_r;
+    rec_nxt = rec_r;
+    extra_nxt = '0;
+    last_size_nxt = last_size_r;
+    if (place_valid_r && place_open) begin
+      rec_valid_nxt = 1'b1;
+      rec_slot_nxt = work_read.records_slot[SLOT_W-1:0];
+      rec_nxt = '0;
+      rec_nxt.alloc_id = place_alloc_id_r;
+      rec_nxt.start = work_read.units_cursor[UNIT_W-1:0];
+      rec_nxt.size = place_first_size;
+      rec_nxt.dbru = place_dbru_r;
+      rec_nxt.ploam = work_read.ploam_owed;
+      rec_nxt.profile = work_read.profile;
+      extra_nxt = place_records_r - 2'd1;
+      last_size_nxt = place_last_size;
+    end else if (extra_r != '0) begin
+      rec_valid_nxt = 1'b1;
+      rec_slot_nxt = rec_slot_r + 1'b1;
+      rec_nxt.start = rec_r.start + rec_r.size;
+      rec_nxt.size = (extra_r > 2'd1) ? SPLIT_UNITS : last_size_r;
+      rec_nxt.dbru = 1'b0;
+      rec_nxt.ploam = 1'b0;
+      extra_nxt = extra_r - 2'd1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      place_done_r <= 1'b0;
+      place_deferred_r <= 1'b0;
+      rec_valid_r <= 1'b0;
+      extra_r <= '0;
+    end else begin
+      place_done_r <= place_valid_r;
+      place_deferred_r <= place_valid_r && !place_open;
+      rec_valid_r <= rec_valid_nxt;
+      extra_r <= extra_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rec_slot_r <= rec_slot_nxt;
+    rec_r <= rec_nxt;
+    last_size_r <= last_size_nxt;
+  end
+
+  // Sum the granted units
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      granted_r <= '0;
+    end else if (i_comp_start) begin
+      granted_r <= '0;
+    end else if (place_valid_r && place_open) begin
+      granted_r <= granted_r + TOTAL_W'(place_tcont_units);
+    end
+  end
+
+  assign o_place_valid = place_done_r;
+  assign o_place_deferred = place_deferred_r;
+  assign o_rec_valid = rec_valid_r;
+  assign o_rec_slot = rec_slot_r;
+  assign o_rec = rec_r;
+  assign o_granted_units = granted_r;
+
+`ifndef SYNTHESIS
+  // Burst bounds kept for the checks only
+  logic [UNIT_W-1:0] check_burst_first[ONUS_PER_PORT];
+  logic [BURST_W:0] check_burst_end[ONUS_PER_PORT];
+  logic [COUNT_W:0] check_slot_end[ONUS_PER_PORT];
+  logic [BURST_W:0] loop_end;
+  logic [BURST_W:0] rec_end;
+
+  assign loop_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_burst_r);
+  assign rec_end  = (BURST_W + 1)'(rec_r.start) + (BURST_W + 1)'(rec_r.size);
+
+  always_ff @(posedge i_clk) begin
+    if (loop_place) begin
+      check_burst_first[lim_onu_r] <= loop_start + lim_gap_r;
+      check_burst_end[lim_onu_r] <= loop_end;
+      check_slot_end[lim_onu_r] <= used_sum;
+    end
+  end
+
+  // One phase uses the work table at a time
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {acc_valid_r, place_valid_r, walk_r | fig_valid_r | lim_valid_r | put_valid_r}
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_layout_start | i_comp_start) |-> !(walk_r | fig_valid_r | lim_valid_r | put_valid_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_comp_start |-> {1'b0, i_port} < PORT_END);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_layout_start |-> ##(ONUS_PER_PORT + LAYOUT_TURNAROUND) o_layout_done);
+
+  // Placement spacing and record counts
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) place_valid_r |-> extra_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_valid_r |-> work_read_holds && (place_records_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_valid_r && place_open |->
+      ({1'b0, place_units_r} > place_split_total) &&
+      ({1'b0, place_units_r} <= place_split_total + (UNIT_W + 1)'(SPLIT_UNITS)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_place_valid |-> ##PLACE_LATENCY o_place_valid);
+
+  // Placed bursts do not overlap and stay in bounds
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      loop_place |-> (loop_start >= cursor_r) && (cursor_r >= spill_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      loop_place |-> loop_end <= (BURST_W + 1)'(FRAME_UNITS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      loop_place |-> !((loop_start < quiet_end_r) && (loop_end > (BURST_W + 1)'(quiet_start_r))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) loop_place |-> used_sum <= RECORD_LIMIT);
+
+  // Records stay inside their burst and slot range
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_valid_r && place_open |->
+      (work_read.units_cursor >= SUM_W'(check_burst_first[place_onu_r])) &&
+      ((BURST_W + 1)'(place_entry.units_cursor) <= check_burst_end[place_onu_r]) &&
+      ((COUNT_W + 1)'(place_entry.records_slot) <= check_slot_end[place_onu_r]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rec_valid_r |-> (rec_r.size != '0) && (rec_end <= (BURST_W + 1)'(FRAME_UNITS)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_valid_r |-> rec_r.start >= spill_r);
+`endif
+
+`ifdef FORMAL
+  // Start from reset and keep the computation order
+  logic formal_started_r = 1'b0;
+  logic formal_layout_busy;
+  logic [BURST_W:0] formal_end;
+
+  assign formal_layout_busy = walk_r | fig_valid_r | lim_valid_r | put_valid_r;
+  assign formal_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_burst_r);
+
+  always_ff @(posedge i_clk) begin
+    formal_started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!formal_started_r) begin
+      assume (!i_rst_n);
+    end
+    if (formal_layout_busy) begin
+      assume (!i_comp_start && !i_layout_start);
+    end
+  end
+
+  // Single-expression forms of the non-overlap and bounds checks
+  always_ff @(posedge i_clk) begin
+    if (formal_started_r && i_rst_n && loop_place) begin
+      assert (loop_start >= cursor_r);
+      assert (formal_end <= (BURST_W + 1)'(FRAME_UNITS));
+      assert (!((loop_start < quiet_end_r) && (formal_end > (BURST_W + 1)'(quiet_start_r))));
+    end
+  end
+`endif
+
+endmodule
