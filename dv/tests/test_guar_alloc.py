@@ -1,0 +1,282 @@
+"""Guaranteed allocator against its reference."""
+
+import math
+import random
+from collections import Counter
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+GUAR_LATENCY = 2
+UNIT_MAX = 65535
+BUDGET_MAX = 1023
+SEEDS = (3, 19, 71)
+
+# Variant figures: FRAME, MAX_GRANT, PLOAMU
+VARIANTS = {0: (38880, 16383, 12), 1: (19440, 19440, 13)}
+
+OUTPUTS = ("countdown", "grant", "records", "took", "carry", "last_grant")
+
+
+@dataclass
+class Tcont:
+    index: int
+    active: bool
+    fixed_size: int
+    fixed_interval: int
+    countdown: int
+    assured_scaled: int
+    demand: int
+    carry: int
+    grant_cap: int
+
+
+class GuarRef:
+    """Fixed grant, guaranteed total and record budget of one estimate pass."""
+
+    def __init__(self, variant):
+        self.frame, max_grant, ploamu = VARIANTS[variant]
+        self.split = max_grant - ploamu
+        self.budget = 0
+        self.refused_any = False
+        self.first_refused = 0
+
+    def pass_start(self, budget):
+        self.budget = budget
+        self.refused_any = False
+        self.first_refused = 0
+
+    def step(self, x):
+        if not x.active:
+            return dict(countdown=x.countdown, grant=0, records=0, took=0,
+                        carry=x.carry, last_grant=0)
+
+        # Fixed grant
+        if x.fixed_size == 0:
+            fixed, countdown = 0, 0
+        elif x.countdown == 0:
+            fixed, countdown = x.fixed_size, x.fixed_interval
+        else:
+            fixed, countdown = 0, x.countdown - 1
+
+        # Grant and records
+        total = fixed + min(x.assured_scaled, x.demand) + x.carry
+        grant = min(total, x.grant_cap)
+        records = math.ceil(grant / self.split)
+        assert records <= 3
+
+        # Record budget
+        if grant > 0 and records <= self.budget:
+            self.budget -= records
+            return dict(countdown=countdown, grant=grant, records=records, took=1,
+                        carry=min(total - grant, self.frame), last_grant=grant)
+        if grant > 0 and not self.refused_any:
+            self.refused_any = True
+            self.first_refused = x.index
+        return dict(countdown=countdown, grant=grant, records=records, took=0,
+                    carry=min(total, self.frame), last_grant=0)
+
+
+def random_tcont(rng, index, variant):
+    frame, max_grant, ploamu = VARIANTS[variant]
+    gap_pick = rng.random()
+    if gap_pick < 0.5:
+        gap = rng.randint(0, 64)
+    elif gap_pick < 0.85:
+        gap = rng.randint(0, frame - ploamu)
+    elif gap_pick < 0.95:
+        gap = frame - ploamu
+    else:
+        # Caps up to three records, beyond what the gaps of a GPON port allow
+        gap = frame - ploamu - rng.randint(0, min(3 * (max_grant - ploamu), UNIT_MAX))
+    value = lambda: rng.choice((0, rng.randint(0, 300), rng.randint(0, UNIT_MAX)))
+    return Tcont(
+        index=index, active=rng.random() < 0.9,
+        fixed_size=rng.choice((0, rng.randint(1, 100), rng.randint(0, UNIT_MAX))),
+        fixed_interval=rng.randint(0, 7), countdown=rng.randint(0, 7),
+        assured_scaled=value(), demand=value(), carry=value(),
+        grant_cap=frame - gap - ploamu)
+
+
+def check_split_cases(counts):
+    for name in ("r0", "r1", "r2", "r3", "took", "refused"):
+        assert counts[name] > 0, f"no {name} case"
+
+
+class GuarBench:
+    """Drives the allocator and checks it cycle by cycle."""
+
+    def __init__(self, dut, rng, variant):
+        self.dut = dut
+        self.rng = rng
+        self.ref = GuarRef(variant)
+        self.variant = variant
+        # Registers ahead of the output register
+        self.stage = [None] * (GUAR_LATENCY - 1)
+        self.result = None
+        self.checked = 0
+        self.counts = Counter()
+
+    async def reset(self):
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        dut.i_stall.value = 0
+        dut.i_valid.value = 0
+        dut.i_pass_start.value = 0
+        dut.i_budget.value = 0
+        self.drive(random_tcont(self.rng, 0, self.variant))
+        for _ in range(3):
+            await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+
+    def drive(self, x):
+        dut = self.dut
+        dut.i_index.value = x.index
+        dut.i_active.value = int(x.active)
+        dut.i_fixed_size.value = x.fixed_size
+        dut.i_fixed_interval.value = x.fixed_interval
+        dut.i_countdown.value = x.countdown
+        dut.i_assured_scaled.value = x.assured_scaled
+        dut.i_demand.value = x.demand
+        dut.i_carry.value = x.carry
+        dut.i_grant_cap.value = x.grant_cap
+
+    def check(self, advanced):
+        dut = self.dut
+        valid = int(dut.o_valid.value)
+        assert valid == (self.result is not None), f"o_valid {valid} after {self.checked}"
+        if self.result is not None:
+            x, want = self.result
+            for field in OUTPUTS:
+                got = int(getattr(dut, f"o_{field}").value)
+                assert got == want[field], f"o_{field} {got}, expected {want[field]} for {x}"
+            assert int(dut.o_index.value) == x.index
+            if advanced:
+                self.checked += 1
+        refused_any = int(dut.o_refused_any.value)
+        assert refused_any == int(self.ref.refused_any), \
+            f"o_refused_any {refused_any}, expected {int(self.ref.refused_any)}"
+        if self.ref.refused_any:
+            assert int(dut.o_first_refused.value) == self.ref.first_refused, \
+                f"o_first_refused {int(dut.o_first_refused.value)}, " \
+                f"expected {self.ref.first_refused}"
+
+    async def clock(self, stall, entry, pass_budget=None):
+        """One clock cycle: the model takes the T-CONT entering the output register."""
+        dut = self.dut
+        await RisingEdge(dut.i_clk)
+        if not stall:
+            leaving = self.stage[-1]
+            self.result = None if leaving is None else (leaving, self.ref.step(leaving))
+            if self.result is not None:
+                want = self.result[1]
+                self.counts[f"r{want['records']}"] += 1
+                self.counts["took" if want["took"] else "not_taken"] += 1
+                if leaving.active and want["grant"] and not want["took"]:
+                    self.counts["refused"] += 1
+            self.stage = [entry] + self.stage[:-1]
+        if pass_budget is not None:
+            self.ref.pass_start(pass_budget)
+        await FallingEdge(dut.i_clk)
+        self.check(not stall)
+
+    async def run_pass(self, tconts, budget, stall_rate, bubble_rate):
+        """One estimate pass, the budget loaded with the first T-CONT."""
+        dut = self.dut
+        pending = list(tconts)
+        first = True
+        while pending:
+            stall = self.rng.random() < stall_rate
+            bubble = not first and not stall and self.rng.random() < bubble_rate
+            dut.i_stall.value = int(stall)
+            dut.i_pass_start.value = 0
+            if stall or bubble:
+                dut.i_valid.value = int(stall and self.rng.random() < 0.5)
+                self.drive(random_tcont(self.rng, 0, self.variant))
+                await self.clock(stall, None)
+                continue
+            x = pending.pop(0)
+            dut.i_valid.value = 1
+            self.drive(x)
+            if first:
+                dut.i_pass_start.value = 1
+                dut.i_budget.value = budget
+            await self.clock(False, x, budget if first else None)
+            first = False
+        dut.i_valid.value = 0
+        dut.i_pass_start.value = 0
+        dut.i_stall.value = 0
+        for _ in range(GUAR_LATENCY + 1):
+            await self.clock(False, None)
+
+
+def variant_of(dut):
+    return int(dut.VARIANT.value)
+
+
+async def start(dut, seed):
+    variant = variant_of(dut)
+    bench = GuarBench(dut, random.Random(seed), variant)
+    await bench.reset()
+    return bench
+
+
+@cocotb.test()
+async def test_passes(dut):
+    """Random passes with budget exhaustion and split grants."""
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    for seed in SEEDS:
+        bench = await start(dut, seed)
+        rng = bench.rng
+        for number in range(40):
+            size = rng.randint(1, 120)
+            tconts = [random_tcont(rng, (number * 7 + i) % 1024, bench.variant)
+                      for i in range(size)]
+            budget = rng.choice((0, rng.randint(1, 20), rng.randint(0, 300), BUDGET_MAX))
+            await bench.run_pass(tconts, budget, stall_rate=0.0, bubble_rate=0.0)
+        dut._log.info("variant %d seed %d: %d T-CONTs checked, %s",
+                      bench.variant, seed, bench.checked, dict(bench.counts))
+        check_split_cases(bench.counts)
+
+
+@cocotb.test()
+async def test_passes_with_stalls(dut):
+    """Random passes with stalls and bubbles."""
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    for seed in SEEDS:
+        bench = await start(dut, seed + 500)
+        rng = bench.rng
+        for number in range(40):
+            size = rng.randint(1, 120)
+            tconts = [random_tcont(rng, (number * 13 + i) % 1024, bench.variant)
+                      for i in range(size)]
+            budget = rng.choice((rng.randint(1, 20), rng.randint(0, 300)))
+            await bench.run_pass(tconts, budget, stall_rate=0.25, bubble_rate=0.2)
+        dut._log.info("variant %d seed %d with stalls: %d T-CONTs checked, %s",
+                      bench.variant, seed, bench.checked, dict(bench.counts))
+        check_split_cases(bench.counts)
+
+
+@cocotb.test()
+async def test_exhaustion(dut):
+    """Budget runs out exactly, then every grant is refused and the first is held."""
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    bench = await start(dut, 9)
+    frame, max_grant, ploamu = VARIANTS[bench.variant]
+    split = max_grant - ploamu
+    cap = frame - ploamu
+    tconts = []
+    for index, units in enumerate((split, split + 1, 2 * split, 2 * split + 1, 1, 0, split)):
+        tconts.append(Tcont(index=index + 40, active=True, fixed_size=0, fixed_interval=0,
+                            countdown=0, assured_scaled=0, demand=0,
+                            carry=min(units, UNIT_MAX), grant_cap=cap))
+    tconts.append(Tcont(index=99, active=False, fixed_size=0, fixed_interval=0, countdown=5,
+                        assured_scaled=UNIT_MAX, demand=UNIT_MAX, carry=777, grant_cap=cap))
+    for budget in (0, 1, 2, 3, 4, 6, 9, 12):
+        await bench.run_pass(tconts, budget, stall_rate=0.0, bubble_rate=0.0)
+        dut._log.info("budget %d: refused %d, first refused %d", budget,
+                      int(dut.o_refused_any.value), int(dut.o_first_refused.value))
+    assert bench.checked == 8 * len(tconts)

@@ -1,0 +1,368 @@
+// PI lane
+
+module cq_pi_lane
+  import cq_pkg::*;
+#(
+    // verilator lint_off UNUSEDPARAM
+    // Kept so every engine unit takes the same variant parameter, the lane
+    // arithmetic is the same for both variants.
+    parameter int VARIANT = VARIANT_XGS,
+    // verilator lint_on UNUSEDPARAM
+    localparam int INTERVAL_W = 3
+) (
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_stall,
+    input  logic                   i_valid,
+    input  logic                   i_init,
+    input  logic                   i_update,
+    input  logic                   i_freeze,
+    input  logic [        OBS_W:0] i_gsum,
+    input  logic [        OBS_W:0] i_isum,
+    input  logic [FRAME_CNT_W-1:0] i_count,
+    input  logic [     UNIT_W-1:0] i_fixed_size,
+    input  logic [ INTERVAL_W-1:0] i_fixed_interval,
+    input  logic [     UNIT_W-1:0] i_assured,
+    input  logic [     UNIT_W-1:0] i_maximum,
+    input  logic [    SCALE_W-1:0] i_scale,
+    input  logic [ SETPOINT_W-1:0] i_idle_setpoint,
+    input  logic [ SETPOINT_W-1:0] i_saturation_setpoint,
+    input  logic [     GAIN_W-1:0] i_kp,
+    input  logic [     GAIN_W-1:0] i_ki,
+    input  logic [ INTEGRAL_W-1:0] i_integral,
+    input  logic [     UNIT_W-1:0] i_demand,
+    output logic                   o_valid,
+    output logic [ INTEGRAL_W-1:0] o_integral,
+    output logic [     UNIT_W-1:0] o_demand,
+    output logic [     UNIT_W-1:0] o_assured_scaled,
+    output logic [     UNIT_W-1:0] o_lo,
+    output logic [     UNIT_W-1:0] o_hi
+);
+
+  // Operand widths
+  localparam int HALF_W = 8;
+  localparam int SUM_W = OBS_W + 1;
+  localparam int SUM_LOW_W = 11;
+  localparam int SUM_HIGH_W = SUM_W - SUM_LOW_W;
+  localparam int RATE_W = UNIT_W + 1;
+  localparam int FIXED_PART_W = HALF_W + RECIP_W;
+  localparam int FIXED_PRODUCT_W = UNIT_W + RECIP_W;
+  localparam int ASSURED_PART_W = HALF_W + SCALE_W;
+  localparam int ASSURED_PRODUCT_W = UNIT_W + SCALE_W;
+  localparam int SUM_LOW_PART_W = SUM_LOW_W + RECIP_W;
+  localparam int SUM_HIGH_PART_W = SUM_HIGH_W + RECIP_W;
+  localparam int SUM_PRODUCT_W = SUM_W + RECIP_W;
+  localparam int AVERAGE_W = SUM_PRODUCT_W - RECIP_FRAC;
+  localparam int LO_SUM_W = RATE_W + 1;
+  localparam int TARGET_PART_W = SETPOINT_W + HALF_W;
+  localparam int TARGET_PRODUCT_W = SETPOINT_W + UNIT_W;
+  localparam int TARGET_W = TARGET_PRODUCT_W - SETPOINT_FRAC;
+  localparam int GAIN_PART_W = ERROR_W + HALF_W + 1;
+  localparam int GAIN_PRODUCT_W = ERROR_W + GAIN_W + 1;
+  localparam int PROPORTIONAL_W = GAIN_PRODUCT_W - GAIN_FRAC;
+  localparam int INCREMENT_FULL_W = GAIN_PRODUCT_W - (GAIN_FRAC - INTEGRAL_FRAC);
+  localparam int CONTROL_W = PROPORTIONAL_W + 1;
+  localparam int INCREMENT_W = INTEGRAL_W + 2;
+  localparam int INTEGRAL_SUM_W = INTEGRAL_W + 3;
+  localparam int LAST = PI_LATENCY - 1;
+
+  // Increment bounds, past which the clamped integral no longer changes
+  localparam logic signed [INCREMENT_W-1:0] INCREMENT_MAX = INCREMENT_W'(1 << INTEGRAL_W);
+  localparam logic signed [INCREMENT_W-1:0] INCREMENT_MIN = -INCREMENT_MAX;
+
+  // Reciprocal table
+  typedef logic [RECIP_W-1:0] recip_table_t[2**FRAME_CNT_W];
+
+  function automatic recip_table_t build_recip_table();
+    recip_table_t table_value;
+    for (int n = 0; n < 2 ** FRAME_CNT_W; n++) begin
+      table_value[n] = recip(n);
+    end
+    return table_value;
+  endfunction
+
+  localparam recip_table_t RECIP = build_recip_table();
+
+  // Pipeline payload, grouped by the stage that first sets each field
+  typedef struct packed {
+    logic                               init;
+    logic                               update;
+    logic                               freeze;
+    logic [UNIT_W-1:0]                  maximum;
+    logic [SETPOINT_W-1:0]              idle_setpoint;
+    logic [SETPOINT_W-1:0]              saturation_setpoint;
+    logic [GAIN_W-1:0]                  kp;
+    logic [GAIN_W-1:0]                  ki;
+    logic [INTEGRAL_W-1:0]              integral;
+    logic [UNIT_W-1:0]                  demand;
+    logic [SUM_W-1:0]                   gsum;
+    logic [SUM_W-1:0]                   isum;
+    logic [RECIP_W-1:0]                 recip_count;
+    logic [UNIT_W-1:0]                  fixed_size;
+    logic [RECIP_W-1:0]                 recip_interval;
+    logic [UNIT_W-1:0]                  assured;
+    logic [SCALE_W-1:0]                 scale;
+    // stage 2
+    logic [FIXED_PART_W-1:0]            fixed_low;
+    logic [FIXED_PART_W-1:0]            fixed_high;
+    logic [ASSURED_PART_W-1:0]          assured_low;
+    logic [ASSURED_PART_W-1:0]          assured_high;
+    logic [SUM_LOW_PART_W-1:0]          gsum_low;
+    logic [SUM_HIGH_PART_W-1:0]         gsum_high;
+    logic [SUM_LOW_PART_W-1:0]          isum_low;
+    logic [SUM_HIGH_PART_W-1:0]         isum_high;
+    // stage 3
+    logic [RATE_W-1:0]                  fixed_rate;
+    logic [RATE_W-1:0]                  assured_full;
+    logic [AVERAGE_W-1:0]               received_full;
+    logic [AVERAGE_W-1:0]               idle_full;
+    // stage 4
+    logic [LO_SUM_W-1:0]                lo_sum;
+    logic [UNIT_W-1:0]                  assured_scaled;
+    logic [UNIT_W-1:0]                  received;
+    logic [UNIT_W-1:0]                  idle;
+    logic                               hold;
+    logic [SETPOINT_W-1:0]              setpoint;
+    // stage 5
+    logic [UNIT_W-1:0]                  lo;
+    logic [TARGET_PART_W-1:0]           target_low;
+    logic [TARGET_PART_W-1:0]           target_high;
+    // stage 6
+    logic [UNIT_W-1:0]                  hi;
+    logic [TARGET_W-1:0]                target;
+    // stage 7
+    logic signed [ERROR_W-1:0]          error;
+    // stage 8
+    logic signed [GAIN_PART_W-1:0]      kp_low;
+    logic signed [GAIN_PART_W-1:0]      kp_high;
+    logic signed [GAIN_PART_W-1:0]      ki_low;
+    logic signed [GAIN_PART_W-1:0]      ki_high;
+    // stage 9
+    logic signed [PROPORTIONAL_W-1:0]   proportional;
+    logic signed [INCREMENT_FULL_W-1:0] increment_full;
+    // stage 10
+    logic signed [CONTROL_W-1:0]        control;
+    logic signed [INCREMENT_W-1:0]      increment;
+    // stage 11
+    logic [UNIT_W-1:0]                  demand_control;
+    logic [UNIT_W-1:0]                  demand_held;
+    logic                               integrate;
+    logic signed [INTEGRAL_SUM_W-1:0]   integral_sum;
+  } stage_t;
+
+  logic [LAST:0] valid_r;
+  stage_t stage_r[PI_LATENCY];
+  stage_t stage_nxt[PI_LATENCY];
+
+  // The fraction bits of the products are dropped by design
+  // verilator lint_off UNUSEDSIGNAL
+  logic [FIXED_PRODUCT_W-1:0] fixed_product;
+  logic [ASSURED_PRODUCT_W-1:0] assured_product;
+  logic [SUM_PRODUCT_W-1:0] received_product;
+  logic [SUM_PRODUCT_W-1:0] idle_product;
+  logic [TARGET_PRODUCT_W-1:0] target_product;
+  logic signed [GAIN_PRODUCT_W-1:0] kp_product;
+  logic signed [GAIN_PRODUCT_W-1:0] ki_product;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [INTEGRAL_SUM_W-1:0] candidate;
+  logic signed [INTEGRAL_SUM_W-1:0] lo_wide;
+  logic signed [INTEGRAL_SUM_W-1:0] hi_wide;
+
+  always_comb begin
+    // Register the inputs and their reciprocals
+    stage_nxt[0] = '0;
+    stage_nxt[0].init = i_init;
+    stage_nxt[0].update = i_update;
+    stage_nxt[0].freeze = i_freeze;
+    stage_nxt[0].maximum = i_maximum;
+    stage_nxt[0].idle_setpoint = i_idle_setpoint;
+    stage_nxt[0].saturation_setpoint = i_saturation_setpoint;
+    stage_nxt[0].kp = i_kp;
+    stage_nxt[0].ki = i_ki;
+    stage_nxt[0].integral = i_integral;
+    stage_nxt[0].demand = i_demand;
+    stage_nxt[0].gsum = i_gsum;
+    stage_nxt[0].isum = i_isum;
+    stage_nxt[0].recip_count = RECIP[i_count];
+    stage_nxt[0].fixed_size = i_fixed_size;
+    stage_nxt[0].recip_interval = RECIP[FRAME_CNT_W'(i_fixed_interval)+FRAME_CNT_W'(1)];
+    stage_nxt[0].assured = i_assured;
+    stage_nxt[0].scale = i_scale;
+
+    // Start the products of F, As, G and I
+    stage_nxt[1] = stage_r[0];
+    stage_nxt[1].fixed_low = stage_r[0].fixed_size[HALF_W-1:0] * stage_r[0].recip_interval;
+    stage_nxt[1].fixed_high = stage_r[0].fixed_size[UNIT_W-1:HALF_W] * stage_r[0].recip_interval;
+    stage_nxt[1].assured_low = stage_r[0].assured[HALF_W-1:0] * stage_r[0].scale;
+    stage_nxt[1].assured_high = stage_r[0].assured[UNIT_W-1:HALF_W] * stage_r[0].scale;
+    stage_nxt[1].gsum_low = stage_r[0].gsum[SUM_LOW_W-1:0] * stage_r[0].recip_count;
+    stage_nxt[1].gsum_high = stage_r[0].gsum[SUM_W-1:SUM_LOW_W] * stage_r[0].recip_count;
+    stage_nxt[1].isum_low = stage_r[0].isum[SUM_LOW_W-1:0] * stage_r[0].recip_count;
+    stage_nxt[1].isum_high = stage_r[0].isum[SUM_W-1:SUM_LOW_W] * stage_r[0].recip_count;
+
+    // Sum the partial products of F, As, G and I
+    stage_nxt[2] = stage_r[1];
+    fixed_product = FIXED_PRODUCT_W'(stage_r[1].fixed_low)
+        + (FIXED_PRODUCT_W'(stage_r[1].fixed_high) << HALF_W);
+    assured_product = ASSURED_PRODUCT_W'(stage_r[1].assured_low)
+        + (ASSURED_PRODUCT_W'(stage_r[1].assured_high) << HALF_W);
+    received_product = SUM_PRODUCT_W'(stage_r[1].gsum_low)
+        + (SUM_PRODUCT_W'(stage_r[1].gsum_high) << SUM_LOW_W);
+    idle_product = SUM_PRODUCT_W'(stage_r[1].isum_low)
+        + (SUM_PRODUCT_W'(stage_r[1].isum_high) << SUM_LOW_W);
+    stage_nxt[2].fixed_rate = fixed_product[FIXED_PRODUCT_W-1-:RATE_W];
+    stage_nxt[2].assured_full = assured_product[ASSURED_PRODUCT_W-1-:RATE_W];
+    stage_nxt[2].received_full = received_product[SUM_PRODUCT_W-1:RECIP_FRAC];
+    stage_nxt[2].idle_full = idle_product[SUM_PRODUCT_W-1:RECIP_FRAC];
+
+    // Saturate G and I, pick the setpoint
+    stage_nxt[3] = stage_r[2];
+    stage_nxt[3].lo_sum = LO_SUM_W'(stage_r[2].fixed_rate) + LO_SUM_W'(stage_r[2].assured_full);
+    stage_nxt[3].assured_scaled = stage_r[2].assured_full[UNIT_W] ? '1
+        : stage_r[2].assured_full[UNIT_W-1:0];
+    stage_nxt[3].received = (|stage_r[2].received_full[AVERAGE_W-1:UNIT_W]) ? '1
+        : stage_r[2].received_full[UNIT_W-1:0];
+    stage_nxt[3].idle = (|stage_r[2].idle_full[AVERAGE_W-1:UNIT_W]) ? '1
+        : stage_r[2].idle_full[UNIT_W-1:0];
+    stage_nxt[3].hold = stage_r[2].freeze | (stage_r[2].received_full == '0);
+    stage_nxt[3].setpoint = (stage_r[2].idle_full != '0) ? stage_r[2].idle_setpoint
+        : stage_r[2].saturation_setpoint;
+
+    // Saturate lo, start s x G
+    stage_nxt[4] = stage_r[3];
+    stage_nxt[4].lo = (|stage_r[3].lo_sum[LO_SUM_W-1:UNIT_W]) ? '1 : stage_r[3].lo_sum[UNIT_W-1:0];
+    stage_nxt[4].target_low = stage_r[3].setpoint * stage_r[3].received[HALF_W-1:0];
+    stage_nxt[4].target_high = stage_r[3].setpoint * stage_r[3].received[UNIT_W-1:HALF_W];
+
+    // Find hi, apply the init values, finish s x G
+    stage_nxt[5] = stage_r[4];
+    stage_nxt[5].hi = (stage_r[4].maximum > stage_r[4].lo) ? stage_r[4].maximum : stage_r[4].lo;
+    if (stage_r[4].init) begin
+      stage_nxt[5].integral = {stage_r[4].lo, INTEGRAL_FRAC'(0)};
+      stage_nxt[5].demand   = stage_r[4].lo;
+    end
+    target_product = TARGET_PRODUCT_W'(stage_r[4].target_low)
+        + (TARGET_PRODUCT_W'(stage_r[4].target_high) << HALF_W);
+    stage_nxt[5].target = target_product[TARGET_PRODUCT_W-1:SETPOINT_FRAC];
+
+    // Form the error
+    stage_nxt[6] = stage_r[5];
+    stage_nxt[6].error = $signed(ERROR_W'(stage_r[5].target)) - $signed(ERROR_W'(stage_r[5].idle));
+
+    // Start Kp x e and Ki x e
+    stage_nxt[7] = stage_r[6];
+    stage_nxt[7].kp_low = stage_r[6].error * $signed({1'b0, stage_r[6].kp[HALF_W-1:0]});
+    stage_nxt[7].kp_high = stage_r[6].error * $signed({1'b0, stage_r[6].kp[GAIN_W-1:HALF_W]});
+    stage_nxt[7].ki_low = stage_r[6].error * $signed({1'b0, stage_r[6].ki[HALF_W-1:0]});
+    stage_nxt[7].ki_high = stage_r[6].error * $signed({1'b0, stage_r[6].ki[GAIN_W-1:HALF_W]});
+
+    // Finish Kp x e and Ki x e
+    stage_nxt[8] = stage_r[7];
+    kp_product = GAIN_PRODUCT_W'(stage_r[7].kp_low)
+        + (GAIN_PRODUCT_W'(stage_r[7].kp_high) <<< HALF_W);
+    ki_product = GAIN_PRODUCT_W'(stage_r[7].ki_low)
+        + (GAIN_PRODUCT_W'(stage_r[7].ki_high) <<< HALF_W);
+    stage_nxt[8].proportional = kp_product[GAIN_PRODUCT_W-1:GAIN_FRAC];
+    stage_nxt[8].increment_full = ki_product[GAIN_PRODUCT_W-1:GAIN_FRAC-INTEGRAL_FRAC];
+
+    // Form u, bound the increment
+    stage_nxt[9] = stage_r[8];
+    stage_nxt[9].control = CONTROL_W'(stage_r[8].proportional) +
+        $signed(CONTROL_W'(stage_r[8].integral[INTEGRAL_W-1:INTEGRAL_FRAC]));
+    if (stage_r[8].increment_full > INCREMENT_FULL_W'(INCREMENT_MAX)) begin
+      stage_nxt[9].increment = INCREMENT_MAX;
+    end else if (stage_r[8].increment_full < INCREMENT_FULL_W'(INCREMENT_MIN)) begin
+      stage_nxt[9].increment = INCREMENT_MIN;
+    end else begin
+      stage_nxt[9].increment = stage_r[8].increment_full[INCREMENT_W-1:0];
+    end
+
+    // Clamp u, decide whether to integrate
+    stage_nxt[10] = stage_r[9];
+    if (stage_r[9].control > $signed(CONTROL_W'(stage_r[9].hi))) begin
+      stage_nxt[10].demand_control = stage_r[9].hi;
+      stage_nxt[10].integrate = stage_r[9].error < 0;
+    end else if (stage_r[9].control < $signed(CONTROL_W'(stage_r[9].lo))) begin
+      stage_nxt[10].demand_control = stage_r[9].lo;
+      stage_nxt[10].integrate = stage_r[9].error > 0;
+    end else begin
+      stage_nxt[10].demand_control = stage_r[9].control[UNIT_W-1:0];
+      stage_nxt[10].integrate = 1'b1;
+    end
+    if (stage_r[9].demand > stage_r[9].hi) begin
+      stage_nxt[10].demand_held = stage_r[9].hi;
+    end else if (stage_r[9].demand < stage_r[9].lo) begin
+      stage_nxt[10].demand_held = stage_r[9].lo;
+    end else begin
+      stage_nxt[10].demand_held = stage_r[9].demand;
+    end
+    stage_nxt[10].integral_sum = $signed(INTEGRAL_SUM_W'(stage_r[9].integral)) +
+        INTEGRAL_SUM_W'(stage_r[9].increment);
+
+    // Clamp the integral, select the results
+    stage_nxt[11] = stage_r[10];
+    lo_wide = $signed(INTEGRAL_SUM_W'({stage_r[10].lo, INTEGRAL_FRAC'(0)}));
+    hi_wide = $signed(INTEGRAL_SUM_W'({stage_r[10].hi, INTEGRAL_FRAC'(0)}));
+    if (!stage_r[10].hold && stage_r[10].integrate) begin
+      candidate = stage_r[10].integral_sum;
+    end else begin
+      candidate = $signed(INTEGRAL_SUM_W'(stage_r[10].integral));
+    end
+    if (stage_r[10].update) begin
+      if (candidate < lo_wide) begin
+        stage_nxt[11].integral = {stage_r[10].lo, INTEGRAL_FRAC'(0)};
+      end else if (candidate > hi_wide) begin
+        stage_nxt[11].integral = {stage_r[10].hi, INTEGRAL_FRAC'(0)};
+      end else begin
+        stage_nxt[11].integral = candidate[INTEGRAL_W-1:0];
+      end
+      stage_nxt[11].demand = stage_r[10].hold ? stage_r[10].demand_held
+          : stage_r[10].demand_control;
+    end
+  end
+
+  // Advance valid
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else if (!i_stall) begin
+      valid_r <= {valid_r[LAST-1:0], i_valid};
+    end
+  end
+
+  // Advance the payload
+  always_ff @(posedge i_clk) begin
+    if (!i_stall) begin
+      for (int stage = 0; stage < PI_LATENCY; stage++) begin
+        stage_r[stage] <= stage_nxt[stage];
+      end
+    end
+  end
+
+  assign o_valid = valid_r[LAST];
+  assign o_integral = stage_r[LAST].integral;
+  assign o_demand = stage_r[LAST].demand;
+  assign o_assured_scaled = stage_r[LAST].assured_scaled;
+  assign o_lo = stage_r[LAST].lo;
+  assign o_hi = stage_r[LAST].hi;
+
+`ifndef SYNTHESIS
+  // No unknown control
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_stall, i_valid}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
+      {i_init, i_update, i_freeze}
+  ));
+
+  // Bounds ordered
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_lo <= o_hi);
+
+  // Updated state inside the bounds
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && (stage_r[LAST].update || stage_r[LAST].init)
+      |-> o_demand >= o_lo && o_demand <= o_hi);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && stage_r[LAST].update
+      |-> o_integral >= {o_lo, INTEGRAL_FRAC'(0)} && o_integral <= {o_hi, INTEGRAL_FRAC'(0)});
+`endif
+
+endmodule
