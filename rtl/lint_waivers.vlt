@@ -4,3 +4,15 @@
 
 // Package constants serve every build, and each build uses only some
 lint_off -rule UNUSEDPARAM -file "*/cq_pkg.sv"
+
+// The DBRu report stream is specified at the ports and its intake is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*/cq_dba_top.sv" -match "*i_dbru_*"
+
+// The closed-bank unread status has no reader until the statistics unit is built
+lint_off -rule UNUSEDSIGNAL -file "*/cq_dba_top.sv" -match "*obs_closed_unread*"
+
+// Reserved record bits are zero by definition and are not stored
+lint_off -rule UNUSEDSIGNAL -file "*/cq_list_buf.sv" -match "*i_wr_data*"
+
+// GPON alloc-IDs are 12 bits, so the table's upper two alloc-ID bits are ignored there
+lint_off -rule UNUSEDSIGNAL -file "*/cq_dba_top.sv" -match "*map_alloc_id*"
