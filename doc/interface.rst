@@ -191,7 +191,8 @@ opens on a descriptor whose alloc-ID differs from the open allocation's or that
 has ``burst_start`` set. It closes when the next allocation opens, and on a
 descriptor with ``burst_end`` or ``lost`` set, after that descriptor is
 counted. A closed allocation of a mapped alloc-ID adds its data units, idle
-units and invalid flag to its T-CONT's observation entry.
+units and invalid flag to its T-CONT's observation entry. An allocation's
+data and idle units each saturate at 65,535.
 
 A descriptor with ``header_error`` set marks its allocation invalid and its
 length is not counted. A descriptor with ``lost`` set marks its allocation
@@ -203,8 +204,8 @@ invalid update. An alloc-ID that is not in the map is counted once per
 allocation in ``UNMAPPED`` and its units are dropped.
 
 Descriptors pass through an 8-entry queue. A descriptor that arrives while
-the queue is full is dropped, the allocation open when the next accepted
-descriptor is taken is marked invalid, the port's bit in ``OVERFLOW_STICKY``
+the queue is full is dropped, the allocation that the next accepted
+descriptor belongs to (after that descriptor's open rule) is marked invalid, the port's bit in ``OVERFLOW_STICKY``
 is set and ``FIFO_OVERFLOWS`` counts the drop. At the stated rate the queue
 never fills. Descriptors are ignored until the init sweep ends.
 
@@ -307,7 +308,8 @@ idle units (20 bits each, saturating) and a sticky invalid flag. Closed
 allocations add into the open bank. Each bank carries an unread bit, set at a
 swap and cleared at the end of the estimate pass that reads it, and a frame
 count (5 bits, saturating at 31). Every sync adds one to the open bank's frame
-count. A swap makes the open bank the closed one with its count, and the new
+count. An estimate pass that ends reading the closed bank in the clock cycle
+of a sync counts as having read it, so that sync may swap. A swap makes the open bank the closed one with its count, and the new
 open bank starts at count 0. A sync that would swap while the closed bank is
 unread does not swap.
 
@@ -366,13 +368,14 @@ For each T-CONT in visiting order:
    drops by one.
 5. Guaranteed total ``T = fixed grant + min(As, demand) + carry``. The grant
    is ``g = min(T, FRAME - GMAX - PLOAMU)``, where ``GMAX`` is the largest of
-   the port's four profile gaps.
+   the port's four profile gaps (the cap is 0 if the gap exceeds ``FRAME -
+   PLOAMU``).
 6. If ``g > 0`` it needs ``r = ceil(g / SPLIT)`` records (1 to 3). If at
    least ``r`` of the guaranteed record budget are left, it takes them, its
    ONU is marked as holding records, ``carry = min(T - g, FRAME)``, and
    ``last_grant = g``. If not, it takes none, ``carry = min(T, FRAME)``,
-   ``last_grant = 0``, and it is refused. The budget starts at ``512 -
-   SURPLUS_RESERVE`` and each taking lowers it by ``r``.
+   ``last_grant = 0``, and it is refused. The budget starts at ``max(512 -
+   SURPLUS_RESERVE, 0)`` and each taking lowers it by ``r``.
 7. The closed observation entry is cleared when the request opens a DBA
    cycle.
 
@@ -464,8 +467,12 @@ SLA tables and commit
 Every T-CONT has an active and a shadow SLA entry. The engine reads only the
 active one. You write the shadow entry and commit a set of ports.
 
-Writing ``COMMIT`` with a port set starts the oversubscription check, which
-takes exactly ``24 x NUM_PORTS`` clock cycles after the write's handshake.
+Writing ``COMMIT`` with a port set starts the oversubscription check. The
+clock cycle in which the later of the write's address and data handshakes
+completes is cycle 0, ``COMMIT_PENDING.checking`` is high in cycles 1 to
+``N - 1`` with ``N = 24 x NUM_PORTS``, and the results, the arming and the
+interrupts appear together in cycle ``N``. A ``COMMIT`` with an empty set
+still runs the check.
 For each port of the set, with the shadow sums of the active shadow entries
 (``fixed_sum`` of fixed sizes, ``assured_sum`` of assured figures) and the
 port's guarantee capacity ``cap``:
@@ -488,8 +495,9 @@ entry into the new shadow bank.
 
 From the commit write until the end of that copy, shadow writes to the port
 answer busy, so the banks that take effect are the ones that were checked.
-Deactivation is still accepted. A ``COMMIT`` write while a check runs is
-ignored.
+For a refused port the window ends with the check. Deactivation is still
+accepted. A ``COMMIT`` write while a check runs is ignored. A second commit
+of an armed port checks it again, and a refusal then disarms it.
 
 Deactivation
 ~~~~~~~~~~~~
@@ -514,6 +522,8 @@ and answer OKAY. Write strobes are honoured on read-write registers; on
 command and write-one-to-clear registers a byte whose strobe is low reads as
 zero. The slave takes one write and one read at a time, back to back, and
 holds ``awready``, ``wready`` and ``arready`` low while ``i_rst_n`` is low.
+Address bits 1:0 are ignored. Arming a quiet window clears its ``applied``
+and ``late`` bits.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -598,11 +608,11 @@ the next sync of the port, through the request snapshot.
    * - 0x04
      - SETPOINTS
      - [15:0] idle setpoint, [31:16] saturation setpoint, U4.12
-     - 0x4000_0080
+     - 0x1000_0080
    * - 0x08
      - GAINS
      - [15:0] Kp, [31:16] Ki, U4.12
-     - 0x0400_0800
+     - 0x0400_0400
    * - 0x0C
      - POLL
      - [15:0] poll size, [23:16] poll interval, [27:24] staleness limit
@@ -693,7 +703,10 @@ Indirect tables
 You reach a table entry by writing its data to ``TBL_DATA0..3`` (for a
 write) and then ``TBL_CMD``. ``TBL_STATUS.busy`` is high until the command
 has finished, then the result code tells the outcome and a read leaves the
-entry in ``TBL_DATA0..3``. A command takes at most 64 clock cycles.
+entry in ``TBL_DATA0..3``, zero-extended. Writes to ``TBL_DATA0..3`` while a
+command runs are ignored. When several results apply, the first of init
+busy, bad command, fixed size above the limit and commit window busy is
+given. A command takes at most 128 clock cycles.
 
 .. list-table:: Tables and operations
    :header-rows: 1
@@ -722,7 +735,7 @@ entry in ``TBL_DATA0..3``. A command takes at most 64 clock cycles.
      - lookup
      - insert
      - delete
-     - DATA0 [13:0] alloc-ID; the lookup returns DATA0 [25:16] index and
+     - DATA0 [13:0] alloc-ID (GPON ignores bits 13:12); the lookup returns DATA0 [25:16] index and
        [31] found; the insert takes the index from ``TBL_CMD``
    * - 4 ONU config
      - read
@@ -817,7 +830,9 @@ resident entry. With random distinct alloc-IDs every port reaches its full
 population; the capacity figures are measured by the map's unit test.
 
 An ONU's PLOAM request stays set until you clear it, and every burst of the
-ONU carries the PLOAMu while it is set.
+ONU carries the PLOAMu while it is set. The layout reads the ONU's profile and
+PLOAM request, so a change takes effect in the next computation whose layout
+has not started.
 
 Where requests meet
 -------------------
@@ -846,6 +861,9 @@ Where requests meet
      - the computation may keep or drop the grant; later ones drop it
    * - Sync while the previous list streams
      - the new list is skipped, ``OVERRUNS`` counts it
+   * - State table read during a computation of its port
+     - returns the entry as before the estimate pass, after it, or after
+       the placement pass
 
 Reset and init
 --------------

@@ -226,7 +226,10 @@ one clock cycle fall on different halves.
 
 The top level registers the engine's requests once and the read data once,
 so the engine sees its read data ``OBS_LATENCY`` (4) clock cycles after its
-request.
+request. Updates taken before a swap still write the newly closed bank in the
+three clock cycles after it, so the engine must not reach the closed bank
+then. It cannot: its first request reaches the store at least four clock
+cycles after the sync that queued the computation.
 
 Frame sequencer
 ---------------
@@ -290,7 +293,8 @@ cycles earlier. A slot freezes the whole pass pipeline for one clock cycle.
 
 It drives the SLA table ports, the observation ports (``o_obs_port`` and the
 requests above), ``o_copy_done`` with ``o_copy_port`` to ``cq_sla_ctrl``,
-``o_done`` with ``o_done_port``, and the list writes below. At a computation
+and the list writes below, whose ``o_list_done`` and ``o_list_port`` also
+tell the frame sequencer that a computation finished. At a computation
 start with ``commit`` set it flips the port's bank select, and its estimate
 pass copies each active entry into the other bank.
 
@@ -307,6 +311,19 @@ pass copies each active entry into the other bank.
      - pulse, the list is complete
    * - ``o_list_granted``, ``o_list_capacity``, ``o_list_deferred``
      - figures of the finished list, valid with done
+
+The engine pops a request and pulses ``o_list_start`` two clock cycles
+later. The estimate pass takes ``T + 19`` clock cycles for ``T`` T-CONTs: the
+write-back follows the read by 19 (four for the observations, one, twelve in
+the PI lane and two in the allocator). The layout takes ``ONUS_PER_PORT + 4``
+clock cycles after one cycle of turnaround. The placement pass takes ``T + 7``
+clock cycles plus one for each extra record of a split grant, then two to
+finish. From ``o_list_start`` to ``o_list_done`` a computation takes ``2T +
+ONUS_PER_PORT + 33`` clock cycles plus one per extra record and one per
+software slot, and the next request starts three clock cycles after
+``o_list_done``. Landed RAM and observation data wait in short queues, because
+a slot can freeze the pipeline after a read is issued. A slot is held while
+its entry lies anywhere in the running pass's in-flight window.
 
 PI lane
 ~~~~~~~

@@ -140,8 +140,8 @@ ONUS_PER_PORT
 
   // Reset values
   localparam logic [31:0] ID_VALUE = 32'h4351_0001;
-  localparam logic [31:0] SETPOINTS_RESET = 32'h4000_0080;
-  localparam logic [31:0] GAINS_RESET = 32'h0400_0800;
+  localparam logic [31:0] SETPOINTS_RESET = 32'h1000_0080;
+  localparam logic [31:0] GAINS_RESET = 32'h0400_0400;
   localparam logic [27:0] POLL_RESET = 28'h408_0000;
   localparam logic [25:0] GUARANTEE_RESET = {10'd32, UNIT_W'(FRAME)};
 

@@ -306,7 +306,7 @@ async def test_identity_and_reset_values(dut):
     assert await bench.read_ok(STATUS) == 1
     for port in range(NUM_PORTS):
         dut._log.info("checking reset values of port %d", port)
-        expected = {0x00: 0, 0x04: 0x40000080, 0x08: 0x04000800, 0x0C: 0x04080000, 0x10: 0,
+        expected = {0x00: 0, 0x04: 0x10000080, 0x08: 0x04000400, 0x0C: 0x04080000, 0x10: 0,
                     0x14: 0, 0x18: 32 << 16 | FRAME, 0x1C: 0, 0x20: 0, 0x24: 0}
         for offset, value in expected.items():
             got = await bench.read_ok(param(port, offset))
