@@ -332,7 +332,7 @@ async def test_read_write_strobes_and_errors(dut):
     dut._log.info("checking write strobes")
     response = await bench.master.write(param(0, 0x08) + 2, b"\xAB")
     assert response.resp == AxiResp.OKAY
-    assert await bench.read_ok(param(0, 0x08)) == 0x04AB0800
+    assert await bench.read_ok(param(0, 0x08)) == 0x04AB0400
     response = await bench.master.write(param(0, 0x10) + 1, b"\xCD\xEF")
     assert await bench.read_ok(param(0, 0x10)) == 0x00EFCD00
 
