@@ -5,6 +5,7 @@ SHELL := bash
 .DELETE_ON_ERROR:
 
 include tools/tools.mk
+include formal/formal.mk
 
 PYTHON ?= python3
 TOP ?= cq_dba_top
@@ -52,12 +53,14 @@ help:
 	@echo "Targets:"
 	@echo "  lint       Verilator -Wall and slang on each build ($(BUILDS))"
 	@echo "  test       every test registry row on the simulator; T=name runs one row"
+	@echo "  model-check  reference model self-tests and the closed-loop settling check"
 	@echo "  elab       synthesis lint with chip rules and no latches on each build"
 	@echo "  mutants    mutation runs of the enabled units"
 	@echo "  ci         lint, test, elab and mutants, with one total"
 	@echo "  coverage   the tests under Verilator with line, branch and user coverage"
 	@echo "  format     Verible formatting of rtl/*.sv in place"
-	@echo "  synth pnr formal model   not yet provided"
+	@echo "  formal     SymbiYosys proofs and their planted-fault runs"
+	@echo "  synth pnr model   not yet provided"
 	@echo "  clean      remove $(BUILD_DIR)/"
 	@echo "Variables: T=name JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR) REGISTRY=$(REGISTRY) RTL_F=$(RTL_F)"
 
@@ -80,6 +83,14 @@ test:
 	echo "$$rows" | $(ROW_ENV) xargs -d '\n' -P $(JOBS) -I{} $(SIM_RUN_ROW) {} $(OUT)/test || true; \
 	$(REPORT) report --registry $(REGISTRY) --only '$(T)' --out $(OUT)/test --known $(KNOWN_FAILURES)
 
+# Reference model self-tests and the closed-loop settling check
+.PHONY: model-check
+model-check:
+	@mkdir -p $(OUT)/model; passed=0; failed=0; \
+	$(call check,pytest,$(OUT)/model,PYTHONPATH=$(CURDIR)/dv/model $(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests) \
+	$(call check,pi_loop,$(OUT)/model,$(PYTHON) dv/model/pi_loop.py) \
+	$(COUNT_RESULT)
+
 # Synthesis lint of every build
 .PHONY: elab
 elab:
@@ -98,7 +109,7 @@ mutants:
 .PHONY: ci
 ci:
 	@mkdir -p $(OUT)/ci; passed=0; failed=0; \
-	for step in lint test elab mutants; do \
+	for step in lint test model-check elab formal mutants; do \
 	  echo "=== $$step"; \
 	  $(MAKE) --no-print-directory $$step 2>&1 | tee $(OUT)/ci/$$step.log; status=$${PIPESTATUS[0]}; \
 	  counts=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(OUT)/ci/$$step.log | tail -n 1); \
@@ -132,8 +143,8 @@ coverage:
 format:
 	verible-verilog-format --inplace rtl/*.sv
 
-.PHONY: synth pnr formal model
-synth pnr formal model:
+.PHONY: synth pnr model
+synth pnr model:
 	@echo "$@: not yet provided"; exit 1
 
 .PHONY: clean

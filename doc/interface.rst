@@ -444,7 +444,8 @@ Each T-CONT that took records in the estimate pass:
 The record count of the list is the sum of the placed records.
 ``GRANTED_UNITS`` is the sum of their sizes and ``CAPACITY_UNITS`` is
 ``FRAME - spill - (quiet_end - quiet_start) - (sum of the gaps of ONUs
-holding records)``.
+holding records)``. The gap of an ONU whose burst was deferred still counts,
+because the capacity is fixed before the layout.
 
 Quiet windows
 ~~~~~~~~~~~~~

@@ -356,6 +356,8 @@ valid vector that clears in one clock cycle at ``i_comp_start``).
 
 * Accumulate, during the estimate pass: ``i_acc_valid``, ``i_acc_onu``,
   ``i_acc_units`` (``g``), ``i_acc_records`` (``r``), one per clock cycle.
+* ``i_comp_start`` and ``i_layout_start`` never come in the same clock cycle;
+  the layout starts at least one clock cycle after the computation.
 * Layout: ``i_layout_start``, then ``o_layout_done`` after at most two clock
   cycles per ONU plus a fixed turnaround, with ``o_deferred_count``,
   ``o_gap_total`` and ``o_records_used``.

@@ -623,9 +623,21 @@ module cq_burst_packer
   logic [COUNT_W:0] check_slot_end[ONUS_PER_PORT];
   logic [BURST_W:0] loop_end;
   logic [BURST_W:0] rec_end;
+  logic [BURST_W:0] check_previous_end_r;
 
   assign loop_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_burst_r);
   assign rec_end  = (BURST_W + 1)'(rec_r.start) + (BURST_W + 1)'(rec_r.size);
+
+  // Hold the end of the last placed burst, the spill before the first
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_comp_start) begin
+      check_previous_end_r <= '0;
+    end else if (i_layout_start) begin
+      check_previous_end_r <= (BURST_W + 1)'(spill_r);
+    end else if (loop_place) begin
+      check_previous_end_r <= loop_end;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (loop_place) begin
@@ -665,6 +677,8 @@ module cq_burst_packer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       loop_place |-> !((loop_start < quiet_end_r) && (loop_end > (BURST_W + 1)'(quiet_start_r))));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) loop_place |-> used_sum <= RECORD_LIMIT);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      loop_place |-> (BURST_W + 1)'(loop_start) >= check_previous_end_r);
 
   // Records stay inside their burst and slot range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -682,6 +696,7 @@ module cq_burst_packer
   logic formal_started_r = 1'b0;
   logic formal_layout_busy;
   logic [BURST_W:0] formal_end;
+  logic [BURST_W:0] formal_previous_end_r;
 
   assign formal_layout_busy = walk_r | fig_valid_r | lim_valid_r | put_valid_r;
   assign formal_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_burst_r);
@@ -699,10 +714,22 @@ module cq_burst_packer
     end
   end
 
+  // Hold the end of the last placed burst, the spill before the first
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_comp_start) begin
+      formal_previous_end_r <= '0;
+    end else if (i_layout_start) begin
+      formal_previous_end_r <= (BURST_W + 1)'(spill_r);
+    end else if (loop_place) begin
+      formal_previous_end_r <= formal_end;
+    end
+  end
+
   // Single-expression forms of the non-overlap and bounds checks
   always_ff @(posedge i_clk) begin
     if (formal_started_r && i_rst_n && loop_place) begin
       assert (loop_start >= cursor_r);
+      assert ((BURST_W + 1)'(loop_start) >= formal_previous_end_r);
       assert (formal_end <= (BURST_W + 1)'(FRAME_UNITS));
       assert (!((loop_start < quiet_end_r) && (formal_end > (BURST_W + 1)'(quiet_start_r))));
     end

@@ -1,0 +1,30 @@
+# Formal proofs, planted-fault runs and harness simulations
+
+FORMAL_OUT = $(OUT)/formal
+
+# Proofs as sby file and task
+FORMAL_PROOFS := obs_store.prove obs_store.prove_8 obs_store.prove_16 packer.xgs packer.gpon \
+	packer_prove.xgs packer_prove.gpon packer_prove.xgs_wide frame_seq.prove
+
+# Planted faults, each must give a counterexample
+FORMAL_FAULTS = $(shell cut -f 1 $(SRC_ROOT)/formal/faults.tsv | grep '^[a-z]')
+
+# Harness simulations under random stimulus, with the units they need
+FORMAL_SIMS := obs_store frame_seq
+FORMAL_SIM_obs_store := rtl/cq_pkg.sv rtl/cq_ram_1rw.sv rtl/cq_obs_store.sv
+FORMAL_SIM_frame_seq := rtl/cq_pkg.sv rtl/cq_frame_seq.sv
+
+# Build and run one harness testbench, $(1): unit
+define formal_sim
+cd $(SRC_ROOT) && rm -rf $(FORMAL_OUT)/sim.$(1) && verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --top-module cq_$(1)_prop_tb -Mdir $(FORMAL_OUT)/sim.$(1) $(FORMAL_SIM_$(1)) formal/cq_$(1)_prop.sv formal/cq_$(1)_prop_tb.sv && $(FORMAL_OUT)/sim.$(1)/Vcq_$(1)_prop_tb
+endef
+
+.PHONY: formal
+formal:
+	@mkdir -p $(FORMAL_OUT); passed=0; failed=0; \
+	$(foreach p,$(FORMAL_PROOFS),$(call check,$(p),$(FORMAL_OUT),cd $(SRC_ROOT)/formal && \
+	  sby -f -d $(FORMAL_OUT)/$(p) $(basename $(p)).sby $(patsubst .%,%,$(suffix $(p))))) \
+	$(foreach f,$(FORMAL_FAULTS),$(call check,fault.$(f),$(FORMAL_OUT),\
+	  $(SRC_ROOT)/formal/fault.sh $(FORMAL_OUT)/fault.$(f) $(f))) \
+	$(foreach s,$(FORMAL_SIMS),$(call check,sim.$(s),$(FORMAL_OUT),$(call formal_sim,$(s)))) \
+	$(COUNT_RESULT)
