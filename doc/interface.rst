@@ -491,8 +491,9 @@ commit. The snapshot takes the pending scale, which becomes the port's assured
 scale at that sync, and when the computation starts the port's active and
 shadow banks swap. A commit written in
 the clock cycle of such a sync, or while the check runs, therefore waits for
-the next boundary. The computation's estimate pass copies every new active
-entry into the new shadow bank.
+the next boundary, while a boundary sync in cycle ``N`` itself takes the
+commit. The computation's estimate pass copies every new active entry into
+the new shadow bank.
 
 From the commit write until the end of that copy, shadow writes to the port
 answer busy, so the banks that take effect are the ones that were checked.
@@ -737,7 +738,8 @@ given. A command takes at most 128 clock cycles.
      - insert
      - delete
      - DATA0 [13:0] alloc-ID (GPON ignores bits 13:12); the lookup returns DATA0 [25:16] index and
-       [31] found; the insert takes the index from ``TBL_CMD``
+       [31] found, with result 4 when nothing is found; the insert takes the
+       index from ``TBL_CMD``
    * - 4 ONU config
      - read
      - write

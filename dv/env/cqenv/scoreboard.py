@@ -1,0 +1,194 @@
+"""Scoreboard: the reference model, exact list comparison and list invariants."""
+
+from collections import deque
+
+from pyuvm import uvm_component
+
+from cqmodel import CqModel, FrameList
+
+from .invariants import list_violations
+
+
+class Scoreboard(uvm_component):
+    """Feeds every input event to the model and compares every list the design streams.
+
+    The model may run in several branches when the specification allows more
+    than one outcome; each streamed list keeps the branches that predicted it.
+    """
+
+    def build_phase(self):
+        self.models = []
+        self.expected = {}
+        self.errors = []
+        self.deferred = []
+        self.lists_checked = {}
+        self.records_checked = 0
+        self.deframer = None
+        self.sync_agent = None
+        self.framer = None
+        self.list_hooks = []
+        self.branch_requests = {}
+        self.skip_commands = {}
+
+    def attach(self, params, latency_min, latency_max):
+        self.params = params
+        self.models = [CqModel(params, latency_min, latency_max)]
+        for port in range(params.num_ports):
+            self.expected[port] = deque()
+            self.lists_checked[port] = 0
+
+    @property
+    def model(self):
+        return self.models[0]
+
+    def defer_check(self, condition, message):
+        """Record a failure that ends the test at its end, so the rest of the test still runs."""
+        if not condition:
+            self.deferred.append(message)
+            self.logger.error(message)
+
+    def check(self, condition, message):
+        if not condition:
+            self.errors.append(message)
+            self.logger.error(message)
+            raise AssertionError(message)
+
+    # Model inputs
+    def axi_write(self, address, data, strobe, cycle):
+        responses = []
+        for branch, model in enumerate(self.models):
+            skip = self.skip_commands.get(branch)
+            if skip is not None and address == 0x020 and data == skip:
+                del self.skip_commands[branch]
+                model.tbl_result = 0
+                responses.append(0)
+                continue
+            responses.append(model.axi_write(address, data, strobe, cycle))
+        return responses[0]
+
+    def axi_read(self, address, cycle):
+        results = [model.axi_read(address, cycle) for model in self.models]
+        return results[0]
+
+    def descriptor(self, port, cycle, descriptor):
+        for model in self.models:
+            model.descriptor(port, cycle, descriptor["alloc_id"], descriptor.get("length", 0),
+                             descriptor.get("idle", 0), descriptor.get("header_error", 0),
+                             descriptor.get("burst_start", 0), descriptor.get("burst_end", 0),
+                             descriptor.get("lost", 0))
+
+    def finish_init(self):
+        for model in self.models:
+            model.finish_init()
+
+    def reset(self):
+        for model in self.models[1:]:
+            self.models.remove(model)
+        self.model.reset()
+        for port in self.expected:
+            self.expected[port].clear()
+            self.lists_checked[port] = 0
+
+    def branch_deactivation(self, port, index, alloc_id, command):
+        """At the next sync of `port`, add a branch with the deactivation applied before it."""
+        self.branch_requests[port] = (index, alloc_id, command)
+
+    def on_sync(self, port, cycle):
+        streaming = bool(self.expected[port]) or (self.framer is not None and self.framer.streaming(port))
+        request = self.branch_requests.pop(port, None)
+        if request is not None:
+            index, alloc_id, command = request
+            branch = self.model.clone()
+            branch.advance(cycle)
+            branch.deactivate(port, index, alloc_id)
+            self.models.append(branch)
+            self.skip_commands[len(self.models) - 1] = command
+        outcomes = [model.sync(port, cycle, streaming) for model in self.models]
+        if self.deframer is not None:
+            self.deframer.on_sync(port, cycle)
+        if isinstance(outcomes[0], FrameList):
+            self.expected[port].append((cycle, outcomes))
+
+    # List comparison
+    def on_list(self, port, beats, start_cycle, end_cycle):
+        actual = FrameList.from_beats(beats)
+        header_count = actual.header().count
+        self.check(header_count == len(beats) - 1,
+                   f"port {port} list {actual.frame}: header count {header_count}, "
+                   f"{len(beats) - 1} record beats")
+        self.check(self.expected[port],
+                   f"port {port} streamed list {actual.frame} at cycle {start_cycle} with none expected")
+        sync_cycle, outcomes = self.expected[port].popleft()
+        matching = [branch for branch, outcome in enumerate(outcomes)
+                    if isinstance(outcome, FrameList) and _same(outcome, actual)]
+        if not matching:
+            expected = outcomes[0]
+            self.check(False, f"port {port} list from sync at {sync_cycle} differs from the model: "
+                              f"{_difference(expected, actual)}\nexpected {expected.describe()}\n"
+                              f"seen     {actual.describe()}")
+            matching = [0]
+        expected = outcomes[matching[0]]
+        if len(self.models) > len(matching):
+            # Keep only the branches that predicted this list
+            self.models = [self.models[branch] for branch in matching]
+            self.skip_commands = {matching.index(branch): command
+                                  for branch, command in self.skip_commands.items()
+                                  if branch in matching}
+            for queue in self.expected.values():
+                for position, (cycle, later) in enumerate(queue):
+                    queue[position] = (cycle, [later[branch] for branch in matching])
+            self.logger.info(f"port {port} list {actual.frame} kept model branches {matching} "
+                             f"of {len(outcomes)}")
+
+        # Invariants of the list itself
+        context = getattr(expected, "context", None)
+        gaps = context.cfg["gaps"] if context is not None else [0, 0, 0, 0]
+        population = self.deframer.populations.get(port) if self.deframer else None
+        onu_of = population.onu_of if population is not None else (lambda alloc_id: alloc_id)
+        problems = list_violations(actual, self.params, gaps, onu_of,
+                                   context.quiet_start if context else 0,
+                                   context.quiet_end if context else 0,
+                                   context.spill if context else 0)
+        self.check(not problems, f"port {port} list {actual.frame}: " + "; ".join(problems))
+        self.lists_checked[port] += 1
+        self.records_checked += len(actual.records)
+        self.logger.info(f"port {port} list {actual.frame}: {len(actual.records)} records match"
+                         + (" (missed)" if actual.missed else ""))
+        for hook in self.list_hooks:
+            hook(port, actual, start_cycle, end_cycle)
+        if self.deframer is not None:
+            self.deframer.on_list(port, actual, start_cycle, end_cycle)
+
+    def final_check(self, now, grace):
+        """Every list expected from a sync older than `grace` cycles must have arrived."""
+        for port, queue in self.expected.items():
+            for sync_cycle, _ in queue:
+                self.check(sync_cycle > now - grace,
+                           f"port {port}: list of the sync at cycle {sync_cycle} never arrived")
+
+
+def _same(expected, actual):
+    return (expected.frame == actual.frame and expected.missed == actual.missed
+            and expected.records == actual.records)
+
+
+def _difference(expected, actual):
+    if expected.frame != actual.frame:
+        return f"frame number {actual.frame}, expected {expected.frame}"
+    if expected.missed != actual.missed:
+        return f"missed {actual.missed}, expected {expected.missed}"
+    missing = sorted(set(expected.records) - set(actual.records), key=lambda record: record.start)
+    extra = sorted(set(actual.records) - set(expected.records), key=lambda record: record.start)
+    if missing or extra:
+        detail = f"; expected but not seen {missing[:4]}; seen but not expected {extra[:4]}"
+    else:
+        detail = ""
+    if len(expected.records) != len(actual.records):
+        first = next((number for number, (left, right) in
+                      enumerate(zip(expected.records, actual.records)) if left != right), None)
+        return (f"{len(actual.records)} records, expected {len(expected.records)}"
+                + (f", first difference at record {first}" if first is not None else "") + detail)
+    for number, (left, right) in enumerate(zip(expected.records, actual.records)):
+        if left != right:
+            return f"record {number}: seen {right}, expected {left}" + detail
+    return "no difference"

@@ -1,0 +1,884 @@
+"""Transaction-level reference model of the whole block."""
+
+import copy
+
+from .arith import FRAME_COUNT_MAX, OBS_MAX, figures, pi_update, records_needed
+from .entries import FrameList, Record, SlaEntry, StateEntry
+from .params import Params
+
+try:
+    from . import hash as map_hash
+except ImportError:  # map capacity then never runs out
+    map_hash = None
+
+MASK32 = 0xFFFFFFFF
+ALLOCATION_MAX = 0xFFFF
+UNIT_SCALE_ONE = 65536
+
+# Table result codes
+DONE = 0
+BUSY = 1
+MAP_FULL = 2
+MAP_DUPLICATE = 3
+MAP_NOT_FOUND = 4
+FIXED_TOO_LARGE = 5
+BAD_COMMAND = 6
+
+# Interrupt status bits
+IRQ_MISS = 1 << 0
+IRQ_OVERRUN = 1 << 1
+IRQ_FIFO_OVERFLOW = 1 << 2
+IRQ_COMMIT_REFUSED = 1 << 3
+IRQ_ASSURED_SCALED = 1 << 4
+IRQ_QUIET_LATE = 1 << 5
+
+COUNTER_NAMES = (
+    "MISSES", "OVERRUNS", "FIFO_OVERFLOWS", "UNMAPPED", "HEADER_ERRORS", "LOST_BURSTS",
+    "CRC_ERRORS", "DEFERRED_BURSTS", "LATENCY_LAST", "LATENCY_MAX", "GRANTED_UNITS",
+    "CAPACITY_UNITS", "ASSURED_SCALE", "FRAME_NUMBER",
+)
+
+
+class ModelAmbiguity(Exception):
+    """The stimulus leaves the outcome open within the latency bounds the model assumes."""
+
+
+class ModelError(Exception):
+    """The stimulus needs a value the model does not know."""
+
+
+class Request:
+    def __init__(self, port, frame, opens_cycle, commit, assured_scale, quiet_start, quiet_end,
+                 spill, cfg, sync_cycle):
+        self.port = port
+        self.frame = frame
+        self.opens_cycle = opens_cycle
+        self.commit = commit
+        self.assured_scale = assured_scale
+        self.quiet_start = quiet_start
+        self.quiet_end = quiet_end
+        self.spill = spill
+        self.cfg = cfg
+        self.sync_cycle = sync_cycle
+
+    def __repr__(self):
+        return (f"Request(port={self.port}, frame={self.frame}, opens={self.opens_cycle}, "
+                f"commit={self.commit}, scale={self.assured_scale}, quiet=[{self.quiet_start},"
+                f"{self.quiet_end}), spill={self.spill}, sync={self.sync_cycle})")
+
+
+class Allocation:
+    def __init__(self, alloc_id, index):
+        self.alloc_id = alloc_id
+        self.index = index
+        self.data = 0
+        self.idle = 0
+        self.invalid = 0
+
+
+class ObsBank:
+    def __init__(self, tconts):
+        self.data = [0] * tconts
+        self.idle = [0] * tconts
+        self.invalid = [0] * tconts
+        self.unread = 0
+        self.count = 0
+
+    def clear_entry(self, index):
+        self.data[index] = 0
+        self.idle[index] = 0
+        self.invalid[index] = 0
+
+
+class AllocMap:
+    """Alloc-ID map of one port: two halves of four-way buckets and a stash."""
+
+    WAYS = 4
+    STASH = 8
+
+    def __init__(self, params):
+        self.id_w = params.id_w
+        self.buckets = params.tconts // 4
+        self.bucket_w = self.buckets.bit_length() - 1
+        self.entries = {}
+        self.occupancy = [[0] * self.buckets, [0] * self.buckets]
+        self.stash = 0
+
+    def lookup(self, alloc_id):
+        entry = self.entries.get(alloc_id)
+        return None if entry is None else entry[0]
+
+    def insert(self, alloc_id, index):
+        if alloc_id in self.entries:
+            return MAP_DUPLICATE
+        place = ("stash",)
+        if map_hash is not None:
+            bucket0 = map_hash.bucket0(alloc_id, self.id_w, self.bucket_w)
+            bucket1 = map_hash.bucket1(alloc_id, self.id_w, self.bucket_w)
+            used0 = self.occupancy[0][bucket0]
+            used1 = self.occupancy[1][bucket1]
+            if min(used0, used1) < self.WAYS:
+                place = (0, bucket0) if used0 <= used1 else (1, bucket1)
+            elif self.stash >= self.STASH:
+                return MAP_FULL
+            if place[0] == "stash":
+                self.stash += 1
+            else:
+                self.occupancy[place[0]][place[1]] += 1
+        self.entries[alloc_id] = (index, place)
+        return DONE
+
+    def delete(self, alloc_id):
+        entry = self.entries.pop(alloc_id, None)
+        if entry is None:
+            return MAP_NOT_FOUND
+        place = entry[1]
+        if map_hash is not None:
+            if place[0] == "stash":
+                self.stash -= 1
+            else:
+                self.occupancy[place[0]][place[1]] -= 1
+        return DONE
+
+
+class PortModel:
+    def __init__(self, params, number):
+        frame = params.frame
+        self.number = number
+        self.engine = params.engine_of(number)
+
+        # Parameter registers
+        self.ctrl = 0
+        self.setpoints = 0x10000080
+        self.gains = 0x04000400
+        self.poll = 0x04080000
+        self.gaps01 = 0
+        self.gaps23 = 0
+        self.guarantee = (32 << 16) | frame
+        self.quiet_frame = 0
+        self.quiet_window = 0
+        self.quiet_armed = 0
+        self.quiet_applied = 0
+        self.quiet_late = 0
+        self.pending_spill = 0
+
+        # Counters
+        self.counters = {name: 0 for name in COUNTER_NAMES}
+        self.counters["ASSURED_SCALE"] = UNIT_SCALE_ONE
+        self.unknown_counters = set()
+        self.latency_bound = 0
+
+        # Commit
+        self.pending_scale = UNIT_SCALE_ONE
+        self.armed_at = None
+        self.commit_busy = False
+        self.checking = False
+
+        # Frame sequencer
+        self.frame_counter = 0
+        self.lists = {}
+        self.requested = set()
+
+        # Tables: None marks a field content the model does not know
+        tconts = params.tconts
+        self.shadow = [None] * tconts
+        self.active = [None] * tconts
+        self.state = [None] * tconts
+        self.onu_cfg = [None] * params.onus
+        self.alloc_map = AllocMap(params)
+        self.start_pointer = 0
+        self.onu_start = 0
+
+        # Observation store
+        self.banks = [ObsBank(tconts), ObsBank(tconts)]
+        self.open_bank = 0
+        self.allocation = None
+
+    # Per-port fields
+    @property
+    def enabled(self):
+        return self.ctrl & 1
+
+    @property
+    def cycle_log2(self):
+        return (self.ctrl >> 4) & 3
+
+    def gaps(self):
+        return [self.gaps01 & 0xFFFF, self.gaps01 >> 16, self.gaps23 & 0xFFFF, self.gaps23 >> 16]
+
+    def snapshot_cfg(self):
+        return {
+            "cycle_log2": self.cycle_log2,
+            "idle_setpoint": self.setpoints & 0xFFFF,
+            "saturation_setpoint": self.setpoints >> 16,
+            "kp": self.gains & 0xFFFF,
+            "ki": self.gains >> 16,
+            "gaps": self.gaps(),
+            "surplus_reserve": (self.guarantee >> 16) & 0x3FF,
+        }
+
+    def count(self, name, amount=1):
+        self.counters[name] = (self.counters[name] + amount) & MASK32
+
+    def sla_active(self, index, bank):
+        entry = bank[index]
+        return entry is not None and entry.active
+
+
+class Engine:
+    def __init__(self):
+        self.queue = []
+        self.busy_low = -1
+        self.busy_high = -1
+
+
+class CqModel:
+    """Reference model; every call names the clock cycle (rising edge) that samples the event."""
+
+    def __init__(self, params=None, latency_min=None, latency_max=None):
+        self.params = params or Params()
+        self.latency_min = latency_min if latency_min is not None else self.params.tconts
+        self.latency_max = latency_max if latency_max is not None else 40000
+        self.log = []
+        self.reset()
+
+    # Reset
+    def reset(self):
+        params = self.params
+        self.init_done = False
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.overflow_sticky = 0
+        self.tbl_data = [0, 0, 0, 0]
+        self.tbl_data_mask = [MASK32] * 4
+        self.tbl_result = 0
+        self.tbl_written_busy = 0
+        self.commit_refused = 0
+        self.commit_scaled = 0
+        self.check = None
+        self.ports = [PortModel(params, number) for number in range(params.num_ports)]
+        self.engines = [Engine(), Engine()]
+        self.now = 0
+
+    def finish_init(self):
+        self.init_done = True
+        for port in self.ports:
+            for index in range(self.params.tconts):
+                port.shadow[index] = None
+                port.active[index] = None
+                port.state[index] = None
+
+    # Time
+    def advance(self, cycle):
+        self.now = max(self.now, cycle)
+        if self.check is not None and cycle >= self.check["end"]:
+            self._finish_check()
+        for engine in self.engines:
+            while engine.queue:
+                head = engine.queue[0]
+                start_low = max(head.sync_cycle, engine.busy_low)
+                start_high = max(head.sync_cycle, engine.busy_high)
+                if start_high > cycle:
+                    break
+                engine.queue.pop(0)
+                engine.busy_low = start_low + self.latency_min
+                engine.busy_high = start_high + self.latency_max
+                self._compute(head, engine.busy_low, engine.busy_high)
+
+    # Registers
+    def axi_write(self, address, data, strobe, cycle):
+        """Apply a write; return the expected response, 0 OKAY or 2 SLVERR."""
+        self.advance(cycle)
+        mask = _strobe_mask(strobe)
+        data &= MASK32
+        params = self.params
+        address &= 0xFFC
+        if address < 0x100:
+            return self._write_global(address, data, mask, cycle)
+        if 0x100 <= address < 0x500:
+            port, offset = divmod(address - 0x100, 0x40)
+            if port >= params.num_ports or offset > 0x24:
+                return 2
+            self._write_port(self.ports[port], offset, data, mask)
+            return 0
+        if 0x800 <= address < 0xC00:
+            port, offset = divmod(address - 0x800, 0x40)
+            if port >= params.num_ports or offset > 0x34:
+                return 2
+            if offset == 0x24:
+                self.ports[port].counters["LATENCY_MAX"] = 0
+            return 0
+        return 2
+
+    def _write_global(self, address, data, mask, cycle):
+        if address in (0x000, 0x004, 0x008, 0x00C, 0x024, 0x044, 0x048, 0x04C):
+            return 0
+        if address == 0x010:
+            self.irq_status &= ~(data & mask)
+            return 0
+        if address == 0x014:
+            self.irq_enable = _merge(self.irq_enable, data, mask) & 0x3F
+            return 0
+        if address == 0x018:
+            self.overflow_sticky &= ~(data & mask)
+            return 0
+        if address == 0x020:
+            self._table_command(data & mask, cycle)
+            return 0
+        if address in (0x030, 0x034, 0x038, 0x03C):
+            word = (address - 0x030) // 4
+            self.tbl_data[word] = _merge(self.tbl_data[word], data, mask)
+            self.tbl_data_mask[word] = MASK32
+            return 0
+        if address == 0x040:
+            self._commit(data & mask & 0xFFFF, cycle)
+            return 0
+        return 2
+
+    def _write_port(self, port, offset, data, mask):
+        if offset == 0x00:
+            port.ctrl = _merge(port.ctrl, data, mask) & 0x31
+        elif offset == 0x04:
+            port.setpoints = _merge(port.setpoints, data, mask)
+        elif offset == 0x08:
+            port.gains = _merge(port.gains, data, mask)
+        elif offset == 0x0C:
+            port.poll = _merge(port.poll, data, mask) & 0x0FFFFFFF
+        elif offset == 0x10:
+            port.gaps01 = _merge(port.gaps01, data, mask)
+        elif offset == 0x14:
+            port.gaps23 = _merge(port.gaps23, data, mask)
+        elif offset == 0x18:
+            port.guarantee = _merge(port.guarantee, data, mask) & 0x03FFFFFF
+        elif offset == 0x1C:
+            port.quiet_frame = _merge(port.quiet_frame, data, mask) & 0xFFFF
+        elif offset == 0x20:
+            port.quiet_window = _merge(port.quiet_window, data, mask)
+            port.quiet_armed = 1
+            port.quiet_applied = 0
+            port.quiet_late = 0
+
+    def axi_read(self, address, cycle):
+        """Return (response, value, compare mask) expected for a read."""
+        self.advance(cycle)
+        params = self.params
+        address &= 0xFFC
+        if address < 0x100:
+            return self._read_global(address)
+        if 0x100 <= address < 0x500:
+            port_number, offset = divmod(address - 0x100, 0x40)
+            if port_number >= params.num_ports or offset > 0x24:
+                return 2, 0, MASK32
+            port = self.ports[port_number]
+            values = {
+                0x00: port.ctrl, 0x04: port.setpoints, 0x08: port.gains, 0x0C: port.poll,
+                0x10: port.gaps01, 0x14: port.gaps23, 0x18: port.guarantee,
+                0x1C: port.quiet_frame, 0x20: port.quiet_window,
+                0x24: port.quiet_armed | port.quiet_applied << 1 | port.quiet_late << 2,
+            }
+            return 0, values[offset], MASK32
+        if 0x800 <= address < 0xC00:
+            port_number, offset = divmod(address - 0x800, 0x40)
+            if port_number >= params.num_ports or offset > 0x34:
+                return 2, 0, MASK32
+            port = self.ports[port_number]
+            name = COUNTER_NAMES[offset // 4]
+            if name == "FRAME_NUMBER":
+                return 0, port.frame_counter, MASK32
+            if name in ("LATENCY_LAST", "LATENCY_MAX") or name in port.unknown_counters:
+                return 0, 0, 0
+            return 0, port.counters[name], MASK32
+        return 2, 0, MASK32
+
+    def _read_global(self, address):
+        params = self.params
+        if address == 0x000:
+            return 0, 0x43510001, MASK32
+        if address == 0x004:
+            return 0, params.variant | params.num_ports << 8, MASK32
+        if address == 0x008:
+            return 0, params.tconts | params.onus << 16, MASK32
+        if address == 0x00C:
+            return 0, int(self.init_done), MASK32
+        if address == 0x010:
+            return 0, self.irq_status, MASK32
+        if address == 0x014:
+            return 0, self.irq_enable, MASK32
+        if address == 0x018:
+            return 0, self.overflow_sticky, MASK32
+        if address in (0x020, 0x040):
+            return 0, 0, MASK32
+        if address == 0x024:
+            return 0, self.tbl_result << 4 | self.tbl_written_busy << 8, MASK32
+        if address in (0x030, 0x034, 0x038, 0x03C):
+            word = (address - 0x030) // 4
+            return 0, self.tbl_data[word], self.tbl_data_mask[word]
+        if address == 0x044:
+            pending = 0
+            for port in self.ports:
+                if port.checking or port.armed_at is not None:
+                    pending |= 1 << port.number
+            running = 1 if self.check is not None else 0
+            return 0, pending | running << 31, MASK32
+        if address == 0x048:
+            return 0, self.commit_refused, MASK32
+        if address == 0x04C:
+            return 0, self.commit_scaled, MASK32
+        return 2, 0, MASK32
+
+    def irq_line(self):
+        return int(bool(self.irq_status & self.irq_enable))
+
+    # Indirect tables
+    def _table_command(self, command, cycle):
+        params = self.params
+        table = command & 7
+        operation = (command >> 4) & 3
+        port_number = (command >> 8) & 0xF
+        index = (command >> 16) & 0x3FF
+        self.tbl_written_busy = 0
+        if not self.init_done:
+            self.tbl_result = BUSY
+            return
+        if port_number >= params.num_ports:
+            self.tbl_result = BAD_COMMAND
+            return
+        port = self.ports[port_number]
+        limit = params.onus if table == 4 else params.tconts
+        known = {(0, 0), (0, 1), (1, 0), (2, 0), (3, 0), (3, 1), (3, 2), (4, 0), (4, 1), (5, 1)}
+        if (table, operation) not in known or (table != 3 and index >= limit) \
+                or (table == 3 and operation == 1 and index >= params.tconts):
+            self.tbl_result = BAD_COMMAND
+            return
+        alloc_id = self.tbl_data[0] & 0x3FFF & ((1 << params.id_w) - 1)
+        result = DONE
+        if (table, operation) == (0, 0):
+            self._load_entry(port.shadow[index], SlaEntry)
+        elif (table, operation) == (0, 1):
+            entry = SlaEntry.unpack(self._data_value())
+            if entry.fixed_size > params.max_grant:
+                result = FIXED_TOO_LARGE
+            elif port.commit_busy:
+                result = BUSY
+            else:
+                port.shadow[index] = entry
+        elif table == 1:
+            self._load_entry(port.active[index], SlaEntry)
+        elif table == 2:
+            self._load_entry(port.state[index], StateEntry)
+        elif (table, operation) == (3, 0):
+            found = port.alloc_map.lookup(alloc_id)
+            value = (0 if found is None else found << 16 | 1 << 31)
+            result = DONE if found is not None else MAP_NOT_FOUND
+            self.tbl_data[0] = (self.tbl_data[0] & 0x3FFF) | value
+            self.tbl_data_mask[0] = 0x83FF0000
+        elif (table, operation) == (3, 1):
+            result = port.alloc_map.insert(alloc_id, index)
+        elif (table, operation) == (3, 2):
+            result = port.alloc_map.delete(alloc_id)
+        elif (table, operation) == (4, 0):
+            config = port.onu_cfg[index]
+            if config is None:
+                self.tbl_data_mask = [0, 0, 0, 0]
+            else:
+                self.tbl_data[0] = config[0] | config[1] << 2
+                self.tbl_data_mask[0] = 0x7
+        elif (table, operation) == (4, 1):
+            value = self.tbl_data[0]
+            port.onu_cfg[index] = (value & 3, (value >> 2) & 1)
+        elif (table, operation) == (5, 1):
+            result = self.deactivate(port_number, index, alloc_id)
+        self.tbl_result = result
+
+    def _data_value(self):
+        return sum(word << (32 * number) for number, word in enumerate(self.tbl_data))
+
+    def _load_entry(self, entry, kind):
+        """Place an entry in TBL_DATA; unknown contents compare only the known bits."""
+        if entry is None or (kind is StateEntry and not entry.valid):
+            # Only the valid or active bit and the zero extension are known
+            known = ((1 << 128) - 1) & ~((1 << (kind.WIDTH - 1)) - 1)
+            self.tbl_data = [0, 0, 0, 0]
+            self.tbl_data_mask = [(known >> (32 * word)) & MASK32 for word in range(4)]
+            return
+        value = entry.pack()
+        self.tbl_data = [(value >> (32 * word)) & MASK32 for word in range(4)]
+        self.tbl_data_mask = [MASK32] * 4
+
+    def deactivate(self, port_number, index, alloc_id):
+        port = self.ports[port_number]
+        result = port.alloc_map.delete(alloc_id)
+        for bank in (port.shadow, port.active):
+            if bank[index] is not None:
+                bank[index] = bank[index].copy()
+                bank[index].active = 0
+        if port.state[index] is not None:
+            port.state[index] = port.state[index].copy()
+            port.state[index].valid = 0
+        return result
+
+    # Commit
+    def shadow_sums(self, port):
+        fixed_sum = 0
+        assured_sum = 0
+        for entry in port.shadow:
+            if entry is not None and entry.active:
+                fixed_sum += entry.fixed_size
+                assured_sum += entry.assured
+        return fixed_sum, assured_sum
+
+    def _commit(self, port_set, cycle):
+        if self.check is not None:
+            return
+        results = {}
+        for port in self.ports:
+            if not port_set >> port.number & 1:
+                continue
+            capacity = port.guarantee & 0xFFFF
+            fixed_sum, assured_sum = self.shadow_sums(port)
+            if fixed_sum > capacity:
+                results[port.number] = ("refused", None)
+            elif fixed_sum + assured_sum > capacity:
+                scale = (capacity - fixed_sum) * 65536 // assured_sum
+                results[port.number] = ("scaled", scale)
+            else:
+                results[port.number] = ("plain", UNIT_SCALE_ONE)
+            port.commit_busy = True
+            port.checking = True
+        self.check = {"end": cycle + self.params.check_cycles, "results": results}
+
+    def _finish_check(self):
+        end = self.check["end"]
+        for number, (outcome, scale) in self.check["results"].items():
+            port = self.ports[number]
+            port.checking = False
+            bit = 1 << number
+            self.commit_refused &= ~bit
+            self.commit_scaled &= ~bit
+            if outcome == "refused":
+                self.commit_refused |= bit
+                self.irq_status |= IRQ_COMMIT_REFUSED
+                port.commit_busy = False
+                port.armed_at = None
+                continue
+            if outcome == "scaled":
+                self.commit_scaled |= bit
+                self.irq_status |= IRQ_ASSURED_SCALED
+            port.pending_scale = scale
+            port.armed_at = end
+        self.check = None
+
+    # Frame sequencer
+    def sync(self, port_number, cycle, previous_streaming=False):
+        """Process a frame sync; return None, "skip" or the FrameList streamed from this sync."""
+        self.advance(cycle)
+        if not self.init_done:
+            return None
+        port = self.ports[port_number]
+        frame = port.frame_counter
+        next_frame = (frame + 1) & 0xFFFF
+
+        # Stream list n
+        stream = None
+        finished = port.lists.pop(frame, None)
+        if port.enabled:
+            if previous_streaming:
+                stream = "skip"
+                port.count("OVERRUNS")
+                self.irq_status |= IRQ_OVERRUN
+            elif finished is not None and finished[2] <= cycle:
+                stream = finished[0]
+            elif finished is not None and finished[1] <= cycle:
+                raise ModelAmbiguity(
+                    f"port {port_number} list {frame} finishes within [{finished[1]}, "
+                    f"{finished[2]}] around its sync at {cycle}")
+            else:
+                stream = FrameList(frame, 1, [])
+                if frame in port.requested:
+                    port.count("MISSES")
+                    self.irq_status |= IRQ_MISS
+        port.requested.discard(frame)
+
+        # Queue the request for n+1
+        if port.enabled:
+            self._queue_request(port, next_frame, cycle)
+
+        # Count the frame and swap banks
+        open_bank = port.banks[port.open_bank]
+        closed_bank = port.banks[1 - port.open_bank]
+        open_bank.count = min(open_bank.count + 1, FRAME_COUNT_MAX)
+        if next_frame % (1 << port.cycle_log2) == 0 and not closed_bank.unread:
+            port.open_bank = 1 - port.open_bank
+            open_bank.unread = 1
+            closed_bank.count = 0
+
+        port.frame_counter = next_frame
+        port.counters["FRAME_NUMBER"] = next_frame
+        self.advance(cycle)
+        return stream
+
+    def _queue_request(self, port, frame, cycle):
+        opens_cycle = frame % (1 << port.cycle_log2) == 0
+        commit = False
+        if opens_cycle and port.armed_at is not None and port.armed_at <= cycle:
+            commit = True
+            port.counters["ASSURED_SCALE"] = port.pending_scale
+            port.armed_at = None
+
+        # Quiet window and spill
+        quiet_start = quiet_end = 0
+        spill = port.pending_spill
+        port.pending_spill = 0
+        if port.quiet_armed:
+            difference = (port.quiet_frame - frame) & 0xFFFF
+            start = port.quiet_window & 0xFFFF
+            length = port.quiet_window >> 16
+            if difference == 0:
+                quiet_start = start
+                quiet_end = min(start + length, self.params.frame)
+                port.pending_spill = max(start + length - self.params.frame, 0)
+                port.quiet_armed = 0
+                port.quiet_applied = 1
+            elif difference >= 0x8000:
+                port.quiet_armed = 0
+                port.quiet_late = 1
+                self.irq_status |= IRQ_QUIET_LATE
+
+        request = Request(port.number, frame, opens_cycle, commit, port.counters["ASSURED_SCALE"],
+                          quiet_start, quiet_end, spill, port.snapshot_cfg(), cycle)
+        port.requested.add(frame)
+
+        # Replace a waiting request of the port
+        engine = self.engines[port.engine]
+        for position, waiting in enumerate(engine.queue):
+            if waiting.port != port.number:
+                continue
+            start_low = max(waiting.sync_cycle, engine.busy_low) if position == 0 else None
+            if position == 0 and start_low <= cycle:
+                raise ModelAmbiguity(
+                    f"port {port.number} request {waiting.frame} may have started by {cycle}")
+            request.opens_cycle = request.opens_cycle or waiting.opens_cycle
+            request.commit = request.commit or waiting.commit
+            engine.queue[position] = request
+            port.count("MISSES")
+            self.irq_status |= IRQ_MISS
+            self.log.append(f"cycle {cycle}: port {port.number} request {frame} replaces {waiting.frame}")
+            return
+        engine.queue.append(request)
+
+    def overflow(self, port_number):
+        """The testbench exceeded the descriptor rate: the drop count is no longer predicted."""
+        self.overflow_sticky |= 1 << port_number
+        self.irq_status |= IRQ_FIFO_OVERFLOW
+        self.ports[port_number].unknown_counters.add("FIFO_OVERFLOWS")
+
+    # Burst accounting
+    def descriptor(self, port_number, cycle, alloc_id, length, idle=0, header_error=0,
+                   burst_start=0, burst_end=0, lost=0):
+        self.advance(cycle)
+        if not self.init_done:
+            return
+        port = self.ports[port_number]
+        allocation = port.allocation
+        if allocation is None or allocation.alloc_id != alloc_id or burst_start:
+            if allocation is not None:
+                self._close(port, allocation)
+            allocation = Allocation(alloc_id, port.alloc_map.lookup(alloc_id))
+            port.allocation = allocation
+        if header_error:
+            allocation.invalid = 1
+            port.count("HEADER_ERRORS")
+        if lost:
+            allocation.invalid = 1
+            port.count("LOST_BURSTS")
+        if not header_error and not lost:
+            if idle:
+                allocation.idle = min(allocation.idle + length, ALLOCATION_MAX)
+            else:
+                allocation.data = min(allocation.data + length, ALLOCATION_MAX)
+        if burst_end or lost:
+            self._close(port, allocation)
+            port.allocation = None
+
+    def _close(self, port, allocation):
+        if allocation.index is None:
+            port.count("UNMAPPED")
+            return
+        bank = port.banks[port.open_bank]
+        index = allocation.index
+        bank.data[index] = min(bank.data[index] + allocation.data, OBS_MAX)
+        bank.idle[index] = min(bank.idle[index] + allocation.idle, OBS_MAX)
+        bank.invalid[index] |= allocation.invalid
+
+    # Computation
+    def _compute(self, request, finish_low, finish_high):
+        params = self.params
+        port = self.ports[request.port]
+        cfg = request.cfg
+        tconts = params.tconts
+        frame_units = params.frame
+        if request.commit:
+            port.active = [None if entry is None else entry.copy() for entry in port.shadow]
+            port.commit_busy = False
+        order = [(port.start_pointer + step) % tconts for step in range(tconts)]
+        closed_bank = port.banks[1 - port.open_bank]
+        gaps = cfg["gaps"]
+        grant_limit = max(frame_units - max(gaps) - params.ploamu, 0)
+        budget = max(params.records - cfg["surplus_reserve"], 0)
+
+        # Estimate pass
+        taken = {}
+        holding = {}
+        first_refused = None
+        for index in order:
+            sla = port.active[index]
+            if sla is None or not sla.active:
+                if port.state[index] is not None:
+                    port.state[index] = port.state[index].copy()
+                    port.state[index].valid = 0
+                if request.opens_cycle:
+                    closed_bank.clear_entry(index)
+                continue
+            _, assured_scaled, low, high = figures(sla, request.assured_scale)
+            state = port.state[index]
+            if state is None or not state.valid:
+                state = StateEntry(integral=low << 8, demand=low, valid=1)
+            else:
+                state = state.copy()
+            if request.opens_cycle:
+                state.integral, state.demand = pi_update(
+                    state.integral, state.demand, low, high, closed_bank.data[index],
+                    closed_bank.idle[index], closed_bank.invalid[index], closed_bank.count,
+                    cfg["idle_setpoint"], cfg["saturation_setpoint"], cfg["kp"], cfg["ki"])
+
+            # Fixed grant
+            if sla.fixed_size == 0:
+                state.countdown = 0
+                fixed = 0
+            elif state.countdown == 0:
+                fixed = sla.fixed_size
+                state.countdown = sla.fixed_interval
+            else:
+                fixed = 0
+                state.countdown -= 1
+
+            # Guaranteed total and record budget
+            total = fixed + min(assured_scaled, state.demand) + state.carry
+            grant = min(total, grant_limit)
+            if grant > 0:
+                needed = records_needed(grant, params.split)
+                if budget >= needed:
+                    budget -= needed
+                    taken[index] = (grant, needed)
+                    holding.setdefault(sla.onu, []).append(index)
+                    state.carry = min(total - grant, frame_units)
+                    state.last_grant = grant
+                else:
+                    state.carry = min(total, frame_units)
+                    state.last_grant = 0
+                    if first_refused is None:
+                        first_refused = index
+            else:
+                state.carry = min(total, frame_units)
+                state.last_grant = 0
+            port.state[index] = state
+            if request.opens_cycle:
+                closed_bank.clear_entry(index)
+        if first_refused is not None:
+            port.start_pointer = first_refused
+        if request.opens_cycle:
+            closed_bank.unread = 0
+
+        # Burst layout
+        cursor = request.spill
+        used = 0
+        placed = {}
+        gap_sum = 0
+        for step in range(params.onus):
+            onu = (port.onu_start + step) % params.onus
+            if onu not in holding:
+                continue
+            config = port.onu_cfg[onu]
+            if config is None:
+                raise ModelError(f"port {port.number} ONU {onu} holds records but its config was never written")
+            profile, ploam = config
+            gap = gaps[profile]
+            gap_sum += gap
+            burst = gap + sum(taken[index][0] for index in holding[onu]) + (params.ploamu if ploam else 0)
+            count = sum(taken[index][1] for index in holding[onu])
+            start = cursor
+            if start < request.quiet_end and start + burst > request.quiet_start:
+                start = request.quiet_end
+            if start + burst > frame_units or used + count > params.records:
+                port.count("DEFERRED_BURSTS")
+                continue
+            placed[onu] = {"cursor": start + gap, "slot": used, "first": True,
+                           "profile": profile, "ploam": ploam}
+            used += count
+            cursor = start + burst
+        for onu in holding:
+            if onu >= params.onus:
+                raise ModelError(f"port {port.number} ONU {onu} outside the build")
+
+        # Placement pass
+        slots = [None] * used
+        for index in order:
+            if index not in taken:
+                continue
+            grant, needed = taken[index]
+            sla = port.active[index]
+            burst = placed.get(sla.onu)
+            state = port.state[index]
+            if burst is None:
+                state.carry = min(state.carry + grant, frame_units)
+                state.last_grant = 0
+                continue
+            for piece in range(needed):
+                size = params.split if piece < needed - 1 else grant - (needed - 1) * params.split
+                ploam_flag = 0
+                if burst["first"]:
+                    burst["first"] = False
+                    if burst["ploam"]:
+                        size += params.ploamu
+                        ploam_flag = 1
+                dbru = 1 if (sla.reporting and piece == 0) else 0
+                slots[burst["slot"]] = Record(sla.alloc_id, burst["cursor"], size, dbru, ploam_flag,
+                                              burst["profile"])
+                burst["slot"] += 1
+                burst["cursor"] += size
+        port.onu_start = (port.onu_start + 1) % params.onus
+
+        # List and its figures
+        result = FrameList(request.frame, 0, slots, request)
+        port.lists[request.frame] = (result, finish_low, finish_high)
+        port.latency_bound = finish_high - request.sync_cycle
+        granted = sum(record.size for record in slots)
+        capacity = (frame_units - request.spill - (request.quiet_end - request.quiet_start) - gap_sum) & MASK32
+        port.counters["GRANTED_UNITS"] = granted & MASK32
+        port.counters["CAPACITY_UNITS"] = capacity
+        self.log.append(f"port {port.number} computed list {request.frame}: {len(slots)} records, "
+                        f"{granted} units, {request}")
+        return result
+
+    # Helpers for tests
+    def clone(self):
+        return copy.deepcopy(self)
+
+    def state_of(self, port, index):
+        return self.ports[port].state[index]
+
+    def expected_list(self, port, frame):
+        entry = self.ports[port].lists.get(frame)
+        return None if entry is None else entry[0]
+
+
+def _strobe_mask(strobe):
+    mask = 0
+    for byte in range(4):
+        if strobe >> byte & 1:
+            mask |= 0xFF << (8 * byte)
+    return mask
+
+
+def _merge(old, data, mask):
+    return (old & ~mask) | (data & mask)

@@ -1,0 +1,73 @@
+"""Register addresses and table command fields."""
+
+ID = 0x000
+CONFIG0 = 0x004
+CONFIG1 = 0x008
+STATUS = 0x00C
+IRQ_STATUS = 0x010
+IRQ_ENABLE = 0x014
+OVERFLOW_STICKY = 0x018
+TBL_CMD = 0x020
+TBL_STATUS = 0x024
+TBL_DATA = (0x030, 0x034, 0x038, 0x03C)
+COMMIT = 0x040
+COMMIT_PENDING = 0x044
+COMMIT_REFUSED = 0x048
+COMMIT_SCALED = 0x04C
+
+# Per-port parameter block
+PORT_BASE = 0x100
+PORT_STRIDE = 0x40
+PORT_CTRL = 0x00
+SETPOINTS = 0x04
+GAINS = 0x08
+POLL = 0x0C
+GAPS01 = 0x10
+GAPS23 = 0x14
+GUARANTEE = 0x18
+QUIET_FRAME = 0x1C
+QUIET_WINDOW = 0x20
+QUIET_STATUS = 0x24
+
+# Per-port counter block
+COUNTER_BASE = 0x800
+MISSES = 0x00
+OVERRUNS = 0x04
+FIFO_OVERFLOWS = 0x08
+UNMAPPED = 0x0C
+HEADER_ERRORS = 0x10
+LOST_BURSTS = 0x14
+CRC_ERRORS = 0x18
+DEFERRED_BURSTS = 0x1C
+LATENCY_LAST = 0x20
+LATENCY_MAX = 0x24
+GRANTED_UNITS = 0x28
+CAPACITY_UNITS = 0x2C
+ASSURED_SCALE = 0x30
+FRAME_NUMBER = 0x34
+
+# Tables and operations
+TABLE_SHADOW = 0
+TABLE_ACTIVE = 1
+TABLE_STATE = 2
+TABLE_MAP = 3
+TABLE_ONU = 4
+TABLE_DEACTIVATE = 5
+OP_READ = 0
+OP_WRITE = 1
+OP_LOOKUP = 0
+OP_INSERT = 1
+OP_DELETE = 2
+OP_DEACTIVATE = 1
+
+
+def port_register(port, offset):
+    return PORT_BASE + PORT_STRIDE * port + offset
+
+
+def counter_register(port, offset):
+    return COUNTER_BASE + PORT_STRIDE * port + offset
+
+
+def table_command(table, operation, port, index=0):
+    return (table & 7) | (operation & 3) << 4 | (port & 0xF) << 8 | (index & 0x3FF) << 16

@@ -1,0 +1,363 @@
+"""Lean top-level bench for the deadline and utilization tests."""
+
+import logging
+import random
+import time
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+from cocotb.utils import get_sim_time
+from cocotb_bus.bus import Bus
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiLiteReadBus, AxiLiteWriteBus
+from cocotbext.axi.axil_channels import (AxiLiteARBus, AxiLiteAWBus, AxiLiteBBus, AxiLiteRBus,
+                                         AxiLiteWBus)
+
+from cqenv import build_params
+from cqenv.invariants import list_violations
+from cqmodel import CqModel, FrameList, Header, SlaEntry
+from cqmodel import regs
+
+CLOCK_PERIOD_PS = 2352
+FRAME_CYCLES = 53125
+COMMAND_CYCLES = 128
+AXI_OUTPUTS = {"awready", "wready", "bresp", "bvalid", "arready", "rdata", "rresp", "rvalid"}
+DRIVEN_INPUTS = ("i_frame_sync", "i_desc_valid", "i_desc_alloc_id", "i_desc_length", "i_desc_idle",
+                 "i_desc_header_error", "i_desc_burst_start", "i_desc_burst_end", "i_desc_lost",
+                 "i_dbru_valid", "i_dbru_alloc_id", "i_dbru_occupancy", "i_dbru_crc_error")
+
+
+class DeadlineBench:
+    """Clock, reset, register access and list capture, with Python woken only when needed."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.log = logging.getLogger("cocotb.deadline")
+        self.log.setLevel(logging.INFO)
+        self.rng = random.Random(seed)
+        self.params = build_params(dut)
+        self.ports = self.params.num_ports
+
+        # Model that takes every computation as finished one cycle after it starts
+        self.model = CqModel(self.params, latency_min=0, latency_max=1)
+        self.failures = []
+        self.commands = 0
+        self.command_polls = 0
+        self.command_cycles_max = 0
+        self.started = time.monotonic()
+
+    # Failures, collected and raised at the end
+    def check(self, condition, message):
+        if not condition:
+            self.failures.append(message)
+            if len(self.failures) <= 20:
+                self.log.error(message)
+        return condition
+
+    def finish(self):
+        assert not self.failures, f"{len(self.failures)} failures, first: {self.failures[:5]}"
+
+    def cycle(self):
+        """Index of the last rising edge."""
+        return int(get_sim_time("ps")) // CLOCK_PERIOD_PS
+
+    def elapsed(self):
+        return time.monotonic() - self.started
+
+    # Waits that do not wake Python every cycle
+    async def wait_cycles(self, count):
+        """Return at a falling edge `count` clock cycles on."""
+        await self.wait_until(self.cycle() + count)
+
+    async def wait_until(self, cycle):
+        """Return at the falling edge ahead of rising edge `cycle` + 1, at once if it has passed."""
+        now = int(get_sim_time("ps"))
+        target = cycle * CLOCK_PERIOD_PS + CLOCK_PERIOD_PS // 2
+        if now >= target:
+            return
+        if target - now > CLOCK_PERIOD_PS // 2:
+            await Timer(target - now - CLOCK_PERIOD_PS // 4, "ps")
+        await FallingEdge(self.dut.i_clk)
+
+    async def watchdog(self, limit):
+        await Timer(limit * CLOCK_PERIOD_PS, "ps")
+        raise TimeoutError(f"watchdog: test still running after {limit} clock cycles")
+
+    # AXI4-Lite master on the split i_axi_/o_axi_ ports
+    def axi_bus(self):
+        dut = self.dut
+
+        def channel(bus_class):
+            def port(signal):
+                return ("o_axi_" if signal in AXI_OUTPUTS else "i_axi_") + signal
+            bus = bus_class.__new__(bus_class)
+            Bus.__init__(bus, dut, None, {signal: port(signal) for signal in bus_class._signals},
+                         optional_signals={signal: port(signal)
+                                           for signal in bus_class._optional_signals})
+            return bus
+
+        return AxiLiteBus(AxiLiteWriteBus(channel(AxiLiteAWBus), channel(AxiLiteWBus),
+                                          channel(AxiLiteBBus)),
+                          AxiLiteReadBus(channel(AxiLiteARBus), channel(AxiLiteRBus)))
+
+    async def start(self, watchdog_cycles):
+        dut = self.dut
+        for name in DRIVEN_INPUTS:
+            getattr(dut, name).value = 0
+        dut.i_list_ready.value = (1 << self.ports) - 1
+        dut.i_rst_n.value = 0
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_PERIOD_PS, "ps").start())
+        self.watchdog_task = cocotb.start_soon(self.watchdog(watchdog_cycles))
+        await self.wait_cycles(4)
+        self.master = AxiLiteMaster(self.axi_bus(), dut.i_clk)
+        self.master.write_if.log.setLevel(logging.WARNING)
+        self.master.read_if.log.setLevel(logging.WARNING)
+        await self.wait_cycles(8)
+        dut.i_rst_n.value = 1
+        release = self.cycle()
+
+        # Wait for the init sweep within its bound
+        bound = self.params.tconts * self.params.num_ports // 4 + 64
+        await self.wait_cycles(bound // 2)
+        while not (await self.read(regs.STATUS)) & 1:
+            if not self.check(self.cycle() - release <= bound + 64,
+                              f"init_done still low {self.cycle() - release} cycles after reset"):
+                break
+            await self.wait_cycles(4)
+        self.check(self.cycle() - release <= bound + 16,
+                   f"init_done seen {self.cycle() - release} cycles after reset, bound {bound}")
+        self.model.finish_init()
+        self.log.info(f"build {self.params}: init done {self.cycle() - release} cycles after reset")
+
+    # Plain register access, mirrored into the model
+    async def write(self, address, data):
+        result = await self.master.write(address, int(data).to_bytes(4, "little"))
+        expected = self.model.axi_write(address, data, 0xF, self.cycle())
+        self.check(int(result.resp) == expected,
+                   f"write {address:#05x}: response {int(result.resp)}, expected {expected}")
+
+    async def read(self, address):
+        result = await self.master.read(address, 4)
+        self.check(int(result.resp) == 0, f"read {address:#05x}: response {int(result.resp)}")
+        return int.from_bytes(result.data, "little")
+
+    async def read_checked(self, address):
+        """Read and compare with the model under its mask."""
+        value = await self.read(address)
+        _, expected, mask = self.model.axi_read(address, self.cycle())
+        self.check((value ^ expected) & mask == 0,
+                   f"read {address:#05x}: {value:#010x}, expected {expected:#010x}")
+        return value
+
+    # Table command: data words and command back to back, then poll until done
+    async def command(self, table, operation, port, index, words):
+        writes = [(regs.TBL_DATA[word], value) for word, value in enumerate(words)
+                  if value is not None]
+        writes.append((regs.TBL_CMD, regs.table_command(table, operation, port, index)))
+        tasks = [cocotb.start_soon(self.master.write(address, value.to_bytes(4, "little")))
+                 for address, value in writes]
+        results = [await task for task in tasks]
+        issued = self.cycle()
+        for (address, value), result in zip(writes, results):
+            response = int(result.resp)
+            self.check(response == 0, f"write {address:#05x}: response {response}")
+            self.model.axi_write(address, value, 0xF, issued)
+        expected = self.model.tbl_result
+        while True:
+            status = await self.read(regs.TBL_STATUS)
+            self.command_polls += 1
+            if not status & 1:
+                break
+            if not self.check(self.cycle() - issued <= COMMAND_CYCLES + 16,
+                              f"table command {table}/{operation} port {port} index {index} "
+                              f"busy {self.cycle() - issued} cycles"):
+                break
+        self.commands += 1
+        self.command_cycles_max = max(self.command_cycles_max, self.cycle() - issued)
+        result = (status >> 4) & 0xF
+        self.check(result == expected,
+                   f"table command {table}/{operation} port {port} index {index}: result {result}, "
+                   f"expected {expected}")
+        self.check(not status >> 8 & 1,
+                   f"table command {table}/{operation} port {port} index {index}: "
+                   f"written while busy")
+        return result
+
+    async def shadow_write(self, port, index, entry):
+        value = entry.pack()
+        words = [(value >> (32 * word)) & 0xFFFFFFFF for word in range(4)]
+        return await self.command(regs.TABLE_SHADOW, regs.OP_WRITE, port, index, words)
+
+    async def map_insert(self, port, alloc_id, index):
+        return await self.command(regs.TABLE_MAP, regs.OP_INSERT, port, index, [alloc_id])
+
+    async def onu_write(self, port, onu, profile, ploam):
+        return await self.command(regs.TABLE_ONU, regs.OP_WRITE, port, onu, [profile | ploam << 2])
+
+    # Provisioning of every port
+    async def provision(self, specs, gaps, onu_config):
+        """specs[port] lists (index, SlaEntry); onu_config[port] maps ONU to (profile, ploam)."""
+        for port in range(self.ports):
+            await self.write(regs.port_register(port, regs.GAPS01), gaps[0] | gaps[1] << 16)
+            await self.write(regs.port_register(port, regs.GAPS23), gaps[2] | gaps[3] << 16)
+            for onu, (profile, ploam) in sorted(onu_config[port].items()):
+                await self.onu_write(port, onu, profile, ploam)
+            for index, entry in specs[port]:
+                await self.map_insert(port, entry.alloc_id, index)
+                await self.shadow_write(port, index, entry)
+            if not specs[port]:
+                continue
+            self.log.info(f"port {port}: {len(specs[port])} T-CONTs and "
+                          f"{len(onu_config[port])} ONUs provisioned by cycle {self.cycle()} "
+                          f"({self.commands} commands, {self.command_polls} status polls, "
+                          f"longest {self.command_cycles_max} cycles, {self.elapsed():.0f} s)")
+
+    async def commit_all(self):
+        ports = (1 << self.ports) - 1
+        await self.write(regs.COMMIT, ports)
+        limit = self.cycle() + 24 * self.ports + 64
+        await self.wait_cycles(24 * self.ports)
+        while (await self.read(regs.COMMIT_PENDING)) >> 31 & 1:
+            if not self.check(self.cycle() <= limit, "commit check still running"):
+                break
+            await self.wait_cycles(8)
+        refused = await self.read_checked(regs.COMMIT_REFUSED)
+        scaled = await self.read_checked(regs.COMMIT_SCALED)
+        self.log.info(f"commit: refused {refused:#06x}, scaled {scaled:#06x}")
+
+    async def enable(self, ports, cycle_log2=0):
+        for port in ports:
+            await self.write(regs.port_register(port, regs.PORT_CTRL), 1 | cycle_log2 << 4)
+
+    # One sync on every port, then the streamed lists
+    async def sync_all(self, beat_limit, enabled, at=None):
+        """Pulse every sync in cycle `at` (or the next); return (sync cycle, expected, beats).
+
+        Only the ports in `enabled` may stream.
+        """
+        dut = self.dut
+        ports = self.ports
+        if at is None:
+            await FallingEdge(dut.i_clk)
+        else:
+            self.check(self.cycle() < at, f"sync for cycle {at} asked at cycle {self.cycle()}")
+            await self.wait_until(at - 1)
+        dut.i_frame_sync.value = (1 << ports) - 1
+        sync_cycle = self.cycle() + 1
+        expected = [self.model.sync(port, sync_cycle) for port in range(ports)]
+        beats = {port: [] for port in range(ports)}
+        done = set(range(ports)) - set(enabled)
+        width = 64 * ports
+        for _ in range(beat_limit):
+            await FallingEdge(dut.i_clk)
+            dut.i_frame_sync.value = 0
+            valid = str(dut.o_list_valid.value)
+            if "1" not in valid:
+                continue
+            data = str(dut.o_list_data.value)
+            last = str(dut.o_list_last.value)
+            for port in range(ports):
+                if valid[ports - 1 - port] != "1":
+                    continue
+                if port not in enabled:
+                    self.check(False, f"disabled port {port} streams a beat")
+                    continue
+                if port in done:
+                    self.check(False, f"port {port} streams a beat after its last one")
+                    continue
+                text = data[width - 64 * (port + 1):width - 64 * port]
+                if not self.check(set(text) <= {"0", "1"},
+                                  f"port {port} list beat with unknown bits: {text}"):
+                    done.add(port)
+                    continue
+                beats[port].append(int(text, 2))
+                if last[ports - 1 - port] == "1":
+                    done.add(port)
+            if len(done) == ports:
+                break
+        for port in enabled:
+            self.check(port in done, f"port {port}: no last beat within {beat_limit} cycles of "
+                                     f"sync at cycle {sync_cycle}")
+        return sync_cycle, expected, beats
+
+    def check_list(self, port, sync_cycle, expected, beats, gaps, onu_of):
+        """Check one streamed list against the model and the list invariants; return it."""
+        where = f"port {port} sync at cycle {sync_cycle}"
+        if not self.check(beats, f"{where}: no list streamed"):
+            return None
+        header = Header.unpack(beats[0])
+        self.check(beats[0] >> 27 == 0, f"{where}: header bits 63:27 not zero: {beats[0]:#018x}")
+        for number, beat in enumerate(beats[1:]):
+            self.check(beat >> 50 == 0, f"{where}: record {number} bits 63:50 not zero")
+        self.check(header.count == len(beats) - 1,
+                   f"{where}: header count {header.count}, {len(beats) - 1} records streamed")
+        streamed = FrameList.from_beats(beats)
+        if isinstance(expected, FrameList):
+            self.check(streamed.header() == expected.header(),
+                       f"{where}: header {streamed.header()}, expected {expected.header()}")
+            if streamed.records != expected.records:
+                first = next((number for number, (seen, wanted) in
+                              enumerate(zip(streamed.records, expected.records)) if seen != wanted),
+                             min(len(streamed.records), len(expected.records)))
+                self.check(False, f"{where}: list {header.frame} differs from the model at record "
+                                  f"{first}: seen {streamed.describe(0)}, expected "
+                                  f"{expected.describe(0)}; "
+                                  f"seen {streamed.records[first:first + 2]}, expected "
+                                  f"{expected.records[first:first + 2]}")
+        else:
+            self.check(False, f"{where}: the model expects no list ({expected})")
+        request = getattr(expected, "context", None)
+        quiet = (0, 0, 0) if request is None else (request.quiet_start, request.quiet_end,
+                                                   request.spill)
+        for problem in list_violations(streamed, self.params, gaps, onu_of, *quiet):
+            self.check(False, f"{where}: {problem}")
+        return streamed
+
+    async def counters(self, port):
+        values = {}
+        for name in ("MISSES", "OVERRUNS", "DEFERRED_BURSTS", "LATENCY_LAST", "LATENCY_MAX",
+                     "GRANTED_UNITS", "CAPACITY_UNITS"):
+            values[name] = await self.read(regs.counter_register(port, getattr(regs, name)))
+        return values
+
+
+def population(rng, params, load, fixed_share=0.5):
+    """Every T-CONT of a port active, with fixed and assured figures near `load` of a frame.
+
+    The commit check compares the sums of fixed sizes and assured figures with the
+    frame, so both are drawn so that their sum stays below it.
+    """
+    tconts = params.tconts
+    share = params.frame * load / tconts
+    alloc_ids = rng.sample(range(0x100, 1 << params.id_w), tconts)
+    entries = []
+    for index in range(tconts):
+        interval = rng.randint(1, 8)
+        fixed_size = max(1, int(share * fixed_share * rng.uniform(0.5, 1.5)))
+        assured = max(1, int(share * (1 - fixed_share) * rng.uniform(0.5, 1.5)))
+        maximum = assured + fixed_size + rng.randrange(0, max(2, int(share)))
+        entries.append((index, SlaEntry(
+            weight=rng.randrange(256), maximum=maximum, nonassured=0, assured=assured,
+            fixed_size=fixed_size, fixed_interval=interval - 1, reporting=rng.randrange(2),
+            onu=index % params.onus, alloc_id=alloc_ids[index], active=1)))
+    return entries
+
+
+def full_load_population(rng, params, target):
+    """Every T-CONT active with a one-frame fixed service, fixed and assured summing to `target`."""
+    tconts = params.tconts
+    weights = [rng.uniform(0.5, 1.5) for _ in range(tconts)]
+    scale = target / sum(weights)
+    rates = [max(2, int(weight * scale)) for weight in weights]
+    rates[-1] += target - sum(rates)
+    alloc_ids = rng.sample(range(0x100, 1 << params.id_w), tconts)
+    entries = []
+    for index, rate in enumerate(rates):
+        fixed_size = rng.randint(1, rate - 1)
+        entries.append((index, SlaEntry(
+            weight=rng.randrange(256), maximum=rate + rng.randrange(0, rate), nonassured=0,
+            assured=rate - fixed_size, fixed_size=fixed_size, fixed_interval=0,
+            reporting=rng.randrange(2), onu=index % params.onus, alloc_id=alloc_ids[index],
+            active=1)))
+    return entries
+

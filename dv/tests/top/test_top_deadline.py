@@ -1,0 +1,171 @@
+"""Top-level deadline and utilization tests at full population."""
+
+import cocotb
+
+from cqmodel import regs
+from deadline_bench import FRAME_CYCLES, DeadlineBench, full_load_population, population
+
+SEED = 11
+SYNC_PERIOD = FRAME_CYCLES * 3 // 4 + 1
+CHECKED_LISTS = 9
+GAPS = (16, 24, 8, 32)
+LIST_BEAT_LIMIT = 4096
+UTILIZATION_TARGET = 0.95
+UTILIZATION_LISTS = 10
+UTILIZATION_WARMUP = 4
+
+
+def onu_configuration(params):
+    """Profiles spread over the ONUs, with a PLOAM request on every sixteenth."""
+    return {onu: (onu % 4, int(onu % 16 == 5)) for onu in range(params.onus)}
+
+
+def watchdog_cycles(params, ports, frames):
+    commands = (2 * params.tconts + params.onus) * ports
+    return commands * 200 + (frames + 2) * SYNC_PERIOD + 100000
+
+
+async def first_sync(bench, enabled, onu_of):
+    """List 0 was never requested, so it streams empty with missed set."""
+    sync_cycle, expected, beats = await bench.sync_all(LIST_BEAT_LIMIT, enabled)
+    for port in enabled:
+        bench.check_list(port, sync_cycle, expected[port], beats[port], GAPS, onu_of[port].get)
+        bench.check(beats[port][:1] == [1 << 26],
+                    f"port {port}: first list {beats[port][:1]}, expected an empty missed list 0")
+    return sync_cycle
+
+
+@cocotb.test()
+async def test_deadline(dut):
+    """Lists of all ports complete within 75% of the frame, syncs of all ports in one cycle."""
+    bench = DeadlineBench(dut, SEED)
+    params = bench.params
+    ports = list(range(params.num_ports))
+    await bench.start(watchdog_cycles(params, len(ports), CHECKED_LISTS))
+
+    # Provision every T-CONT of every port, then commit and enable
+    specs = [population(bench.rng, params, load=0.7) for _ in ports]
+    await bench.provision(specs, GAPS, [onu_configuration(params) for _ in ports])
+    await bench.commit_all()
+    await bench.enable(ports, cycle_log2=0)
+    onu_of = [{entry.alloc_id: entry.onu for _, entry in specs[port]} for port in ports]
+    bench.log.info(f"provisioned {params.num_ports} x {params.tconts} T-CONTs by cycle "
+                   f"{bench.cycle()} in {bench.elapsed():.0f} s")
+
+    # First sync
+    await bench.wait_cycles(256)
+    sync_cycle = await first_sync(bench, ports, onu_of)
+    frame_start = bench.elapsed()
+
+    # Lists 1 onwards at 75% of the frame period
+    records = 0
+    for number in range(1, CHECKED_LISTS + 1):
+        sync_cycle, expected, beats = await bench.sync_all(LIST_BEAT_LIMIT, ports,
+                                                           sync_cycle + SYNC_PERIOD)
+        counts = []
+        for port in ports:
+            streamed = bench.check_list(port, sync_cycle, expected[port], beats[port], GAPS,
+                                        onu_of[port].get)
+            if streamed is None:
+                continue
+            bench.check(streamed.frame == number,
+                        f"port {port}: list {streamed.frame} at sync {number}")
+            bench.check(not streamed.missed, f"port {port}: list {number} missed")
+            counts.append(len(streamed.records))
+            records += len(streamed.records)
+        bench.log.info(f"sync {number} at cycle {sync_cycle}: record counts {counts} "
+                       f"({bench.elapsed():.0f} s)")
+        await bench.wait_until(sync_cycle + SYNC_PERIOD - 2)
+        bench.check("1" not in str(dut.o_list_valid.value),
+                    f"list valid high before sync {number + 1}")
+    bench.log.info(f"{CHECKED_LISTS} frames in {bench.elapsed() - frame_start:.0f} s")
+
+    # Counters: no miss, no overrun, and the design's own latency figure
+    latencies = []
+    for port in ports:
+        values = await bench.counters(port)
+        bench.check(values["MISSES"] == 0, f"port {port}: MISSES {values['MISSES']}")
+        bench.check(values["OVERRUNS"] == 0, f"port {port}: OVERRUNS {values['OVERRUNS']}")
+        bench.check(values["LATENCY_MAX"] <= SYNC_PERIOD,
+                    f"port {port}: LATENCY_MAX {values['LATENCY_MAX']} above {SYNC_PERIOD}")
+        latencies.append(values["LATENCY_MAX"])
+    worst = max(latencies)
+    bench.log.info(f"LATENCY_MAX per port {latencies}; largest {worst} cycles, "
+                   f"{100 * worst / FRAME_CYCLES:.1f}% of {FRAME_CYCLES}")
+    bench.log.info(f"{records} records checked, {bench.commands} table commands, "
+                   f"{len(bench.failures)} failures, {bench.elapsed():.0f} s")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_utilization(dut):
+    """Granted units fill at least 95% of each list's capacity under full guaranteed load."""
+    bench = DeadlineBench(dut, SEED + 1)
+    params = bench.params
+    ports = [0, params.num_ports // 2]
+    await bench.start(watchdog_cycles(params, len(ports), UTILIZATION_LISTS))
+
+    # Guarantees of each port sum to the frame less every ONU's gap and PLOAMu
+    onus = onu_configuration(params)
+    overhead = sum(GAPS[profile] + (params.ploamu if ploam else 0)
+                   for profile, ploam in onus.values())
+    target = params.frame - overhead
+    specs = [full_load_population(bench.rng, params, target) if port in ports else []
+             for port in range(params.num_ports)]
+    await bench.provision(specs, GAPS, [onus if port in ports else {}
+                                        for port in range(params.num_ports)])
+    await bench.commit_all()
+    await bench.enable(ports, cycle_log2=0)
+    onu_of = {port: {entry.alloc_id: entry.onu for _, entry in specs[port]} for port in ports}
+    bench.log.info(f"ports {ports}: guarantees of {target} units per frame, "
+                   f"{params.frame} less {overhead} of gaps and PLOAMu")
+
+    # First sync
+    await bench.wait_cycles(256)
+    sync_cycle = await first_sync(bench, ports, onu_of)
+    figures = {port: [] for port in ports}
+    for number in range(1, UTILIZATION_LISTS + 1):
+
+        # Figures of list `number`, the last one finished before its sync
+        await bench.wait_until(sync_cycle + SYNC_PERIOD - 256)
+        registers = {}
+        for port in ports:
+            granted = await bench.read_checked(regs.counter_register(port, regs.GRANTED_UNITS))
+            capacity = await bench.read_checked(regs.counter_register(port, regs.CAPACITY_UNITS))
+            registers[port] = (granted, capacity)
+
+        # List `number` and its own sums
+        sync_cycle, expected, beats = await bench.sync_all(LIST_BEAT_LIMIT, ports,
+                                                           sync_cycle + SYNC_PERIOD)
+        for port in ports:
+            streamed = bench.check_list(port, sync_cycle, expected[port], beats[port], GAPS,
+                                        onu_of[port].get)
+            if streamed is None:
+                continue
+            granted, capacity = registers[port]
+            sizes = sum(record.size for record in streamed.records)
+            bench.check(sizes == granted, f"port {port} list {number}: records sum to {sizes}, "
+                                          f"GRANTED_UNITS {granted}")
+            placed = {onu_of[port][record.alloc_id] for record in streamed.records}
+            own_capacity = params.frame - sum(GAPS[onus[onu][0]] for onu in placed)
+            register_share = granted / capacity if capacity else 0.0
+            own_share = sizes / own_capacity
+            figures[port].append((number, register_share, own_share))
+            bench.log.info(f"port {port} list {number}: {len(streamed.records)} records, "
+                           f"{sizes} units granted, CAPACITY_UNITS {capacity} "
+                           f"({100 * register_share:.1f}%), capacity of the placed bursts "
+                           f"{own_capacity} ({100 * own_share:.1f}%)")
+
+    # Steady state after the carry has built up
+    for port in ports:
+        deferred = await bench.read(regs.counter_register(port, regs.DEFERRED_BURSTS))
+        steady = [figure for figure in figures[port] if figure[0] > UTILIZATION_WARMUP]
+        lowest = min(min(share, own) for _, share, own in steady)
+        bench.log.info(f"port {port}: lowest utilization after list {UTILIZATION_WARMUP} "
+                       f"{100 * lowest:.1f}%, {deferred} bursts deferred")
+        for number, share, own in steady:
+            bench.check(share >= UTILIZATION_TARGET and own >= UTILIZATION_TARGET,
+                        f"port {port} list {number}: utilization {100 * share:.1f}% of "
+                        f"CAPACITY_UNITS, {100 * own:.1f}% of the placed bursts' capacity, "
+                        f"target {100 * UTILIZATION_TARGET:.0f}%")
+    bench.finish()
