@@ -38,6 +38,11 @@ done
 gparams=()
 if [ "$params" != "-" ]; then
   for assignment in $params; do
+    # INIT=random:S starts every register and memory from random values
+    if [[ $assignment == INIT=* ]]; then
+      gparams+=(-initreg "${assignment#INIT=}")
+      continue
+    fi
     gparams+=("-G$assignment")
   done
 fi
