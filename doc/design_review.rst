@@ -1,0 +1,168 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had
+no part in it. They worked concrete cases through the plan and kept only
+faults they could show. Each row gives the failing case, its severity, the
+fix that the design carries, and the test or run that covers it. A row
+marked "not yet covered" has no test that shows the fix yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - More than 512 T-CONTs of one port hold a guaranteed grant. Every one
+       kept a record, the packer deferred every ONU past record 512, and half
+       the frame stayed empty.
+     - high
+     - Records are budgeted in the estimate pass up to 512 less the surplus
+       reserve; the rest go to carry, charged neither capacity nor a gap; the
+       start pointer moves to the first refused T-CONT.
+     - ``top_guaranteed`` (ManyGuaranteed: 600 guaranteed T-CONTs on a 1,024 port, every guarantee met over the window); ``top_deadline_xgs`` and ``top_deadline_gpon`` (1,024 and 512 guaranteed T-CONTs per port, 480 records a list)
+   * - 2
+     - 1,024 backlogged best-effort T-CONTs with weights 3 and 1. Slot
+       holders took leftover capacity without debt and some T-CONTs were
+       never refused, so they starved.
+     - high
+     - Signed deficits with debt, pointer on the first refused or unmet
+       T-CONT, each tier's first round hands out that tier's records.
+     - not yet covered (surplus allocator not built)
+   * - 3
+     - 1,024 random alloc-IDs in 512 four-way buckets under one hash leave
+       about 38 keys without a way.
+     - high
+     - Two-choice map with two one-port halves, insert to the emptier bucket.
+     - ``allocmap_xgs`` and ``allocmap_gpon`` (full random populations on three seeds), ``hash_xgs`` and ``hash_gpon`` (200 random sets each), ``top_deadline_xgs`` (8,192 inserts)
+   * - 4
+     - One fixed figure served as both a per-frame rate and a grant per
+       service, so either reading broke the fixed guarantee.
+     - high
+     - Fixed is a grant size per service plus an interval. The PI floor uses
+       the rate, the commit check sums grant sizes, a size above the record
+       limit is refused.
+     - ``top_main`` (MainPathOnePort with intervals 1 to 8, Oversubscribed)
+   * - 5
+     - A quiet window armed between a port's sync and the start of its
+       computation was neither applied nor flagged late.
+     - high
+     - Every request is a snapshot taken at its sync, window and spill
+       included; late means armed at or after that sync.
+     - ``top_quiet`` (QuietWindows: armed before, in and after the sync, straddling window, cycle length changed after the sync)
+   * - 6
+     - A deactivation landed between the pass's read and write-back of the
+       same entry, and the write-back restored the valid bit.
+     - high
+     - A slot on an entry in flight is held until write-back, also for the
+       copy-back; every estimate pass clears the valid bit of inactive
+       T-CONTs.
+     - ``top_deactivate`` (DeactivateDuringPass: command start swept over offsets 0 to 233 of the pass, then reactivation); the engine's assertion that no slot write hits an entry in flight
+   * - 7
+     - A shadow write after the commit and before the boundary raised the
+       fixed sum over capacity, and the unchecked bank took effect.
+     - high
+     - Shadow writes of the port answer busy from the commit write to the
+       end of its copy-back.
+     - ``top_commit`` (CommitTiming, CommitArmingEdges, CommitArmingSameCycle)
+   * - 8
+     - With a two-frame DBA cycle a lost burst cut off a later allocation,
+       whose entry kept old valid figures, so the PI wound up.
+     - high
+     - The deframer must send a lost descriptor for every cut-off allocation,
+       each giving an invalid update.
+     - ``top_lost`` (LostBurstOneFrameCycle, LostBurstTwoFrameCycle, with the loss cutting off a later allocation)
+   * - 9
+     - A replaced request let the port swap observation banks again before
+       the closed bank was read, doubling the error.
+     - high
+     - Unread bit and frame count per bank, swap skipped while unread, the
+       replacing request inherits the flags, scaling by the frame count.
+     - ``top_replace`` (ShortenedInterval)
+   * - 10
+     - XGS-PON grants capped at 16,383 words could not follow a large
+       maximum.
+     - high
+     - A grant above the record limit is split into two or three records of
+       the same burst.
+     - ``top_split`` (SplitRecords with two and three records)
+   * - 11
+     - DBRu writes during an estimate pass needed engine slots and were
+       dropped.
+     - medium
+     - Report store split even and odd, a write waits at most one clock
+       cycle.
+     - not yet covered (DBRu intake not built)
+   * - 12
+     - The ONU work table needs a read and a write every clock cycle at any
+       ONU and has no fitting macro.
+     - medium
+     - Flop array with a valid vector cleared in one clock cycle.
+     - not yet covered
+   * - 13
+     - The budget undercounted the GPON turnaround and the DBRu stalls.
+     - low
+     - Budget corrected to 55% and 57% worst case against 75%.
+     - ``top_deadline_xgs`` and ``top_deadline_gpon``: every list ready at a sync period of 75% of the frame, all ports synchronized; the budget of the surplus rounds is not measured, because they are not built
+   * - 14
+     - A non-reporting T-CONT with assured bandwidth gets its assured grant
+       even when idle.
+     - low
+     - Kept as the requirements define it; the on-off idle test states its
+       T-CONT mix.
+     - not yet covered
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A best-effort T-CONT refused a surplus record first in visiting order
+       pins a single shared start pointer, so guaranteed T-CONTs past record
+       512 never get a record.
+     - high
+     - Each tier has its own start pointer, moved only by refusals in that
+       tier. The guaranteed pointer is built; the surplus pointers come with
+       the surplus allocator.
+     - ``top_rules`` (StartPointer) for the guaranteed pointer; the surplus
+       tiers are not built
+   * - S2
+     - A large guaranteed burst deferred once by a quiet window grows its
+       carry past the frame and is deferred for good.
+     - high
+     - The guaranteed grant is capped at ``FRAME - GMAX - PLOAMU`` with the
+       rest carried, and carry is capped at the frame, so one T-CONT is
+       served again in the next frame. Several T-CONTs of one ONU whose
+       capped grants together exceed the frame are still deferred whole.
+     - ``top_rules`` (CapAtFrame, DeferredServedNext); the several-T-CONT
+       form is open and listed as a known issue
+   * - S3
+     - At full population a T-CONT without guarantees gets a record only
+       every second frame and its residual caps it at half its maximum.
+     - high
+     - The surplus allocator will add a refused T-CONT's unserved demand to
+       its next residual, bounded by its maximum times the frames since its
+       last grant.
+     - not yet covered (surplus allocator not built)
+   * - S4
+     - With a multi-frame DBA cycle a reported occupancy is granted again in
+       every frame of the cycle.
+     - medium
+     - A status-reporting T-CONT will keep its remaining occupancy in its
+       state, less each frame's grant, and take its demand from it.
+     - not yet covered (DBRu intake not built)
