@@ -1,0 +1,132 @@
+/* Casiquiare-DBA register map */
+
+#ifndef CQ_REGS_H
+#define CQ_REGS_H
+
+#include <stdint.h>
+
+/* Global registers */
+#define CQ_ID                   0x000u
+#define CQ_CONFIG0              0x004u
+#define CQ_CONFIG1              0x008u
+#define CQ_STATUS               0x00Cu
+#define CQ_IRQ_STATUS           0x010u
+#define CQ_IRQ_ENABLE           0x014u
+#define CQ_OVERFLOW_STICKY      0x018u
+#define CQ_TBL_CMD              0x020u
+#define CQ_TBL_STATUS           0x024u
+#define CQ_TBL_DATA(n)          (0x030u + 4u * (n))
+#define CQ_COMMIT               0x040u
+#define CQ_COMMIT_PENDING       0x044u
+#define CQ_COMMIT_REFUSED       0x048u
+#define CQ_COMMIT_SCALED        0x04Cu
+
+#define CQ_ID_VALUE             0x43510001u
+
+#define CQ_CONFIG0_VARIANT      (1u << 0)
+#define CQ_CONFIG0_PORTS(v)     (((v) >> 8) & 0x1Fu)
+#define CQ_CONFIG1_TCONTS(v)    ((v) & 0x7FFu)
+#define CQ_CONFIG1_ONUS(v)      (((v) >> 16) & 0x1FFu)
+
+#define CQ_STATUS_INIT_DONE     (1u << 0)
+
+/* Interrupt bits, in IRQ_STATUS and IRQ_ENABLE */
+#define CQ_IRQ_MISS             (1u << 0)
+#define CQ_IRQ_OVERRUN          (1u << 1)
+#define CQ_IRQ_FIFO_OVERFLOW    (1u << 2)
+#define CQ_IRQ_COMMIT_REFUSED   (1u << 3)
+#define CQ_IRQ_ASSURED_SCALED   (1u << 4)
+#define CQ_IRQ_QUIET_LATE       (1u << 5)
+
+/* Table command */
+#define CQ_TBL_SLA_SHADOW       0u
+#define CQ_TBL_SLA_ACTIVE       1u
+#define CQ_TBL_STATE            2u
+#define CQ_TBL_MAP              3u
+#define CQ_TBL_ONU              4u
+#define CQ_TBL_DEACTIVATE       5u
+
+#define CQ_OP_READ              0u
+#define CQ_OP_WRITE             1u
+#define CQ_OP_LOOKUP            0u
+#define CQ_OP_INSERT            1u
+#define CQ_OP_DELETE            2u
+#define CQ_OP_DEACTIVATE        1u
+
+#define CQ_TBL_CMD_VALUE(table, op, port, index) \
+  (((uint32_t)(table) & 0x7u) | (((uint32_t)(op) & 0x3u) << 4) | \
+   (((uint32_t)(port) & 0xFu) << 8) | (((uint32_t)(index) & 0x3FFu) << 16))
+
+#define CQ_TBL_STATUS_BUSY      (1u << 0)
+#define CQ_TBL_STATUS_RESULT(v) (((v) >> 4) & 0xFu)
+#define CQ_TBL_STATUS_DROPPED   (1u << 8)
+
+#define CQ_RESULT_DONE          0u
+#define CQ_RESULT_BUSY          1u
+#define CQ_RESULT_MAP_FULL      2u
+#define CQ_RESULT_MAP_DUPLICATE 3u
+#define CQ_RESULT_MAP_NOT_FOUND 4u
+#define CQ_RESULT_FIXED_LIMIT   5u
+#define CQ_RESULT_BAD_COMMAND   6u
+
+/* Map lookup result in TBL_DATA0 */
+#define CQ_MAP_INDEX(v)         (((v) >> 16) & 0x3FFu)
+#define CQ_MAP_FOUND            (1u << 31)
+
+/* ONU config in TBL_DATA0 */
+#define CQ_ONU_PROFILE(p)       ((uint32_t)(p) & 0x3u)
+#define CQ_ONU_PLOAM_REQUEST    (1u << 2)
+
+#define CQ_COMMIT_CHECKING      (1u << 31)
+
+/* Per-port parameters */
+#define CQ_PORT_BASE(p)         (0x100u + 0x40u * (p))
+#define CQ_PORT_CTRL(p)         (CQ_PORT_BASE(p) + 0x00u)
+#define CQ_PORT_SETPOINTS(p)    (CQ_PORT_BASE(p) + 0x04u)
+#define CQ_PORT_GAINS(p)        (CQ_PORT_BASE(p) + 0x08u)
+#define CQ_PORT_POLL(p)         (CQ_PORT_BASE(p) + 0x0Cu)
+#define CQ_PORT_GAPS01(p)       (CQ_PORT_BASE(p) + 0x10u)
+#define CQ_PORT_GAPS23(p)       (CQ_PORT_BASE(p) + 0x14u)
+#define CQ_PORT_GUARANTEE(p)    (CQ_PORT_BASE(p) + 0x18u)
+#define CQ_PORT_QUIET_FRAME(p)  (CQ_PORT_BASE(p) + 0x1Cu)
+#define CQ_PORT_QUIET_WINDOW(p) (CQ_PORT_BASE(p) + 0x20u)
+#define CQ_PORT_QUIET_STATUS(p) (CQ_PORT_BASE(p) + 0x24u)
+
+#define CQ_PORT_CTRL_ENABLE     (1u << 0)
+#define CQ_PORT_CTRL_CYCLE_LOG2(n) (((uint32_t)(n) & 0x3u) << 4)
+
+#define CQ_QUIET_ARMED          (1u << 0)
+#define CQ_QUIET_APPLIED        (1u << 1)
+#define CQ_QUIET_LATE           (1u << 2)
+
+/* Per-port counters */
+#define CQ_COUNT_BASE(p)        (0x800u + 0x40u * (p))
+#define CQ_MISSES(p)            (CQ_COUNT_BASE(p) + 0x00u)
+#define CQ_OVERRUNS(p)          (CQ_COUNT_BASE(p) + 0x04u)
+#define CQ_FIFO_OVERFLOWS(p)    (CQ_COUNT_BASE(p) + 0x08u)
+#define CQ_UNMAPPED(p)          (CQ_COUNT_BASE(p) + 0x0Cu)
+#define CQ_HEADER_ERRORS(p)     (CQ_COUNT_BASE(p) + 0x10u)
+#define CQ_LOST_BURSTS(p)       (CQ_COUNT_BASE(p) + 0x14u)
+#define CQ_CRC_ERRORS(p)        (CQ_COUNT_BASE(p) + 0x18u)
+#define CQ_DEFERRED_BURSTS(p)   (CQ_COUNT_BASE(p) + 0x1Cu)
+#define CQ_LATENCY_LAST(p)      (CQ_COUNT_BASE(p) + 0x20u)
+#define CQ_LATENCY_MAX(p)       (CQ_COUNT_BASE(p) + 0x24u)
+#define CQ_GRANTED_UNITS(p)     (CQ_COUNT_BASE(p) + 0x28u)
+#define CQ_CAPACITY_UNITS(p)    (CQ_COUNT_BASE(p) + 0x2Cu)
+#define CQ_ASSURED_SCALE(p)     (CQ_COUNT_BASE(p) + 0x30u)
+#define CQ_FRAME_NUMBER(p)      (CQ_COUNT_BASE(p) + 0x34u)
+
+/* SLA entry as four table data words, bit 0 in word 0 */
+static inline void cq_sla_pack(uint32_t data[4], uint32_t active, uint32_t alloc_id,
+                               uint32_t onu, uint32_t reporting, uint32_t fixed_interval,
+                               uint32_t fixed_size, uint32_t assured, uint32_t nonassured,
+                               uint32_t maximum, uint32_t weight)
+{
+  data[0] = (weight & 0xFFu) | ((maximum & 0xFFFFu) << 8) | ((nonassured & 0xFFu) << 24);
+  data[1] = ((nonassured >> 8) & 0xFFu) | ((assured & 0xFFFFu) << 8) | ((fixed_size & 0xFFu) << 24);
+  data[2] = ((fixed_size >> 8) & 0xFFu) | (((fixed_interval - 1u) & 0x7u) << 8) |
+            ((reporting & 1u) << 11) | ((onu & 0xFFu) << 12) | ((alloc_id & 0xFFFu) << 20);
+  data[3] = ((alloc_id >> 12) & 0x3u) | ((active & 1u) << 2);
+}
+
+#endif

@@ -1,0 +1,138 @@
+# Casiquiare-DBA
+
+Casiquiare-DBA is the upstream dynamic bandwidth assignment engine of a PON
+OLT, delivered as SystemVerilog RTL with its testbench. It holds 8,192
+T-CONTs over 8 XGS-PON ports or 16 GPON ports and streams one allocation list
+per port every 125 us frame, on one clock near 425 MHz.
+
+```
+             AXI4-Lite                                   frame syncs
+                 |                                            |
+           +-----v-----+   +-------------+             +------v------+
+           |  cq_regs  |-->| cq_sla_ctrl |             | cq_frame_seq|
+           +-----+-----+   +------+------+             +--+-------+--+
+                 | slots, map,    | commit                | requests
+                 | ONU config     |                       |
+ descriptors  +--v---------+   +--v--------------------------v--+
+ ------------>| cq_burst_  |   |  cq_engine x 2                 |
+ (per port)   | acct       |   |  cq_sla_table  cq_pi_lane      |
+              |  cq_allocmap   |  cq_guar_alloc cq_burst_packer |
+              +--+---------+   +--+----------------------+------+
+                 | updates        | read and clear       | records
+              +--v-----------+    |               +------v------+
+              | cq_obs_store |<---+               | cq_list_buf |--> lists
+              +--------------+                    +-------------+  (per port)
+```
+
+The design is described in `doc/`:
+
+| Document | Contents |
+| --- | --- |
+| `doc/interface.rst` | ports, registers, tables and every behaviour seen outside |
+| `doc/microarchitecture.rst` | units and the ports and protocols between them |
+| `doc/design_review.rst` | review findings, their fixes and the tests that cover them |
+
+Software sees the registers through `sw/cq_regs.h`.
+
+## Variants and builds
+
+| Build | Parameters | Ports | T-CONTs per port | ONUs per port |
+| --- | --- | --- | --- | --- |
+| xgs | `VARIANT=0` | 8 | 1,024 | 256 |
+| gpon | `VARIANT=1` | 16 | 512 | 128 |
+| small | `NUM_PORTS=2 TCONTS_PER_PORT=128 ONUS_PER_PORT=32` | 2 | 128 | 32 |
+
+The small build is the reduced size for layout.
+
+## Features
+
+Only what works today is listed here.
+
+- Both variants from one RTL, selected by `VARIANT`, with reduced builds by
+  parameter.
+- AXI4-Lite register file with per-port parameters, counters, interrupts and
+  indirect access to the SLA banks, the T-CONT state, the alloc-ID map and the
+  ONU configuration, and a one-command deactivation.
+- Active and shadow SLA banks with a commit at the DBA-cycle boundary, the
+  oversubscription check with deterministic assured scaling, and the busy
+  window from the commit to the end of the copy-back.
+- Two-choice hashed alloc-ID map per port with an 8-entry stash and hitless
+  updates.
+- Burst accounting per port at one descriptor every three clock cycles, with
+  header errors, lost bursts, unmapped alloc-IDs and queue overflow.
+- Two observation banks per port with read-modify-write forwarding, unread
+  bits and frame counts.
+- Frame sequencer with per-port request snapshots, replaced requests, quiet
+  windows with spill and late detection, and computation latency.
+- Two scheduling engines. The estimate pass runs the PI lane (bit-exact to the
+  specification's formats) and the guaranteed allocator with the record budget,
+  carry and rotating start pointer. The burst layout honours quiet windows and
+  defers whole bursts, and the placement pass splits large grants and sets the
+  PLOAM and DBRu flags.
+- Double-buffered list buffers streaming a header and the records, with
+  missed and overrun handling.
+
+Not built yet: DBRu intake and status-reporting demand, the surplus allocator
+with poll grants, and statistics. Until they are, every grant is a fixed or
+assured figure or carry.
+
+## Build and test
+
+The test command, which CI runs, is:
+
+```
+make ci
+```
+
+It runs `make lint`, `make test`, `make elab` and the mutants of the units
+whose tests pass. `make test T=name` runs one row of `dv/tests/tests.tsv`.
+`make coverage` runs the same tests under Verilator for line and branch
+coverage and is not part of CI. The tools behind each step are listed in
+`tools/README.rst`.
+
+## Verification
+
+The reference model in `dv/model/cqmodel` is written from the interface
+specification and gives every expected list, state entry and register value.
+The cocotb and pyuvm environment in `dv/env/cqenv` drives the registers with
+cocotbext-axi and models the ONUs (CBR, on-off and Poisson sources), the
+deframer and the framer with random backpressure. Every list is compared with
+the model and checked for overlap, frame and quiet-window bounds, burst
+contiguity, start-time order and the 512-record limit. The top-level tests in
+`dv/tests/top` cover the rows of the design review that they name. The
+hardest units (observation store, alloc-ID map, PI lane, guaranteed
+allocator, burst packer, engine) have testbenches of their own.
+
+SymbiYosys proves, at small sizes and without a depth bound, that the
+observation store loses and duplicates nothing, that the packer's bursts stay
+inside the frame, outside the quiet region and apart, and that the frame
+sequencer serves requests oldest first (`make formal`, `formal/README.rst`).
+The mutants in `dv/mutants/mutants.tsv` are deliberate test bugs, applied to a
+copy of `rtl/` only.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Largest computation latency, 8 ports of 1,024, one-frame DBA cycle, all syncs aligned | 75% of the frame | 9,361 clock cycles (17.6%), no missed list over nine frames at a 75% sync period | `make test T=top_deadline_xgs` |
+| Largest computation latency, 16 GPON ports of 512 | 75% of the frame | 9,505 clock cycles (17.9%), no missed list | `make test T=top_deadline_gpon` |
+| Granted share of the capacity with guarantees that fill the frame | 95% | 97.2% (XGS-PON), 96.6% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
+| PI step 20% to 80% of the maximum, loop model with the lane's exact arithmetic | 16 DBA cycles to within 5% | 11 cycles, worst 13 over the swept cases | `make model-check` |
+| Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
+
+The latency figures leave room for the surplus rounds, which are not built.
+The utilization figure holds only where guarantees fill the frame; with
+smaller guarantees the grant is the guaranteed share, because nothing
+distributes the rest yet.
+
+## Known issues
+
+| Issue | Reason |
+| --- | --- |
+| Surplus allocator and poll grants not built | Grants are fixed, assured and carry only. The 95% utilization target with backlogged best-effort T-CONTs, the 10% idle target with on-off sources, best-effort fairness, and the design-review rows 2 and 14 and second-review rows S1 (surplus tiers) and S3 wait for it. PI demand has no effect on grants until then, because it never falls below the assured figure. |
+| PI tracking not measured on the RTL in closed loop | The lane is bit-exact to the model (`make test T=pi_lane`) and the loop model settles in 13 cycles, but the step tests at the top level need surplus grants above the assured figure. |
+| DBRu intake not built | The report stream ports are unused, every T-CONT is estimated as non-reporting, `CRC_ERRORS` stays zero, and review rows 11 and S4 wait for it. |
+| Statistics unit not built | Per-T-CONT granted, used and idle counters are missing; the per-port granted and capacity units are available. |
+| Several T-CONTs of one ONU whose capped guaranteed grants exceed the frame together | The whole burst is deferred every frame. A single T-CONT is capped and served (review row S2). |
+| Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
+| Two mutants waived as equivalent by reasoning | `regs-02` and `sla_ctrl-02` change only reset values that are never observed; they were not proved with an equivalence checker. |
