@@ -15,6 +15,7 @@ rtl/cq_frame_seq.sv
 rtl/cq_pi_lane.sv
 rtl/cq_guar_alloc.sv
 rtl/cq_burst_packer.sv
+rtl/cq_pass_ctrl.sv
 rtl/cq_engine.sv
 rtl/cq_list_buf.sv
 rtl/cq_dba_top.sv
