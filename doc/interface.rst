@@ -886,3 +886,16 @@ These parts are specified by the architecture and are not built yet:
 DBRu intake and status-reporting demand, the surplus allocator and poll
 grants, and statistics. Grants are therefore the fixed and assured figures
 and the carry. ``CRC_ERRORS`` stays zero.
+
+The following rules bind those parts when they are built:
+
+* Each surplus tier keeps its own start pointer per port, moved only by
+  refusals of records or unmet credit in that tier. The guaranteed pointer
+  above moves only by refusals in the estimate pass.
+* A T-CONT refused a surplus record adds that frame's unserved demand to its
+  next residual, bounded by its maximum times the frames since its last
+  grant, and keeps its deficit until that residual is met.
+* A status-reporting T-CONT keeps its remaining occupancy in its state,
+  lowers it by each frame's grant, and takes every frame's demand from what
+  remains, so a multi-frame DBA cycle does not grant one report again in
+  every frame.

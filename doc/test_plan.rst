@@ -1,0 +1,105 @@
+Test plan
+=========
+
+Every test is a row of ``dv/tests/tests.tsv`` and runs on a fixed seed with a
+cycle watchdog. Expected values come from the reference model
+(``dv/model/cqmodel``) or, in unit tests, from a Python reference written
+from the interface specification. ``make test`` runs them all, and ``make
+coverage`` runs the same rows under Verilator for line and branch coverage.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - What they check
+   * - RAM wrappers, FIFO, divider, hashes
+     - ``ram_*``, ``fifo*``, ``div_*``, ``hash_*``
+     - exact read latency on flop and macro tilings, FIFO order and limits,
+       quotients and saturation, hash spread and full-population capacity
+   * - Register file, SLA control
+     - ``regs_smoke``, ``sla_ctrl_smoke*``
+     - register map, strobes, SLVERR, table command sequences, commit check
+       timing and scale
+   * - Alloc-ID map
+     - ``allocmap_*``
+     - full random populations, duplicates, deletes, lookups racing updates
+   * - Burst accounting
+     - ``burst_acct_*``
+     - allocation rules, errors, overflow, one descriptor every three clock
+       cycles
+   * - Observation store
+     - ``obs_store_*``
+     - same-entry bursts through the forwarding path, swaps under traffic,
+       skipped swaps, frame counts
+   * - PI lane, guaranteed allocator
+     - ``pi_lane``, ``guar_alloc_*``
+     - random operands and every clamp against the arithmetic reference, with
+       stalls; record budget and splits
+   * - Burst packer
+     - ``burst_packer_*``
+     - exact records, quiet windows and spill, deferral, splits, PLOAM and
+       DBRu flags, list invariants
+   * - Engine
+     - ``engine*``
+     - lists and state against a compact reference, copy-back, slots racing
+       the passes
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Cover points
+   * - ``top_smoke*``
+     - reset values, address map, SLVERR, access in the first clock cycle
+       after reset, table results, map capacity
+   * - ``top_main*``, ``top_ports_*``
+     - main path on one port and every port of both variants, fixed
+       intervals 1 to 8, oversubscription scaling
+   * - ``top_commit``
+     - commit before, in and after the boundary clock cycle, shadow write
+       inside the commit window
+   * - ``top_deactivate``
+     - deactivation with grants in the finished list, at every offset of a
+       running estimate pass, reactivation
+   * - ``top_quiet``
+     - windows inside and across the frame end, armed around the sync, late
+       windows
+   * - ``top_lost``
+     - lost bursts cutting off later allocations with one- and two-frame
+       cycles, descriptor floods
+   * - ``top_guaranteed``, ``top_split``, ``top_rules``
+     - more than 512 guaranteed T-CONTs, grants over the record limit, start
+       pointer, grant cap and carry
+   * - ``top_replace``, ``top_saturation``
+     - replaced requests, overruns, interrupts, saturated observations
+   * - ``top_reset*``
+     - reset in mid-traffic, from random initial values
+   * - ``top_deadline_*``
+     - full population of both variants with all syncs aligned at 75% of
+       the frame, granted share of the capacity
+
+Planned
+-------
+
+These cases wait for units that are not built yet:
+
+* Surplus fairness over 256 DBA cycles at full population with mixed weights,
+  and with non-assured and best-effort T-CONTs on alternate indices.
+* A best-effort T-CONT refused a surplus record first in visiting order,
+  while guaranteed T-CONTs past record 512 still rotate.
+* 1,024 best-effort T-CONTs with a small maximum on 256 ONUs reaching 95% of
+  the capacity.
+* PI step from 20% to 80% of the maximum, and a step down after 100 cycles
+  at the maximum clamp, on the RTL in closed loop.
+* Idle words at or below 10% of granted words with on-off sources, stating
+  the T-CONT mix.
+* DBRu reports at one every three clock cycles during the port's estimate
+  pass with none lost, and a reported occupancy over an eight-frame DBA
+  cycle granted once.

@@ -31,6 +31,7 @@ The design is described in `doc/`:
 | `doc/interface.rst` | ports, registers, tables and every behaviour seen outside |
 | `doc/microarchitecture.rst` | units and the ports and protocols between them |
 | `doc/design_review.rst` | review findings, their fixes and the tests that cover them |
+| `doc/test_plan.rst` | tests, their cover points and the cases planned for units not built yet |
 
 Software sees the registers through `sw/cq_regs.h`.
 
