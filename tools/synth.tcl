@@ -1,9 +1,4 @@
-# Synthesis of one build or unit with gatesyn
-#
-# Run by synth.sh as: gatesyn synth.tcl TOP OUT SDC THREADS [NAME=VALUE ..] -- FILES
-# The ASAP7 slow-corner libraries come first, because the first library sets
-# the time unit (ps); the SRAM macros are library cells, so their simulation
-# models are never read.
+# Synthesis of one build or unit
 
 proc need_env { name } {
   if { ![info exists ::env($name)] || $::env($name) eq "" } {
@@ -12,8 +7,8 @@ proc need_env { name } {
   return $::env($name)
 }
 
-lassign $argv top out sdc threads
-set rest [lrange $argv 4 end]
+lassign $argv top out sdc threads memory_bits
+set rest [lrange $argv 5 end]
 set split [lsearch -exact $rest --]
 if { $split < 0 } { error "synth.tcl: no -- before the source files" }
 set params [lrange $rest 0 [expr { $split - 1 }]]
@@ -21,7 +16,8 @@ set sources [lrange $rest [expr { $split + 1 }] end]
 set platform [need_env FLOW_HOME]/platforms/asap7
 set nldm $platform/lib/NLDM
 
-# Read the slow corner, then the macros
+# Read the slow corner, then the macros, because the first library sets the
+# time unit (ps)
 puts "synth: reading the slow-corner libraries"
 foreach group { AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz
                 SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz } {
@@ -44,6 +40,7 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_tie_cells -per_port -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 set_port_buffer BUFx2_ASAP7_75t_R
 set_thread_count $threads
+set_memory_limit $memory_bits
 
 # Keep register polarity and tap names for the equivalence check
 set_design_rules -same_polarity -keep_tap_names
@@ -55,6 +52,9 @@ foreach param $params {
 }
 puts "synth: reading [llength $sources] source files, top $top, parameters {$params}"
 read_rtl {*}$options {*}$sources
+
+# Name the synchronous reset
+set_reset_inputs i_rst_n
 
 read_sdc $sdc
 puts "synth: synthesizing"

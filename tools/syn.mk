@@ -1,0 +1,41 @@
+# Synthesis, layout and equivalence targets
+
+# BUILD: xgs, gpon or small; TOP: cq_dba_top or one unit
+BUILD ?= small
+SYN_OUT = $(OUT)/syn
+SYN_ENV = SRC_ROOT=$(abspath $(SRC_ROOT)) RTL_F=$(RTL_F) THREADS=$(JOBS)
+SYN_UNITS = $(filter-out cq_pkg cq_dba_top,$(basename $(notdir $(shell \
+	sed -e 's://.*$$::' $(SRC_ROOT)/$(RTL_F)))))
+
+# The packer's ONU work table is a register array by design, 7,936 bits at XGS-PON size
+MEMORY_MAX_BITS_xgs := 8192
+SYN_MEMORY = $(if $(MEMORY_MAX_BITS_$(BUILD)),MEMORY_MAX_BITS=$(MEMORY_MAX_BITS_$(BUILD)))
+
+# Synthesis of one build or unit
+.PHONY: synth
+synth:
+	@$(SYN_ENV) $(SYN_MEMORY) BUILD=$(BUILD) TOP=$(TOP) OUT=$(SYN_OUT)/synth/$(BUILD)/$(TOP) tools/synth.sh
+
+# Synthesis of every unit of the file list, one table
+.PHONY: synth-units
+synth-units:
+	@table=$(SYN_OUT)/synth/$(BUILD)/units.tsv; mkdir -p $(SYN_OUT)/synth/$(BUILD); \
+	passed=0; failed=0; : >$$table.rows; \
+	for unit in $(SYN_UNITS); do \
+	  run=$(SYN_OUT)/synth/$(BUILD)/$$unit; \
+	  if $(SYN_ENV) $(SYN_MEMORY) BUILD=$(BUILD) TOP=$$unit OUT=$$run tools/synth.sh >$$run.log 2>&1; then \
+	    tail -n 1 $$run/summary.tsv >>$$table.rows; echo "PASS   $$unit"; passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL   $$unit ($$run.log)"; grep -E 'ERROR|FAILED' $$run.log | head -n 3 | sed 's/^/       /'; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	{ tools/synth_summary.py --columns; cat $$table.rows; } >$$table; \
+	rm -f $$table.rows; column -t $$table; $(COUNT_RESULT)
+
+# Layout of the small build, timing at both corners, then the equivalence check
+.PHONY: pnr
+pnr:
+	@$(SYN_ENV) BUILD=small TOP=cq_dba_top OUT=$(SYN_OUT)/synth/small/cq_dba_top tools/synth.sh
+	@$(SYN_ENV) NETLIST_DIR=$(SYN_OUT)/synth/small/cq_dba_top OUT=$(SYN_OUT)/pnr \
+	  NUM_CORES=$(JOBS) tools/pnr.sh
