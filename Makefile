@@ -5,6 +5,7 @@ SHELL := bash
 .DELETE_ON_ERROR:
 
 include tools/tools.mk
+include tools/syn.mk
 include formal/formal.mk
 
 PYTHON ?= python3
@@ -56,11 +57,12 @@ help:
 	@echo "  model-check  reference model self-tests and the closed-loop settling check"
 	@echo "  elab       synthesis lint with chip rules and no latches on each build"
 	@echo "  mutants    mutation runs of the enabled units"
-	@echo "  ci         lint, test, elab and mutants, with one total"
+	@echo "  ci         lint, test, model-check, elab, formal and mutants, with one total"
 	@echo "  coverage   the tests under Verilator with line, branch and user coverage"
 	@echo "  format     Verible formatting of rtl/*.sv in place"
 	@echo "  formal     SymbiYosys proofs and their planted-fault runs"
-	@echo "  synth pnr model   not yet provided"
+	@echo "  synth      synthesis of BUILD (xgs, gpon, small) or of one unit (TOP=name); synth-units for all"
+	@echo "  pnr        layout of the small build, timing at both corners, equivalence of the routed netlist"
 	@echo "  clean      remove $(BUILD_DIR)/"
 	@echo "Variables: T=name JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR) REGISTRY=$(REGISTRY) RTL_F=$(RTL_F)"
 
@@ -143,9 +145,6 @@ coverage:
 format:
 	verible-verilog-format --inplace rtl/*.sv
 
-.PHONY: synth pnr model
-synth pnr model:
-	@echo "$@: not yet provided"; exit 1
 
 .PHONY: clean
 clean:
