@@ -105,7 +105,8 @@ First review
        ONU and has no fitting macro.
      - medium
      - Flop array with a valid vector cleared in one clock cycle.
-     - not yet covered
+     - ``make synth BUILD=xgs``: the 7,936-bit table is built from registers
+       and the build meets the clock by the synthesis estimate
    * - 13
      - The budget undercounted the GPON turnaround and the DBRu stalls.
      - low

@@ -43,7 +43,9 @@ Software sees the registers through `sw/cq_regs.h`.
 | gpon | `VARIANT=1` | 16 | 512 | 128 |
 | small | `NUM_PORTS=2 TCONTS_PER_PORT=128 ONUS_PER_PORT=32` | 2 | 128 | 32 |
 
-The small build is the reduced size for layout.
+The small build is the reduced size for layout (`make pnr`); the full builds
+are synthesized and timed (`make synth BUILD=xgs`, `BUILD=gpon`). The
+figures and scripts are described in `syn/README.rst`.
 
 ## Features
 
@@ -120,6 +122,9 @@ copy of `rtl/` only.
 | Granted share of the capacity with guarantees that fill the frame | 95% | 97.2% (XGS-PON), 96.6% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
 | PI step 20% to 80% of the maximum, loop model with the lane's exact arithmetic | 16 DBA cycles to within 5% | 11 cycles, worst 13 over the swept cases | `make model-check` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
+| Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +328 ps (slow), hold +19 ps (fast), 0 violations, 0 open nets, proved equal | `make pnr` |
+| Full XGS-PON build synthesized at 2,353 ps | timed | 268,022 cells, 296 macros, +56 ps by the synthesis estimate | `make synth BUILD=xgs` |
+| Full GPON build synthesized at 2,353 ps | timed | 340,903 cells, 368 macros, +15 ps by the synthesis estimate | `make synth BUILD=gpon` |
 
 The latency figures leave room for the surplus rounds, which are not built.
 The utilization figure holds only where guarantees fill the frame; with
