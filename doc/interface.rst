@@ -419,10 +419,13 @@ records:
 
 1. ``start = cursor``. If ``start < quiet_end`` and ``start + B >
    quiet_start``, then ``start = quiet_end``.
-2. If ``start + B > FRAME`` or ``used + count > 512``, the burst is deferred
-   and ``DEFERRED_BURSTS`` counts it.
-3. Otherwise the burst is placed at ``start``, its record base is ``used``,
-   ``used = used + count`` and ``cursor = start + B``.
+2. If ``used + count > 512``, or ``start + B > FRAME`` and ``FRAME - start <=
+   gap[profile] + P`` (``P`` is ``PLOAMU`` if the ONU's PLOAM request is set,
+   else 0), the burst is deferred and ``DEFERRED_BURSTS`` counts it.
+3. Otherwise the burst is placed at ``start`` with the end ``E = min(start +
+   B, FRAME)``, its record base is ``used``, ``used = used + count`` and
+   ``cursor = E``. A burst with ``E < start + B`` is trimmed: it ends at the
+   frame end and its T-CONTs get what fits, in placement order.
 
 Placement pass
 ~~~~~~~~~~~~~~
@@ -430,13 +433,18 @@ Placement pass
 The placement pass visits T-CONTs in the same order as the estimate pass.
 Each T-CONT that took records in the estimate pass:
 
-* If its ONU's burst was deferred, ``carry = min(carry + g, FRAME)`` and
-  ``last_grant = 0``.
-* Otherwise it gets ``r`` records at the ONU's next record slots and the
-  ONU's cursor, which starts at the burst start plus the gap. The first
-  ``r-1`` records have size ``SPLIT`` and the last the rest of ``g``. The
-  first record of the burst also carries the PLOAMu: its size grows by
-  ``PLOAMU`` and its PLOAM flag is set, when the ONU's PLOAM request is set.
+* Its placed grant is ``p = min(g, E - cursor - P1)``, where ``cursor`` is
+  the ONU's cursor, which starts at the burst start plus the gap, and ``P1``
+  is ``PLOAMU`` for the first T-CONT placed in a burst of an ONU with a PLOAM
+  request and 0 otherwise. ``p`` is 0 when the ONU's burst was deferred or
+  when nothing fits. Then ``carry = min(carry + g - p, FRAME)`` and
+  ``last_grant = p``. The first T-CONT of a placed burst always gets ``p >
+  0``, and ``p = g`` unless the burst was trimmed.
+* A T-CONT with ``p > 0`` gets ``ceil(p / SPLIT)`` records at the ONU's next
+  record slots and the ONU's cursor. All records but the last have size
+  ``SPLIT`` and the last the rest of ``p``. The first record of the burst
+  also carries the PLOAMu: its size grows by ``PLOAMU`` and its PLOAM flag is
+  set, when the ONU's PLOAM request is set.
   The first record of a T-CONT whose SLA entry is status-reporting has its
   DBRu flag set. Every record carries the ONU's profile index. The cursor
   advances by each record's size.

@@ -421,8 +421,9 @@ accumulate ``i_acc_valid``, ``i_acc_onu`` [``OIDX_W``], ``i_acc_units``
 ``o_records_used`` [``COUNT_W``]; placement ``i_place_valid``,
 ``i_place_onu`` [``OIDX_W``], ``i_place_units`` [``UNIT_W``],
 ``i_place_records`` [2], ``i_place_alloc_id`` [``ALLOC_ID_W``],
-``i_place_dbru``; ``o_place_valid`` and ``o_place_deferred`` exactly
-``PLACE_LATENCY`` clock cycles after ``i_place_valid``; ``o_rec_valid``,
+``i_place_dbru``; ``o_place_valid``, ``o_place_deferred`` and
+``o_place_units`` [``UNIT_W``] (the placed grant ``p``, without the PLOAMu)
+exactly ``PLACE_LATENCY`` clock cycles after ``i_place_valid``; ``o_rec_valid``,
 ``o_rec_slot`` [``SLOT_W``], ``o_rec`` (``cq_record_t``);
 ``o_granted_units`` [24], the sum since ``i_comp_start``. Placement has no
 stall input: the engine spaces T-CONTs with ``r`` records ``r`` clock cycles
