@@ -51,6 +51,7 @@ module cq_burst_packer
     input  logic                        i_place_dbru,
     output logic                        o_place_valid,
     output logic                        o_place_deferred,
+    output logic       [    UNIT_W-1:0] o_place_units,
     output logic                        o_rec_valid,
     output logic       [    SLOT_W-1:0] o_rec_slot,
     output cq_record_t                  o_rec,
@@ -59,7 +60,8 @@ module cq_burst_packer
 
   // o_layout_done comes exactly ONUS_PER_PORT + LAYOUT_TURNAROUND clock
   // cycles after i_layout_start. Record k of a placed T-CONT leaves
-  // PLACE_LATENCY + k clock cycles after its i_place_valid.
+  // PLACE_LATENCY + k clock cycles after its i_place_valid, and
+  // o_granted_units counts it one clock cycle later.
   localparam int LAYOUT_TURNAROUND = 4;
 
   localparam int CFG_ADDR_W = PIE_W + OIDX_W;
@@ -69,9 +71,27 @@ module cq_burst_packer
   localparam logic [UNIT_W-1:0] PLOAM_UNITS = UNIT_W'(ploamu_units(VARIANT));
   localparam logic [UNIT_W-1:0] SPLIT_UNITS = UNIT_W'(split_units(VARIANT));
   localparam logic [UNIT_W:0] TWO_SPLITS = (UNIT_W + 1)'(2 * split_units(VARIANT));
+  localparam int ROOM_END = frame_units(VARIANT);
+  localparam int ROOM_END_PLOAM = frame_units(VARIANT) - ploamu_units(VARIANT);
   localparam logic [COUNT_W:0] RECORD_LIMIT = (COUNT_W + 1)'(RECORDS_PER_FRAME);
   localparam logic [OIDX_W-1:0] LAST_ONU = OIDX_W'(ONUS_PER_PORT - 1);
   localparam logic [PIE_W:0] PORT_END = (PIE_W + 1)'(PPE);
+
+  // Cursor bound below which more than splits records of SPLIT fit
+  function automatic logic [SUM_W-1:0] room_limit(input int room_end, input int splits);
+    int limit;
+    limit = room_end - splits * split_units(VARIANT);
+    return (limit > 0) ? SUM_W'(limit) : '0;
+  endfunction
+
+  // Units in all but the last of a grant's records
+  function automatic logic [UNIT_W:0] split_total(input logic [1:0] records);
+    case (records)
+      2'd2: return {1'b0, SPLIT_UNITS};
+      2'd3: return TWO_SPLITS;
+      default: return '0;
+    endcase
+  endfunction
 
   // Work entry of one ONU, sums until the layout and placement state after
   typedef struct packed {
@@ -134,7 +154,9 @@ module cq_burst_packer
   logic fig_ploam_r;
   logic [UNIT_W-1:0] fig_gap_r;
   logic [BURST_W-1:0] fig_burst_r;
+  logic [SUM_W-1:0] fig_head_r;
   logic [UNIT_W-1:0] walk_gap;
+  logic [SUM_W-1:0] walk_head;
   logic [BURST_W-1:0] walk_burst;
 
   // Layout limits
@@ -153,7 +175,11 @@ module cq_burst_packer
   logic [UNIT_W-1:0] lim_frame_limit_r;
   logic lim_late_fits_r;
   logic [UNIT_W-1:0] lim_late_end_r;
+  logic lim_head_ok_r;
+  logic [UNIT_W-1:0] lim_head_limit_r;
+  logic lim_late_head_fits_r;
   logic [BURST_W:0] fig_late_end;
+  logic [SUM_W:0] fig_late_head_end;
 
   // Layout loop
   logic [UNIT_W-1:0] cursor_r;
@@ -162,8 +188,11 @@ module cq_burst_packer
   logic [COUNT_W-1:0] used_nxt;
   logic [COUNT_W:0] used_sum;
   logic loop_crosses;
+  logic loop_fits_whole;
+  logic loop_head_fits;
   logic loop_fits_frame;
   logic loop_fits_records;
+  logic [UNIT_W-1:0] loop_whole_end;
   logic loop_place;
   logic loop_defer;
   logic [UNIT_W-1:0] loop_start;
@@ -191,17 +220,32 @@ module cq_burst_packer
   logic [1:0] place_records_r;
   logic [ALLOC_ID_W-1:0] place_alloc_id_r;
   logic place_dbru_r;
+  logic place_burst;
   logic place_open;
   logic [UNIT_W-1:0] place_ploam_units;
   logic [UNIT_W-1:0] place_first_size;
   logic [UNIT_W:0] place_split_total;
   logic [UNIT_W-1:0] place_last_size;
-  logic [SUM_W-1:0] place_tcont_units;
+  logic [SUM_W:0] place_whole_end;
+  logic place_whole;
+  logic [SUM_W-1:0] room_one_limit;
+  logic [SUM_W-1:0] room_two_limit;
+  logic [SUM_W-1:0] room_three_limit;
+  logic room_one;
+  logic room_two;
+  logic room_three;
+  logic [1:0] trim_records;
+  logic [UNIT_W-1:0] trim_units;
+  logic [UNIT_W-1:0] trim_first_size;
+  logic [UNIT_W-1:0] trim_last_size;
+  logic [1:0] place_records;
+  logic [UNIT_W-1:0] place_units;
   work_entry_t place_entry;
 
   // Record output
   logic place_done_r;
   logic place_deferred_r;
+  logic [UNIT_W-1:0] placed_units_r;
   logic rec_valid_r;
   logic rec_valid_nxt;
   logic [SLOT_W-1:0] rec_slot_r;
@@ -340,9 +384,9 @@ module cq_burst_packer
   end
 
   // Size the burst
-  assign walk_gap = gap_r[layout_cfg.profile];
-  assign walk_burst = BURST_W'(walk_gap) + BURST_W'(work_read.units_cursor) +
-      (layout_cfg.ploam_request ? BURST_W'(PLOAM_UNITS) : '0);
+  assign walk_gap   = gap_r[layout_cfg.profile];
+  assign walk_head  = SUM_W'(walk_gap) + (layout_cfg.ploam_request ? SUM_W'(PLOAM_UNITS) : '0);
+  assign walk_burst = BURST_W'(walk_head) + BURST_W'(work_read.units_cursor);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -362,10 +406,12 @@ module cq_burst_packer
     fig_ploam_r <= layout_cfg.ploam_request;
     fig_gap_r <= walk_gap;
     fig_burst_r <= walk_burst;
+    fig_head_r <= walk_head;
   end
 
   // Turn the burst into limits on the cursor
   assign fig_late_end = (BURST_W + 1)'(quiet_end_r) + (BURST_W + 1)'(fig_burst_r);
+  assign fig_late_head_end = (SUM_W + 1)'(quiet_end_r) + (SUM_W + 1)'(fig_head_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -391,13 +437,20 @@ module cq_burst_packer
     lim_frame_limit_r <= FRAME_UNITS - fig_burst_r[UNIT_W-1:0];
     lim_late_fits_r <= fig_late_end <= (BURST_W + 1)'(FRAME_UNITS);
     lim_late_end_r <= fig_late_end[UNIT_W-1:0];
+    lim_head_ok_r <= fig_head_r < SUM_W'(FRAME_UNITS);
+    lim_head_limit_r <= FRAME_UNITS - fig_head_r[UNIT_W-1:0];
+    lim_late_head_fits_r <= fig_late_head_end < (SUM_W + 1)'(FRAME_UNITS);
   end
 
-  // Place or defer one burst per clock cycle
+  // Place, trim or defer one burst per clock cycle
   always_comb begin
     loop_crosses = (cursor_r < quiet_end_r) && (lim_cross_any_r || (cursor_r > lim_cross_limit_r));
-    loop_fits_frame = loop_crosses ? lim_late_fits_r :
+    loop_fits_whole = loop_crosses ? lim_late_fits_r :
         (lim_frame_ok_r && (cursor_r <= lim_frame_limit_r));
+    loop_head_fits = loop_crosses ? lim_late_head_fits_r :
+        (lim_head_ok_r && (cursor_r < lim_head_limit_r));
+    loop_fits_frame = loop_fits_whole || loop_head_fits;
+    loop_whole_end = cursor_r + lim_burst_r[UNIT_W-1:0];
     used_sum = {1'b0, used_r} + {1'b0, lim_records_r};
     loop_fits_records = used_sum <= RECORD_LIMIT;
     loop_place = lim_valid_r && lim_holds_r && loop_fits_frame && loop_fits_records;
@@ -409,8 +462,14 @@ module cq_burst_packer
       cursor_nxt = spill_r;
       used_nxt   = '0;
     end else if (loop_place) begin
-      cursor_nxt = loop_crosses ? lim_late_end_r : cursor_r + lim_burst_r[UNIT_W-1:0];
-      used_nxt   = used_sum[COUNT_W-1:0];
+      if (!loop_fits_whole) begin
+        cursor_nxt = FRAME_UNITS;
+      end else if (loop_crosses) begin
+        cursor_nxt = lim_late_end_r;
+      end else begin
+        cursor_nxt = loop_whole_end;
+      end
+      used_nxt = used_sum[COUNT_W-1:0];
     end
   end
 
@@ -495,21 +554,70 @@ module cq_burst_packer
     end
   end
 
-  // Size the first and last records of the T-CONT
+  // Size the first and last records of the whole grant
   always_comb begin
-    place_open = work_read_holds && !work_read.deferred && (place_records_r != '0);
+    place_burst = work_read_holds && !work_read.deferred && (place_records_r != '0);
     place_ploam_units = work_read.ploam_owed ? PLOAM_UNITS : '0;
     place_first_size = ((place_records_r > 2'd1) ? SPLIT_UNITS : place_units_r) + place_ploam_units;
-    case (place_records_r)
-      2'd2: place_split_total = {1'b0, SPLIT_UNITS};
-      2'd3: place_split_total = TWO_SPLITS;
-      default: place_split_total = '0;
-    endcase
+    place_split_total = split_total(place_records_r);
     place_last_size = place_units_r - place_split_total[UNIT_W-1:0];
-    place_tcont_units = SUM_W'(place_units_r) + SUM_W'(place_ploam_units);
+    place_whole_end = (SUM_W + 1)'(work_read.units_cursor) + (SUM_W + 1)'(place_ploam_units) +
+        (SUM_W + 1)'(place_units_r);
+    place_whole = place_whole_end <= (SUM_W + 1)'(FRAME_UNITS);
+  end
+
+  // Compare the cursor with the room left before the frame end
+  always_comb begin
+    if (work_read.ploam_owed) begin
+      room_one_limit   = SUM_W'(ROOM_END_PLOAM);
+      room_two_limit   = room_limit(ROOM_END_PLOAM, 1);
+      room_three_limit = room_limit(ROOM_END_PLOAM, 2);
+    end else begin
+      room_one_limit   = SUM_W'(ROOM_END);
+      room_two_limit   = room_limit(ROOM_END, 1);
+      room_three_limit = room_limit(ROOM_END, 2);
+    end
+    room_one   = work_read.units_cursor < room_one_limit;
+    room_two   = work_read.units_cursor < room_two_limit;
+    room_three = work_read.units_cursor < room_three_limit;
+  end
+
+  // Size the records of a trimmed grant
+  always_comb begin
+    trim_records = room_three ? 2'd3 : (room_two ? 2'd2 : 2'd1);
+    trim_units = room_one_limit[UNIT_W-1:0] - work_read.units_cursor[UNIT_W-1:0];
+    trim_first_size = room_two ? SPLIT_UNITS + place_ploam_units
+        : FRAME_UNITS - work_read.units_cursor[UNIT_W-1:0];
+    if (work_read.ploam_owed) begin
+      trim_last_size = UNIT_W'(ROOM_END_PLOAM - split_units(VARIANT)) -
+          work_read.units_cursor[UNIT_W-1:0];
+      if (room_three) begin
+        trim_last_size = UNIT_W'(ROOM_END_PLOAM - 2 * split_units(VARIANT)) -
+            work_read.units_cursor[UNIT_W-1:0];
+      end
+    end else begin
+      trim_last_size = UNIT_W'(ROOM_END - split_units(VARIANT)) -
+          work_read.units_cursor[UNIT_W-1:0];
+      if (room_three) begin
+        trim_last_size = UNIT_W'(ROOM_END - 2 * split_units(VARIANT)) -
+            work_read.units_cursor[UNIT_W-1:0];
+      end
+    end
+  end
+
+  // Place the whole grant or what fits of it
+  always_comb begin
+    place_open = place_burst && room_one;
+    place_records = '0;
+    place_units = '0;
+    if (place_open) begin
+      place_records = place_whole ? place_records_r : trim_records;
+      place_units   = place_whole ? place_units_r : trim_units;
+    end
     place_entry = work_read;
-    place_entry.units_cursor = work_read.units_cursor + place_tcont_units;
-    place_entry.records_slot = work_read.records_slot + COUNT_W'(place_records_r);
+    place_entry.units_cursor = place_whole ? place_whole_end[SUM_W-1:0] : SUM_W'(FRAME_UNITS);
+    place_entry.records_slot = place_whole ? work_read.records_slot + COUNT_W'(place_records_r)
+        : work_read.records_slot + COUNT_W'(room_one ? trim_records : 2'd0);
     place_entry.ploam_owed = 1'b0;
   end
 
@@ -523,7 +631,7 @@ module cq_burst_packer
       work_write_onu = acc_onu_r;
       work_write_data = acc_entry;
     end else if (place_valid_r) begin
-      work_write = place_open;
+      work_write = place_burst;
       work_write_onu = place_onu_r;
       work_write_data = place_entry;
     end else if (put_valid_r) begin
@@ -561,12 +669,12 @@ module cq_burst_packer
       rec_nxt = '0;
       rec_nxt.alloc_id = place_alloc_id_r;
       rec_nxt.start = work_read.units_cursor[UNIT_W-1:0];
-      rec_nxt.size = place_first_size;
+      rec_nxt.size = place_whole ? place_first_size : trim_first_size;
       rec_nxt.dbru = place_dbru_r;
       rec_nxt.ploam = work_read.ploam_owed;
       rec_nxt.profile = work_read.profile;
-      extra_nxt = place_records_r - 2'd1;
-      last_size_nxt = place_last_size;
+      extra_nxt = place_records - 2'd1;
+      last_size_nxt = place_whole ? place_last_size : trim_last_size;
     end else if (extra_r != '0) begin
       rec_valid_nxt = 1'b1;
       rec_slot_nxt = rec_slot_r + 1'b1;
@@ -582,11 +690,13 @@ module cq_burst_packer
     if (!i_rst_n) begin
       place_done_r <= 1'b0;
       place_deferred_r <= 1'b0;
+      placed_units_r <= '0;
       rec_valid_r <= 1'b0;
       extra_r <= '0;
     end else begin
       place_done_r <= place_valid_r;
-      place_deferred_r <= place_valid_r && !place_open;
+      place_deferred_r <= place_valid_r && !place_burst;
+      placed_units_r <= place_units;
       rec_valid_r <= rec_valid_nxt;
       extra_r <= extra_nxt;
     end
@@ -598,19 +708,20 @@ module cq_burst_packer
     last_size_r <= last_size_nxt;
   end
 
-  // Sum the granted units
+  // Sum the sizes of the records sent
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       granted_r <= '0;
     end else if (i_comp_start) begin
       granted_r <= '0;
-    end else if (place_valid_r && place_open) begin
-      granted_r <= granted_r + TOTAL_W'(place_tcont_units);
+    end else if (rec_valid_r) begin
+      granted_r <= granted_r + TOTAL_W'(rec_r.size);
     end
   end
 
   assign o_place_valid = place_done_r;
   assign o_place_deferred = place_deferred_r;
+  assign o_place_units = placed_units_r;
   assign o_rec_valid = rec_valid_r;
   assign o_rec_slot = rec_slot_r;
   assign o_rec = rec_r;
@@ -622,11 +733,19 @@ module cq_burst_packer
   logic [BURST_W:0] check_burst_end[ONUS_PER_PORT];
   logic [COUNT_W:0] check_slot_end[ONUS_PER_PORT];
   logic [BURST_W:0] loop_end;
+  logic [BURST_W:0] loop_placed_end;
+  logic [BURST_W:0] loop_head_end;
   logic [BURST_W:0] rec_end;
   logic [BURST_W:0] check_previous_end_r;
+  logic [UNIT_W:0] check_split_total;
 
   assign loop_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_burst_r);
-  assign rec_end  = (BURST_W + 1)'(rec_r.start) + (BURST_W + 1)'(rec_r.size);
+  assign loop_placed_end = (loop_end > (BURST_W + 1)'(FRAME_UNITS)) ? (BURST_W + 1)'(FRAME_UNITS)
+      : loop_end;
+  assign loop_head_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_gap_r) +
+      (lim_ploam_r ? (BURST_W + 1)'(PLOAM_UNITS) : '0);
+  assign rec_end = (BURST_W + 1)'(rec_r.start) + (BURST_W + 1)'(rec_r.size);
+  assign check_split_total = split_total(place_records);
 
   // Hold the end of the last placed burst, the spill before the first
   always_ff @(posedge i_clk) begin
@@ -635,14 +754,14 @@ module cq_burst_packer
     end else if (i_layout_start) begin
       check_previous_end_r <= (BURST_W + 1)'(spill_r);
     end else if (loop_place) begin
-      check_previous_end_r <= loop_end;
+      check_previous_end_r <= loop_placed_end;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (loop_place) begin
       check_burst_first[lim_onu_r] <= loop_start + lim_gap_r;
-      check_burst_end[lim_onu_r] <= loop_end;
+      check_burst_end[lim_onu_r] <= loop_placed_end;
       check_slot_end[lim_onu_r] <= used_sum;
     end
   end
@@ -663,26 +782,46 @@ module cq_burst_packer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       place_valid_r |-> work_read_holds && (place_records_r != '0));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_valid_r && place_open |->
+      place_valid_r && place_burst |->
       ({1'b0, place_units_r} > place_split_total) &&
       ({1'b0, place_units_r} <= place_split_total + (UNIT_W + 1)'(SPLIT_UNITS)));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_place_valid |-> ##PLACE_LATENCY o_place_valid);
 
-  // Placed bursts do not overlap and stay in bounds
+  // A trimmed grant keeps what fits and never needs more records
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_valid_r |-> (place_units <= place_units_r) && (place_records <= place_records_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_valid_r && place_open |->
+      ({1'b0, place_units} > check_split_total) &&
+      ({1'b0, place_units} <= check_split_total + (UNIT_W + 1)'(SPLIT_UNITS)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_valid_r && place_burst && !place_whole |->
+      check_burst_end[place_onu_r] == (BURST_W + 1)'(FRAME_UNITS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_valid_r && place_burst && (work_read.units_cursor == SUM_W'(check_burst_first[place_onu_r]))
+      |-> place_open);
+
+  // Placed bursts do not overlap, stay in bounds and keep room for the head
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       loop_place |-> (loop_start >= cursor_r) && (cursor_r >= spill_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      loop_place |-> loop_end <= (BURST_W + 1)'(FRAME_UNITS));
+      loop_place |-> (BURST_W + 1)'(cursor_nxt) == loop_placed_end);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      loop_place |-> !((loop_start < quiet_end_r) && (loop_end > (BURST_W + 1)'(quiet_start_r))));
+      loop_place |-> (loop_end <= (BURST_W + 1)'(FRAME_UNITS)) ||
+      (loop_head_end < (BURST_W + 1)'(FRAME_UNITS)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      loop_defer && loop_fits_records |->
+      (loop_end > (BURST_W + 1)'(FRAME_UNITS)) && (loop_head_end >= (BURST_W + 1)'(FRAME_UNITS)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      loop_place |-> !((loop_start < quiet_end_r) && (loop_placed_end > (BURST_W + 1)'(quiet_start_r))));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) loop_place |-> used_sum <= RECORD_LIMIT);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       loop_place |-> (BURST_W + 1)'(loop_start) >= check_previous_end_r);
 
   // Records stay inside their burst and slot range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_valid_r && place_open |->
+      place_valid_r && place_burst |->
       (work_read.units_cursor >= SUM_W'(check_burst_first[place_onu_r])) &&
       ((BURST_W + 1)'(place_entry.units_cursor) <= check_burst_end[place_onu_r]) &&
       ((COUNT_W + 1)'(place_entry.records_slot) <= check_slot_end[place_onu_r]));
@@ -695,11 +834,17 @@ module cq_burst_packer
   // Start from reset and keep the computation order
   logic formal_started_r = 1'b0;
   logic formal_layout_busy;
+  logic [BURST_W:0] formal_whole_end;
   logic [BURST_W:0] formal_end;
+  logic [BURST_W:0] formal_head_end;
   logic [BURST_W:0] formal_previous_end_r;
 
   assign formal_layout_busy = walk_r | fig_valid_r | lim_valid_r | put_valid_r;
-  assign formal_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_burst_r);
+  assign formal_whole_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_burst_r);
+  assign formal_end = (formal_whole_end > (BURST_W + 1)'(FRAME_UNITS)) ?
+      (BURST_W + 1)'(FRAME_UNITS) : formal_whole_end;
+  assign formal_head_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_gap_r) +
+      (lim_ploam_r ? (BURST_W + 1)'(PLOAM_UNITS) : '0);
 
   always_ff @(posedge i_clk) begin
     formal_started_r <= 1'b1;
@@ -730,7 +875,9 @@ module cq_burst_packer
     if (formal_started_r && i_rst_n && loop_place) begin
       assert (loop_start >= cursor_r);
       assert ((BURST_W + 1)'(loop_start) >= formal_previous_end_r);
-      assert (formal_end <= (BURST_W + 1)'(FRAME_UNITS));
+      assert ((BURST_W + 1)'(cursor_nxt) == formal_end);
+      assert ((formal_whole_end <= (BURST_W + 1)'(FRAME_UNITS)) ||
+              (formal_head_end < (BURST_W + 1)'(FRAME_UNITS)));
       assert (!((loop_start < quiet_end_r) && (formal_end > (BURST_W + 1)'(quiet_start_r))));
     end
   end

@@ -87,11 +87,11 @@ module cq_engine
   localparam int EST_GUAR_STAGE = EST_READ_STAGE + PI_LATENCY;
   localparam int EST_WRITE_STAGE = EST_GUAR_STAGE + GUAR_LATENCY;
   localparam int PLACE_FEED_STAGE = RAM_LATENCY + 1;
-  localparam int PLACE_DEFER_STAGE = PLACE_FEED_STAGE + PLACE_LATENCY + 1;
-  localparam int PLACE_WRITE_STAGE = PLACE_DEFER_STAGE + 1;
+  localparam int PLACE_ANSWER_STAGE = PLACE_FEED_STAGE + PLACE_LATENCY + 1;
+  localparam int PLACE_WRITE_STAGE = PLACE_ANSWER_STAGE + 1;
   localparam int EST_FIFO_DEPTH = EST_READ_STAGE;
   localparam int PLACE_FIFO_DEPTH = PLACE_FEED_STAGE + 1;
-  localparam int DEFER_FIFO_DEPTH = PLACE_LATENCY + 2;
+  localparam int ANSWER_FIFO_DEPTH = PLACE_LATENCY + 2;
 
   // Tables
   localparam int STATE_DEPTH = PPE * TCONTS_PER_PORT / 2;
@@ -103,6 +103,8 @@ module cq_engine
   localparam int INTERVAL_W = 3;
   localparam int RECORDS_W = 2;
   localparam int TOTAL_W = 24;
+  localparam logic [UNIT_W-1:0] SPLIT = UNIT_W'(split_units(VARIANT));
+  localparam logic [UNIT_W:0] TWO_SPLITS = (UNIT_W + 1)'(2 * split_units(VARIANT));
 
   if (EST_WRITE_STAGE % 2 == 0 || PLACE_WRITE_STAGE % 2 == 0) begin : g_stage_check
     $error("cq_engine write-back distances must be odd");
@@ -139,9 +141,10 @@ module cq_engine
 
   // Placement figures up to the write-back
   typedef struct packed {
-    logic                 took;
-    logic [RECORDS_W-1:0] records;
-    cq_state_t            state;
+    logic              took;
+    logic [UNIT_W-1:0] grant;
+    logic [UNIT_W:0]   carry_sum;
+    cq_state_t         state;
   } place_side_t;
 
   // Sequencer
@@ -192,24 +195,24 @@ module cq_engine
   cq_state_t state_head;
   cq_obs_t obs_head;
   scratch_t scratch_head;
-  logic defer_head;
+  logic [UNIT_W-1:0] answer_head;
   logic sla_full;
   logic state_full;
   logic obs_full;
   logic scratch_full;
-  logic defer_full;
+  logic answer_full;
   logic sla_empty;
   logic state_empty;
   logic obs_empty;
   logic scratch_empty;
-  logic defer_empty;
+  logic answer_empty;
   /* verilator lint_off UNUSEDSIGNAL */
   // Queue fill levels are only checked through the full flags
   logic [$clog2(EST_FIFO_DEPTH+1)-1:0] sla_count;
   logic [$clog2(EST_FIFO_DEPTH+1)-1:0] state_count;
   logic [$clog2(EST_FIFO_DEPTH+1)-1:0] obs_count;
   logic [$clog2(PLACE_FIFO_DEPTH+1)-1:0] scratch_count;
-  logic [$clog2(DEFER_FIFO_DEPTH+1)-1:0] defer_count;
+  logic [$clog2(ANSWER_FIFO_DEPTH+1)-1:0] answer_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Estimate pipeline
@@ -258,12 +261,16 @@ module cq_engine
   // Placement pipeline
   logic place_valid_r[1:PLACE_WRITE_STAGE];
   logic [LIDX_W-1:0] place_index_r[1:PLACE_WRITE_STAGE];
-  place_side_t place_side_r[PLACE_FEED_STAGE+1:PLACE_DEFER_STAGE];
+  place_side_t place_side_r[PLACE_FEED_STAGE+1:PLACE_ANSWER_STAGE];
   logic place_write_r;
   cq_state_t place_state_r;
   logic place_consume;
   logic place_feed;
-  logic defer_pop;
+  logic answer_pop;
+  place_side_t answer_side;
+  logic [UNIT_W:0] carry_left;
+  logic [RECORDS_W-1:0] placed_records;
+  cq_state_t answer_state;
   logic place_wb;
   logic [UNIT_W:0] carry_sum;
   place_side_t place_side;
@@ -277,7 +284,11 @@ module cq_engine
   logic [COUNT_W-1:0] packer_records_used;
   /* verilator lint_on UNUSEDSIGNAL */
   logic packer_place_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The placed units carry the answer, the deferral flag is only checked
   logic packer_place_deferred;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [UNIT_W-1:0] packer_place_units;
   logic packer_rec_valid;
   logic [SLOT_W-1:0] packer_rec_slot;
   cq_record_t packer_rec;
@@ -565,18 +576,18 @@ module cq_engine
   );
 
   cq_fifo #(
-      .WIDTH(1),
-      .DEPTH(DEFER_FIFO_DEPTH)
-  ) u_defer_queue (
+      .WIDTH(UNIT_W),
+      .DEPTH(ANSWER_FIFO_DEPTH)
+  ) u_answer_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (packer_place_valid),
-      .i_data (packer_place_deferred),
-      .o_full (defer_full),
-      .i_pop  (defer_pop),
-      .o_data (defer_head),
-      .o_empty(defer_empty),
-      .o_count(defer_count)
+      .i_data (packer_place_units),
+      .o_full (answer_full),
+      .i_pop  (answer_pop),
+      .o_data (answer_head),
+      .o_empty(answer_empty),
+      .o_count(answer_count)
   );
 
   // Advance the estimate pipeline
@@ -753,7 +764,7 @@ module cq_engine
       for (int stage = 2; stage <= PLACE_WRITE_STAGE; stage++) begin
         place_valid_r[stage] <= place_valid_r[stage-1];
       end
-      place_write_r <= place_side_r[PLACE_DEFER_STAGE].took & defer_head;
+      place_write_r <= answer_side.took & (answer_head != answer_side.grant);
     end
   end
 
@@ -764,10 +775,10 @@ module cq_engine
         place_index_r[stage] <= place_index_r[stage-1];
       end
       place_side_r[PLACE_FEED_STAGE+1] <= place_side;
-      for (int stage = PLACE_FEED_STAGE + 2; stage <= PLACE_DEFER_STAGE; stage++) begin
+      for (int stage = PLACE_FEED_STAGE + 2; stage <= PLACE_ANSWER_STAGE; stage++) begin
         place_side_r[stage] <= place_side_r[stage-1];
       end
-      place_state_r <= place_side_r[PLACE_DEFER_STAGE].state;
+      place_state_r <= answer_state;
     end
   end
 
@@ -776,17 +787,38 @@ module cq_engine
   assign place_feed = place_consume & scratch_head.took;
   assign carry_sum = (UNIT_W + 1)'(state_head.carry) + (UNIT_W + 1)'(scratch_head.grant);
 
-  // Prepare the state of a deferred T-CONT
+  // Carry the grant and the state to the packer's answer
   always_comb begin
     place_side.took = scratch_head.took;
-    place_side.records = scratch_head.records;
+    place_side.grant = scratch_head.grant;
+    place_side.carry_sum = carry_sum;
     place_side.state = state_head;
-    place_side.state.carry = (carry_sum > FRAME) ? FRAME[UNIT_W-1:0] : carry_sum[UNIT_W-1:0];
-    place_side.state.last_grant = '0;
   end
 
-  // Take the packer's answer and write back a deferral
-  assign defer_pop = place_valid_r[PLACE_DEFER_STAGE] & ~freeze & place_side_r[PLACE_DEFER_STAGE].took;
+  // Take the placed grant and write back the part left over
+  assign answer_side = place_side_r[PLACE_ANSWER_STAGE];
+  assign answer_pop  = place_valid_r[PLACE_ANSWER_STAGE] & ~freeze & answer_side.took;
+  assign carry_left  = answer_side.carry_sum - (UNIT_W + 1)'(answer_head);
+
+  always_comb begin
+    answer_state = answer_side.state;
+    answer_state.carry = (carry_left > FRAME) ? FRAME[UNIT_W-1:0] : carry_left[UNIT_W-1:0];
+    answer_state.last_grant = answer_head;
+  end
+
+  // Count the records of the placed grant
+  always_comb begin
+    if ({1'b0, answer_head} > TWO_SPLITS) begin
+      placed_records = 2'd3;
+    end else if (answer_head > SPLIT) begin
+      placed_records = 2'd2;
+    end else if (answer_head != '0) begin
+      placed_records = 2'd1;
+    end else begin
+      placed_records = 2'd0;
+    end
+  end
+
   assign place_wb = place_valid_r[PLACE_WRITE_STAGE] & ~freeze & place_write_r;
 
   cq_burst_packer #(
@@ -825,6 +857,7 @@ module cq_engine
       .i_place_dbru    (scratch_head.dbru),
       .o_place_valid   (packer_place_valid),
       .o_place_deferred(packer_place_deferred),
+      .o_place_units   (packer_place_units),
       .o_rec_valid     (packer_rec_valid),
       .o_rec_slot      (packer_rec_slot),
       .o_rec           (packer_rec),
@@ -848,8 +881,8 @@ module cq_engine
         if (list_wr_en_r) begin
           written_r <= written_r + 1'b1;
         end
-        if (defer_pop && !defer_head) begin
-          expected_r <= expected_r + COUNT_W'(place_side_r[PLACE_DEFER_STAGE].records);
+        if (answer_pop) begin
+          expected_r <= expected_r + COUNT_W'(placed_records);
         end
       end
       if (layout_done) begin
@@ -912,18 +945,18 @@ module cq_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) obs_land_r[OBS_LATENCY-1] |-> !obs_full);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       scratch_land_r[RAM_LATENCY-1] |-> !scratch_full);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) packer_place_valid |-> !defer_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) packer_place_valid |-> !answer_full);
 
   // Data waits for its stage, never the other way round
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       est_consume |-> !sla_empty && !state_empty && (!req.opens_cycle || !obs_empty));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       place_consume |-> !scratch_empty && !state_empty);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) defer_pop |-> !defer_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_pop |-> !answer_empty);
 
   // Queues empty between passes
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      comp_start |-> sla_empty && state_empty && obs_empty && scratch_empty && defer_empty);
+      comp_start |-> sla_empty && state_empty && obs_empty && scratch_empty && answer_empty);
 
   // Units keep the fixed latencies
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -941,7 +974,13 @@ module cq_engine
 
   // Placed records counted at the end
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      finish |-> written_r == packer_records_used);
+      finish |-> (written_r == expected_r) && (written_r <= packer_records_used));
+
+  // A deferred burst places nothing and no T-CONT gets more than its grant
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      packer_place_valid && packer_place_deferred |-> packer_place_units == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      answer_pop |-> answer_head <= answer_side.grant);
 `endif
 
 endmodule

@@ -56,8 +56,11 @@ class Burst:
     profile: int
     ploam: bool
     start: int = 0
+    end: int = 0
     base: int = 0
     deferred: bool = False
+    trimmed: bool = False
+    placed: int = 0
 
 
 @dataclass
@@ -80,9 +83,12 @@ class Result:
     layout_order: list = field(default_factory=list)
     deferred_count: int = 0
     moved_count: int = 0
+    trimmed_count: int = 0
     gap_total: int = 0
     records_used: int = 0
     tcont_deferred: list = field(default_factory=list)
+    tcont_placed: list = field(default_factory=list)
+    tcont_records: list = field(default_factory=list)
     records: list = field(default_factory=list)
     granted_units: int = 0
 
@@ -126,33 +132,49 @@ def compute(variant, onus_per_port, request, onu_config, tconts):
         if start < request.quiet_end and start + burst.length > request.quiet_start:
             start = request.quiet_end
             result.moved_count += 1
-        if start + burst.length > frame or used + burst.count > RECORDS_PER_FRAME:
+        head = burst.gap + (ploamu if burst.ploam else 0)
+        past_end = start + burst.length > frame
+        if used + burst.count > RECORDS_PER_FRAME or (past_end and frame - start <= head):
             burst.deferred = True
             result.deferred_count += 1
             continue
         burst.start = start
+        burst.end = min(start + burst.length, frame)
+        burst.trimmed = burst.end < start + burst.length
+        result.trimmed_count += burst.trimmed
         burst.base = used
         used += burst.count
-        cursor = start + burst.length
+        cursor = burst.end
     result.records_used = used
 
-    # Placement in T-CONT visiting order
+    # Placement in T-CONT visiting order, each T-CONT gets what fits before the burst end
     next_slot = {onu: burst.base for onu, burst in result.bursts.items()}
     next_start = {onu: burst.start + burst.gap for onu, burst in result.bursts.items()}
     ploam_owed = {onu: burst.ploam for onu, burst in result.bursts.items()}
+    first_tcont = {onu: True for onu in result.bursts}
     for tcont in tconts:
         if tcont.records == 0:
             continue
         burst = result.bursts[tcont.onu]
+        result.tcont_deferred.append(burst.deferred)
         if burst.deferred:
-            result.tcont_deferred.append(True)
+            result.tcont_placed.append(0)
+            result.tcont_records.append(0)
             continue
-        result.tcont_deferred.append(False)
-        for index in range(tcont.records):
-            if index < tcont.records - 1:
+        head = ploamu if ploam_owed[tcont.onu] else 0
+        placed = max(0, min(tcont.grant, burst.end - next_start[tcont.onu] - head))
+        if first_tcont[tcont.onu] and placed == 0:
+            raise AssertionError(f"ONU {tcont.onu}: the first T-CONT of a placed burst got nothing")
+        first_tcont[tcont.onu] = False
+        count = records_needed(placed, variant)
+        result.tcont_placed.append(placed)
+        result.tcont_records.append(count)
+        burst.placed += count
+        for index in range(count):
+            if index < count - 1:
                 size = split
             else:
-                size = tcont.grant - split * (tcont.records - 1)
+                size = placed - split * (count - 1)
             ploam = False
             if ploam_owed[tcont.onu]:
                 size += ploamu
@@ -201,8 +223,11 @@ def check_list(variant, request, result):
         if burst.deferred:
             continue
         own = [record for record in records if burst.base <= record.slot < burst.base + burst.count]
-        if len(own) != burst.count:
-            problems.append(f"ONU {burst.onu} has {len(own)} records, expected {burst.count}")
+        if len(own) != burst.placed:
+            problems.append(f"ONU {burst.onu} has {len(own)} records, expected {burst.placed}")
+            continue
+        if not own:
+            problems.append(f"ONU {burst.onu} is placed without records")
             continue
         burst_start = own[0].start - burst.gap
         position = own[0].start
@@ -212,8 +237,9 @@ def check_list(variant, request, result):
                     f"ONU {burst.onu} slot {record.slot} starts at {record.start}, not {position}"
                 )
             position = record.start + record.size
-        if position - burst_start != burst.length:
-            problems.append(f"ONU {burst.onu} burst spans {position - burst_start}, not {burst.length}")
+        span = min(burst.length, frame - burst_start)
+        if position - burst_start != span:
+            problems.append(f"ONU {burst.onu} burst spans {position - burst_start}, not {span}")
         if burst_start < previous_end:
             problems.append(f"ONU {burst.onu} burst starts at {burst_start} before {previous_end}")
         if burst_start < request.quiet_end and position > request.quiet_start:

@@ -69,7 +69,9 @@ class Bench:
         if int(dut.o_rec_valid.value):
             self.records.append((self.cycle, decode_record(int(dut.o_rec_slot.value), int(dut.o_rec.value))))
         if int(dut.o_place_valid.value):
-            self.place_out.append((self.cycle, bool(int(dut.o_place_deferred.value))))
+            self.place_out.append(
+                (self.cycle, bool(int(dut.o_place_deferred.value)), int(dut.o_place_units.value))
+            )
         if int(dut.o_layout_done.value):
             self.layout_done.append(
                 (
@@ -189,20 +191,22 @@ class Bench:
                 await self.tick()
         await self.idle(PLACE_LATENCY + 4)
 
-        # Deferral answers exactly PLACE_LATENCY clock cycles after each T-CONT
-        answer_cycles = [cycle for cycle, _ in self.place_out]
+        # Answers exactly PLACE_LATENCY clock cycles after each T-CONT
+        answer_cycles = [cycle for cycle, _, _ in self.place_out]
         assert answer_cycles == [cycle + PLACE_LATENCY for cycle in place_cycles], (
             f"{label}: placement answers at {answer_cycles[:6]}..., "
             f"T-CONTs at {place_cycles[:6]}..."
         )
-        deferred_flags = [deferred for _, deferred in self.place_out]
+        deferred_flags = [deferred for _, deferred, _ in self.place_out]
         assert deferred_flags == expected.tcont_deferred, f"{label}: deferred flags differ"
+        placed_units = [units for _, _, units in self.place_out]
+        for index, (mine, theirs) in enumerate(zip(placed_units, expected.tcont_placed)):
+            assert mine == theirs, f"{label}: T-CONT {index} placed {mine} units, expected {theirs}"
 
         # Records in T-CONT order, record k at PLACE_LATENCY + k
         expected_cycles = []
-        for tcont, cycle, deferred in zip(tconts, place_cycles, expected.tcont_deferred):
-            if not deferred:
-                expected_cycles += [cycle + PLACE_LATENCY + index for index in range(tcont.records)]
+        for cycle, count in zip(place_cycles, expected.tcont_records):
+            expected_cycles += [cycle + PLACE_LATENCY + index for index in range(count)]
         got = [record for _, record in self.records]
         assert len(got) == len(expected.records), (
             f"{label}: {len(got)} records, expected {len(expected.records)}"
@@ -220,11 +224,12 @@ class Bench:
         problems = ref.check_list(self.variant, request, placed)
         assert not problems, f"{label}: " + "; ".join(problems[:5])
         dut._log.info(
-            "%s: %d T-CONTs, %d bursts, %d deferred, %d records, %d units granted",
+            "%s: %d T-CONTs, %d bursts, %d deferred, %d trimmed, %d records, %d units granted",
             label,
             len(tconts),
             len(expected.bursts),
             expected.deferred_count,
+            expected.trimmed_count,
             len(got),
             expected.granted_units,
         )
@@ -320,7 +325,7 @@ async def test_random_frames(dut):
     await bench.start()
     await bench.random_config(range(bench.ppe))
     spill = 0
-    seen = {"moved": 0, "spill": 0, "deferred": 0, "ploam": 0, "dbru": 0, "split": 0}
+    seen = {"moved": 0, "spill": 0, "deferred": 0, "trimmed": 0, "partial": 0, "ploam": 0, "dbru": 0, "split": 0}
     for frame in range(60):
         port = bench.rng.randrange(bench.ppe)
         gaps = bench.random_gaps(large=frame % 5 == 4)
@@ -332,6 +337,8 @@ async def test_random_frames(dut):
         seen["moved"] += result.moved_count
         seen["spill"] += spill > 0 and len(result.records) > 0
         seen["deferred"] += result.deferred_count
+        seen["trimmed"] += result.trimmed_count
+        seen["partial"] += sum(0 < placed < tcont.grant for tcont, placed in zip(tconts, result.tcont_placed))
         seen["ploam"] += sum(record.ploam for record in result.records)
         seen["dbru"] += sum(record.dbru for record in result.records)
         seen["split"] += sum(record.size == bench.split for record in result.records)
@@ -341,7 +348,7 @@ async def test_random_frames(dut):
 
     # The run must have reached every case it is meant to cover
     dut._log.info("cases reached: %s", seen)
-    needed = ["moved", "spill", "deferred", "ploam", "dbru"]
+    needed = ["moved", "spill", "deferred", "trimmed", "partial", "ploam", "dbru"]
     if bench.variant == ref.VARIANT_XGS:
         needed.append("split")
     for case in needed:
@@ -450,20 +457,25 @@ async def test_exact_boundaries(dut):
     gaps = [gap, 70, 90, 110]
     frame = bench.frame
 
-    # Case name, request, burst units per ONU, deferred bursts and moved bursts expected
+    # Case name, request, burst units per ONU, deferred, moved and trimmed bursts expected
     quiet_end = frame // 2
     cases = []
     for extra in (0, 1):
         first = 10000
         second = frame - 1000 - (gap + first) - gap + extra
-        cases.append((f"frame end +{extra}", ref.Request(gaps, 0, 0, 1000, 0), [first, second], extra, 0))
-    cases.append(("quiet start", ref.Request(gaps, gap + 5000, gap + 6000, 0, 0), [5000, 100], 0, 1))
+        cases.append((f"frame end +{extra}", ref.Request(gaps, 0, 0, 1000, 0), [first, second], 0, 0, extra))
+    cases.append(("quiet start", ref.Request(gaps, gap + 5000, gap + 6000, 0, 0), [5000, 100], 0, 1, 0))
     for extra in (0, 1):
         units = frame - quiet_end - gap + extra
-        cases.append((f"after quiet +{extra}", ref.Request(gaps, 100, quiet_end, 0, 0), [units], extra, 1))
-    cases.append(("saturated sum", ref.Request(gaps, 0, 0, 0, 0), [9 * 16000, 500], 1, 0))
+        cases.append((f"after quiet +{extra}", ref.Request(gaps, 100, quiet_end, 0, 0), [units], 0, 1, extra))
+    cases.append(("saturated sum", ref.Request(gaps, 0, 0, 0, 0), [9 * 16000, 500], 1, 0, 1))
 
-    for label, request, bursts, deferred, moved in cases:
+    # The second burst starts with exactly its gap left before the frame end, then one unit more
+    for extra in (0, 1):
+        first = frame - 1000 - 2 * gap - extra
+        cases.append((f"gap at frame end +{extra}", ref.Request(gaps, 0, 0, 1000, 0), [first, 300], 1 - extra, 0, extra))
+
+    for label, request, bursts, deferred, moved, trimmed in cases:
         tconts = []
         for onu, units in enumerate(bursts):
             tconts += single_record_tconts(bench, onu, units)
@@ -471,6 +483,7 @@ async def test_exact_boundaries(dut):
         result = await bench.computation(bench.rng.randrange(bench.ppe), request, tconts, label)
         assert result.deferred_count == deferred, f"{label}: case built wrong, {result.deferred_count} deferred"
         assert result.moved_count == moved, f"{label}: case built wrong, {result.moved_count} moved"
+        assert result.trimmed_count == trimmed, f"{label}: case built wrong, {result.trimmed_count} trimmed"
 
     # Exactly 512 records, then one more
     for extra in (0, 1):
@@ -481,3 +494,83 @@ async def test_exact_boundaries(dut):
         label = f"records {ref.RECORDS_PER_FRAME + extra}"
         result = await bench.computation(0, ref.Request(gaps, 0, 0, 0, 0), tconts, label)
         assert result.deferred_count == extra, f"{label}: case built wrong, {result.deferred_count} deferred"
+
+
+def keep_order_merge(bench, first, second):
+    """Interleave two T-CONT lists at random, each keeping its own order."""
+    merged = []
+    first, second = list(first), list(second)
+    while first or second:
+        if second and (not first or bench.rng.random() < 0.5):
+            merged.append(second.pop(0))
+        else:
+            merged.append(first.pop(0))
+    return merged
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def test_trimmed_bursts(dut):
+    """Bursts trimmed at the frame end: partial and empty grants, PLOAM and split grants."""
+    bench = Bench(dut, seed_of("trimmed"))
+    await bench.start()
+    frame = bench.frame
+    split = bench.split
+    ploamu = bench.ploamu
+    gaps = [40, 64, 96, 128]
+    port = bench.ppe - 1
+
+    def tcont(onu, grant):
+        return ref.TCont(
+            onu, grant, ref.records_needed(grant, bench.variant), bench.rng.randrange(bench.alloc_id_mask + 1), True
+        )
+
+    # Several T-CONTs share a trimmed burst after a filling burst, a third ONU is deferred
+    for ploam in (False, True):
+        await bench.write_config(port, 1, 1, ploam)
+        room = 5500
+        head = gaps[1] + (ploamu if ploam else 0)
+        fill = frame - gaps[0] - head - room
+        trimmed = [tcont(1, grant) for grant in (4000, 3000, 2000, 500)]
+        tconts = keep_order_merge(bench, single_record_tconts(bench, 0, fill), trimmed)
+        tconts.append(tcont(2, 700))
+        label = f"shared trim, PLOAM {int(ploam)}"
+        result = await bench.computation(port, ref.Request(gaps, 0, 0, 0, 0), tconts, label)
+        placed = [result.tcont_placed[tconts.index(entry)] for entry in trimmed]
+        assert placed == [4000, 1500, 0, 0], f"{label}: case built wrong, placed {placed}"
+        assert result.trimmed_count == 1 and result.deferred_count == 1, f"{label}: case built wrong"
+
+    # The first T-CONT of a PLOAM burst is trimmed itself
+    await bench.write_config(port, 1, 2, True)
+    room = 2000
+    spill = frame - gaps[2] - ploamu - room
+    tconts = [tcont(1, 3000), tcont(1, 800)]
+    result = await bench.computation(port, ref.Request(gaps, 0, 0, spill, 1), tconts, "PLOAM first trimmed")
+    assert result.tcont_placed == [room, 0], f"case built wrong, placed {result.tcont_placed}"
+    assert result.records[0].ploam and result.records[0].size == room + ploamu, "case built wrong"
+
+    # The smallest room that still opens a burst
+    await bench.write_config(port, 1, 0, False)
+    spill = frame - gaps[0] - 1
+    result = await bench.computation(port, ref.Request(gaps, 0, 0, spill, 1), [tcont(1, 900)], "one unit of room")
+    assert result.tcont_placed == [1], f"case built wrong, placed {result.tcont_placed}"
+
+    # Split grants trimmed to fewer records, around each SPLIT boundary
+    cap = frame - max(gaps) - ploamu
+    if cap <= split:
+        dut._log.info("no grant above SPLIT fits under the grant cap, split trimming not reachable")
+        return
+    checked = 0
+    for ploam in (False, True):
+        await bench.write_config(port, 1, 3, ploam)
+        head = gaps[3] + (ploamu if ploam else 0)
+        for grant in (min(2 * split + 700, cap), split + 900):
+            for room in (1, 500, split - 1, split, split + 1, 2 * split, 2 * split + 1):
+                if room >= grant or head + room >= frame:
+                    continue
+                spill = frame - head - room
+                tconts = [tcont(1, grant), tcont(1, 50)]
+                label = f"split trim, PLOAM {int(ploam)}, grant {grant}, room {room}"
+                result = await bench.computation(port, ref.Request(gaps, 0, 0, spill, 1), tconts, label)
+                assert result.tcont_placed == [room, 0], f"{label}: case built wrong, placed {result.tcont_placed}"
+                checked += ref.records_needed(room, bench.variant) < tconts[0].records
+    assert checked > 0, "no split grant was trimmed to fewer records"

@@ -81,6 +81,10 @@ class EngineModel:
         self.start = 0
         self.onu_start = 0
         self.bank = 0
+        self.trimmed = 0
+        self.partial = 0
+        self.starved = 0
+        self.fewer = 0
 
     def pi_update(self, st, low, high, obs, frames, cfg):
         served = min(((obs["data"] + obs["idle"]) * recip(frames)) >> 16, UNIT_MAX)
@@ -172,29 +176,40 @@ class EngineModel:
             start = cursor
             if start < req["quiet_end"] and start + length > req["quiet_start"]:
                 start = req["quiet_end"]
-            if start + length > self.frame or used + bursts[onu]["count"] > RECORDS_PER_FRAME:
+            head = gaps[profile] + (self.ploamu if ploam else 0)
+            too_late = start + length > self.frame and self.frame - start <= head
+            if too_late or used + bursts[onu]["count"] > RECORDS_PER_FRAME:
                 deferred += 1
                 continue
-            placed[onu] = {"cursor": start + gaps[profile], "slot": used, "first": True}
+            end = min(start + length, self.frame)
+            placed[onu] = {"cursor": start + gaps[profile], "slot": used, "first": True,
+                           "end": end}
+            self.trimmed += end < start + length
             used += bursts[onu]["count"]
-            cursor = start + length
+            cursor = end
 
-        # Placement pass
+        # Placement pass, each T-CONT gets what fits before its burst end
         records = {}
         for index in order:
             if index not in took:
                 continue
-            grant, count = took[index]
+            grant, needed = took[index]
             onu = sla[index]["onu"] % self.onus
-            if onu not in placed:
-                st = self.state[index]
-                st["carry"] = min(st["carry"] + grant, self.frame)
-                st["last_grant"] = 0
-                continue
-            burst = placed[onu]
             profile, ploam = onu_cfg[onu]
+            burst = placed.get(onu)
+            part = 0
+            if burst is not None:
+                head = self.ploamu if burst["first"] and ploam else 0
+                part = max(0, min(grant, burst["end"] - burst["cursor"] - head))
+            st = self.state[index]
+            st["carry"] = min(st["carry"] + grant - part, self.frame)
+            st["last_grant"] = part
+            self.partial += 0 < part < grant
+            self.starved += burst is not None and part == 0
+            count = -(-part // self.split)
+            self.fewer += 0 < count < needed
             for k in range(count):
-                size = self.split if k < count - 1 else grant - self.split * (count - 1)
+                size = self.split if k < count - 1 else part - self.split * (count - 1)
                 first_of_burst = burst["first"] and ploam
                 if first_of_burst:
                     size += self.ploamu
@@ -615,3 +630,60 @@ async def test_slots_racing(dut):
         assert got in forms, f"state {index} read {got}, expected one of {forms}"
     dut._log.info("%d racing state reads consistent", len(bench.state_reads))
     await bench.check_state()
+
+
+def assured_only(onu, grant, alloc_id, reporting=0):
+    """SLA entry whose first grant after initialization is exactly its assured figure."""
+    return {"weight": 0, "maximum": grant, "nonassured": 0, "assured": grant, "fixed_size": 0,
+            "fixed_interval": 0, "reporting": reporting, "onu": onu, "alloc_id": alloc_id,
+            "active": 1}
+
+
+@cocotb.test()
+async def test_trimmed_bursts(dut):
+    """Bursts trimmed at the frame end: partial and empty grants, PLOAM and split grants."""
+    bench, _ = await setup(dut, 31)
+    gaps = (40, 64, 96, 128)
+    split = bench.model.split
+    idle = unpack(SLA_FIELDS, 0)
+
+    # Fill the frame ahead of a burst that keeps room units, then a late burst
+    async def trim_frame(frame, room, grants, ploam, spill=0):
+        fill_onu = bench.model.onu_start
+        trim_onu = (fill_onu + 1) % bench.onus
+        late_onu = (fill_onu + 2) % bench.onus
+        await bench.write_onu(fill_onu, 0, 0)
+        await bench.write_onu(trim_onu, 1, int(ploam))
+        await bench.write_onu(late_onu, 0, 0)
+        fill = bench.model.frame - spill - gaps[0] - gaps[1] - (bench.model.ploamu if ploam else 0) - room
+        entries = [assured_only(fill_onu, fill // 2, 100), assured_only(fill_onu, fill - fill // 2, 101)]
+        entries += [assured_only(trim_onu, grant, 200 + k, k % 2) for k, grant in enumerate(grants)]
+        entries.append(assured_only(late_onu, 700, 300))
+        assert len(entries) <= bench.tconts
+        bench.banks[0] = entries + [dict(idle) for _ in range(bench.tconts - len(entries))]
+        trimmed = bench.model.trimmed
+        await bench.run(bench.request(frame, gaps=gaps, spill=spill))
+        assert bench.model.trimmed == trimmed + 1, f"frame {frame}: case built wrong, no burst trimmed"
+
+        # Run the same entries once more with their carries, then clear the states
+        await bench.run(bench.request(frame + 1, gaps=gaps, spill=spill))
+        await bench.check_state()
+        bench.banks[0] = [dict(idle) for _ in range(bench.tconts)]
+        await bench.run(bench.request(frame + 2, gaps=gaps))
+
+    # Several T-CONTs in a trimmed burst, without and with a PLOAM request
+    frame = 1
+    for ploam in (0, 1):
+        before = (bench.model.partial, bench.model.starved)
+        await trim_frame(frame, 5500, (4000, 3000, 2000, 500), ploam)
+        assert bench.model.partial > before[0] and bench.model.starved > before[1], "case built wrong"
+        frame += 3
+
+    # A split grant trimmed to fewer records, first in a PLOAM burst
+    for room in (split - 1, split + 1, 20000):
+        before = bench.model.fewer
+        await trim_frame(frame, room, (2 * split + 700, 3000, 500), 1, spill=300)
+        assert bench.model.fewer > before, "case built wrong"
+        frame += 3
+    dut._log.info("%d trimmed bursts, %d partial and %d empty grants, %d split grants cut",
+                  bench.model.trimmed, bench.model.partial, bench.model.starved, bench.model.fewer)
