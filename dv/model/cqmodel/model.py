@@ -804,18 +804,23 @@ class CqModel:
             profile, ploam = config
             gap = gaps[profile]
             gap_sum += gap
-            burst = gap + sum(taken[index][0] for index in holding[onu]) + (params.ploamu if ploam else 0)
+            ploam_units = params.ploamu if ploam else 0
+            burst = gap + sum(taken[index][0] for index in holding[onu]) + ploam_units
             count = sum(taken[index][1] for index in holding[onu])
             start = cursor
             if start < request.quiet_end and start + burst > request.quiet_start:
                 start = request.quiet_end
-            if start + burst > frame_units or used + count > params.records:
+
+            # Defer, or place and trim at the frame end
+            no_room = start + burst > frame_units and frame_units - start <= gap + ploam_units
+            if used + count > params.records or no_room:
                 port.count("DEFERRED_BURSTS")
                 continue
-            placed[onu] = {"cursor": start + gap, "slot": used, "first": True,
+            end = min(start + burst, frame_units)
+            placed[onu] = {"cursor": start + gap, "end": end, "slot": used, "first": True,
                            "profile": profile, "ploam": ploam}
             used += count
-            cursor = start + burst
+            cursor = end
         for onu in holding:
             if onu >= params.onus:
                 raise ModelError(f"port {port.number} ONU {onu} outside the build")
@@ -825,16 +830,25 @@ class CqModel:
         for index in order:
             if index not in taken:
                 continue
-            grant, needed = taken[index]
+            grant = taken[index][0]
             sla = port.active[index]
             burst = placed.get(sla.onu)
             state = port.state[index]
-            if burst is None:
-                state.carry = min(state.carry + grant, frame_units)
-                state.last_grant = 0
+
+            # Placed grant and the rest carried
+            placed_units = 0
+            if burst is not None:
+                first_ploam = params.ploamu if burst["first"] and burst["ploam"] else 0
+                placed_units = max(min(grant, burst["end"] - burst["cursor"] - first_ploam), 0)
+                if burst["first"] and placed_units == 0:
+                    raise ModelError(f"port {port.number} ONU {sla.onu} placed with no room for its first T-CONT")
+            state.carry = min(state.carry + grant - placed_units, frame_units)
+            state.last_grant = placed_units
+            if placed_units == 0:
                 continue
-            for piece in range(needed):
-                size = params.split if piece < needed - 1 else grant - (needed - 1) * params.split
+            pieces = records_needed(placed_units, params.split)
+            for piece in range(pieces):
+                size = params.split if piece < pieces - 1 else placed_units - (pieces - 1) * params.split
                 ploam_flag = 0
                 if burst["first"]:
                     burst["first"] = False
@@ -847,6 +861,12 @@ class CqModel:
                 burst["slot"] += 1
                 burst["cursor"] += size
         port.onu_start = (port.onu_start + 1) % params.onus
+
+        # Drop the unused slots of a trimmed burst
+        records = [record for record in slots if record is not None]
+        if any(record is None for record in slots[:len(records)]):
+            raise ModelError(f"port {port.number} list {request.frame} has unused slots before placed ones")
+        slots = records
 
         # List and its figures
         result = FrameList(request.frame, 0, slots, request)

@@ -115,25 +115,124 @@ def test_cap_and_carry():
     assert bench.model.state_of(0, 0).carry == 38880
 
 
-def test_deferred_by_window_served_next_frame():
+def test_window_trims_burst_and_carries():
     bench = make_bench()
     bench.port(0, regs.GAPS01, 100)
     bench.onu(0, 0)
     bench.shadow(0, 0, fixed_entry(600, 0, 0, assured=20000))
     bench.commit(1)
     bench.port(0, regs.QUIET_FRAME, 1)
-    bench.port(0, regs.QUIET_WINDOW, 20000 << 16 | 10000)
+    bench.port(0, regs.QUIET_WINDOW, 10000 << 16 | 20000)
     bench.port(0, regs.PORT_CTRL, 1)
     bench.sync(0)
+    # B = 20100 pushed to 30000 passes the frame end: p = 38880 - 30100 = 8780, carry 11220
+    assert bench.model.ports[0].counters["DEFERRED_BURSTS"] == 0
+    state = bench.model.state_of(0, 0)
+    assert (state.carry, state.last_grant) == (11220, 8780)
+    listed = bench.sync(0)
+    assert listed.records == [Record(600, 30100, 8780)]
+    # T = 31220 in two records, nothing carried
+    state = bench.model.state_of(0, 0)
+    assert (state.carry, state.last_grant) == (0, 31220)
+    listed = bench.sync(0)
+    assert listed.records == [Record(600, 100, 16371), Record(600, 16471, 14849)]
+
+
+def window_to_frame_end(quiet_end):
+    """One ONU with gap 100 and a PLOAM request behind a window from 100 to `quiet_end`."""
+    bench = make_bench()
+    bench.port(0, regs.GAPS01, 100)
+    bench.onu(0, 0, ploam=1)
+    bench.shadow(0, 0, fixed_entry(610, 0, 500))
+    bench.commit(1)
+    bench.port(0, regs.QUIET_FRAME, 1)
+    bench.port(0, regs.QUIET_WINDOW, (quiet_end - 100) << 16 | 100)
+    bench.port(0, regs.PORT_CTRL, 1)
+    bench.sync(0)
+    return bench
+
+
+def test_room_for_gap_and_ploam_only_defers():
+    # FRAME - start = 112 = gap + PLOAMU
+    bench = window_to_frame_end(38768)
     assert bench.model.ports[0].counters["DEFERRED_BURSTS"] == 1
-    assert bench.model.state_of(0, 0).carry == 20000
+    state = bench.model.state_of(0, 0)
+    assert (state.carry, state.last_grant) == (500, 0)
+    assert bench.sync(0).records == []
+    assert bench.sync(0).records == [Record(610, 100, 1012, 0, 1, 0)]
+
+
+def test_one_unit_past_gap_and_ploam_is_placed():
+    # FRAME - start = 113: the first T-CONT gets p = 1 with the PLOAMu
+    bench = window_to_frame_end(38767)
+    assert bench.model.ports[0].counters["DEFERRED_BURSTS"] == 0
+    state = bench.model.state_of(0, 0)
+    assert (state.carry, state.last_grant) == (499, 1)
+    assert bench.sync(0).records == [Record(610, 38867, 13, 0, 1, 0)]
+
+
+def test_several_tconts_trimmed():
+    bench = make_bench()
+    model = bench.model
+    bench.port(0, regs.GAPS01, 200)
+    bench.port(0, regs.GUARANTEE, 32 << 16 | 0xFFFF)
+    bench.onu(0, 0)
+    bench.onu(0, 1, ploam=1)
+    bench.onu(0, 2, profile=1)
+    bench.shadow(0, 0, fixed_entry(0x10, 0, 8000))
+    bench.shadow(0, 1, fixed_entry(0x11, 1, 0, assured=15000))
+    bench.shadow(0, 2, fixed_entry(0x12, 1, 0, assured=20000))
+    bench.shadow(0, 3, fixed_entry(0x13, 1, 3000))
+    bench.shadow(0, 4, fixed_entry(0x14, 1, 100))
+    bench.shadow(0, 5, fixed_entry(0x15, 2, 50))
+    bench.commit(1)
+    assert bench.read(regs.COMMIT_SCALED) == 0
+    bench.port(0, regs.PORT_CTRL, 1)
+
+    def states():
+        return [(model.state_of(0, index).carry, model.state_of(0, index).last_grant)
+                for index in range(6)]
+
+    def counter(name):
+        return bench.read(regs.counter_register(0, name))
+
+    # Frame 1: ONU 0 at 0, ONU 1 at 8200 trimmed, ONU 2 finds no room
+    bench.sync(0)
+    assert states() == [(0, 8000), (0, 15000), (4532, 15468), (3000, 0), (100, 0), (50, 0)]
+    assert counter(regs.DEFERRED_BURSTS) == 1
+    assert counter(regs.GRANTED_UNITS) == 38480
+    assert counter(regs.CAPACITY_UNITS) == 38480
+
+    # List 1 streams; frame 2 puts ONU 1 first at 0, so ONU 2 and ONU 0 are deferred
     listed = bench.sync(0)
-    assert listed.records == []
-    # T = 40000, g = 38880 - 100 - 12 = 38768 in three records, carry 1232
-    assert bench.model.state_of(0, 0).carry == 1232
+    assert listed.frame == 1
+    assert listed.records == [
+        Record(0x10, 200, 8000),
+        Record(0x11, 8400, 15012, 0, 1, 0),
+        Record(0x12, 23412, 15468),
+    ]
+    assert states() == [(8000, 0), (0, 15000), (864, 23668), (6000, 0), (200, 0), (100, 0)]
+    assert counter(regs.DEFERRED_BURSTS) == 3
+    assert counter(regs.GRANTED_UNITS) == 38680
+
+    # List 2 streams; frame 3 places ONU 2, ONU 0, then ONU 1 with T-CONT 2 trimmed to one record
     listed = bench.sync(0)
-    assert [record.size for record in listed.records] == [16371, 16371, 6026]
-    assert listed.records[0].start == 100
+    assert listed.records == [
+        Record(0x11, 200, 15012, 0, 1, 0),
+        Record(0x12, 15212, 16371),
+        Record(0x12, 31583, 7297),
+    ]
+    assert states() == [(0, 16000), (0, 15000), (13546, 7318), (9000, 0), (300, 0), (0, 150)]
+    assert counter(regs.DEFERRED_BURSTS) == 3
+    assert counter(regs.GRANTED_UNITS) == 38480
+    listed = bench.sync(0)
+    assert listed.records == [
+        Record(0x15, 0, 150, 0, 0, 1),
+        Record(0x10, 350, 16000),
+        Record(0x11, 16550, 15012, 0, 1, 0),
+        Record(0x12, 31562, 7318),
+    ]
+    assert listed.header().count == 4
 
 
 def test_start_pointer_moves_to_first_refused():

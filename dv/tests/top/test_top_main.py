@@ -45,7 +45,7 @@ class MainPathOnePort(CqBaseTest):
 
 @pyuvm.test()
 class Oversubscribed(CqBaseTest):
-    """Fixed intervals 1 to 8 under oversubscription: refusals, carry and deferred bursts.
+    """Fixed intervals 1 to 8 under oversubscription: refusals, carry, and bursts trimmed or deferred.
 
     Design-review row 4.
     """
