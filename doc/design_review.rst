@@ -147,11 +147,12 @@ Second review
        carry past the frame and is deferred for good.
      - high
      - The guaranteed grant is capped at ``FRAME - GMAX - PLOAMU`` with the
-       rest carried, and carry is capped at the frame, so one T-CONT is
-       served again in the next frame. Several T-CONTs of one ONU whose
-       capped grants together exceed the frame are still deferred whole.
-     - ``top_rules`` (CapAtFrame, DeferredServedNext); the several-T-CONT
-       form is open and listed as a known issue
+       rest carried, and carry is capped at the frame. A burst that would
+       pass the frame end is trimmed to the space left instead of deferred,
+       and its T-CONTs carry what did not fit.
+     - ``top_rules`` (CapAtFrame, TrimmedByWindow, DeferredServedNext),
+       ``top_trim`` (SeveralTcontsOneOnu), ``burst_packer_*`` (trimmed
+       bursts)
    * - S3
      - At full population a T-CONT without guarantees gets a record only
        every second frame and its residual caps it at half its maximum.

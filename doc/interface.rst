@@ -652,6 +652,16 @@ the next sync of the port, through the request snapshot.
      - RO: [0] armed, [1] applied, [2] late (cleared by the next arming)
      - 0
 
+The commit check compares fixed and assured figures with the guarantee
+capacity and counts neither gaps nor the PLOAMu. Set the capacity below the
+frame by the gaps and PLOAMu of the ONUs you provision, or a burst can be
+trimmed in every frame.
+
+A trimmed burst keeps the record slots of its whole count and the slots it
+leaves unused are not streamed, so the record count of the list is the number
+of placed records. A trimmed burst ends at the frame end, so the unused slots
+are always the last ones.
+
 Per-port counters lie at ``0x800 + 0x40 x p``. They are 32 bits, wrap, and
 are read-only except ``LATENCY_MAX``, which a write clears.
 

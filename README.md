@@ -70,8 +70,8 @@ Only what works today is listed here.
 - Two scheduling engines. The estimate pass runs the PI lane (bit-exact to the
   specification's formats) and the guaranteed allocator with the record budget,
   carry and rotating start pointer. The burst layout honours quiet windows and
-  defers whole bursts, and the placement pass splits large grants and sets the
-  PLOAM and DBRu flags.
+  trims a burst at the frame end, and the placement pass splits large grants
+  and sets the PLOAM and DBRu flags.
 - Double-buffered list buffers streaming a header and the records, with
   missed and overrun handling.
 
@@ -139,6 +139,6 @@ distributes the rest yet.
 | PI tracking not measured on the RTL in closed loop | The lane is bit-exact to the model (`make test T=pi_lane`) and the loop model settles in 13 cycles, but the step tests at the top level need surplus grants above the assured figure. |
 | DBRu intake not built | The report stream ports are unused, every T-CONT is estimated as non-reporting, `CRC_ERRORS` stays zero, and review rows 11 and S4 wait for it. |
 | Statistics unit not built | Per-T-CONT granted, used and idle counters are missing; the per-port granted and capacity units are available. |
-| Several T-CONTs of one ONU whose capped guaranteed grants exceed the frame together | The whole burst is deferred every frame. A single T-CONT is capped and served (review row S2). |
+| Guarantees that exceed what the frame holds once gaps are counted | The guarantee capacity resets to the whole frame and the commit check does not count gaps or the PLOAMu. A burst that passes the frame end is then trimmed in every frame, the ONUs after it in the layout order are deferred until the rotation brings them first, and a T-CONT whose carry reaches the frame loses the rest of its guarantee without a counter. Set the guarantee capacity below the frame by the gaps you provision. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | Two mutants waived as equivalent by reasoning | `regs-02` and `sla_ctrl-02` change only reset values that are never observed; they were not proved with an equivalence checker. |
