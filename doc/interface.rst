@@ -449,7 +449,10 @@ Each T-CONT that took records in the estimate pass:
   DBRu flag set. Every record carries the ONU's profile index. The cursor
   advances by each record's size.
 
-The record count of the list is the sum of the placed records.
+The record count of the list is the sum of the placed records. A trimmed burst
+keeps the record slots of its whole count and the slots it leaves unused are
+not streamed. It ends at the frame end, so the unused slots are always the
+last ones.
 ``GRANTED_UNITS`` is the sum of their sizes and ``CAPACITY_UNITS`` is
 ``FRAME - spill - (quiet_end - quiet_start) - (sum of the gaps of ONUs
 holding records)``. The gap of an ONU whose burst was deferred still counts,
@@ -656,11 +659,6 @@ The commit check compares fixed and assured figures with the guarantee
 capacity and counts neither gaps nor the PLOAMu. Set the capacity below the
 frame by the gaps and PLOAMu of the ONUs you provision, or a burst can be
 trimmed in every frame.
-
-A trimmed burst keeps the record slots of its whole count and the slots it
-leaves unused are not streamed, so the record count of the list is the number
-of placed records. A trimmed burst ends at the frame end, so the unused slots
-are always the last ones.
 
 Per-port counters lie at ``0x800 + 0x40 x p``. They are 32 bits, wrap, and
 are read-only except ``LATENCY_MAX``, which a write clears.
