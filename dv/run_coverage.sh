@@ -28,8 +28,15 @@ for list in $file_lists; do
 done
 
 gparams=()
+run_args=()
 if [ "$params" != "-" ]; then
   for assignment in $params; do
+    # INIT=random:S starts every register and memory from random values
+    if [[ $assignment == INIT=random:* ]]; then
+      gparams+=(--x-initial unique --x-assign unique)
+      run_args+=(+verilator+rand+reset+2 "+verilator+seed+${assignment#INIT=random:}")
+      continue
+    fi
     gparams+=("-G$assignment")
   done
 fi
@@ -88,7 +95,7 @@ export PYGPI_PYTHON_BIN=$python_bin
 GPI_USERS="$(cocotb-config --libpython);$("$python_bin" -m cocotb_tools.config --pygpi-entry-point)"
 export GPI_USERS
 start=$SECONDS
-timeout --kill-after=10 "$timeout_s" "$model/Vtop" >sim.log 2>&1
+timeout --kill-after=10 "$timeout_s" "$model/Vtop" "${run_args[@]}" >sim.log 2>&1
 rc=$?
 if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
   echo "timeout $timeout_s" >status

@@ -4,10 +4,8 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
-from cocotb_bus.bus import Bus
-from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiLiteReadBus, AxiLiteWriteBus, AxiResp
-from cocotbext.axi.axil_channels import (AxiLiteARBus, AxiLiteAWBus, AxiLiteBBus, AxiLiteRBus,
-                                         AxiLiteWBus)
+from cocotbext.axi import AxiLiteMaster, AxiResp
+from cqenv.registers import axi_lite_bus
 
 # Build under test
 NUM_PORTS = 2
@@ -80,22 +78,6 @@ class Bench:
         self.onu_cfg = {}
         self.slot_delay = (1, 16)
 
-    def axi_bus(self):
-        dut = self.dut
-        outputs = {"awready", "wready", "bresp", "bvalid", "arready", "rdata", "rresp", "rvalid"}
-
-        def channel(bus_class):
-            def port(signal):
-                return ("o_axi_" if signal in outputs else "i_axi_") + signal
-            bus = bus_class.__new__(bus_class)
-            Bus.__init__(bus, dut, None, {signal: port(signal) for signal in bus_class._signals},
-                         optional_signals={signal: port(signal)
-                                           for signal in bus_class._optional_signals})
-            return bus
-
-        return AxiLiteBus(AxiLiteWriteBus(channel(AxiLiteAWBus), channel(AxiLiteWBus),
-                                          channel(AxiLiteBBus)),
-                          AxiLiteReadBus(channel(AxiLiteARBus), channel(AxiLiteRBus)))
 
     async def start(self, init_done=1, master=True):
         dut = self.dut
@@ -113,7 +95,7 @@ class Bench:
             getattr(dut, name).value = 0
         dut.i_rst_n.value = 0
         await Timer(1, "ns")
-        self.master = AxiLiteMaster(self.axi_bus(), dut.i_clk) if master else None
+        self.master = AxiLiteMaster(axi_lite_bus(dut), dut.i_clk) if master else None
         for _ in range(3):
             await RisingEdge(dut.i_clk)
             await ReadOnly()

@@ -27,6 +27,11 @@ class _AxiPorts:
             setattr(self, "axi_" + name, getattr(dut, "i_axi_" + name))
 
 
+def axi_lite_bus(dut):
+    """AXI4-Lite bus of a block with split i_axi_/o_axi_ ports."""
+    return AxiLiteBus.from_prefix(_AxiPorts(dut), "axi")
+
+
 def _contiguous_bytes(strobe):
     lanes = [lane for lane in range(4) if strobe >> lane & 1]
     if not lanes or lanes != list(range(lanes[0], lanes[-1] + 1)):

@@ -8,10 +8,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 from cocotb.utils import get_sim_time
-from cocotb_bus.bus import Bus
-from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiLiteReadBus, AxiLiteWriteBus
-from cocotbext.axi.axil_channels import (AxiLiteARBus, AxiLiteAWBus, AxiLiteBBus, AxiLiteRBus,
-                                         AxiLiteWBus)
+from cocotbext.axi import AxiLiteMaster
+from cqenv.registers import axi_lite_bus
 
 from cqenv import build_params
 from cqenv.invariants import list_violations
@@ -21,7 +19,6 @@ from cqmodel import regs
 CLOCK_PERIOD_PS = 2352
 FRAME_CYCLES = 53125
 COMMAND_CYCLES = 128
-AXI_OUTPUTS = {"awready", "wready", "bresp", "bvalid", "arready", "rdata", "rresp", "rvalid"}
 DRIVEN_INPUTS = ("i_frame_sync", "i_desc_valid", "i_desc_alloc_id", "i_desc_length", "i_desc_idle",
                  "i_desc_header_error", "i_desc_burst_start", "i_desc_burst_end", "i_desc_lost",
                  "i_dbru_valid", "i_dbru_alloc_id", "i_dbru_occupancy", "i_dbru_crc_error")
@@ -83,22 +80,6 @@ class DeadlineBench:
         await Timer(limit * CLOCK_PERIOD_PS, "ps")
         raise TimeoutError(f"watchdog: test still running after {limit} clock cycles")
 
-    # AXI4-Lite master on the split i_axi_/o_axi_ ports
-    def axi_bus(self):
-        dut = self.dut
-
-        def channel(bus_class):
-            def port(signal):
-                return ("o_axi_" if signal in AXI_OUTPUTS else "i_axi_") + signal
-            bus = bus_class.__new__(bus_class)
-            Bus.__init__(bus, dut, None, {signal: port(signal) for signal in bus_class._signals},
-                         optional_signals={signal: port(signal)
-                                           for signal in bus_class._optional_signals})
-            return bus
-
-        return AxiLiteBus(AxiLiteWriteBus(channel(AxiLiteAWBus), channel(AxiLiteWBus),
-                                          channel(AxiLiteBBus)),
-                          AxiLiteReadBus(channel(AxiLiteARBus), channel(AxiLiteRBus)))
 
     async def start(self, watchdog_cycles):
         dut = self.dut
@@ -109,7 +90,7 @@ class DeadlineBench:
         cocotb.start_soon(Clock(dut.i_clk, CLOCK_PERIOD_PS, "ps").start())
         self.watchdog_task = cocotb.start_soon(self.watchdog(watchdog_cycles))
         await self.wait_cycles(4)
-        self.master = AxiLiteMaster(self.axi_bus(), dut.i_clk)
+        self.master = AxiLiteMaster(axi_lite_bus(dut), dut.i_clk)
         self.master.write_if.log.setLevel(logging.WARNING)
         self.master.read_if.log.setLevel(logging.WARNING)
         await self.wait_cycles(8)
