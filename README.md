@@ -87,8 +87,13 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs `make lint`, `make test`, `make elab` and the mutants of the units
-whose tests pass. `make test T=name` runs one row of `dv/tests/tests.tsv`.
+It runs `make lint` (Verilator and slang on every build), `make test` (every
+row of the test registry on the simulator), `make model-check` (the reference
+model's self-tests and the closed-loop settling check), `make elab`
+(synthesis lint with chip rules and no latches), `make formal` (the
+SymbiYosys proofs) and `make mutants` (the deliberate test bugs of the units
+whose tests pass), and ends with one `N passed, N failed` line. It takes
+about 15 minutes on 8 cores. `make test T=name` runs one row of `dv/tests/tests.tsv`.
 `make coverage` runs the same tests under Verilator for line and branch
 coverage and is not part of CI. The tools behind each step are listed in
 `tools/README.rst`.
