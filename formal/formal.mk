@@ -16,7 +16,7 @@ FORMAL_SIM_frame_seq := rtl/cq_pkg.sv rtl/cq_frame_seq.sv
 
 # Build and run one harness testbench, $(1): unit
 define formal_sim
-cd $(SRC_ROOT) && rm -rf $(FORMAL_OUT)/sim.$(1) && verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --top-module cq_$(1)_prop_tb -Mdir $(FORMAL_OUT)/sim.$(1) $(FORMAL_SIM_$(1)) formal/cq_$(1)_prop.sv formal/cq_$(1)_prop_tb.sv && $(FORMAL_OUT)/sim.$(1)/Vcq_$(1)_prop_tb
+cd $(SRC_ROOT) && $(call SIM_PLAIN,$(FORMAL_SIM_$(1)) formal/cq_$(1)_prop.sv formal/cq_$(1)_prop_tb.sv,cq_$(1)_prop_tb)
 endef
 
 .PHONY: formal
