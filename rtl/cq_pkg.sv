@@ -52,6 +52,8 @@ package cq_pkg;
   localparam int QUEUE_DEPTH = 8;
 
   // Derived per-variant figures
+  // These functions run at elaboration only, so they are kept out of coverage.
+  /* verilator coverage_off */
   function automatic int frame_units(input int variant);
     return (variant == VARIANT_GPON) ? 19440 : 38880;
   endfunction
@@ -76,6 +78,7 @@ package cq_pkg;
   function automatic logic [RECIP_W-1:0] recip(input int n);
     return (n == 0) ? '0 : RECIP_W'((1 << RECIP_FRAC) / n);
   endfunction
+  /* verilator coverage_on */
 
   // SLA entry, one per T-CONT and bank
   typedef struct packed {

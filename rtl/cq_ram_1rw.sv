@@ -20,6 +20,8 @@ module cq_ram_1rw #(
   localparam int HALO = 40;
 
   // Macro shapes of the PDK
+  // These functions run at elaboration only, so they are kept out of coverage.
+  /* verilator coverage_off */
   function automatic int shape_depth(input int shape);
     case (shape)
       0: return 64;
@@ -80,6 +82,7 @@ module cq_ram_1rw #(
     end
     return best;
   endfunction
+  /* verilator coverage_on */
 
   logic read_r;
 
