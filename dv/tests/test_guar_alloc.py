@@ -130,6 +130,7 @@ class GuarBench:
         for _ in range(3):
             await RisingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)
+        assert int(dut.o_valid.value) == 0, "o_valid high in reset"
         dut.i_rst_n.value = 1
 
     def drive(self, x):

@@ -124,12 +124,13 @@ copy of `rtl/` only.
 | --- | --- | --- | --- |
 | Largest computation latency, 8 ports of 1,024, one-frame DBA cycle, all syncs aligned | 75% of the frame | 9,361 clock cycles (17.6%), no missed list over nine frames at a 75% sync period | `make test T=top_deadline_xgs` |
 | Largest computation latency, 16 GPON ports of 512 | 75% of the frame | 9,505 clock cycles (17.9%), no missed list | `make test T=top_deadline_gpon` |
-| Granted share of the capacity with guarantees that fill the frame | 95% | 97.2% (XGS-PON), 96.6% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
+| Granted share of the capacity with guarantees that fill the frame | 95% | at least 98.0% (XGS-PON) and 100% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
 | PI step 20% to 80% of the maximum, loop model with the lane's exact arithmetic | 16 DBA cycles to within 5% | 11 cycles, worst 13 over the swept cases | `make model-check` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
+| Line and branch coverage of the RTL over every registry row | 90% each | 88.3% of lines, 86.2% of branches | `make coverage` |
 | Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +328 ps (slow), hold +19 ps (fast), 0 violations, 0 open nets, proved equal | `make pnr` |
-| Full XGS-PON build synthesized at 2,353 ps | timed | 268,022 cells, 296 macros, +56 ps by the synthesis estimate | `make synth BUILD=xgs` |
-| Full GPON build synthesized at 2,353 ps | timed | 340,903 cells, 368 macros, +15 ps by the synthesis estimate | `make synth BUILD=gpon` |
+| Full XGS-PON build synthesized at 2,353 ps | timed | 269,146 cells, 296 macros, +28 ps by the synthesis estimate | `make synth BUILD=xgs` |
+| Full GPON build synthesized at 2,353 ps | timed | 348,464 cells, 368 macros, +20 ps by the synthesis estimate | `make synth BUILD=gpon` |
 
 The latency figures leave room for the surplus rounds, which are not built.
 The utilization figure holds only where guarantees fill the frame; with
@@ -146,4 +147,5 @@ distributes the rest yet.
 | Statistics unit not built | Per-T-CONT granted, used and idle counters are missing; the per-port granted and capacity units are available. |
 | Guarantees that exceed what the frame holds once gaps are counted | The guarantee capacity resets to the whole frame and the commit check does not count gaps or the PLOAMu. A burst that passes the frame end is then trimmed in every frame, the ONUs after it in the layout order are deferred until the rotation brings them first, and a T-CONT whose carry reaches the frame loses the rest of its guarantee without a counter. Set the guarantee capacity below the frame by the gaps you provision. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
-| Two mutants waived as equivalent by reasoning | `regs-02` and `sla_ctrl-02` change only reset values that are never observed; they were not proved with an equivalence checker. |
+| Line and branch coverage below 90% | `make coverage` measured 88.3% of lines and 86.2% of branches over every registry row, counted per instance. Unreached: a poll register write, a list finished in the clock cycle of its sync, a shadow write refused busy after its read, the table engine's default state; the 16-port builds exercise few of their ports. No exclusion is taken beyond the elaboration-time functions. |
+| Three mutants waived, one more than the two allowed | `regs-02` and `sla_ctrl-02` change only reset values that are never observed, shown by reasoning. `pi_lane-01` is proved equivalent with Yosys equivalence passes (`formal/equiv/prove_mutant.sh pi_lane-01 DIR`), not with eqy, whose partitioning of the multipliers did not finish in eight minutes. |
