@@ -128,7 +128,7 @@ copy of `rtl/` only.
 | PI step 20% to 80% of the maximum, loop model with the lane's exact arithmetic | 16 DBA cycles to within 5% | 11 cycles, worst 13 over the swept cases | `make model-check` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over every registry row | 90% each | 88.3% of lines, 86.2% of branches | `make coverage` |
-| Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +328 ps (slow), hold +19 ps (fast), 0 violations, 0 open nets, proved equal | `make pnr` |
+| Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +296 ps (slow), hold +16 ps (fast), 0 violations, 0 open nets, proved equal | `make pnr` |
 | Full XGS-PON build synthesized at 2,353 ps | timed | 269,146 cells, 296 macros, +28 ps by the synthesis estimate | `make synth BUILD=xgs` |
 | Full GPON build synthesized at 2,353 ps | timed | 348,464 cells, 368 macros, +20 ps by the synthesis estimate | `make synth BUILD=gpon` |
 
