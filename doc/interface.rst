@@ -321,11 +321,12 @@ every entry of the closed bank.
 Computation
 -----------
 
-A computation builds one list from its request. It has an estimate pass, a
-burst layout and a placement pass. Every pass over T-CONTs visits all local
-indices of the port in the order ``start, start+1, ... `` modulo
-``TCONTS_PER_PORT``, where ``start`` is the port's guaranteed start pointer
-(reset to 0). The burst layout visits ONUs in the order ``onu_start,
+A computation builds one list from its request. It has an estimate pass, up
+to four surplus rounds, a burst layout and a placement pass. The estimate and
+placement passes visit all local indices of the port in the order ``start,
+start+1, ... `` modulo ``TCONTS_PER_PORT``, where ``start`` is the port's
+guaranteed start pointer (reset to 0). The surplus rounds visit in the same
+way from their tier's own pointer. The burst layout visits ONUs in the order ``onu_start,
 onu_start+1, ...`` modulo ``ONUS_PER_PORT``; ``onu_start`` is reset to 0 and
 advances by one at the end of every computation of the port.
 
@@ -356,7 +357,7 @@ Estimate pass
 For each T-CONT in visiting order:
 
 1. If its active SLA entry is not active, its state valid bit is cleared and
-   nothing else happens.
+   nothing else happens. It is not hungry in either surplus tier.
 2. If it is active and its state is not valid, the state is initialized:
    ``integral = lo << 8``, ``demand = lo``, every other field zero, valid
    set.
@@ -366,21 +367,46 @@ For each T-CONT in visiting order:
    ``fixed_size`` and the countdown is reloaded with ``fixed_interval``
    (the interval minus one); if not, the fixed grant is 0 and the countdown
    drops by one.
-5. Guaranteed total ``T = fixed grant + min(As, demand) + carry``. The grant
-   is ``g = min(T, FRAME - GMAX - PLOAMU)``, where ``GMAX`` is the largest of
-   the port's four profile gaps (the cap is 0 if the gap exceeds ``FRAME -
-   PLOAMU``).
-6. If ``g > 0`` it needs ``r = ceil(g / SPLIT)`` records (1 to 3). If at
+5. Poll: polling is on when the port's poll size ``Ps`` and poll interval
+   ``Pi`` are both above 0. If polling is on and ``demand < Ps``, a poll is
+   due when ``poll_countdown = 0``, which then becomes ``Pi - 1``; otherwise
+   ``poll_countdown`` drops by one and no poll is due. If polling is off or
+   ``demand >= Ps``, ``poll_countdown = 0`` and no poll is due.
+6. Guaranteed total ``T = fixed grant + min(As, demand) + carry``, and
+   ``T = max(T, Ps)`` when a poll is due. The grant is ``g = min(T, FRAME -
+   GMAX - PLOAMU)``, where ``GMAX`` is the largest of the port's four profile
+   gaps (the cap is 0 if the gap exceeds ``FRAME - PLOAMU``).
+7. If ``g > 0`` it needs ``r = ceil(g / SPLIT)`` records (1 to 3). If at
    least ``r`` of the guaranteed record budget are left, it takes them, its
    ONU is marked as holding records, ``carry = min(T - g, FRAME)``, and
    ``last_grant = g``. If not, it takes none, ``carry = min(T, FRAME)``,
    ``last_grant = 0``, and it is refused. The budget starts at ``max(512 -
-   SURPLUS_RESERVE, 0)`` and each taking lowers it by ``r``.
-7. The closed observation entry is cleared when the request opens a DBA
+   SURPLUS_RESERVE, 0)`` and each taking lowers it by ``r``. The units that
+   the ``min`` with ``FRAME`` removes from the carry are dropped guaranteed
+   units (see Guarantee drops).
+8. Surplus need: ``need = min(max(demand - lo, 0) + unserved, 65535)``, split
+   into the non-assured residual ``Lna = min(nonassured, need)`` and the
+   best-effort residual ``Lbe = need - Lna``. The T-CONT is hungry in a tier
+   when that residual and its weight are both above 0. A T-CONT that is not
+   hungry in a tier has that tier's deficit cleared. The hungry weights
+   ``Wna`` and ``Wbe`` are the sums of the weights of the T-CONTs hungry in
+   each tier.
+9. The closed observation entry is cleared when the request opens a DBA
    cycle.
 
-At the end of the pass the start pointer moves to the first refused T-CONT
-in visiting order and stays where it was if none was refused.
+At the end of the pass the guaranteed start pointer moves to the first
+refused T-CONT in visiting order and stays where it was if none was refused.
+
+Each T-CONT leaves the pass with its grant ``Gt`` (``g`` if it took
+records, else 0) and record count ``Rt`` (``r`` or 0). The port leaves it
+with the capacity for surplus
+
+``C = max(FRAME - spill - (quiet_end - quiet_start) - OH - sum(g), 0)``
+
+where ``OH`` is the sum of ``gap[profile] + (PLOAMU if the PLOAM request is
+set)`` over the ONUs marked as holding records and ``sum(g)`` is over the
+T-CONTs that took records, and with the free records ``Fr = 512 - (records
+taken)``.
 
 PI update
 ~~~~~~~~~
@@ -407,12 +433,69 @@ idle``, and the closed bank its frame count ``c``.
 The integral is U16.8 in 24 bits and the demand is in units per frame. Both
 always lie inside ``[lo, hi]`` (the integral scaled by 256).
 
+Surplus rounds
+~~~~~~~~~~~~~~
+
+The surplus rounds share out ``C`` between the estimate pass and the burst
+layout. There are four rounds, in this order: the non-assured first round
+(NA1), the non-assured later round (NA2), the best-effort first round (BE1)
+and the best-effort later round (BE2). In the non-assured rounds ``L`` is a
+T-CONT's ``Lna`` and ``D`` its ``deficit_na``, in the best-effort rounds
+``Lbe`` and ``deficit_be``. ``C`` and ``Fr`` carry from round to round.
+
+A round runs when ``C > 0`` at its start and its hungry weight ``W`` is above
+0. ``W`` is ``Wna`` for NA1 and ``Wbe`` for BE1, both from the estimate pass,
+and for NA2 and BE2 it is summed by NA1 and BE1. A round that does not run
+changes nothing. A running round has the quantum ``q = floor(C x 256 / W)``,
+with ``C`` at the start of the round, and visits every T-CONT of the port in
+the order ``start, start+1, ...`` from its tier's start pointer (reset to 0).
+Each tier has its own pointer, and the guaranteed pointer is separate from
+both.
+
+Deficits are signed S15.8 (24 bits, in 1/256 units) and every update of one
+saturates to ``[-2^23, 2^23 - 1]``. ``sat(x)`` below is that saturation.
+``MAXG = 3 x SPLIT`` is the largest grant of one T-CONT, and ``charge(o)`` is
+0 if ONU ``o`` holds records (from the estimate pass or an earlier taking in
+this computation) and ``gap[profile] + (PLOAMU if the PLOAM request is
+set)`` otherwise.
+
+In a first round (NA1, BE1), each T-CONT that is hungry in the tier (``L >
+0``, weight ``w > 0``, active) is handled as follows; others are passed over.
+
+1. Credit ``c = D + q x w`` (signed, 1/256 units) and ``want = min(max(c, 0)
+   >> 8, L, MAXG - Gt)``.
+2. ``extra = ceil((Gt + want) / SPLIT) - Rt``, the records it needs beyond
+   those it holds.
+3. If ``want = 0``, ``given = 0``. Otherwise, if ``extra <= Fr`` and ``C >
+   charge(onu)``, it takes: ``given = min(want, C - charge(onu))``, ``C = C -
+   charge(onu) - given``, ``Fr = Fr - extra``, and its ONU holds records.
+   Otherwise, if ``Rt > 0``, ``given = min(want, Rt x SPLIT - Gt, C)`` and
+   ``C = C - given``. Otherwise ``given = 0`` and it is refused a record.
+4. ``Gt = Gt + given``, ``Rt = ceil(Gt / SPLIT)``, ``L = L - given``, and
+   ``D = 0`` if ``L = 0``, else ``D = sat(c - given x 256)``.
+5. It is unmet when ``given < want``. At the end of the round the tier's
+   start pointer moves to the first unmet T-CONT in the round's visiting
+   order and stays where it was if none was unmet.
+6. If afterwards ``Rt > 0``, ``L > 0`` and ``Gt < Rt x SPLIT``, its weight
+   is added to the ``W`` of the tier's later round.
+
+In a later round (NA2, BE2), each active T-CONT with ``w > 0``, ``Rt > 0``,
+``L > 0`` and ``Gt < Rt x SPLIT`` gets ``given = min((q x w) >> 8, L, Rt x
+SPLIT - Gt, C)``, then ``C = C - given``, ``Gt = Gt + given``, ``L = L -
+given``, and ``D = 0`` if ``L = 0``, else ``D = sat(D - given x 256)``. A
+later round moves no pointer. What it gives beyond a T-CONT's credit is
+booked as debt, a negative deficit that lowers its credit in later
+computations.
+
+Each T-CONT leaves the rounds with ``Gt``, ``Rt``, its two deficits, and the
+surplus it was given in each tier, ``Sna`` and ``Sbe``.
+
 Burst layout
 ~~~~~~~~~~~~
 
 Each ONU that holds records has a burst length ``B = gap[profile] + (sum of
-its T-CONTs' g) + (PLOAMU if its PLOAM request is set)`` and a record count
-(sum of its T-CONTs' ``r``). The quiet region of the frame is ``[0, spill)``
+its T-CONTs' Gt) + (PLOAMU if its PLOAM request is set)`` and a record count
+(sum of its T-CONTs' ``Rt``). The quiet region of the frame is ``[0, spill)``
 and ``[quiet_start, quiet_end)`` from the request. The cursor starts at
 ``spill`` and the records used at 0. For each ONU in layout order that holds
 records:
@@ -431,15 +514,20 @@ Placement pass
 ~~~~~~~~~~~~~~
 
 The placement pass visits T-CONTs in the same order as the estimate pass.
-Each T-CONT that took records in the estimate pass:
+Each T-CONT with ``Rt > 0``:
 
-* Its placed grant is ``p = min(g, E - cursor - P1)``, where ``cursor`` is
+* Its placed grant is ``p = min(Gt, E - cursor - P1)``, where ``cursor`` is
   the ONU's cursor, which starts at the burst start plus the gap, and ``P1``
   is ``PLOAMU`` for the first T-CONT placed in a burst of an ONU with a PLOAM
   request and 0 otherwise. ``p`` is 0 when the ONU's burst was deferred or
-  when nothing fits. Then ``carry = min(carry + g - p, FRAME)`` and
-  ``last_grant = p``. The first T-CONT of a placed burst always gets ``p >
-  0``, and ``p = g`` unless the burst was trimmed.
+  when nothing fits. The first T-CONT of a placed burst always gets ``p >
+  0``, and ``p = Gt`` unless the burst was trimmed.
+* The shortfall ``Gt - p`` comes out of the surplus first: ``Ls = min(Gt -
+  p, Sna + Sbe)``, of which ``Lbe = min(Ls, Sbe)`` returns to
+  ``deficit_be = sat(deficit_be + Lbe x 256)`` and ``Ls - Lbe`` to
+  ``deficit_na`` in the same way. The rest goes to the carry, ``carry =
+  min(carry + (Gt - p - Ls), FRAME)``, and the units that this ``min``
+  removes are dropped guaranteed units. ``last_grant = p``.
 * A T-CONT with ``p > 0`` gets ``ceil(p / SPLIT)`` records at the ONU's next
   record slots and the ONU's cursor. All records but the last have size
   ``SPLIT`` and the last the rest of ``p``. The first record of the burst
@@ -449,6 +537,14 @@ Each T-CONT that took records in the estimate pass:
   DBRu flag set. Every record carries the ONU's profile index. The cursor
   advances by each record's size.
 
+For every active T-CONT the pass also writes the deficits it left the
+surplus rounds with (after the returns above) and ``unserved``, which is
+``need`` if the T-CONT was hungry in a tier and ends the rounds with ``Rt =
+0``, and 0 otherwise. A T-CONT refused a record thus finds its unserved
+demand in its next residual. Each frame adds at most ``demand - lo <=
+maximum`` to it, so it stays within the maximum times the frames since the
+T-CONT's last grant.
+
 The record count of the list is the sum of the placed records. A trimmed burst
 keeps the record slots of its whole count and the slots it leaves unused are
 not streamed. It ends at the frame end, so the unused slots are always the
@@ -457,6 +553,15 @@ last ones.
 ``FRAME - spill - (quiet_end - quiet_start) - (sum of the gaps of ONUs
 holding records)``. The gap of an ONU whose burst was deferred still counts,
 because the capacity is fixed before the layout.
+
+Guarantee drops
+~~~~~~~~~~~~~~~
+
+A guaranteed grant that cannot be placed waits in the carry, which is capped
+at ``FRAME``. The units that the cap removes, in the estimate pass and in the
+placement pass, are summed per computation. When the sum is above 0 at the
+end of the computation, ``GUARANTEE_DROPS`` adds it and
+``IRQ.GUARANTEE_DROP`` is set, whether or not the list is sent in time.
 
 Quiet windows
 ~~~~~~~~~~~~~
@@ -565,7 +670,7 @@ and ``late`` bits.
      - IRQ_STATUS
      - W1C
      - [0] MISS, [1] OVERRUN, [2] FIFO_OVERFLOW, [3] COMMIT_REFUSED,
-       [4] ASSURED_SCALED, [5] QUIET_LATE
+       [4] ASSURED_SCALED, [5] QUIET_LATE, [6] GUARANTEE_DROP
    * - 0x014
      - IRQ_ENABLE
      - RW
@@ -603,6 +708,10 @@ and ``late`` bits.
      - COMMIT_SCALED
      - RO
      - [15:0] result of each port's last check
+   * - 0x050 to 0x05C
+     - TBL_DATA4 to TBL_DATA7
+     - RW
+     - entry bits 159:128 to 255:224
 
 Per-port parameter registers lie at ``0x100 + 0x40 x p``. They take effect at
 the next sync of the port, through the request snapshot.
@@ -711,6 +820,9 @@ are read-only except ``LATENCY_MAX``, which a write clears.
    * - 0x34
      - FRAME_NUMBER
      - [15:0] frame counter
+   * - 0x38
+     - GUARANTEE_DROPS
+     - dropped guaranteed units (see Guarantee drops)
 
 Interrupt status bits are set by their event (MISS, OVERRUN and
 FIFO_OVERFLOW by any port) and cleared by writing one.
@@ -718,10 +830,10 @@ FIFO_OVERFLOW by any port) and cleared by writing one.
 Indirect tables
 ---------------
 
-You reach a table entry by writing its data to ``TBL_DATA0..3`` (for a
+You reach a table entry by writing its data to ``TBL_DATA0..7`` (for a
 write) and then ``TBL_CMD``. ``TBL_STATUS.busy`` is high until the command
 has finished, then the result code tells the outcome and a read leaves the
-entry in ``TBL_DATA0..3``, zero-extended. Writes to ``TBL_DATA0..3`` while a
+entry in ``TBL_DATA0..7``, zero-extended. Writes to ``TBL_DATA0..7`` while a
 command runs are ignored. When several results apply, the first of init
 busy, bad command, fixed size above the limit and commit window busy is
 given. A command takes at most 128 clock cycles.
@@ -827,20 +939,28 @@ The SLA entry is the packed record below, bit 0 in ``TBL_DATA0[0]``.
      - DBRu age
    * - 23:20
      - DBRu sequence
-   * - 43:24
-     - best-effort deficit, signed
-   * - 63:44
-     - non-assured deficit, signed
-   * - 79:64
+   * - 47:24
+     - best-effort deficit, signed S15.8
+   * - 71:48
+     - non-assured deficit, signed S15.8
+   * - 87:72
      - carry
-   * - 82:80
+   * - 90:88
      - fixed countdown
-   * - 98:83
+   * - 106:91
      - demand
-   * - 122:99
+   * - 130:107
      - integral, U16.8
-   * - 123
+   * - 131
      - valid
+   * - 147:132
+     - unserved
+   * - 155:148
+     - poll countdown
+   * - 179:156
+     - remaining reported occupancy, in units
+   * - 199:180
+     - units granted in the running DBA cycle
 
 The alloc-ID map of a port holds two halves of ``TCONTS_PER_PORT / 4``
 four-way buckets and an 8-entry stash. An insert goes to the emptier of the
@@ -899,19 +1019,10 @@ Known limits
 ------------
 
 These parts are specified by the architecture and are not built yet:
-DBRu intake and status-reporting demand, the surplus allocator and poll
-grants, and statistics. Grants are therefore the fixed and assured figures
-and the carry. ``CRC_ERRORS`` stays zero.
+DBRu intake and status-reporting demand, and statistics. Every T-CONT is
+estimated as non-reporting and ``CRC_ERRORS`` stays zero.
 
-The following rules bind those parts when they are built:
-
-* Each surplus tier keeps its own start pointer per port, moved only by
-  refusals of records or unmet credit in that tier. The guaranteed pointer
-  above moves only by refusals in the estimate pass.
-* A T-CONT refused a surplus record adds that frame's unserved demand to its
-  next residual, bounded by its maximum times the frames since its last
-  grant, and keeps its deficit until that residual is met.
-* A status-reporting T-CONT keeps its remaining occupancy in its state,
-  lowers it by each frame's grant, and takes every frame's demand from what
-  remains, so a multi-frame DBA cycle does not grant one report again in
-  every frame.
+A status-reporting T-CONT will keep its remaining occupancy in its state,
+lower it by each frame's grant, and take every frame's demand from what
+remains, so a multi-frame DBA cycle does not grant one report again in every
+frame.

@@ -39,7 +39,22 @@ package cq_pkg;
   localparam int RECIP_FRAC = 16;
   localparam int SCALE_W = 17;
   localparam int SCALE_FRAC = 16;
-  localparam int DEFICIT_W = 20;
+  localparam int DEFICIT_W = 24;
+  localparam int DEFICIT_FRAC = 8;
+
+  // Surplus formats
+  localparam int WEIGHT_W = 8;
+  localparam int WEIGHT_SUM_W = 18;
+  localparam int QUANTUM_W = 24;
+  localparam int QUANTUM_FRAC = 8;
+
+  // Further T-CONT state fields
+  localparam int POLL_W = 8;
+  localparam int OCCUPANCY_W = 24;
+  localparam int CYCLE_UNITS_W = 20;
+
+  // Indirect table entry, TBL_DATA0 to TBL_DATA7
+  localparam int TABLE_DATA_W = 256;
 
   // Fixed latencies between units
   localparam int RAM_LATENCY = 2;
@@ -98,6 +113,10 @@ package cq_pkg;
 
   // T-CONT state, one per T-CONT
   typedef struct packed {
+    logic [CYCLE_UNITS_W-1:0]    cycle_granted;
+    logic [OCCUPANCY_W-1:0]      remaining;
+    logic [POLL_W-1:0]           poll_countdown;
+    logic [UNIT_W-1:0]           unserved;
     logic                        valid;
     logic [INTEGRAL_W-1:0]       integral;
     logic [UNIT_W-1:0]           demand;
