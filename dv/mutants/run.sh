@@ -196,6 +196,7 @@ passed=0
 failed=0
 killed=0
 waived=0
+proved=0
 results=$out/results.tsv
 : >"$results"
 for id in "${ids[@]}"; do
@@ -214,6 +215,17 @@ for id in "${ids[@]}"; do
         waived=$((waived + 1))
         passed=$((passed + 1))
         echo "WAIVED   $id $where: $status"
+      elif [[ $status == equivalent* ]]; then
+        # Repeat the equivalence proof; a proof that does not finish counts as a survivor
+        if "$repo_root/formal/equiv/prove_mutant.sh" "$id" "$out/$id/equiv" 2>&1 |
+          grep -q 'Equivalence successfully proven'; then
+          proved=$((proved + 1))
+          passed=$((passed + 1))
+          echo "EQUIV    $id $where: proved equivalent"
+        else
+          failed=$((failed + 1))
+          echo "SURVIVED $id $where: equivalence proof failed ($out/$id/equiv)"
+        fi
       else
         failed=$((failed + 1))
         echo "SURVIVED $id $where"
@@ -225,6 +237,6 @@ for id in "${ids[@]}"; do
       ;;
   esac
 done
-echo "mutants: $killed killed, $waived waived survivors, $((failed)) not killed (results in $results)"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived survivors, $failed not killed (results in $results)"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]
