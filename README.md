@@ -116,7 +116,11 @@ observation store loses and duplicates nothing, that the packer's bursts stay
 inside the frame, outside the quiet region and apart, and that the frame
 sequencer serves requests oldest first (`make formal`, `formal/README.rst`).
 The mutants in `dv/mutants/mutants.tsv` are deliberate test bugs, applied to a
-copy of `rtl/` only.
+copy of `rtl/` only. Two survivors are waived by reasoning, because they change
+only reset values that are never observed (`regs-02`, `sla_ctrl-02`). The
+survivor `pi_lane-01` is proved equivalent again in every `make mutants` run
+with the Yosys equivalence passes (`formal/equiv/prove_mutant.sh`), because
+eqy's partitioning of the lane's multipliers did not finish in eight minutes.
 
 ## Measured results
 
@@ -148,4 +152,3 @@ distributes the rest yet.
 | Guarantees that exceed what the frame holds once gaps are counted | The guarantee capacity resets to the whole frame and the commit check does not count gaps or the PLOAMu. A burst that passes the frame end is then trimmed in every frame, the ONUs after it in the layout order are deferred until the rotation brings them first, and a T-CONT whose carry reaches the frame loses the rest of its guarantee without a counter. Set the guarantee capacity below the frame by the gaps you provision. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | Line and branch coverage below 90% | `make coverage` measured 88.3% of lines and 86.2% of branches over every registry row, counted per instance. Unreached: a poll register write, a list finished in the clock cycle of its sync, a shadow write refused busy after its read, the table engine's default state; the 16-port builds exercise few of their ports. No exclusion is taken beyond the elaboration-time functions. |
-| Two mutants waived by reasoning | `regs-02` and `sla_ctrl-02` change only reset values that are never observed. A third survivor, `pi_lane-01`, is not waived: every `make mutants` run proves it equivalent again with the Yosys equivalence passes (`formal/equiv/prove_mutant.sh`), because eqy's partitioning of the multipliers did not finish in eight minutes. |
