@@ -40,6 +40,7 @@ module cq_regs
     input logic [1:0][PORT_W-1:0] i_list_port,
     input logic [1:0][31:0] i_list_granted,
     input logic [1:0][31:0] i_list_capacity,
+    input logic [1:0][31:0] i_list_dropped,
     input logic [NUM_PORTS-1:0] i_latency_valid,
     input logic [NUM_PORTS-1:0][31:0] i_latency,
     input logic [NUM_PORTS-1:0][FRAME_NUM_W-1:0] i_frame_number,
@@ -67,9 +68,9 @@ module cq_regs
     output cq_slot_op_e [1:0]                                                      o_slot_op,
     output logic        [1:0]                                                      o_slot_shadow,
     output logic        [1:0][$clog2(NUM_PORTS / 2) + $clog2(TCONTS_PER_PORT)-1:0] o_slot_index,
-    output logic        [1:0][                                              127:0] o_slot_wdata,
+    output logic        [1:0][                                       TABLE_DATA_W-1:0] o_slot_wdata,
     input  logic        [1:0]                                                      i_slot_done,
-    input  logic        [1:0][                                              127:0] i_slot_rdata,
+    input  logic        [1:0][                                       TABLE_DATA_W-1:0] i_slot_rdata,
 
     output logic           [ NUM_PORTS-1:0]              o_map_req,
     output cq_map_op_e                                   o_map_op,
@@ -93,15 +94,19 @@ ONUS_PER_PORT
     output logic [PORT_W-1:0] o_sum_port,
     output logic [UNIT_W-1:0] o_sum_sub_fixed,
     output logic [UNIT_W-1:0] o_sum_sub_assured,
+    output logic [ ONU_W-1:0] o_sum_sub_onu,
+    output logic              o_sum_sub_guaranteed,
     output logic [UNIT_W-1:0] o_sum_add_fixed,
-    output logic [UNIT_W-1:0] o_sum_add_assured
+    output logic [UNIT_W-1:0] o_sum_add_assured,
+    output logic [ ONU_W-1:0] o_sum_add_onu,
+    output logic              o_sum_add_guaranteed
 );
 
   localparam int PPE = NUM_PORTS / 2;
   localparam int FRAME = frame_units(VARIANT);
-  localparam int IRQ_W = 6;
+  localparam int IRQ_W = 7;
   localparam int WORDS_PER_BLOCK = 16;
-  localparam int DATA_WORDS = 4;
+  localparam int DATA_WORDS = TABLE_DATA_W / 32;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -117,10 +122,13 @@ ONUS_PER_PORT
   localparam logic [5:0] WORD_TBL_STATUS = 6'd9;
   localparam logic [5:0] WORD_TBL_DATA0 = 6'd12;
   localparam logic [5:0] WORD_TBL_DATA3 = 6'd15;
+  localparam int DATA_INDEX_W = $clog2(DATA_WORDS);
   localparam logic [5:0] WORD_COMMIT = 6'd16;
   localparam logic [5:0] WORD_COMMIT_PENDING = 6'd17;
   localparam logic [5:0] WORD_COMMIT_REFUSED = 6'd18;
   localparam logic [5:0] WORD_COMMIT_SCALED = 6'd19;
+  localparam logic [5:0] WORD_TBL_DATA4 = 6'd20;
+  localparam logic [5:0] WORD_TBL_DATA7 = 6'd23;
 
   // Per-port parameter words
   localparam logic [3:0] PARAM_PORT_CTRL = 4'd0;
@@ -136,7 +144,7 @@ ONUS_PER_PORT
 
   // Per-port counter words
   localparam logic [3:0] COUNTER_LATENCY_MAX = 4'd9;
-  localparam logic [3:0] COUNTER_FRAME_NUMBER = 4'd13;
+  localparam logic [3:0] COUNTER_GUARANTEE_DROPS = 4'd14;
 
   // Reset values
   localparam logic [31:0] ID_VALUE = 32'h4351_0001;
@@ -174,7 +182,7 @@ ONUS_PER_PORT
       result.word = address[7:2];
       result.mapped = (address[7:2] <= WORD_OVERFLOW_STICKY) || (address[7:2] == WORD_TBL_CMD) ||
           (address[7:2] == WORD_TBL_STATUS) ||
-          ((address[7:2] >= WORD_TBL_DATA0) && (address[7:2] <= WORD_COMMIT_SCALED));
+          ((address[7:2] >= WORD_TBL_DATA0) && (address[7:2] <= WORD_TBL_DATA7));
     end else if (!address[11] && param_slot >= 5'd4 && param_slot < 5'd20) begin
       result.in_param = 1'b1;
       result.port = param_port[PORT_W-1:0];
@@ -184,9 +192,21 @@ ONUS_PER_PORT
       result.in_counter = 1'b1;
       result.port = counter_port[PORT_W-1:0];
       result.word = {2'b00, offset};
-      result.mapped = (counter_port < 5'(NUM_PORTS)) && (offset <= COUNTER_FRAME_NUMBER);
+      result.mapped = (counter_port < 5'(NUM_PORTS)) && (offset <= COUNTER_GUARANTEE_DROPS);
     end
     return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Find the table data word, TBL_DATA0..3 then TBL_DATA4..7
+  function automatic logic is_data_word(input logic [5:0] word);
+    return ((word >= WORD_TBL_DATA0) && (word <= WORD_TBL_DATA3)) ||
+        ((word >= WORD_TBL_DATA4) && (word <= WORD_TBL_DATA7));
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [DATA_INDEX_W-1:0] data_index(input logic [5:0] word);
+    return {word[4], word[1:0]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -243,7 +263,22 @@ ONUS_PER_PORT
   logic engine_busy;
   logic [3:0] engine_result;
   logic engine_data_we;
-  logic [127:0] engine_data;
+  logic [TABLE_DATA_W-1:0] engine_data;
+  logic write_data_word;
+  logic [DATA_INDEX_W-1:0] write_data_index;
+  logic read_data_word;
+  logic [DATA_INDEX_W-1:0] read_data_index;
+
+  // List figures, registered on the way in
+  logic [1:0] deferred_valid_r;
+  logic [1:0][PORT_W-1:0] deferred_port_r;
+  logic [1:0][COUNT_W-1:0] deferred_count_r;
+  logic [1:0] list_done_r;
+  logic [1:0][PORT_W-1:0] list_port_r;
+  logic [1:0][31:0] list_granted_r;
+  logic [1:0][31:0] list_capacity_r;
+  logic [1:0][31:0] list_dropped_r;
+  logic [1:0] drop_any;
 
   // Per-port parameters
   logic [NUM_PORTS-1:0] enable_r;
@@ -273,6 +308,9 @@ ONUS_PER_PORT
   logic [NUM_PORTS-1:0][31:0] latency_max_r;
   logic [NUM_PORTS-1:0][31:0] granted_units_r;
   logic [NUM_PORTS-1:0][31:0] capacity_units_r;
+  logic [NUM_PORTS-1:0][31:0] guarantee_drops_r;
+  logic [NUM_PORTS-1:0] latency_clear_r;
+  logic [NUM_PORTS-1:0] latency_kept_r;
 
   // Read views, padded to the full port count and block size
   logic [MAX_PORTS-1:0][WORDS_PER_BLOCK-1:0][31:0] param_view;
@@ -394,6 +432,9 @@ ONUS_PER_PORT
   end
 
   // Select the read word
+  assign read_data_word  = is_data_word(read_decode.word);
+  assign read_data_index = data_index(read_decode.word);
+
   always_comb begin
     read_value = '0;
     if (read_decode.in_global) begin
@@ -410,8 +451,8 @@ ONUS_PER_PORT
         WORD_COMMIT_REFUSED: read_value = 32'(refused_view);
         WORD_COMMIT_SCALED: read_value = 32'(scaled_view);
         default: begin
-          if (read_decode.word >= WORD_TBL_DATA0 && read_decode.word <= WORD_TBL_DATA3) begin
-            read_value = tbl_data_r[read_decode.word[1:0]];
+          if (read_data_word) begin
+            read_value = tbl_data_r[read_data_index];
           end
         end
       endcase
@@ -432,8 +473,40 @@ ONUS_PER_PORT
     end
   end
 
+  // Register the list figures of both engines
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deferred_valid_r <= '0;
+      list_done_r <= '0;
+    end else begin
+      deferred_valid_r <= i_deferred_valid;
+      list_done_r <= i_list_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    deferred_port_r <= i_deferred_port;
+    deferred_count_r <= i_deferred_count;
+    list_port_r <= i_list_port;
+    list_granted_r <= i_list_granted;
+    list_capacity_r <= i_list_capacity;
+    list_dropped_r <= i_list_dropped;
+  end
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      drop_any[e] = list_done_r[e] && (list_dropped_r[e] != '0);
+    end
+  end
+
   assign irq_set = {
-    |quiet_late_any, i_irq_scaled, i_irq_refused, |fifo_overflow_any, |overrun_any, |miss_any
+    |drop_any,
+    |quiet_late_any,
+    i_irq_scaled,
+    i_irq_refused,
+    |fifo_overflow_any,
+    |overrun_any,
+    |miss_any
   };
 
   always_ff @(posedge i_clk) begin
@@ -464,6 +537,9 @@ ONUS_PER_PORT
   assign o_commit_ports = write_bits[NUM_PORTS-1:0];
 
   // Start a table command, or flag one written while busy
+  assign write_data_word  = is_data_word(write_decode.word);
+  assign write_data_index = data_index(write_decode.word);
+
   assign cmd_valid = write_global & (write_decode.word == WORD_TBL_CMD) & ~engine_busy;
 
   always_ff @(posedge i_clk) begin
@@ -480,10 +556,8 @@ ONUS_PER_PORT
       // Hold the data words while a command runs
       if (engine_data_we) begin
         tbl_data_r <= engine_data;
-      end else if (write_global && !engine_busy && write_decode.word >= WORD_TBL_DATA0 &&
-                   write_decode.word <= WORD_TBL_DATA3) begin
-        tbl_data_r[write_decode.word[1:0]] <= (tbl_data_r[write_decode.word[1:0]] & ~write_mask) |
-            write_bits;
+      end else if (write_global && !engine_busy && write_data_word) begin
+        tbl_data_r[write_data_index] <= (tbl_data_r[write_data_index] & ~write_mask) | write_bits;
       end
     end
   end
@@ -531,8 +605,12 @@ ONUS_PER_PORT
       .o_sum_port       (o_sum_port),
       .o_sum_sub_fixed  (o_sum_sub_fixed),
       .o_sum_sub_assured(o_sum_sub_assured),
+      .o_sum_sub_onu       (o_sum_sub_onu),
+      .o_sum_sub_guaranteed(o_sum_sub_guaranteed),
       .o_sum_add_fixed  (o_sum_add_fixed),
-      .o_sum_add_assured(o_sum_add_assured)
+      .o_sum_add_assured(o_sum_add_assured),
+      .o_sum_add_onu       (o_sum_add_onu),
+      .o_sum_add_guaranteed(o_sum_add_guaranteed)
   );
 
   // Per-port registers and counters
@@ -545,6 +623,7 @@ ONUS_PER_PORT
     logic list_hit;
     logic [1:0] miss_count;
     logic [31:0] latency_max_base;
+    logic latency_clear;
 
     assign param_merged = (param_view[p][write_decode.word[3:0]] & ~write_mask) | write_bits;
     assign arm = write_param[p] && (write_decode.word[3:0] == PARAM_QUIET_WINDOW);
@@ -601,13 +680,29 @@ ONUS_PER_PORT
     end
 
     // Count events and take list figures
-    assign deferred_hit = i_deferred_valid[ENGINE] && (i_deferred_port[ENGINE] == PORT_W'(p));
-    assign list_hit = i_list_done[ENGINE] && (i_list_port[ENGINE] == PORT_W'(p));
+    assign deferred_hit = deferred_valid_r[ENGINE] && (deferred_port_r[ENGINE] == PORT_W'(p));
+    assign list_hit = list_done_r[ENGINE] && (list_port_r[ENGINE] == PORT_W'(p));
     assign miss_count = {1'b0, i_events[p].miss} + {1'b0, i_replaced[p]};
 
-    // A latency arriving with the clearing write is kept
-    assign latency_max_base = (write_counter[p] && write_decode.word[3:0] == COUNTER_LATENCY_MAX) ?
-        '0 : latency_max_r[p];
+    // Clear LATENCY_MAX one clock cycle after the write, keeping a latency that came with it
+    assign latency_clear = write_counter[p] && (write_decode.word[3:0] == COUNTER_LATENCY_MAX);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        latency_clear_r[p] <= 1'b0;
+        latency_kept_r[p]  <= 1'b0;
+      end else begin
+        latency_clear_r[p] <= latency_clear;
+        latency_kept_r[p]  <= i_latency_valid[p];
+      end
+    end
+
+    always_comb begin
+      latency_max_base = latency_max_r[p];
+      if (latency_clear_r[p]) begin
+        latency_max_base = latency_kept_r[p] ? latency_last_r[p] : '0;
+      end
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -623,6 +718,7 @@ ONUS_PER_PORT
         latency_max_r[p] <= '0;
         granted_units_r[p] <= '0;
         capacity_units_r[p] <= '0;
+        guarantee_drops_r[p] <= '0;
       end else begin
         misses_r[p] <= misses_r[p] + 32'(miss_count);
         overruns_r[p] <= overruns_r[p] + 32'(i_events[p].overrun);
@@ -632,7 +728,7 @@ ONUS_PER_PORT
         lost_bursts_r[p] <= lost_bursts_r[p] + 32'(i_events[p].lost_burst);
         crc_errors_r[p] <= crc_errors_r[p] + 32'(i_events[p].crc_error);
         if (deferred_hit) begin
-          deferred_bursts_r[p] <= deferred_bursts_r[p] + 32'(i_deferred_count[ENGINE]);
+          deferred_bursts_r[p] <= deferred_bursts_r[p] + 32'(deferred_count_r[ENGINE]);
         end
         latency_max_r[p] <= latency_max_base;
         if (i_latency_valid[p]) begin
@@ -642,8 +738,9 @@ ONUS_PER_PORT
           end
         end
         if (list_hit) begin
-          granted_units_r[p]  <= i_list_granted[ENGINE];
-          capacity_units_r[p] <= i_list_capacity[ENGINE];
+          granted_units_r[p] <= list_granted_r[ENGINE];
+          capacity_units_r[p] <= list_capacity_r[ENGINE];
+          guarantee_drops_r[p] <= guarantee_drops_r[p] + list_dropped_r[ENGINE];
         end
       end
     end
@@ -681,6 +778,7 @@ ONUS_PER_PORT
       counter_view[p][11] = capacity_units_r[p];
       counter_view[p][12] = 32'(i_assured_scale[p]);
       counter_view[p][13] = 32'(i_frame_number[p]);
+      counter_view[p][14] = guarantee_drops_r[p];
     end
 
     // Drive the parameters

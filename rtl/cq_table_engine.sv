@@ -17,11 +17,11 @@ module cq_table_engine
     input  logic [        1:0] i_cmd_op,
     input  logic [ PORT_W-1:0] i_cmd_port,
     input  logic [LOCAL_W-1:0] i_cmd_index,
-    input  logic [      127:0] i_data,
-    output logic               o_busy,
-    output logic [        3:0] o_result,
-    output logic               o_data_we,
-    output logic [      127:0] o_data,
+    input  logic [TABLE_DATA_W-1:0] i_data,
+    output logic                    o_busy,
+    output logic [             3:0] o_result,
+    output logic                    o_data_we,
+    output logic [TABLE_DATA_W-1:0] o_data,
 
     input logic [NUM_PORTS-1:0] i_shadow_busy,
 
@@ -29,9 +29,9 @@ module cq_table_engine
     output cq_slot_op_e [1:0]                                                      o_slot_op,
     output logic        [1:0]                                                      o_slot_shadow,
     output logic        [1:0][$clog2(NUM_PORTS / 2) + $clog2(TCONTS_PER_PORT)-1:0] o_slot_index,
-    output logic        [1:0][                                              127:0] o_slot_wdata,
+    output logic        [1:0][                                       TABLE_DATA_W-1:0] o_slot_wdata,
     input  logic        [1:0]                                                      i_slot_done,
-    input  logic        [1:0][                                              127:0] i_slot_rdata,
+    input  logic        [1:0][                                       TABLE_DATA_W-1:0] i_slot_rdata,
 
     output logic           [ NUM_PORTS-1:0]              o_map_req,
     output cq_map_op_e                                   o_map_op,
@@ -55,8 +55,12 @@ ONUS_PER_PORT
     output logic [PORT_W-1:0] o_sum_port,
     output logic [UNIT_W-1:0] o_sum_sub_fixed,
     output logic [UNIT_W-1:0] o_sum_sub_assured,
+    output logic [ ONU_W-1:0] o_sum_sub_onu,
+    output logic              o_sum_sub_guaranteed,
     output logic [UNIT_W-1:0] o_sum_add_fixed,
-    output logic [UNIT_W-1:0] o_sum_add_assured
+    output logic [UNIT_W-1:0] o_sum_add_assured,
+    output logic [ ONU_W-1:0] o_sum_add_onu,
+    output logic              o_sum_add_guaranteed
 );
 
   localparam int PPE = NUM_PORTS / 2;
@@ -65,7 +69,7 @@ ONUS_PER_PORT
   localparam int PIE_W = PPE > 1 ? $clog2(PPE) : 1;
   localparam int OIDX_W = $clog2(ONUS_PER_PORT);
   localparam int ONU_ADDR_W = PIE_W + OIDX_W;
-  localparam int DATA_W = 128;
+  localparam int DATA_W = TABLE_DATA_W;
   localparam logic [UNIT_W-1:0] MAX_GRANT = UNIT_W'(max_grant(VARIANT));
 
   // Result codes
@@ -181,6 +185,16 @@ ONUS_PER_PORT
   logic [UNIT_W-1:0] sum_add_fixed_nxt;
   logic [UNIT_W-1:0] sum_add_assured_r;
   logic [UNIT_W-1:0] sum_add_assured_nxt;
+  logic [ONU_W-1:0] sum_sub_onu_r;
+  logic [ONU_W-1:0] sum_sub_onu_nxt;
+  logic sum_sub_guaranteed_r;
+  logic sum_sub_guaranteed_nxt;
+  logic [ONU_W-1:0] sum_add_onu_r;
+  logic [ONU_W-1:0] sum_add_onu_nxt;
+  logic sum_add_guaranteed_r;
+  logic sum_add_guaranteed_nxt;
+  logic old_guaranteed;
+  logic new_guaranteed;
 
   // Data write-back
   logic data_we;
@@ -237,6 +251,11 @@ ONUS_PER_PORT
     cleared_entry.active = 1'b0;
   end
 
+  // A guaranteed entry is active with a fixed size or an assured figure
+  assign old_guaranteed = entry_r.active & ((entry_r.fixed_size != '0) | (entry_r.assured != '0));
+  assign new_guaranteed = new_entry.active &
+      ((new_entry.fixed_size != '0) | (new_entry.assured != '0));
+
   // Map operation of the command
   always_comb begin
     map_op_nxt = MAP_DELETE;
@@ -291,6 +310,10 @@ ONUS_PER_PORT
     sum_sub_assured_nxt = sum_sub_assured_r;
     sum_add_fixed_nxt = sum_add_fixed_r;
     sum_add_assured_nxt = sum_add_assured_r;
+    sum_sub_onu_nxt = sum_sub_onu_r;
+    sum_sub_guaranteed_nxt = sum_sub_guaranteed_r;
+    sum_add_onu_nxt = sum_add_onu_r;
+    sum_add_guaranteed_nxt = sum_add_guaranteed_r;
     data_we = 1'b0;
     data_value = i_data;
 
@@ -373,6 +396,10 @@ ONUS_PER_PORT
             sum_sub_assured_nxt = entry_r.active ? entry_r.assured : '0;
             sum_add_fixed_nxt = new_entry.active ? new_entry.fixed_size : '0;
             sum_add_assured_nxt = new_entry.active ? new_entry.assured : '0;
+            sum_sub_onu_nxt = entry_r.onu;
+            sum_sub_guaranteed_nxt = old_guaranteed;
+            sum_add_onu_nxt = new_entry.onu;
+            sum_add_guaranteed_nxt = new_guaranteed;
           end
         end else if (slot_done) begin
           slot_req_nxt = 1'b0;
@@ -393,6 +420,10 @@ ONUS_PER_PORT
             sum_sub_assured_nxt = entry_r.active ? entry_r.assured : '0;
             sum_add_fixed_nxt = '0;
             sum_add_assured_nxt = '0;
+            sum_sub_onu_nxt = entry_r.onu;
+            sum_sub_guaranteed_nxt = old_guaranteed;
+            sum_add_onu_nxt = '0;
+            sum_add_guaranteed_nxt = 1'b0;
           end
         end else if (slot_done) begin
           slot_req_nxt = 1'b0;
@@ -444,7 +475,7 @@ ONUS_PER_PORT
         finish = 1'b1;
         result_nxt = RESULT_DONE;
         data_we = 1'b1;
-        data_value = {125'd0, onu_rdata.ploam_request, onu_rdata.profile};
+        data_value = DATA_W'({onu_rdata.ploam_request, onu_rdata.profile});
       end
 
       default: begin
@@ -500,6 +531,10 @@ ONUS_PER_PORT
       sum_sub_assured_r <= '0;
       sum_add_fixed_r <= '0;
       sum_add_assured_r <= '0;
+      sum_sub_onu_r <= '0;
+      sum_sub_guaranteed_r <= 1'b0;
+      sum_add_onu_r <= '0;
+      sum_add_guaranteed_r <= 1'b0;
     end else begin
       slot_req_r <= slot_req_nxt;
       slot_op_r <= slot_op_nxt;
@@ -516,6 +551,10 @@ ONUS_PER_PORT
       sum_sub_assured_r <= sum_sub_assured_nxt;
       sum_add_fixed_r <= sum_add_fixed_nxt;
       sum_add_assured_r <= sum_add_assured_nxt;
+      sum_sub_onu_r <= sum_sub_onu_nxt;
+      sum_sub_guaranteed_r <= sum_sub_guaranteed_nxt;
+      sum_add_onu_r <= sum_add_onu_nxt;
+      sum_add_guaranteed_r <= sum_add_guaranteed_nxt;
     end
   end
 
@@ -571,6 +610,10 @@ ONUS_PER_PORT
   assign o_sum_sub_assured = sum_sub_assured_r;
   assign o_sum_add_fixed = sum_add_fixed_r;
   assign o_sum_add_assured = sum_add_assured_r;
+  assign o_sum_sub_onu = sum_sub_onu_r;
+  assign o_sum_sub_guaranteed = sum_sub_guaranteed_r;
+  assign o_sum_add_onu = sum_add_onu_r;
+  assign o_sum_add_guaranteed = sum_add_guaranteed_r;
 
 `ifndef SYNTHESIS
   // Slot requests held and stable until done

@@ -17,12 +17,20 @@ EIDX_W = max(PPE - 1, 0).bit_length() + LIDX_W
 OIDX_W = (ONUS_PER_PORT - 1).bit_length()
 FRAME = 38880
 MAX_GRANT = 16383
+DATA_W = 256
+DATA_WORDS = DATA_W // 32
 
 # Register addresses
 ID, CONFIG0, CONFIG1, STATUS = 0x000, 0x004, 0x008, 0x00C
 IRQ_STATUS, IRQ_ENABLE, OVERFLOW_STICKY = 0x010, 0x014, 0x018
-TBL_CMD, TBL_STATUS, TBL_DATA0 = 0x020, 0x024, 0x030
+TBL_CMD, TBL_STATUS, TBL_DATA0, TBL_DATA4 = 0x020, 0x024, 0x030, 0x050
 COMMIT, COMMIT_PENDING = 0x040, 0x044
+GUARANTEE_DROPS = 0x38
+IRQ_GUARANTEE_DROP = 1 << 6
+
+
+def tbl_data(word):
+    return TBL_DATA0 + 4 * word if word < 4 else TBL_DATA4 + 4 * (word - 4)
 
 
 def param(port, offset):
@@ -47,6 +55,21 @@ def sla_entry(active=1, alloc_id=0, onu=0, reporting=0, fixed_interval=0, fixed_
               assured=0, nonassured=0, maximum=0, weight=0):
     return (weight | maximum << 8 | nonassured << 24 | assured << 40 | fixed_size << 56
             | fixed_interval << 72 | reporting << 75 | onu << 76 | alloc_id << 84 | active << 98)
+
+
+def guaranteed(value):
+    """Active with a fixed size or an assured figure above 0."""
+    return value >> 98 & 1 and (value >> 56 & 0xFFFF or value >> 40 & 0xFFFF)
+
+
+def sum_fields(old, new):
+    """Sum update of a shadow write: the ONU matters only for a guaranteed entry."""
+    def side(value):
+        active = value >> 98 & 1
+        flag = int(bool(guaranteed(value)))
+        return (value >> 56 & 0xFFFF if active else 0, value >> 40 & 0xFFFF if active else 0,
+                value >> 76 & 0xFF if flag else None, flag)
+    return side(old) + side(new)
 
 
 def sla_fields(value):
@@ -86,7 +109,8 @@ class Bench:
                      "i_axi_wvalid", "i_axi_bready", "i_axi_araddr", "i_axi_arvalid",
                      "i_axi_rready", "i_events", "i_replaced", "i_deferred_valid",
                      "i_deferred_port", "i_deferred_count", "i_list_done", "i_list_port",
-                     "i_list_granted", "i_list_capacity", "i_latency_valid", "i_latency",
+                     "i_list_granted", "i_list_capacity", "i_list_dropped", "i_latency_valid",
+                     "i_latency",
                      "i_frame_number", "i_assured_scale", "i_overflow_sticky", "i_quiet_applied",
                      "i_quiet_late", "i_commit_pending", "i_commit_checking", "i_commit_refused",
                      "i_commit_scaled", "i_irq_refused", "i_irq_scaled", "i_shadow_busy",
@@ -146,7 +170,7 @@ class Bench:
                 current = (field(int(dut.o_slot_op.value), engine, 2),
                            int(dut.o_slot_shadow.value) >> engine & 1,
                            field(int(dut.o_slot_index.value), engine, EIDX_W),
-                           field(int(dut.o_slot_wdata.value), engine, 128))
+                           field(int(dut.o_slot_wdata.value), engine, DATA_W))
                 if pending[engine] is None:
                     if request:
                         pending[engine] = [random.randint(*self.slot_delay), current]
@@ -162,14 +186,14 @@ class Bench:
                     value = self.sla.get((engine, shadow, index), 0)
                 elif op == SLOT_SLA_WRITE:
                     self.sla[(engine, shadow, index)] = wdata
-                    value = random.getrandbits(128)
+                    value = random.getrandbits(DATA_W)
                 elif op == SLOT_STATE_READ:
                     value = self.state.get((engine, index), 0)
                 else:
                     self.state[(engine, index)] = wdata
-                    value = random.getrandbits(128)
-                mask = ((1 << 128) - 1) << (128 * engine)
-                rdata = (rdata & ~mask) | (value << (128 * engine))
+                    value = random.getrandbits(DATA_W)
+                mask = ((1 << DATA_W) - 1) << (DATA_W * engine)
+                rdata = (rdata & ~mask) | (value << (DATA_W * engine))
                 done |= 1 << engine
                 pending[engine] = None
             dut.i_slot_done.value = done
@@ -237,16 +261,21 @@ class Bench:
         while True:
             await FallingEdge(dut.i_clk)
             if int(dut.o_sum_valid.value):
+                sub_flag = int(dut.o_sum_sub_guaranteed.value)
+                add_flag = int(dut.o_sum_add_guaranteed.value)
                 self.sum_log.append((int(dut.o_sum_port.value), int(dut.o_sum_sub_fixed.value),
                                      int(dut.o_sum_sub_assured.value),
-                                     int(dut.o_sum_add_fixed.value),
-                                     int(dut.o_sum_add_assured.value)))
+                                     int(dut.o_sum_sub_onu.value) if sub_flag else None,
+                                     sub_flag, int(dut.o_sum_add_fixed.value),
+                                     int(dut.o_sum_add_assured.value),
+                                     int(dut.o_sum_add_onu.value) if add_flag else None,
+                                     add_flag))
 
     async def command(self, table, op, port, index, data=None):
         """Run one table command and return its result code and duration in clock cycles."""
         if data is not None:
-            for word in range(4):
-                await self.write_ok(TBL_DATA0 + 4 * word, data >> (32 * word) & 0xFFFFFFFF)
+            for word in range(DATA_WORDS):
+                await self.write_ok(tbl_data(word), data >> (32 * word) & 0xFFFFFFFF)
         self.slot_log.clear()
         self.map_log.clear()
         self.sum_log.clear()
@@ -261,8 +290,8 @@ class Bench:
 
     async def data(self):
         value = 0
-        for word in range(4):
-            value |= await self.read_ok(TBL_DATA0 + 4 * word) << (32 * word)
+        for word in range(DATA_WORDS):
+            value |= await self.read_ok(tbl_data(word)) << (32 * word)
         return value
 
     async def pulse(self, name, value):
@@ -293,7 +322,7 @@ async def test_identity_and_reset_values(dut):
         for offset, value in expected.items():
             got = await bench.read_ok(param(port, offset))
             assert got == value, f"port {port} offset 0x{offset:02x}: 0x{got:08x} != 0x{value:08x}"
-        for offset in range(0, 0x34, 4):
+        for offset in range(0, GUARANTEE_DROPS + 4, 4):
             assert await bench.read_ok(counter(port, offset)) == 0
     assert int(dut.o_guar_cap.value) == FRAME | FRAME << 16
 
@@ -334,8 +363,8 @@ async def test_read_write_strobes_and_errors(dut):
 
     # Unmapped addresses and absent ports
     dut._log.info("checking unmapped addresses")
-    for address in [0x01C, 0x028, 0x02C, 0x050, 0x0FC, param(0, 0x28), param(1, 0x3C),
-                    param(NUM_PORTS, 0), param(15, 0), 0x500, 0x7FC, counter(0, 0x38),
+    for address in [0x01C, 0x028, 0x02C, 0x060, 0x0FC, param(0, 0x28), param(1, 0x3C),
+                    param(NUM_PORTS, 0), param(15, 0), 0x500, 0x7FC, counter(0, 0x3C),
                     counter(NUM_PORTS, 0), counter(15, 0x34), 0xC00, 0xFFC]:
         value, resp = await bench.read(address)
         assert resp == AxiResp.SLVERR, f"read of 0x{address:03x} answered {resp}"
@@ -541,6 +570,29 @@ async def test_interrupts_and_counters(dut):
     assert await bench.read_ok(counter(0, 0x30)) == 65536
     assert await bench.read_ok(counter(0, 0x34)) == 0xBEEF
 
+    # Dropped guaranteed units add up per port and raise GUARANTEE_DROP when above 0
+    dut._log.info("checking guarantee drops")
+    await bench.write_ok(IRQ_STATUS, 0xFFFFFFFF)
+    dut.i_list_port.value = 1 << 4 | 0
+    dut.i_list_dropped.value = 0 << 32 | 0
+    await bench.pulse("i_list_done", 0b11)
+    assert await bench.read_ok(IRQ_STATUS) & IRQ_GUARANTEE_DROP == 0, "drop bit without a drop"
+    dut.i_list_dropped.value = 0xFFFFFFF0 << 32 | 100
+    await bench.pulse("i_list_done", 0b11)
+    dut.i_list_dropped.value = 0x25 << 32 | 23
+    await bench.pulse("i_list_done", 0b01)
+    await bench.pulse("i_list_done", 0b10)
+    assert await bench.read_ok(counter(0, GUARANTEE_DROPS)) == 123
+    assert await bench.read_ok(counter(1, GUARANTEE_DROPS)) == (0xFFFFFFF0 + 0x25) & 0xFFFFFFFF
+    assert await bench.read_ok(IRQ_STATUS) == IRQ_GUARANTEE_DROP
+    await bench.write_ok(IRQ_ENABLE, IRQ_GUARANTEE_DROP)
+    await FallingEdge(dut.i_clk)
+    assert int(dut.o_irq.value) == 1
+    await bench.write_ok(IRQ_STATUS, IRQ_GUARANTEE_DROP)
+    assert await bench.read_ok(IRQ_STATUS) == 0
+    await bench.write_ok(counter(0, GUARANTEE_DROPS), 0)
+    assert await bench.read_ok(counter(0, GUARANTEE_DROPS)) == 123, "GUARANTEE_DROPS cleared"
+
 
 @cocotb.test()
 async def test_quiet_and_commit(dut):
@@ -598,24 +650,39 @@ async def test_table_commands(dut):
     assert [(e, op, sh, ix) for e, op, sh, ix, _ in bench.slot_log] == \
         [(engine, SLOT_SLA_READ, 1, local), (engine, SLOT_SLA_WRITE, 1, local)]
     assert bench.slot_log[1][4] == entry
-    assert bench.sum_log == [(port, 0, 0, 100, 200)]
+    assert bench.sum_log == [(port, 0, 0, None, 0, 100, 200, 3, 1)]
     dut._log.info("shadow write took %d clock cycles", cycles)
 
     # Second write subtracts the old entry
     second = sla_entry(alloc_id=0x123, onu=3, fixed_size=50, assured=70)
     result, _ = await bench.command(0, 1, port, index, second)
-    assert result == 0 and bench.sum_log == [(port, 100, 200, 50, 70)]
+    assert result == 0 and bench.sum_log == [(port, 100, 200, 3, 1, 50, 70, 3, 1)]
+
+    # Guaranteed flags and ONUs of the old and new entries
+    dut._log.info("guaranteed flags of sum updates")
+    other = slot_index(port, index + 1)
+    sequence = [sla_entry(onu=9, fixed_size=0, assured=0),
+                sla_entry(onu=10, fixed_size=0, assured=1),
+                sla_entry(active=0, onu=11, fixed_size=5, assured=5),
+                sla_entry(onu=12, fixed_size=7, assured=0),
+                sla_entry(onu=13, weight=5, maximum=100)]
+    previous = bench.sla.get((engine, 1, other), 0)
+    for value in sequence:
+        result, _ = await bench.command(0, 1, port, index + 1, value)
+        assert result == 0 and bench.sum_log == [(port,) + sum_fields(previous, value)], \
+            f"sum update {bench.sum_log} for entry 0x{value:x}"
+        previous = value
 
     # Reads of shadow, active and state
     dut._log.info("table reads")
     bench.sla[(engine, 0, local)] = sla_entry(fixed_size=9)
-    bench.state[(engine, local)] = (1 << 123) | 0xABCDEF
+    bench.state[(engine, local)] = (1 << 199) | (1 << 123) | 0xABCDEF
     result, _ = await bench.command(0, 0, port, index)
     assert result == 0 and await bench.data() == second
     result, _ = await bench.command(1, 0, port, index)
     assert result == 0 and await bench.data() == sla_entry(fixed_size=9)
     result, _ = await bench.command(2, 0, port, index)
-    assert result == 0 and await bench.data() == (1 << 123) | 0xABCDEF
+    assert result == 0 and await bench.data() == (1 << 199) | (1 << 123) | 0xABCDEF
 
     # Refusals
     dut._log.info("refused commands")
@@ -673,12 +740,13 @@ async def test_table_commands(dut):
         (engine, SLOT_SLA_READ, 1, local, bench.slot_log[2][4]),
         (engine, SLOT_SLA_WRITE, 1, local, shadow & ~(1 << 98)),
         (engine, SLOT_STATE_WRITE, 0, local, 0)]
-    assert bench.sum_log == [(port, 30, 20, 0, 0)]
+    assert bench.sum_log == [(port, 30, 20, 0, 1, 0, 0, None, 0)]
     dut._log.info("deactivation took %d clock cycles", cycles)
 
     # A second deactivation finds no mapping and still clears
     result, _ = await bench.command(5, 1, port, index, 0x123)
-    assert result == 4 and len(bench.slot_log) == 5 and bench.sum_log == [(port, 0, 0, 0, 0)]
+    assert result == 4 and len(bench.slot_log) == 5
+    assert bench.sum_log == [(port, 0, 0, None, 0, 0, 0, None, 0)]
 
 
 @cocotb.test()
@@ -713,3 +781,105 @@ async def test_command_timing_and_busy(dut):
     while (status := await bench.read_ok(TBL_STATUS)) & 1:
         pass
     assert status >> 4 & 0xF == 6 and not status >> 8 & 1
+
+
+async def raw_write_with_latency(dut, address, value, latency):
+    """Write with address and data together, a latency pulse in the clock cycle of the handshake."""
+    await FallingEdge(dut.i_clk)
+    dut.i_axi_awaddr.value = address
+    dut.i_axi_awvalid.value = 1
+    dut.i_axi_wdata.value = value
+    dut.i_axi_wstrb.value = 0xF
+    dut.i_axi_wvalid.value = 1
+    if latency is not None:
+        dut.i_latency.value = latency
+        dut.i_latency_valid.value = 1
+    await ReadOnly()
+    assert int(dut.o_axi_awready.value) and int(dut.o_axi_wready.value), "slave not ready"
+    await FallingEdge(dut.i_clk)
+    dut.i_axi_awvalid.value = 0
+    dut.i_axi_wvalid.value = 0
+    dut.i_latency_valid.value = 0
+    dut.i_axi_bready.value = 1
+    while not int(dut.o_axi_bvalid.value):
+        await FallingEdge(dut.i_clk)
+    await FallingEdge(dut.i_clk)
+    dut.i_axi_bready.value = 0
+
+
+async def raw_read(dut, address):
+    await FallingEdge(dut.i_clk)
+    dut.i_axi_araddr.value = address
+    dut.i_axi_arvalid.value = 1
+    dut.i_axi_rready.value = 1
+    await FallingEdge(dut.i_clk)
+    dut.i_axi_arvalid.value = 0
+    while not int(dut.o_axi_rvalid.value):
+        await FallingEdge(dut.i_clk)
+    return int(dut.o_axi_rdata.value)
+
+
+@cocotb.test()
+async def test_latency_max_clear(dut):
+    """LATENCY_MAX clears on a write, keeps a latency of the write's clock cycle and later ones."""
+    bench = Bench(dut)
+    await bench.start(master=False)
+    latency_max = counter(0, 0x24)
+
+    async def latency(value, ports=0b01):
+        await FallingEdge(dut.i_clk)
+        dut.i_latency.value = value | value << 32
+        dut.i_latency_valid.value = ports
+        await FallingEdge(dut.i_clk)
+        dut.i_latency_valid.value = 0
+
+    await latency(900, 0b11)
+    assert await raw_read(dut, latency_max) == 900
+
+    # A latency in the clock cycle of the clearing write is kept
+    await raw_write_with_latency(dut, latency_max, 0, 300)
+    assert await raw_read(dut, latency_max) == 300
+    assert await raw_read(dut, counter(1, 0x24)) == 900, "the other port's maximum changed"
+
+    # A latency in the clock cycle before the write is cleared, later ones count
+    await latency(700)
+    await raw_write_with_latency(dut, latency_max, 0, None)
+    assert await raw_read(dut, latency_max) == 0
+    await latency(200)
+    await latency(150)
+    assert await raw_read(dut, latency_max) == 200
+    assert await raw_read(dut, counter(0, 0x20)) == 150
+
+
+@cocotb.test()
+async def test_table_data_words(dut):
+    """TBL_DATA0..7 read and write with strobes, a read command zero-extends into all eight."""
+    bench = Bench(dut)
+    await bench.start()
+    values = [random.getrandbits(32) for _ in range(DATA_WORDS)]
+    for word, value in enumerate(values):
+        await bench.write_ok(tbl_data(word), value)
+    for word, value in enumerate(values):
+        assert await bench.read_ok(tbl_data(word)) == value, f"TBL_DATA{word}"
+    await bench.master.write(tbl_data(6) + 1, b"\x5A")
+    values[6] = values[6] & ~0xFF00 | 0x5A00
+    assert await bench.read_ok(tbl_data(6)) == values[6]
+
+    # A shadow read leaves the entry, zero-extended
+    entry = sla_entry(alloc_id=0x2AB, onu=17, fixed_size=3, assured=4, maximum=5, weight=6)
+    bench.sla[(0, 1, slot_index(0, 2))] = entry
+    result, _ = await bench.command(0, 0, 0, 2)
+    assert result == 0 and await bench.data() == entry
+
+    # Writes while a shadow write runs are ignored, the command leaves the words as written
+    bench.slot_delay = (16, 16)
+    written = entry | 0xC0FFEE << 160
+    for word in range(DATA_WORDS):
+        await bench.write_ok(tbl_data(word), written >> (32 * word) & 0xFFFFFFFF)
+    await bench.write_ok(TBL_CMD, 0 | 1 << 4 | 0 << 8 | 3 << 16)
+    await bench.write_ok(tbl_data(5), 0x12345678)
+    assert (await bench.read_ok(TBL_STATUS)) & 1, "command finished before the data write"
+    while (await bench.read_ok(TBL_STATUS)) & 1:
+        pass
+    assert await bench.data() == written
+    assert bench.sla[(0, 1, slot_index(0, 3))] == written & ((1 << 99) - 1)
