@@ -63,6 +63,8 @@ module cq_dba_top
   localparam int EIDX_W = $clog2(PPE) + LIDX_W;
   localparam int OIDX_W = $clog2(ONUS_PER_PORT);
   localparam int ONU_ADDR_W = PIE_W + OIDX_W;
+  // The engine's slot still carries 128 bits, the state entry is zero-extended past them
+  localparam int ENGINE_SLOT_W = 128;
 
   // Register file and table access
   cq_port_cfg_t [NUM_PORTS-1:0] port_cfg;
@@ -99,14 +101,20 @@ module cq_dba_top
   logic [UNIT_W-1:0] sum_sub_assured;
   logic [UNIT_W-1:0] sum_add_fixed;
   logic [UNIT_W-1:0] sum_add_assured;
+  logic [ONU_W-1:0] sum_sub_onu;
+  logic sum_sub_guaranteed;
+  logic [ONU_W-1:0] sum_add_onu;
+  logic sum_add_guaranteed;
+  logic sla_init_done;
+  logic [NUM_PORTS-1:0][NUM_PROFILES-1:0][UNIT_W-1:0] port_gap;
 
   logic [1:0] slot_req;
   cq_slot_op_e [1:0] slot_op;
   logic [1:0] slot_shadow;
   logic [1:0][EIDX_W-1:0] slot_index;
-  logic [1:0][127:0] slot_wdata;
+  logic [1:0][TABLE_DATA_W-1:0] slot_wdata;
   logic [1:0] slot_done;
-  logic [1:0][127:0] slot_rdata;
+  logic [1:0][TABLE_DATA_W-1:0] slot_rdata;
 
   logic [NUM_PORTS-1:0] map_req;
   cq_map_op_e map_op;
@@ -141,6 +149,7 @@ module cq_dba_top
   logic [1:0][31:0] list_granted;
   logic [1:0][31:0] list_capacity;
   logic [1:0][COUNT_W-1:0] list_deferred;
+  logic [1:0][31:0] list_dropped;
 
   // Registered list writes towards the list buffers
   logic [1:0][PORT_W-1:0] list_port_r;
@@ -154,6 +163,7 @@ module cq_dba_top
   logic [1:0][31:0] list_granted_r;
   logic [1:0][31:0] list_capacity_r;
   logic [1:0][COUNT_W-1:0] list_deferred_r;
+  logic [1:0][31:0] list_dropped_r;
 
   // Per-port upstream wiring
   logic [NUM_PORTS-1:0] lookup_valid;
@@ -202,7 +212,7 @@ module cq_dba_top
   cq_obs_t [NUM_PORTS-1:0] port_obs_data;
   logic [NUM_PORTS-1:0][FRAME_CNT_W-1:0] port_obs_count;
 
-  assign init_done = (&map_init_done) && (&obs_init_done) && (&engine_init_done);
+  assign init_done = (&map_init_done) && (&obs_init_done) && (&engine_init_done) && sla_init_done;
 
   cq_regs #(
       .VARIANT        (VARIANT),
@@ -245,6 +255,7 @@ module cq_dba_top
       .i_list_port      (list_port_r),
       .i_list_granted   (list_granted_r),
       .i_list_capacity  (list_capacity_r),
+      .i_list_dropped   (list_dropped_r),
       .i_latency_valid  (latency_valid),
       .i_latency        (latency),
       .i_frame_number   (frame_number),
@@ -283,23 +294,42 @@ module cq_dba_top
       .o_sum_port       (sum_port),
       .o_sum_sub_fixed  (sum_sub_fixed),
       .o_sum_sub_assured(sum_sub_assured),
+      .o_sum_sub_onu       (sum_sub_onu),
+      .o_sum_sub_guaranteed(sum_sub_guaranteed),
       .o_sum_add_fixed  (sum_add_fixed),
-      .o_sum_add_assured(sum_add_assured)
+      .o_sum_add_assured(sum_add_assured),
+      .o_sum_add_onu       (sum_add_onu),
+      .o_sum_add_guaranteed(sum_add_guaranteed)
   );
 
+  // Gaps of every port for the commit check
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_gap[p] = port_cfg[p].gap;
+    end
+  end
+
   cq_sla_ctrl #(
-      .VARIANT  (VARIANT),
-      .NUM_PORTS(NUM_PORTS)
+      .VARIANT        (VARIANT),
+      .NUM_PORTS      (NUM_PORTS),
+      .TCONTS_PER_PORT(TCONTS_PER_PORT),
+      .ONUS_PER_PORT  (ONUS_PER_PORT)
   ) u_sla_ctrl (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_sum_valid      (sum_valid),
-      .i_sum_port       (sum_port),
-      .i_sum_sub_fixed  (sum_sub_fixed),
-      .i_sum_sub_assured(sum_sub_assured),
-      .i_sum_add_fixed  (sum_add_fixed),
-      .i_sum_add_assured(sum_add_assured),
-      .i_guar_cap       (guar_cap),
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .o_init_done         (sla_init_done),
+      .i_sum_valid         (sum_valid),
+      .i_sum_port          (sum_port),
+      .i_sum_sub_fixed     (sum_sub_fixed),
+      .i_sum_sub_assured   (sum_sub_assured),
+      .i_sum_sub_guaranteed(sum_sub_guaranteed),
+      .i_sum_add_fixed     (sum_add_fixed),
+      .i_sum_add_assured   (sum_add_assured),
+      .i_sum_add_guaranteed(sum_add_guaranteed),
+      .i_sum_sub_onu       (sum_sub_onu),
+      .i_sum_add_onu       (sum_add_onu),
+      .i_guar_cap          (guar_cap),
+      .i_gap               (port_gap),
       .i_commit_valid   (commit_valid),
       .i_commit_ports   (commit_ports),
       .i_copy_done      (copy_done),
@@ -474,15 +504,16 @@ module cq_dba_top
     logic sla_wr_bank;
     logic [EIDX_W-1:0] sla_wr_index;
     cq_sla_t sla_wr_data;
-    logic sla_init_done;
+    logic table_init_done;
     logic core_init_done;
+    logic [ENGINE_SLOT_W-1:0] engine_slot_rdata;
 
     cq_sla_table #(
         .ENTRIES(PPE * TCONTS_PER_PORT)
     ) u_sla_table (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
-        .o_init_done(sla_init_done),
+        .o_init_done(table_init_done),
         .i_rd_en    (sla_rd_en),
         .i_rd_bank  (sla_rd_bank),
         .i_rd_index (sla_rd_index),
@@ -526,9 +557,9 @@ module cq_dba_top
         .i_slot_op      (slot_op[e]),
         .i_slot_shadow  (slot_shadow[e]),
         .i_slot_index   (slot_index[e]),
-        .i_slot_wdata   (slot_wdata[e]),
+        .i_slot_wdata   (slot_wdata[e][ENGINE_SLOT_W-1:0]),
         .o_slot_done    (slot_done[e]),
-        .o_slot_rdata   (slot_rdata[e]),
+        .o_slot_rdata   (engine_slot_rdata),
         .i_onu_we       (onu_we[e]),
         .i_onu_re       (onu_re[e]),
         .i_onu_addr     (onu_addr),
@@ -549,7 +580,11 @@ module cq_dba_top
         .o_list_deferred(list_deferred[e])
     );
 
-    assign engine_init_done[e] = sla_init_done && core_init_done;
+    assign engine_init_done[e] = table_init_done && core_init_done;
+    assign slot_rdata[e] = TABLE_DATA_W'(engine_slot_rdata);
+
+    // The engine drives the dropped guaranteed units of its list
+    assign list_dropped[e] = '0;
 
     // Select the closed count and read data of the engine's port
     always_comb begin
@@ -601,6 +636,7 @@ module cq_dba_top
       list_granted_r <= '0;
       list_capacity_r <= '0;
       list_deferred_r <= '0;
+      list_dropped_r <= '0;
     end else begin
       list_port_r <= list_port;
       list_frame_r <= list_frame;
@@ -613,6 +649,7 @@ module cq_dba_top
       list_granted_r <= list_granted;
       list_capacity_r <= list_capacity;
       list_deferred_r <= list_deferred;
+      list_dropped_r <= list_dropped;
     end
   end
 
