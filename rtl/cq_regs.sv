@@ -270,11 +270,10 @@ ONUS_PER_PORT
   logic [DATA_INDEX_W-1:0] read_data_index;
 
   // List figures, registered on the way in
-  logic [1:0] deferred_valid_r;
-  logic [1:0][PORT_W-1:0] deferred_port_r;
+  logic [NUM_PORTS-1:0] deferred_hit_r;
+  logic [NUM_PORTS-1:0] list_hit_r;
   logic [1:0][COUNT_W-1:0] deferred_count_r;
   logic [1:0] list_done_r;
-  logic [1:0][PORT_W-1:0] list_port_r;
   logic [1:0][31:0] list_granted_r;
   logic [1:0][31:0] list_capacity_r;
   logic [1:0][31:0] list_dropped_r;
@@ -473,21 +472,23 @@ ONUS_PER_PORT
     end
   end
 
-  // Register the list figures of both engines
+  // Register the list figures of both engines, with the port they hit already decoded
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      deferred_valid_r <= '0;
+      deferred_hit_r <= '0;
+      list_hit_r <= '0;
       list_done_r <= '0;
     end else begin
-      deferred_valid_r <= i_deferred_valid;
       list_done_r <= i_list_done;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        deferred_hit_r[p] <= i_deferred_valid[p/PPE] && (i_deferred_port[p/PPE] == PORT_W'(p));
+        list_hit_r[p] <= i_list_done[p/PPE] && (i_list_port[p/PPE] == PORT_W'(p));
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    deferred_port_r <= i_deferred_port;
     deferred_count_r <= i_deferred_count;
-    list_port_r <= i_list_port;
     list_granted_r <= i_list_granted;
     list_capacity_r <= i_list_capacity;
     list_dropped_r <= i_list_dropped;
@@ -619,8 +620,6 @@ ONUS_PER_PORT
 
     logic [31:0] param_merged;
     logic arm;
-    logic deferred_hit;
-    logic list_hit;
     logic [1:0] miss_count;
     logic [31:0] latency_max_base;
     logic latency_clear;
@@ -679,9 +678,7 @@ ONUS_PER_PORT
       end
     end
 
-    // Count events and take list figures
-    assign deferred_hit = deferred_valid_r[ENGINE] && (deferred_port_r[ENGINE] == PORT_W'(p));
-    assign list_hit = list_done_r[ENGINE] && (list_port_r[ENGINE] == PORT_W'(p));
+    // Count events
     assign miss_count = {1'b0, i_events[p].miss} + {1'b0, i_replaced[p]};
 
     // Clear LATENCY_MAX one clock cycle after the write, keeping a latency that came with it
@@ -727,7 +724,7 @@ ONUS_PER_PORT
         header_errors_r[p] <= header_errors_r[p] + 32'(i_events[p].header_error);
         lost_bursts_r[p] <= lost_bursts_r[p] + 32'(i_events[p].lost_burst);
         crc_errors_r[p] <= crc_errors_r[p] + 32'(i_events[p].crc_error);
-        if (deferred_hit) begin
+        if (deferred_hit_r[p]) begin
           deferred_bursts_r[p] <= deferred_bursts_r[p] + 32'(deferred_count_r[ENGINE]);
         end
         latency_max_r[p] <= latency_max_base;
@@ -737,7 +734,7 @@ ONUS_PER_PORT
             latency_max_r[p] <= i_latency[p];
           end
         end
-        if (list_hit) begin
+        if (list_hit_r[p]) begin
           granted_units_r[p] <= list_granted_r[ENGINE];
           capacity_units_r[p] <= list_capacity_r[ENGINE];
           guarantee_drops_r[p] <= guarantee_drops_r[p] + list_dropped_r[ENGINE];
