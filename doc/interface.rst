@@ -45,7 +45,7 @@ variant's full size and can be lowered for reduced builds.
      - 256
      - 128
      - 32
-     - ONUs per port, a power of two from 4 to 256
+     - ONUs per port, a power of two from 4 to 256, at most ``TCONTS_PER_PORT``
    * - ``ID_W`` (derived)
      - 14
      - 12
@@ -590,16 +590,48 @@ completes is cycle 0, ``COMMIT_PENDING.checking`` is high in cycles 1 to
 ``N - 1`` with ``N = 24 x NUM_PORTS``, and the results, the arming and the
 interrupts appear together in cycle ``N``. A ``COMMIT`` with an empty set
 still runs the check.
-For each port of the set, with the shadow sums of the active shadow entries
-(``fixed_sum`` of fixed sizes, ``assured_sum`` of assured figures) and the
-port's guarantee capacity ``cap``:
 
-* If ``fixed_sum > cap`` the port's commit is refused: its bit in
+The check charges every ONU that holds a guarantee its burst overhead. A
+shadow entry is guaranteed when it is active and its fixed size or its
+assured figure is above 0, and an ONU is guaranteed when at least one
+guaranteed shadow entry of the port names it (the ONU field modulo
+``ONUS_PER_PORT``). For each port of the set the
+check takes the shadow sums of the active shadow entries (``fixed_sum`` of
+fixed sizes, ``assured_sum`` of assured figures), the number ``G`` of
+guaranteed ONUs, the port's guarantee capacity ``cap`` and ``GMAX``, the
+largest of the port's four profile gaps at the time of the check. The
+overhead is ``OH = G x (GMAX + PLOAMU)``.
+
+* If ``fixed_sum + OH > cap`` the port's commit is refused: its bit in
   ``COMMIT_REFUSED`` and ``IRQ.COMMIT_REFUSED`` are set.
-* Otherwise, if ``fixed_sum + assured_sum > cap``, the pending scale is
-  ``floor((cap - fixed_sum) x 65536 / assured_sum)``, its bit in
+* Otherwise, if ``fixed_sum + OH + assured_sum > cap``, the pending scale is
+  ``floor((cap - fixed_sum - OH) x 65536 / assured_sum)``, its bit in
   ``COMMIT_SCALED`` and ``IRQ.ASSURED_SCALED`` are set.
 * Otherwise the pending scale is 65,536.
+
+For example, with ``cap = 38880``, gaps of 100, 300, 200 and 50 units, three
+guaranteed ONUs, ``fixed_sum = 30000`` and ``assured_sum = 10000`` on
+XGS-PON, ``OH = 3 x 312 = 936`` and the pending scale is
+``floor(7944 x 65536 / 10000) = 52061``.
+
+A commit that passes the check at a capacity of at most ``FRAME`` holds in
+every frame. The fixed grants, the scaled assured grants and the gap and
+PLOAMu of each guaranteed ONU then fit in the frame together, so no burst
+that carries a guarantee is deferred or trimmed. The check cannot see what
+only the frame shows:
+
+* a quiet window and its spill into the next frame, which shorten that frame,
+* carry, which a deferral, a trimmed burst or a refused record leaves behind
+  and the next frame grants on top of the guarantee,
+* poll grants, which raise a T-CONT's guaranteed total to the poll size,
+* the guaranteed record budget, which can refuse T-CONTs when a port has
+  more guaranteed records than ``512 - SURPLUS_RESERVE``,
+* a change of the profile gaps after the check.
+
+Guaranteed units that do not fit for these reasons wait in the carry, and
+those that the carry cap removes are counted (see Guarantee drops). Lower
+the capacity by the length of the quiet windows you plan if their frames
+must hold every guarantee as well.
 
 A port that is not refused is then armed. The first request of that port
 whose frame opens a DBA cycle and whose sync comes after the arming takes the
@@ -622,7 +654,8 @@ Deactivation
 
 A deactivation command names the port, the local index and the alloc-ID. It
 deletes the alloc-ID from the port's map, clears the active bit in both SLA
-entries, subtracts the shadow entry from the shadow sums if it was active,
+entries, takes the shadow entry out of the shadow sums and the guaranteed
+ONUs if it was active,
 and clears the T-CONT state's valid bit. A list already finished keeps the
 T-CONT's grant, lists whose computation starts after the command has
 finished do not have it, and a computation already running may go either
@@ -764,10 +797,8 @@ the next sync of the port, through the request snapshot.
      - RO: [0] armed, [1] applied, [2] late (cleared by the next arming)
      - 0
 
-The commit check compares fixed and assured figures with the guarantee
-capacity and counts neither gaps nor the PLOAMu. Set the capacity below the
-frame by the gaps and PLOAMu of the ONUs you provision, or a burst can be
-trimmed in every frame.
+The guarantee capacity bounds a port's guaranteed units per frame, burst
+overhead included, and resets to the whole frame (see SLA tables and commit).
 
 Per-port counters lie at ``0x800 + 0x40 x p``. They are 32 bits, wrap, and
 are read-only except ``LATENCY_MAX``, which a write clears.

@@ -81,6 +81,15 @@ them. It drives ``o_port_cfg[P]`` (``cq_port_cfg_t``), ``o_guar_cap[P]`` and
 ``i_quiet_late[P]`` pulses, which disarm the window and set its status. An
 arming write in the same clock cycle as such a pulse wins.
 
+The list figures of both engines (``i_list_done``, ``i_list_port``,
+``i_list_granted``, ``i_list_capacity``, ``i_list_dropped`` and the deferred
+count) are registered once inside ``cq_regs``, with the port they hit
+already decoded, so the counters take them two clock cycles after the
+engine's done. ``i_list_dropped`` (32 bits) adds to ``GUARANTEE_DROPS`` and
+raises ``IRQ.GUARANTEE_DROP`` when it is above 0. A write to
+``LATENCY_MAX`` clears it in the next clock cycle, and a latency that arrives
+in the clock cycle of the write is kept.
+
 The table access engine runs one command at a time and answers busy while
 ``init_done`` is low. It reaches the other units through these ports.
 
@@ -104,7 +113,7 @@ The table access engine runs one command at a time and answers busy while
      - engine-local T-CONT index
    * - ``o_slot_wdata``
      - out
-     - 128 bits, SLA or state entry in the low bits
+     - ``TABLE_DATA_W`` (256) bits, SLA or state entry in the low bits
    * - ``i_slot_done``
      - in
      - pulse, the access is complete
@@ -149,8 +158,13 @@ reported and the rest still runs.
      - index found by a lookup, valid with done
 
 The sum update to ``cq_sla_ctrl`` is one pulse ``o_sum_valid`` with
-``o_sum_port``, ``o_sum_sub`` and ``o_sum_add`` (each a fixed size and an
-assured figure, zero for an inactive entry). ``i_shadow_busy[P]`` from
+``o_sum_port`` and the old and new entry's figures, ``o_sum_sub_*`` and
+``o_sum_add_*``: a fixed size and an assured figure (zero for an inactive
+entry), an ONU, and a guaranteed flag (active with a fixed size or an
+assured figure above 0). A shadow write sends the entry it read and the one
+it writes, a deactivation the shadow entry it clears and an empty new entry.
+Two sum updates are always at least four clock cycles apart, because each
+takes a slot read and a slot write. ``i_shadow_busy[P]`` from
 ``cq_sla_ctrl`` refuses shadow writes.
 
 ONU config lives in the packer. The table engine writes it with
@@ -162,14 +176,42 @@ SLA control
 -----------
 
 ``cq_sla_ctrl`` keeps ``fixed_sum`` (26 bits) and ``assured_sum`` (26 bits)
-per port, changed by every sum update. ``i_commit_valid`` with
-``i_commit_ports`` starts the check, which walks all ports in
-``CHECK_CYCLES_PER_PORT`` clock cycles each with ``cq_div_serial``. It
-drives ``o_checking``, ``o_armed[P]``, ``o_pending_scale[P]``,
-``o_refused[P]``, ``o_scaled[P]`` and the pulses ``o_irq_refused`` and
-``o_irq_scaled``. ``o_shadow_busy[P]`` is high from the commit write until
-``i_copy_done`` for the port, or until the end of the check for a refused
-port. ``i_commit_taken[P]`` from the frame sequencer clears ``o_armed``.
+per port, and the guaranteed shadow entries of every ONU of every port in a
+``cq_ram_1rw`` of ``NUM_PORTS x ONUS_PER_PORT / 4`` words, four ONUs to a
+word and ``$clog2(TCONTS_PER_PORT) + 1`` bits to an ONU. Beside it, a flop
+per port counts the ONUs whose count is above 0. The RAM has its own init
+sweep of one word per clock cycle, which ends within the chip's bound
+because ``ONUS_PER_PORT`` is at most ``TCONTS_PER_PORT``, and
+``o_init_done`` joins the other units' at the top level.
+
+A sum update (``i_sum_*``, the table engine's fields) is registered, and the
+sums change in the next clock cycle. The counts take a read-modify-write of
+at most two words: the first word (the old entry's ONU, or the new entry's
+when the old entry is not guaranteed) is read in the clock cycle of the
+update, the new entry's one clock cycle later, and each is written back
+with its ONU count two clock cycles after its read. Old and new ONUs in one
+word share one read-modify-write, and the same ONU on both sides changes
+nothing. The last write-back is four clock cycles after the update, which is
+why updates must be four clock cycles apart (asserted).
+
+``i_commit_valid`` with ``i_commit_ports`` starts the check, which keeps
+``CHECK_CYCLES_PER_PORT x NUM_PORTS`` clock cycles from the commit to the
+results. It waits ``6 x NUM_PORTS - 6`` clock cycles, then gives each port
+one slot of 18 clock cycles for ``cq_div_serial`` (16 quotient bits). A
+port's operands are prepared in the five clock cycles before its division,
+one step each: read the sums, the ONU count, the capacity and the four gaps;
+add the PLOAMu to the largest gap; multiply by the ONU count; add the fixed
+sum; compare and take the room left. The quotient of the last port arrives
+in the clock cycle before the results, which it joins directly. A sum update
+that arrives by clock cycle 1 of the check (a shadow write that passed the
+busy check in the commit's own clock cycle) therefore counts for every
+port. The check drives ``o_checking``, ``o_armed[P]``,
+``o_pending_scale[P]``, ``o_refused[P]``, ``o_scaled[P]`` and the pulses
+``o_irq_refused`` and ``o_irq_scaled``. It reads the capacities
+``i_guar_cap[P]`` and the profile gaps ``i_gap[P]`` of the register file.
+``o_shadow_busy[P]`` is high from the commit write until ``i_copy_done`` for
+the port, or until the end of the check for a refused port.
+``i_commit_taken[P]`` from the frame sequencer clears ``o_armed``.
 
 SLA table
 ---------

@@ -15,7 +15,8 @@
 #define CQ_OVERFLOW_STICKY      0x018u
 #define CQ_TBL_CMD              0x020u
 #define CQ_TBL_STATUS           0x024u
-#define CQ_TBL_DATA(n)          (0x030u + 4u * (n))
+#define CQ_TBL_DATA(n)          ((n) < 4u ? 0x030u + 4u * (n) : 0x050u + 4u * ((n) - 4u))
+#define CQ_TBL_DATA_WORDS       8u
 #define CQ_COMMIT               0x040u
 #define CQ_COMMIT_PENDING       0x044u
 #define CQ_COMMIT_REFUSED       0x048u
@@ -37,6 +38,7 @@
 #define CQ_IRQ_COMMIT_REFUSED   (1u << 3)
 #define CQ_IRQ_ASSURED_SCALED   (1u << 4)
 #define CQ_IRQ_QUIET_LATE       (1u << 5)
+#define CQ_IRQ_GUARANTEE_DROP   (1u << 6)
 
 /* Table command */
 #define CQ_TBL_SLA_SHADOW       0u
@@ -115,6 +117,24 @@
 #define CQ_CAPACITY_UNITS(p)    (CQ_COUNT_BASE(p) + 0x2Cu)
 #define CQ_ASSURED_SCALE(p)     (CQ_COUNT_BASE(p) + 0x30u)
 #define CQ_FRAME_NUMBER(p)      (CQ_COUNT_BASE(p) + 0x34u)
+#define CQ_GUARANTEE_DROPS(p)   (CQ_COUNT_BASE(p) + 0x38u)
+
+/* PLOAMu size in units, charged with the largest gap to every guaranteed ONU in the commit check */
+#define CQ_PLOAMU_XGS           12u
+#define CQ_PLOAMU_GPON          13u
+
+/* Overhead that the commit check charges a port: guaranteed ONUs x (largest gap + PLOAMu) */
+static inline uint32_t cq_commit_overhead(uint32_t guaranteed_onus, const uint16_t gaps[4],
+                                          uint32_t ploamu)
+{
+  uint32_t largest = 0u;
+  for (unsigned i = 0u; i < 4u; i++) {
+    if (gaps[i] > largest) {
+      largest = gaps[i];
+    }
+  }
+  return guaranteed_onus * (largest + ploamu);
+}
 
 /* SLA entry as four table data words, bit 0 in word 0 */
 static inline void cq_sla_pack(uint32_t data[4], uint32_t active, uint32_t alloc_id,

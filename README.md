@@ -57,8 +57,9 @@ Only what works today is listed here.
   indirect access to the SLA banks, the T-CONT state, the alloc-ID map and the
   ONU configuration, and a one-command deactivation.
 - Active and shadow SLA banks with a commit at the DBA-cycle boundary, the
-  oversubscription check with deterministic assured scaling, and the busy
-  window from the commit to the end of the copy-back.
+  oversubscription check with deterministic assured scaling that charges
+  every guaranteed ONU the largest gap and the PLOAMu, and the busy window
+  from the commit to the end of the copy-back.
 - Two-choice hashed alloc-ID map per port with an 8-entry stash and hitless
   updates.
 - Burst accounting per port at one descriptor every three clock cycles, with
@@ -145,7 +146,8 @@ distributes the rest yet.
 | PI tracking not measured on the RTL in closed loop | The lane is bit-exact to the model (`make test T=pi_lane`) and the loop model settles in 13 cycles, but the step tests at the top level need surplus grants above the assured figure. |
 | DBRu intake not built | The report stream ports are unused, every T-CONT is estimated as non-reporting, `CRC_ERRORS` stays zero, and review rows 11 and S4 wait for it. |
 | Statistics unit not built | Per-T-CONT granted, used and idle counters are missing; the per-port granted and capacity units are available. |
-| Guarantees that exceed what the frame holds once gaps are counted | The guarantee capacity resets to the whole frame and the commit check does not count gaps or the PLOAMu. A burst that passes the frame end is then trimmed in every frame, the ONUs after it in the layout order are deferred until the rotation brings them first, and a T-CONT whose carry reaches the frame loses the rest of its guarantee without a counter. Set the guarantee capacity below the frame by the gaps you provision. |
+| Guarantees in frames that the commit check cannot see | The check charges every guaranteed ONU its overhead, so a commit that passes holds in every plain frame, but it cannot see quiet windows, spill, carry, poll grants or the guaranteed record budget (interface specification, SLA tables and commit). |
+| `GUARANTEE_DROPS` and `IRQ.GUARANTEE_DROP` never count | The register, counter and interrupt are built, but the engine's dropped guaranteed units are tied to zero at the top until the engine drives them. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | Line and branch coverage below 90% | `make coverage` measured 88.3% of lines and 86.2% of branches over every registry row, counted per instance. Unreached: a poll register write, a list finished in the clock cycle of its sync, a shadow write refused busy after its read, the table engine's default state; the 16-port builds exercise few of their ports. No exclusion is taken beyond the elaboration-time functions. |
 | Three mutants waived, one more than the two allowed | `regs-02` and `sla_ctrl-02` change only reset values that are never observed, shown by reasoning. `pi_lane-01` is proved equivalent with Yosys equivalence passes (`formal/equiv/prove_mutant.sh pi_lane-01 DIR`), not with eqy, whose partitioning of the multipliers did not finish in eight minutes. |
