@@ -147,6 +147,7 @@ distributes the rest yet.
 | DBRu intake not built | The report stream ports are unused, every T-CONT is estimated as non-reporting, `CRC_ERRORS` stays zero, and review rows 11 and S4 wait for it. |
 | Statistics unit not built | Per-T-CONT granted, used and idle counters are missing; the per-port granted and capacity units are available. |
 | Guarantees in frames that the commit check cannot see | The check charges every guaranteed ONU its overhead, so a commit that passes holds in every plain frame, but it cannot see quiet windows, spill, carry, poll grants or the guaranteed record budget (interface specification, SLA tables and commit). |
+| Synthesis and layout figures of the whole builds predate the guarantee accounting | `make synth` of the builds and `make pnr` were not run again; only the changed register file, SLA control and table engine units were (`syn/README.rst`). |
 | `GUARANTEE_DROPS` and `IRQ.GUARANTEE_DROP` never count | The register, counter and interrupt are built, but the engine's dropped guaranteed units are tied to zero at the top until the engine drives them. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | Line and branch coverage below 90% | `make coverage` measured 88.3% of lines and 86.2% of branches over every registry row, counted per instance. Unreached: a poll register write, a list finished in the clock cycle of its sync, a shadow write refused busy after its read, the table engine's default state; the 16-port builds exercise few of their ports. No exclusion is taken beyond the elaboration-time functions. |
