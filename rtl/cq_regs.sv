@@ -68,9 +68,9 @@ module cq_regs
     output cq_slot_op_e [1:0]                                                      o_slot_op,
     output logic        [1:0]                                                      o_slot_shadow,
     output logic        [1:0][$clog2(NUM_PORTS / 2) + $clog2(TCONTS_PER_PORT)-1:0] o_slot_index,
-    output logic        [1:0][                                       TABLE_DATA_W-1:0] o_slot_wdata,
+    output logic        [1:0][                                   TABLE_DATA_W-1:0] o_slot_wdata,
     input  logic        [1:0]                                                      i_slot_done,
-    input  logic        [1:0][                                       TABLE_DATA_W-1:0] i_slot_rdata,
+    input  logic        [1:0][                                   TABLE_DATA_W-1:0] i_slot_rdata,
 
     output logic           [ NUM_PORTS-1:0]              o_map_req,
     output cq_map_op_e                                   o_map_op,
@@ -489,9 +489,9 @@ ONUS_PER_PORT
 
   always_ff @(posedge i_clk) begin
     deferred_count_r <= i_deferred_count;
-    list_granted_r <= i_list_granted;
-    list_capacity_r <= i_list_capacity;
-    list_dropped_r <= i_list_dropped;
+    list_granted_r   <= i_list_granted;
+    list_capacity_r  <= i_list_capacity;
+    list_dropped_r   <= i_list_dropped;
   end
 
   always_comb begin
@@ -538,7 +538,7 @@ ONUS_PER_PORT
   assign o_commit_ports = write_bits[NUM_PORTS-1:0];
 
   // Start a table command, or flag one written while busy
-  assign write_data_word  = is_data_word(write_decode.word);
+  assign write_data_word = is_data_word(write_decode.word);
   assign write_data_index = data_index(write_decode.word);
 
   assign cmd_valid = write_global & (write_decode.word == WORD_TBL_CMD) & ~engine_busy;
@@ -569,47 +569,47 @@ ONUS_PER_PORT
       .TCONTS_PER_PORT(TCONTS_PER_PORT),
       .ONUS_PER_PORT  (ONUS_PER_PORT)
   ) u_table_engine (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_init_done      (i_init_done),
-      .i_cmd_valid      (cmd_valid),
-      .i_cmd_table      (write_bits[2:0]),
-      .i_cmd_op         (write_bits[5:4]),
-      .i_cmd_port       (write_bits[11:8]),
-      .i_cmd_index      (write_bits[25:16]),
-      .i_data           (tbl_data_r),
-      .o_busy           (engine_busy),
-      .o_result         (engine_result),
-      .o_data_we        (engine_data_we),
-      .o_data           (engine_data),
-      .i_shadow_busy    (i_shadow_busy),
-      .o_slot_req       (o_slot_req),
-      .o_slot_op        (o_slot_op),
-      .o_slot_shadow    (o_slot_shadow),
-      .o_slot_index     (o_slot_index),
-      .o_slot_wdata     (o_slot_wdata),
-      .i_slot_done      (i_slot_done),
-      .i_slot_rdata     (i_slot_rdata),
-      .o_map_req        (o_map_req),
-      .o_map_op         (o_map_op),
-      .o_map_alloc_id   (o_map_alloc_id),
-      .o_map_index      (o_map_index),
-      .i_map_done       (i_map_done),
-      .i_map_status     (i_map_status),
-      .i_map_index      (i_map_index),
-      .o_onu_we         (o_onu_we),
-      .o_onu_re         (o_onu_re),
-      .o_onu_addr       (o_onu_addr),
-      .o_onu_wdata      (o_onu_wdata),
-      .i_onu_rdata      (i_onu_rdata),
-      .o_sum_valid      (o_sum_valid),
-      .o_sum_port       (o_sum_port),
-      .o_sum_sub_fixed  (o_sum_sub_fixed),
-      .o_sum_sub_assured(o_sum_sub_assured),
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_init_done         (i_init_done),
+      .i_cmd_valid         (cmd_valid),
+      .i_cmd_table         (write_bits[2:0]),
+      .i_cmd_op            (write_bits[5:4]),
+      .i_cmd_port          (write_bits[11:8]),
+      .i_cmd_index         (write_bits[25:16]),
+      .i_data              (tbl_data_r),
+      .o_busy              (engine_busy),
+      .o_result            (engine_result),
+      .o_data_we           (engine_data_we),
+      .o_data              (engine_data),
+      .i_shadow_busy       (i_shadow_busy),
+      .o_slot_req          (o_slot_req),
+      .o_slot_op           (o_slot_op),
+      .o_slot_shadow       (o_slot_shadow),
+      .o_slot_index        (o_slot_index),
+      .o_slot_wdata        (o_slot_wdata),
+      .i_slot_done         (i_slot_done),
+      .i_slot_rdata        (i_slot_rdata),
+      .o_map_req           (o_map_req),
+      .o_map_op            (o_map_op),
+      .o_map_alloc_id      (o_map_alloc_id),
+      .o_map_index         (o_map_index),
+      .i_map_done          (i_map_done),
+      .i_map_status        (i_map_status),
+      .i_map_index         (i_map_index),
+      .o_onu_we            (o_onu_we),
+      .o_onu_re            (o_onu_re),
+      .o_onu_addr          (o_onu_addr),
+      .o_onu_wdata         (o_onu_wdata),
+      .i_onu_rdata         (i_onu_rdata),
+      .o_sum_valid         (o_sum_valid),
+      .o_sum_port          (o_sum_port),
+      .o_sum_sub_fixed     (o_sum_sub_fixed),
+      .o_sum_sub_assured   (o_sum_sub_assured),
       .o_sum_sub_onu       (o_sum_sub_onu),
       .o_sum_sub_guaranteed(o_sum_sub_guaranteed),
-      .o_sum_add_fixed  (o_sum_add_fixed),
-      .o_sum_add_assured(o_sum_add_assured),
+      .o_sum_add_fixed     (o_sum_add_fixed),
+      .o_sum_add_assured   (o_sum_add_assured),
       .o_sum_add_onu       (o_sum_add_onu),
       .o_sum_add_guaranteed(o_sum_add_guaranteed)
   );
@@ -735,8 +735,8 @@ ONUS_PER_PORT
           end
         end
         if (list_hit_r[p]) begin
-          granted_units_r[p] <= list_granted_r[ENGINE];
-          capacity_units_r[p] <= list_capacity_r[ENGINE];
+          granted_units_r[p]   <= list_granted_r[ENGINE];
+          capacity_units_r[p]  <= list_capacity_r[ENGINE];
           guarantee_drops_r[p] <= guarantee_drops_r[p] + list_dropped_r[ENGINE];
         end
       end

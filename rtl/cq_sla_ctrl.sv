@@ -279,17 +279,15 @@ module cq_sla_ctrl
   end
 
   // Split the update into at most two count words
-  assign sub_need = i_sum_valid & i_sum_sub_guaranteed;
-  assign add_need = i_sum_valid & i_sum_add_guaranteed;
-  assign sub_onu = i_sum_sub_onu[OIDX_W-1:0];
-  assign add_onu = i_sum_add_onu[OIDX_W-1:0];
-  assign sub_word = (COUNT_ADDR_W'(i_sum_port) << WORD_SEL_W) |
-      COUNT_ADDR_W'(sub_onu >> LANE_W);
-  assign add_word = (COUNT_ADDR_W'(i_sum_port) << WORD_SEL_W) |
-      COUNT_ADDR_W'(add_onu >> LANE_W);
-  assign sub_lane = LANES'(1) << sub_onu[LANE_W-1:0];
-  assign add_lane = LANES'(1) << add_onu[LANE_W-1:0];
-  assign same_onu = sub_onu == add_onu;
+  assign sub_need  = i_sum_valid & i_sum_sub_guaranteed;
+  assign add_need  = i_sum_valid & i_sum_add_guaranteed;
+  assign sub_onu   = i_sum_sub_onu[OIDX_W-1:0];
+  assign add_onu   = i_sum_add_onu[OIDX_W-1:0];
+  assign sub_word  = (COUNT_ADDR_W'(i_sum_port) << WORD_SEL_W) | COUNT_ADDR_W'(sub_onu >> LANE_W);
+  assign add_word  = (COUNT_ADDR_W'(i_sum_port) << WORD_SEL_W) | COUNT_ADDR_W'(add_onu >> LANE_W);
+  assign sub_lane  = LANES'(1) << sub_onu[LANE_W-1:0];
+  assign add_lane  = LANES'(1) << add_onu[LANE_W-1:0];
+  assign same_onu  = sub_onu == add_onu;
   assign same_word = sub_word == add_word;
 
   always_comb begin
@@ -314,11 +312,11 @@ module cq_sla_ctrl
     if (!i_rst_n) begin
       second_op_r  <= '0;
       read_op_d1_r <= '0;
-      write_op_r     <= '0;
+      write_op_r   <= '0;
     end else begin
       second_op_r  <= second_op;
       read_op_d1_r <= read_op;
-      write_op_r     <= read_op_d1_r;
+      write_op_r   <= read_op_d1_r;
     end
   end
 
@@ -646,8 +644,9 @@ module cq_sla_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_sum_valid, i_commit_valid, i_commit_taken, i_copy_done}
   ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_sum_valid |-> !$isunknown({i_sum_sub_guaranteed, i_sum_add_guaranteed}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sum_valid |-> !$isunknown(
+      {i_sum_sub_guaranteed, i_sum_add_guaranteed}
+  ));
 `endif
 
 endmodule
