@@ -13,6 +13,7 @@ rtl/cq_burst_acct.sv
 rtl/cq_obs_store.sv
 rtl/cq_frame_seq.sv
 rtl/cq_pi_lane.sv
+rtl/cq_stats.sv
 rtl/cq_guar_alloc.sv
 rtl/cq_burst_packer.sv
 rtl/cq_pass_ctrl.sv

@@ -56,6 +56,12 @@ package cq_pkg;
   // Indirect table entry, TBL_DATA0 to TBL_DATA7
   localparam int TABLE_DATA_W = 256;
 
+  // Statistics counters, each in a 64-bit lane of the table entry
+  localparam int STATS_W = 48;
+  localparam int STATS_LANE_W = 64;
+  localparam int STATS_ENTRY_W = 3 * STATS_LANE_W;
+  localparam int PORT_FIGURE_W = 32;
+
   // Fixed latencies between units
   localparam int RAM_LATENCY = 2;
   localparam int MAP_LOOKUP_LATENCY = 3;
@@ -63,6 +69,7 @@ package cq_pkg;
   localparam int PI_LATENCY = 12;
   localparam int GUAR_LATENCY = 2;
   localparam int PLACE_LATENCY = 2;
+  localparam int STATS_LATENCY = 3;
   localparam int CHECK_CYCLES_PER_PORT = 24;
   localparam int QUEUE_DEPTH = 8;
 
@@ -140,6 +147,15 @@ package cq_pkg;
 
   localparam int OBS_ENTRY_W = $bits(cq_obs_t);
 
+  // Statistics entry, one per T-CONT
+  typedef struct packed {
+    logic [STATS_W-1:0] idle;
+    logic [STATS_W-1:0] used;
+    logic [STATS_W-1:0] granted;
+  } cq_stats_t;
+
+  localparam int STATS_STORE_W = $bits(cq_stats_t);
+
   // Allocation update, burst accounting to observation store
   typedef struct packed {
     logic [LOCAL_W-1:0] index;
@@ -211,11 +227,14 @@ package cq_pkg;
   localparam int BEAT_W = 64;
 
   // Engine slot operations from the table access engine
-  typedef enum logic [1:0] {
-    SLOT_SLA_READ = 2'd0,
-    SLOT_SLA_WRITE = 2'd1,
-    SLOT_STATE_READ = 2'd2,
-    SLOT_STATE_WRITE = 2'd3
+  typedef enum logic [2:0] {
+    SLOT_SLA_READ = 3'd0,
+    SLOT_SLA_WRITE = 3'd1,
+    SLOT_STATE_READ = 3'd2,
+    SLOT_STATE_WRITE = 3'd3,
+    SLOT_STATS_READ = 3'd4,
+    SLOT_STATS_TAKE = 3'd5,
+    SLOT_STATS_CLEAR = 3'd6
   } cq_slot_op_e;
 
   // Alloc-ID map operations
