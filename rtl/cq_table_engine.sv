@@ -84,6 +84,7 @@ ONUS_PER_PORT
   localparam logic [2:0] TABLE_MAP = 3'd3;
   localparam logic [2:0] TABLE_ONU = 3'd4;
   localparam logic [2:0] TABLE_DEACTIVATE = 3'd5;
+  localparam logic [2:0] TABLE_STATS = 3'd6;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -98,7 +99,9 @@ ONUS_PER_PORT
     ST_MAP,
     ST_MAP_WAIT,
     ST_ONU_READ,
-    ST_ONU_CAPTURE
+    ST_ONU_CAPTURE,
+    ST_READ_STATS,
+    ST_CLEAR_STATS
   } state_e;
 
   // Command
@@ -123,6 +126,8 @@ ONUS_PER_PORT
   logic is_onu_read;
   logic is_onu_write;
   logic is_deactivate;
+  logic is_stats_read;
+  logic is_stats_take;
   logic known;
   logic port_ok;
   logic index_ok;
@@ -199,8 +204,10 @@ ONUS_PER_PORT
   assign is_onu_read = (table_r == TABLE_ONU) && (op_r == 2'd0);
   assign is_onu_write = (table_r == TABLE_ONU) && (op_r == 2'd1);
   assign is_deactivate = (table_r == TABLE_DEACTIVATE) && (op_r == 2'd1);
+  assign is_stats_read = (table_r == TABLE_STATS) && (op_r == 2'd0);
+  assign is_stats_take = (table_r == TABLE_STATS) && (op_r == 2'd1);
   assign known = is_shadow_read | is_shadow_write | is_active_read | is_state_read | is_map |
-      is_onu_read | is_onu_write | is_deactivate;
+      is_onu_read | is_onu_write | is_deactivate | is_stats_read | is_stats_take;
 
   // Check the port and the index against the build
   assign port_ok = {1'b0, port_r} < (PORT_W + 1)'(NUM_PORTS);
@@ -330,6 +337,8 @@ ONUS_PER_PORT
           finish = 1'b1;
           result_nxt = RESULT_DONE;
           onu_we_nxt = 1'b1;
+        end else if (is_stats_read || is_stats_take) begin
+          state_nxt = ST_READ_STATS;
         end else begin
           state_nxt = ST_READ_ACTIVE;
           map_start = 1'b1;
@@ -438,6 +447,37 @@ ONUS_PER_PORT
 
       ST_ONU_READ: begin
         state_nxt = ST_ONU_CAPTURE;
+      end
+
+      // A read and clear takes the entry, then clears it through a second slot
+      ST_READ_STATS: begin
+        if (!slot_req_r) begin
+          slot_req_nxt = 1'b1;
+          slot_op_nxt = is_stats_take ? SLOT_STATS_TAKE : SLOT_STATS_READ;
+          slot_shadow_nxt = 1'b0;
+        end else if (slot_done) begin
+          slot_req_nxt = 1'b0;
+          data_we = 1'b1;
+          data_value = slot_rdata;
+          if (is_stats_take) begin
+            state_nxt = ST_CLEAR_STATS;
+          end else begin
+            finish = 1'b1;
+            result_nxt = RESULT_DONE;
+          end
+        end
+      end
+
+      ST_CLEAR_STATS: begin
+        if (!slot_req_r) begin
+          slot_req_nxt = 1'b1;
+          slot_op_nxt = SLOT_STATS_CLEAR;
+          slot_shadow_nxt = 1'b0;
+        end else if (slot_done) begin
+          slot_req_nxt = 1'b0;
+          finish = 1'b1;
+          result_nxt = RESULT_DONE;
+        end
       end
 
       ST_ONU_CAPTURE: begin

@@ -22,6 +22,7 @@ MAX_GRANT = 16383
 ID, CONFIG0, CONFIG1, STATUS = 0x000, 0x004, 0x008, 0x00C
 IRQ_STATUS, IRQ_ENABLE, OVERFLOW_STICKY = 0x010, 0x014, 0x018
 TBL_CMD, TBL_STATUS, TBL_DATA0 = 0x020, 0x024, 0x030
+TBL_WORDS = 4
 COMMIT, COMMIT_PENDING = 0x040, 0x044
 
 
@@ -35,6 +36,8 @@ def counter(port, offset):
 
 # Enumerations from the specification
 SLOT_SLA_READ, SLOT_SLA_WRITE, SLOT_STATE_READ, SLOT_STATE_WRITE = range(4)
+SLOT_STATS_READ, SLOT_STATS_TAKE, SLOT_STATS_CLEAR = range(4, 7)
+SLOT_OP_W = 3
 MAP_LOOKUP, MAP_INSERT, MAP_DELETE = range(3)
 MAP_OK, MAP_FULL, MAP_DUPLICATE, MAP_NOT_FOUND = range(4)
 
@@ -74,6 +77,7 @@ class Bench:
         self.onu_writes = []
         self.sla = {}
         self.state = {}
+        self.stats = {}
         self.maps = [dict() for _ in range(NUM_PORTS)]
         self.onu_cfg = {}
         self.slot_delay = (1, 16)
@@ -143,7 +147,7 @@ class Bench:
             rdata = int(dut.i_slot_rdata.value)
             for engine in range(2):
                 request = int(dut.o_slot_req.value) >> engine & 1
-                current = (field(int(dut.o_slot_op.value), engine, 2),
+                current = (field(int(dut.o_slot_op.value), engine, SLOT_OP_W),
                            int(dut.o_slot_shadow.value) >> engine & 1,
                            field(int(dut.o_slot_index.value), engine, EIDX_W),
                            field(int(dut.o_slot_wdata.value), engine, 128))
@@ -165,11 +169,17 @@ class Bench:
                     value = random.getrandbits(128)
                 elif op == SLOT_STATE_READ:
                     value = self.state.get((engine, index), 0)
+                elif op == SLOT_STATS_READ:
+                    value = self.stats.get((engine, index), 0)
+                elif op == SLOT_STATS_TAKE:
+                    value = self.stats.pop((engine, index), 0)
+                elif op == SLOT_STATS_CLEAR:
+                    value = random.getrandbits(128)
                 else:
                     self.state[(engine, index)] = wdata
                     value = random.getrandbits(128)
                 mask = ((1 << 128) - 1) << (128 * engine)
-                rdata = (rdata & ~mask) | (value << (128 * engine))
+                rdata = (rdata & ~mask) | ((value << (128 * engine)) & mask)
                 done |= 1 << engine
                 pending[engine] = None
             dut.i_slot_done.value = done
@@ -261,7 +271,7 @@ class Bench:
 
     async def data(self):
         value = 0
-        for word in range(4):
+        for word in range(TBL_WORDS):
             value |= await self.read_ok(TBL_DATA0 + 4 * word) << (32 * word)
         return value
 
@@ -628,7 +638,8 @@ async def test_table_commands(dut):
     result, _ = await bench.command(0, 1, port, index, second)
     assert result == 1 and bench.slot_log == [] and bench.sum_log == []
     dut.i_shadow_busy.value = 0
-    for table, op, cmd_port, cmd_index in [(6, 0, 0, 0), (7, 0, 0, 0), (1, 1, 0, 0),
+    for table, op, cmd_port, cmd_index in [(6, 2, 0, 0), (6, 3, 0, 0), (6, 0, 0, TCONTS_PER_PORT),
+                                           (7, 0, 0, 0), (1, 1, 0, 0),
                                            (2, 1, 0, 0), (3, 3, 0, 0), (5, 0, 0, 0),
                                            (4, 2, 0, 0), (0, 0, NUM_PORTS, 0),
                                            (0, 0, 0, TCONTS_PER_PORT), (4, 0, 0, ONUS_PER_PORT),
@@ -636,6 +647,23 @@ async def test_table_commands(dut):
         result, _ = await bench.command(table, op, cmd_port, cmd_index)
         assert result == 6, f"table {table} op {op} port {cmd_port} index {cmd_index}: {result}"
         assert bench.slot_log == [] and bench.map_log == []
+
+    # Statistics read, then read and clear through a take and a clear slot
+    dut._log.info("statistics")
+    counts = (0x123456789ABC, 0xFEDCBA987654, 0x111122223333)
+    stats_value = counts[0] | counts[1] << 64 | counts[2] << 128
+    visible = stats_value & ((1 << (32 * TBL_WORDS)) - 1)
+    bench.stats[(engine, local)] = stats_value
+    result, _ = await bench.command(6, 0, port, index)
+    assert result == 0 and await bench.data() == visible
+    assert [(e, op, ix) for e, op, _, ix, _ in bench.slot_log] == [(engine, SLOT_STATS_READ, local)]
+    result, cycles = await bench.command(6, 1, port, index)
+    assert result == 0 and await bench.data() == visible
+    assert [(e, op, ix) for e, op, _, ix, _ in bench.slot_log] == [
+        (engine, SLOT_STATS_TAKE, local), (engine, SLOT_STATS_CLEAR, local)]
+    dut._log.info("read and clear took %d clock cycles", cycles)
+    result, _ = await bench.command(6, 0, port, index)
+    assert result == 0 and await bench.data() == 0
 
     # Map insert, duplicate, lookup, delete
     dut._log.info("map commands")
@@ -693,7 +721,7 @@ async def test_command_timing_and_busy(dut):
     # Slots answer in exactly 16 clock cycles
     bench.slot_delay = (16, 16)
     longest = 0
-    for table, op in [(0, 0), (0, 1), (1, 0), (2, 0), (3, 0), (4, 0), (4, 1)]:
+    for table, op in [(0, 0), (0, 1), (1, 0), (2, 0), (3, 0), (4, 0), (4, 1), (6, 0), (6, 1)]:
         result, cycles = await bench.command(table, op, 0, 1, sla_entry(fixed_size=1))
         assert result in (0, 4)
         longest = max(longest, cycles)
@@ -702,14 +730,14 @@ async def test_command_timing_and_busy(dut):
 
     # A command written while another runs is flagged and dropped
     await bench.write_ok(TBL_CMD, 0 | 1 << 4 | 0 << 8 | 2 << 16)
-    await bench.write_ok(TBL_CMD, 6)
+    await bench.write_ok(TBL_CMD, 7)
     status = await bench.read_ok(TBL_STATUS)
     assert status & 1 and status >> 8 & 1, f"TBL_STATUS 0x{status:x}"
     while (await bench.read_ok(TBL_STATUS)) & 1:
         pass
     status = await bench.read_ok(TBL_STATUS)
     assert status >> 4 & 0xF == 0 and status >> 8 & 1
-    await bench.write_ok(TBL_CMD, 6)
+    await bench.write_ok(TBL_CMD, 7)
     while (status := await bench.read_ok(TBL_STATUS)) & 1:
         pass
     assert status >> 4 & 0xF == 6 and not status >> 8 & 1
