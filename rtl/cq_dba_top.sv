@@ -141,6 +141,9 @@ module cq_dba_top
   logic [1:0][31:0] list_granted;
   logic [1:0][31:0] list_capacity;
   logic [1:0][COUNT_W-1:0] list_deferred;
+  logic [1:0] list_opens_cycle;
+  logic [1:0][PORT_FIGURE_W-1:0] list_used;
+  logic [1:0][PORT_FIGURE_W-1:0] list_idle;
 
   // Registered list writes towards the list buffers
   logic [1:0][PORT_W-1:0] list_port_r;
@@ -154,6 +157,9 @@ module cq_dba_top
   logic [1:0][31:0] list_granted_r;
   logic [1:0][31:0] list_capacity_r;
   logic [1:0][COUNT_W-1:0] list_deferred_r;
+  logic [1:0] list_opens_cycle_r;
+  logic [1:0][PORT_FIGURE_W-1:0] list_used_r;
+  logic [1:0][PORT_FIGURE_W-1:0] list_idle_r;
 
   // Per-port upstream wiring
   logic [NUM_PORTS-1:0] lookup_valid;
@@ -245,6 +251,9 @@ module cq_dba_top
       .i_list_port      (list_port_r),
       .i_list_granted   (list_granted_r),
       .i_list_capacity  (list_capacity_r),
+      .i_list_opens     (list_opens_cycle_r),
+      .i_list_used      (list_used_r),
+      .i_list_idle      (list_idle_r),
       .i_latency_valid  (latency_valid),
       .i_latency        (latency),
       .i_frame_number   (frame_number),
@@ -551,6 +560,11 @@ module cq_dba_top
 
     assign engine_init_done[e] = sla_init_done && core_init_done;
 
+    // Port sums of the statistics, held at zero until the engine feeds its statistics unit
+    assign list_opens_cycle[e] = 1'b0;
+    assign list_used[e] = '0;
+    assign list_idle[e] = '0;
+
     // Select the closed count and read data of the engine's port
     always_comb begin
       obs_count[e] = '0;
@@ -601,6 +615,9 @@ module cq_dba_top
       list_granted_r <= '0;
       list_capacity_r <= '0;
       list_deferred_r <= '0;
+      list_opens_cycle_r <= '0;
+      list_used_r <= '0;
+      list_idle_r <= '0;
     end else begin
       list_port_r <= list_port;
       list_frame_r <= list_frame;
@@ -613,6 +630,9 @@ module cq_dba_top
       list_granted_r <= list_granted;
       list_capacity_r <= list_capacity;
       list_deferred_r <= list_deferred;
+      list_opens_cycle_r <= list_opens_cycle;
+      list_used_r <= list_used;
+      list_idle_r <= list_idle;
     end
   end
 

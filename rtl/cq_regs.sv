@@ -40,6 +40,9 @@ module cq_regs
     input logic [1:0][PORT_W-1:0] i_list_port,
     input logic [1:0][31:0] i_list_granted,
     input logic [1:0][31:0] i_list_capacity,
+    input logic [1:0] i_list_opens,
+    input logic [1:0][PORT_FIGURE_W-1:0] i_list_used,
+    input logic [1:0][PORT_FIGURE_W-1:0] i_list_idle,
     input logic [NUM_PORTS-1:0] i_latency_valid,
     input logic [NUM_PORTS-1:0][31:0] i_latency,
     input logic [NUM_PORTS-1:0][FRAME_NUM_W-1:0] i_frame_number,
@@ -138,6 +141,11 @@ ONUS_PER_PORT
   localparam logic [3:0] COUNTER_LATENCY_MAX = 4'd9;
   localparam logic [3:0] COUNTER_FRAME_NUMBER = 4'd13;
 
+  // Per-port utilization words
+  localparam logic [3:0] UTIL_USED_UNITS = 4'd0;
+  localparam logic [3:0] UTIL_IDLE_UNITS = 4'd1;
+  localparam int UTIL_WORDS = 2;
+
   // Reset values
   localparam logic [31:0] ID_VALUE = 32'h4351_0001;
   localparam logic [31:0] SETPOINTS_RESET = 32'h1000_0080;
@@ -150,6 +158,7 @@ ONUS_PER_PORT
     logic              in_global;
     logic              in_param;
     logic              in_counter;
+    logic              in_util;
     logic [PORT_W-1:0] port;
     logic [5:0]        word;
   } decode_t;
@@ -185,6 +194,11 @@ ONUS_PER_PORT
       result.port = counter_port[PORT_W-1:0];
       result.word = {2'b00, offset};
       result.mapped = (counter_port < 5'(NUM_PORTS)) && (offset <= COUNTER_FRAME_NUMBER);
+    end else if (address[11:10] == 2'b11) begin
+      result.in_util = 1'b1;
+      result.port = counter_port[PORT_W-1:0];
+      result.word = {2'b00, offset};
+      result.mapped = (counter_port < 5'(NUM_PORTS)) && (offset <= UTIL_IDLE_UNITS);
     end
     return result;
   endfunction
@@ -273,10 +287,13 @@ ONUS_PER_PORT
   logic [NUM_PORTS-1:0][31:0] latency_max_r;
   logic [NUM_PORTS-1:0][31:0] granted_units_r;
   logic [NUM_PORTS-1:0][31:0] capacity_units_r;
+  logic [NUM_PORTS-1:0][PORT_FIGURE_W-1:0] used_units_r;
+  logic [NUM_PORTS-1:0][PORT_FIGURE_W-1:0] idle_units_r;
 
   // Read views, padded to the full port count and block size
   logic [MAX_PORTS-1:0][WORDS_PER_BLOCK-1:0][31:0] param_view;
   logic [MAX_PORTS-1:0][WORDS_PER_BLOCK-1:0][31:0] counter_view;
+  logic [MAX_PORTS-1:0][UTIL_WORDS-1:0][31:0] util_view;
 
   if (NUM_PORTS < 2 || NUM_PORTS > MAX_PORTS || NUM_PORTS % 2 != 0) begin : g_ports_check
     $error("cq_regs needs an even NUM_PORTS from 2 to MAX_PORTS");
@@ -419,6 +436,8 @@ ONUS_PER_PORT
       read_value = param_view[read_decode.port][read_decode.word[3:0]];
     end else if (read_decode.in_counter) begin
       read_value = counter_view[read_decode.port][read_decode.word[3:0]];
+    end else if (read_decode.in_util) begin
+      read_value = util_view[read_decode.port][read_decode.word[0]];
     end
   end
 
@@ -648,6 +667,17 @@ ONUS_PER_PORT
       end
     end
 
+    // Keep the sums of the last computation that opened a DBA cycle
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        used_units_r[p] <= '0;
+        idle_units_r[p] <= '0;
+      end else if (list_hit && i_list_opens[ENGINE]) begin
+        used_units_r[p] <= i_list_used[ENGINE];
+        idle_units_r[p] <= i_list_idle[ENGINE];
+      end
+    end
+
     // Build the read views
     always_comb begin
       param_view[p] = '0;
@@ -683,6 +713,12 @@ ONUS_PER_PORT
       counter_view[p][13] = 32'(i_frame_number[p]);
     end
 
+    always_comb begin
+      util_view[p] = '0;
+      util_view[p][UTIL_USED_UNITS[0]] = 32'(used_units_r[p]);
+      util_view[p][UTIL_IDLE_UNITS[0]] = 32'(idle_units_r[p]);
+    end
+
     // Drive the parameters
     always_comb begin
       o_port_cfg[p] = '0;
@@ -711,6 +747,7 @@ ONUS_PER_PORT
   for (genvar p = NUM_PORTS; p < MAX_PORTS; p++) begin : g_pad
     assign param_view[p]   = '0;
     assign counter_view[p] = '0;
+    assign util_view[p]    = '0;
   end
 
 `ifndef SYNTHESIS

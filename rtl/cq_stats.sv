@@ -28,11 +28,11 @@ module cq_stats
     output logic [PORT_FIGURE_W-1:0] o_sum_idle,
 
     // Software slot
-    input  logic                     i_slot_go,
-    input  cq_slot_op_e              i_slot_op,
-    input  logic        [EIDX_W-1:0] i_slot_index,
-    output logic                     o_slot_done,
-    output logic [STATS_ENTRY_W-1:0] o_slot_rdata
+    input  logic                            i_slot_go,
+    input  cq_slot_op_e                     i_slot_op,
+    input  logic        [       EIDX_W-1:0] i_slot_index,
+    output logic                            o_slot_done,
+    output logic        [STATS_ENTRY_W-1:0] o_slot_rdata
 );
 
   localparam int HALF_DEPTH = PPE * TCONTS_PER_PORT / 2;
@@ -129,11 +129,11 @@ module cq_stats
     if (!i_rst_n) begin
       item_valid_r[1] <= 1'b0;
       item_valid_r[2] <= 1'b0;
-      write_valid_r <= 1'b0;
+      write_valid_r   <= 1'b0;
     end else if (advance) begin
       item_valid_r[1] <= issue;
       item_valid_r[2] <= item_valid_r[1];
-      write_valid_r <= item_valid_r[2];
+      write_valid_r   <= item_valid_r[2];
     end
   end
 

@@ -45,6 +45,7 @@
 #define CQ_TBL_MAP              3u
 #define CQ_TBL_ONU              4u
 #define CQ_TBL_DEACTIVATE       5u
+#define CQ_TBL_STATS            6u
 
 #define CQ_OP_READ              0u
 #define CQ_OP_WRITE             1u
@@ -52,6 +53,7 @@
 #define CQ_OP_INSERT            1u
 #define CQ_OP_DELETE            2u
 #define CQ_OP_DEACTIVATE        1u
+#define CQ_OP_READ_CLEAR        1u
 
 #define CQ_TBL_CMD_VALUE(table, op, port, index) \
   (((uint32_t)(table) & 0x7u) | (((uint32_t)(op) & 0x3u) << 4) | \
@@ -115,6 +117,24 @@
 #define CQ_CAPACITY_UNITS(p)    (CQ_COUNT_BASE(p) + 0x2Cu)
 #define CQ_ASSURED_SCALE(p)     (CQ_COUNT_BASE(p) + 0x30u)
 #define CQ_FRAME_NUMBER(p)      (CQ_COUNT_BASE(p) + 0x34u)
+
+/* Per-port utilization */
+#define CQ_UTIL_BASE(p)         (0xC00u + 0x40u * (p))
+#define CQ_USED_UNITS(p)        (CQ_UTIL_BASE(p) + 0x00u)
+#define CQ_IDLE_UNITS(p)        (CQ_UTIL_BASE(p) + 0x04u)
+
+/* Statistics entry: granted, used and idle units, 48 bits each, one pair of table data words each */
+#define CQ_STATS_MASK           0xFFFFFFFFFFFFull
+
+static inline uint64_t cq_stats_counter(const uint32_t data[6], unsigned counter)
+{
+  return ((uint64_t)data[2u * counter] | ((uint64_t)data[2u * counter + 1u] << 32)) &
+         CQ_STATS_MASK;
+}
+
+#define CQ_STATS_GRANTED        0u
+#define CQ_STATS_USED           1u
+#define CQ_STATS_IDLE           2u
 
 /* SLA entry as four table data words, bit 0 in word 0 */
 static inline void cq_sla_pack(uint32_t data[4], uint32_t active, uint32_t alloc_id,

@@ -34,6 +34,10 @@ def counter(port, offset):
     return 0x800 + 0x40 * port + offset
 
 
+def utilization(port, offset):
+    return 0xC00 + 0x40 * port + offset
+
+
 # Enumerations from the specification
 SLOT_SLA_READ, SLOT_SLA_WRITE, SLOT_STATE_READ, SLOT_STATE_WRITE = range(4)
 SLOT_STATS_READ, SLOT_STATS_TAKE, SLOT_STATS_CLEAR = range(4, 7)
@@ -90,7 +94,8 @@ class Bench:
                      "i_axi_wvalid", "i_axi_bready", "i_axi_araddr", "i_axi_arvalid",
                      "i_axi_rready", "i_events", "i_replaced", "i_deferred_valid",
                      "i_deferred_port", "i_deferred_count", "i_list_done", "i_list_port",
-                     "i_list_granted", "i_list_capacity", "i_latency_valid", "i_latency",
+                     "i_list_granted", "i_list_capacity", "i_list_opens", "i_list_used",
+                     "i_list_idle", "i_latency_valid", "i_latency",
                      "i_frame_number", "i_assured_scale", "i_overflow_sticky", "i_quiet_applied",
                      "i_quiet_late", "i_commit_pending", "i_commit_checking", "i_commit_refused",
                      "i_commit_scaled", "i_irq_refused", "i_irq_scaled", "i_shadow_busy",
@@ -305,6 +310,8 @@ async def test_identity_and_reset_values(dut):
             assert got == value, f"port {port} offset 0x{offset:02x}: 0x{got:08x} != 0x{value:08x}"
         for offset in range(0, 0x34, 4):
             assert await bench.read_ok(counter(port, offset)) == 0
+        for offset in (0x00, 0x04):
+            assert await bench.read_ok(utilization(port, offset)) == 0
     assert int(dut.o_guar_cap.value) == FRAME | FRAME << 16
 
 
@@ -346,7 +353,9 @@ async def test_read_write_strobes_and_errors(dut):
     dut._log.info("checking unmapped addresses")
     for address in [0x01C, 0x028, 0x02C, 0x050, 0x0FC, param(0, 0x28), param(1, 0x3C),
                     param(NUM_PORTS, 0), param(15, 0), 0x500, 0x7FC, counter(0, 0x38),
-                    counter(NUM_PORTS, 0), counter(15, 0x34), 0xC00, 0xFFC]:
+                    counter(NUM_PORTS, 0), counter(15, 0x34), utilization(0, 0x08),
+                    utilization(1, 0x3C), utilization(NUM_PORTS, 0), utilization(15, 0x04),
+                    0xFFC]:
         value, resp = await bench.read(address)
         assert resp == AxiResp.SLVERR, f"read of 0x{address:03x} answered {resp}"
         assert value == 0
@@ -543,6 +552,27 @@ async def test_interrupts_and_counters(dut):
     assert await bench.read_ok(counter(1, 0x1C)) == 7
     assert await bench.read_ok(counter(1, 0x28)) == 1234
     assert await bench.read_ok(counter(1, 0x2C)) == 5678
+
+    # Utilization of the last computation that opened a DBA cycle
+    dut._log.info("checking utilization registers")
+    dut.i_list_used.value = 4321 << 32 | 11
+    dut.i_list_idle.value = 8765 << 32 | 22
+    dut.i_list_opens.value = 0b11
+    await bench.pulse("i_list_done", 0b10)
+    assert await bench.read_ok(utilization(1, 0x00)) == 4321
+    assert await bench.read_ok(utilization(1, 0x04)) == 8765
+    assert await bench.read_ok(utilization(0, 0x00)) == 0
+    dut.i_list_opens.value = 0b01
+    dut.i_list_used.value = 99 << 32 | 11
+    await bench.pulse("i_list_done", 0b10)
+    assert await bench.read_ok(utilization(1, 0x00)) == 4321
+    assert await bench.write(utilization(1, 0x00), 5) == AxiResp.OKAY
+    assert await bench.read_ok(utilization(1, 0x00)) == 4321
+    dut.i_list_port.value = 0
+    await bench.pulse("i_list_done", 0b01)
+    assert await bench.read_ok(utilization(0, 0x00)) == 11
+    assert await bench.read_ok(utilization(0, 0x04)) == 22
+    dut.i_list_port.value = 1 << 4
     assert await bench.read_ok(counter(0, 0x20)) == 500
     assert await bench.read_ok(counter(0, 0x24)) == 900
     await bench.write_ok(counter(0, 0x24), 0)

@@ -168,6 +168,10 @@ class PortModel:
         self.unknown_counters = set()
         self.latency_bound = 0
 
+        # Utilization of the last computation that opened a DBA cycle
+        self.used_units = 0
+        self.idle_units = 0
+
         # Commit
         self.pending_scale = UNIT_SCALE_ONE
         self.armed_at = None
@@ -308,6 +312,11 @@ class CqModel:
             if offset == 0x24:
                 self.ports[port].counters["LATENCY_MAX"] = 0
             return 0
+        if 0xC00 <= address:
+            port, offset = divmod(address - 0xC00, 0x40)
+            if port >= params.num_ports or offset > 0x04:
+                return 2
+            return 0
         return 2
 
     def _write_global(self, address, data, mask, cycle):
@@ -388,6 +397,12 @@ class CqModel:
             if name in ("LATENCY_LAST", "LATENCY_MAX") or name in port.unknown_counters:
                 return 0, 0, 0
             return 0, port.counters[name], MASK32
+        if 0xC00 <= address:
+            port_number, offset = divmod(address - 0xC00, 0x40)
+            if port_number >= params.num_ports or offset > 0x04:
+                return 2, 0, MASK32
+            port = self.ports[port_number]
+            return 0, port.idle_units if offset else port.used_units, MASK32
         return 2, 0, MASK32
 
     def _read_global(self, address):
@@ -726,6 +741,11 @@ class CqModel:
         grant_limit = max(frame_units - max(gaps) - params.ploamu, 0)
         budget = max(params.records - cfg["surplus_reserve"], 0)
 
+        # Port sums of the closed bank, read by the estimate pass of a DBA cycle's first frame
+        if request.opens_cycle:
+            used_units = sum(closed_bank.data) & MASK32
+            idle_units = sum(closed_bank.idle) & MASK32
+
         # Estimate pass
         taken = {}
         holding = {}
@@ -876,6 +896,9 @@ class CqModel:
         capacity = (frame_units - request.spill - (request.quiet_end - request.quiet_start) - gap_sum) & MASK32
         port.counters["GRANTED_UNITS"] = granted & MASK32
         port.counters["CAPACITY_UNITS"] = capacity
+        if request.opens_cycle:
+            port.used_units = used_units
+            port.idle_units = idle_units
         self.log.append(f"port {port.number} computed list {request.frame}: {len(slots)} records, "
                         f"{granted} units, {request}")
         return result
