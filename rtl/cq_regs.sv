@@ -220,7 +220,10 @@ ONUS_PER_PORT
   logic [3:0] write_strb;
   logic [31:0] write_mask;
   logic [31:0] write_bits;
+  // The utilization block is read-only, so writes never look at its flag
+  /* verilator lint_off UNUSEDSIGNAL */
   decode_t write_decode;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic write_global;
   logic [NUM_PORTS-1:0] write_param;
   logic [NUM_PORTS-1:0] write_counter;
