@@ -57,7 +57,9 @@ module cq_pi_lane
   localparam int TARGET_PART_W = SETPOINT_W + HALF_W;
   localparam int TARGET_PRODUCT_W = SETPOINT_W + UNIT_W;
   localparam int TARGET_W = TARGET_PRODUCT_W - SETPOINT_FRAC;
-  localparam int GAIN_PART_W = ERROR_W + HALF_W + 1;
+  localparam int QUARTER_W = 4;
+  localparam int QUARTERS = GAIN_W / QUARTER_W;
+  localparam int GAIN_PART_W = ERROR_W + QUARTER_W + 1;
   localparam int GAIN_PRODUCT_W = ERROR_W + GAIN_W + 1;
   localparam int PROPORTIONAL_W = GAIN_PRODUCT_W - GAIN_FRAC;
   localparam int INCREMENT_FULL_W = GAIN_PRODUCT_W - (GAIN_FRAC - INTEGRAL_FRAC);
@@ -82,6 +84,9 @@ module cq_pi_lane
   endfunction
 
   localparam recip_table_t RECIP = build_recip_table();
+
+  // Product of the error and a quarter of a gain
+  typedef logic signed [GAIN_PART_W-1:0] gain_part_t;
 
   // Pipeline payload, grouped by the stage that first sets each field
   typedef struct packed {
@@ -133,10 +138,8 @@ module cq_pi_lane
     // stage 7
     logic signed [ERROR_W-1:0]          error;
     // stage 8
-    logic signed [GAIN_PART_W-1:0]      kp_low;
-    logic signed [GAIN_PART_W-1:0]      kp_high;
-    logic signed [GAIN_PART_W-1:0]      ki_low;
-    logic signed [GAIN_PART_W-1:0]      ki_high;
+    gain_part_t [QUARTERS-1:0]          kp_part;
+    gain_part_t [QUARTERS-1:0]          ki_part;
     // stage 9
     logic signed [PROPORTIONAL_W-1:0]   proportional;
     logic signed [INCREMENT_FULL_W-1:0] increment_full;
@@ -249,19 +252,24 @@ module cq_pi_lane
     stage_nxt[6] = stage_r[5];
     stage_nxt[6].error = $signed(ERROR_W'(stage_r[5].target)) - $signed(ERROR_W'(stage_r[5].idle));
 
-    // Start Kp x e and Ki x e
+    // Start Kp x e and Ki x e, four bits of each gain at a time
+    // Quarters rather than halves keep each product short enough for the clock.
     stage_nxt[7] = stage_r[6];
-    stage_nxt[7].kp_low = stage_r[6].error * $signed({1'b0, stage_r[6].kp[HALF_W-1:0]});
-    stage_nxt[7].kp_high = stage_r[6].error * $signed({1'b0, stage_r[6].kp[GAIN_W-1:HALF_W]});
-    stage_nxt[7].ki_low = stage_r[6].error * $signed({1'b0, stage_r[6].ki[HALF_W-1:0]});
-    stage_nxt[7].ki_high = stage_r[6].error * $signed({1'b0, stage_r[6].ki[GAIN_W-1:HALF_W]});
+    for (int q = 0; q < QUARTERS; q++) begin
+      stage_nxt[7].kp_part[q] = stage_r[6].error *
+          $signed({1'b0, stage_r[6].kp[q*QUARTER_W+:QUARTER_W]});
+      stage_nxt[7].ki_part[q] = stage_r[6].error *
+          $signed({1'b0, stage_r[6].ki[q*QUARTER_W+:QUARTER_W]});
+    end
 
     // Finish Kp x e and Ki x e
     stage_nxt[8] = stage_r[7];
-    kp_product = GAIN_PRODUCT_W'(stage_r[7].kp_low)
-        + (GAIN_PRODUCT_W'(stage_r[7].kp_high) <<< HALF_W);
-    ki_product = GAIN_PRODUCT_W'(stage_r[7].ki_low)
-        + (GAIN_PRODUCT_W'(stage_r[7].ki_high) <<< HALF_W);
+    kp_product   = '0;
+    ki_product   = '0;
+    for (int q = 0; q < QUARTERS; q++) begin
+      kp_product = kp_product + (GAIN_PRODUCT_W'(stage_r[7].kp_part[q]) <<< (q * QUARTER_W));
+      ki_product = ki_product + (GAIN_PRODUCT_W'(stage_r[7].ki_part[q]) <<< (q * QUARTER_W));
+    end
     stage_nxt[8].proportional = kp_product[GAIN_PRODUCT_W-1:GAIN_FRAC];
     stage_nxt[8].increment_full = ki_product[GAIN_PRODUCT_W-1:GAIN_FRAC-INTEGRAL_FRAC];
 
