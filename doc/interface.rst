@@ -578,6 +578,87 @@ raised. A window armed in the clock cycle of the sync that queues its frame
 is therefore late. A request with no window has ``quiet_start = quiet_end =
 0``. Rearming never changes a spill that a request has already taken.
 
+Statistics
+----------
+
+Every T-CONT has three statistics counters: granted units, used units and
+idle units. Each is 48 bits wide and wraps modulo 2^48. The init sweep clears
+them.
+
+The estimate pass of every computation whose request opens a DBA cycle adds
+to the counters of each T-CONT of the port, active or not, with the closed
+observation entry that the pass reads and then clears.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Adds
+   * - granted
+     - the state's units granted in the running DBA cycle as the pass reads
+       them, or 0 if the state is not valid
+   * - used
+     - the data units of the closed observation entry
+   * - idle
+     - the idle units of the closed observation entry
+
+The used and idle counters take the raw sums of the DBA cycle, not the
+frame-scaled ``G`` and ``I`` of the PI update. The units of an allocation
+marked invalid still count, while the lengths that a header error or a lost
+descriptor drops were never counted. A closed entry holds up to 2^20 - 1
+units per field, more than a DBA cycle of 8 frames can carry, so the counts
+are exact unless a bank stayed closed and unread over several DBA cycles and
+saturated.
+
+The units of one T-CONT cannot exceed ``FRAME`` per frame, so a counter wraps
+no sooner than 2^48 / (8,000 x ``FRAME``) seconds after it was cleared: 10.4
+days for XGS-PON (words) and 20.9 days for GPON (bytes). Read each entry
+within that time, or take differences modulo 2^48.
+
+You reach the counters through indirect table 6. Operation 0 reads an entry,
+and operation 1 reads it and clears it as one step: it returns the entry as it
+was at that step, and units that a pass adds later count toward the next
+read. Where a command meets the estimate pass on the same entry is given in
+Where requests meet.
+
+.. list-table:: Statistics entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Data words
+   * - 47:0
+     - granted units
+     - ``TBL_DATA0``, ``TBL_DATA1[15:0]``
+   * - 111:64
+     - used units
+     - ``TBL_DATA2``, ``TBL_DATA3[15:0]``
+   * - 175:128
+     - idle units
+     - ``TBL_DATA4``, ``TBL_DATA5[15:0]``
+
+The other bits of the entry read as zero.
+
+Each port also has two read-only utilization registers in a block at ``0xC00
++ 0x40 x p``. They hold the sums, over the port's T-CONTs, of the used and
+idle units that the estimate pass of the port's last finished computation that
+opened a DBA cycle added to the counters. They are taken when that
+computation finishes, whether or not its list is sent in time, and are 0 after
+reset.
+
+.. list-table:: Per-port utilization (offset from the utilization block)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Holds
+   * - 0x00
+     - USED_UNITS
+     - data units of the port's last DBA cycle
+   * - 0x04
+     - IDLE_UNITS
+     - idle units of the port's last DBA cycle
+
 SLA tables and commit
 ---------------------
 
@@ -824,6 +905,9 @@ are read-only except ``LATENCY_MAX``, which a write clears.
      - GUARANTEE_DROPS
      - dropped guaranteed units (see Guarantee drops)
 
+The per-port utilization registers at ``0xC00 + 0x40 x p`` are given under
+Statistics.
+
 Interrupt status bits are set by their event (MISS, OVERRUN and
 FIFO_OVERFLOW by any port) and cleared by writing one.
 
@@ -878,6 +962,11 @@ given. A command takes at most 128 clock cycles.
      - deactivate
      - 
      - DATA0 [13:0] alloc-ID
+   * - 6 statistics
+     - read
+     - read and clear
+     - 
+     - statistics entry (see Statistics)
 
 .. list-table:: Result codes
    :header-rows: 1
@@ -1003,6 +1092,11 @@ Where requests meet
    * - State table read during a computation of its port
      - returns the entry as before the estimate pass, after it, or after
        the placement pass
+   * - Statistics read, or read and clear, and the estimate pass on the same
+       entry
+     - the command waits while the pass holds the entry, so it returns the
+       entry with all of that pass's units or none of them; after a read and
+       clear that returned none, they are in the cleared entry
 
 Reset and init
 --------------
@@ -1019,8 +1113,8 @@ Known limits
 ------------
 
 These parts are specified by the architecture and are not built yet:
-DBRu intake and status-reporting demand, and statistics. Every T-CONT is
-estimated as non-reporting and ``CRC_ERRORS`` stays zero.
+DBRu intake and status-reporting demand. Every T-CONT is estimated as
+non-reporting and ``CRC_ERRORS`` stays zero.
 
 A status-reporting T-CONT will keep its remaining occupancy in its state,
 lower it by each frame's grant, and take every frame's demand from what
