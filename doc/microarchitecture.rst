@@ -45,6 +45,9 @@ between units; the behaviour seen outside is in the interface specification.
    * - ``cq_burst_packer``
      - per engine
      - ONU config and work tables, burst layout, record placement
+   * - ``cq_stats``
+     - per engine
+     - per-T-CONT granted, used and idle counters, port sums
    * - ``cq_list_buf``
      - per port
      - double-buffered list and record stream
@@ -95,7 +98,8 @@ The table access engine runs one command at a time and answers busy while
      - held high until ``i_slot_done``
    * - ``o_slot_op``
      - out
-     - ``cq_slot_op_e``: SLA read, SLA write, state read, state write
+     - ``cq_slot_op_e``: SLA read, SLA write, state read, state write,
+       statistics read, take and clear
    * - ``o_slot_shadow``
      - out
      - SLA access to the shadow bank (else active)
@@ -104,7 +108,7 @@ The table access engine runs one command at a time and answers busy while
      - engine-local T-CONT index
    * - ``o_slot_wdata``
      - out
-     - 128 bits, SLA or state entry in the low bits
+     - SLA or state entry in the low bits
    * - ``i_slot_done``
      - in
      - pulse, the access is complete
@@ -118,7 +122,9 @@ shadow write first reads the old entry through a slot, then writes, then
 sends the sum update. A deactivation is: map delete, active SLA read and
 write with ``active`` clear, shadow SLA read and write with ``active`` clear
 (and its sum update), state write of all zeros. A map error on the delete is
-reported and the rest still runs.
+reported and the rest still runs. A statistics read is one read slot. A read
+and clear is a take slot, which reads the entry and holds a clear of it, then a
+clear slot of the same entry.
 
 .. list-table:: Map update, shared buses with one request line per port
    :header-rows: 1
@@ -368,6 +374,106 @@ valid vector that clears in one clock cycle at ``i_comp_start``).
   answers ``o_place_deferred`` a fixed number of clock cycles after the
   input, stated in the module.
 * ``o_granted_units`` is the sum of the placed record sizes.
+
+Statistics
+----------
+
+``cq_stats #(NUM_PORTS, TCONTS_PER_PORT)`` keeps a ``cq_stats_t`` entry
+(three ``STATS_W`` counters) per engine-local T-CONT index in two
+``cq_ram_1rw`` halves, even and odd by the lowest index bit, and runs its own
+init sweep of ``PPE x TCONTS_PER_PORT / 2`` clock cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``o_init_done``
+     - out
+     - the sweep has cleared every entry
+   * - ``i_stall``
+     - in
+     - holds the pipeline, valid included
+   * - ``i_comp_start``, ``i_opens_cycle``
+     - in
+     - pulse, a computation starts: clears the port sums and takes whether
+       its request opens a DBA cycle
+   * - ``i_valid``, ``i_index`` [``EIDX_W``]
+     - in
+     - one T-CONT, taken in a clock cycle with ``i_stall`` low
+   * - ``i_granted`` [``CYCLE_UNITS_W``], ``i_used``, ``i_idle`` [``OBS_W``]
+     - in
+     - units to add, with ``i_valid``
+   * - ``o_sum_opens_cycle``, ``o_sum_used``, ``o_sum_idle`` [``PORT_FIGURE_W``]
+     - out
+     - the opens flag and the used and idle units taken since
+       ``i_comp_start``
+   * - ``i_slot_go``, ``i_slot_op``, ``i_slot_index`` [``EIDX_W``]
+     - in
+     - a granted slot; only the three statistics operations act
+   * - ``o_slot_done``, ``o_slot_rdata`` [``STATS_ENTRY_W``]
+     - out
+     - pulse ``RAM_LATENCY + 1`` clock cycles after a statistics slot, with
+       the entry in the table layout (zero for a clear)
+
+A T-CONT is read when it is taken and written back exactly ``STATS_LATENCY``
+(3) unstalled clock cycles later. Consecutive inputs must be consecutive
+engine-local indices of one port, one per unstalled clock cycle, as a pass
+issues them, so the read and the write-back of a clock cycle always fall on
+different halves. Read data that lands while the pipeline is stalled waits in
+a two-entry queue.
+
+A statistics slot must come in a clock cycle in which nothing is taken or
+written back (a stalled clock cycle or an empty pipeline) and never address an
+entry between its input and its write-back. A read slot reads the entry. A
+take slot reads it and holds a clear of it: the pass's next input of that
+entry adds to zero and drops the hold, and the clear slot then writes zero
+only if the hold is still there. At most one take is held.
+
+Engine hookup
+~~~~~~~~~~~~~
+
+The engine instantiates one ``cq_stats`` and feeds it from the estimate pass
+at ``EST_READ_STAGE``, where the pass consumes the SLA, state and observation
+heads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cq_stats`` port
+     - Engine signal
+   * - ``i_stall``
+     - ``est_hold``
+   * - ``i_comp_start``, ``i_opens_cycle``
+     - ``comp_start``, ``req.opens_cycle``
+   * - ``i_valid``
+     - ``est_consume & req.opens_cycle``
+   * - ``i_index``
+     - ``{pie, est_index_r[EST_READ_STAGE]}``
+   * - ``i_granted``
+     - ``state_head.valid ? state_head.cycle_granted : '0``
+   * - ``i_used``, ``i_idle``
+     - ``obs_head.data_units``, ``obs_head.idle_units``
+   * - ``i_slot_go``, ``i_slot_op``, ``i_slot_index``
+     - ``slot_go``, ``i_slot_op``, ``i_slot_index``
+   * - ``o_init_done``
+     - ANDed into ``o_init_done``
+
+The statistics write-back falls at ``EST_READ_STAGE + STATS_LATENCY`` (8),
+before ``EST_WRITE_STAGE`` (19), so the pass control's slot hold already keeps
+slots off every entry in flight in ``cq_stats``. A slot freezes the pass, so
+``est_hold`` stalls ``cq_stats`` in the slot's clock cycle, and outside the
+estimate pass its pipeline is empty. The engine keeps its own slot done timing
+and, for a statistics operation, returns ``o_slot_rdata`` of ``cq_stats``
+zero-extended in place of its SLA or state data, so the slot bus must be at
+least ``STATS_ENTRY_W`` (192) bits wide. The engine adds the outputs
+``o_list_opens``, ``o_list_used`` and ``o_list_idle`` (``o_sum_opens_cycle``,
+``o_sum_used``, ``o_sum_idle``), valid with ``o_list_done``. The top level
+registers them with the other list figures and passes them to ``cq_regs``
+(``i_list_opens``, ``i_list_used``, ``i_list_idle``), which keeps the sums of
+a computation that opened a DBA cycle as the port's ``USED_UNITS`` and
+``IDLE_UNITS``.
 
 List buffer
 -----------
