@@ -47,6 +47,12 @@ Unit tests
      - ``engine*``
      - lists and state against a compact reference, copy-back, slots racing
        the passes
+   * - Statistics
+     - ``stats_*``
+     - counters and port sums against a reference, with random stalls, reads
+       and reads and clears racing the pass, wrap at 2^48 from preset RAM
+       contents, the init sweep from random RAM contents, flop and macro
+       halves
 
 Top-level tests
 ---------------

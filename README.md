@@ -75,9 +75,10 @@ Only what works today is listed here.
 - Double-buffered list buffers streaming a header and the records, with
   missed and overrun handling.
 
-Not built yet: DBRu intake and status-reporting demand, the surplus allocator
-with poll grants, and statistics. Until they are, every grant is a fixed or
-assured figure or carry.
+Not built yet: DBRu intake and status-reporting demand, and the surplus
+allocator with poll grants. Until they are, every grant is a fixed or assured
+figure or carry. The statistics unit, its table and the utilization registers
+are built but not yet fed by the engine.
 
 ## Build and test
 
@@ -144,7 +145,7 @@ distributes the rest yet.
 | Surplus allocator and poll grants not built | Grants are fixed, assured and carry only. The 95% utilization target with backlogged best-effort T-CONTs, the 10% idle target with on-off sources, best-effort fairness, and the design-review rows 2 and 14 and second-review rows S1 (surplus tiers) and S3 wait for it. PI demand has no effect on grants until then, because it never falls below the assured figure. |
 | PI tracking not measured on the RTL in closed loop | The lane is bit-exact to the model (`make test T=pi_lane`) and the loop model settles in 13 cycles, but the step tests at the top level need surplus grants above the assured figure. |
 | DBRu intake not built | The report stream ports are unused, every T-CONT is estimated as non-reporting, `CRC_ERRORS` stays zero, and review rows 11 and S4 wait for it. |
-| Statistics unit not built | Per-T-CONT granted, used and idle counters are missing; the per-port granted and capacity units are available. |
+| Statistics not fed by the engine | `cq_stats`, table 6 and the `USED_UNITS` and `IDLE_UNITS` registers are built and tested in their unit tests (`make test T=stats_p2_t16`, `T=regs_smoke`), but the engine does not feed `cq_stats` yet: the utilization registers read 0 and a table 6 command returns whatever SLA entry the engine read last. The hookup is described in the microarchitecture document (Statistics, Engine hookup). |
 | Guarantees that exceed what the frame holds once gaps are counted | The guarantee capacity resets to the whole frame and the commit check does not count gaps or the PLOAMu. A burst that passes the frame end is then trimmed in every frame, the ONUs after it in the layout order are deferred until the rotation brings them first, and a T-CONT whose carry reaches the frame loses the rest of its guarantee without a counter. Set the guarantee capacity below the frame by the gaps you provision. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | Line and branch coverage below 90% | `make coverage` measured 88.3% of lines and 86.2% of branches over every registry row, counted per instance. Unreached: a poll register write, a list finished in the clock cycle of its sync, a shadow write refused busy after its read, the table engine's default state; the 16-port builds exercise few of their ports. No exclusion is taken beyond the elaboration-time functions. |
