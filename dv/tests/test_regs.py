@@ -41,8 +41,14 @@ def counter(port, offset):
     return 0x800 + 0x40 * port + offset
 
 
+def utilization(port, offset):
+    return 0xC00 + 0x40 * port + offset
+
+
 # Enumerations from the specification
 SLOT_SLA_READ, SLOT_SLA_WRITE, SLOT_STATE_READ, SLOT_STATE_WRITE = range(4)
+SLOT_STATS_READ, SLOT_STATS_TAKE, SLOT_STATS_CLEAR = range(4, 7)
+SLOT_OP_W = 3
 MAP_LOOKUP, MAP_INSERT, MAP_DELETE = range(3)
 MAP_OK, MAP_FULL, MAP_DUPLICATE, MAP_NOT_FOUND = range(4)
 
@@ -97,6 +103,7 @@ class Bench:
         self.onu_writes = []
         self.sla = {}
         self.state = {}
+        self.stats = {}
         self.maps = [dict() for _ in range(NUM_PORTS)]
         self.onu_cfg = {}
         self.slot_delay = (1, 16)
@@ -109,8 +116,8 @@ class Bench:
                      "i_axi_wvalid", "i_axi_bready", "i_axi_araddr", "i_axi_arvalid",
                      "i_axi_rready", "i_events", "i_replaced", "i_deferred_valid",
                      "i_deferred_port", "i_deferred_count", "i_list_done", "i_list_port",
-                     "i_list_granted", "i_list_capacity", "i_list_dropped", "i_latency_valid",
-                     "i_latency",
+                     "i_list_granted", "i_list_capacity", "i_list_dropped", "i_list_opens",
+                     "i_list_used", "i_list_idle", "i_latency_valid", "i_latency",
                      "i_frame_number", "i_assured_scale", "i_overflow_sticky", "i_quiet_applied",
                      "i_quiet_late", "i_commit_pending", "i_commit_checking", "i_commit_refused",
                      "i_commit_scaled", "i_irq_refused", "i_irq_scaled", "i_shadow_busy",
@@ -167,7 +174,7 @@ class Bench:
             rdata = int(dut.i_slot_rdata.value)
             for engine in range(2):
                 request = int(dut.o_slot_req.value) >> engine & 1
-                current = (field(int(dut.o_slot_op.value), engine, 2),
+                current = (field(int(dut.o_slot_op.value), engine, SLOT_OP_W),
                            int(dut.o_slot_shadow.value) >> engine & 1,
                            field(int(dut.o_slot_index.value), engine, EIDX_W),
                            field(int(dut.o_slot_wdata.value), engine, DATA_W))
@@ -189,6 +196,12 @@ class Bench:
                     value = random.getrandbits(DATA_W)
                 elif op == SLOT_STATE_READ:
                     value = self.state.get((engine, index), 0)
+                elif op == SLOT_STATS_READ:
+                    value = self.stats.get((engine, index), 0)
+                elif op == SLOT_STATS_TAKE:
+                    value = self.stats.pop((engine, index), 0)
+                elif op == SLOT_STATS_CLEAR:
+                    value = random.getrandbits(DATA_W)
                 else:
                     self.state[(engine, index)] = wdata
                     value = random.getrandbits(DATA_W)
@@ -324,6 +337,8 @@ async def test_identity_and_reset_values(dut):
             assert got == value, f"port {port} offset 0x{offset:02x}: 0x{got:08x} != 0x{value:08x}"
         for offset in range(0, GUARANTEE_DROPS + 4, 4):
             assert await bench.read_ok(counter(port, offset)) == 0
+        for offset in (0x00, 0x04):
+            assert await bench.read_ok(utilization(port, offset)) == 0
     assert int(dut.o_guar_cap.value) == FRAME | FRAME << 16
 
 
@@ -365,7 +380,9 @@ async def test_read_write_strobes_and_errors(dut):
     dut._log.info("checking unmapped addresses")
     for address in [0x01C, 0x028, 0x02C, 0x060, 0x0FC, param(0, 0x28), param(1, 0x3C),
                     param(NUM_PORTS, 0), param(15, 0), 0x500, 0x7FC, counter(0, 0x3C),
-                    counter(NUM_PORTS, 0), counter(15, 0x34), 0xC00, 0xFFC]:
+                    counter(NUM_PORTS, 0), counter(15, 0x34), utilization(0, 0x08),
+                    utilization(1, 0x3C), utilization(NUM_PORTS, 0), utilization(15, 0x04),
+                    0xFFC]:
         value, resp = await bench.read(address)
         assert resp == AxiResp.SLVERR, f"read of 0x{address:03x} answered {resp}"
         assert value == 0
@@ -562,6 +579,27 @@ async def test_interrupts_and_counters(dut):
     assert await bench.read_ok(counter(1, 0x1C)) == 7
     assert await bench.read_ok(counter(1, 0x28)) == 1234
     assert await bench.read_ok(counter(1, 0x2C)) == 5678
+
+    # Utilization of the last computation that opened a DBA cycle
+    dut._log.info("checking utilization registers")
+    dut.i_list_used.value = 4321 << 32 | 11
+    dut.i_list_idle.value = 8765 << 32 | 22
+    dut.i_list_opens.value = 0b11
+    await bench.pulse("i_list_done", 0b10)
+    assert await bench.read_ok(utilization(1, 0x00)) == 4321
+    assert await bench.read_ok(utilization(1, 0x04)) == 8765
+    assert await bench.read_ok(utilization(0, 0x00)) == 0
+    dut.i_list_opens.value = 0b01
+    dut.i_list_used.value = 99 << 32 | 11
+    await bench.pulse("i_list_done", 0b10)
+    assert await bench.read_ok(utilization(1, 0x00)) == 4321
+    assert await bench.write(utilization(1, 0x00), 5) == AxiResp.OKAY
+    assert await bench.read_ok(utilization(1, 0x00)) == 4321
+    dut.i_list_port.value = 0
+    await bench.pulse("i_list_done", 0b01)
+    assert await bench.read_ok(utilization(0, 0x00)) == 11
+    assert await bench.read_ok(utilization(0, 0x04)) == 22
+    dut.i_list_port.value = 1 << 4
     assert await bench.read_ok(counter(0, 0x20)) == 500
     assert await bench.read_ok(counter(0, 0x24)) == 900
     await bench.write_ok(counter(0, 0x24), 0)
@@ -695,7 +733,8 @@ async def test_table_commands(dut):
     result, _ = await bench.command(0, 1, port, index, second)
     assert result == 1 and bench.slot_log == [] and bench.sum_log == []
     dut.i_shadow_busy.value = 0
-    for table, op, cmd_port, cmd_index in [(6, 0, 0, 0), (7, 0, 0, 0), (1, 1, 0, 0),
+    for table, op, cmd_port, cmd_index in [(6, 2, 0, 0), (6, 3, 0, 0), (6, 0, 0, TCONTS_PER_PORT),
+                                           (7, 0, 0, 0), (1, 1, 0, 0),
                                            (2, 1, 0, 0), (3, 3, 0, 0), (5, 0, 0, 0),
                                            (4, 2, 0, 0), (0, 0, NUM_PORTS, 0),
                                            (0, 0, 0, TCONTS_PER_PORT), (4, 0, 0, ONUS_PER_PORT),
@@ -703,6 +742,23 @@ async def test_table_commands(dut):
         result, _ = await bench.command(table, op, cmd_port, cmd_index)
         assert result == 6, f"table {table} op {op} port {cmd_port} index {cmd_index}: {result}"
         assert bench.slot_log == [] and bench.map_log == []
+
+    # Statistics read, then read and clear through a take and a clear slot
+    dut._log.info("statistics")
+    counts = (0x123456789ABC, 0xFEDCBA987654, 0x111122223333)
+    stats_value = counts[0] | counts[1] << 64 | counts[2] << 128
+    visible = stats_value & ((1 << (32 * DATA_WORDS)) - 1)
+    bench.stats[(engine, local)] = stats_value
+    result, _ = await bench.command(6, 0, port, index)
+    assert result == 0 and await bench.data() == visible
+    assert [(e, op, ix) for e, op, _, ix, _ in bench.slot_log] == [(engine, SLOT_STATS_READ, local)]
+    result, cycles = await bench.command(6, 1, port, index)
+    assert result == 0 and await bench.data() == visible
+    assert [(e, op, ix) for e, op, _, ix, _ in bench.slot_log] == [
+        (engine, SLOT_STATS_TAKE, local), (engine, SLOT_STATS_CLEAR, local)]
+    dut._log.info("read and clear took %d clock cycles", cycles)
+    result, _ = await bench.command(6, 0, port, index)
+    assert result == 0 and await bench.data() == 0
 
     # Map insert, duplicate, lookup, delete
     dut._log.info("map commands")
@@ -761,7 +817,7 @@ async def test_command_timing_and_busy(dut):
     # Slots answer in exactly 16 clock cycles
     bench.slot_delay = (16, 16)
     longest = 0
-    for table, op in [(0, 0), (0, 1), (1, 0), (2, 0), (3, 0), (4, 0), (4, 1)]:
+    for table, op in [(0, 0), (0, 1), (1, 0), (2, 0), (3, 0), (4, 0), (4, 1), (6, 0), (6, 1)]:
         result, cycles = await bench.command(table, op, 0, 1, sla_entry(fixed_size=1))
         assert result in (0, 4)
         longest = max(longest, cycles)
@@ -770,14 +826,14 @@ async def test_command_timing_and_busy(dut):
 
     # A command written while another runs is flagged and dropped
     await bench.write_ok(TBL_CMD, 0 | 1 << 4 | 0 << 8 | 2 << 16)
-    await bench.write_ok(TBL_CMD, 6)
+    await bench.write_ok(TBL_CMD, 7)
     status = await bench.read_ok(TBL_STATUS)
     assert status & 1 and status >> 8 & 1, f"TBL_STATUS 0x{status:x}"
     while (await bench.read_ok(TBL_STATUS)) & 1:
         pass
     status = await bench.read_ok(TBL_STATUS)
     assert status >> 4 & 0xF == 0 and status >> 8 & 1
-    await bench.write_ok(TBL_CMD, 6)
+    await bench.write_ok(TBL_CMD, 7)
     while (status := await bench.read_ok(TBL_STATUS)) & 1:
         pass
     assert status >> 4 & 0xF == 6 and not status >> 8 & 1
