@@ -294,6 +294,9 @@ ONUS_PER_PORT
   logic [1:0][31:0] list_granted_r;
   logic [1:0][31:0] list_capacity_r;
   logic [1:0][31:0] list_dropped_r;
+  logic [1:0] list_opens_r;
+  logic [1:0][PORT_FIGURE_W-1:0] list_used_r;
+  logic [1:0][PORT_FIGURE_W-1:0] list_idle_r;
   logic [1:0] drop_any;
 
   // Per-port parameters
@@ -514,6 +517,9 @@ ONUS_PER_PORT
     list_granted_r   <= i_list_granted;
     list_capacity_r  <= i_list_capacity;
     list_dropped_r   <= i_list_dropped;
+    list_opens_r     <= i_list_opens;
+    list_used_r      <= i_list_used;
+    list_idle_r      <= i_list_idle;
   end
 
   always_comb begin
@@ -769,9 +775,9 @@ ONUS_PER_PORT
       if (!i_rst_n) begin
         used_units_r[p] <= '0;
         idle_units_r[p] <= '0;
-      end else if (list_hit && i_list_opens[ENGINE]) begin
-        used_units_r[p] <= i_list_used[ENGINE];
-        idle_units_r[p] <= i_list_idle[ENGINE];
+      end else if (list_hit_r[p] && list_opens_r[ENGINE]) begin
+        used_units_r[p] <= list_used_r[ENGINE];
+        idle_units_r[p] <= list_idle_r[ENGINE];
       end
     end
 
