@@ -18,6 +18,7 @@ module cq_burst_acct
     input  logic                         i_desc_lost,
     output logic                         o_lookup_valid,
     output logic           [   ID_W-1:0] o_lookup_alloc_id,
+    input  logic                         i_lookup_ready,
     input  logic                         i_lookup_valid,
     input  logic                         i_lookup_found,
     input  logic           [LOCAL_W-1:0] i_lookup_index,
@@ -105,6 +106,7 @@ module cq_burst_acct
   // Lookup and pairing
   logic [PENDING_W-1:0] pending_r;
   logic lookup_valid_r;
+  logic lookup_held;
   logic [ID_W-1:0] lookup_id_r;
   logic closed_push;
   closed_t closed_in;
@@ -182,9 +184,12 @@ module cq_burst_acct
   // Step the head descriptor
   // A descriptor that opens an allocation while another is open first closes the old one in a
   // clock cycle of its own and stays at the head, so every clock cycle closes at most one.
+  // A new allocation also waits while the lookup of the last one is held at the shared port.
   assign head_opens = ~open_r | (head.alloc_id != open_id_r) | head.burst_start;
   assign close_previous = ~queue_empty & open_r & head_opens;
-  assign take = ~queue_empty & ~close_previous & (open_r | (pending_r != PENDING_FULL));
+  assign lookup_held = lookup_valid_r & ~i_lookup_ready;
+  assign take = ~queue_empty & ~close_previous &
+      (open_r | ((pending_r != PENDING_FULL) & ~lookup_held));
   assign open_new = take & ~open_r;
   assign close_own = take & (head.burst_end | head.lost);
   assign queue_pop = take;
@@ -231,12 +236,14 @@ module cq_burst_acct
     end
   end
 
-  // Issue one lookup per allocation
+  // Issue one lookup per allocation, held until the port takes it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lookup_valid_r <= 1'b0;
-    end else begin
-      lookup_valid_r <= open_new;
+    end else if (open_new) begin
+      lookup_valid_r <= 1'b1;
+    end else if (i_lookup_ready) begin
+      lookup_valid_r <= 1'b0;
     end
   end
 
@@ -339,7 +346,13 @@ module cq_burst_acct
   // Every answer follows a lookup
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lookup_valid |-> pending_r != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_lookup_valid |-> ##MAP_LOOKUP_LATENCY i_lookup_valid);
+      o_lookup_valid && i_lookup_ready |-> ##MAP_LOOKUP_LATENCY i_lookup_valid);
+
+  // Lookup held until taken
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lookup_valid && !i_lookup_ready |=> o_lookup_valid && $stable(
+      o_lookup_alloc_id
+  ));
 
   // Update held until taken
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -35,20 +35,20 @@ module cq_dba_top
     input logic [NUM_PORTS-1:0] i_frame_sync,
 
     // Deframer descriptors
-    input logic [NUM_PORTS-1:0]           i_desc_valid,
+    input logic [NUM_PORTS-1:0]             i_desc_valid,
     input logic [NUM_PORTS-1:0][  ID_W-1:0] i_desc_alloc_id,
     input logic [NUM_PORTS-1:0][UNIT_W-1:0] i_desc_length,
-    input logic [NUM_PORTS-1:0]           i_desc_idle,
-    input logic [NUM_PORTS-1:0]           i_desc_header_error,
-    input logic [NUM_PORTS-1:0]           i_desc_burst_start,
-    input logic [NUM_PORTS-1:0]           i_desc_burst_end,
-    input logic [NUM_PORTS-1:0]           i_desc_lost,
+    input logic [NUM_PORTS-1:0]             i_desc_idle,
+    input logic [NUM_PORTS-1:0]             i_desc_header_error,
+    input logic [NUM_PORTS-1:0]             i_desc_burst_start,
+    input logic [NUM_PORTS-1:0]             i_desc_burst_end,
+    input logic [NUM_PORTS-1:0]             i_desc_lost,
 
     // DBRu reports
-    input logic [NUM_PORTS-1:0]         i_dbru_valid,
-    input logic [NUM_PORTS-1:0][ID_W-1:0] i_dbru_alloc_id,
-    input logic [NUM_PORTS-1:0][  23:0] i_dbru_occupancy,
-    input logic [NUM_PORTS-1:0]         i_dbru_crc_error,
+    input logic [NUM_PORTS-1:0]                  i_dbru_valid,
+    input logic [NUM_PORTS-1:0][       ID_W-1:0] i_dbru_alloc_id,
+    input logic [NUM_PORTS-1:0][OCCUPANCY_W-1:0] i_dbru_occupancy,
+    input logic [NUM_PORTS-1:0]                  i_dbru_crc_error,
 
     // Allocation lists
     output logic [NUM_PORTS-1:0]             o_list_valid,
@@ -161,11 +161,18 @@ module cq_dba_top
   logic [NUM_PORTS-1:0] lookup_result_valid;
   logic [NUM_PORTS-1:0] lookup_found;
   logic [NUM_PORTS-1:0][LOCAL_W-1:0] lookup_index;
+  logic [NUM_PORTS-1:0] acct_lookup_valid;
+  logic [NUM_PORTS-1:0][ID_W-1:0] acct_lookup_alloc_id;
+  logic [NUM_PORTS-1:0] acct_lookup_ready;
+  logic [NUM_PORTS-1:0] acct_lookup_result_valid;
+  logic [NUM_PORTS-1:0] acct_lookup_found;
+  logic [NUM_PORTS-1:0][LOCAL_W-1:0] acct_lookup_index;
   logic [NUM_PORTS-1:0] update_valid;
   cq_obs_update_t [NUM_PORTS-1:0] update;
   logic [NUM_PORTS-1:0] update_ready;
   logic [NUM_PORTS-1:0] map_init_done;
   logic [NUM_PORTS-1:0] obs_init_done;
+  logic [NUM_PORTS-1:0] dbru_init_done;
   logic [NUM_PORTS-1:0] obs_closed_unread;
 
   logic [NUM_PORTS-1:0] obs_sync;
@@ -180,6 +187,8 @@ module cq_dba_top
   logic [NUM_PORTS-1:0] acct_unmapped;
   logic [NUM_PORTS-1:0] acct_header_error;
   logic [NUM_PORTS-1:0] acct_lost;
+  logic [NUM_PORTS-1:0] dbru_crc_error;
+  logic [NUM_PORTS-1:0] dbru_unmapped;
 
   // Observation access of the engines
   logic [1:0][PIE_W-1:0] obs_port;
@@ -202,7 +211,17 @@ module cq_dba_top
   cq_obs_t [NUM_PORTS-1:0] port_obs_data;
   logic [NUM_PORTS-1:0][FRAME_CNT_W-1:0] port_obs_count;
 
-  assign init_done = (&map_init_done) && (&obs_init_done) && (&engine_init_done);
+  // Report store access of the engines, on the port of o_obs_port
+  logic [1:0] report_rd_en;
+  logic [1:0][LIDX_W-1:0] report_rd_index;
+  cq_report_t [1:0] report_rd_data;
+  logic [1:0] report_rd_en_r;
+  logic [1:0][LIDX_W-1:0] report_rd_index_r;
+  cq_report_t [1:0] report_rd_data_r;
+  cq_report_t [NUM_PORTS-1:0] port_report_data;
+
+  assign init_done = (&map_init_done) && (&obs_init_done) && (&dbru_init_done) &&
+      (&engine_init_done);
 
   cq_regs #(
       .VARIANT        (VARIANT),
@@ -380,31 +399,63 @@ module cq_dba_top
     cq_burst_acct #(
         .ID_W(ID_W)
     ) u_burst_acct (
-        .i_clk               (i_clk),
-        .i_rst_n             (i_rst_n),
-        .i_init_done         (init_done),
-        .i_desc_valid        (i_desc_valid[p]),
-        .i_desc_alloc_id     (i_desc_alloc_id[p]),
-        .i_desc_length       (i_desc_length[p]),
-        .i_desc_idle         (i_desc_idle[p]),
-        .i_desc_header_error (i_desc_header_error[p]),
-        .i_desc_burst_start  (i_desc_burst_start[p]),
-        .i_desc_burst_end    (i_desc_burst_end[p]),
-        .i_desc_lost         (i_desc_lost[p]),
-        .o_lookup_valid      (lookup_valid[p]),
-        .o_lookup_alloc_id   (lookup_alloc_id[p]),
-        .i_lookup_valid      (lookup_result_valid[p]),
-        .i_lookup_found      (lookup_found[p]),
-        .i_lookup_index      (lookup_index[p]),
-        .o_update_valid      (update_valid[p]),
-        .o_update            (update[p]),
-        .i_update_ready      (update_ready[p]),
-        .o_fifo_overflow     (acct_overflow[p]),
-        .o_unmapped          (acct_unmapped[p]),
-        .o_header_error      (acct_header_error[p]),
-        .o_lost_burst        (acct_lost[p]),
-        .o_overflow_sticky   (overflow_sticky[p]),
-        .i_overflow_clear    (overflow_clear[p])
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_init_done        (init_done),
+        .i_desc_valid       (i_desc_valid[p]),
+        .i_desc_alloc_id    (i_desc_alloc_id[p]),
+        .i_desc_length      (i_desc_length[p]),
+        .i_desc_idle        (i_desc_idle[p]),
+        .i_desc_header_error(i_desc_header_error[p]),
+        .i_desc_burst_start (i_desc_burst_start[p]),
+        .i_desc_burst_end   (i_desc_burst_end[p]),
+        .i_desc_lost        (i_desc_lost[p]),
+        .o_lookup_valid     (acct_lookup_valid[p]),
+        .o_lookup_alloc_id  (acct_lookup_alloc_id[p]),
+        .i_lookup_ready     (acct_lookup_ready[p]),
+        .i_lookup_valid     (acct_lookup_result_valid[p]),
+        .i_lookup_found     (acct_lookup_found[p]),
+        .i_lookup_index     (acct_lookup_index[p]),
+        .o_update_valid     (update_valid[p]),
+        .o_update           (update[p]),
+        .i_update_ready     (update_ready[p]),
+        .o_fifo_overflow    (acct_overflow[p]),
+        .o_unmapped         (acct_unmapped[p]),
+        .o_header_error     (acct_header_error[p]),
+        .o_lost_burst       (acct_lost[p]),
+        .o_overflow_sticky  (overflow_sticky[p]),
+        .i_overflow_clear   (overflow_clear[p])
+    );
+
+    cq_dbru_intake #(
+        .VARIANT        (VARIANT),
+        .TCONTS_PER_PORT(TCONTS_PER_PORT),
+        .ID_W           (ID_W)
+    ) u_dbru_intake (
+        .i_clk                 (i_clk),
+        .i_rst_n               (i_rst_n),
+        .i_init_done           (init_done),
+        .o_init_done           (dbru_init_done[p]),
+        .i_dbru_valid          (i_dbru_valid[p]),
+        .i_dbru_alloc_id       (i_dbru_alloc_id[p]),
+        .i_dbru_occupancy      (i_dbru_occupancy[p]),
+        .i_dbru_crc_error      (i_dbru_crc_error[p]),
+        .i_acct_lookup_valid   (acct_lookup_valid[p]),
+        .i_acct_lookup_alloc_id(acct_lookup_alloc_id[p]),
+        .o_acct_lookup_ready   (acct_lookup_ready[p]),
+        .o_acct_lookup_valid   (acct_lookup_result_valid[p]),
+        .o_acct_lookup_found   (acct_lookup_found[p]),
+        .o_acct_lookup_index   (acct_lookup_index[p]),
+        .o_map_lookup_valid    (lookup_valid[p]),
+        .o_map_lookup_alloc_id (lookup_alloc_id[p]),
+        .i_map_lookup_valid    (lookup_result_valid[p]),
+        .i_map_lookup_found    (lookup_found[p]),
+        .i_map_lookup_index    (lookup_index[p]),
+        .i_eng_rd_en           (report_rd_en_r[E] && obs_select),
+        .i_eng_rd_index        (report_rd_index_r[E]),
+        .o_eng_rd_data         (port_report_data[p]),
+        .o_crc_error           (dbru_crc_error[p]),
+        .o_unmapped            (dbru_unmapped[p])
     );
 
     assign obs_select = obs_port_r[E] == PIE_W'(P_IN_E);
@@ -412,22 +463,22 @@ module cq_dba_top
     cq_obs_store #(
         .TCONTS_PER_PORT(TCONTS_PER_PORT)
     ) u_obs_store (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .o_init_done     (obs_init_done[p]),
-        .i_update_valid  (update_valid[p]),
-        .i_update        (update[p]),
-        .o_update_ready  (update_ready[p]),
-        .i_sync          (obs_sync[p]),
-        .i_opens_cycle   (obs_opens_cycle[p]),
-        .i_eng_rd_en     (obs_rd_en_r[E] && obs_select),
-        .i_eng_rd_index  (obs_rd_index_r[E]),
-        .o_eng_rd_data   (port_obs_data[p]),
-        .i_eng_clr_en    (obs_clr_en_r[E] && obs_select),
-        .i_eng_clr_index (obs_clr_index_r[E]),
-        .o_closed_count  (port_obs_count[p]),
-        .i_eng_read_done (obs_read_done_r[E] && obs_select),
-        .o_closed_unread (obs_closed_unread[p])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .o_init_done    (obs_init_done[p]),
+        .i_update_valid (update_valid[p]),
+        .i_update       (update[p]),
+        .o_update_ready (update_ready[p]),
+        .i_sync         (obs_sync[p]),
+        .i_opens_cycle  (obs_opens_cycle[p]),
+        .i_eng_rd_en    (obs_rd_en_r[E] && obs_select),
+        .i_eng_rd_index (obs_rd_index_r[E]),
+        .o_eng_rd_data  (port_obs_data[p]),
+        .i_eng_clr_en   (obs_clr_en_r[E] && obs_select),
+        .i_eng_clr_index(obs_clr_index_r[E]),
+        .o_closed_count (port_obs_count[p]),
+        .i_eng_read_done(obs_read_done_r[E] && obs_select),
+        .o_closed_unread(obs_closed_unread[p])
     );
 
     cq_list_buf u_list_buf (
@@ -458,6 +509,8 @@ module cq_dba_top
       events[p].overrun = list_overrun[p];
       events[p].fifo_overflow = acct_overflow[p];
       events[p].unmapped = acct_unmapped[p];
+      events[p].report_unmapped = dbru_unmapped[p];
+      events[p].crc_error = dbru_crc_error[p];
       events[p].header_error = acct_header_error[p];
       events[p].lost_burst = acct_lost[p];
       events[p].late_quiet = quiet_late[p];
@@ -551,18 +604,28 @@ module cq_dba_top
 
     assign engine_init_done[e] = sla_init_done && core_init_done;
 
+    // Report reads
+    // The engine does not read the report store yet, so its requests are tied off here and the
+    // registered read data goes nowhere.
+    assign report_rd_en[e] = 1'b0;
+    assign report_rd_index[e] = '0;
+
     // Select the closed count and read data of the engine's port
     always_comb begin
       obs_count[e] = '0;
       obs_rd_data[e] = '0;
+      report_rd_data[e] = '0;
       for (int i = 0; i < PPE; i++) begin
         if (obs_port[e] == PIE_W'(i)) obs_count[e] = port_obs_count[e*PPE+i];
-        if (obs_data_port_r[e][1] == PIE_W'(i)) obs_rd_data[e] = port_obs_data[e*PPE+i];
+        if (obs_data_port_r[e][1] == PIE_W'(i)) begin
+          obs_rd_data[e] = port_obs_data[e*PPE+i];
+          report_rd_data[e] = port_report_data[e*PPE+i];
+        end
       end
     end
   end
 
-  // Register observation requests and read data once each way
+  // Register observation and report requests and read data once each way
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       obs_port_r <= '0;
@@ -573,6 +636,9 @@ module cq_dba_top
       obs_read_done_r <= '0;
       obs_data_port_r <= '0;
       obs_rd_data_r <= '0;
+      report_rd_en_r <= '0;
+      report_rd_index_r <= '0;
+      report_rd_data_r <= '0;
     end else begin
       obs_port_r <= obs_port;
       obs_rd_en_r <= obs_rd_en;
@@ -584,6 +650,9 @@ module cq_dba_top
         obs_data_port_r[e] <= {obs_data_port_r[e][0], obs_port_r[e]};
       end
       obs_rd_data_r <= obs_rd_data;
+      report_rd_en_r <= report_rd_en;
+      report_rd_index_r <= report_rd_index;
+      report_rd_data_r <= report_rd_data;
     end
   end
 

@@ -62,6 +62,7 @@ package cq_pkg;
   localparam int OBS_LATENCY = 4;
   localparam int PI_LATENCY = 12;
   localparam int GUAR_LATENCY = 2;
+  localparam int DBRU_LATENCY = 2;
   localparam int PLACE_LATENCY = 2;
   localparam int CHECK_CYCLES_PER_PORT = 24;
   localparam int QUEUE_DEPTH = 8;
@@ -139,6 +140,14 @@ package cq_pkg;
   } cq_obs_t;
 
   localparam int OBS_ENTRY_W = $bits(cq_obs_t);
+
+  // DBRu report entry, one per T-CONT
+  typedef struct packed {
+    logic [SEQ_W-1:0]       seq;
+    logic [OCCUPANCY_W-1:0] occupancy;
+  } cq_report_t;
+
+  localparam int REPORT_W = $bits(cq_report_t);
 
   // Allocation update, burst accounting to observation store
   typedef struct packed {
@@ -238,6 +247,7 @@ package cq_pkg;
     logic overrun;
     logic fifo_overflow;
     logic unmapped;
+    logic report_unmapped;
     logic header_error;
     logic lost_burst;
     logic crc_error;

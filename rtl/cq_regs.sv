@@ -627,7 +627,8 @@ ONUS_PER_PORT
         misses_r[p] <= misses_r[p] + 32'(miss_count);
         overruns_r[p] <= overruns_r[p] + 32'(i_events[p].overrun);
         fifo_overflows_r[p] <= fifo_overflows_r[p] + 32'(i_events[p].fifo_overflow);
-        unmapped_r[p] <= unmapped_r[p] + 32'(i_events[p].unmapped);
+        unmapped_r[p] <= unmapped_r[p] + 32'(i_events[p].unmapped) +
+            32'(i_events[p].report_unmapped);
         header_errors_r[p] <= header_errors_r[p] + 32'(i_events[p].header_error);
         lost_bursts_r[p] <= lost_bursts_r[p] + 32'(i_events[p].lost_burst);
         crc_errors_r[p] <= crc_errors_r[p] + 32'(i_events[p].crc_error);

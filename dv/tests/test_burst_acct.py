@@ -90,6 +90,9 @@ class AcctBench:
         self.presented = {}
         self.lookups = {}
         self.lookup_count = 0
+        self.lookup_busy_rate = 0.3
+        self.lookup_busy_last = -3
+        self.lookup_refused = 0
         self.ready_probability = 1.0
         self.ready_never_twice_low = True
         self.last_ready = 1
@@ -107,7 +110,8 @@ class AcctBench:
         dut.i_rst_n.value = 0
         for name in ("i_init_done", "i_desc_valid", "i_desc_alloc_id", "i_desc_length",
                      "i_desc_idle", "i_desc_header_error", "i_desc_burst_start",
-                     "i_desc_burst_end", "i_desc_lost", "i_lookup_valid", "i_lookup_found",
+                     "i_desc_burst_end", "i_desc_lost", "i_lookup_ready", "i_lookup_valid",
+                     "i_lookup_found",
                      "i_lookup_index", "i_update_ready", "i_overflow_clear"):
             getattr(dut, name).value = 0
         await ClockCycles(dut.i_clk, 3)
@@ -132,11 +136,21 @@ class AcctBench:
             # Queue depth seen through the hierarchy
             self.queue_peak = max(self.queue_peak, int(dut.u_queue.o_count.value))
 
+            # Shared lookup port, taken by a report at most one clock cycle in three
+            busy = (self.cycle - self.lookup_busy_last >= 3 and
+                    self.rng.random() < self.lookup_busy_rate)
+            if busy:
+                self.lookup_busy_last = self.cycle
+            dut.i_lookup_ready.value = int(not busy)
+
             # Stub map answers
             if int(dut.o_lookup_valid.value):
-                alloc_id = int(dut.o_lookup_alloc_id.value)
-                self.lookups[self.cycle + LOOKUP_LATENCY] = alloc_id
-                self.lookup_count += 1
+                if busy:
+                    self.lookup_refused += 1
+                else:
+                    alloc_id = int(dut.o_lookup_alloc_id.value)
+                    self.lookups[self.cycle + LOOKUP_LATENCY] = alloc_id
+                    self.lookup_count += 1
             answer = self.lookups.pop(self.cycle, None)
             dut.i_lookup_valid.value = int(answer is not None)
             dut.i_lookup_found.value = int(answer in self.mapping)
@@ -239,8 +253,9 @@ class AcctBench:
             if self.events[name] != expected:
                 self.errors.append(f"{name} pulses {self.events[name]}, expected {expected}")
         dut._log.info("%d updates, %d unmapped, %d header errors, %d lost, %d drops, "
-                      "%d lookups", len(self.updates), ref.unmapped, ref.header_errors, ref.lost,
-                      len(self.dropped), self.lookup_count)
+                      "%d lookups, %d refused once at the shared port", len(self.updates),
+                      ref.unmapped, ref.header_errors, ref.lost, len(self.dropped),
+                      self.lookup_count, self.lookup_refused)
         if self.errors:
             for line in self.errors[:20]:
                 dut._log.error(line)

@@ -39,8 +39,8 @@ MAP_LOOKUP, MAP_INSERT, MAP_DELETE = range(3)
 MAP_OK, MAP_FULL, MAP_DUPLICATE, MAP_NOT_FOUND = range(4)
 
 # Event bits of one port, miss in the top bit
-EVENT_BITS = ["miss", "overrun", "fifo_overflow", "unmapped", "header_error", "lost_burst",
-              "crc_error", "late_quiet"]
+EVENT_BITS = ["miss", "overrun", "fifo_overflow", "unmapped", "report_unmapped", "header_error",
+              "lost_burst", "crc_error", "late_quiet"]
 
 
 def sla_entry(active=1, alloc_id=0, onu=0, reporting=0, fixed_interval=0, fixed_size=0,
@@ -473,10 +473,12 @@ async def test_interrupts_and_counters(dut):
     for name in EVENT_BITS:
         await bench.pulse("i_events", event(1, name))
     await bench.pulse("i_events", event(0, "miss") | event(1, "miss"))
+    # An unmapped allocation and an unmapped report in one clock cycle count two
+    await bench.pulse("i_events", event(1, "unmapped") | event(1, "report_unmapped"))
     await bench.pulse("i_replaced", 0b10)
     await bench.pulse("i_irq_refused", 1)
     await bench.pulse("i_quiet_late", 0b01)
-    expected_counts = [3, 1, 1, 1, 1, 1, 1]
+    expected_counts = [3, 1, 1, 4, 1, 1, 1]
     for offset, count in enumerate(expected_counts):
         got = await bench.read_ok(counter(1, 4 * offset))
         assert got == count, f"counter 0x{4 * offset:02x} of port 1: {got} != {count}"
