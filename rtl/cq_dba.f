@@ -11,6 +11,7 @@ rtl/cq_sla_table.sv
 rtl/cq_allocmap.sv
 rtl/cq_burst_acct.sv
 rtl/cq_dbru_intake.sv
+rtl/cq_dbru_demand.sv
 rtl/cq_obs_store.sv
 rtl/cq_frame_seq.sv
 rtl/cq_pi_lane.sv

@@ -1,0 +1,179 @@
+"""Status-reporting demand stage against the reported-demand rule, with stalls."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge
+
+CLOCK_NS = 10
+SEQ_MAX = 15
+AGE_MAX = 15
+UNIT_MAX = 0xFFFF
+OCCUPANCY_MAX = (1 << 24) - 1
+INTEGRAL_MAX = (1 << 24) - 1
+INTEGRAL_FRAC = 8
+
+INPUTS = ("i_valid", "i_active", "i_init", "i_reporting", "i_opens_cycle", "i_stale_limit",
+          "i_report_seq", "i_report_occupancy", "i_dbru_seq", "i_dbru_age", "i_remaining", "i_lo",
+          "i_hi", "i_demand", "i_integral")
+OUTPUTS = ("o_demand", "o_integral", "o_dbru_seq", "o_dbru_age", "o_remaining")
+
+
+def reported_demand(item, counts):
+    """Reported demand of the estimate pass for one T-CONT; returns the output fields."""
+    seq, age, remaining = item["i_dbru_seq"], item["i_dbru_age"], item["i_remaining"]
+    demand, integral = item["i_demand"], item["i_integral"]
+    if not item["i_active"]:
+        counts["inactive"] += 1
+        return demand, integral, seq, age, remaining
+    if item["i_init"]:
+        seq, age, remaining = item["i_report_seq"], AGE_MAX, 0
+        counts["init"] += 1
+    elif item["i_report_seq"] != seq:
+        seq, age, remaining = item["i_report_seq"], 0, item["i_report_occupancy"]
+        counts["new"] += 1
+    elif item["i_opens_cycle"]:
+        if age == AGE_MAX:
+            counts["age_saturated"] += 1
+        age = min(age + 1, AGE_MAX)
+    if item["i_reporting"] and age < item["i_stale_limit"]:
+        demand = min(max(remaining, item["i_lo"]), item["i_hi"])
+        counts["clamp_lo" if remaining < item["i_lo"] else
+               "clamp_hi" if remaining > item["i_hi"] else "reported"] += 1
+        return demand, demand << INTEGRAL_FRAC, seq, age, remaining
+    counts["stale" if item["i_reporting"] else "estimated"] += 1
+    return demand, integral, seq, age, remaining
+
+
+def random_item(rng):
+    lo = rng.choice((0, rng.randrange(UNIT_MAX + 1), rng.randrange(2000)))
+    hi = max(lo, rng.choice((UNIT_MAX, rng.randrange(UNIT_MAX + 1), lo + rng.randrange(3000))))
+    hi = min(hi, UNIT_MAX)
+    seq = rng.randrange(SEQ_MAX + 1)
+    return {
+        "i_valid": 1,
+        "i_active": int(rng.random() < 0.92),
+        "i_init": int(rng.random() < 0.1),
+        "i_reporting": int(rng.random() < 0.75),
+        "i_opens_cycle": int(rng.random() < 0.4),
+        "i_stale_limit": rng.choice((0, 1, 2, 4, 8, 15, rng.randrange(16))),
+        "i_report_seq": seq if rng.random() < 0.55 else rng.randrange(SEQ_MAX + 1),
+        "i_report_occupancy": rng.choice((rng.randrange(OCCUPANCY_MAX + 1), rng.randrange(4000),
+                                          rng.randrange(UNIT_MAX + 1), OCCUPANCY_MAX)),
+        "i_dbru_seq": seq,
+        "i_dbru_age": rng.choice((0, 1, 3, 14, 15, rng.randrange(16))),
+        "i_remaining": rng.choice((0, rng.randrange(OCCUPANCY_MAX + 1), rng.randrange(4000),
+                                   rng.randrange(UNIT_MAX + 1))),
+        "i_lo": lo,
+        "i_hi": hi,
+        "i_demand": rng.randrange(lo, hi + 1),
+        "i_integral": rng.randrange(INTEGRAL_MAX + 1),
+    }
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+@cocotb.parametrize(seed=[1, 2])
+async def test_random_items(dut, seed):
+    """Random T-CONTs through both stages, gaps and stalls, checked against the rule."""
+    rng = random.Random(seed)
+    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
+    dut.i_rst_n.value = 0
+    dut.i_stall.value = 0
+    for name in INPUTS:
+        getattr(dut, name).value = 0
+    await ClockCycles(dut.i_clk, 3)
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+
+    counts = {key: 0 for key in ("inactive", "init", "new", "age_saturated", "clamp_lo",
+                                 "clamp_hi", "reported", "stale", "estimated")}
+    stages = [None, None]
+    checked = 0
+    errors = []
+    for cycle in range(6000):
+        # Outputs of the item two unstalled edges back
+        expected = stages[1]
+        got_valid = int(dut.o_valid.value)
+        if got_valid != int(expected is not None):
+            errors.append(f"cycle {cycle}: valid {got_valid}")
+        elif expected is not None:
+            got = tuple(int(getattr(dut, name).value) for name in OUTPUTS)
+            checked += 1
+            if got != expected:
+                errors.append(f"cycle {cycle}: got {got}, expected {expected}")
+
+        # Drive this clock cycle
+        stall = int(rng.random() < 0.2)
+        item = random_item(rng) if rng.random() < 0.85 else None
+        dut.i_stall.value = stall
+        if item is None:
+            dut.i_valid.value = 0
+        else:
+            for name in INPUTS:
+                getattr(dut, name).value = item[name]
+        if not stall:
+            stages = [None if item is None else reported_demand(item, counts), stages[0]]
+        await FallingEdge(dut.i_clk)
+
+    dut._log.info("seed %d: %d items checked, %s", seed, checked, counts)
+    if errors:
+        for line in errors[:20]:
+            dut._log.error(line)
+        raise AssertionError(f"{len(errors)} mismatches, first: {errors[0]}")
+    assert all(count > 0 for count in counts.values()), f"a rule branch was not reached: {counts}"
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_report_lifetime(dut):
+    """One T-CONT over DBA cycles: init, a report, ageing to stale, a new report, remaining kept."""
+    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
+    dut.i_rst_n.value = 0
+    dut.i_stall.value = 0
+    for name in INPUTS:
+        getattr(dut, name).value = 0
+    await ClockCycles(dut.i_clk, 3)
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+
+    counts = {key: 0 for key in ("inactive", "init", "new", "age_saturated", "clamp_lo",
+                                 "clamp_hi", "reported", "stale", "estimated")}
+    state = {"seq": 0, "age": 0, "remaining": 0, "demand": 100, "integral": 100 << 8}
+    store_seq, store_occupancy = 5, 0
+    limit, lo, hi = 3, 100, 9000
+    log = []
+
+    # Frames: (store sequence change, occupancy, opens a DBA cycle, state initialized)
+    frames = [(0, 0, 1, 1), (1, 5000, 1, 0), (0, 0, 0, 0), (0, 0, 1, 0), (0, 0, 1, 0),
+              (0, 0, 1, 0), (1, 50, 0, 0), (1, 20000, 1, 0), (16, 700, 1, 0)]
+    for change, occupancy, opens, init in frames:
+        if change:
+            store_seq = (store_seq + change) % 16
+            store_occupancy = occupancy
+        item = {"i_valid": 1, "i_active": 1, "i_init": init, "i_reporting": 1,
+                "i_opens_cycle": opens, "i_stale_limit": limit, "i_report_seq": store_seq,
+                "i_report_occupancy": store_occupancy, "i_dbru_seq": state["seq"],
+                "i_dbru_age": state["age"], "i_remaining": state["remaining"], "i_lo": lo,
+                "i_hi": hi, "i_demand": state["demand"], "i_integral": state["integral"]}
+        expected = reported_demand(item, counts)
+        for name in INPUTS:
+            getattr(dut, name).value = item[name]
+        await FallingEdge(dut.i_clk)
+        dut.i_valid.value = 0
+        await FallingEdge(dut.i_clk)
+        got = tuple(int(getattr(dut, name).value) for name in OUTPUTS)
+        assert int(dut.o_valid.value) == 1
+        assert got == expected, f"frame {len(log)}: got {got}, expected {expected}"
+        demand, integral, seq, age, remaining = got
+        state = {"seq": seq, "age": age, "remaining": max(remaining - 1000, 0),
+                 "demand": demand, "integral": integral}
+        log.append((demand, age))
+        dut._log.info("frame %d: demand %d, age %d, remaining %d", len(log) - 1, demand, age,
+                      remaining)
+
+    # Initialized state is stale until a report; a sequence that wrapped by 16 is not new
+    assert log[0] == (100, AGE_MAX)
+    assert log[1] == (5000, 0) and log[2] == (4000, 0)
+    assert log[5][1] == 3 and log[5][0] == log[4][0]
+    assert log[6] == (lo, 0) and log[7] == (hi, 0)
+    assert log[8][1] == 1

@@ -1,0 +1,172 @@
+// Status-reporting demand stage
+
+module cq_dbru_demand
+  import cq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_stall,
+
+    // T-CONT and request
+    input logic                   i_valid,
+    input logic                   i_active,
+    input logic                   i_init,
+    input logic                   i_reporting,
+    input logic                   i_opens_cycle,
+    input logic [      AGE_W-1:0] i_stale_limit,
+    input logic [      SEQ_W-1:0] i_report_seq,
+    input logic [OCCUPANCY_W-1:0] i_report_occupancy,
+    input logic [      SEQ_W-1:0] i_dbru_seq,
+    input logic [      AGE_W-1:0] i_dbru_age,
+    input logic [OCCUPANCY_W-1:0] i_remaining,
+
+    // PI lane results
+    input logic [    UNIT_W-1:0] i_lo,
+    input logic [    UNIT_W-1:0] i_hi,
+    input logic [    UNIT_W-1:0] i_demand,
+    input logic [INTEGRAL_W-1:0] i_integral,
+
+    output logic                   o_valid,
+    output logic [     UNIT_W-1:0] o_demand,
+    output logic [ INTEGRAL_W-1:0] o_integral,
+    output logic [      SEQ_W-1:0] o_dbru_seq,
+    output logic [      AGE_W-1:0] o_dbru_age,
+    output logic [OCCUPANCY_W-1:0] o_remaining
+);
+
+  localparam logic [AGE_W-1:0] AGE_MAX = '1;
+
+  // First stage
+  logic new_report;
+  logic [SEQ_W-1:0] seq;
+  logic [AGE_W-1:0] age;
+  logic [OCCUPANCY_W-1:0] remaining;
+  logic valid_r;
+  logic fresh_r;
+  logic [SEQ_W-1:0] seq_r;
+  logic [AGE_W-1:0] age_r;
+  logic [OCCUPANCY_W-1:0] remaining_r;
+  logic [UNIT_W-1:0] lo_r;
+  logic [UNIT_W-1:0] hi_r;
+  logic [UNIT_W-1:0] lane_demand_r;
+  logic [INTEGRAL_W-1:0] lane_integral_r;
+
+  // Second stage
+  logic [UNIT_W-1:0] reported_demand;
+  logic out_valid_r;
+  logic [UNIT_W-1:0] demand_r;
+  logic [INTEGRAL_W-1:0] integral_r;
+  logic [SEQ_W-1:0] out_seq_r;
+  logic [AGE_W-1:0] out_age_r;
+  logic [OCCUPANCY_W-1:0] out_remaining_r;
+
+  // Track the report sequence and age
+  // A state being initialized adopts the stored sequence with the age saturated, so a report
+  // written before the activation never counts as new.
+  assign new_report = i_report_seq != i_dbru_seq;
+
+  always_comb begin
+    seq = i_dbru_seq;
+    age = i_dbru_age;
+    remaining = i_remaining;
+    if (i_active && i_init) begin
+      seq = i_report_seq;
+      age = AGE_MAX;
+      remaining = '0;
+    end else if (i_active && new_report) begin
+      seq = i_report_seq;
+      age = '0;
+      remaining = i_report_occupancy;
+    end else if (i_active && i_opens_cycle && i_dbru_age != AGE_MAX) begin
+      age = i_dbru_age + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+    end else if (!i_stall) begin
+      valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_stall) begin
+      fresh_r <= i_active & i_reporting & (age < i_stale_limit);
+      seq_r <= seq;
+      age_r <= age;
+      remaining_r <= remaining;
+      lo_r <= i_lo;
+      hi_r <= i_hi;
+      lane_demand_r <= i_demand;
+      lane_integral_r <= i_integral;
+    end
+  end
+
+  // Clamp the remaining occupancy
+  always_comb begin
+    if (remaining_r < OCCUPANCY_W'(lo_r)) begin
+      reported_demand = lo_r;
+    end else if (remaining_r > OCCUPANCY_W'(hi_r)) begin
+      reported_demand = hi_r;
+    end else begin
+      reported_demand = remaining_r[UNIT_W-1:0];
+    end
+  end
+
+  // Pick the reported or the estimated demand
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (!i_stall) begin
+      out_valid_r <= valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_stall) begin
+      demand_r <= fresh_r ? reported_demand : lane_demand_r;
+      integral_r <= fresh_r ? {reported_demand, INTEGRAL_FRAC'(0)} : lane_integral_r;
+      out_seq_r <= seq_r;
+      out_age_r <= age_r;
+      out_remaining_r <= remaining_r;
+    end
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_demand = demand_r;
+  assign o_integral = integral_r;
+  assign o_dbru_seq = out_seq_r;
+  assign o_dbru_age = out_age_r;
+  assign o_remaining = out_remaining_r;
+
+`ifndef SYNTHESIS
+  // Both stages hold on a stall
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stall |=> $stable(
+      valid_r
+  ) && $stable(
+      o_valid
+  ) && $stable(
+      o_demand
+  ));
+
+  // Bounds from the lane are ordered
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_active && !i_stall |-> i_lo <= i_hi);
+
+  // A reported demand stays inside the bounds and the integral follows it
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r && fresh_r |-> reported_demand >= lo_r && reported_demand <= hi_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r && fresh_r && !i_stall |=> o_integral == {o_demand, INTEGRAL_FRAC'(0)});
+
+  // A new sequence starts the age at zero, an initialized state starts stale
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !i_stall && i_active && !i_init && new_report |=> age_r == '0 && seq_r == $past(
+      i_report_seq
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !i_stall && i_active && i_init |=> !fresh_r && remaining_r == '0);
+`endif
+
+endmodule
