@@ -99,7 +99,10 @@ First review
      - medium
      - Report store split even and odd, a write waits at most one clock
        cycle.
-     - not yet covered (DBRu intake not built)
+     - ``dbru_intake_xgs``, ``dbru_intake_gpon`` and ``dbru_intake_tiny``
+       (a reader alternating halves meets the landing write, reports and
+       descriptor lookups at both peak rates lose nothing); the engine does
+       not read the store yet
    * - 12
      - The ONU work table needs a read and a write every clock cycle at any
        ONU and has no fitting macro.
@@ -165,6 +168,7 @@ Second review
      - With a multi-frame DBA cycle a reported occupancy is granted again in
        every frame of the cycle.
      - medium
-     - A status-reporting T-CONT will keep its remaining occupancy in its
-       state, less each frame's grant, and take its demand from it.
-     - not yet covered (DBRu intake not built)
+     - A status-reporting T-CONT keeps its remaining occupancy in its
+       state, less each frame's grant, and takes its demand from it.
+     - ``dbru_demand`` (the demand stage over a report's lifetime); not yet
+       covered in the engine, which does not read the report store yet

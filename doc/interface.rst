@@ -155,7 +155,7 @@ the low bits.
    * - ``i_dbru_occupancy``
      - in
      - P x 24
-     - reported buffer occupancy in units
+     - reported buffer occupancy in the variant's reported unit
    * - ``i_dbru_crc_error``
      - in
      - P
@@ -212,8 +212,38 @@ never fills. Descriptors are ignored until the init sweep ends.
 DBRu report stream
 ~~~~~~~~~~~~~~~~~~
 
-The report stream is present at the ports and is not used yet: reports are
-ignored, and every T-CONT is estimated as non-reporting (see Known limits).
+The deframer sends at most one report every three clock cycles per port,
+alongside descriptors at their own rate. The stream cannot be stalled, and no
+report or descriptor is lost when both run at their peak rates. A report names
+a T-CONT by its alloc-ID and gives the T-CONT's buffer occupancy. Reports are
+ignored until the init sweep ends.
+
+A report with ``i_dbru_crc_error`` set is dropped and counted in
+``CRC_ERRORS``. Any other report looks its alloc-ID up in the port's map. A
+report whose alloc-ID is not in the map is dropped and counted in
+``UNMAPPED``. A report of a mapped alloc-ID is accepted: it writes its
+occupancy into its T-CONT's report entry and adds one, modulo 16, to the
+entry's 4-bit sequence number. The init sweep clears every report entry to
+sequence 0 and occupancy 0.
+
+The occupancy is converted to grant units when the report is accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Reported unit
+     - Stored occupancy
+   * - XGS-PON
+     - 4-byte word
+     - the reported figure, unchanged
+   * - GPON
+     - 48-byte block
+     - ``min(occupancy x 48, 2^24 - 1)`` bytes
+
+The estimate pass uses the entry of a status-reporting T-CONT whose report is
+fresh (see Estimate pass), and the placement pass lowers what remains of the
+report by every grant, so a multi-frame DBA cycle grants one report once.
 
 List stream
 ~~~~~~~~~~~
@@ -362,21 +392,23 @@ For each T-CONT in visiting order:
    ``integral = lo << 8``, ``demand = lo``, every other field zero, valid
    set.
 3. If the request opens a DBA cycle, the PI update below runs.
-4. Fixed grant: if ``fixed_size = 0`` the countdown is set to 0 and the
+4. Reported demand: see below. It can replace the demand and integral of
+   steps 2 and 3.
+5. Fixed grant: if ``fixed_size = 0`` the countdown is set to 0 and the
    fixed grant is 0. Otherwise, if the countdown is 0, the fixed grant is
    ``fixed_size`` and the countdown is reloaded with ``fixed_interval``
    (the interval minus one); if not, the fixed grant is 0 and the countdown
    drops by one.
-5. Poll: polling is on when the port's poll size ``Ps`` and poll interval
+6. Poll: polling is on when the port's poll size ``Ps`` and poll interval
    ``Pi`` are both above 0. If polling is on and ``demand < Ps``, a poll is
    due when ``poll_countdown = 0``, which then becomes ``Pi - 1``; otherwise
    ``poll_countdown`` drops by one and no poll is due. If polling is off or
    ``demand >= Ps``, ``poll_countdown = 0`` and no poll is due.
-6. Guaranteed total ``T = fixed grant + min(As, demand) + carry``, and
+7. Guaranteed total ``T = fixed grant + min(As, demand) + carry``, and
    ``T = max(T, Ps)`` when a poll is due. The grant is ``g = min(T, FRAME -
    GMAX - PLOAMU)``, where ``GMAX`` is the largest of the port's four profile
    gaps (the cap is 0 if the gap exceeds ``FRAME - PLOAMU``).
-7. If ``g > 0`` it needs ``r = ceil(g / SPLIT)`` records (1 to 3). If at
+8. If ``g > 0`` it needs ``r = ceil(g / SPLIT)`` records (1 to 3). If at
    least ``r`` of the guaranteed record budget are left, it takes them, its
    ONU is marked as holding records, ``carry = min(T - g, FRAME)``, and
    ``last_grant = g``. If not, it takes none, ``carry = min(T, FRAME)``,
@@ -384,15 +416,15 @@ For each T-CONT in visiting order:
    SURPLUS_RESERVE, 0)`` and each taking lowers it by ``r``. The units that
    the ``min`` with ``FRAME`` removes from the carry are dropped guaranteed
    units (see Guarantee drops).
-8. Surplus need: ``need = min(max(demand - lo, 0) + unserved, 65535)``, split
+9. Surplus need: ``need = min(max(demand - lo, 0) + unserved, 65535)``, split
    into the non-assured residual ``Lna = min(nonassured, need)`` and the
    best-effort residual ``Lbe = need - Lna``. The T-CONT is hungry in a tier
    when that residual and its weight are both above 0. A T-CONT that is not
    hungry in a tier has that tier's deficit cleared. The hungry weights
    ``Wna`` and ``Wbe`` are the sums of the weights of the T-CONTs hungry in
    each tier.
-9. The closed observation entry is cleared when the request opens a DBA
-   cycle.
+10. The closed observation entry is cleared when the request opens a DBA
+    cycle.
 
 At the end of the pass the guaranteed start pointer moves to the first
 refused T-CONT in visiting order and stays where it was if none was refused.
@@ -432,6 +464,38 @@ idle``, and the closed bank its frame count ``c``.
 
 The integral is U16.8 in 24 bits and the demand is in units per frame. Both
 always lie inside ``[lo, hi]`` (the integral scaled by 256).
+
+Reported demand
+~~~~~~~~~~~~~~~
+
+Every active T-CONT follows its report entry through the state fields
+``dbru_seq``, ``dbru_age`` and ``remaining``, whether or not it is
+status-reporting. The estimate pass reads the entry (sequence ``s``, occupancy
+``o``) and updates the fields in this order:
+
+* If the state was initialized in step 2: ``dbru_seq = s``, ``dbru_age =
+  15`` and ``remaining = 0``. A report accepted before this pass is therefore
+  never used.
+* Otherwise, if ``s`` differs from ``dbru_seq``, the entry holds a new report:
+  ``dbru_seq = s``, ``dbru_age = 0`` and ``remaining = o``.
+* Otherwise, if the request opens a DBA cycle, ``dbru_age`` rises by one and
+  saturates at 15.
+
+The report is fresh when the new ``dbru_age`` is below the port's staleness
+limit (``POLL`` bits 27:24), so a limit of 0 turns reports off for the port. A
+T-CONT whose SLA entry is status-reporting and whose report is fresh takes
+
+* ``demand = clamp(remaining, lo, hi)``
+* ``integral = demand << 8``
+
+in place of the figures of steps 2 and 3, whether or not the request opens a
+DBA cycle. Every other T-CONT keeps the figures of steps 2 and 3. Because the
+integral follows the reported demand, a T-CONT whose reports go stale starts
+its PI updates from the last reported figure.
+
+The placement pass lowers ``remaining`` by each frame's placed grant (see
+Placement pass), so the demand of the frames after a report is what the
+report left ungranted.
 
 Surplus rounds
 ~~~~~~~~~~~~~~
@@ -537,11 +601,12 @@ Each T-CONT with ``Rt > 0``:
   DBRu flag set. Every record carries the ONU's profile index. The cursor
   advances by each record's size.
 
-For every active T-CONT the pass also writes the deficits it left the
-surplus rounds with (after the returns above) and ``unserved``, which is
-``need`` if the T-CONT was hungry in a tier and ends the rounds with ``Rt =
-0``, and 0 otherwise. A T-CONT refused a record thus finds its unserved
-demand in its next residual. Each frame adds at most ``demand - lo <=
+For every active T-CONT the pass lowers ``remaining`` to ``max(remaining -
+p, 0)``, with ``p = 0`` for a T-CONT without records, and writes the deficits
+it left the surplus rounds with (after the returns above) and ``unserved``,
+which is ``need`` if the T-CONT was hungry in a tier and ends the rounds with
+``Rt = 0``, and 0 otherwise. A T-CONT refused a record thus finds its
+unserved demand in its next residual. Each frame adds at most ``demand - lo <=
 maximum`` to it, so it stays within the maximum times the frames since the
 T-CONT's last grant.
 
@@ -789,7 +854,7 @@ are read-only except ``LATENCY_MAX``, which a write clears.
      - descriptors dropped at a full queue
    * - 0x0C
      - UNMAPPED
-     - allocations of unknown alloc-IDs
+     - allocations and DBRu reports of unknown alloc-IDs
    * - 0x10
      - HEADER_ERRORS
      - descriptors with a header error
@@ -1003,6 +1068,20 @@ Where requests meet
    * - State table read during a computation of its port
      - returns the entry as before the estimate pass, after it, or after
        the placement pass
+   * - DBRu report in the clock cycle the estimate pass reads its T-CONT's
+       report entry
+     - the pass sees the entry before or after the report; a report it does
+       not see is new in the next estimate pass of the port
+   * - DBRu report across a deactivation and reactivation of its T-CONT
+     - a report looked up before the map delete is stored, later ones count
+       in ``UNMAPPED`` until the alloc-ID is mapped again; the first estimate
+       pass after the reactivation adopts the entry's sequence, so no report
+       from before that pass is used
+   * - DBRu report during the init sweep
+     - ignored and not counted
+   * - DBRu report and descriptor lookups of one port in one clock cycle
+     - both are served, the report first and the descriptor's one clock cycle
+       later; neither is lost
 
 Reset and init
 --------------
@@ -1018,11 +1097,14 @@ from the first clock cycle after reset.
 Known limits
 ------------
 
-These parts are specified by the architecture and are not built yet:
-DBRu intake and status-reporting demand, and statistics. Every T-CONT is
-estimated as non-reporting and ``CRC_ERRORS`` stays zero.
+Statistics are specified by the architecture and are not built yet.
 
-A status-reporting T-CONT will keep its remaining occupancy in its state,
-lower it by each frame's grant, and take every frame's demand from what
-remains, so a multi-frame DBA cycle does not grant one report again in every
-frame.
+Reports are taken, counted and stored as specified above, but the engine
+does not read the report entries yet. Until it does, every T-CONT is estimated
+as non-reporting and ``dbru_seq``, ``dbru_age`` and ``remaining`` stay zero.
+
+The sequence number has 4 bits. If 16 reports of one T-CONT are accepted
+between two estimate passes of its port, the entry's sequence comes back to
+``dbru_seq`` and the last of them is not seen as new. An ONU sends a report
+only in an allocation with the DBRu flag, one per T-CONT and frame, so this
+cannot happen while the port is enabled.

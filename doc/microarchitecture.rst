@@ -27,6 +27,9 @@ between units; the behaviour seen outside is in the interface specification.
    * - ``cq_burst_acct``
      - per port
      - descriptor queue, allocation tracking, observation updates
+   * - ``cq_dbru_intake``
+     - per port
+     - report lookup, CRC filter, report store, shared map lookup port
    * - ``cq_obs_store``
      - per port
      - two observation banks with read-modify-write
@@ -39,6 +42,9 @@ between units; the behaviour seen outside is in the interface specification.
    * - ``cq_pi_lane``
      - per engine
      - per-T-CONT figures and PI update
+   * - ``cq_dbru_demand``
+     - per engine
+     - report sequence and age, demand of status-reporting T-CONTs
    * - ``cq_guar_alloc``
      - per engine
      - fixed and assured grants, record budget
@@ -69,7 +75,8 @@ clock cycle.
 
 Every unit that owns RAM runs its own init sweep after reset and raises
 ``o_init_done`` at its end. The top level ANDs them into ``init_done``, which
-goes to ``cq_regs``, ``cq_frame_seq`` and ``cq_burst_acct``.
+goes to ``cq_regs``, ``cq_frame_seq``, ``cq_burst_acct`` and
+``cq_dbru_intake``.
 
 Register file
 -------------
@@ -189,7 +196,8 @@ Alloc-ID map
 (``i_lookup_valid``, ``i_lookup_alloc_id``) reads one bucket in each half in
 one clock cycle and answers ``o_lookup_valid``, ``o_lookup_found`` and
 ``o_lookup_index`` exactly ``MAP_LOOKUP_LATENCY`` clock cycles later. One
-lookup can be issued every clock cycle. The update port (``i_update_req``
+lookup can be issued every clock cycle. Burst accounting and the DBRu intake
+share the lookup port through the intake. The update port (``i_update_req``
 held until ``o_update_done``, ``i_update_op``, ``i_update_alloc_id``,
 ``i_update_index``, ``o_update_status``, ``o_update_index``) runs one
 read-modify-write at a time in clock cycles with no lookup. Its single write
@@ -200,7 +208,10 @@ Burst accounting
 ----------------
 
 ``cq_burst_acct`` takes one port's descriptors, ignored until ``init_done``.
-It issues one lookup per allocation on the map's lookup port and sends one
+It issues one lookup per allocation with ``o_lookup_valid`` and
+``o_lookup_alloc_id``, held until ``i_lookup_ready``. The answer comes
+``MAP_LOOKUP_LATENCY`` clock cycles after the clock cycle in which the lookup
+is taken. While a lookup is held, no new allocation opens. It sends one
 ``cq_obs_update_t`` per closed allocation of a mapped alloc-ID with
 ``o_update_valid`` and ``i_update_ready``. It raises event pulses for a
 queue overflow, an unmapped allocation, a header error and a lost
@@ -230,6 +241,115 @@ request. Updates taken before a swap still write the newly closed bank in the
 three clock cycles after it, so the engine must not reach the closed bank
 then. It cannot: its first request reaches the store at least four clock
 cycles after the sync that queued the computation.
+
+DBRu intake
+-----------
+
+``cq_dbru_intake #(VARIANT, TCONTS_PER_PORT, ID_W)`` takes one port's
+reports, owns the port's report store and arbitrates the port's map lookup
+port. The store holds ``TCONTS_PER_PORT`` entries of ``cq_report_t``
+(sequence and occupancy in grant units) in two ``cq_ram_1rw`` halves, even
+and odd by the lowest index bit. The sequences are also kept in a private
+RAM of ``TCONTS_PER_PORT / 2`` words of two sequences each, which the intake
+reads and writes back one higher for every accepted report. The intake
+therefore never reads the store and takes a store half only to write it. The init sweep clears both in
+``TCONTS_PER_PORT / 2`` clock cycles and then raises ``o_init_done``.
+
+A report in clock cycle ``c`` is handled on this schedule. The engine side
+of the store sees it from the read the engine issues in clock cycle
+``c + 8`` on. A read in ``c + 7`` or earlier returns the entry as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock cycle
+     - Step
+   * - ``c``
+     - report taken if ``i_init_done``, CRC error filtered
+   * - ``c + 1``
+     - lookup at the map port, ``o_acct_lookup_ready`` low; ``o_crc_error``
+       pulse for a report with a CRC error
+   * - ``c + 4``
+     - map answer, read of the private sequence
+   * - ``c + 5``
+     - ``o_unmapped`` pulse for a report that was not found
+   * - ``c + 6``
+     - sequence plus one written back, entry loaded into the write register
+   * - ``c + 7``
+     - store write, or in ``c + 8`` if the engine reads the same half in
+       ``c + 7``
+
+The engine's read always wins its half. The estimate pass reads
+consecutive indices, so it never reads one half in two clock cycles in a
+row, and the write register is free again before the next report reaches it.
+Descriptor lookups go to the map in every clock cycle in which no report
+takes the port, and ``o_acct_lookup_ready`` is low in exactly the clock
+cycles a report takes it. It is therefore never low in two clock cycles in a
+row.
+
+.. list-table:: ``cq_dbru_intake`` ports besides clock and reset
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_init_done``
+     - in
+     - 1
+     - reports are taken only while high
+   * - ``o_init_done``
+     - out
+     - 1
+     - own init sweep finished
+   * - ``i_dbru_valid``, ``i_dbru_alloc_id``, ``i_dbru_occupancy``,
+       ``i_dbru_crc_error``
+     - in
+     - 1, ``ID_W``, ``OCCUPANCY_W``, 1
+     - the port's report stream, at most one report in three clock cycles
+   * - ``i_acct_lookup_valid``, ``i_acct_lookup_alloc_id``
+     - in
+     - 1, ``ID_W``
+     - descriptor lookup of burst accounting, held until ready
+   * - ``o_acct_lookup_ready``
+     - out
+     - 1
+     - the descriptor lookup is taken in this clock cycle
+   * - ``o_acct_lookup_valid``, ``o_acct_lookup_found``,
+       ``o_acct_lookup_index``
+     - out
+     - 1, 1, ``LOCAL_W``
+     - answer to a descriptor lookup, ``MAP_LOOKUP_LATENCY`` clock cycles
+       after it was taken
+   * - ``o_map_lookup_valid``, ``o_map_lookup_alloc_id``
+     - out
+     - 1, ``ID_W``
+     - to the map's lookup port
+   * - ``i_map_lookup_valid``, ``i_map_lookup_found``,
+       ``i_map_lookup_index``
+     - in
+     - 1, 1, ``LOCAL_W``
+     - from the map's lookup port
+   * - ``i_eng_rd_en``, ``i_eng_rd_index``
+     - in
+     - 1, ``LIDX_W``
+     - engine read of one entry, never the same half in two clock cycles in
+       a row, never during the init sweep
+   * - ``o_eng_rd_data``
+     - out
+     - ``cq_report_t``
+     - read entry, ``RAM_LATENCY`` clock cycles after the read
+   * - ``o_crc_error``, ``o_unmapped``
+     - out
+     - 1, 1
+     - event pulses, to ``crc_error`` and ``report_unmapped`` of
+       ``cq_port_events_t``
+
+The top level registers the engine's report requests once and the read data
+once, as for the observation store, so the engine sees its data
+``OBS_LATENCY`` clock cycles after its request. The request goes to the port
+that ``o_obs_port`` names. ``cq_regs`` adds ``unmapped`` and
+``report_unmapped`` into ``UNMAPPED``, so both in one clock cycle count two.
 
 Frame sequencer
 ---------------
@@ -409,6 +529,21 @@ PLOAMU``). Outputs after exactly ``GUAR_LATENCY`` unstalled clock cycles:
 ``o_refused_any`` and ``o_first_refused`` [``LOCAL_W``]. An inactive T-CONT
 passes with zero grant and is never refused.
 
+``cq_dbru_demand``: a pipeline of exactly ``DBRU_LATENCY`` (2) clock cycles
+that takes one T-CONT per clock cycle, placed after the PI lane. ``i_stall``
+holds every stage, valid included. Inputs: ``i_valid``, ``i_active`` (active
+SLA entry), ``i_init`` (state initialized in this pass), ``i_reporting``
+(status-reporting SLA entry), ``i_opens_cycle``, ``i_stale_limit``
+[``AGE_W``]; the report entry ``i_report_seq`` [``SEQ_W``] and
+``i_report_occupancy`` [``OCCUPANCY_W``]; the state's ``i_dbru_seq``,
+``i_dbru_age`` and ``i_remaining``; the lane's ``i_lo``, ``i_hi``,
+``i_demand`` [``UNIT_W``] and ``i_integral`` [``INTEGRAL_W``]. Outputs:
+``o_valid``, ``o_demand``, ``o_integral``, ``o_dbru_seq``, ``o_dbru_age``,
+``o_remaining``. The rule is the interface specification's reported demand.
+An inactive T-CONT passes its demand, integral and state fields through
+unchanged. The first stage settles sequence, age, remaining occupancy and
+freshness, and the second clamps and picks the demand.
+
 ``cq_burst_packer #(VARIANT, PPE, ONUS_PER_PORT)``: ONU config port
 ``i_onu_we``, ``i_onu_re``, ``i_onu_addr`` [``PIE_W + OIDX_W``],
 ``i_onu_wdata``, ``o_onu_rdata`` (``cq_onu_cfg_t``, one clock cycle after
@@ -445,3 +580,49 @@ apart.
 [``COUNT_W``], ``o_list_granted`` [32], ``o_list_capacity`` [32],
 ``o_list_deferred`` [``COUNT_W``]. Ports are global numbers on every
 output. ``i_obs_count`` is the closed count of the port on ``o_obs_port``.
+
+Engine hookup of the report store
+---------------------------------
+
+The engine does not read the report store yet. The top level ties its
+report requests (``report_rd_en``, ``report_rd_index``) to zero and leaves
+the registered read data ``report_rd_data_r`` unused, with a lint waiver.
+The estimate pass takes reports as follows.
+
+* Ports of ``cq_engine``: ``o_dbru_rd_en``, ``o_dbru_rd_index``
+  [``LIDX_W``] and ``i_dbru_rd_data`` (``cq_report_t``). The port is the one
+  on ``o_obs_port``. At the top level they replace the tie-offs and take
+  ``report_rd_data_r[e]``, and the waiver goes.
+* Read: ``o_dbru_rd_en = est_running & issue`` with ``o_dbru_rd_index =
+  issue_index``, in every estimate pass whether or not it opens a DBA cycle.
+  The placement pass never reads the store. Consecutive indices alternate
+  halves and a freeze only leaves clock cycles without a read, so the store's
+  rule of no half read twice in a row holds. The data lands ``OBS_LATENCY``
+  clock cycles after the read (a landing shift register like ``obs_land_r``)
+  in a report queue of ``EST_FIFO_DEPTH`` entries, popped with
+  ``est_consume``.
+* Stages: ``EST_DBRU_STAGE = EST_READ_STAGE + PI_LATENCY`` (17),
+  ``EST_GUAR_STAGE = EST_DBRU_STAGE + DBRU_LATENCY`` (19) and
+  ``EST_WRITE_STAGE = EST_GUAR_STAGE + GUAR_LATENCY`` (21, still odd). The
+  write-back follows the read by 21 clock cycles and the estimate pass takes
+  ``T + 21``, so a computation takes two clock cycles more than today.
+* ``est_side`` gains ``init`` (``est_init``), ``report`` (the queue head)
+  and ``remaining`` (``state_head.remaining``), carried to
+  ``EST_DBRU_STAGE``.
+* ``cq_dbru_demand`` at ``EST_DBRU_STAGE``: ``i_stall = est_hold``,
+  ``i_valid = lane_valid``, ``i_active``, ``i_init``, ``i_reporting``,
+  ``i_dbru_seq``, ``i_dbru_age`` and ``i_remaining`` from
+  ``est_side_r[EST_DBRU_STAGE]``, ``i_report_seq`` and
+  ``i_report_occupancy`` from its ``report``, ``i_opens_cycle =
+  req.opens_cycle``, ``i_stale_limit = req.cfg.stale_limit``, and
+  ``i_lo``, ``i_hi``, ``i_demand``, ``i_integral`` from the lane.
+* ``cq_guar_alloc`` takes ``i_valid`` and ``i_index`` at the new
+  ``EST_GUAR_STAGE``, ``i_demand`` from ``o_demand`` and
+  ``i_assured_scaled`` from ``lane_assured_scaled`` delayed by
+  ``DBRU_LATENCY`` registers that hold on ``est_hold``. ``est_integral_r``
+  and ``est_demand_r`` start from ``o_integral`` and ``o_demand``.
+* Write-back: ``dbru_seq``, ``dbru_age`` and ``remaining`` of the written
+  state come from the unit's outputs, carried to ``EST_WRITE_STAGE``.
+* Placement: the answer stage lowers ``remaining`` by the placed grant,
+  saturating at zero, and the state is written back whenever that changes
+  it, besides the cases it is written today.

@@ -65,6 +65,10 @@ Only what works today is listed here.
   header errors, lost bursts, unmapped alloc-IDs and queue overflow.
 - Two observation banks per port with read-modify-write forwarding, unread
   bits and frame counts.
+- DBRu intake per port at one report every three clock cycles beside the
+  descriptors, sharing the map's lookup port, with CRC errors, unmapped
+  alloc-IDs and a report store of sequence and occupancy per T-CONT. The
+  demand stage of status-reporting T-CONTs is built and tested on its own.
 - Frame sequencer with per-port request snapshots, replaced requests, quiet
   windows with spill and late detection, and computation latency.
 - Two scheduling engines. The estimate pass runs the PI lane (bit-exact to the
@@ -75,9 +79,10 @@ Only what works today is listed here.
 - Double-buffered list buffers streaming a header and the records, with
   missed and overrun handling.
 
-Not built yet: DBRu intake and status-reporting demand, the surplus allocator
-with poll grants, and statistics. Until they are, every grant is a fixed or
-assured figure or carry.
+Not built yet: status-reporting demand in the engine (the engine does not
+read the report store yet), the surplus allocator with poll grants, and
+statistics. Until they are, every grant is a fixed or assured figure or
+carry.
 
 ## Build and test
 
@@ -143,7 +148,7 @@ distributes the rest yet.
 | --- | --- |
 | Surplus allocator and poll grants not built | Grants are fixed, assured and carry only. The 95% utilization target with backlogged best-effort T-CONTs, the 10% idle target with on-off sources, best-effort fairness, and the design-review rows 2 and 14 and second-review rows S1 (surplus tiers) and S3 wait for it. PI demand has no effect on grants until then, because it never falls below the assured figure. |
 | PI tracking not measured on the RTL in closed loop | The lane is bit-exact to the model (`make test T=pi_lane`) and the loop model settles in 13 cycles, but the step tests at the top level need surplus grants above the assured figure. |
-| DBRu intake not built | The report stream ports are unused, every T-CONT is estimated as non-reporting, `CRC_ERRORS` stays zero, and review rows 11 and S4 wait for it. |
+| Status-reporting demand not connected to the engine | Reports are looked up, counted and stored, and the demand stage passes its unit test (`make test T=dbru_demand`), but the estimate pass does not read the report store yet, so every T-CONT is estimated as non-reporting. Review row S4 and the report half of row 11 wait for it. |
 | Statistics unit not built | Per-T-CONT granted, used and idle counters are missing; the per-port granted and capacity units are available. |
 | Guarantees that exceed what the frame holds once gaps are counted | The guarantee capacity resets to the whole frame and the commit check does not count gaps or the PLOAMu. A burst that passes the frame end is then trimmed in every frame, the ONUs after it in the layout order are deferred until the rotation brings them first, and a T-CONT whose carry reaches the frame loses the rest of its guarantee without a counter. Set the guarantee capacity below the frame by the gaps you provision. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
