@@ -42,6 +42,9 @@ between units; the behaviour seen outside is in the interface specification.
    * - ``cq_guar_alloc``
      - per engine
      - fixed and assured grants, record budget
+   * - ``cq_surplus_alloc``
+     - per engine
+     - surplus round decisions, remaining capacity and free records
    * - ``cq_burst_packer``
      - per engine
      - ONU config and work tables, burst layout, record placement
@@ -347,6 +350,18 @@ countdown and carry, and gives the fixed grant, the new countdown, ``g``,
 record budget is its one loop-carried value and is loaded at the start of
 each estimate pass. It also reports the first refused index of the pass.
 
+Surplus allocator
+~~~~~~~~~~~~~~~~~
+
+``cq_surplus_alloc`` makes the decision of one surplus round for one T-CONT
+per clock cycle, for the first and the later rounds alike. It keeps the
+remaining capacity ``C`` and the free records ``Fr`` from one round to the
+next, and one flag per ONU of the port that tells whether the ONU holds
+records. The estimate pass sets the flags of the ONUs whose T-CONTs take
+guaranteed records, and a taking in a round sets its ONU's flag for every
+T-CONT behind it, including T-CONTs already inside the unit. The pipeline is
+described in the module.
+
 Burst packer
 ~~~~~~~~~~~~
 
@@ -428,6 +443,164 @@ exactly ``PLACE_LATENCY`` clock cycles after ``i_place_valid``; ``o_rec_valid``,
 ``o_granted_units`` [24], the sum since ``i_comp_start``. Placement has no
 stall input: the engine spaces T-CONTs with ``r`` records ``r`` clock cycles
 apart.
+
+``cq_surplus_alloc #(VARIANT, ONUS_PER_PORT)`` has the ports below (besides
+``i_clk`` and ``i_rst_n``), with ``CHARGE_W = UNIT_W + 1``. The charge of an
+ONU is ``gap[profile]`` plus ``PLOAMU`` when its PLOAM request is set.
+``i_comp_start``, ``i_load`` and ``i_round_start`` come only while no T-CONT
+is inside the unit, and marks come only between ``i_comp_start`` and the
+first ``i_load``. The held outputs are final in the clock cycle after the
+last T-CONT's ``o_valid``.
+
+.. list-table:: ``cq_surplus_alloc`` ports
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_comp_start``
+     - in
+     - 1
+     - clears every ONU flag and ``o_overhead``
+   * - ``i_mark_valid``
+     - in
+     - 1
+     - a T-CONT took guaranteed records in the estimate pass
+   * - ``i_mark_onu``
+     - in
+     - ``OIDX_W``
+     - its ONU, whose flag is set
+   * - ``i_mark_charge``
+     - in
+     - ``CHARGE_W``
+     - the charge of that ONU
+   * - ``o_overhead``
+     - out
+     - 24
+     - sum of the charges of the ONUs marked since ``i_comp_start``, two
+       clock cycles after the mark
+   * - ``i_load``
+     - in
+     - 1
+     - loads ``C`` and ``Fr`` before the first round
+   * - ``i_capacity``
+     - in
+     - ``UNIT_W``
+     - ``C`` from the estimate pass
+   * - ``i_free_records``
+     - in
+     - ``COUNT_W``
+     - ``Fr`` from the estimate pass
+   * - ``i_round_start``
+     - in
+     - 1
+     - starts a round, takes ``i_later`` and ``i_quantum``, clears the unmet
+       record and the later-round weight
+   * - ``i_later``
+     - in
+     - 1
+     - the round is a later round (NA2, BE2), else a first round
+   * - ``i_quantum``
+     - in
+     - ``QUANTUM_W``
+     - ``q`` of the round
+   * - ``i_stall``
+     - in
+     - 1
+     - holds every stage, valid included
+   * - ``i_valid``
+     - in
+     - 1
+     - one T-CONT
+   * - ``i_index``
+     - in
+     - ``LOCAL_W``
+     - its local index
+   * - ``i_active``
+     - in
+     - 1
+     - its SLA entry is active
+   * - ``i_weight``
+     - in
+     - ``WEIGHT_W``
+     - ``w``
+   * - ``i_residual``
+     - in
+     - ``UNIT_W``
+     - ``L`` of the round's tier
+   * - ``i_deficit``
+     - in
+     - ``DEFICIT_W``, signed
+     - ``D`` of the round's tier
+   * - ``i_grant``
+     - in
+     - ``UNIT_W``
+     - ``Gt``
+   * - ``i_records``
+     - in
+     - 2
+     - ``Rt``
+   * - ``i_onu``
+     - in
+     - ``OIDX_W``
+     - its ONU
+   * - ``i_charge``
+     - in
+     - ``CHARGE_W``
+     - the charge of its ONU
+   * - ``o_valid``
+     - out
+     - 1
+     - exactly ``SURPLUS_LATENCY`` (6) unstalled clock cycles after ``i_valid``
+   * - ``o_index``
+     - out
+     - ``LOCAL_W``
+     - its local index
+   * - ``o_given``
+     - out
+     - ``UNIT_W``
+     - ``given``, 0 for a T-CONT the round passes over
+   * - ``o_grant``
+     - out
+     - ``UNIT_W``
+     - ``Gt`` after the round
+   * - ``o_records``
+     - out
+     - 2
+     - ``Rt`` after the round
+   * - ``o_residual``
+     - out
+     - ``UNIT_W``
+     - ``L`` after the round
+   * - ``o_deficit``
+     - out
+     - ``DEFICIT_W``, signed
+     - ``D`` after the round
+   * - ``o_unmet``
+     - out
+     - 1
+     - ``given < want`` in a first round
+   * - ``o_capacity``
+     - out
+     - ``UNIT_W``
+     - ``C`` now, held
+   * - ``o_free_records``
+     - out
+     - ``COUNT_W``
+     - ``Fr`` now, held
+   * - ``o_later_weight``
+     - out
+     - ``WEIGHT_SUM_W``
+     - ``W`` of the later round, summed by the running first round, held
+   * - ``o_unmet_any``
+     - out
+     - 1
+     - a T-CONT of the round was unmet, held
+   * - ``o_first_unmet``
+     - out
+     - ``LOCAL_W``
+     - the first unmet T-CONT of the round, held
 
 ``cq_engine #(VARIANT, ENGINE, NUM_PORTS, TCONTS_PER_PORT, ONUS_PER_PORT)``:
 ``o_init_done``; ``i_req_valid``, ``i_req``, ``o_req_pop``; ``o_sla_rd_en``,

@@ -63,6 +63,7 @@ package cq_pkg;
   localparam int PI_LATENCY = 12;
   localparam int GUAR_LATENCY = 2;
   localparam int PLACE_LATENCY = 2;
+  localparam int SURPLUS_LATENCY = 6;
   localparam int CHECK_CYCLES_PER_PORT = 24;
   localparam int QUEUE_DEPTH = 8;
 
