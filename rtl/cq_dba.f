@@ -14,6 +14,7 @@ rtl/cq_obs_store.sv
 rtl/cq_frame_seq.sv
 rtl/cq_pi_lane.sv
 rtl/cq_guar_alloc.sv
+rtl/cq_surplus_alloc.sv
 rtl/cq_burst_packer.sv
 rtl/cq_pass_ctrl.sv
 rtl/cq_engine.sv
