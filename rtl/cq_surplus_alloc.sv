@@ -52,11 +52,11 @@ module cq_surplus_alloc
     output logic                        o_unmet,
 
     // Held figures
-    output logic [    UNIT_W-1:0] o_capacity,
-    output logic [   COUNT_W-1:0] o_free_records,
+    output logic [      UNIT_W-1:0] o_capacity,
+    output logic [     COUNT_W-1:0] o_free_records,
     output logic [WEIGHT_SUM_W-1:0] o_later_weight,
-    output logic                  o_unmet_any,
-    output logic [   LOCAL_W-1:0] o_first_unmet
+    output logic                    o_unmet_any,
+    output logic [     LOCAL_W-1:0] o_first_unmet
 );
 
   // Operand widths
@@ -78,12 +78,12 @@ module cq_surplus_alloc
   localparam logic signed [SPEND_W-1:0] DEFICIT_MIN = -SPEND_W'(1 << (DEFICIT_W - 1));
 
   // Records that a grant needs
-  function automatic logic [RECORDS_W-1:0] records_for(input logic [UNIT_W:0] units);
-    if (units == '0) begin
+  function automatic logic [RECORDS_W-1:0] records_for(input logic [UNIT_W:0] amount);
+    if (amount == '0) begin
       return RECORDS_W'(0);
-    end else if (units <= SPLIT) begin
+    end else if (amount <= SPLIT) begin
       return RECORDS_W'(1);
-    end else if (units <= SPLIT_TWICE) begin
+    end else if (amount <= SPLIT_TWICE) begin
       return RECORDS_W'(2);
     end
     return RECORDS_W'(3);
@@ -227,8 +227,7 @@ module cq_surplus_alloc
 
     // Bound the first round's want, count its extra records
     stage_nxt[3] = stage_r[2];
-    credit_units = stage_r[2].credit[CREDIT_W-1] ? '0
-        : stage_r[2].credit[CREDIT_W-1:DEFICIT_FRAC];
+    credit_units = stage_r[2].credit[CREDIT_W-1] ? '0 : stage_r[2].credit[CREDIT_W-1:DEFICIT_FRAC];
     want = stage_r[2].residual;
     if (stage_r[2].headroom < want) begin
       want = stage_r[2].headroom;
@@ -246,8 +245,7 @@ module cq_surplus_alloc
     stage_nxt[3].keep = (stage_r[2].room < want) ? stage_r[2].room : want;
 
     // A taking in this clock cycle reaches the T-CONT behind it here
-    stage_nxt[3].holds = holds_r[stage_r[2].onu]
-        | (takes & (stage_r[2].onu == stage_r[3].onu));
+    stage_nxt[3].holds = holds_r[stage_r[2].onu] | (takes & (stage_r[2].onu == stage_r[3].onu));
 
     // Keep the decision
     stage_nxt[4] = stage_r[3];
@@ -428,10 +426,10 @@ module cq_surplus_alloc
       i_comp_start |-> !i_load && !i_round_start && !i_mark_valid);
 
   // C never increases inside a round, Fr never goes below 0
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_load |=> capacity_r <= $past(capacity_r));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_load |=> free_r <= $past(free_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_load |=> capacity_r <= $past(
+      capacity_r
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_load |=> free_r <= $past(free_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       takes |-> COUNT_W'(stage_r[3].extra) <= free_r);
 
@@ -447,15 +445,17 @@ module cq_surplus_alloc
 
   // Records only grow and cover the grant
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid |-> {1'b0, o_grant} <= SPLIT_THRICE && o_records == records_for({1'b0, o_grant}));
+      o_valid |-> {1'b0, o_grant} <= SPLIT_THRICE && o_records == records_for(
+      {1'b0, o_grant}
+  ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[2] && stage_r[2].handled |-> records_for(grant_wanted) >= stage_r[2].records);
+      valid_r[2] && stage_r[2].handled |-> records_for(
+      grant_wanted
+  ) >= stage_r[2].records);
 
   // A later round gives only inside the records held
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && later_r |-> !o_unmet);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[3] && later_r |-> !takes);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && later_r |-> !o_unmet);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[3] && later_r |-> !takes);
 `endif
 
 endmodule
