@@ -5,7 +5,8 @@ module cq_guar_alloc
 #(
     parameter int VARIANT = VARIANT_XGS,
     localparam int INTERVAL_W = 3,
-    localparam int RECORDS_W = 2
+    localparam int RECORDS_W = 2,
+    localparam int TOTAL_W = UNIT_W + 2
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
@@ -22,6 +23,9 @@ module cq_guar_alloc
     input  logic [    UNIT_W-1:0] i_demand,
     input  logic [    UNIT_W-1:0] i_carry,
     input  logic [    UNIT_W-1:0] i_grant_cap,
+    input  logic [    UNIT_W-1:0] i_poll_size,
+    input  logic [    POLL_W-1:0] i_poll_interval,
+    input  logic [    POLL_W-1:0] i_poll_countdown,
     output logic                  o_valid,
     output logic [   LOCAL_W-1:0] o_index,
     output logic [INTERVAL_W-1:0] o_countdown,
@@ -30,12 +34,12 @@ module cq_guar_alloc
     output logic                  o_took,
     output logic [    UNIT_W-1:0] o_carry,
     output logic [    UNIT_W-1:0] o_last_grant,
+    output logic [    POLL_W-1:0] o_poll_countdown,
+    output logic [   TOTAL_W-1:0] o_dropped,
     output logic                  o_refused_any,
     output logic [   LOCAL_W-1:0] o_first_refused
 );
 
-  // Guaranteed total, wide enough for three full fields
-  localparam int TOTAL_W = UNIT_W + 2;
   localparam logic [TOTAL_W-1:0] SPLIT = TOTAL_W'(split_units(VARIANT));
   localparam logic [TOTAL_W-1:0] SPLIT_TWICE = TOTAL_W'(2 * split_units(VARIANT));
   localparam logic [TOTAL_W-1:0] SPLIT_THRICE = TOTAL_W'(3 * split_units(VARIANT));
@@ -53,6 +57,11 @@ module cq_guar_alloc
   logic [UNIT_W-1:0] grant_cap_r;
   logic [UNIT_W-1:0] fixed_grant;
   logic [UNIT_W-1:0] assured_grant;
+  logic [TOTAL_W-1:0] total_sum;
+  logic polling;
+  logic poll_due;
+  logic [POLL_W-1:0] poll_countdown_nxt;
+  logic [POLL_W-1:0] poll_countdown_r;
 
   // Second stage
   logic [TOTAL_W-1:0] cap_wide;
@@ -61,6 +70,8 @@ module cq_guar_alloc
   logic [TOTAL_W-1:0] excess;
   logic [UNIT_W-1:0] total_capped;
   logic [UNIT_W-1:0] excess_capped;
+  logic [TOTAL_W-1:0] total_dropped;
+  logic [TOTAL_W-1:0] excess_dropped;
   logic wants;
   logic fits;
   logic took;
@@ -83,6 +94,8 @@ module cq_guar_alloc
   logic out_took_r;
   logic [UNIT_W-1:0] out_carry_r;
   logic [UNIT_W-1:0] out_last_grant_r;
+  logic [POLL_W-1:0] out_poll_countdown_r;
+  logic [TOTAL_W-1:0] out_dropped_r;
 
   // Fixed grant and countdown
   always_comb begin
@@ -100,9 +113,29 @@ module cq_guar_alloc
     end
   end
 
-  // Sum the guaranteed total
+  // Count down to the next poll
+  assign polling = (i_poll_size != '0) & (i_poll_interval != '0) & (i_demand < i_poll_size);
+
+  always_comb begin
+    poll_due = 1'b0;
+    poll_countdown_nxt = '0;
+    if (!i_active) begin
+      poll_countdown_nxt = i_poll_countdown;
+    end else if (polling) begin
+      if (i_poll_countdown == '0) begin
+        poll_due = 1'b1;
+        poll_countdown_nxt = i_poll_interval - 1'b1;
+      end else begin
+        poll_countdown_nxt = i_poll_countdown - 1'b1;
+      end
+    end
+  end
+
+  // Sum the guaranteed total, raised to the poll size when a poll is due
   assign assured_grant = (i_assured_scaled < i_demand) ? i_assured_scaled : i_demand;
-  assign total_nxt = TOTAL_W'(fixed_grant) + TOTAL_W'(assured_grant) + TOTAL_W'(i_carry);
+  assign total_sum = TOTAL_W'(fixed_grant) + TOTAL_W'(assured_grant) + TOTAL_W'(i_carry);
+  assign total_nxt = (poll_due && (total_sum < TOTAL_W'(i_poll_size))) ? TOTAL_W'(i_poll_size)
+      : total_sum;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -117,6 +150,7 @@ module cq_guar_alloc
       index_r <= i_index;
       active_r <= i_active;
       countdown_r <= countdown_nxt;
+      poll_countdown_r <= poll_countdown_nxt;
       total_r <= total_nxt;
       carry_in_r <= i_carry;
       grant_cap_r <= i_grant_cap;
@@ -129,6 +163,10 @@ module cq_guar_alloc
   assign excess = (total_r < cap_wide) ? '0 : total_r - cap_wide;
   assign total_capped = (total_r < FRAME) ? total_r[UNIT_W-1:0] : FRAME[UNIT_W-1:0];
   assign excess_capped = (excess < FRAME) ? excess[UNIT_W-1:0] : FRAME[UNIT_W-1:0];
+
+  // Units the carry cap drops
+  assign total_dropped = (total_r > FRAME) ? total_r - FRAME : '0;
+  assign excess_dropped = (excess > FRAME) ? excess - FRAME : '0;
 
   always_comb begin
     if (grant == '0) begin
@@ -193,17 +231,20 @@ module cq_guar_alloc
     if (!i_stall) begin
       out_index_r <= index_r;
       out_countdown_r <= countdown_r;
+      out_poll_countdown_r <= poll_countdown_r;
       out_took_r <= took;
       if (!active_r) begin
         out_grant_r <= '0;
         out_records_r <= '0;
         out_carry_r <= carry_in_r;
         out_last_grant_r <= '0;
+        out_dropped_r <= '0;
       end else begin
         out_grant_r <= grant;
         out_records_r <= records;
         out_carry_r <= fits ? excess_capped : total_capped;
         out_last_grant_r <= fits ? grant : '0;
+        out_dropped_r <= fits ? excess_dropped : total_dropped;
       end
     end
   end
@@ -216,6 +257,8 @@ module cq_guar_alloc
   assign o_took = out_took_r;
   assign o_carry = out_carry_r;
   assign o_last_grant = out_last_grant_r;
+  assign o_poll_countdown = out_poll_countdown_r;
+  assign o_dropped = out_dropped_r;
   assign o_refused_any = refused_any_r;
   assign o_first_refused = first_refused_r;
 
@@ -240,6 +283,10 @@ module cq_guar_alloc
       o_valid && o_took |-> o_records != '0 && o_last_grant == o_grant);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && !o_took |-> o_last_grant == '0);
+
+  // Dropped units only past a full carry
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && o_dropped != '0 |-> o_carry == FRAME[UNIT_W-1:0]);
 `endif
 
 endmodule

@@ -132,6 +132,28 @@ package cq_pkg;
 
   localparam int STATE_W = $bits(cq_state_t);
 
+  // Per-frame figures of one T-CONT, from the estimate pass to the placement pass
+  typedef struct packed {
+    logic [ALLOC_ID_W-1:0]       alloc_id;
+    logic [ONU_W-1:0]            onu;
+    logic                        dbru;
+    logic                        active;
+    logic                        hungry;
+    logic [WEIGHT_W-1:0]         weight;
+    logic [UNIT_W:0]             charge;
+    logic [UNIT_W-1:0]           need;
+    logic [UNIT_W-1:0]           grant;
+    logic [1:0]                  records;
+    logic [UNIT_W-1:0]           residual_na;
+    logic [UNIT_W-1:0]           residual_be;
+    logic signed [DEFICIT_W-1:0] deficit_na;
+    logic signed [DEFICIT_W-1:0] deficit_be;
+    logic [UNIT_W-1:0]           given_na;
+    logic [UNIT_W-1:0]           given_be;
+  } cq_scratch_t;
+
+  localparam int SCRATCH_W = $bits(cq_scratch_t);
+
   // Observation entry, one per T-CONT and bank
   typedef struct packed {
     logic             invalid;

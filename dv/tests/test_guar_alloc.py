@@ -17,7 +17,8 @@ SEEDS = (3, 19, 71)
 # Variant figures: FRAME, MAX_GRANT, PLOAMU
 VARIANTS = {0: (38880, 16383, 12), 1: (19440, 19440, 13)}
 
-OUTPUTS = ("countdown", "grant", "records", "took", "carry", "last_grant")
+OUTPUTS = ("countdown", "grant", "records", "took", "carry", "last_grant", "poll_countdown",
+           "dropped")
 
 
 @dataclass
@@ -31,6 +32,9 @@ class Tcont:
     demand: int
     carry: int
     grant_cap: int
+    poll_size: int = 0
+    poll_interval: int = 0
+    poll_countdown: int = 0
 
 
 class GuarRef:
@@ -51,7 +55,8 @@ class GuarRef:
     def step(self, x):
         if not x.active:
             return dict(countdown=x.countdown, grant=0, records=0, took=0,
-                        carry=x.carry, last_grant=0)
+                        carry=x.carry, last_grant=0, poll_countdown=x.poll_countdown,
+                        dropped=0)
 
         # Fixed grant
         if x.fixed_size == 0:
@@ -61,8 +66,20 @@ class GuarRef:
         else:
             fixed, countdown = 0, x.countdown - 1
 
+        # Poll
+        poll_due = False
+        if x.poll_size > 0 and x.poll_interval > 0 and x.demand < x.poll_size:
+            if x.poll_countdown == 0:
+                poll_due, poll_countdown = True, x.poll_interval - 1
+            else:
+                poll_countdown = x.poll_countdown - 1
+        else:
+            poll_countdown = 0
+
         # Grant and records
         total = fixed + min(x.assured_scaled, x.demand) + x.carry
+        if poll_due:
+            total = max(total, x.poll_size)
         grant = min(total, x.grant_cap)
         records = math.ceil(grant / self.split)
         assert records <= 3
@@ -71,12 +88,15 @@ class GuarRef:
         if grant > 0 and records <= self.budget:
             self.budget -= records
             return dict(countdown=countdown, grant=grant, records=records, took=1,
-                        carry=min(total - grant, self.frame), last_grant=grant)
+                        carry=min(total - grant, self.frame), last_grant=grant,
+                        poll_countdown=poll_countdown,
+                        dropped=max(total - grant - self.frame, 0))
         if grant > 0 and not self.refused_any:
             self.refused_any = True
             self.first_refused = x.index
         return dict(countdown=countdown, grant=grant, records=records, took=0,
-                    carry=min(total, self.frame), last_grant=0)
+                    carry=min(total, self.frame), last_grant=0, poll_countdown=poll_countdown,
+                    dropped=max(total - self.frame, 0))
 
 
 def random_tcont(rng, index, variant):
@@ -97,11 +117,14 @@ def random_tcont(rng, index, variant):
         fixed_size=rng.choice((0, rng.randint(1, 100), rng.randint(0, UNIT_MAX))),
         fixed_interval=rng.randint(0, 7), countdown=rng.randint(0, 7),
         assured_scaled=value(), demand=value(), carry=value(),
-        grant_cap=frame - gap - ploamu)
+        grant_cap=frame - gap - ploamu,
+        poll_size=rng.choice((0, rng.randint(1, 400), rng.randint(0, UNIT_MAX))),
+        poll_interval=rng.choice((0, 1, rng.randint(1, 8), rng.randint(0, 255))),
+        poll_countdown=rng.choice((0, rng.randint(0, 3), rng.randint(0, 255))))
 
 
 def check_split_cases(counts):
-    for name in ("r0", "r1", "r2", "r3", "took", "refused"):
+    for name in ("r0", "r1", "r2", "r3", "took", "refused", "dropped", "poll"):
         assert counts[name] > 0, f"no {name} case"
 
 
@@ -144,6 +167,9 @@ class GuarBench:
         dut.i_demand.value = x.demand
         dut.i_carry.value = x.carry
         dut.i_grant_cap.value = x.grant_cap
+        dut.i_poll_size.value = x.poll_size
+        dut.i_poll_interval.value = x.poll_interval
+        dut.i_poll_countdown.value = x.poll_countdown
 
     def check(self, advanced):
         dut = self.dut
@@ -178,6 +204,11 @@ class GuarBench:
                 self.counts["took" if want["took"] else "not_taken"] += 1
                 if leaving.active and want["grant"] and not want["took"]:
                     self.counts["refused"] += 1
+                if want["dropped"]:
+                    self.counts["dropped"] += 1
+                if leaving.active and leaving.poll_size and leaving.poll_interval \
+                        and leaving.demand < leaving.poll_size and leaving.poll_countdown == 0:
+                    self.counts["poll"] += 1
             self.stage = [entry] + self.stage[:-1]
         if pass_budget is not None:
             self.ref.pass_start(pass_budget)
