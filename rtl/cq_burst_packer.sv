@@ -8,7 +8,8 @@ module cq_burst_packer
     parameter int ONUS_PER_PORT = 256,
     localparam int PIE_W = (PPE > 1) ? $clog2(PPE) : 1,
     localparam int OIDX_W = $clog2(ONUS_PER_PORT),
-    localparam int TOTAL_W = 24
+    localparam int TOTAL_W = 24,
+    localparam int CHARGE_W = UNIT_W + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -29,11 +30,17 @@ module cq_burst_packer
     input logic [      UNIT_W-1:0]             i_spill,
     input logic [      OIDX_W-1:0]             i_onu_start,
 
+    // Charge of an ONU
+    input  logic                i_charge_en,
+    input  logic [  OIDX_W-1:0] i_charge_onu,
+    output logic [CHARGE_W-1:0] o_charge,
+
     // Accumulate
     input logic              i_acc_valid,
     input logic [OIDX_W-1:0] i_acc_onu,
     input logic [UNIT_W-1:0] i_acc_units,
     input logic [       1:0] i_acc_records,
+    input logic              i_acc_surplus,
 
     // Layout
     input  logic               i_layout_start,
@@ -109,6 +116,8 @@ module cq_burst_packer
   logic [OIDX_W-1:0] cfg_access_onu;
   cq_onu_cfg_t cfg_access_read;
   cq_onu_cfg_t layout_cfg;
+  cq_onu_cfg_t charge_cfg;
+  logic [CHARGE_W-1:0] charge_r;
 
   // Computation parameters
   logic [PIE_W-1:0] port_r;
@@ -286,12 +295,14 @@ module cq_burst_packer
   always_comb begin
     cfg_access_read = '0;
     layout_cfg = '0;
+    charge_cfg = '0;
     for (int port = 0; port < PPE; port++) begin
       if (cfg_access_port == PIE_W'(port)) begin
         cfg_access_read = onu_cfg_r[port][cfg_access_onu];
       end
       if (port_r == PIE_W'(port)) begin
         layout_cfg = onu_cfg_r[port][walk_onu_r];
+        charge_cfg = onu_cfg_r[port][i_charge_onu];
       end
     end
   end
@@ -325,6 +336,18 @@ module cq_burst_packer
     end
   end
 
+  // Look up the gap and PLOAMu an ONU adds to the frame
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      charge_r <= '0;
+    end else if (i_charge_en) begin
+      charge_r <= CHARGE_W'(gap_r[charge_cfg.profile])
+          + (charge_cfg.ploam_request ? CHARGE_W'(PLOAM_UNITS) : '0);
+    end
+  end
+
+  assign o_charge = charge_r;
+
   // Share one work table read port between the phases
   always_comb begin
     work_read_onu = walk_onu_r;
@@ -343,7 +366,7 @@ module cq_burst_packer
     if (!i_rst_n) begin
       acc_valid_r <= 1'b0;
     end else begin
-      acc_valid_r <= i_acc_valid && (i_acc_records != '0);
+      acc_valid_r <= i_acc_valid && ((i_acc_records != '0) || i_acc_surplus);
     end
   end
 
@@ -776,6 +799,10 @@ module cq_burst_packer
       i_comp_start |-> {1'b0, i_port} < PORT_END);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_layout_start |-> ##(ONUS_PER_PORT + LAYOUT_TURNAROUND) o_layout_done);
+
+  // Surplus units without records go to an ONU that holds records
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      acc_valid_r && (acc_records_r == '0) |-> work_read_holds);
 
   // Placement spacing and record counts
   assert property (@(posedge i_clk) disable iff (!i_rst_n) place_valid_r |-> extra_r == '0);

@@ -15,6 +15,9 @@ rtl/cq_frame_seq.sv
 rtl/cq_pi_lane.sv
 rtl/cq_guar_alloc.sv
 rtl/cq_surplus_alloc.sv
+rtl/cq_est_pipe.sv
+rtl/cq_round_pipe.sv
+rtl/cq_place_pipe.sv
 rtl/cq_burst_packer.sv
 rtl/cq_pass_ctrl.sv
 rtl/cq_engine.sv

@@ -63,6 +63,7 @@ module cq_dba_top
   localparam int EIDX_W = $clog2(PPE) + LIDX_W;
   localparam int OIDX_W = $clog2(ONUS_PER_PORT);
   localparam int ONU_ADDR_W = PIE_W + OIDX_W;
+  localparam int REGS_SLOT_W = 128;
 
   // Register file and table access
   cq_port_cfg_t [NUM_PORTS-1:0] port_cfg;
@@ -104,9 +105,14 @@ module cq_dba_top
   cq_slot_op_e [1:0] slot_op;
   logic [1:0] slot_shadow;
   logic [1:0][EIDX_W-1:0] slot_index;
-  logic [1:0][127:0] slot_wdata;
+  logic [1:0][REGS_SLOT_W-1:0] regs_slot_wdata;
+  logic [1:0][REGS_SLOT_W-1:0] regs_slot_rdata;
+  logic [1:0][TABLE_DATA_W-1:0] slot_wdata;
   logic [1:0] slot_done;
-  logic [1:0][127:0] slot_rdata;
+  // The register file reads the low entry bits only until it takes whole entries
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0][TABLE_DATA_W-1:0] slot_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [NUM_PORTS-1:0] map_req;
   cq_map_op_e map_op;
@@ -141,6 +147,7 @@ module cq_dba_top
   logic [1:0][31:0] list_granted;
   logic [1:0][31:0] list_capacity;
   logic [1:0][COUNT_W-1:0] list_deferred;
+  logic [1:0][31:0] list_dropped;
 
   // Registered list writes towards the list buffers
   logic [1:0][PORT_W-1:0] list_port_r;
@@ -154,6 +161,10 @@ module cq_dba_top
   logic [1:0][31:0] list_granted_r;
   logic [1:0][31:0] list_capacity_r;
   logic [1:0][COUNT_W-1:0] list_deferred_r;
+  // The guarantee drop counter of the register file does not take it yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0][31:0] list_dropped_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Per-port upstream wiring
   logic [NUM_PORTS-1:0] lookup_valid;
@@ -264,9 +275,9 @@ module cq_dba_top
       .o_slot_op        (slot_op),
       .o_slot_shadow    (slot_shadow),
       .o_slot_index     (slot_index),
-      .o_slot_wdata     (slot_wdata),
+      .o_slot_wdata     (regs_slot_wdata),
       .i_slot_done      (slot_done),
-      .i_slot_rdata     (slot_rdata),
+      .i_slot_rdata     (regs_slot_rdata),
       .o_map_req        (map_req),
       .o_map_op         (map_op),
       .o_map_alloc_id   (map_alloc_id),
@@ -546,7 +557,8 @@ module cq_dba_top
         .o_list_count   (list_count[e]),
         .o_list_granted (list_granted[e]),
         .o_list_capacity(list_capacity[e]),
-        .o_list_deferred(list_deferred[e])
+        .o_list_deferred(list_deferred[e]),
+        .o_list_dropped (list_dropped[e])
     );
 
     assign engine_init_done[e] = sla_init_done && core_init_done;
@@ -587,6 +599,12 @@ module cq_dba_top
     end
   end
 
+  // Widen slot data to whole entries, the register file still moves 128 bits
+  for (genvar e = 0; e < 2; e++) begin : g_slot_width
+    assign slot_wdata[e] = TABLE_DATA_W'(regs_slot_wdata[e]);
+    assign regs_slot_rdata[e] = slot_rdata[e][REGS_SLOT_W-1:0];
+  end
+
   // Register list writes towards the list buffers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -601,6 +619,7 @@ module cq_dba_top
       list_granted_r <= '0;
       list_capacity_r <= '0;
       list_deferred_r <= '0;
+      list_dropped_r <= '0;
     end else begin
       list_port_r <= list_port;
       list_frame_r <= list_frame;
@@ -613,6 +632,7 @@ module cq_dba_top
       list_granted_r <= list_granted;
       list_capacity_r <= list_capacity;
       list_deferred_r <= list_deferred;
+      list_dropped_r <= list_dropped;
     end
   end
 

@@ -13,7 +13,7 @@ module cq_engine
     localparam int LIDX_W = $clog2(TCONTS_PER_PORT),
     localparam int EIDX_W = $clog2(PPE) + LIDX_W,
     localparam int OIDX_W = $clog2(ONUS_PER_PORT),
-    localparam int SLOT_DATA_W = 128,
+    localparam int SLOT_DATA_W = TABLE_DATA_W,
     localparam int FIGURE_W = 32
 ) (
     input  logic i_clk,
@@ -79,19 +79,19 @@ module cq_engine
     output logic       [    COUNT_W-1:0] o_list_count,
     output logic       [   FIGURE_W-1:0] o_list_granted,
     output logic       [   FIGURE_W-1:0] o_list_capacity,
-    output logic       [    COUNT_W-1:0] o_list_deferred
+    output logic       [    COUNT_W-1:0] o_list_deferred,
+    output logic       [   FIGURE_W-1:0] o_list_dropped
 );
 
   // Pipeline stages, counted in unfrozen cycles after the read
   localparam int EST_READ_STAGE = OBS_LATENCY + 1;
   localparam int EST_GUAR_STAGE = EST_READ_STAGE + PI_LATENCY;
   localparam int EST_WRITE_STAGE = EST_GUAR_STAGE + GUAR_LATENCY;
-  localparam int PLACE_FEED_STAGE = RAM_LATENCY + 1;
-  localparam int PLACE_ANSWER_STAGE = PLACE_FEED_STAGE + PLACE_LATENCY + 1;
-  localparam int PLACE_WRITE_STAGE = PLACE_ANSWER_STAGE + 1;
+  localparam int FEED_STAGE = RAM_LATENCY + 1;
+  localparam int ROUND_WRITE_STAGE = FEED_STAGE + SURPLUS_LATENCY;
+  localparam int PLACE_WRITE_STAGE = FEED_STAGE + PLACE_LATENCY + 2;
   localparam int EST_FIFO_DEPTH = EST_READ_STAGE;
-  localparam int PLACE_FIFO_DEPTH = PLACE_FEED_STAGE + 1;
-  localparam int ANSWER_FIFO_DEPTH = PLACE_LATENCY + 2;
+  localparam int PLACE_FIFO_DEPTH = FEED_STAGE + 1;
 
   // Tables
   localparam int STATE_DEPTH = PPE * TCONTS_PER_PORT / 2;
@@ -99,53 +99,14 @@ module cq_engine
   localparam int SCRATCH_DEPTH = TCONTS_PER_PORT / 2;
   localparam int SCRATCH_ADDR_W = $clog2(SCRATCH_DEPTH);
   localparam logic [STATE_ADDR_W-1:0] SWEEP_LAST = STATE_ADDR_W'(STATE_DEPTH - 1);
-  localparam logic [UNIT_W:0] FRAME = (UNIT_W + 1)'(frame_units(VARIANT));
-  localparam int INTERVAL_W = 3;
   localparam int RECORDS_W = 2;
   localparam int TOTAL_W = 24;
-  localparam logic [UNIT_W-1:0] SPLIT = UNIT_W'(split_units(VARIANT));
-  localparam logic [UNIT_W:0] TWO_SPLITS = (UNIT_W + 1)'(2 * split_units(VARIANT));
+  localparam int CHARGE_W = UNIT_W + 1;
 
-  if (EST_WRITE_STAGE % 2 == 0 || PLACE_WRITE_STAGE % 2 == 0) begin : g_stage_check
+  if (EST_WRITE_STAGE % 2 == 0 || PLACE_WRITE_STAGE % 2 == 0 || ROUND_WRITE_STAGE % 2 == 0)
+  begin : g_stage_check
     $error("cq_engine write-back distances must be odd");
   end
-
-  // Estimate results kept for placement
-  typedef struct packed {
-    logic [ALLOC_ID_W-1:0] alloc_id;
-    logic [OIDX_W-1:0]     onu;
-    logic                  dbru;
-    logic                  took;
-    logic [RECORDS_W-1:0]  records;
-    logic [UNIT_W-1:0]     grant;
-  } scratch_t;
-
-  localparam int SCRATCH_W = $bits(scratch_t);
-
-  // T-CONT figures carried past the PI lane
-  typedef struct packed {
-    logic                        active;
-    logic                        reporting;
-    logic [OIDX_W-1:0]           onu;
-    logic [ALLOC_ID_W-1:0]       alloc_id;
-    logic [UNIT_W-1:0]           fixed_size;
-    logic [INTERVAL_W-1:0]       fixed_interval;
-    logic [INTERVAL_W-1:0]       countdown;
-    logic [UNIT_W-1:0]           carry;
-    logic [UNIT_W-1:0]           last_grant;
-    logic signed [DEFICIT_W-1:0] deficit_na;
-    logic signed [DEFICIT_W-1:0] deficit_be;
-    logic [SEQ_W-1:0]            dbru_seq;
-    logic [AGE_W-1:0]            dbru_age;
-  } est_side_t;
-
-  // Placement figures up to the write-back
-  typedef struct packed {
-    logic              took;
-    logic [UNIT_W-1:0] grant;
-    logic [UNIT_W:0]   carry_sum;
-    cq_state_t         state;
-  } place_side_t;
 
   // Sequencer
   cq_request_t req;
@@ -157,6 +118,7 @@ module cq_engine
   logic [UNIT_W-1:0] grant_cap;
   logic [FIGURE_W-1:0] capacity_base;
   logic est_running;
+  logic round_running;
   logic place_running;
   logic issue;
   logic [LIDX_W-1:0] issue_index;
@@ -182,98 +144,120 @@ module cq_engine
 
   // RAM ports
   cq_state_t state_rdata[2];
-  scratch_t scratch_rdata[2];
+  cq_scratch_t scratch_rdata[2];
   cq_state_t state_landed;
-  scratch_t scratch_landed;
+  cq_scratch_t scratch_landed;
   logic [STATE_ADDR_W-1:0] issue_state_addr;
   logic state_wb;
   logic [LIDX_W-1:0] state_wb_index;
   cq_state_t state_wb_data;
+  logic scratch_wb;
+  logic [LIDX_W-1:0] scratch_wb_index;
+  cq_scratch_t scratch_wb_data;
 
   // Landing queues
   cq_sla_t sla_head;
   cq_state_t state_head;
   cq_obs_t obs_head;
-  scratch_t scratch_head;
-  logic [UNIT_W-1:0] answer_head;
+  cq_scratch_t scratch_head;
   logic sla_full;
   logic state_full;
   logic obs_full;
   logic scratch_full;
-  logic answer_full;
   logic sla_empty;
   logic state_empty;
   logic obs_empty;
   logic scratch_empty;
-  logic answer_empty;
   /* verilator lint_off UNUSEDSIGNAL */
   // Queue fill levels are only checked through the full flags
   logic [$clog2(EST_FIFO_DEPTH+1)-1:0] sla_count;
   logic [$clog2(EST_FIFO_DEPTH+1)-1:0] state_count;
   logic [$clog2(EST_FIFO_DEPTH+1)-1:0] obs_count;
   logic [$clog2(PLACE_FIFO_DEPTH+1)-1:0] scratch_count;
-  logic [$clog2(ANSWER_FIFO_DEPTH+1)-1:0] answer_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Estimate pipeline
-  logic est_valid_r[1:EST_WRITE_STAGE];
-  logic [LIDX_W-1:0] est_index_r[1:EST_WRITE_STAGE];
-  est_side_t est_side_r[EST_READ_STAGE+1:EST_WRITE_STAGE];
-  logic [INTEGRAL_W-1:0] est_integral_r[EST_GUAR_STAGE+1:EST_WRITE_STAGE];
-  logic [UNIT_W-1:0] est_demand_r[EST_GUAR_STAGE+1:EST_WRITE_STAGE];
+  // Estimate pass
   logic est_consume;
-  logic est_init;
-  est_side_t est_side;
-  // The allocator inputs ride along to the write stage unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  est_side_t est_last;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LIDX_W-1:0] est_consume_index;
   logic est_wb;
+  logic [LIDX_W-1:0] est_wb_index;
   cq_state_t est_state;
-  scratch_t est_scratch;
-  logic [OBS_W:0] gsum;
-  logic [OBS_W:0] isum;
-
-  // PI lane and allocator results
-  logic lane_valid;
-  logic [INTEGRAL_W-1:0] lane_integral;
-  logic [UNIT_W-1:0] lane_demand;
-  logic [UNIT_W-1:0] lane_assured_scaled;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The bounds are checked inside the lane
-  logic [UNIT_W-1:0] lane_lo;
-  logic [UNIT_W-1:0] lane_hi;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic guar_valid;
-  logic [LOCAL_W-1:0] guar_index;
-  logic [INTERVAL_W-1:0] guar_countdown;
-  logic [UNIT_W-1:0] guar_grant;
-  logic [RECORDS_W-1:0] guar_records;
-  logic guar_took;
-  logic [UNIT_W-1:0] guar_carry;
-  logic [UNIT_W-1:0] guar_last_grant;
+  cq_scratch_t est_scratch;
+  logic charge_en;
+  logic [OIDX_W-1:0] charge_onu;
+  logic [CHARGE_W-1:0] charge;
+  logic est_take;
+  logic [OIDX_W-1:0] est_take_onu;
+  logic [UNIT_W-1:0] est_take_units;
+  logic [RECORDS_W-1:0] est_take_records;
+  logic [CHARGE_W-1:0] est_take_charge;
   logic refused_any;
-  // Local indices of a reduced build use the low bits only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [LOCAL_W-1:0] first_refused;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LIDX_W-1:0] first_refused;
+  logic [FIGURE_W-1:0] granted_sum;
+  logic [COUNT_W-1:0] records_taken;
+  logic [WEIGHT_SUM_W-1:0] weight_na;
+  logic [WEIGHT_SUM_W-1:0] weight_be;
+  logic [FIGURE_W-1:0] est_dropped;
 
-  // Placement pipeline
-  logic place_valid_r[1:PLACE_WRITE_STAGE];
-  logic [LIDX_W-1:0] place_index_r[1:PLACE_WRITE_STAGE];
-  place_side_t place_side_r[PLACE_FEED_STAGE+1:PLACE_ANSWER_STAGE];
-  logic place_write_r;
-  cq_state_t place_state_r;
+  // Surplus rounds
+  logic alloc_load;
+  logic [UNIT_W-1:0] alloc_capacity;
+  logic [COUNT_W-1:0] alloc_free_records;
+  logic round_start;
+  logic round_later;
+  logic round_tier_be;
+  logic [QUANTUM_W-1:0] quantum;
+  logic [TOTAL_W-1:0] overhead;
+  logic round_consume;
+  logic feed_valid;
+  logic [LOCAL_W-1:0] feed_index;
+  logic feed_active;
+  logic [WEIGHT_W-1:0] feed_weight;
+  logic [UNIT_W-1:0] feed_residual;
+  logic signed [DEFICIT_W-1:0] feed_deficit;
+  logic [UNIT_W-1:0] feed_grant;
+  logic [RECORDS_W-1:0] feed_records;
+  logic [OIDX_W-1:0] feed_onu;
+  logic [CHARGE_W-1:0] feed_charge;
+  logic decided_valid;
+  logic [LOCAL_W-1:0] decided_index;
+  logic [UNIT_W-1:0] decided_given;
+  logic [UNIT_W-1:0] decided_grant;
+  logic [RECORDS_W-1:0] decided_records;
+  logic [UNIT_W-1:0] decided_residual;
+  logic signed [DEFICIT_W-1:0] decided_deficit;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Unmet T-CONTs matter only through the first one of the round
+  logic decided_unmet;
+  // The records left after the rounds are not needed by the layout
+  logic [COUNT_W-1:0] free_records_left;
+  // Local indices of a reduced build use the low bits only
+  logic [LOCAL_W-1:0] first_unmet;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [UNIT_W-1:0] capacity_left;
+  logic [WEIGHT_SUM_W-1:0] later_weight;
+  logic unmet_any;
+  logic round_wb;
+  logic [LIDX_W-1:0] round_wb_index;
+  cq_scratch_t round_scratch;
+  logic round_acc;
+  logic [OIDX_W-1:0] round_acc_onu;
+  logic [UNIT_W-1:0] round_acc_units;
+  logic [RECORDS_W-1:0] round_acc_records;
+
+  // Placement pass
   logic place_consume;
   logic place_feed;
-  logic answer_pop;
-  place_side_t answer_side;
-  logic [UNIT_W:0] carry_left;
-  logic [RECORDS_W-1:0] placed_records;
-  cq_state_t answer_state;
+  logic [OIDX_W-1:0] place_onu;
+  logic [UNIT_W-1:0] place_units;
+  logic [RECORDS_W-1:0] place_records;
+  logic [ALLOC_ID_W-1:0] place_alloc_id;
+  logic place_dbru;
   logic place_wb;
-  logic [UNIT_W:0] carry_sum;
-  place_side_t place_side;
+  logic [LIDX_W-1:0] place_wb_index;
+  cq_state_t place_state;
+  logic [COUNT_W-1:0] expected;
+  logic [FIGURE_W-1:0] place_dropped;
 
   // Packer
   logic layout_done;
@@ -283,6 +267,10 @@ module cq_engine
   // The list count comes from the records written
   logic [COUNT_W-1:0] packer_records_used;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic packer_acc;
+  logic [OIDX_W-1:0] packer_acc_onu;
+  logic [UNIT_W-1:0] packer_acc_units;
+  logic [RECORDS_W-1:0] packer_acc_records;
   logic packer_place_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // The placed units carry the answer, the deferral flag is only checked
@@ -299,7 +287,6 @@ module cq_engine
   logic [SLOT_W-1:0] list_wr_slot_r;
   cq_record_t list_wr_data_r;
   logic [COUNT_W-1:0] written_r;
-  logic [COUNT_W-1:0] expected_r;
   logic [COUNT_W-1:0] deferred_r;
   logic [FIGURE_W-1:0] capacity_r;
 
@@ -319,7 +306,8 @@ module cq_engine
       .TCONTS_PER_PORT  (TCONTS_PER_PORT),
       .ONUS_PER_PORT    (ONUS_PER_PORT),
       .EST_WRITE_STAGE  (EST_WRITE_STAGE),
-      .PLACE_WRITE_STAGE(PLACE_WRITE_STAGE)
+      .PLACE_WRITE_STAGE(PLACE_WRITE_STAGE),
+      .ROUND_WRITE_STAGE(ROUND_WRITE_STAGE)
   ) u_pass_ctrl (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -341,13 +329,30 @@ module cq_engine
       .o_issue_index     (issue_index),
       .o_freeze          (freeze),
       .i_refused_any     (refused_any),
-      .i_first_refused   (first_refused[LIDX_W-1:0]),
+      .i_first_refused   (first_refused),
       .o_est_done        (est_done),
+      .i_overhead        (FIGURE_W'(overhead)),
+      .i_granted_sum     (granted_sum),
+      .i_records_taken   (records_taken),
+      .i_weight_na       (weight_na),
+      .i_weight_be       (weight_be),
+      .o_alloc_load      (alloc_load),
+      .o_capacity        (alloc_capacity),
+      .o_free_records    (alloc_free_records),
+      .i_capacity_left   (capacity_left),
+      .o_round_start     (round_start),
+      .o_round_later     (round_later),
+      .o_round_tier_be   (round_tier_be),
+      .o_quantum         (quantum),
+      .o_round_running   (round_running),
+      .i_later_weight    (later_weight),
+      .i_unmet_any       (unmet_any),
+      .i_first_unmet     (first_unmet[LIDX_W-1:0]),
       .o_layout_start    (layout_start),
       .i_layout_done     (layout_done),
       .i_place_feed      (place_feed),
-      .i_place_records   (scratch_head.records),
-      .i_records_complete(written_r == expected_r),
+      .i_place_records   (place_records),
+      .i_records_complete(written_r == expected),
       .o_finish          (finish),
       .i_slot_req        (i_slot_req),
       .i_slot_shadow     (i_slot_shadow),
@@ -386,7 +391,7 @@ module cq_engine
     o_sla_rd_index = EIDX_W'({pie, issue_index});
     o_sla_wr_en = est_consume & req.commit;
     o_sla_wr_bank = ~active_bank;
-    o_sla_wr_index = EIDX_W'({pie, est_index_r[EST_READ_STAGE]});
+    o_sla_wr_index = EIDX_W'({pie, est_consume_index});
     o_sla_wr_data = sla_head;
     if (slot_sla) begin
       o_sla_rd_bank = slot_bank;
@@ -403,7 +408,7 @@ module cq_engine
   assign o_obs_rd_en = est_running & issue & req.opens_cycle;
   assign o_obs_rd_index = issue_index;
   assign o_obs_clr_en = est_wb & req.opens_cycle;
-  assign o_obs_clr_index = est_index_r[EST_WRITE_STAGE];
+  assign o_obs_clr_index = est_wb_index;
   assign o_obs_read_done = est_done & req.opens_cycle;
 
   // Follow pass reads to their data
@@ -416,10 +421,10 @@ module cq_engine
       scratch_land_half_r <= '0;
       obs_land_r <= '0;
     end else begin
-      state_land_r <= {state_land_r[RAM_LATENCY-2:0], issue};
+      state_land_r <= {state_land_r[RAM_LATENCY-2:0], issue & ~round_running};
       state_land_half_r <= {state_land_half_r[RAM_LATENCY-2:0], issue_index[0]};
       sla_land_r <= {sla_land_r[RAM_LATENCY-2:0], est_running & issue};
-      scratch_land_r <= {scratch_land_r[RAM_LATENCY-2:0], place_running & issue};
+      scratch_land_r <= {scratch_land_r[RAM_LATENCY-2:0], (round_running | place_running) & issue};
       scratch_land_half_r <= {scratch_land_half_r[RAM_LATENCY-2:0], issue_index[0]};
       obs_land_r <= {obs_land_r[OBS_LATENCY-2:0], o_obs_rd_en};
     end
@@ -428,14 +433,21 @@ module cq_engine
   assign state_landed   = state_rdata[state_land_half_r[RAM_LATENCY-1]];
   assign scratch_landed = scratch_rdata[scratch_land_half_r[RAM_LATENCY-1]];
 
-  // Select the state write-back of the running pass
+  // Select the write-backs of the running pass
   always_comb begin
     state_wb = est_wb | place_wb;
-    state_wb_index = est_index_r[EST_WRITE_STAGE];
+    state_wb_index = est_wb_index;
     state_wb_data = est_state;
     if (place_running) begin
-      state_wb_index = place_index_r[PLACE_WRITE_STAGE];
-      state_wb_data  = place_state_r;
+      state_wb_index = place_wb_index;
+      state_wb_data  = place_state;
+    end
+    scratch_wb = est_wb | round_wb;
+    scratch_wb_index = est_wb_index;
+    scratch_wb_data = est_scratch;
+    if (round_running) begin
+      scratch_wb_index = round_wb_index;
+      scratch_wb_data  = round_scratch;
     end
   end
 
@@ -453,7 +465,7 @@ module cq_engine
     logic scratch_write;
     logic [SCRATCH_ADDR_W-1:0] scratch_addr;
 
-    assign state_read = issue & (issue_index[0] == 1'(h));
+    assign state_read = issue & ~round_running & (issue_index[0] == 1'(h));
     assign state_write = state_wb & (state_wb_index[0] == 1'(h));
     assign state_slot = slot_state & (i_slot_index[0] == 1'(h));
     assign state_en = sweep_r | state_read | state_write | state_slot;
@@ -487,9 +499,9 @@ module cq_engine
         .o_rdata(state_rdata[h])
     );
 
-    assign scratch_read = place_running & issue & (issue_index[0] == 1'(h));
-    assign scratch_write = est_wb & (est_index_r[EST_WRITE_STAGE][0] == 1'(h));
-    assign scratch_addr = scratch_write ? SCRATCH_ADDR_W'(est_index_r[EST_WRITE_STAGE] >> 1)
+    assign scratch_read = (round_running | place_running) & issue & (issue_index[0] == 1'(h));
+    assign scratch_write = scratch_wb & (scratch_wb_index[0] == 1'(h));
+    assign scratch_addr = scratch_write ? SCRATCH_ADDR_W'(scratch_wb_index >> 1)
         : SCRATCH_ADDR_W'(issue_index >> 1);
 
     cq_ram_1rw #(
@@ -501,7 +513,7 @@ module cq_engine
         .i_en   (scratch_read | scratch_write),
         .i_we   (scratch_write),
         .i_addr (scratch_addr),
-        .i_wdata(est_scratch),
+        .i_wdata(scratch_wb_data),
         .o_rdata(scratch_rdata[h])
     );
 
@@ -569,257 +581,172 @@ module cq_engine
       .i_push (scratch_land_r[RAM_LATENCY-1]),
       .i_data (scratch_landed),
       .o_full (scratch_full),
-      .i_pop  (place_consume),
+      .i_pop  (round_consume | place_consume),
       .o_data (scratch_head),
       .o_empty(scratch_empty),
       .o_count(scratch_count)
   );
 
-  cq_fifo #(
-      .WIDTH(UNIT_W),
-      .DEPTH(ANSWER_FIFO_DEPTH)
-  ) u_answer_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (packer_place_valid),
-      .i_data (packer_place_units),
-      .o_full (answer_full),
-      .i_pop  (answer_pop),
-      .o_data (answer_head),
-      .o_empty(answer_empty),
-      .o_count(answer_count)
+  cq_est_pipe #(
+      .VARIANT        (VARIANT),
+      .TCONTS_PER_PORT(TCONTS_PER_PORT),
+      .ONUS_PER_PORT  (ONUS_PER_PORT),
+      .READ_STAGE     (EST_READ_STAGE),
+      .GUAR_STAGE     (EST_GUAR_STAGE),
+      .WRITE_STAGE    (EST_WRITE_STAGE)
+  ) u_est_pipe (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_req          (req),
+      .i_comp_start   (comp_start),
+      .i_budget       (budget),
+      .i_grant_cap    (grant_cap),
+      .i_hold         (est_hold),
+      .i_issue        (est_running & issue),
+      .i_issue_index  (issue_index),
+      .o_consume      (est_consume),
+      .o_consume_index(est_consume_index),
+      .i_sla          (sla_head),
+      .i_state        (state_head),
+      .i_obs          (obs_head),
+      .i_obs_count    (i_obs_count),
+      .o_charge_en    (charge_en),
+      .o_charge_onu   (charge_onu),
+      .i_charge       (charge),
+      .o_wb           (est_wb),
+      .o_wb_index     (est_wb_index),
+      .o_state        (est_state),
+      .o_scratch      (est_scratch),
+      .o_take         (est_take),
+      .o_take_onu     (est_take_onu),
+      .o_take_units   (est_take_units),
+      .o_take_records (est_take_records),
+      .o_take_charge  (est_take_charge),
+      .o_refused_any  (refused_any),
+      .o_first_refused(first_refused),
+      .o_granted_sum  (granted_sum),
+      .o_records_taken(records_taken),
+      .o_weight_na    (weight_na),
+      .o_weight_be    (weight_be),
+      .o_dropped      (est_dropped)
   );
 
-  // Advance the estimate pipeline
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int stage = 1; stage <= EST_WRITE_STAGE; stage++) begin
-        est_valid_r[stage] <= 1'b0;
-      end
-    end else if (!est_hold) begin
-      est_valid_r[1] <= est_running & issue;
-      for (int stage = 2; stage <= EST_WRITE_STAGE; stage++) begin
-        est_valid_r[stage] <= est_valid_r[stage-1];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!est_hold) begin
-      est_index_r[1] <= issue_index;
-      for (int stage = 2; stage <= EST_WRITE_STAGE; stage++) begin
-        est_index_r[stage] <= est_index_r[stage-1];
-      end
-      est_side_r[EST_READ_STAGE+1] <= est_side;
-      for (int stage = EST_READ_STAGE + 2; stage <= EST_WRITE_STAGE; stage++) begin
-        est_side_r[stage] <= est_side_r[stage-1];
-      end
-      est_integral_r[EST_GUAR_STAGE+1] <= lane_integral;
-      est_demand_r[EST_GUAR_STAGE+1]   <= lane_demand;
-      for (int stage = EST_GUAR_STAGE + 2; stage <= EST_WRITE_STAGE; stage++) begin
-        est_integral_r[stage] <= est_integral_r[stage-1];
-        est_demand_r[stage]   <= est_demand_r[stage-1];
-      end
-    end
-  end
-
-  // Take the SLA entry, state and observation of one T-CONT
-  assign est_consume = est_valid_r[EST_READ_STAGE] & ~est_hold;
-  assign est_init = sla_head.active & ~state_head.valid;
-
-  always_comb begin
-    est_side.active = sla_head.active;
-    est_side.reporting = sla_head.reporting;
-    est_side.onu = OIDX_W'(sla_head.onu);
-    est_side.alloc_id = sla_head.alloc_id;
-    est_side.fixed_size = sla_head.fixed_size;
-    est_side.fixed_interval = sla_head.fixed_interval;
-    est_side.countdown = state_head.fixed_countdown;
-    est_side.carry = state_head.carry;
-    est_side.last_grant = state_head.last_grant;
-    est_side.deficit_na = state_head.deficit_na;
-    est_side.deficit_be = state_head.deficit_be;
-    est_side.dbru_seq = state_head.dbru_seq;
-    est_side.dbru_age = state_head.dbru_age;
-    if (est_init) begin
-      est_side.countdown = '0;
-      est_side.carry = '0;
-      est_side.last_grant = '0;
-      est_side.deficit_na = '0;
-      est_side.deficit_be = '0;
-      est_side.dbru_seq = '0;
-      est_side.dbru_age = '0;
-    end
-  end
-
-  // Sum the closed observation
-  always_comb begin
-    gsum = '0;
-    isum = '0;
-    if (req.opens_cycle) begin
-      gsum = (OBS_W + 1)'(obs_head.data_units) + (OBS_W + 1)'(obs_head.idle_units);
-      isum = (OBS_W + 1)'(obs_head.idle_units);
-    end
-  end
-
-  cq_pi_lane #(
-      .VARIANT(VARIANT)
-  ) u_pi_lane (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
-      .i_stall              (est_hold),
-      .i_valid              (est_valid_r[EST_READ_STAGE]),
-      .i_init               (est_init),
-      .i_update             (sla_head.active & req.opens_cycle),
-      .i_freeze             (req.opens_cycle & obs_head.invalid),
-      .i_gsum               (gsum),
-      .i_isum               (isum),
-      .i_count              (i_obs_count),
-      .i_fixed_size         (sla_head.fixed_size),
-      .i_fixed_interval     (sla_head.fixed_interval),
-      .i_assured            (sla_head.assured),
-      .i_maximum            (sla_head.maximum),
-      .i_scale              (req.assured_scale),
-      .i_idle_setpoint      (req.cfg.idle_setpoint),
-      .i_saturation_setpoint(req.cfg.saturation_setpoint),
-      .i_kp                 (req.cfg.kp),
-      .i_ki                 (req.cfg.ki),
-      .i_integral           (state_head.integral),
-      .i_demand             (state_head.demand),
-      .o_valid              (lane_valid),
-      .o_integral           (lane_integral),
-      .o_demand             (lane_demand),
-      .o_assured_scaled     (lane_assured_scaled),
-      .o_lo                 (lane_lo),
-      .o_hi                 (lane_hi)
-  );
-
-  cq_guar_alloc #(
-      .VARIANT(VARIANT)
-  ) u_guar_alloc (
+  cq_round_pipe #(
+      .TCONTS_PER_PORT(TCONTS_PER_PORT),
+      .ONUS_PER_PORT  (ONUS_PER_PORT),
+      .FEED_STAGE     (FEED_STAGE)
+  ) u_round_pipe (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_stall         (est_hold),
-      .i_pass_start    (comp_start),
-      .i_budget        (budget),
-      .i_valid         (est_valid_r[EST_GUAR_STAGE]),
-      .i_index         (LOCAL_W'(est_index_r[EST_GUAR_STAGE])),
-      .i_active        (est_side_r[EST_GUAR_STAGE].active),
-      .i_fixed_size    (est_side_r[EST_GUAR_STAGE].fixed_size),
-      .i_fixed_interval(est_side_r[EST_GUAR_STAGE].fixed_interval),
-      .i_countdown     (est_side_r[EST_GUAR_STAGE].countdown),
-      .i_assured_scaled(lane_assured_scaled),
-      .i_demand        (lane_demand),
-      .i_carry         (est_side_r[EST_GUAR_STAGE].carry),
-      .i_grant_cap     (grant_cap),
-      .o_valid         (guar_valid),
-      .o_index         (guar_index),
-      .o_countdown     (guar_countdown),
-      .o_grant         (guar_grant),
-      .o_records       (guar_records),
-      .o_took          (guar_took),
-      .o_carry         (guar_carry),
-      .o_last_grant    (guar_last_grant),
-      .o_refused_any   (refused_any),
-      .o_first_refused (first_refused)
+      .i_issue         (round_running & issue),
+      .i_issue_index   (issue_index),
+      .i_tier_be       (round_tier_be),
+      .o_consume       (round_consume),
+      .i_scratch       (scratch_head),
+      .o_alloc_valid   (feed_valid),
+      .o_alloc_index   (feed_index),
+      .o_alloc_active  (feed_active),
+      .o_alloc_weight  (feed_weight),
+      .o_alloc_residual(feed_residual),
+      .o_alloc_deficit (feed_deficit),
+      .o_alloc_grant   (feed_grant),
+      .o_alloc_records (feed_records),
+      .o_alloc_onu     (feed_onu),
+      .o_alloc_charge  (feed_charge),
+      .i_alloc_valid   (decided_valid),
+      .i_alloc_index   (decided_index),
+      .i_alloc_given   (decided_given),
+      .i_alloc_grant   (decided_grant),
+      .i_alloc_records (decided_records),
+      .i_alloc_residual(decided_residual),
+      .i_alloc_deficit (decided_deficit),
+      .o_wb            (round_wb),
+      .o_wb_index      (round_wb_index),
+      .o_scratch       (round_scratch),
+      .o_acc_valid     (round_acc),
+      .o_acc_onu       (round_acc_onu),
+      .o_acc_units     (round_acc_units),
+      .o_acc_records   (round_acc_records)
   );
 
-  // Write back state and scratch of the estimate
-  assign est_last = est_side_r[EST_WRITE_STAGE];
-  assign est_wb   = est_valid_r[EST_WRITE_STAGE] & ~est_hold;
+  cq_surplus_alloc #(
+      .VARIANT      (VARIANT),
+      .ONUS_PER_PORT(ONUS_PER_PORT)
+  ) u_surplus_alloc (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_comp_start  (comp_start),
+      .i_mark_valid  (est_take),
+      .i_mark_onu    (est_take_onu),
+      .i_mark_charge (est_take_charge),
+      .o_overhead    (overhead),
+      .i_load        (alloc_load),
+      .i_capacity    (alloc_capacity),
+      .i_free_records(alloc_free_records),
+      .i_round_start (round_start),
+      .i_later       (round_later),
+      .i_quantum     (quantum),
+      .i_stall       (1'b0),
+      .i_valid       (feed_valid),
+      .i_index       (feed_index),
+      .i_active      (feed_active),
+      .i_weight      (feed_weight),
+      .i_residual    (feed_residual),
+      .i_deficit     (feed_deficit),
+      .i_grant       (feed_grant),
+      .i_records     (feed_records),
+      .i_onu         (feed_onu),
+      .i_charge      (feed_charge),
+      .o_valid       (decided_valid),
+      .o_index       (decided_index),
+      .o_given       (decided_given),
+      .o_grant       (decided_grant),
+      .o_records     (decided_records),
+      .o_residual    (decided_residual),
+      .o_deficit     (decided_deficit),
+      .o_unmet       (decided_unmet),
+      .o_capacity    (capacity_left),
+      .o_free_records(free_records_left),
+      .o_later_weight(later_weight),
+      .o_unmet_any   (unmet_any),
+      .o_first_unmet (first_unmet)
+  );
 
-  always_comb begin
-    est_state.valid = est_last.active;
-    est_state.integral = est_integral_r[EST_WRITE_STAGE];
-    est_state.demand = est_demand_r[EST_WRITE_STAGE];
-    est_state.fixed_countdown = est_last.countdown;
-    est_state.carry = est_last.carry;
-    est_state.deficit_na = est_last.deficit_na;
-    est_state.deficit_be = est_last.deficit_be;
-    est_state.dbru_seq = est_last.dbru_seq;
-    est_state.dbru_age = est_last.dbru_age;
-    est_state.last_grant = est_last.last_grant;
-    if (est_last.active) begin
-      est_state.fixed_countdown = guar_countdown;
-      est_state.carry = guar_carry;
-      est_state.last_grant = guar_last_grant;
-    end
-    est_scratch.alloc_id = est_last.alloc_id;
-    est_scratch.onu = est_last.onu;
-    est_scratch.dbru = est_last.reporting;
-    est_scratch.took = guar_took;
-    est_scratch.records = guar_records;
-    est_scratch.grant = guar_grant;
-  end
+  cq_place_pipe #(
+      .VARIANT        (VARIANT),
+      .TCONTS_PER_PORT(TCONTS_PER_PORT),
+      .ONUS_PER_PORT  (ONUS_PER_PORT),
+      .FEED_STAGE     (FEED_STAGE)
+  ) u_place_pipe (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_comp_start      (comp_start),
+      .i_freeze          (freeze),
+      .i_issue           (place_running & issue),
+      .i_issue_index     (issue_index),
+      .o_consume         (place_consume),
+      .i_state           (state_head),
+      .i_scratch         (scratch_head),
+      .o_feed            (place_feed),
+      .o_feed_onu        (place_onu),
+      .o_feed_units      (place_units),
+      .o_feed_records    (place_records),
+      .o_feed_alloc_id   (place_alloc_id),
+      .o_feed_dbru       (place_dbru),
+      .i_answer_valid    (packer_place_valid),
+      .i_answer_units    (packer_place_units),
+      .o_wb              (place_wb),
+      .o_wb_index        (place_wb_index),
+      .o_state           (place_state),
+      .o_records_expected(expected),
+      .o_dropped         (place_dropped)
+  );
 
-  // Advance the placement pipeline
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int stage = 1; stage <= PLACE_WRITE_STAGE; stage++) begin
-        place_valid_r[stage] <= 1'b0;
-      end
-      place_write_r <= 1'b0;
-    end else if (!freeze) begin
-      place_valid_r[1] <= place_running & issue;
-      for (int stage = 2; stage <= PLACE_WRITE_STAGE; stage++) begin
-        place_valid_r[stage] <= place_valid_r[stage-1];
-      end
-      place_write_r <= answer_side.took & (answer_head != answer_side.grant);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!freeze) begin
-      place_index_r[1] <= issue_index;
-      for (int stage = 2; stage <= PLACE_WRITE_STAGE; stage++) begin
-        place_index_r[stage] <= place_index_r[stage-1];
-      end
-      place_side_r[PLACE_FEED_STAGE+1] <= place_side;
-      for (int stage = PLACE_FEED_STAGE + 2; stage <= PLACE_ANSWER_STAGE; stage++) begin
-        place_side_r[stage] <= place_side_r[stage-1];
-      end
-      place_state_r <= answer_state;
-    end
-  end
-
-  // Feed a T-CONT that took records to the packer
-  assign place_consume = place_valid_r[PLACE_FEED_STAGE] & ~freeze;
-  assign place_feed = place_consume & scratch_head.took;
-  assign carry_sum = (UNIT_W + 1)'(state_head.carry) + (UNIT_W + 1)'(scratch_head.grant);
-
-  // Carry the grant and the state to the packer's answer
-  always_comb begin
-    place_side.took = scratch_head.took;
-    place_side.grant = scratch_head.grant;
-    place_side.carry_sum = carry_sum;
-    place_side.state = state_head;
-  end
-
-  // Take the placed grant and write back the part left over
-  assign answer_side = place_side_r[PLACE_ANSWER_STAGE];
-  assign answer_pop  = place_valid_r[PLACE_ANSWER_STAGE] & ~freeze & answer_side.took;
-  assign carry_left  = answer_side.carry_sum - (UNIT_W + 1)'(answer_head);
-
-  always_comb begin
-    answer_state = answer_side.state;
-    answer_state.carry = (carry_left > FRAME) ? FRAME[UNIT_W-1:0] : carry_left[UNIT_W-1:0];
-    answer_state.last_grant = answer_head;
-  end
-
-  // Count the records of the placed grant
-  always_comb begin
-    if ({1'b0, answer_head} > TWO_SPLITS) begin
-      placed_records = 2'd3;
-    end else if (answer_head > SPLIT) begin
-      placed_records = 2'd2;
-    end else if (answer_head != '0) begin
-      placed_records = 2'd1;
-    end else begin
-      placed_records = 2'd0;
-    end
-  end
-
-  assign place_wb = place_valid_r[PLACE_WRITE_STAGE] & ~freeze & place_write_r;
+  // Accumulate guaranteed and surplus takings per ONU
+  assign packer_acc = est_take | round_acc;
+  assign packer_acc_onu = round_running ? round_acc_onu : est_take_onu;
+  assign packer_acc_units = round_running ? round_acc_units : est_take_units;
+  assign packer_acc_records = round_running ? round_acc_records : est_take_records;
 
   cq_burst_packer #(
       .VARIANT      (VARIANT),
@@ -840,21 +767,25 @@ module cq_engine
       .i_quiet_end     (req.quiet_end),
       .i_spill         (req.spill),
       .i_onu_start     (onu_start),
-      .i_acc_valid     (est_wb & guar_took),
-      .i_acc_onu       (est_last.onu),
-      .i_acc_units     (guar_grant),
-      .i_acc_records   (guar_records),
+      .i_charge_en     (charge_en),
+      .i_charge_onu    (charge_onu),
+      .o_charge        (charge),
+      .i_acc_valid     (packer_acc),
+      .i_acc_onu       (packer_acc_onu),
+      .i_acc_units     (packer_acc_units),
+      .i_acc_records   (packer_acc_records),
+      .i_acc_surplus   (round_running),
       .i_layout_start  (layout_start),
       .o_layout_done   (layout_done),
       .o_deferred_count(packer_deferred),
       .o_gap_total     (packer_gap_total),
       .o_records_used  (packer_records_used),
       .i_place_valid   (place_feed),
-      .i_place_onu     (scratch_head.onu),
-      .i_place_units   (scratch_head.grant),
-      .i_place_records (scratch_head.records),
-      .i_place_alloc_id(scratch_head.alloc_id),
-      .i_place_dbru    (scratch_head.dbru),
+      .i_place_onu     (place_onu),
+      .i_place_units   (place_units),
+      .i_place_records (place_records),
+      .i_place_alloc_id(place_alloc_id),
+      .i_place_dbru    (place_dbru),
       .o_place_valid   (packer_place_valid),
       .o_place_deferred(packer_place_deferred),
       .o_place_units   (packer_place_units),
@@ -869,21 +800,14 @@ module cq_engine
     if (!i_rst_n) begin
       list_wr_en_r <= 1'b0;
       written_r <= '0;
-      expected_r <= '0;
       deferred_r <= '0;
       capacity_r <= '0;
     end else begin
       list_wr_en_r <= packer_rec_valid;
       if (comp_start) begin
-        written_r  <= '0;
-        expected_r <= '0;
-      end else begin
-        if (list_wr_en_r) begin
-          written_r <= written_r + 1'b1;
-        end
-        if (answer_pop) begin
-          expected_r <= expected_r + COUNT_W'(placed_records);
-        end
+        written_r <= '0;
+      end else if (list_wr_en_r) begin
+        written_r <= written_r + 1'b1;
       end
       if (layout_done) begin
         deferred_r <= packer_deferred;
@@ -936,6 +860,7 @@ module cq_engine
   assign o_list_granted = FIGURE_W'(packer_granted);
   assign o_list_capacity = capacity_r;
   assign o_list_deferred = deferred_r;
+  assign o_list_dropped = est_dropped + place_dropped;
 
 `ifndef SYNTHESIS
   // Landed data never overflows its queue
@@ -945,42 +870,38 @@ module cq_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) obs_land_r[OBS_LATENCY-1] |-> !obs_full);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       scratch_land_r[RAM_LATENCY-1] |-> !scratch_full);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) packer_place_valid |-> !answer_full);
 
   // Data waits for its stage, never the other way round
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       est_consume |-> !sla_empty && !state_empty && (!req.opens_cycle || !obs_empty));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       place_consume |-> !scratch_empty && !state_empty);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_pop |-> !answer_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) round_consume |-> !scratch_empty);
 
   // Queues empty between passes
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      comp_start |-> sla_empty && state_empty && obs_empty && scratch_empty && answer_empty);
+      comp_start |-> sla_empty && state_empty && obs_empty && scratch_empty);
 
-  // Units keep the fixed latencies
+  // Slot only between estimate and placement accesses
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lane_valid == est_valid_r[EST_GUAR_STAGE]);
+      slot_go |-> !(issue && (est_running || place_running)));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      guar_valid == est_valid_r[EST_WRITE_STAGE]);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      guar_valid |-> guar_index == LOCAL_W'(est_index_r[EST_WRITE_STAGE]));
-
-  // Slot only between pass accesses
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_go |-> freeze && !issue);
+      slot_go && (est_running || place_running) |-> freeze);
 
   // Slot access only after the sweep
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !slot_go && !issue);
 
+  // One accumulate source at a time
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(est_take && round_acc));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) round_acc |-> round_running);
+
   // Placed records counted at the end
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      finish |-> (written_r == expected_r) && (written_r <= packer_records_used));
+      finish |-> (written_r == expected) && (written_r <= packer_records_used));
 
-  // A deferred burst places nothing and no T-CONT gets more than its grant
+  // A deferred burst places nothing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       packer_place_valid && packer_place_deferred |-> packer_place_units == '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      answer_pop |-> answer_head <= answer_side.grant);
 `endif
 
 endmodule

@@ -10,6 +10,7 @@ module cq_pass_ctrl
     parameter int ONUS_PER_PORT = 256,
     parameter int EST_WRITE_STAGE = 19,
     parameter int PLACE_WRITE_STAGE = 7,
+    parameter int ROUND_WRITE_STAGE = 9,
     localparam int PPE = NUM_PORTS / 2,
     localparam int PIE_W = (PPE > 1) ? $clog2(PPE) : 1,
     localparam int LIDX_W = $clog2(TCONTS_PER_PORT),
@@ -45,6 +46,26 @@ module cq_pass_ctrl
     input  logic              i_refused_any,
     input  logic [LIDX_W-1:0] i_first_refused,
     output logic              o_est_done,
+
+    // Surplus rounds
+    input  logic [    CAPACITY_W-1:0] i_overhead,
+    input  logic [    CAPACITY_W-1:0] i_granted_sum,
+    input  logic [       COUNT_W-1:0] i_records_taken,
+    input  logic [  WEIGHT_SUM_W-1:0] i_weight_na,
+    input  logic [  WEIGHT_SUM_W-1:0] i_weight_be,
+    output logic                      o_alloc_load,
+    output logic [        UNIT_W-1:0] o_capacity,
+    output logic [       COUNT_W-1:0] o_free_records,
+    input  logic [        UNIT_W-1:0] i_capacity_left,
+    output logic                      o_round_start,
+    output logic                      o_round_later,
+    output logic                      o_round_tier_be,
+    output logic [     QUANTUM_W-1:0] o_quantum,
+    output logic                      o_round_running,
+    input  logic [  WEIGHT_SUM_W-1:0] i_later_weight,
+    input  logic                      i_unmet_any,
+    input  logic [        LIDX_W-1:0] i_first_unmet,
+
     output logic              o_layout_start,
     input  logic              i_layout_done,
     input  logic              i_place_feed,
@@ -67,6 +88,11 @@ module cq_pass_ctrl
   localparam logic [TICK_W-1:0] PLACE_DEPTH = TICK_W'(PLACE_WRITE_STAGE);
   localparam logic [TICK_W-1:0] EST_LAST = TICK_W'(TCONTS_PER_PORT + EST_WRITE_STAGE - 1);
   localparam logic [TICK_W-1:0] PLACE_LAST = TICK_W'(TCONTS_PER_PORT + PLACE_WRITE_STAGE - 1);
+  localparam logic [TICK_W-1:0] ROUND_DEPTH = TICK_W'(ROUND_WRITE_STAGE);
+  localparam logic [TICK_W-1:0] ROUND_LAST = TICK_W'(TCONTS_PER_PORT + ROUND_WRITE_STAGE - 1);
+  localparam logic [COUNT_W-1:0] RECORDS_ALL = COUNT_W'(RECORDS_PER_FRAME);
+  localparam int DIVIDEND_W = UNIT_W + DEFICIT_FRAC;
+  localparam logic [1:0] ROUND_LAST_INDEX = 2'd3;
   localparam logic [UNIT_W:0] GRANT_ROOM = (UNIT_W + 1)'(frame_units(
       VARIANT
   ) - ploamu_units(
@@ -88,6 +114,13 @@ module cq_pass_ctrl
     ST_PREP,
     ST_EST,
     ST_EST_END,
+    ST_SUM,
+    ST_LOAD,
+    ST_PICK,
+    ST_DIVIDE,
+    ST_ROUND,
+    ST_ROUND_END,
+    ST_LAYOUT_GO,
     ST_LAYOUT,
     ST_PLACE,
     ST_DRAIN,
@@ -103,6 +136,27 @@ module cq_pass_ctrl
   logic [PORT_ENTRIES-1:0] bank_sel_r;
   logic [PORT_ENTRIES-1:0][LIDX_W-1:0] start_r;
   logic [PORT_ENTRIES-1:0][OIDX_W-1:0] onu_start_r;
+  logic [PORT_ENTRIES-1:0][LIDX_W-1:0] na_start_r;
+  logic [PORT_ENTRIES-1:0][LIDX_W-1:0] be_start_r;
+
+  // Surplus rounds
+  logic [CAPACITY_W-1:0] used_r;
+  logic [UNIT_W-1:0] capacity;
+  logic [1:0] round_r;
+  logic [WEIGHT_SUM_W-1:0] later_weight_r;
+  logic [WEIGHT_SUM_W-1:0] round_weight;
+  logic round_runs;
+  logic round_last;
+  logic divide_start;
+  logic divide_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The divider is started only from ST_PICK, so its busy flag is only checked
+  logic divide_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [QUANTUM_W-1:0] quotient;
+  logic [LIDX_W-1:0] round_visit;
+  logic [LIDX_W-1:0] next_visit;
+  logic pass_running;
 
   // Setup figures
   logic [UNIT_W-1:0] gap_pair_r[2];
@@ -149,7 +203,20 @@ module cq_pass_ctrl
       ST_SETUP: state_nxt = ST_PREP;
       ST_PREP: state_nxt = ST_EST;
       ST_EST: if (pass_end) state_nxt = ST_EST_END;
-      ST_EST_END: state_nxt = ST_LAYOUT;
+      ST_EST_END: state_nxt = ST_SUM;
+      ST_SUM: state_nxt = ST_LOAD;
+      ST_LOAD: state_nxt = ST_PICK;
+      ST_PICK: begin
+        if (round_runs) begin
+          state_nxt = ST_DIVIDE;
+        end else if (round_last) begin
+          state_nxt = ST_LAYOUT_GO;
+        end
+      end
+      ST_DIVIDE: if (divide_done) state_nxt = ST_ROUND;
+      ST_ROUND: if (pass_end) state_nxt = ST_ROUND_END;
+      ST_ROUND_END: state_nxt = round_last ? ST_LAYOUT_GO : ST_PICK;
+      ST_LAYOUT_GO: state_nxt = ST_LAYOUT;
       ST_LAYOUT: if (i_layout_done) state_nxt = ST_PLACE;
       ST_PLACE: if (pass_end) state_nxt = ST_DRAIN;
       ST_DRAIN: if (i_records_complete || drain_count_r == '1) state_nxt = ST_FINISH;
@@ -185,6 +252,8 @@ module cq_pass_ctrl
       bank_sel_r <= '0;
       start_r <= '0;
       onu_start_r <= '0;
+      na_start_r <= '0;
+      be_start_r <= '0;
     end else begin
       if (state_r == ST_SETUP && req_r.commit) begin
         bank_sel_r[pie_r] <= ~bank_sel_r[pie_r];
@@ -194,6 +263,13 @@ module cq_pass_ctrl
       end
       if (state_r == ST_FINISH) begin
         onu_start_r[pie_r] <= onu_start_r[pie_r] + 1'b1;
+      end
+      if (state_r == ST_ROUND_END && !round_r[0] && i_unmet_any) begin
+        if (round_r[1]) begin
+          be_start_r[pie_r] <= i_first_unmet;
+        end else begin
+          na_start_r[pie_r] <= i_first_unmet;
+        end
       end
     end
   end
@@ -226,11 +302,89 @@ module cq_pass_ctrl
     end
   end
 
-  // Count the unfrozen cycles of a pass
-  assign running = (state_r == ST_EST) | (state_r == ST_PLACE);
-  assign advance = running & ~o_freeze;
-  assign write_depth = (state_r == ST_EST) ? EST_DEPTH : PLACE_DEPTH;
-  assign last_tick = (state_r == ST_EST) ? EST_LAST : PLACE_LAST;
+  // Size the capacity and records left for surplus
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+    end else if (state_r == ST_SUM) begin
+      used_r <= i_overhead + i_granted_sum;
+    end
+  end
+
+  assign capacity = (capacity_base_r[CAPACITY_W-1] || (capacity_base_r <= used_r)) ? '0
+      : UNIT_W'(capacity_base_r - used_r);
+
+  // Pick the round's weight, skip a round with no capacity or weight
+  always_comb begin
+    case (round_r)
+      2'd0: round_weight = i_weight_na;
+      2'd2: round_weight = i_weight_be;
+      default: round_weight = later_weight_r;
+    endcase
+  end
+
+  assign round_runs = (i_capacity_left != '0) & (round_weight != '0);
+  assign round_last = round_r == ROUND_LAST_INDEX;
+  assign divide_start = (state_r == ST_PICK) & round_runs;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      round_r <= '0;
+      later_weight_r <= '0;
+    end else begin
+      if (state_r == ST_LOAD) begin
+        round_r <= '0;
+      end
+      if ((state_r == ST_PICK && !round_runs) || state_r == ST_ROUND_END) begin
+        round_r <= round_r + 1'b1;
+      end
+
+      // A first round that does not run leaves its later round no weight
+      if (state_r == ST_PICK && !round_runs && !round_r[0]) begin
+        later_weight_r <= '0;
+      end
+      if (state_r == ST_ROUND_END && !round_r[0]) begin
+        later_weight_r <= i_later_weight;
+      end
+    end
+  end
+
+  cq_div_serial #(
+      .NUM_W(DIVIDEND_W),
+      .DEN_W(WEIGHT_SUM_W),
+      .QUO_W(QUANTUM_W)
+  ) u_quantum_div (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (divide_start),
+      .i_num     ({i_capacity_left, DEFICIT_FRAC'(0)}),
+      .i_den     (round_weight),
+      .o_busy    (divide_busy),
+      .o_done    (divide_done),
+      .o_quotient(quotient)
+  );
+
+  // Visit a round from its tier's pointer
+  assign round_visit = round_r[1] ? be_start_r[pie_r] : na_start_r[pie_r];
+  assign next_visit  = (state_r == ST_DIVIDE) ? round_visit : visit_start_r;
+
+  // Count the cycles of a pass, rounds never freeze
+  assign pass_running = (state_r == ST_EST) | (state_r == ST_PLACE);
+  assign running = pass_running | (state_r == ST_ROUND);
+  assign advance = pass_running ? ~o_freeze : running;
+
+  always_comb begin
+    write_depth = PLACE_DEPTH;
+    last_tick = PLACE_LAST;
+    if (state_r == ST_EST) begin
+      write_depth = EST_DEPTH;
+      last_tick = EST_LAST;
+    end else if (state_r == ST_ROUND) begin
+      write_depth = ROUND_DEPTH;
+      last_tick = ROUND_LAST;
+    end
+  end
+
   assign issue = advance & (tick_r < PASS_ITEMS);
   assign retire = advance & (tick_r >= write_depth);
   assign pass_end = advance & (tick_r == last_tick);
@@ -243,8 +397,8 @@ module cq_pass_ctrl
       inflight_r <= '0;
     end else if (!running) begin
       tick_r <= '0;
-      issue_index_r <= visit_start_r;
-      oldest_r <= visit_start_r;
+      issue_index_r <= next_visit;
+      oldest_r <= next_visit;
       inflight_r <= '0;
     end else begin
       if (advance) begin
@@ -288,12 +442,12 @@ module cq_pass_ctrl
   assign slot_pie = PIE_W'({1'b0, i_slot_index} >> LIDX_W);
   assign slot_local = i_slot_index[LIDX_W-1:0];
   assign slot_offset = slot_local - oldest_r;
-  assign slot_hit = running & (slot_pie == pie_r) & ({1'b0, slot_offset} <= inflight_r);
+  assign slot_hit = pass_running & (slot_pie == pie_r) & ({1'b0, slot_offset} <= inflight_r);
 
   // Grant one slot in sixteen cycles during a pass
   assign slot_busy = slot_go_r | (|slot_stage_r);
   assign slot_ready = i_slot_req & i_init_done & ~slot_busy & ~slot_hit
-      & (~running | (guard_r == '0));
+      & (~pass_running | (guard_r == '0));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -325,7 +479,15 @@ module cq_pass_ctrl
   assign o_issue = issue;
   assign o_issue_index = issue_index_r;
   assign o_est_done = state_r == ST_EST_END;
-  assign o_layout_start = state_r == ST_EST_END;
+  assign o_alloc_load = state_r == ST_LOAD;
+  assign o_capacity = capacity;
+  assign o_free_records = RECORDS_ALL - i_records_taken;
+  assign o_round_start = (state_r == ST_DIVIDE) & divide_done;
+  assign o_round_later = round_r[0];
+  assign o_round_tier_be = round_r[1];
+  assign o_quantum = quotient;
+  assign o_round_running = state_r == ST_ROUND;
+  assign o_layout_start = state_r == ST_LAYOUT_GO;
   assign o_finish = state_r == ST_FINISH;
   assign o_slot_go = slot_go_r;
   assign o_slot_bank = bank_sel_r[slot_pie] ^ i_slot_shadow;
@@ -345,11 +507,19 @@ module cq_pass_ctrl
 
   // No granted slot on an entry in flight
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slot_go_r && running && slot_pie == pie_r |-> {1'b0, slot_offset} >= inflight_r);
+      slot_go_r && pass_running && slot_pie == pie_r |-> {1'b0, slot_offset} >= inflight_r);
 
   // Slots spaced during a pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slot_go_r && running |-> ##1 (!slot_go_r || !running) [* 15]);
+      slot_go_r && pass_running |-> ##1 (!slot_go_r || !pass_running) [* 15]);
+
+  // Rounds run only with capacity and weight, the frame's records never run out
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_round_start |-> i_capacity_left != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_LOAD |-> i_records_taken <= RECORDS_ALL);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_DIVIDE |-> !divide_start);
 
   // Placement spacing respected
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_place_feed |-> !o_freeze);

@@ -351,7 +351,7 @@ ONUS_PER_PORT
             finish = 1'b1;
             result_nxt = RESULT_DONE;
             data_we = 1'b1;
-            data_value = (state_r == ST_READ_STATE) ? DATA_W'(slot_rdata[STATE_W-1:0]) :
+            data_value = (state_r == ST_READ_STATE) ? DATA_W'(STATE_W'(slot_rdata)) :
                 DATA_W'(slot_rdata[SLA_W-1:0]);
           end
         end

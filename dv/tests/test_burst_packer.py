@@ -61,7 +61,8 @@ class Bench:
 
     def idle_inputs(self):
         dut = self.dut
-        for name in ("i_onu_we", "i_onu_re", "i_comp_start", "i_acc_valid", "i_layout_start", "i_place_valid"):
+        for name in ("i_onu_we", "i_onu_re", "i_comp_start", "i_acc_valid", "i_acc_surplus", "i_charge_en",
+                     "i_layout_start", "i_place_valid"):
             getattr(dut, name).value = 0
 
     def sample(self):

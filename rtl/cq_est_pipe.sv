@@ -1,0 +1,403 @@
+// Estimate pass pipeline
+
+module cq_est_pipe
+  import cq_pkg::*;
+#(
+    parameter int VARIANT = VARIANT_XGS,
+    parameter int TCONTS_PER_PORT = 1024,
+    parameter int ONUS_PER_PORT = 256,
+    parameter int READ_STAGE = 5,
+    parameter int GUAR_STAGE = 17,
+    parameter int WRITE_STAGE = 19,
+    localparam int LIDX_W = $clog2(TCONTS_PER_PORT),
+    localparam int OIDX_W = $clog2(ONUS_PER_PORT),
+    localparam int CHARGE_W = UNIT_W + 1,
+    localparam int RECORDS_W = 2,
+    localparam int FIGURE_W = 32
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Computation, of which the PI, poll and cycle fields are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cq_request_t               i_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                      i_comp_start,
+    input logic        [COUNT_W-1:0] i_budget,
+    input logic        [ UNIT_W-1:0] i_grant_cap,
+
+    // Issue and landed data
+    input  logic                         i_hold,
+    input  logic                         i_issue,
+    input  logic       [     LIDX_W-1:0] i_issue_index,
+    output logic                         o_consume,
+    output logic       [     LIDX_W-1:0] o_consume_index,
+    input  cq_sla_t                      i_sla,
+    input  cq_state_t                    i_state,
+    input  cq_obs_t                      i_obs,
+    input  logic       [FRAME_CNT_W-1:0] i_obs_count,
+
+    // ONU charge lookup, answered one clock cycle after an enabled lookup
+    output logic                o_charge_en,
+    output logic [  OIDX_W-1:0] o_charge_onu,
+    input  logic [CHARGE_W-1:0] i_charge,
+
+    // Write-back
+    output logic                 o_wb,
+    output logic    [LIDX_W-1:0] o_wb_index,
+    output cq_state_t            o_state,
+    output cq_scratch_t          o_scratch,
+
+    // Takings, to the packer and the surplus allocator
+    output logic                 o_take,
+    output logic [   OIDX_W-1:0] o_take_onu,
+    output logic [   UNIT_W-1:0] o_take_units,
+    output logic [RECORDS_W-1:0] o_take_records,
+    output logic [ CHARGE_W-1:0] o_take_charge,
+
+    // Figures of the pass, held until the next computation
+    output logic                    o_refused_any,
+    output logic [      LIDX_W-1:0] o_first_refused,
+    output logic [    FIGURE_W-1:0] o_granted_sum,
+    output logic [     COUNT_W-1:0] o_records_taken,
+    output logic [WEIGHT_SUM_W-1:0] o_weight_na,
+    output logic [WEIGHT_SUM_W-1:0] o_weight_be,
+    output logic [    FIGURE_W-1:0] o_dropped
+);
+
+  localparam int INTERVAL_W = 3;
+  localparam int DROP_W = UNIT_W + 2;
+  localparam int CHARGE_STAGE = READ_STAGE + 2;
+  localparam int NEED_STAGE = GUAR_STAGE + 1;
+  localparam int NEED_SUM_W = UNIT_W + 1;
+  localparam logic [UNIT_W-1:0] UNIT_MAX = '1;
+
+  if (WRITE_STAGE != GUAR_STAGE + GUAR_LATENCY || GUAR_STAGE != READ_STAGE + PI_LATENCY)
+  begin : g_stage_check
+    $error("cq_est_pipe stages do not match the unit latencies");
+  end
+
+  // T-CONT figures carried past the PI lane
+  typedef struct packed {
+    logic                        active;
+    logic                        reporting;
+    logic [OIDX_W-1:0]           onu;
+    logic [ALLOC_ID_W-1:0]       alloc_id;
+    logic [UNIT_W-1:0]           fixed_size;
+    logic [INTERVAL_W-1:0]       fixed_interval;
+    logic [UNIT_W-1:0]           nonassured;
+    logic [WEIGHT_W-1:0]         weight;
+    cq_state_t                   state;
+  } side_t;
+
+  // Pipeline
+  logic valid_r[1:WRITE_STAGE];
+  logic [LIDX_W-1:0] index_r[1:WRITE_STAGE];
+  side_t side_r[READ_STAGE+1:WRITE_STAGE];
+  logic [CHARGE_W-1:0] charge_r[CHARGE_STAGE+1:WRITE_STAGE];
+  logic [INTEGRAL_W-1:0] integral_r[GUAR_STAGE+1:WRITE_STAGE];
+  logic [UNIT_W-1:0] demand_r[GUAR_STAGE+1:WRITE_STAGE];
+  logic [UNIT_W-1:0] need_r[GUAR_STAGE+1:WRITE_STAGE];
+  logic [UNIT_W-1:0] residual_na_r;
+  logic [UNIT_W-1:0] residual_be_r;
+  logic hungry_na_r;
+  logic hungry_be_r;
+  side_t side;
+  // The allocator inputs ride along to the write stage unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  side_t last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic init;
+  logic [OBS_W:0] gsum;
+  logic [OBS_W:0] isum;
+  logic [NEED_SUM_W-1:0] need_sum;
+  logic [UNIT_W-1:0] need;
+  logic [UNIT_W-1:0] residual_na;
+
+  // PI lane and allocator results
+  logic lane_valid;
+  logic [INTEGRAL_W-1:0] lane_integral;
+  logic [UNIT_W-1:0] lane_demand;
+  logic [UNIT_W-1:0] lane_assured_scaled;
+  logic [UNIT_W-1:0] lane_lo;
+  // The upper bound is checked inside the lane
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [UNIT_W-1:0] lane_hi;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic guar_valid;
+  logic [LOCAL_W-1:0] guar_index;
+  logic [INTERVAL_W-1:0] guar_countdown;
+  logic [UNIT_W-1:0] guar_grant;
+  logic [RECORDS_W-1:0] guar_records;
+  logic guar_took;
+  logic [UNIT_W-1:0] guar_carry;
+  logic [UNIT_W-1:0] guar_last_grant;
+  logic [POLL_W-1:0] guar_poll_countdown;
+  logic [DROP_W-1:0] guar_dropped;
+  // Local indices of a reduced build use the low bits only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LOCAL_W-1:0] first_refused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pass figures
+  logic [FIGURE_W-1:0] granted_sum_r;
+  logic [COUNT_W-1:0] records_taken_r;
+  logic [WEIGHT_SUM_W-1:0] weight_na_r;
+  logic [WEIGHT_SUM_W-1:0] weight_be_r;
+  logic [FIGURE_W-1:0] dropped_r;
+
+  // Advance the pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= WRITE_STAGE; stage++) begin
+        valid_r[stage] <= 1'b0;
+      end
+    end else if (!i_hold) begin
+      valid_r[1] <= i_issue;
+      for (int stage = 2; stage <= WRITE_STAGE; stage++) begin
+        valid_r[stage] <= valid_r[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_hold) begin
+      index_r[1] <= i_issue_index;
+      for (int stage = 2; stage <= WRITE_STAGE; stage++) begin
+        index_r[stage] <= index_r[stage-1];
+      end
+      side_r[READ_STAGE+1] <= side;
+      for (int stage = READ_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
+        side_r[stage] <= side_r[stage-1];
+      end
+      charge_r[CHARGE_STAGE+1] <= i_charge;
+      for (int stage = CHARGE_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
+        charge_r[stage] <= charge_r[stage-1];
+      end
+      integral_r[GUAR_STAGE+1] <= lane_integral;
+      demand_r[GUAR_STAGE+1] <= lane_demand;
+      need_r[GUAR_STAGE+1] <= need;
+      for (int stage = GUAR_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
+        integral_r[stage] <= integral_r[stage-1];
+        demand_r[stage] <= demand_r[stage-1];
+        need_r[stage] <= need_r[stage-1];
+      end
+      residual_na_r <= residual_na;
+      residual_be_r <= need_r[NEED_STAGE] - residual_na;
+      hungry_na_r <= side_r[NEED_STAGE].active & (side_r[NEED_STAGE].weight != '0)
+          & (residual_na != '0);
+      hungry_be_r <= side_r[NEED_STAGE].active & (side_r[NEED_STAGE].weight != '0)
+          & (need_r[NEED_STAGE] != residual_na);
+    end
+  end
+
+  // Take the SLA entry, state and observation of one T-CONT
+  assign o_consume = valid_r[READ_STAGE] & ~i_hold;
+  assign o_consume_index = index_r[READ_STAGE];
+  assign init = i_sla.active & ~i_state.valid;
+
+  always_comb begin
+    side.active = i_sla.active;
+    side.reporting = i_sla.reporting;
+    side.onu = OIDX_W'(i_sla.onu);
+    side.alloc_id = i_sla.alloc_id;
+    side.fixed_size = i_sla.fixed_size;
+    side.fixed_interval = i_sla.fixed_interval;
+    side.nonassured = i_sla.nonassured;
+    side.weight = i_sla.weight;
+    side.state = i_state;
+    if (init) begin
+      side.state = '0;
+    end
+  end
+
+  // Look up the ONU's charge one stage after the read
+  assign o_charge_en  = ~i_hold;
+  assign o_charge_onu = side_r[READ_STAGE+1].onu;
+
+  // Sum the closed observation
+  always_comb begin
+    gsum = '0;
+    isum = '0;
+    if (i_req.opens_cycle) begin
+      gsum = (OBS_W + 1)'(i_obs.data_units) + (OBS_W + 1)'(i_obs.idle_units);
+      isum = (OBS_W + 1)'(i_obs.idle_units);
+    end
+  end
+
+  cq_pi_lane #(
+      .VARIANT(VARIANT)
+  ) u_pi_lane (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_stall              (i_hold),
+      .i_valid              (valid_r[READ_STAGE]),
+      .i_init               (init),
+      .i_update             (i_sla.active & i_req.opens_cycle),
+      .i_freeze             (i_req.opens_cycle & i_obs.invalid),
+      .i_gsum               (gsum),
+      .i_isum               (isum),
+      .i_count              (i_obs_count),
+      .i_fixed_size         (i_sla.fixed_size),
+      .i_fixed_interval     (i_sla.fixed_interval),
+      .i_assured            (i_sla.assured),
+      .i_maximum            (i_sla.maximum),
+      .i_scale              (i_req.assured_scale),
+      .i_idle_setpoint      (i_req.cfg.idle_setpoint),
+      .i_saturation_setpoint(i_req.cfg.saturation_setpoint),
+      .i_kp                 (i_req.cfg.kp),
+      .i_ki                 (i_req.cfg.ki),
+      .i_integral           (i_state.integral),
+      .i_demand             (i_state.demand),
+      .o_valid              (lane_valid),
+      .o_integral           (lane_integral),
+      .o_demand             (lane_demand),
+      .o_assured_scaled     (lane_assured_scaled),
+      .o_lo                 (lane_lo),
+      .o_hi                 (lane_hi)
+  );
+
+  cq_guar_alloc #(
+      .VARIANT(VARIANT)
+  ) u_guar_alloc (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_stall         (i_hold),
+      .i_pass_start    (i_comp_start),
+      .i_budget        (i_budget),
+      .i_valid         (valid_r[GUAR_STAGE]),
+      .i_index         (LOCAL_W'(index_r[GUAR_STAGE])),
+      .i_active        (side_r[GUAR_STAGE].active),
+      .i_fixed_size    (side_r[GUAR_STAGE].fixed_size),
+      .i_fixed_interval(side_r[GUAR_STAGE].fixed_interval),
+      .i_countdown     (side_r[GUAR_STAGE].state.fixed_countdown),
+      .i_assured_scaled(lane_assured_scaled),
+      .i_demand        (lane_demand),
+      .i_carry         (side_r[GUAR_STAGE].state.carry),
+      .i_grant_cap     (i_grant_cap),
+      .i_poll_size     (i_req.cfg.poll_size),
+      .i_poll_interval (i_req.cfg.poll_interval),
+      .i_poll_countdown(side_r[GUAR_STAGE].state.poll_countdown),
+      .o_valid         (guar_valid),
+      .o_index         (guar_index),
+      .o_countdown     (guar_countdown),
+      .o_grant         (guar_grant),
+      .o_records       (guar_records),
+      .o_took          (guar_took),
+      .o_carry         (guar_carry),
+      .o_last_grant    (guar_last_grant),
+      .o_poll_countdown(guar_poll_countdown),
+      .o_dropped       (guar_dropped),
+      .o_refused_any   (o_refused_any),
+      .o_first_refused (first_refused)
+  );
+
+  // Surplus need, the demand above lo plus what went unserved
+  assign need_sum = (lane_demand > lane_lo) ? NEED_SUM_W'(lane_demand - lane_lo) : '0;
+  assign need = ((need_sum + NEED_SUM_W'(side_r[GUAR_STAGE].state.unserved)) > NEED_SUM_W'(UNIT_MAX))
+      ? UNIT_MAX : UNIT_W'(need_sum + NEED_SUM_W'(side_r[GUAR_STAGE].state.unserved));
+
+  // Split the need into the non-assured and best-effort residuals
+  assign residual_na = (side_r[NEED_STAGE].nonassured < need_r[NEED_STAGE])
+      ? side_r[NEED_STAGE].nonassured : need_r[NEED_STAGE];
+
+  // Write back state and scratch
+  assign last = side_r[WRITE_STAGE];
+  assign o_wb = valid_r[WRITE_STAGE] & ~i_hold;
+  assign o_wb_index = index_r[WRITE_STAGE];
+
+  always_comb begin
+    o_state = last.state;
+    o_state.valid = last.active;
+    o_state.integral = integral_r[WRITE_STAGE];
+    o_state.demand = demand_r[WRITE_STAGE];
+    if (last.active) begin
+      o_state.fixed_countdown = guar_countdown;
+      o_state.carry = guar_carry;
+      o_state.last_grant = guar_last_grant;
+      o_state.poll_countdown = guar_poll_countdown;
+      if (i_req.opens_cycle) begin
+        o_state.cycle_granted = '0;
+      end
+    end
+
+    o_scratch = '0;
+    o_scratch.alloc_id = last.alloc_id;
+    o_scratch.onu = ONU_W'(last.onu);
+    o_scratch.dbru = last.reporting;
+    o_scratch.active = last.active;
+    o_scratch.hungry = hungry_na_r | hungry_be_r;
+    o_scratch.weight = last.weight;
+    o_scratch.charge = charge_r[WRITE_STAGE];
+    o_scratch.need = need_r[WRITE_STAGE];
+    o_scratch.grant = guar_took ? guar_grant : '0;
+    o_scratch.records = guar_took ? guar_records : '0;
+    o_scratch.residual_na = residual_na_r;
+    o_scratch.residual_be = residual_be_r;
+    o_scratch.deficit_na = hungry_na_r ? last.state.deficit_na : '0;
+    o_scratch.deficit_be = hungry_be_r ? last.state.deficit_be : '0;
+  end
+
+  // Report takings
+  assign o_take = o_wb & guar_took;
+  assign o_take_onu = last.onu;
+  assign o_take_units = guar_grant;
+  assign o_take_records = guar_records;
+  assign o_take_charge = charge_r[WRITE_STAGE];
+
+  // Sum the figures of the pass
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      granted_sum_r <= '0;
+      records_taken_r <= '0;
+      weight_na_r <= '0;
+      weight_be_r <= '0;
+      dropped_r <= '0;
+    end else if (i_comp_start) begin
+      granted_sum_r <= '0;
+      records_taken_r <= '0;
+      weight_na_r <= '0;
+      weight_be_r <= '0;
+      dropped_r <= '0;
+    end else if (o_wb) begin
+      if (guar_took) begin
+        granted_sum_r   <= granted_sum_r + FIGURE_W'(guar_grant);
+        records_taken_r <= records_taken_r + COUNT_W'(guar_records);
+      end
+      if (hungry_na_r) begin
+        weight_na_r <= weight_na_r + WEIGHT_SUM_W'(last.weight);
+      end
+      if (hungry_be_r) begin
+        weight_be_r <= weight_be_r + WEIGHT_SUM_W'(last.weight);
+      end
+      dropped_r <= dropped_r + FIGURE_W'(guar_dropped);
+    end
+  end
+
+  assign o_first_refused = first_refused[LIDX_W-1:0];
+  assign o_granted_sum = granted_sum_r;
+  assign o_records_taken = records_taken_r;
+  assign o_weight_na = weight_na_r;
+  assign o_weight_be = weight_be_r;
+  assign o_dropped = dropped_r;
+
+`ifndef SYNTHESIS
+  // Units keep the fixed latencies
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid == valid_r[GUAR_STAGE]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) guar_valid == valid_r[WRITE_STAGE]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      guar_valid |-> guar_index == LOCAL_W'(index_r[WRITE_STAGE]));
+
+  // The records taken stay inside the frame's records
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      records_taken_r <= COUNT_W'(RECORDS_PER_FRAME));
+
+  // Residuals split the need
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wb |-> (NEED_SUM_W'(o_scratch.residual_na) + NEED_SUM_W'(o_scratch.residual_be))
+      == NEED_SUM_W'(o_scratch.need));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wb && !last.active |-> !o_scratch.hungry && o_scratch.records == '0);
+`endif
+
+endmodule

@@ -1,0 +1,266 @@
+// Placement pass pipeline
+
+module cq_place_pipe
+  import cq_pkg::*;
+#(
+    parameter int VARIANT = VARIANT_XGS,
+    parameter int TCONTS_PER_PORT = 1024,
+    parameter int ONUS_PER_PORT = 256,
+    parameter int FEED_STAGE = 3,
+    localparam int ANSWER_STAGE = FEED_STAGE + PLACE_LATENCY + 1,
+    localparam int WRITE_STAGE = ANSWER_STAGE + 1,
+    localparam int LIDX_W = $clog2(TCONTS_PER_PORT),
+    localparam int OIDX_W = $clog2(ONUS_PER_PORT),
+    localparam int RECORDS_W = 2,
+    localparam int FIGURE_W = 32
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_comp_start,
+
+    // Issue and landed data
+    input  logic                     i_freeze,
+    input  logic                     i_issue,
+    input  logic        [LIDX_W-1:0] i_issue_index,
+    output logic                     o_consume,
+    input  cq_state_t                i_state,
+    // The surplus round figures end at the rounds
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cq_scratch_t              i_scratch,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Packer feed and answer
+    output logic                        o_feed,
+    output logic       [    OIDX_W-1:0] o_feed_onu,
+    output logic       [    UNIT_W-1:0] o_feed_units,
+    output logic       [ RECORDS_W-1:0] o_feed_records,
+    output logic       [ALLOC_ID_W-1:0] o_feed_alloc_id,
+    output logic                        o_feed_dbru,
+    input  logic                        i_answer_valid,
+    input  logic       [    UNIT_W-1:0] i_answer_units,
+
+    // Write-back
+    output logic                 o_wb,
+    output logic    [LIDX_W-1:0] o_wb_index,
+    output cq_state_t            o_state,
+
+    // Figures of the pass
+    output logic [ COUNT_W-1:0] o_records_expected,
+    output logic [FIGURE_W-1:0] o_dropped
+);
+
+  localparam int ANSWER_DEPTH = PLACE_LATENCY + 2;
+  localparam int SUM_W = UNIT_W + 1;
+  localparam int SPEND_W = DEFICIT_W + 1;
+  localparam logic [SUM_W-1:0] FRAME = SUM_W'(frame_units(VARIANT));
+  localparam logic [UNIT_W-1:0] SPLIT = UNIT_W'(split_units(VARIANT));
+  localparam logic [UNIT_W:0] TWO_SPLITS = (UNIT_W + 1)'(2 * split_units(VARIANT));
+  localparam logic [CYCLE_UNITS_W:0] CYCLE_MAX = {1'b0, {CYCLE_UNITS_W{1'b1}}};
+  localparam logic signed [SPEND_W-1:0] DEFICIT_MAX = SPEND_W'((1 << (DEFICIT_W - 1)) - 1);
+
+  // Figures carried from the feed to the answer
+  typedef struct packed {
+    logic                        active;
+    logic                        placed;
+    logic                        unserved;
+    logic [UNIT_W-1:0]           need;
+    logic [UNIT_W-1:0]           grant;
+    logic [SUM_W-1:0]            surplus;
+    logic [UNIT_W-1:0]           given_be;
+    logic signed [DEFICIT_W-1:0] deficit_na;
+    logic signed [DEFICIT_W-1:0] deficit_be;
+    cq_state_t                   state;
+  } side_t;
+
+  // Pipeline
+  logic valid_r[1:WRITE_STAGE];
+  logic [LIDX_W-1:0] index_r[1:WRITE_STAGE];
+  side_t side_r[FEED_STAGE+1:ANSWER_STAGE];
+  side_t side;
+  side_t answer;
+  cq_state_t state_r;
+  logic answer_pop;
+
+  // Answer queue
+  logic [UNIT_W-1:0] answer_head;
+  logic answer_full;
+  logic answer_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The fill level is only checked through the full flag
+  logic [$clog2(ANSWER_DEPTH+1)-1:0] answer_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Shortfall split
+  logic [UNIT_W-1:0] placed;
+  logic [UNIT_W-1:0] shortfall;
+  logic [UNIT_W-1:0] returned;
+  logic [UNIT_W-1:0] returned_be;
+  logic [UNIT_W-1:0] returned_na;
+  logic [SUM_W-1:0] carry_sum;
+  logic [CYCLE_UNITS_W:0] cycle_sum;
+  logic [RECORDS_W-1:0] placed_records;
+  logic [COUNT_W-1:0] expected_r;
+  logic [FIGURE_W-1:0] dropped_r;
+  logic [SUM_W-1:0] dropped;
+
+  // Return units to a deficit with saturation
+  function automatic logic signed [DEFICIT_W-1:0] deficit_return(
+      input logic signed [DEFICIT_W-1:0] deficit, input logic [UNIT_W-1:0] units);
+    logic signed [SPEND_W-1:0] sum;
+    sum = SPEND_W'(deficit) + $signed(SPEND_W'({units, DEFICIT_FRAC'(0)}));
+    return (sum > DEFICIT_MAX) ? DEFICIT_MAX[DEFICIT_W-1:0] : sum[DEFICIT_W-1:0];
+  endfunction
+
+  // Advance the pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= WRITE_STAGE; stage++) begin
+        valid_r[stage] <= 1'b0;
+      end
+    end else if (!i_freeze) begin
+      valid_r[1] <= i_issue;
+      for (int stage = 2; stage <= WRITE_STAGE; stage++) begin
+        valid_r[stage] <= valid_r[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      index_r[1] <= i_issue_index;
+      for (int stage = 2; stage <= WRITE_STAGE; stage++) begin
+        index_r[stage] <= index_r[stage-1];
+      end
+      side_r[FEED_STAGE+1] <= side;
+      for (int stage = FEED_STAGE + 2; stage <= ANSWER_STAGE; stage++) begin
+        side_r[stage] <= side_r[stage-1];
+      end
+      state_r <= next_state(answer, placed, returned_na, returned_be, carry_sum, cycle_sum);
+    end
+  end
+
+  // Feed a T-CONT that holds records to the packer
+  assign o_consume = valid_r[FEED_STAGE] & ~i_freeze;
+  assign o_feed = o_consume & (i_scratch.records != '0);
+  assign o_feed_onu = OIDX_W'(i_scratch.onu);
+  assign o_feed_units = i_scratch.grant;
+  assign o_feed_records = i_scratch.records;
+  assign o_feed_alloc_id = i_scratch.alloc_id;
+  assign o_feed_dbru = i_scratch.dbru;
+
+  always_comb begin
+    side.active = i_scratch.active;
+    side.placed = i_scratch.records != '0;
+    side.unserved = i_scratch.hungry & (i_scratch.records == '0);
+    side.need = i_scratch.need;
+    side.grant = i_scratch.grant;
+    side.surplus = SUM_W'(i_scratch.given_na) + SUM_W'(i_scratch.given_be);
+    side.given_be = i_scratch.given_be;
+    side.deficit_na = i_scratch.deficit_na;
+    side.deficit_be = i_scratch.deficit_be;
+    side.state = i_state;
+  end
+
+  cq_fifo #(
+      .WIDTH(UNIT_W),
+      .DEPTH(ANSWER_DEPTH)
+  ) u_answer_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_answer_valid),
+      .i_data (i_answer_units),
+      .o_full (answer_full),
+      .i_pop  (answer_pop),
+      .o_data (answer_head),
+      .o_empty(answer_empty),
+      .o_count(answer_count)
+  );
+
+  // Split the shortfall into surplus returns and carry
+  assign answer = side_r[ANSWER_STAGE];
+  assign answer_pop = valid_r[ANSWER_STAGE] & ~i_freeze & answer.placed;
+  assign placed = answer.placed ? answer_head : '0;
+  assign shortfall = answer.grant - placed;
+  assign returned = (SUM_W'(shortfall) < answer.surplus) ? shortfall : UNIT_W'(answer.surplus);
+  assign returned_be = (returned < answer.given_be) ? returned : answer.given_be;
+  assign returned_na = returned - returned_be;
+  assign carry_sum = SUM_W'(answer.state.carry) + SUM_W'(shortfall - returned);
+  assign cycle_sum = (CYCLE_UNITS_W + 1)'(answer.state.cycle_granted) + (CYCLE_UNITS_W + 1)'(placed);
+  assign dropped = (carry_sum > FRAME) ? carry_sum - FRAME : '0;
+
+  // New state of one T-CONT, from the figures the answer stage does not use
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cq_state_t next_state(input side_t entry, input logic [UNIT_W-1:0] units,
+                                             input logic [UNIT_W-1:0] back_na,
+                                             input logic [UNIT_W-1:0] back_be,
+                                             input logic [SUM_W-1:0] carry,
+                                             input logic [CYCLE_UNITS_W:0] cycle);
+    cq_state_t next;
+    next = entry.state;
+    if (entry.active) begin
+      next.deficit_na = deficit_return(entry.deficit_na, back_na);
+      next.deficit_be = deficit_return(entry.deficit_be, back_be);
+      next.unserved = entry.unserved ? entry.need : '0;
+    end
+    if (entry.placed) begin
+      next.carry = (carry > FRAME) ? FRAME[UNIT_W-1:0] : carry[UNIT_W-1:0];
+      next.last_grant = units;
+    end
+    next.cycle_granted = (cycle > CYCLE_MAX) ? CYCLE_MAX[CYCLE_UNITS_W-1:0]
+        : cycle[CYCLE_UNITS_W-1:0];
+    next.remaining = (entry.state.remaining > OCCUPANCY_W'(units))
+        ? entry.state.remaining - OCCUPANCY_W'(units) : '0;
+    return next;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Count the records of the placed grant
+  always_comb begin
+    if ({1'b0, answer_head} > TWO_SPLITS) begin
+      placed_records = 2'd3;
+    end else if (answer_head > SPLIT) begin
+      placed_records = 2'd2;
+    end else if (answer_head != '0) begin
+      placed_records = 2'd1;
+    end else begin
+      placed_records = 2'd0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expected_r <= '0;
+      dropped_r  <= '0;
+    end else if (i_comp_start) begin
+      expected_r <= '0;
+      dropped_r  <= '0;
+    end else if (answer_pop) begin
+      expected_r <= expected_r + COUNT_W'(placed_records);
+      dropped_r  <= dropped_r + FIGURE_W'(dropped);
+    end
+  end
+
+  // Write every T-CONT back
+  assign o_wb = valid_r[WRITE_STAGE] & ~i_freeze;
+  assign o_wb_index = index_r[WRITE_STAGE];
+  assign o_state = state_r;
+  assign o_records_expected = expected_r;
+  assign o_dropped = dropped_r;
+
+`ifndef SYNTHESIS
+  // Answers never overflow their queue and wait for their stage
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_answer_valid |-> !answer_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_pop |-> !answer_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_comp_start |-> answer_empty);
+
+  // No T-CONT gets more than its grant
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      answer_pop |-> answer_head <= answer.grant);
+
+  // The surplus returned never exceeds what the rounds gave
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      answer_pop |-> SUM_W'(returned) <= answer.surplus);
+`endif
+
+endmodule
