@@ -35,20 +35,20 @@ module cq_dba_top
     input logic [NUM_PORTS-1:0] i_frame_sync,
 
     // Deframer descriptors
-    input logic [NUM_PORTS-1:0]           i_desc_valid,
+    input logic [NUM_PORTS-1:0]             i_desc_valid,
     input logic [NUM_PORTS-1:0][  ID_W-1:0] i_desc_alloc_id,
     input logic [NUM_PORTS-1:0][UNIT_W-1:0] i_desc_length,
-    input logic [NUM_PORTS-1:0]           i_desc_idle,
-    input logic [NUM_PORTS-1:0]           i_desc_header_error,
-    input logic [NUM_PORTS-1:0]           i_desc_burst_start,
-    input logic [NUM_PORTS-1:0]           i_desc_burst_end,
-    input logic [NUM_PORTS-1:0]           i_desc_lost,
+    input logic [NUM_PORTS-1:0]             i_desc_idle,
+    input logic [NUM_PORTS-1:0]             i_desc_header_error,
+    input logic [NUM_PORTS-1:0]             i_desc_burst_start,
+    input logic [NUM_PORTS-1:0]             i_desc_burst_end,
+    input logic [NUM_PORTS-1:0]             i_desc_lost,
 
     // DBRu reports
-    input logic [NUM_PORTS-1:0]         i_dbru_valid,
+    input logic [NUM_PORTS-1:0]           i_dbru_valid,
     input logic [NUM_PORTS-1:0][ID_W-1:0] i_dbru_alloc_id,
-    input logic [NUM_PORTS-1:0][  23:0] i_dbru_occupancy,
-    input logic [NUM_PORTS-1:0]         i_dbru_crc_error,
+    input logic [NUM_PORTS-1:0][    23:0] i_dbru_occupancy,
+    input logic [NUM_PORTS-1:0]           i_dbru_crc_error,
 
     // Allocation lists
     output logic [NUM_PORTS-1:0]             o_list_valid,
@@ -391,31 +391,31 @@ module cq_dba_top
     cq_burst_acct #(
         .ID_W(ID_W)
     ) u_burst_acct (
-        .i_clk               (i_clk),
-        .i_rst_n             (i_rst_n),
-        .i_init_done         (init_done),
-        .i_desc_valid        (i_desc_valid[p]),
-        .i_desc_alloc_id     (i_desc_alloc_id[p]),
-        .i_desc_length       (i_desc_length[p]),
-        .i_desc_idle         (i_desc_idle[p]),
-        .i_desc_header_error (i_desc_header_error[p]),
-        .i_desc_burst_start  (i_desc_burst_start[p]),
-        .i_desc_burst_end    (i_desc_burst_end[p]),
-        .i_desc_lost         (i_desc_lost[p]),
-        .o_lookup_valid      (lookup_valid[p]),
-        .o_lookup_alloc_id   (lookup_alloc_id[p]),
-        .i_lookup_valid      (lookup_result_valid[p]),
-        .i_lookup_found      (lookup_found[p]),
-        .i_lookup_index      (lookup_index[p]),
-        .o_update_valid      (update_valid[p]),
-        .o_update            (update[p]),
-        .i_update_ready      (update_ready[p]),
-        .o_fifo_overflow     (acct_overflow[p]),
-        .o_unmapped          (acct_unmapped[p]),
-        .o_header_error      (acct_header_error[p]),
-        .o_lost_burst        (acct_lost[p]),
-        .o_overflow_sticky   (overflow_sticky[p]),
-        .i_overflow_clear    (overflow_clear[p])
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_init_done        (init_done),
+        .i_desc_valid       (i_desc_valid[p]),
+        .i_desc_alloc_id    (i_desc_alloc_id[p]),
+        .i_desc_length      (i_desc_length[p]),
+        .i_desc_idle        (i_desc_idle[p]),
+        .i_desc_header_error(i_desc_header_error[p]),
+        .i_desc_burst_start (i_desc_burst_start[p]),
+        .i_desc_burst_end   (i_desc_burst_end[p]),
+        .i_desc_lost        (i_desc_lost[p]),
+        .o_lookup_valid     (lookup_valid[p]),
+        .o_lookup_alloc_id  (lookup_alloc_id[p]),
+        .i_lookup_valid     (lookup_result_valid[p]),
+        .i_lookup_found     (lookup_found[p]),
+        .i_lookup_index     (lookup_index[p]),
+        .o_update_valid     (update_valid[p]),
+        .o_update           (update[p]),
+        .i_update_ready     (update_ready[p]),
+        .o_fifo_overflow    (acct_overflow[p]),
+        .o_unmapped         (acct_unmapped[p]),
+        .o_header_error     (acct_header_error[p]),
+        .o_lost_burst       (acct_lost[p]),
+        .o_overflow_sticky  (overflow_sticky[p]),
+        .i_overflow_clear   (overflow_clear[p])
     );
 
     assign obs_select = obs_port_r[E] == PIE_W'(P_IN_E);
@@ -423,22 +423,22 @@ module cq_dba_top
     cq_obs_store #(
         .TCONTS_PER_PORT(TCONTS_PER_PORT)
     ) u_obs_store (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .o_init_done     (obs_init_done[p]),
-        .i_update_valid  (update_valid[p]),
-        .i_update        (update[p]),
-        .o_update_ready  (update_ready[p]),
-        .i_sync          (obs_sync[p]),
-        .i_opens_cycle   (obs_opens_cycle[p]),
-        .i_eng_rd_en     (obs_rd_en_r[E] && obs_select),
-        .i_eng_rd_index  (obs_rd_index_r[E]),
-        .o_eng_rd_data   (port_obs_data[p]),
-        .i_eng_clr_en    (obs_clr_en_r[E] && obs_select),
-        .i_eng_clr_index (obs_clr_index_r[E]),
-        .o_closed_count  (port_obs_count[p]),
-        .i_eng_read_done (obs_read_done_r[E] && obs_select),
-        .o_closed_unread (obs_closed_unread[p])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .o_init_done    (obs_init_done[p]),
+        .i_update_valid (update_valid[p]),
+        .i_update       (update[p]),
+        .o_update_ready (update_ready[p]),
+        .i_sync         (obs_sync[p]),
+        .i_opens_cycle  (obs_opens_cycle[p]),
+        .i_eng_rd_en    (obs_rd_en_r[E] && obs_select),
+        .i_eng_rd_index (obs_rd_index_r[E]),
+        .o_eng_rd_data  (port_obs_data[p]),
+        .i_eng_clr_en   (obs_clr_en_r[E] && obs_select),
+        .i_eng_clr_index(obs_clr_index_r[E]),
+        .o_closed_count (port_obs_count[p]),
+        .i_eng_read_done(obs_read_done_r[E] && obs_select),
+        .o_closed_unread(obs_closed_unread[p])
     );
 
     cq_list_buf u_list_buf (
@@ -565,7 +565,7 @@ module cq_dba_top
 
     // Select the closed count and read data of the engine's port
     always_comb begin
-      obs_count[e] = '0;
+      obs_count[e]   = '0;
       obs_rd_data[e] = '0;
       for (int i = 0; i < PPE; i++) begin
         if (obs_port[e] == PIE_W'(i)) obs_count[e] = port_obs_count[e*PPE+i];

@@ -27,15 +27,15 @@ module cq_est_pipe
     input logic        [ UNIT_W-1:0] i_grant_cap,
 
     // Issue and landed data
-    input  logic                         i_hold,
-    input  logic                         i_issue,
-    input  logic       [     LIDX_W-1:0] i_issue_index,
-    output logic                         o_consume,
-    output logic       [     LIDX_W-1:0] o_consume_index,
-    input  cq_sla_t                      i_sla,
-    input  cq_state_t                    i_state,
-    input  cq_obs_t                      i_obs,
-    input  logic       [FRAME_CNT_W-1:0] i_obs_count,
+    input  logic                        i_hold,
+    input  logic                        i_issue,
+    input  logic      [     LIDX_W-1:0] i_issue_index,
+    output logic                        o_consume,
+    output logic      [     LIDX_W-1:0] o_consume_index,
+    input  cq_sla_t                     i_sla,
+    input  cq_state_t                   i_state,
+    input  cq_obs_t                     i_obs,
+    input  logic      [FRAME_CNT_W-1:0] i_obs_count,
 
     // ONU charge lookup, answered one clock cycle after an enabled lookup
     output logic                o_charge_en,
@@ -43,10 +43,10 @@ module cq_est_pipe
     input  logic [CHARGE_W-1:0] i_charge,
 
     // Write-back
-    output logic                 o_wb,
-    output logic    [LIDX_W-1:0] o_wb_index,
-    output cq_state_t            o_state,
-    output cq_scratch_t          o_scratch,
+    output logic                     o_wb,
+    output logic        [LIDX_W-1:0] o_wb_index,
+    output cq_state_t                o_state,
+    output cq_scratch_t              o_scratch,
 
     // Takings, to the packer and the surplus allocator
     output logic                 o_take,
@@ -79,15 +79,15 @@ module cq_est_pipe
 
   // T-CONT figures carried past the PI lane
   typedef struct packed {
-    logic                        active;
-    logic                        reporting;
-    logic [OIDX_W-1:0]           onu;
-    logic [ALLOC_ID_W-1:0]       alloc_id;
-    logic [UNIT_W-1:0]           fixed_size;
-    logic [INTERVAL_W-1:0]       fixed_interval;
-    logic [UNIT_W-1:0]           nonassured;
-    logic [WEIGHT_W-1:0]         weight;
-    cq_state_t                   state;
+    logic                  active;
+    logic                  reporting;
+    logic [OIDX_W-1:0]     onu;
+    logic [ALLOC_ID_W-1:0] alloc_id;
+    logic [UNIT_W-1:0]     fixed_size;
+    logic [INTERVAL_W-1:0] fixed_interval;
+    logic [UNIT_W-1:0]     nonassured;
+    logic [WEIGHT_W-1:0]   weight;
+    cq_state_t             state;
   } side_t;
 
   // Pipeline

@@ -48,30 +48,30 @@ module cq_pass_ctrl
     output logic              o_est_done,
 
     // Surplus rounds
-    input  logic [    CAPACITY_W-1:0] i_overhead,
-    input  logic [    CAPACITY_W-1:0] i_granted_sum,
-    input  logic [       COUNT_W-1:0] i_records_taken,
-    input  logic [  WEIGHT_SUM_W-1:0] i_weight_na,
-    input  logic [  WEIGHT_SUM_W-1:0] i_weight_be,
-    output logic                      o_alloc_load,
-    output logic [        UNIT_W-1:0] o_capacity,
-    output logic [       COUNT_W-1:0] o_free_records,
-    input  logic [        UNIT_W-1:0] i_capacity_left,
-    output logic                      o_round_start,
-    output logic                      o_round_later,
-    output logic                      o_round_tier_be,
-    output logic [     QUANTUM_W-1:0] o_quantum,
-    output logic                      o_round_running,
-    input  logic [  WEIGHT_SUM_W-1:0] i_later_weight,
-    input  logic                      i_unmet_any,
-    input  logic [        LIDX_W-1:0] i_first_unmet,
+    input  logic [  CAPACITY_W-1:0] i_overhead,
+    input  logic [  CAPACITY_W-1:0] i_granted_sum,
+    input  logic [     COUNT_W-1:0] i_records_taken,
+    input  logic [WEIGHT_SUM_W-1:0] i_weight_na,
+    input  logic [WEIGHT_SUM_W-1:0] i_weight_be,
+    output logic                    o_alloc_load,
+    output logic [      UNIT_W-1:0] o_capacity,
+    output logic [     COUNT_W-1:0] o_free_records,
+    input  logic [      UNIT_W-1:0] i_capacity_left,
+    output logic                    o_round_start,
+    output logic                    o_round_later,
+    output logic                    o_round_tier_be,
+    output logic [   QUANTUM_W-1:0] o_quantum,
+    output logic                    o_round_running,
+    input  logic [WEIGHT_SUM_W-1:0] i_later_weight,
+    input  logic                    i_unmet_any,
+    input  logic [      LIDX_W-1:0] i_first_unmet,
 
-    output logic              o_layout_start,
-    input  logic              i_layout_done,
-    input  logic              i_place_feed,
-    input  logic [       1:0] i_place_records,
-    input  logic              i_records_complete,
-    output logic              o_finish,
+    output logic       o_layout_start,
+    input  logic       i_layout_done,
+    input  logic       i_place_feed,
+    input  logic [1:0] i_place_records,
+    input  logic       i_records_complete,
+    output logic       o_finish,
 
     // Software slot
     input  logic              i_slot_req,
@@ -157,6 +157,7 @@ module cq_pass_ctrl
   logic [LIDX_W-1:0] round_visit;
   logic [LIDX_W-1:0] next_visit;
   logic pass_running;
+  logic pass_near;
 
   // Setup figures
   logic [UNIT_W-1:0] gap_pair_r[2];
@@ -323,8 +324,8 @@ module cq_pass_ctrl
     endcase
   end
 
-  assign round_runs = (i_capacity_left != '0) & (round_weight != '0);
-  assign round_last = round_r == ROUND_LAST_INDEX;
+  assign round_runs   = (i_capacity_left != '0) & (round_weight != '0);
+  assign round_last   = round_r == ROUND_LAST_INDEX;
   assign divide_start = (state_r == ST_PICK) & round_runs;
 
   always_ff @(posedge i_clk) begin
@@ -366,7 +367,7 @@ module cq_pass_ctrl
 
   // Visit a round from its tier's pointer
   assign round_visit = round_r[1] ? be_start_r[pie_r] : na_start_r[pie_r];
-  assign next_visit  = (state_r == ST_DIVIDE) ? round_visit : visit_start_r;
+  assign next_visit = (state_r == ST_DIVIDE) ? round_visit : visit_start_r;
 
   // Count the cycles of a pass, rounds never freeze
   assign pass_running = (state_r == ST_EST) | (state_r == ST_PLACE);
@@ -375,13 +376,13 @@ module cq_pass_ctrl
 
   always_comb begin
     write_depth = PLACE_DEPTH;
-    last_tick = PLACE_LAST;
+    last_tick   = PLACE_LAST;
     if (state_r == ST_EST) begin
       write_depth = EST_DEPTH;
-      last_tick = EST_LAST;
+      last_tick   = EST_LAST;
     end else if (state_r == ST_ROUND) begin
       write_depth = ROUND_DEPTH;
-      last_tick = ROUND_LAST;
+      last_tick   = ROUND_LAST;
     end
   end
 
@@ -444,10 +445,13 @@ module cq_pass_ctrl
   assign slot_offset = slot_local - oldest_r;
   assign slot_hit = pass_running & (slot_pie == pie_r) & ({1'b0, slot_offset} <= inflight_r);
 
-  // Grant one slot in sixteen cycles during a pass
+  // Grant one slot in sixteen cycles during a pass. The spacing also holds in the clock cycle
+  // before a pass starts, because a slot granted there lands inside the pass.
+  assign pass_near = pass_running | (state_r == ST_PREP) | (state_r == ST_LAYOUT);
+
   assign slot_busy = slot_go_r | (|slot_stage_r);
   assign slot_ready = i_slot_req & i_init_done & ~slot_busy & ~slot_hit
-      & (~pass_running | (guard_r == '0));
+      & (~pass_near | (guard_r == '0));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -514,12 +518,10 @@ module cq_pass_ctrl
       slot_go_r && pass_running |-> ##1 (!slot_go_r || !pass_running) [* 15]);
 
   // Rounds run only with capacity and weight, the frame's records never run out
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_round_start |-> i_capacity_left != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_round_start |-> i_capacity_left != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_LOAD |-> i_records_taken <= RECORDS_ALL);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ST_DIVIDE |-> !divide_start);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_DIVIDE |-> !divide_start);
 
   // Placement spacing respected
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_place_feed |-> !o_freeze);

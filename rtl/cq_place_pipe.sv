@@ -30,19 +30,19 @@ module cq_place_pipe
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Packer feed and answer
-    output logic                        o_feed,
-    output logic       [    OIDX_W-1:0] o_feed_onu,
-    output logic       [    UNIT_W-1:0] o_feed_units,
-    output logic       [ RECORDS_W-1:0] o_feed_records,
-    output logic       [ALLOC_ID_W-1:0] o_feed_alloc_id,
-    output logic                        o_feed_dbru,
-    input  logic                        i_answer_valid,
-    input  logic       [    UNIT_W-1:0] i_answer_units,
+    output logic                  o_feed,
+    output logic [    OIDX_W-1:0] o_feed_onu,
+    output logic [    UNIT_W-1:0] o_feed_units,
+    output logic [ RECORDS_W-1:0] o_feed_records,
+    output logic [ALLOC_ID_W-1:0] o_feed_alloc_id,
+    output logic                  o_feed_dbru,
+    input  logic                  i_answer_valid,
+    input  logic [    UNIT_W-1:0] i_answer_units,
 
     // Write-back
-    output logic                 o_wb,
-    output logic    [LIDX_W-1:0] o_wb_index,
-    output cq_state_t            o_state,
+    output logic                   o_wb,
+    output logic      [LIDX_W-1:0] o_wb_index,
+    output cq_state_t              o_state,
 
     // Figures of the pass
     output logic [ COUNT_W-1:0] o_records_expected,
@@ -105,9 +105,9 @@ module cq_place_pipe
 
   // Return units to a deficit with saturation
   function automatic logic signed [DEFICIT_W-1:0] deficit_return(
-      input logic signed [DEFICIT_W-1:0] deficit, input logic [UNIT_W-1:0] units);
+      input logic signed [DEFICIT_W-1:0] deficit, input logic [UNIT_W-1:0] amount);
     logic signed [SPEND_W-1:0] sum;
-    sum = SPEND_W'(deficit) + $signed(SPEND_W'({units, DEFICIT_FRAC'(0)}));
+    sum = SPEND_W'(deficit) + $signed(SPEND_W'({amount, DEFICIT_FRAC'(0)}));
     return (sum > DEFICIT_MAX) ? DEFICIT_MAX[DEFICIT_W-1:0] : sum[DEFICIT_W-1:0];
   endfunction
 
@@ -190,26 +190,25 @@ module cq_place_pipe
 
   // New state of one T-CONT, from the figures the answer stage does not use
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic cq_state_t next_state(input side_t entry, input logic [UNIT_W-1:0] units,
-                                             input logic [UNIT_W-1:0] back_na,
-                                             input logic [UNIT_W-1:0] back_be,
-                                             input logic [SUM_W-1:0] carry,
-                                             input logic [CYCLE_UNITS_W:0] cycle);
+  function automatic cq_state_t next_state(
+      input side_t entry, input logic [UNIT_W-1:0] placed_units, input logic [UNIT_W-1:0] back_na,
+      input logic [UNIT_W-1:0] back_be, input logic [SUM_W-1:0] carry,
+      input logic [CYCLE_UNITS_W:0] cycle);
     cq_state_t next;
     next = entry.state;
     if (entry.active) begin
       next.deficit_na = deficit_return(entry.deficit_na, back_na);
       next.deficit_be = deficit_return(entry.deficit_be, back_be);
-      next.unserved = entry.unserved ? entry.need : '0;
+      next.unserved   = entry.unserved ? entry.need : '0;
     end
     if (entry.placed) begin
       next.carry = (carry > FRAME) ? FRAME[UNIT_W-1:0] : carry[UNIT_W-1:0];
-      next.last_grant = units;
+      next.last_grant = placed_units;
     end
     next.cycle_granted = (cycle > CYCLE_MAX) ? CYCLE_MAX[CYCLE_UNITS_W-1:0]
         : cycle[CYCLE_UNITS_W-1:0];
-    next.remaining = (entry.state.remaining > OCCUPANCY_W'(units))
-        ? entry.state.remaining - OCCUPANCY_W'(units) : '0;
+    next.remaining = (entry.state.remaining > OCCUPANCY_W'(placed_units))
+        ? entry.state.remaining - OCCUPANCY_W'(placed_units) : '0;
     return next;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -251,8 +250,7 @@ module cq_place_pipe
   // Answers never overflow their queue and wait for their stage
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_answer_valid |-> !answer_full);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_pop |-> !answer_empty);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_comp_start |-> answer_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_comp_start |-> answer_empty);
 
   // No T-CONT gets more than its grant
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -26,9 +26,14 @@ SLOT_HOLD_LIMIT = 24
 SLA_FIELDS = (("weight", 8), ("maximum", 16), ("nonassured", 16), ("assured", 16),
               ("fixed_size", 16), ("fixed_interval", 3), ("reporting", 1), ("onu", 8),
               ("alloc_id", 14), ("active", 1))
-STATE_FIELDS = (("last_grant", 16), ("dbru_age", 4), ("dbru_seq", 4), ("deficit_be", 20),
-                ("deficit_na", 20), ("carry", 16), ("countdown", 3), ("demand", 16),
-                ("integral", 24), ("valid", 1))
+STATE_FIELDS = (("last_grant", 16), ("dbru_age", 4), ("dbru_seq", 4), ("deficit_be", 24),
+                ("deficit_na", 24), ("carry", 16), ("countdown", 3), ("demand", 16),
+                ("integral", 24), ("valid", 1), ("unserved", 16), ("poll_countdown", 8),
+                ("remaining", 24), ("cycle_granted", 20))
+DEFICIT_W = 24
+DEFICIT_MAX = (1 << (DEFICIT_W - 1)) - 1
+DEFICIT_MIN = -(1 << (DEFICIT_W - 1))
+CYCLE_MAX = (1 << 20) - 1
 RECORD_FIELDS = (("alloc_id", 14), ("start", 16), ("size", 16), ("dbru", 1), ("ploam", 1),
                  ("profile", 2))
 CFG_FIELDS = (("surplus_reserve", 10), ("gap0", 16), ("gap1", 16), ("gap2", 16), ("gap3", 16),
@@ -69,6 +74,18 @@ def new_state():
     return {name: 0 for name, _ in STATE_FIELDS}
 
 
+def sat(value):
+    return clamp(value, DEFICIT_MIN, DEFICIT_MAX)
+
+
+def encoded(state):
+    """State entry as read back, signed deficits in two's complement."""
+    word = dict(state)
+    for name in ("deficit_na", "deficit_be"):
+        word[name] &= (1 << DEFICIT_W) - 1
+    return word
+
+
 class EngineModel:
     """Estimate, layout and placement of one port, written from the interface specification."""
 
@@ -85,6 +102,12 @@ class EngineModel:
         self.partial = 0
         self.starved = 0
         self.fewer = 0
+        self.tier_start = {"na": 0, "be": 0}
+        self.rounds = 0
+        self.takings = 0
+        self.later_given = 0
+        self.returned = 0
+        self.unserved = 0
 
     def pi_update(self, st, low, high, obs, frames, cfg):
         served = min(((obs["data"] + obs["idle"]) * recip(frames)) >> 16, UNIT_MAX)
@@ -111,10 +134,16 @@ class EngineModel:
         gaps = [cfg[f"gap{i}"] for i in range(4)]
         grant_cap = max(self.frame - max(gaps) - self.ploamu, 0)
         budget = max(RECORDS_PER_FRAME - cfg["surplus_reserve"], 0)
+        poll_size, poll_interval = cfg["poll_size"], cfg["poll_interval"]
         visit_start = self.start
         order = [(self.start + k) % self.tconts for k in range(self.tconts)]
-        took = {}
+        scratch = {}
         first_refused = None
+        dropped = 0
+
+        def charge(onu):
+            profile, ploam = onu_cfg[onu]
+            return gaps[profile] + (self.ploamu if ploam else 0)
 
         # Estimate pass
         for index in order:
@@ -132,6 +161,7 @@ class EngineModel:
                 st.update(integral=low << 8, demand=low, valid=1)
             if req["opens_cycle"]:
                 self.pi_update(st, low, high, obs[index], frames, cfg)
+                st["cycle_granted"] = 0
             if entry["fixed_size"] == 0:
                 fixed, st["countdown"] = 0, 0
             elif st["countdown"] == 0:
@@ -139,22 +169,117 @@ class EngineModel:
             else:
                 fixed = 0
                 st["countdown"] -= 1
+            poll_due = False
+            if poll_size > 0 and poll_interval > 0 and st["demand"] < poll_size:
+                if st["poll_countdown"] == 0:
+                    poll_due, st["poll_countdown"] = True, poll_interval - 1
+                else:
+                    st["poll_countdown"] -= 1
+            else:
+                st["poll_countdown"] = 0
             total = fixed + min(assured, st["demand"]) + st["carry"]
+            if poll_due:
+                total = max(total, poll_size)
             grant = min(total, grant_cap)
             records = -(-grant // self.split)
             if grant > 0 and records <= budget:
                 budget -= records
-                took[index] = (grant, records)
+                taken = (grant, records)
+                dropped += max(total - grant - self.frame, 0)
                 st["carry"] = min(total - grant, self.frame)
                 st["last_grant"] = grant
             else:
                 if grant > 0 and first_refused is None:
                     first_refused = index
+                taken = (0, 0)
+                dropped += max(total - self.frame, 0)
                 st["carry"] = min(total, self.frame)
                 st["last_grant"] = 0
+            need = min(max(st["demand"] - low, 0) + st["unserved"], UNIT_MAX)
+            residual_na = min(entry["nonassured"], need)
+            residual = {"na": residual_na, "be": need - residual_na}
+            hungry = {tier: residual[tier] > 0 and entry["weight"] > 0 for tier in residual}
+            scratch[index] = {
+                "onu": entry["onu"] % self.onus, "weight": entry["weight"], "need": need,
+                "grant": taken[0], "records": taken[1], "residual": residual,
+                "hungry": hungry,
+                "deficit": {tier: st[f"deficit_{tier}"] if hungry[tier] else 0
+                            for tier in residual},
+                "given": {"na": 0, "be": 0}}
         if first_refused is not None:
             self.start = first_refused
         self.estimated = [dict(st) for st in self.state]
+
+        # Capacity and records left for surplus
+        holds = {s["onu"] for s in scratch.values() if s["records"]}
+        overhead = sum(charge(onu) for onu in holds)
+        capacity = max(self.frame - req["spill"] - (req["quiet_end"] - req["quiet_start"])
+                       - overhead - sum(s["grant"] for s in scratch.values()), 0)
+        free = RECORDS_PER_FRAME - sum(s["records"] for s in scratch.values())
+
+        # Surplus rounds, first and later round of each tier
+        top = 3 * self.split
+        for tier in ("na", "be"):
+            weight = sum(s["weight"] for s in scratch.values() if s["hungry"][tier])
+            later_weight = 0
+            if capacity > 0 and weight > 0:
+                self.rounds += 1
+                quantum = capacity * 256 // weight
+                first_unmet = None
+                for k in range(self.tconts):
+                    index = (self.tier_start[tier] + k) % self.tconts
+                    s = scratch.get(index)
+                    if s is None or s["weight"] == 0 or s["residual"][tier] == 0:
+                        continue
+                    credit = s["deficit"][tier] + quantum * s["weight"]
+                    want = min(max(credit, 0) >> 8, s["residual"][tier], top - s["grant"])
+                    extra = -(-(s["grant"] + want) // self.split) - s["records"]
+                    due = 0 if s["onu"] in holds else charge(s["onu"])
+                    if want == 0:
+                        given = 0
+                    elif extra <= free and capacity > due:
+                        given = min(want, capacity - due)
+                        capacity -= due + given
+                        free -= extra
+                        holds.add(s["onu"])
+                        self.takings += 1
+                    elif s["records"] > 0:
+                        given = min(want, s["records"] * self.split - s["grant"], capacity)
+                        capacity -= given
+                    else:
+                        given = 0
+                    s["grant"] += given
+                    s["records"] = -(-s["grant"] // self.split)
+                    s["residual"][tier] -= given
+                    s["given"][tier] += given
+                    s["deficit"][tier] = 0 if s["residual"][tier] == 0 else sat(credit - given * 256)
+                    if given < want and first_unmet is None:
+                        first_unmet = index
+                    if s["records"] > 0 and s["residual"][tier] > 0 \
+                            and s["grant"] < s["records"] * self.split:
+                        later_weight += s["weight"]
+                if first_unmet is not None:
+                    self.tier_start[tier] = first_unmet
+            if capacity > 0 and later_weight > 0:
+                self.rounds += 1
+                quantum = capacity * 256 // later_weight
+                for k in range(self.tconts):
+                    index = (self.tier_start[tier] + k) % self.tconts
+                    s = scratch.get(index)
+                    if s is None or s["weight"] == 0 or s["records"] == 0 \
+                            or s["residual"][tier] == 0 \
+                            or s["grant"] >= s["records"] * self.split:
+                        continue
+                    given = min((quantum * s["weight"]) >> 8, s["residual"][tier],
+                                s["records"] * self.split - s["grant"], capacity)
+                    capacity -= given
+                    s["grant"] += given
+                    s["residual"][tier] -= given
+                    s["given"][tier] += given
+                    s["deficit"][tier] = 0 if s["residual"][tier] == 0 \
+                        else sat(s["deficit"][tier] - given * 256)
+                    self.later_given += given > 0
+        took = {index: (s["grant"], s["records"]) for index, s in scratch.items() if s["records"]}
 
         # Burst layout
         bursts = {}
@@ -191,41 +316,58 @@ class EngineModel:
         # Placement pass, each T-CONT gets what fits before its burst end
         records = {}
         for index in order:
-            if index not in took:
+            if index not in scratch:
                 continue
-            grant, needed = took[index]
-            onu = sla[index]["onu"] % self.onus
-            profile, ploam = onu_cfg[onu]
-            burst = placed.get(onu)
-            part = 0
-            if burst is not None:
-                head = self.ploamu if burst["first"] and ploam else 0
-                part = max(0, min(grant, burst["end"] - burst["cursor"] - head))
+            s = scratch[index]
             st = self.state[index]
-            st["carry"] = min(st["carry"] + grant - part, self.frame)
-            st["last_grant"] = part
-            self.partial += 0 < part < grant
-            self.starved += burst is not None and part == 0
-            count = -(-part // self.split)
-            self.fewer += 0 < count < needed
-            for k in range(count):
-                size = self.split if k < count - 1 else part - self.split * (count - 1)
-                first_of_burst = burst["first"] and ploam
-                if first_of_burst:
-                    size += self.ploamu
-                records[burst["slot"]] = {
-                    "alloc_id": sla[index]["alloc_id"], "start": burst["cursor"], "size": size,
-                    "dbru": int(k == 0 and sla[index]["reporting"]),
-                    "ploam": int(bool(first_of_burst)), "profile": profile}
-                burst["first"] = False
-                burst["cursor"] += size
-                burst["slot"] += 1
+            part = 0
+            if index in took:
+                grant, needed = took[index]
+                onu = sla[index]["onu"] % self.onus
+                profile, ploam = onu_cfg[onu]
+                burst = placed.get(onu)
+                if burst is not None:
+                    head = self.ploamu if burst["first"] and ploam else 0
+                    part = max(0, min(grant, burst["end"] - burst["cursor"] - head))
+                short = grant - part
+                back = min(short, s["given"]["na"] + s["given"]["be"])
+                back_be = min(back, s["given"]["be"])
+                s["deficit"]["be"] = sat(s["deficit"]["be"] + back_be * 256)
+                s["deficit"]["na"] = sat(s["deficit"]["na"] + (back - back_be) * 256)
+                self.returned += back > 0
+                dropped += max(st["carry"] + short - back - self.frame, 0)
+                st["carry"] = min(st["carry"] + short - back, self.frame)
+                st["last_grant"] = part
+                self.partial += 0 < part < grant
+                self.starved += burst is not None and part == 0
+                count = -(-part // self.split)
+                self.fewer += 0 < count < needed
+                for k in range(count):
+                    size = self.split if k < count - 1 else part - self.split * (count - 1)
+                    first_of_burst = burst["first"] and ploam
+                    if first_of_burst:
+                        size += self.ploamu
+                    records[burst["slot"]] = {
+                        "alloc_id": sla[index]["alloc_id"], "start": burst["cursor"],
+                        "size": size, "dbru": int(k == 0 and sla[index]["reporting"]),
+                        "ploam": int(bool(first_of_burst)), "profile": profile}
+                    burst["first"] = False
+                    burst["cursor"] += size
+                    burst["slot"] += 1
+            st["deficit_na"] = s["deficit"]["na"]
+            st["deficit_be"] = s["deficit"]["be"]
+            hungry = s["hungry"]["na"] or s["hungry"]["be"]
+            st["unserved"] = s["need"] if hungry and s["records"] == 0 else 0
+            self.unserved += st["unserved"] > 0
+            st["cycle_granted"] = min(st["cycle_granted"] + part, CYCLE_MAX)
+            st["remaining"] = max(st["remaining"] - part, 0)
         self.onu_start = (self.onu_start + 1) % self.onus
         capacity = (self.frame - req["spill"] - (req["quiet_end"] - req["quiet_start"])
                     - gap_total) & 0xFFFFFFFF
         granted = sum(r["size"] for r in records.values())
         return {"records": records, "count": len(records), "granted": granted,
-                "capacity": capacity, "deferred": deferred, "visit_start": visit_start}
+                "capacity": capacity, "deferred": deferred, "visit_start": visit_start,
+                "dropped": dropped}
 
 
 class Bench:
@@ -357,7 +499,8 @@ class Bench:
                     done=self.cycle, count=int(dut.o_list_count.value),
                     granted=int(dut.o_list_granted.value),
                     capacity=int(dut.o_list_capacity.value),
-                    deferred=int(dut.o_list_deferred.value))
+                    deferred=int(dut.o_list_deferred.value),
+                    dropped=int(dut.o_list_dropped.value))
                 self.lists.append(self.current)
 
     async def write_onu(self, onu, profile, ploam):
@@ -407,8 +550,8 @@ class Bench:
         await FallingEdge(dut.i_clk)
         result = self.lists[-1]
         expected = self.model.compute(req, active, obs, self.obs_count, self.onu_cfg)
-        self.history.append(self.model.estimated)
-        self.history.append([dict(st) for st in self.model.state])
+        self.history.append([encoded(st) for st in self.model.estimated])
+        self.history.append([encoded(st) for st in self.model.state])
         if not result.get("slots"):
             first_read = next(index for cycle, _, index in self.sla_reads
                               if cycle > result["start"])
@@ -433,7 +576,7 @@ class Bench:
     def check_list(self, req, result, expected):
         frame = req["frame"]
         assert result["frame"] == frame and result["port"] == self.port
-        for name in ("count", "granted", "capacity", "deferred"):
+        for name in ("count", "granted", "capacity", "deferred", "dropped"):
             assert result[name] == expected[name], \
                 f"frame {frame}: {name} {result[name]} != expected {expected[name]}"
         assert sorted(result["records"]) == sorted(expected["records"]), \
@@ -476,7 +619,7 @@ class Bench:
         for index in range(self.tconts):
             rdata, _ = await self.slot(SLOT_STATE_READ, index)
             got = unpack(STATE_FIELDS, rdata)
-            want = self.model.state[index]
+            want = encoded(self.model.state[index])
             assert got == want, f"state {index}: {got} != expected {want}"
         self.dut._log.info("state of %d T-CONTs matches", self.tconts)
 
@@ -507,6 +650,14 @@ async def setup(dut, seed):
     for onu in range(bench.onus):
         await bench.write_onu(onu, rng.randrange(4), int(onu % 3 == 0))
     return bench, rng
+
+
+def report_surplus(bench):
+    model = bench.model
+    bench.dut._log.info(
+        "surplus: %d rounds, %d takings, %d later gifts, %d returns, %d unserved",
+        model.rounds, model.takings, model.later_given, model.returned, model.unserved)
+    assert model.rounds > 0 and model.takings > 0, "no surplus round gave records"
 
 
 @cocotb.test()
@@ -545,6 +696,51 @@ async def test_lists(dut):
         await bench.run(bench.request(frame, gaps=gaps, reserve=rng.randint(498, 508),
                                       opens_cycle=frame % 3 == 0))
     await bench.check_state()
+
+    # Polls of T-CONTs whose demand lies below the poll size
+    for frame in range(21, 25):
+        req = bench.request(frame, gaps=gaps, opens_cycle=frame % 2)
+        req["cfg"].update(poll_size=9000, poll_interval=2)
+        await bench.run(req)
+    await bench.check_state()
+    bench.dut._log.info("surplus: %d rounds", bench.model.rounds)
+
+
+@cocotb.test()
+async def test_surplus_rounds(dut):
+    """Demand above the guarantees shared out in both tiers, with debts, returns and unserved."""
+    bench, rng = await setup(dut, 41)
+    gaps = (30, 200, 60, 900)
+    for index in range(bench.tconts):
+        assured = rng.choice([0, rng.randint(50, 1500)])
+        bench.banks[0][index] = {
+            "weight": rng.choice([0, 1, rng.randint(1, 255), 255]),
+            "maximum": assured + rng.randint(2000, 30000),
+            "nonassured": rng.choice([0, rng.randint(100, 3000), 60000]),
+            "assured": assured, "fixed_size": rng.choice([0, 0, 0, rng.randint(1, 3000)]),
+            "fixed_interval": rng.randint(0, 3), "reporting": rng.randint(0, 1),
+            "onu": rng.randrange(bench.onus), "alloc_id": 2000 + index, "active": 1}
+    bench.banks[0][5]["active"] = 0
+    for frame in range(1, 25):
+        opens = int(frame % 4 != 3)
+        if opens:
+            for index in range(bench.tconts):
+                bench.obs[index] = {"data": rng.randint(1000, 60000),
+                                    "idle": rng.choice([0, 0, rng.randint(0, 500)]),
+                                    "invalid": 0}
+            bench.obs_count = rng.randint(1, 4)
+            dut.i_obs_count.value = bench.obs_count
+        quiet = rng.choice([(0, 0), (0, 0), (5000, 5000 + rng.randint(0, 30000))])
+        quiet = (quiet[0], min(quiet[1], bench.model.frame))
+        req = bench.request(frame, opens_cycle=opens, gaps=gaps, quiet=quiet,
+                            spill=rng.choice([0, rng.randint(0, 3000)]),
+                            reserve=rng.choice([32, 500, 509]), kp=0x2000, ki=0x1000)
+        if frame % 5 == 0:
+            req["cfg"].update(poll_size=rng.randint(100, 4000), poll_interval=rng.randint(1, 3))
+        await bench.run(req)
+        if frame % 8 == 0:
+            await bench.check_state()
+    report_surplus(bench)
 
 
 @cocotb.test()
