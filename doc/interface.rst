@@ -361,7 +361,8 @@ For each T-CONT in visiting order:
 2. If it is active and its state is not valid, the state is initialized:
    ``integral = lo << 8``, ``demand = lo``, every other field zero, valid
    set.
-3. If the request opens a DBA cycle, the PI update below runs.
+3. If the request opens a DBA cycle, the PI update below runs and the units
+   granted in the running DBA cycle are cleared.
 4. Fixed grant: if ``fixed_size = 0`` the countdown is set to 0 and the
    fixed grant is 0. Otherwise, if the countdown is 0, the fixed grant is
    ``fixed_size`` and the countdown is reloaded with ``fixed_interval``
@@ -536,6 +537,10 @@ Each T-CONT with ``Rt > 0``:
   The first record of a T-CONT whose SLA entry is status-reporting has its
   DBRu flag set. Every record carries the ONU's profile index. The cursor
   advances by each record's size.
+
+Every T-CONT adds ``p`` to its units granted in the running DBA cycle, which
+saturate at ``2^20 - 1``, and its remaining reported occupancy becomes
+``max(remaining - p, 0)``, where ``p`` is 0 for a T-CONT with ``Rt = 0``.
 
 For every active T-CONT the pass also writes the deficits it left the
 surplus rounds with (after the returns above) and ``unserved``, which is

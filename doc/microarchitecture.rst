@@ -36,6 +36,12 @@ between units; the behaviour seen outside is in the interface specification.
    * - ``cq_engine``
      - 2
      - pass control, T-CONT state and scratch RAMs
+   * - ``cq_est_pipe``, ``cq_round_pipe``, ``cq_place_pipe``
+     - per engine
+     - estimate pass, surplus rounds and placement pass pipelines of the engine
+   * - ``cq_pass_ctrl``
+     - per engine
+     - computation sequence, pass counters, pointers, quantum divider, slot arbiter
    * - ``cq_pi_lane``
      - per engine
      - per-T-CONT figures and PI update
@@ -107,7 +113,7 @@ The table access engine runs one command at a time and answers busy while
      - engine-local T-CONT index
    * - ``o_slot_wdata``
      - out
-     - 128 bits, SLA or state entry in the low bits
+     - SLA or state entry in the low bits
    * - ``i_slot_done``
      - in
      - pulse, the access is complete
@@ -288,11 +294,31 @@ Scheduling engine
 
 ``cq_engine`` pops a request when idle and runs its passes. It owns the T-CONT
 state RAM (``PPE x TCONTS_PER_PORT`` entries, even and odd) and the scratch
-RAM (``TCONTS_PER_PORT`` entries, even and odd), the per-port bank selects,
-start pointers and ONU start pointers, and instantiates ``cq_pi_lane``,
-``cq_guar_alloc`` and ``cq_burst_packer``. Each pass issues one T-CONT per
-clock cycle and writes back the T-CONT issued an odd, fixed number of clock
-cycles earlier. A slot freezes the whole pass pipeline for one clock cycle.
+RAM (``TCONTS_PER_PORT`` entries of ``cq_scratch_t``, even and odd), and
+instantiates ``cq_pass_ctrl``, the three pass pipelines, ``cq_surplus_alloc``
+and ``cq_burst_packer``. ``cq_pass_ctrl`` keeps the per-port bank selects,
+the guaranteed, non-assured and best-effort start pointers and the ONU start
+pointers. ``cq_est_pipe`` holds ``cq_pi_lane`` and ``cq_guar_alloc``.
+
+Each pass issues one T-CONT per clock cycle and writes back the T-CONT issued
+an odd, fixed number of clock cycles earlier, so the read and the write fall
+on different halves. The estimate pass writes the state and one scratch
+entry per T-CONT with its per-frame figures: ``Gt``, ``Rt``, the residuals,
+the deficits (cleared for a tier where it is not hungry), the weight, the
+ONU's charge, the need and the surplus given per tier. The surplus rounds
+read and write only the scratch RAM, so they never touch the state or SLA
+RAMs, never freeze and hold no software slot. The placement pass reads the
+state and the scratch entry and writes the state of every T-CONT. A slot
+freezes the estimate and placement pipelines for one clock cycle.
+
+Between the estimate pass and the layout ``cq_pass_ctrl`` sums the
+overhead and the guaranteed grants into ``C`` and loads ``C`` and ``Fr``
+into the surplus allocator. Each round then starts the quantum division
+``floor(C x 256 / W)`` on ``cq_div_serial`` (24 quotient bits) or, when
+``C = 0`` or ``W = 0``, is passed over in one clock cycle. At the end of a
+first round it moves the tier's start pointer to the first unmet T-CONT and
+keeps the weight of the later round. Every surplus taking is added to the
+ONU's burst in the packer as it is written back.
 
 It drives the SLA table ports, the observation ports (``o_obs_port`` and the
 requests above), ``o_copy_done`` with ``o_copy_port`` to ``cq_sla_ctrl``,
@@ -314,17 +340,54 @@ pass copies each active entry into the other bank.
      - pulse, the list is complete
    * - ``o_list_granted``, ``o_list_capacity``, ``o_list_deferred``
      - figures of the finished list, valid with done
+   * - ``o_list_dropped``
+     - dropped guaranteed units of the computation, 32 bits, valid with done
 
 The engine pops a request and pulses ``o_list_start`` two clock cycles
-later. The estimate pass takes ``T + 19`` clock cycles for ``T`` T-CONTs: the
-write-back follows the read by 19 (four for the observations, one, twelve in
-the PI lane and two in the allocator). The layout takes ``ONUS_PER_PORT + 4``
-clock cycles after one cycle of turnaround. The placement pass takes ``T + 7``
-clock cycles plus one for each extra record of a split grant, then two to
-finish. From ``o_list_start`` to ``o_list_done`` a computation takes ``2T +
-ONUS_PER_PORT + 33`` clock cycles plus one per extra record and one per
-software slot, and the next request starts three clock cycles after
-``o_list_done``. Landed RAM and observation data wait in short queues, because
+later. The pass lengths for ``T`` T-CONTs are in the table below. From
+``o_list_start`` to ``o_list_done`` a computation takes ``2T +
+ONUS_PER_PORT + 40 + R x (T + 35)`` clock cycles for ``R`` running rounds
+(0 to 4), plus one per extra record and one per software slot granted in the
+estimate or placement pass, and the next request starts three clock cycles
+after ``o_list_done``. With every round running this is ``6T +
+ONUS_PER_PORT + 180``: 6,580 clock cycles for an XGS-PON port and 3,380 for
+a GPON port. An engine serves ``PPE`` ports one after the other, so at full
+population with every round running, 512 extra records per list and the
+slot rate at its bound (one in 16 clock cycles of the two passes), the last
+list of an engine is complete about 28,900 (XGS-PON) and 31,700 (GPON)
+clock cycles after the syncs, inside the 39,843 clock cycles that are 75% of
+the frame. These figures are computed from the pass lengths, which the
+engine unit test measures (``make test T=engine``). The full-population
+deadline rows (``top_deadline_xgs``, ``top_deadline_gpon``) measure the
+deadline itself.
+
+.. list-table:: Pass lengths
+   :header-rows: 1
+
+   * - Step
+     - Clock cycles
+     - Made of
+   * - estimate pass
+     - ``T + 19``
+     - four for the observations, one, twelve in the PI lane, two in the
+       allocator
+   * - capacity
+     - 3
+     - end of the pass, sum of the overhead and grants, load of ``C`` and ``Fr``
+   * - running round
+     - ``T + 36``
+     - one to pick the round, 25 for the division, ``T + 9`` for the pass
+       (read, landing, six in the allocator), one to finish
+   * - round passed over
+     - 1
+     - ``C = 0`` or ``W = 0``
+   * - layout
+     - ``ONUS_PER_PORT + 5``
+     - one to start, then the packer's walk and turnaround
+   * - placement pass
+     - ``T + 7``
+     - plus one per extra record of a split grant, then two to finish
+ Landed RAM and observation data wait in short queues, because
 a slot can freeze the pipeline after a read is issued. A slot is held while
 its entry lies anywhere in the running pass's in-flight window.
 
@@ -345,8 +408,9 @@ Guaranteed allocator
 ~~~~~~~~~~~~~~~~~~~~
 
 ``cq_guar_alloc`` takes the lane's outputs with the fixed size, interval,
-countdown and carry, and gives the fixed grant, the new countdown, ``g``,
-``r``, the new carry, ``last_grant`` and whether records were taken. The
+countdown, poll countdown and carry, and gives the fixed grant, the new
+countdowns, ``g``, ``r``, the new carry, ``last_grant``, the units the
+carry cap dropped and whether records were taken. The
 record budget is its one loop-carried value and is loaded at the start of
 each estimate pass. It also reports the first refused index of the pass.
 
@@ -371,6 +435,12 @@ valid vector that clears in one clock cycle at ``i_comp_start``).
 
 * Accumulate, during the estimate pass: ``i_acc_valid``, ``i_acc_onu``,
   ``i_acc_units`` (``g``), ``i_acc_records`` (``r``), one per clock cycle.
+  An accumulate without records is ignored unless ``i_acc_surplus`` is set,
+  which the surplus rounds do for units given inside records the ONU
+  already holds.
+* Charge: ``i_charge_en`` with ``i_charge_onu`` gives the ONU's
+  ``gap[profile]`` plus ``PLOAMU`` when its PLOAM request is set on
+  ``o_charge`` one clock cycle later, held while ``i_charge_en`` is low.
 * ``i_comp_start`` and ``i_layout_start`` never come in the same clock cycle;
   the layout starts at least one clock cycle after the computation.
 * Layout: ``i_layout_start``, then ``o_layout_done`` after at most two clock
@@ -418,9 +488,12 @@ budget from ``i_budget`` [``COUNT_W``] and clears the first-refused record;
 ``i_valid``, ``i_index`` [``LOCAL_W``], ``i_active``, ``i_fixed_size``,
 ``i_fixed_interval``, ``i_countdown`` [3], ``i_assured_scaled``,
 ``i_demand``, ``i_carry``, ``i_grant_cap`` [``UNIT_W``] (``FRAME - GMAX -
-PLOAMU``). Outputs after exactly ``GUAR_LATENCY`` unstalled clock cycles:
-``o_valid``, ``o_index``, ``o_countdown``, ``o_grant`` (``g``),
-``o_records`` [2], ``o_took``, ``o_carry``, ``o_last_grant``. Held outputs:
+PLOAMU``), ``i_poll_size`` [``UNIT_W``], ``i_poll_interval``,
+``i_poll_countdown`` [``POLL_W``]. Outputs after exactly ``GUAR_LATENCY``
+unstalled clock cycles: ``o_valid``, ``o_index``, ``o_countdown``,
+``o_grant`` (``g``), ``o_records`` [2], ``o_took``, ``o_carry``,
+``o_last_grant``, ``o_poll_countdown`` [``POLL_W``], ``o_dropped``
+[``UNIT_W + 2``]. Held outputs:
 ``o_refused_any`` and ``o_first_refused`` [``LOCAL_W``]. An inactive T-CONT
 passes with zero grant and is never refused.
 
@@ -430,8 +503,9 @@ passes with zero grant and is never refused.
 ``i_onu_re``); computation ``i_comp_start``, ``i_port`` [``PIE_W``],
 ``i_gap`` [``NUM_PROFILES``][``UNIT_W``], ``i_quiet_start``,
 ``i_quiet_end``, ``i_spill`` [``UNIT_W``], ``i_onu_start`` [``OIDX_W``];
-accumulate ``i_acc_valid``, ``i_acc_onu`` [``OIDX_W``], ``i_acc_units``
-[``UNIT_W``], ``i_acc_records`` [2]; layout ``i_layout_start``,
+charge ``i_charge_en``, ``i_charge_onu`` [``OIDX_W``], ``o_charge``
+[``UNIT_W + 1``]; accumulate ``i_acc_valid``, ``i_acc_onu`` [``OIDX_W``],
+``i_acc_units`` [``UNIT_W``], ``i_acc_records`` [2], ``i_acc_surplus``; layout ``i_layout_start``,
 ``o_layout_done``, ``o_deferred_count`` [``COUNT_W``], ``o_gap_total`` [24],
 ``o_records_used`` [``COUNT_W``]; placement ``i_place_valid``,
 ``i_place_onu`` [``OIDX_W``], ``i_place_units`` [``UNIT_W``],
@@ -609,12 +683,13 @@ last T-CONT's ``o_valid``.
 ``o_obs_port`` [``PIE_W``], ``o_obs_rd_en``, ``o_obs_rd_index``
 [``LIDX_W``], ``i_obs_rd_data``, ``o_obs_clr_en``, ``o_obs_clr_index``,
 ``i_obs_count``, ``o_obs_read_done``; ``i_slot_req``, ``i_slot_op``,
-``i_slot_shadow``, ``i_slot_index`` [``EIDX_W``], ``i_slot_wdata`` [128],
-``o_slot_done``, ``o_slot_rdata`` [128]; ``i_onu_we``, ``i_onu_re``,
+``i_slot_shadow``, ``i_slot_index`` [``EIDX_W``], ``i_slot_wdata``
+[``TABLE_DATA_W``], ``o_slot_done``, ``o_slot_rdata`` [``TABLE_DATA_W``]; ``i_onu_we``, ``i_onu_re``,
 ``i_onu_addr``, ``i_onu_wdata``, ``o_onu_rdata`` (to the packer);
 ``o_copy_done``, ``o_copy_port`` [``PORT_W``]; ``o_list_port``
 [``PORT_W``], ``o_list_frame``, ``o_list_start``, ``o_list_wr_en``,
 ``o_list_wr_slot``, ``o_list_wr_data``, ``o_list_done``, ``o_list_count``
 [``COUNT_W``], ``o_list_granted`` [32], ``o_list_capacity`` [32],
-``o_list_deferred`` [``COUNT_W``]. Ports are global numbers on every
+``o_list_deferred`` [``COUNT_W``], ``o_list_dropped`` [32]. Ports are global
+numbers on every
 output. ``i_obs_count`` is the closed count of the port on ``o_obs_port``.

@@ -219,6 +219,7 @@ class EngineModel:
 
         # Surplus rounds, first and later round of each tier
         top = 3 * self.split
+        rounds_before = self.rounds
         for tier in ("na", "be"):
             weight = sum(s["weight"] for s in scratch.values() if s["hungry"][tier])
             later_weight = 0
@@ -367,7 +368,8 @@ class EngineModel:
         granted = sum(r["size"] for r in records.values())
         return {"records": records, "count": len(records), "granted": granted,
                 "capacity": capacity, "deferred": deferred, "visit_start": visit_start,
-                "dropped": dropped}
+                "dropped": dropped, "rounds": self.rounds - rounds_before,
+                "extra": sum(needed - 1 for _, needed in took.values())}
 
 
 class Bench:
@@ -393,6 +395,7 @@ class Bench:
         self.sla_reads = []
         self.obs_cleared = set()
         self.pops = 0
+        self.lengths_checked = 0
         self.history = [[new_state() for _ in range(self.tconts)]] * 2
 
     def start(self):
@@ -588,10 +591,18 @@ class Bench:
                                         result["records"][number], expected["records"][number])
             assert result["records"][slot] == record, \
                 f"frame {frame} slot {slot}: {result['records'][slot]} != expected {record}"
+        cycles = result["done"] - result["start"]
         self.dut._log.info(
-            "frame %d: %d records, granted %d, capacity %d, %d deferred, %d cycles",
+            "frame %d: %d records, granted %d, capacity %d, %d deferred, %d rounds, %d cycles",
             frame, result["count"], result["granted"], result["capacity"], result["deferred"],
-            result["done"] - result["start"])
+            expected["rounds"], cycles)
+
+        # Pass lengths: 2T + ONUS_PER_PORT + 40 + R(T + 35) plus one per extra record
+        if not result.get("slots"):
+            length = (2 * self.tconts + self.onus + 40 + expected["rounds"] * (self.tconts + 35)
+                      + expected["extra"])
+            assert cycles == length, f"frame {frame}: {cycles} cycles, expected {length}"
+            self.lengths_checked += 1
 
     async def slot(self, op, index, shadow=0, wdata=0):
         """Run one slot access; return (read data, cycles from request to done)."""
@@ -658,6 +669,7 @@ def report_surplus(bench):
         "surplus: %d rounds, %d takings, %d later gifts, %d returns, %d unserved",
         model.rounds, model.takings, model.later_given, model.returned, model.unserved)
     assert model.rounds > 0 and model.takings > 0, "no surplus round gave records"
+    bench.dut._log.info("pass lengths checked on %d lists", bench.lengths_checked)
 
 
 @cocotb.test()
