@@ -72,42 +72,23 @@ module cq_burst_packer
   localparam int LAYOUT_TURNAROUND = 4;
 
   localparam int CFG_ADDR_W = PIE_W + OIDX_W;
-  localparam int SUM_W = 17;
+  localparam int SUM_W = WORK_UNITS_W;
   localparam int BURST_W = 18;
   localparam logic [UNIT_W-1:0] FRAME_UNITS = UNIT_W'(frame_units(VARIANT));
   localparam logic [UNIT_W-1:0] PLOAM_UNITS = UNIT_W'(ploamu_units(VARIANT));
-  localparam logic [UNIT_W-1:0] SPLIT_UNITS = UNIT_W'(split_units(VARIANT));
-  localparam logic [UNIT_W:0] TWO_SPLITS = (UNIT_W + 1)'(2 * split_units(VARIANT));
-  localparam int ROOM_END = frame_units(VARIANT);
-  localparam int ROOM_END_PLOAM = frame_units(VARIANT) - ploamu_units(VARIANT);
   localparam logic [COUNT_W:0] RECORD_LIMIT = (COUNT_W + 1)'(RECORDS_PER_FRAME);
   localparam logic [OIDX_W-1:0] LAST_ONU = OIDX_W'(ONUS_PER_PORT - 1);
   localparam logic [PIE_W:0] PORT_END = (PIE_W + 1)'(PPE);
 
-  // Cursor bound below which more than splits records of SPLIT fit
-  function automatic logic [SUM_W-1:0] room_limit(input int room_end, input int splits);
-    int limit;
-    limit = room_end - splits * split_units(VARIANT);
-    return (limit > 0) ? SUM_W'(limit) : '0;
-  endfunction
 
-  // Units in all but the last of a grant's records
-  function automatic logic [UNIT_W:0] split_total(input logic [1:0] records);
-    case (records)
-      2'd2: return {1'b0, SPLIT_UNITS};
-      2'd3: return TWO_SPLITS;
-      default: return '0;
-    endcase
-  endfunction
 
-  // Work entry of one ONU, sums until the layout and placement state after
-  typedef struct packed {
-    logic [SUM_W-1:0]     units_cursor;
-    logic [COUNT_W-1:0]   records_slot;
-    logic                 deferred;
-    logic                 ploam_owed;
-    logic [PROFILE_W-1:0] profile;
-  } work_entry_t;
+  // Placement
+  logic place_read;
+  logic [OIDX_W-1:0] place_onu;
+  logic place_write;
+  cq_work_entry_t place_entry;
+  logic place_open;
+  logic place_trimmed;
 
   // ONU config table
   cq_onu_cfg_t onu_cfg_r[PPE][ONUS_PER_PORT];
@@ -128,14 +109,14 @@ module cq_burst_packer
   logic [OIDX_W-1:0] onu_start_r;
 
   // Work table
-  work_entry_t work_r[ONUS_PER_PORT];
+  cq_work_entry_t work_r[ONUS_PER_PORT];
   logic [ONUS_PER_PORT-1:0] holds_r;
   logic [OIDX_W-1:0] work_read_onu;
-  work_entry_t work_read;
+  cq_work_entry_t work_read;
   logic work_read_holds;
   logic work_write;
   logic [OIDX_W-1:0] work_write_onu;
-  work_entry_t work_write_data;
+  cq_work_entry_t work_write_data;
 
   // Accumulate stage
   logic acc_valid_r;
@@ -146,7 +127,7 @@ module cq_burst_packer
   logic [COUNT_W-1:0] acc_base_records;
   logic [SUM_W:0] acc_units_sum;
   logic [COUNT_W:0] acc_records_sum;
-  work_entry_t acc_entry;
+  cq_work_entry_t acc_entry;
 
   // Layout walk
   logic walk_r;
@@ -219,53 +200,9 @@ module cq_burst_packer
   logic [COUNT_W-1:0] put_base_r;
   logic [PROFILE_W-1:0] put_profile_r;
   logic put_ploam_r;
-  work_entry_t put_entry;
+  cq_work_entry_t put_entry;
   logic layout_done_r;
 
-  // Placement stage
-  logic place_valid_r;
-  logic [OIDX_W-1:0] place_onu_r;
-  logic [UNIT_W-1:0] place_units_r;
-  logic [1:0] place_records_r;
-  logic [ALLOC_ID_W-1:0] place_alloc_id_r;
-  logic place_dbru_r;
-  logic place_burst;
-  logic place_open;
-  logic [UNIT_W-1:0] place_ploam_units;
-  logic [UNIT_W-1:0] place_first_size;
-  logic [UNIT_W:0] place_split_total;
-  logic [UNIT_W-1:0] place_last_size;
-  logic [SUM_W:0] place_whole_end;
-  logic place_whole;
-  logic [SUM_W-1:0] room_one_limit;
-  logic [SUM_W-1:0] room_two_limit;
-  logic [SUM_W-1:0] room_three_limit;
-  logic room_one;
-  logic room_two;
-  logic room_three;
-  logic [1:0] trim_records;
-  logic [UNIT_W-1:0] trim_units;
-  logic [UNIT_W-1:0] trim_first_size;
-  logic [UNIT_W-1:0] trim_last_size;
-  logic [1:0] place_records;
-  logic [UNIT_W-1:0] place_units;
-  work_entry_t place_entry;
-
-  // Record output
-  logic place_done_r;
-  logic place_deferred_r;
-  logic [UNIT_W-1:0] placed_units_r;
-  logic rec_valid_r;
-  logic rec_valid_nxt;
-  logic [SLOT_W-1:0] rec_slot_r;
-  logic [SLOT_W-1:0] rec_slot_nxt;
-  cq_record_t rec_r;
-  cq_record_t rec_nxt;
-  logic [1:0] extra_r;
-  logic [1:0] extra_nxt;
-  logic [UNIT_W-1:0] last_size_r;
-  logic [UNIT_W-1:0] last_size_nxt;
-  logic [TOTAL_W-1:0] granted_r;
 
   if (ONUS_PER_PORT < 4 || ONUS_PER_PORT > 256 || (1 << OIDX_W) != ONUS_PER_PORT)
   begin : g_onus_check
@@ -353,8 +290,8 @@ module cq_burst_packer
     work_read_onu = walk_onu_r;
     if (acc_valid_r) begin
       work_read_onu = acc_onu_r;
-    end else if (place_valid_r) begin
-      work_read_onu = place_onu_r;
+    end else if (place_read) begin
+      work_read_onu = place_onu;
     end
   end
 
@@ -558,91 +495,35 @@ module cq_burst_packer
   assign o_gap_total = gap_total_r;
   assign o_records_used = used_r;
 
-  // Register placement inputs
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      place_valid_r <= 1'b0;
-    end else begin
-      place_valid_r <= i_place_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_place_valid) begin
-      place_onu_r <= i_place_onu;
-      place_units_r <= i_place_units;
-      place_records_r <= i_place_records;
-      place_alloc_id_r <= i_place_alloc_id;
-      place_dbru_r <= i_place_dbru;
-    end
-  end
-
-  // Size the first and last records of the whole grant
-  always_comb begin
-    place_burst = work_read_holds && !work_read.deferred && (place_records_r != '0);
-    place_ploam_units = work_read.ploam_owed ? PLOAM_UNITS : '0;
-    place_first_size = ((place_records_r > 2'd1) ? SPLIT_UNITS : place_units_r) + place_ploam_units;
-    place_split_total = split_total(place_records_r);
-    place_last_size = place_units_r - place_split_total[UNIT_W-1:0];
-    place_whole_end = (SUM_W + 1)'(work_read.units_cursor) + (SUM_W + 1)'(place_ploam_units) +
-        (SUM_W + 1)'(place_units_r);
-    place_whole = place_whole_end <= (SUM_W + 1)'(FRAME_UNITS);
-  end
-
-  // Compare the cursor with the room left before the frame end
-  always_comb begin
-    if (work_read.ploam_owed) begin
-      room_one_limit   = SUM_W'(ROOM_END_PLOAM);
-      room_two_limit   = room_limit(ROOM_END_PLOAM, 1);
-      room_three_limit = room_limit(ROOM_END_PLOAM, 2);
-    end else begin
-      room_one_limit   = SUM_W'(ROOM_END);
-      room_two_limit   = room_limit(ROOM_END, 1);
-      room_three_limit = room_limit(ROOM_END, 2);
-    end
-    room_one   = work_read.units_cursor < room_one_limit;
-    room_two   = work_read.units_cursor < room_two_limit;
-    room_three = work_read.units_cursor < room_three_limit;
-  end
-
-  // Size the records of a trimmed grant
-  always_comb begin
-    trim_records = room_three ? 2'd3 : (room_two ? 2'd2 : 2'd1);
-    trim_units = room_one_limit[UNIT_W-1:0] - work_read.units_cursor[UNIT_W-1:0];
-    trim_first_size = room_two ? SPLIT_UNITS + place_ploam_units
-        : FRAME_UNITS - work_read.units_cursor[UNIT_W-1:0];
-    if (work_read.ploam_owed) begin
-      trim_last_size = UNIT_W'(ROOM_END_PLOAM - split_units(VARIANT)) -
-          work_read.units_cursor[UNIT_W-1:0];
-      if (room_three) begin
-        trim_last_size = UNIT_W'(ROOM_END_PLOAM - 2 * split_units(VARIANT)) -
-            work_read.units_cursor[UNIT_W-1:0];
-      end
-    end else begin
-      trim_last_size = UNIT_W'(ROOM_END - split_units(VARIANT)) -
-          work_read.units_cursor[UNIT_W-1:0];
-      if (room_three) begin
-        trim_last_size = UNIT_W'(ROOM_END - 2 * split_units(VARIANT)) -
-            work_read.units_cursor[UNIT_W-1:0];
-      end
-    end
-  end
-
-  // Place the whole grant or what fits of it
-  always_comb begin
-    place_open = place_burst && room_one;
-    place_records = '0;
-    place_units = '0;
-    if (place_open) begin
-      place_records = place_whole ? place_records_r : trim_records;
-      place_units   = place_whole ? place_units_r : trim_units;
-    end
-    place_entry = work_read;
-    place_entry.units_cursor = place_whole ? place_whole_end[SUM_W-1:0] : SUM_W'(FRAME_UNITS);
-    place_entry.records_slot = place_whole ? work_read.records_slot + COUNT_W'(place_records_r)
-        : work_read.records_slot + COUNT_W'(room_one ? trim_records : 2'd0);
-    place_entry.ploam_owed = 1'b0;
-  end
+  cq_burst_place #(
+      .VARIANT      (VARIANT),
+      .ONUS_PER_PORT(ONUS_PER_PORT)
+  ) u_place (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_comp_start    (i_comp_start),
+      .i_place_valid   (i_place_valid),
+      .i_place_onu     (i_place_onu),
+      .i_place_units   (i_place_units),
+      .i_place_records (i_place_records),
+      .i_place_alloc_id(i_place_alloc_id),
+      .i_place_dbru    (i_place_dbru),
+      .o_read          (place_read),
+      .o_read_onu      (place_onu),
+      .i_work_read     (work_read),
+      .i_work_holds    (work_read_holds),
+      .o_write         (place_write),
+      .o_write_entry   (place_entry),
+      .o_open          (place_open),
+      .o_trimmed       (place_trimmed),
+      .o_place_valid   (o_place_valid),
+      .o_place_deferred(o_place_deferred),
+      .o_place_units   (o_place_units),
+      .o_rec_valid     (o_rec_valid),
+      .o_rec_slot      (o_rec_slot),
+      .o_rec           (o_rec),
+      .o_granted_units (o_granted_units)
+  );
 
   // Pick the one work table writer of this clock cycle
   always_comb begin
@@ -653,9 +534,9 @@ module cq_burst_packer
       work_write = 1'b1;
       work_write_onu = acc_onu_r;
       work_write_data = acc_entry;
-    end else if (place_valid_r) begin
-      work_write = place_burst;
-      work_write_onu = place_onu_r;
+    end else if (place_read) begin
+      work_write = place_write;
+      work_write_onu = place_onu;
       work_write_data = place_entry;
     end else if (put_valid_r) begin
       work_write = put_holds_r;
@@ -679,76 +560,6 @@ module cq_burst_packer
     end
   end
 
-  // Emit the first record, then the split records
-  always_comb begin
-    rec_valid_nxt = 1'b0;
-    rec_slot_nxt = rec_slot_r;
-    rec_nxt = rec_r;
-    extra_nxt = '0;
-    last_size_nxt = last_size_r;
-    if (place_valid_r && place_open) begin
-      rec_valid_nxt = 1'b1;
-      rec_slot_nxt = work_read.records_slot[SLOT_W-1:0];
-      rec_nxt = '0;
-      rec_nxt.alloc_id = place_alloc_id_r;
-      rec_nxt.start = work_read.units_cursor[UNIT_W-1:0];
-      rec_nxt.size = place_whole ? place_first_size : trim_first_size;
-      rec_nxt.dbru = place_dbru_r;
-      rec_nxt.ploam = work_read.ploam_owed;
-      rec_nxt.profile = work_read.profile;
-      extra_nxt = place_records - 2'd1;
-      last_size_nxt = place_whole ? place_last_size : trim_last_size;
-    end else if (extra_r != '0) begin
-      rec_valid_nxt = 1'b1;
-      rec_slot_nxt = rec_slot_r + 1'b1;
-      rec_nxt.start = rec_r.start + rec_r.size;
-      rec_nxt.size = (extra_r > 2'd1) ? SPLIT_UNITS : last_size_r;
-      rec_nxt.dbru = 1'b0;
-      rec_nxt.ploam = 1'b0;
-      extra_nxt = extra_r - 2'd1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      place_done_r <= 1'b0;
-      place_deferred_r <= 1'b0;
-      placed_units_r <= '0;
-      rec_valid_r <= 1'b0;
-      extra_r <= '0;
-    end else begin
-      place_done_r <= place_valid_r;
-      place_deferred_r <= place_valid_r && !place_burst;
-      placed_units_r <= place_units;
-      rec_valid_r <= rec_valid_nxt;
-      extra_r <= extra_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rec_slot_r <= rec_slot_nxt;
-    rec_r <= rec_nxt;
-    last_size_r <= last_size_nxt;
-  end
-
-  // Sum the sizes of the records sent
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      granted_r <= '0;
-    end else if (i_comp_start) begin
-      granted_r <= '0;
-    end else if (rec_valid_r) begin
-      granted_r <= granted_r + TOTAL_W'(rec_r.size);
-    end
-  end
-
-  assign o_place_valid = place_done_r;
-  assign o_place_deferred = place_deferred_r;
-  assign o_place_units = placed_units_r;
-  assign o_rec_valid = rec_valid_r;
-  assign o_rec_slot = rec_slot_r;
-  assign o_rec = rec_r;
-  assign o_granted_units = granted_r;
 
 `ifndef SYNTHESIS
   // Burst bounds kept for the checks only
@@ -760,15 +571,13 @@ module cq_burst_packer
   logic [BURST_W:0] loop_head_end;
   logic [BURST_W:0] rec_end;
   logic [BURST_W:0] check_previous_end_r;
-  logic [UNIT_W:0] check_split_total;
 
   assign loop_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_burst_r);
   assign loop_placed_end = (loop_end > (BURST_W + 1)'(FRAME_UNITS)) ? (BURST_W + 1)'(FRAME_UNITS)
       : loop_end;
   assign loop_head_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_gap_r) +
       (lim_ploam_r ? (BURST_W + 1)'(PLOAM_UNITS) : '0);
-  assign rec_end = (BURST_W + 1)'(rec_r.start) + (BURST_W + 1)'(rec_r.size);
-  assign check_split_total = split_total(place_records);
+  assign rec_end = (BURST_W + 1)'(o_rec.start) + (BURST_W + 1)'(o_rec.size);
 
   // Hold the end of the last placed burst, the spill before the first
   always_ff @(posedge i_clk) begin
@@ -791,7 +600,7 @@ module cq_burst_packer
 
   // One phase uses the work table at a time
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {acc_valid_r, place_valid_r, walk_r | fig_valid_r | lim_valid_r | put_valid_r}
+      {acc_valid_r, place_read, walk_r | fig_valid_r | lim_valid_r | put_valid_r}
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_layout_start | i_comp_start) |-> !(walk_r | fig_valid_r | lim_valid_r | put_valid_r));
@@ -804,30 +613,11 @@ module cq_burst_packer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       acc_valid_r && (acc_records_r == '0) |-> work_read_holds);
 
-  // Placement spacing and record counts
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) place_valid_r |-> extra_r == '0);
+  // A trimmed grant ends its burst at the frame end
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_valid_r |-> work_read_holds && (place_records_r != '0));
+      place_trimmed |-> check_burst_end[place_onu] == (BURST_W + 1)'(FRAME_UNITS));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_valid_r && place_burst |->
-      ({1'b0, place_units_r} > place_split_total) &&
-      ({1'b0, place_units_r} <= place_split_total + (UNIT_W + 1)'(SPLIT_UNITS)));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_place_valid |-> ##PLACE_LATENCY o_place_valid);
-
-  // A trimmed grant keeps what fits and never needs more records
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_valid_r |-> (place_units <= place_units_r) && (place_records <= place_records_r));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_valid_r && place_open |->
-      ({1'b0, place_units} > check_split_total) &&
-      ({1'b0, place_units} <= check_split_total + (UNIT_W + 1)'(SPLIT_UNITS)));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_valid_r && place_burst && !place_whole |->
-      check_burst_end[place_onu_r] == (BURST_W + 1)'(FRAME_UNITS));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_valid_r && place_burst && (work_read.units_cursor == SUM_W'(check_burst_first[place_onu_r]))
-      |-> place_open);
+      place_write && (work_read.units_cursor == SUM_W'(check_burst_first[place_onu])) |-> place_open);
 
   // Placed bursts do not overlap, stay in bounds and keep room for the head
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -848,13 +638,13 @@ module cq_burst_packer
 
   // Records stay inside their burst and slot range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_valid_r && place_burst |->
-      (work_read.units_cursor >= SUM_W'(check_burst_first[place_onu_r])) &&
-      ((BURST_W + 1)'(place_entry.units_cursor) <= check_burst_end[place_onu_r]) &&
-      ((COUNT_W + 1)'(place_entry.records_slot) <= check_slot_end[place_onu_r]));
+      place_write |->
+      (work_read.units_cursor >= SUM_W'(check_burst_first[place_onu])) &&
+      ((BURST_W + 1)'(place_entry.units_cursor) <= check_burst_end[place_onu]) &&
+      ((COUNT_W + 1)'(place_entry.records_slot) <= check_slot_end[place_onu]));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rec_valid_r |-> (rec_r.size != '0) && (rec_end <= (BURST_W + 1)'(FRAME_UNITS)));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_valid_r |-> rec_r.start >= spill_r);
+      o_rec_valid |-> (o_rec.size != '0) && (rec_end <= (BURST_W + 1)'(FRAME_UNITS)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid |-> o_rec.start >= spill_r);
 `endif
 
 `ifdef FORMAL

@@ -18,6 +18,7 @@ rtl/cq_surplus_alloc.sv
 rtl/cq_est_pipe.sv
 rtl/cq_round_pipe.sv
 rtl/cq_place_pipe.sv
+rtl/cq_burst_place.sv
 rtl/cq_burst_packer.sv
 rtl/cq_pass_ctrl.sv
 rtl/cq_engine.sv

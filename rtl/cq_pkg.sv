@@ -154,6 +154,17 @@ package cq_pkg;
 
   localparam int SCRATCH_W = $bits(cq_scratch_t);
 
+  // Burst packer work entry of one ONU, sums until the layout and placement state after
+  localparam int WORK_UNITS_W = 17;
+
+  typedef struct packed {
+    logic [WORK_UNITS_W-1:0] units_cursor;
+    logic [COUNT_W-1:0]      records_slot;
+    logic                    deferred;
+    logic                    ploam_owed;
+    logic [PROFILE_W-1:0]    profile;
+  } cq_work_entry_t;
+
   // Observation entry, one per T-CONT and bank
   typedef struct packed {
     logic             invalid;
