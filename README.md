@@ -68,16 +68,19 @@ Only what works today is listed here.
 - Frame sequencer with per-port request snapshots, replaced requests, quiet
   windows with spill and late detection, and computation latency.
 - Two scheduling engines. The estimate pass runs the PI lane (bit-exact to the
-  specification's formats) and the guaranteed allocator with the record budget,
-  carry and rotating start pointer. The burst layout honours quiet windows and
-  trims a burst at the frame end, and the placement pass splits large grants
-  and sets the PLOAM and DBRu flags.
+  specification's formats) and the guaranteed allocator with poll grants, the
+  record budget, carry and rotating start pointer. Four surplus rounds share
+  the capacity left over between the non-assured and best-effort tiers with
+  deficits and their own start pointers. The burst layout honours quiet
+  windows and trims a burst at the frame end, and the placement pass splits
+  large grants, returns what a trimmed burst could not place, and sets the
+  PLOAM and DBRu flags.
 - Double-buffered list buffers streaming a header and the records, with
   missed and overrun handling.
 
-Not built yet: DBRu intake and status-reporting demand, the surplus allocator
-with poll grants, and statistics. Until they are, every grant is a fixed or
-assured figure or carry.
+Not built yet: DBRu intake and status-reporting demand, statistics, and the
+register file's side of the 256-bit table entries and of the guarantee drop
+counter.
 
 ## Build and test
 
