@@ -53,7 +53,10 @@ between units; the behaviour seen outside is in the interface specification.
      - surplus round decisions, remaining capacity and free records
    * - ``cq_burst_packer``
      - per engine
-     - ONU config and work tables, burst layout, record placement
+     - ONU config and work tables, burst layout
+   * - ``cq_burst_place``
+     - per engine
+     - record placement inside the packer
    * - ``cq_list_buf``
      - per port
      - double-buffered list and record stream
