@@ -39,6 +39,7 @@ class SlaEntry:
         ("active", 98, 1),
     )
     WIDTH = 99
+    VALID_BIT = 98
 
     def pack(self):
         value = 0
@@ -66,21 +67,30 @@ class StateEntry:
     demand: int = 0
     integral: int = 0
     valid: int = 0
+    unserved: int = 0
+    poll_countdown: int = 0
+    remaining: int = 0
+    cycle_granted: int = 0
 
     LAYOUT = (
         ("last_grant", 0, 16),
         ("dbru_age", 16, 4),
         ("dbru_seq", 20, 4),
-        ("deficit_be", 24, 20),
-        ("deficit_na", 44, 20),
-        ("carry", 64, 16),
-        ("countdown", 80, 3),
-        ("demand", 83, 16),
-        ("integral", 99, 24),
-        ("valid", 123, 1),
+        ("deficit_be", 24, 24),
+        ("deficit_na", 48, 24),
+        ("carry", 72, 16),
+        ("countdown", 88, 3),
+        ("demand", 91, 16),
+        ("integral", 107, 24),
+        ("valid", 131, 1),
+        ("unserved", 132, 16),
+        ("poll_countdown", 148, 8),
+        ("remaining", 156, 24),
+        ("cycle_granted", 180, 20),
     )
     SIGNED = ("deficit_be", "deficit_na")
-    WIDTH = 124
+    WIDTH = 200
+    VALID_BIT = 131
 
     def pack(self):
         value = 0

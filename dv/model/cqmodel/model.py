@@ -2,9 +2,10 @@
 
 import copy
 
-from .arith import FRAME_COUNT_MAX, OBS_MAX, figures, pi_update, records_needed
+from .arith import FRAME_COUNT_MAX, OBS_MAX, UNIT_MAX, figures, pi_update, records_needed
 from .entries import FrameList, Record, SlaEntry, StateEntry
 from .params import Params
+from .surplus import BE, DEFICIT_ONE, NA, TIERS, Claim, saturate, surplus_rounds
 
 try:
     from . import hash as map_hash
@@ -14,6 +15,8 @@ except ImportError:  # map capacity then never runs out
 MASK32 = 0xFFFFFFFF
 ALLOCATION_MAX = 0xFFFF
 UNIT_SCALE_ONE = 65536
+CYCLE_UNITS_MAX = (1 << 20) - 1
+TABLE_WORDS = 8
 
 # Table result codes
 DONE = 0
@@ -31,12 +34,15 @@ IRQ_FIFO_OVERFLOW = 1 << 2
 IRQ_COMMIT_REFUSED = 1 << 3
 IRQ_ASSURED_SCALED = 1 << 4
 IRQ_QUIET_LATE = 1 << 5
+IRQ_GUARANTEE_DROP = 1 << 6
+IRQ_BITS = 0x7F
 
 COUNTER_NAMES = (
     "MISSES", "OVERRUNS", "FIFO_OVERFLOWS", "UNMAPPED", "HEADER_ERRORS", "LOST_BURSTS",
     "CRC_ERRORS", "DEFERRED_BURSTS", "LATENCY_LAST", "LATENCY_MAX", "GRANTED_UNITS",
-    "CAPACITY_UNITS", "ASSURED_SCALE", "FRAME_NUMBER",
+    "CAPACITY_UNITS", "ASSURED_SCALE", "FRAME_NUMBER", "GUARANTEE_DROPS",
 )
+COUNTERS_END = 4 * (len(COUNTER_NAMES) - 1)
 
 
 class ModelAmbiguity(Exception):
@@ -65,6 +71,25 @@ class Request:
         return (f"Request(port={self.port}, frame={self.frame}, opens={self.opens_cycle}, "
                 f"commit={self.commit}, scale={self.assured_scale}, quiet=[{self.quiet_start},"
                 f"{self.quiet_end}), spill={self.spill}, sync={self.sync_cycle})")
+
+
+class Computation:
+    """Working figures of one computation, passed from pass to pass."""
+
+    def __init__(self, request, order):
+        self.request = request
+        self.order = order
+        self.claims = {}
+        self.need = {}
+        self.holding = set()
+        self.capacity = 0
+        self.capacity_left = 0
+        self.free = 0
+        self.rounds = []
+        self.bursts = {}
+        self.slots = 0
+        self.gap_sum = 0
+        self.dropped = 0
 
 
 class Allocation:
@@ -187,6 +212,7 @@ class PortModel:
         self.onu_cfg = [None] * params.onus
         self.alloc_map = AllocMap(params)
         self.start_pointer = 0
+        self.surplus_pointers = [0, 0]
         self.onu_start = 0
 
         # Observation store
@@ -215,6 +241,8 @@ class PortModel:
             "ki": self.gains >> 16,
             "gaps": self.gaps(),
             "surplus_reserve": (self.guarantee >> 16) & 0x3FF,
+            "poll_size": self.poll & 0xFFFF,
+            "poll_interval": (self.poll >> 16) & 0xFF,
         }
 
     def count(self, name, amount=1):
@@ -249,8 +277,8 @@ class CqModel:
         self.irq_status = 0
         self.irq_enable = 0
         self.overflow_sticky = 0
-        self.tbl_data = [0, 0, 0, 0]
-        self.tbl_data_mask = [MASK32] * 4
+        self.tbl_data = [0] * TABLE_WORDS
+        self.tbl_data_mask = [MASK32] * TABLE_WORDS
         self.tbl_result = 0
         self.tbl_written_busy = 0
         self.commit_refused = 0
@@ -303,7 +331,7 @@ class CqModel:
             return 0
         if 0x800 <= address < 0xC00:
             port, offset = divmod(address - 0x800, 0x40)
-            if port >= params.num_ports or offset > 0x34:
+            if port >= params.num_ports or offset > COUNTERS_END:
                 return 2
             if offset == 0x24:
                 self.ports[port].counters["LATENCY_MAX"] = 0
@@ -317,7 +345,7 @@ class CqModel:
             self.irq_status &= ~(data & mask)
             return 0
         if address == 0x014:
-            self.irq_enable = _merge(self.irq_enable, data, mask) & 0x3F
+            self.irq_enable = _merge(self.irq_enable, data, mask) & IRQ_BITS
             return 0
         if address == 0x018:
             self.overflow_sticky &= ~(data & mask)
@@ -325,8 +353,8 @@ class CqModel:
         if address == 0x020:
             self._table_command(data & mask, cycle)
             return 0
-        if address in (0x030, 0x034, 0x038, 0x03C):
-            word = (address - 0x030) // 4
+        if address in TABLE_DATA_WORDS:
+            word = TABLE_DATA_WORDS[address]
             self.tbl_data[word] = _merge(self.tbl_data[word], data, mask)
             self.tbl_data_mask[word] = MASK32
             return 0
@@ -379,7 +407,7 @@ class CqModel:
             return 0, values[offset], MASK32
         if 0x800 <= address < 0xC00:
             port_number, offset = divmod(address - 0x800, 0x40)
-            if port_number >= params.num_ports or offset > 0x34:
+            if port_number >= params.num_ports or offset > COUNTERS_END:
                 return 2, 0, MASK32
             port = self.ports[port_number]
             name = COUNTER_NAMES[offset // 4]
@@ -410,8 +438,8 @@ class CqModel:
             return 0, 0, MASK32
         if address == 0x024:
             return 0, self.tbl_result << 4 | self.tbl_written_busy << 8, MASK32
-        if address in (0x030, 0x034, 0x038, 0x03C):
-            word = (address - 0x030) // 4
+        if address in TABLE_DATA_WORDS:
+            word = TABLE_DATA_WORDS[address]
             return 0, self.tbl_data[word], self.tbl_data_mask[word]
         if address == 0x044:
             pending = 0
@@ -479,7 +507,7 @@ class CqModel:
         elif (table, operation) == (4, 0):
             config = port.onu_cfg[index]
             if config is None:
-                self.tbl_data_mask = [0, 0, 0, 0]
+                self.tbl_data_mask = [0] * TABLE_WORDS
             else:
                 self.tbl_data[0] = config[0] | config[1] << 2
                 self.tbl_data_mask[0] = 0x7
@@ -495,15 +523,16 @@ class CqModel:
 
     def _load_entry(self, entry, kind):
         """Place an entry in TBL_DATA; unknown contents compare only the known bits."""
+        words = range(TABLE_WORDS)
         if entry is None or (kind is StateEntry and not entry.valid):
             # Only the valid or active bit and the zero extension are known
-            known = ((1 << 128) - 1) & ~((1 << (kind.WIDTH - 1)) - 1)
-            self.tbl_data = [0, 0, 0, 0]
-            self.tbl_data_mask = [(known >> (32 * word)) & MASK32 for word in range(4)]
+            known = (1 << kind.VALID_BIT) | (((1 << (32 * TABLE_WORDS)) - 1) & ~((1 << kind.WIDTH) - 1))
+            self.tbl_data = [0] * TABLE_WORDS
+            self.tbl_data_mask = [(known >> (32 * word)) & MASK32 for word in words]
             return
         value = entry.pack()
-        self.tbl_data = [(value >> (32 * word)) & MASK32 for word in range(4)]
-        self.tbl_data_mask = [MASK32] * 4
+        self.tbl_data = [(value >> (32 * word)) & MASK32 for word in words]
+        self.tbl_data_mask = [MASK32] * TABLE_WORDS
 
     def deactivate(self, port_number, index, alloc_id):
         port = self.ports[port_number]
@@ -714,23 +743,69 @@ class CqModel:
     def _compute(self, request, finish_low, finish_high):
         params = self.params
         port = self.ports[request.port]
-        cfg = request.cfg
-        tconts = params.tconts
-        frame_units = params.frame
         if request.commit:
             port.active = [None if entry is None else entry.copy() for entry in port.shadow]
             port.commit_busy = False
-        order = [(port.start_pointer + step) % tconts for step in range(tconts)]
+        order = [(port.start_pointer + step) % params.tconts for step in range(params.tconts)]
+        work = Computation(request, order)
+
+        self._estimate_pass(port, request, work)
+        self._surplus(port, request, work)
+        self._layout(port, request, work)
+        records = self._placement_pass(port, request, work)
+        port.onu_start = (port.onu_start + 1) % params.onus
+
+        # List and its figures
+        result = FrameList(request.frame, 0, records, request)
+        port.lists[request.frame] = (result, finish_low, finish_high)
+        port.latency_bound = finish_high - request.sync_cycle
+        granted = sum(record.size for record in records)
+        capacity = (params.frame - request.spill - (request.quiet_end - request.quiet_start)
+                    - work.gap_sum) & MASK32
+        port.counters["GRANTED_UNITS"] = granted & MASK32
+        port.counters["CAPACITY_UNITS"] = capacity
+        if work.dropped > 0:
+            port.count("GUARANTEE_DROPS", work.dropped)
+            self.irq_status |= IRQ_GUARANTEE_DROP
+        self.log.append(f"port {port.number} computed list {request.frame}: {len(records)} records, "
+                        f"{granted} units, C {work.capacity_left} left, {work.dropped} dropped, "
+                        f"{request}")
+        return result
+
+    def _onu_config(self, port, onu):
+        if onu >= self.params.onus:
+            raise ModelError(f"port {port.number} ONU {onu} outside the build")
+        config = port.onu_cfg[onu]
+        if config is None:
+            raise ModelError(f"port {port.number} ONU {onu} holds records but its config was never written")
+        return config
+
+    def _onu_charge(self, port, request, onu):
+        """Gap and PLOAMu of a burst of `onu`."""
+        profile, ploam = self._onu_config(port, onu)
+        return request.cfg["gaps"][profile] + (self.params.ploamu if ploam else 0)
+
+    def _carry(self, work, units):
+        """Carry capped at FRAME; the units the cap removes are dropped guaranteed units."""
+        frame_units = self.params.frame
+        if units > frame_units:
+            work.dropped += units - frame_units
+        return min(units, frame_units)
+
+    def _estimate_pass(self, port, request, work):
+        params = self.params
+        cfg = request.cfg
         closed_bank = port.banks[1 - port.open_bank]
         gaps = cfg["gaps"]
-        grant_limit = max(frame_units - max(gaps) - params.ploamu, 0)
+        grant_limit = max(params.frame - max(gaps) - params.ploamu, 0)
         budget = max(params.records - cfg["surplus_reserve"], 0)
-
-        # Estimate pass
-        taken = {}
-        holding = {}
+        poll_size = cfg["poll_size"]
+        poll_interval = cfg["poll_interval"]
+        polling = poll_size > 0 and poll_interval > 0
         first_refused = None
-        for index in order:
+        records_taken = 0
+        granted = 0
+        for index in work.order:
             sla = port.active[index]
             if sla is None or not sla.active:
                 if port.state[index] is not None:
@@ -750,6 +825,7 @@ class CqModel:
                     state.integral, state.demand, low, high, closed_bank.data[index],
                     closed_bank.idle[index], closed_bank.invalid[index], closed_bank.count,
                     cfg["idle_setpoint"], cfg["saturation_setpoint"], cfg["kp"], cfg["ki"])
+                state.cycle_granted = 0
 
             # Fixed grant
             if sla.fixed_size == 0:
@@ -762,25 +838,52 @@ class CqModel:
                 fixed = 0
                 state.countdown -= 1
 
+            # Poll
+            poll_due = False
+            if polling and state.demand < poll_size:
+                if state.poll_countdown == 0:
+                    poll_due = True
+                    state.poll_countdown = poll_interval - 1
+                else:
+                    state.poll_countdown -= 1
+            else:
+                state.poll_countdown = 0
+
             # Guaranteed total and record budget
             total = fixed + min(assured_scaled, state.demand) + state.carry
+            if poll_due:
+                total = max(total, poll_size)
             grant = min(total, grant_limit)
+            records = 0
             if grant > 0:
                 needed = records_needed(grant, params.split)
                 if budget >= needed:
                     budget -= needed
-                    taken[index] = (grant, needed)
-                    holding.setdefault(sla.onu, []).append(index)
-                    state.carry = min(total - grant, frame_units)
+                    records = needed
+                    records_taken += needed
+                    granted += grant
+                    work.holding.add(sla.onu)
+                    state.carry = self._carry(work, total - grant)
                     state.last_grant = grant
                 else:
-                    state.carry = min(total, frame_units)
+                    state.carry = self._carry(work, total)
                     state.last_grant = 0
                     if first_refused is None:
                         first_refused = index
             else:
-                state.carry = min(total, frame_units)
+                state.carry = self._carry(work, total)
                 state.last_grant = 0
+
+            # Surplus need in two tiers
+            need = min(max(state.demand - low, 0) + state.unserved, UNIT_MAX)
+            nonassured = min(sla.nonassured, need)
+            claim = Claim(index, sla.onu, sla.weight, grant if records else 0, records,
+                          (nonassured, need - nonassured), (state.deficit_na, state.deficit_be))
+            for tier in TIERS:
+                if not claim.hungry[tier]:
+                    claim.deficit[tier] = 0
+            work.claims[index] = claim
+            work.need[index] = need
             port.state[index] = state
             if request.opens_cycle:
                 closed_bank.clear_entry(index)
@@ -789,96 +892,120 @@ class CqModel:
         if request.opens_cycle:
             closed_bank.unread = 0
 
-        # Burst layout
+        # Capacity and records left for the surplus
+        overhead = sum(self._onu_charge(port, request, onu) for onu in work.holding)
+        quiet = request.quiet_end - request.quiet_start
+        work.capacity = max(params.frame - request.spill - quiet - overhead - granted, 0)
+        work.free = params.records - records_taken
+
+    def _surplus(self, port, request, work):
+        params = self.params
+        capacity, free, pointers, outcomes = surplus_rounds(
+            work.claims, work.capacity, work.free, port.surplus_pointers, work.holding,
+            lambda onu: self._onu_charge(port, request, onu), params.split, params.tconts)
+        port.surplus_pointers = pointers
+        work.capacity_left = capacity
+        work.free = free
+        work.rounds = outcomes
+
+    def _layout(self, port, request, work):
+        params = self.params
+        gaps = request.cfg["gaps"]
         cursor = request.spill
         used = 0
-        placed = {}
-        gap_sum = 0
         for step in range(params.onus):
             onu = (port.onu_start + step) % params.onus
-            if onu not in holding:
+            if onu not in work.holding:
                 continue
-            config = port.onu_cfg[onu]
-            if config is None:
-                raise ModelError(f"port {port.number} ONU {onu} holds records but its config was never written")
-            profile, ploam = config
+            profile, ploam = self._onu_config(port, onu)
             gap = gaps[profile]
-            gap_sum += gap
+            work.gap_sum += gap
             ploam_units = params.ploamu if ploam else 0
-            burst = gap + sum(taken[index][0] for index in holding[onu]) + ploam_units
-            count = sum(taken[index][1] for index in holding[onu])
+            members = [claim for claim in work.claims.values() if claim.onu == onu and claim.records]
+            burst = gap + sum(claim.grant for claim in members) + ploam_units
+            count = sum(claim.records for claim in members)
             start = cursor
             if start < request.quiet_end and start + burst > request.quiet_start:
                 start = request.quiet_end
 
             # Defer, or place and trim at the frame end
-            no_room = start + burst > frame_units and frame_units - start <= gap + ploam_units
+            no_room = start + burst > params.frame and params.frame - start <= gap + ploam_units
             if used + count > params.records or no_room:
                 port.count("DEFERRED_BURSTS")
                 continue
-            end = min(start + burst, frame_units)
-            placed[onu] = {"cursor": start + gap, "end": end, "slot": used, "first": True,
-                           "profile": profile, "ploam": ploam}
+            end = min(start + burst, params.frame)
+            work.bursts[onu] = {"cursor": start + gap, "end": end, "slot": used, "first": True,
+                                "profile": profile, "ploam": ploam}
             used += count
             cursor = end
-        for onu in holding:
-            if onu >= params.onus:
-                raise ModelError(f"port {port.number} ONU {onu} outside the build")
+        work.slots = used
 
-        # Placement pass
-        slots = [None] * used
-        for index in order:
-            if index not in taken:
+    def _placement_pass(self, port, request, work):
+        params = self.params
+        slots = [None] * work.slots
+        for index in work.order:
+            claim = work.claims.get(index)
+            if claim is None:
                 continue
-            grant = taken[index][0]
             sla = port.active[index]
-            burst = placed.get(sla.onu)
             state = port.state[index]
+            if claim.records:
+                placed = self._place(port, work, claim, sla, state, slots)
+                state.cycle_granted = min(state.cycle_granted + placed, CYCLE_UNITS_MAX)
+                state.remaining = max(state.remaining - placed, 0)
 
-            # Placed grant and the rest carried
-            placed_units = 0
-            if burst is not None:
-                first_ploam = params.ploamu if burst["first"] and burst["ploam"] else 0
-                placed_units = max(min(grant, burst["end"] - burst["cursor"] - first_ploam), 0)
-                if burst["first"] and placed_units == 0:
-                    raise ModelError(f"port {port.number} ONU {sla.onu} placed with no room for its first T-CONT")
-            state.carry = min(state.carry + grant - placed_units, frame_units)
-            state.last_grant = placed_units
-            if placed_units == 0:
-                continue
-            pieces = records_needed(placed_units, params.split)
-            for piece in range(pieces):
-                size = params.split if piece < pieces - 1 else placed_units - (pieces - 1) * params.split
-                ploam_flag = 0
-                if burst["first"]:
-                    burst["first"] = False
-                    if burst["ploam"]:
-                        size += params.ploamu
-                        ploam_flag = 1
-                dbru = 1 if (sla.reporting and piece == 0) else 0
-                slots[burst["slot"]] = Record(sla.alloc_id, burst["cursor"], size, dbru, ploam_flag,
-                                              burst["profile"])
-                burst["slot"] += 1
-                burst["cursor"] += size
-        port.onu_start = (port.onu_start + 1) % params.onus
+            # Deficits after the returns, and demand left unserved
+            state.deficit_na, state.deficit_be = claim.deficit
+            hungry = claim.hungry[NA] or claim.hungry[BE]
+            state.unserved = work.need[index] if hungry and claim.records == 0 else 0
 
         # Drop the unused slots of a trimmed burst
         records = [record for record in slots if record is not None]
         if any(record is None for record in slots[:len(records)]):
             raise ModelError(f"port {port.number} list {request.frame} has unused slots before placed ones")
-        slots = records
+        return records
 
-        # List and its figures
-        result = FrameList(request.frame, 0, slots, request)
-        port.lists[request.frame] = (result, finish_low, finish_high)
-        port.latency_bound = finish_high - request.sync_cycle
-        granted = sum(record.size for record in slots)
-        capacity = (frame_units - request.spill - (request.quiet_end - request.quiet_start) - gap_sum) & MASK32
-        port.counters["GRANTED_UNITS"] = granted & MASK32
-        port.counters["CAPACITY_UNITS"] = capacity
-        self.log.append(f"port {port.number} computed list {request.frame}: {len(slots)} records, "
-                        f"{granted} units, {request}")
-        return result
+    def _place(self, port, work, claim, sla, state, slots):
+        """Place one T-CONT's grant in its burst; return the placed units."""
+        params = self.params
+        burst = work.bursts.get(claim.onu)
+        grant = claim.grant
+
+        # Placed grant
+        placed = 0
+        if burst is not None:
+            first_ploam = params.ploamu if burst["first"] and burst["ploam"] else 0
+            placed = max(min(grant, burst["end"] - burst["cursor"] - first_ploam), 0)
+            if burst["first"] and placed == 0:
+                raise ModelError(f"port {port.number} ONU {claim.onu} placed with no room for its first T-CONT")
+
+        # Shortfall back to the surplus deficits first, then to the carry
+        shortfall = grant - placed
+        returned = min(shortfall, claim.given[NA] + claim.given[BE])
+        returned_be = min(returned, claim.given[BE])
+        claim.deficit[BE] = saturate(claim.deficit[BE] + returned_be * DEFICIT_ONE)
+        claim.deficit[NA] = saturate(claim.deficit[NA] + (returned - returned_be) * DEFICIT_ONE)
+        state.carry = self._carry(work, state.carry + shortfall - returned)
+        state.last_grant = placed
+        if placed == 0:
+            return 0
+
+        # Records at the ONU's next slots
+        pieces = records_needed(placed, params.split)
+        for piece in range(pieces):
+            size = params.split if piece < pieces - 1 else placed - (pieces - 1) * params.split
+            ploam_flag = 0
+            if burst["first"]:
+                burst["first"] = False
+                if burst["ploam"]:
+                    size += params.ploamu
+                    ploam_flag = 1
+            dbru = 1 if (sla.reporting and piece == 0) else 0
+            slots[burst["slot"]] = Record(sla.alloc_id, burst["cursor"], size, dbru, ploam_flag,
+                                          burst["profile"])
+            burst["slot"] += 1
+            burst["cursor"] += size
+        return placed
 
     # Helpers for tests
     def clone(self):
@@ -890,6 +1017,10 @@ class CqModel:
     def expected_list(self, port, frame):
         entry = self.ports[port].lists.get(frame)
         return None if entry is None else entry[0]
+
+
+TABLE_DATA_WORDS = {address: word for word, address in
+                    enumerate((0x030, 0x034, 0x038, 0x03C, 0x050, 0x054, 0x058, 0x05C))}
 
 
 def _strobe_mask(strobe):

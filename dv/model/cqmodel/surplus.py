@@ -1,0 +1,171 @@
+"""Surplus rounds of one computation."""
+
+NA = 0
+BE = 1
+TIERS = (NA, BE)
+TIER_NAMES = ("non-assured", "best-effort")
+
+DEFICIT_W = 24
+DEFICIT_MIN = -(1 << (DEFICIT_W - 1))
+DEFICIT_MAX = (1 << (DEFICIT_W - 1)) - 1
+DEFICIT_ONE = 256
+
+
+def saturate(value):
+    return min(max(value, DEFICIT_MIN), DEFICIT_MAX)
+
+
+def records_for(grant, split):
+    return -(-grant // split)
+
+
+class Claim:
+    """One active T-CONT from the estimate pass to the placement pass."""
+
+    def __init__(self, index, onu, weight, grant, records, residual, deficit):
+        self.index = index
+        self.onu = onu
+        self.weight = weight
+        self.grant = grant
+        self.records = records
+        self.residual = list(residual)
+        self.deficit = list(deficit)
+        self.given = [0, 0]
+        self.hungry = [residual[tier] > 0 and weight > 0 for tier in TIERS]
+        self.unmet = [False, False]
+        self.refused = [False, False]
+
+    def room(self, split):
+        """Units that fit the records it holds."""
+        return self.records * split - self.grant
+
+    def __repr__(self):
+        return (f"Claim(index={self.index}, onu={self.onu}, w={self.weight}, Gt={self.grant}, "
+                f"Rt={self.records}, L={self.residual}, D={self.deficit}, S={self.given})")
+
+
+class RoundOutcome:
+    def __init__(self, ran, capacity, free, later_weight=0, first_unmet=None, quantum=0):
+        self.ran = ran
+        self.capacity = capacity
+        self.free = free
+        self.later_weight = later_weight
+        self.first_unmet = first_unmet
+        self.quantum = quantum
+
+    def __repr__(self):
+        return (f"RoundOutcome(ran={self.ran}, C={self.capacity}, Fr={self.free}, "
+                f"later W={self.later_weight}, first unmet={self.first_unmet}, q={self.quantum})")
+
+
+def quantum_of(capacity, weight_sum):
+    return capacity * DEFICIT_ONE // weight_sum
+
+
+def first_round(claims, tier, capacity, free, weight_sum, holding, charge, split):
+    """Run NA1 or BE1 over `claims` in visiting order.
+
+    `holding` is the set of ONUs holding records and grows with every taking;
+    `charge(onu)` is the gap and PLOAMu an ONU adds when it first takes a record.
+    """
+    if capacity <= 0 or weight_sum <= 0:
+        return RoundOutcome(False, capacity, free)
+    quantum = quantum_of(capacity, weight_sum)
+    largest = 3 * split
+    later_weight = 0
+    first_unmet = None
+    for claim in claims:
+        residual = claim.residual[tier]
+        if residual <= 0 or claim.weight <= 0:
+            continue
+
+        # Credit and wanted units
+        credit = claim.deficit[tier] + quantum * claim.weight
+        want = min(max(credit, 0) >> 8, residual, largest - claim.grant)
+        extra = records_for(claim.grant + want, split) - claim.records
+        onu_charge = 0 if claim.onu in holding else charge(claim.onu)
+
+        # Take records, fill held records, or refuse
+        if want == 0:
+            given = 0
+        elif extra <= free and capacity > onu_charge:
+            given = min(want, capacity - onu_charge)
+            capacity -= onu_charge + given
+            free -= extra
+            holding.add(claim.onu)
+        elif claim.records > 0:
+            given = min(want, claim.room(split), capacity)
+            capacity -= given
+        else:
+            given = 0
+            claim.refused[tier] = True
+
+        # Book the units
+        claim.grant += given
+        claim.records = records_for(claim.grant, split)
+        claim.residual[tier] = residual - given
+        claim.given[tier] += given
+        if claim.residual[tier] == 0:
+            claim.deficit[tier] = 0
+        else:
+            claim.deficit[tier] = saturate(credit - given * DEFICIT_ONE)
+        if given < want:
+            claim.unmet[tier] = True
+            if first_unmet is None:
+                first_unmet = claim.index
+
+        # Candidate of the later round
+        if claim.records > 0 and claim.residual[tier] > 0 and claim.grant < claim.records * split:
+            later_weight += claim.weight
+    return RoundOutcome(True, capacity, free, later_weight, first_unmet, quantum)
+
+
+def later_round(claims, tier, capacity, free, weight_sum, split):
+    """Run NA2 or BE2 over `claims` in visiting order; it fills held records only."""
+    if capacity <= 0 or weight_sum <= 0:
+        return RoundOutcome(False, capacity, free)
+    quantum = quantum_of(capacity, weight_sum)
+    for claim in claims:
+        residual = claim.residual[tier]
+        if claim.weight <= 0 or claim.records <= 0 or residual <= 0 \
+                or claim.grant >= claim.records * split:
+            continue
+        given = min((quantum * claim.weight) >> 8, residual, claim.room(split), capacity)
+        capacity -= given
+        claim.grant += given
+        claim.residual[tier] = residual - given
+        claim.given[tier] += given
+        if claim.residual[tier] == 0:
+            claim.deficit[tier] = 0
+        else:
+            claim.deficit[tier] = saturate(claim.deficit[tier] - given * DEFICIT_ONE)
+    return RoundOutcome(True, capacity, free, 0, None, quantum)
+
+
+def visiting_order(claims, pointer, tconts):
+    """Claims keyed by local index, in the order pointer, pointer + 1, ... modulo `tconts`."""
+    return [claims[(pointer + step) % tconts] for step in range(tconts)
+            if (pointer + step) % tconts in claims]
+
+
+def surplus_rounds(claims, capacity, free, pointers, holding, charge, split, tconts):
+    """Run NA1, NA2, BE1 and BE2; return (C, Fr, new pointers, outcomes of the four rounds).
+
+    `claims` maps local index to Claim, `pointers` holds the NA and BE start pointers.
+    """
+    pointers = list(pointers)
+    outcomes = []
+    for tier in TIERS:
+        weight_sum = sum(claim.weight for claim in claims.values() if claim.hungry[tier])
+        order = visiting_order(claims, pointers[tier], tconts)
+        first = first_round(order, tier, capacity, free, weight_sum, holding, charge, split)
+        capacity, free = first.capacity, first.free
+        if first.first_unmet is not None:
+            pointers[tier] = first.first_unmet
+
+        # The later round visits from the pointer the first round left
+        order = visiting_order(claims, pointers[tier], tconts)
+        later = later_round(order, tier, capacity, free, first.later_weight, split)
+        capacity = later.capacity
+        outcomes.extend([first, later])
+    return capacity, free, pointers, outcomes
