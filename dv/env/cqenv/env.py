@@ -243,7 +243,7 @@ class CqBaseTest(uvm_test):
     async def check_counters(self, port):
         """Compare every counter with the model; latencies only against their bounds."""
         await self.settle(port)
-        for offset in range(0, 0x38, 4):
+        for offset in range(0, regs.GUARANTEE_DROPS + 4, 4):
             await self.regs.read_counter(port, offset)
         if self.scoreboard.lists_checked[port] > 1:
             last = await self.regs.read_counter(port, regs.LATENCY_LAST)

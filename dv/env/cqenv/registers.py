@@ -151,7 +151,7 @@ class RegisterAgent(uvm_component):
     async def command(self, table, operation, port, index=0, data=None):
         """Run one table command; return (result code, data words) after checking both."""
         if data is not None:
-            for word in range(4):
+            for word in range(len(data)):
                 if data[word] is not None:
                     await self.write(regs.TBL_DATA[word], data[word])
         await self.write(regs.TBL_CMD, regs.table_command(table, operation, port, index))

@@ -34,6 +34,7 @@ class Claim:
         self.hungry = [residual[tier] > 0 and weight > 0 for tier in TIERS]
         self.unmet = [False, False]
         self.refused = [False, False]
+        self.active = True
 
     def room(self, split):
         """Units that fit the records it holds."""
@@ -62,40 +63,55 @@ def quantum_of(capacity, weight_sum):
     return capacity * DEFICIT_ONE // weight_sum
 
 
-def first_round(claims, tier, capacity, free, weight_sum, holding, charge, split):
-    """Run NA1 or BE1 over `claims` in visiting order.
+class Round:
+    """One surplus round with quantum `quantum`, fed one T-CONT at a time in visiting order.
 
     `holding` is the set of ONUs holding records and grows with every taking;
     `charge(onu)` is the gap and PLOAMu an ONU adds when it first takes a record.
     """
-    if capacity <= 0 or weight_sum <= 0:
-        return RoundOutcome(False, capacity, free)
-    quantum = quantum_of(capacity, weight_sum)
-    largest = 3 * split
-    later_weight = 0
-    first_unmet = None
-    for claim in claims:
+
+    def __init__(self, tier, later, capacity, free, quantum, holding, charge, split):
+        self.tier = tier
+        self.later = later
+        self.capacity = capacity
+        self.free = free
+        self.quantum = quantum
+        self.holding = holding
+        self.charge = charge
+        self.split = split
+        self.later_weight = 0
+        self.first_unmet = None
+
+    def visit(self, claim):
+        """Handle one T-CONT; return its given units (0 when the round passes it over)."""
+        if self.later:
+            return self._later(claim)
+        return self._first(claim)
+
+    def _first(self, claim):
+        tier = self.tier
+        split = self.split
         residual = claim.residual[tier]
-        if residual <= 0 or claim.weight <= 0:
-            continue
+        if not claim.active or residual <= 0 or claim.weight <= 0:
+            return 0
 
         # Credit and wanted units
-        credit = claim.deficit[tier] + quantum * claim.weight
-        want = min(max(credit, 0) >> 8, residual, largest - claim.grant)
+        credit = claim.deficit[tier] + self.quantum * claim.weight
+        want = min(max(credit, 0) >> 8, residual, 3 * split - claim.grant)
         extra = records_for(claim.grant + want, split) - claim.records
-        onu_charge = 0 if claim.onu in holding else charge(claim.onu)
+        onu_charge = 0 if claim.onu in self.holding else self.charge(claim.onu)
 
         # Take records, fill held records, or refuse
         if want == 0:
             given = 0
-        elif extra <= free and capacity > onu_charge:
-            given = min(want, capacity - onu_charge)
-            capacity -= onu_charge + given
-            free -= extra
-            holding.add(claim.onu)
+        elif extra <= self.free and self.capacity > onu_charge:
+            given = min(want, self.capacity - onu_charge)
+            self.capacity -= onu_charge + given
+            self.free -= extra
+            self.holding.add(claim.onu)
         elif claim.records > 0:
-            given = min(want, claim.room(split), capacity)
-            capacity -= given
+            given = min(want, claim.room(split), self.capacity)
+            self.capacity -= given
         else:
             given = 0
             claim.refused[tier] = True
@@ -111,27 +127,23 @@ def first_round(claims, tier, capacity, free, weight_sum, holding, charge, split
             claim.deficit[tier] = saturate(credit - given * DEFICIT_ONE)
         if given < want:
             claim.unmet[tier] = True
-            if first_unmet is None:
-                first_unmet = claim.index
+            if self.first_unmet is None:
+                self.first_unmet = claim.index
 
         # Candidate of the later round
         if claim.records > 0 and claim.residual[tier] > 0 and claim.grant < claim.records * split:
-            later_weight += claim.weight
-    return RoundOutcome(True, capacity, free, later_weight, first_unmet, quantum)
+            self.later_weight += claim.weight
+        return given
 
-
-def later_round(claims, tier, capacity, free, weight_sum, split):
-    """Run NA2 or BE2 over `claims` in visiting order; it fills held records only."""
-    if capacity <= 0 or weight_sum <= 0:
-        return RoundOutcome(False, capacity, free)
-    quantum = quantum_of(capacity, weight_sum)
-    for claim in claims:
+    def _later(self, claim):
+        tier = self.tier
         residual = claim.residual[tier]
-        if claim.weight <= 0 or claim.records <= 0 or residual <= 0 \
-                or claim.grant >= claim.records * split:
-            continue
-        given = min((quantum * claim.weight) >> 8, residual, claim.room(split), capacity)
-        capacity -= given
+        if not claim.active or claim.weight <= 0 or claim.records <= 0 or residual <= 0 \
+                or claim.grant >= claim.records * self.split:
+            return 0
+        given = min((self.quantum * claim.weight) >> 8, residual, claim.room(self.split),
+                    self.capacity)
+        self.capacity -= given
         claim.grant += given
         claim.residual[tier] = residual - given
         claim.given[tier] += given
@@ -139,7 +151,29 @@ def later_round(claims, tier, capacity, free, weight_sum, split):
             claim.deficit[tier] = 0
         else:
             claim.deficit[tier] = saturate(claim.deficit[tier] - given * DEFICIT_ONE)
-    return RoundOutcome(True, capacity, free, 0, None, quantum)
+        return given
+
+
+def run_round(claims, tier, later, capacity, free, weight_sum, holding, charge, split):
+    """Run one round over `claims` in visiting order if it runs (C > 0 and W > 0)."""
+    if capacity <= 0 or weight_sum <= 0:
+        return RoundOutcome(False, capacity, free)
+    quantum = quantum_of(capacity, weight_sum)
+    step = Round(tier, later, capacity, free, quantum, holding, charge, split)
+    for claim in claims:
+        step.visit(claim)
+    return RoundOutcome(True, step.capacity, step.free, step.later_weight, step.first_unmet,
+                        quantum)
+
+
+def first_round(claims, tier, capacity, free, weight_sum, holding, charge, split):
+    """Run NA1 or BE1 over `claims` in visiting order."""
+    return run_round(claims, tier, False, capacity, free, weight_sum, holding, charge, split)
+
+
+def later_round(claims, tier, capacity, free, weight_sum, split):
+    """Run NA2 or BE2 over `claims` in visiting order; it fills held records only."""
+    return run_round(claims, tier, True, capacity, free, weight_sum, set(), None, split)
 
 
 def visiting_order(claims, pointer, tconts):

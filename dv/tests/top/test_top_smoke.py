@@ -59,8 +59,8 @@ class SmokeAddressMap(CqBaseTest):
 
     async def body(self):
         ports = self.params.num_ports
-        unmapped = [0x01C, 0x028, 0x02C, 0x050, 0x0FC, 0x100 + 0x40 * ports, 0x100 + 0x28,
-                    0x100 + 0x3C, 0x800 + 0x38, 0x800 + 0x40 * ports, 0x500, 0x7FC, 0xC00, 0xFFC]
+        unmapped = [0x01C, 0x028, 0x02C, 0x060, 0x0FC, 0x100 + 0x40 * ports, 0x100 + 0x28,
+                    0x100 + 0x3C, 0x800 + 0x3C, 0x800 + 0x40 * ports, 0x500, 0x7FC, 0xC00, 0xFFC]
         if ports < 16:
             unmapped.append(0x800 + 0x40 * 15)
         for address in unmapped:
@@ -82,6 +82,9 @@ class SmokeAddressMap(CqBaseTest):
         await self.regs.write_port(0, regs.SETPOINTS, 0x12345678, )
         await self.regs.write(regs.port_register(0, regs.SETPOINTS), 0x0000AB00, strobe=0b0010)
         await self.regs.read_port(0, regs.SETPOINTS)
+        for word in range(4, 8):
+            await self.regs.write(regs.TBL_DATA[word], 0x0101_0101 * (word + 1))
+            await self.regs.read(regs.TBL_DATA[word])
 
         # Back-to-back writes, then back-to-back reads
         values = [self.rng.getrandbits(32) for _ in range(4)]
