@@ -81,9 +81,11 @@ class Round:
         self.split = split
         self.later_weight = 0
         self.first_unmet = None
+        self.branch = None
 
     def visit(self, claim):
         """Handle one T-CONT; return its given units (0 when the round passes it over)."""
+        self.branch = "passed"
         if self.later:
             return self._later(claim)
         return self._first(claim)
@@ -104,17 +106,21 @@ class Round:
         # Take records, fill held records, or refuse
         if want == 0:
             given = 0
+            self.branch = "want_zero"
         elif extra <= self.free and self.capacity > onu_charge:
             given = min(want, self.capacity - onu_charge)
             self.capacity -= onu_charge + given
             self.free -= extra
             self.holding.add(claim.onu)
+            self.branch = "took"
         elif claim.records > 0:
             given = min(want, claim.room(split), self.capacity)
             self.capacity -= given
+            self.branch = "filled"
         else:
             given = 0
             claim.refused[tier] = True
+            self.branch = "refused_records" if extra > self.free else "refused_charge"
 
         # Book the units
         claim.grant += given
@@ -143,6 +149,7 @@ class Round:
             return 0
         given = min((self.quantum * claim.weight) >> 8, residual, claim.room(self.split),
                     self.capacity)
+        self.branch = "later"
         self.capacity -= given
         claim.grant += given
         claim.residual[tier] = residual - given
