@@ -213,6 +213,7 @@ class PortModel:
         self.alloc_map = AllocMap(params)
         self.start_pointer = 0
         self.surplus_pointers = [0, 0]
+        self.last_computation = None
         self.onu_start = 0
 
         # Observation store
@@ -754,6 +755,7 @@ class CqModel:
         self._layout(port, request, work)
         records = self._placement_pass(port, request, work)
         port.onu_start = (port.onu_start + 1) % params.onus
+        port.last_computation = work
 
         # List and its figures
         result = FrameList(request.frame, 0, records, request)

@@ -2,6 +2,12 @@
 
 from cqenv import CbrSource, OnOffSource, PoissonSource, TcontSpec
 
+from cqmodel import regs
+
+# Kp = Ki = 1.0, so a backlogged T-CONT reaches its maximum within a few DBA cycles
+FAST_GAINS = 0x1000_1000
+UTILIZATION_TARGET = 0.95
+
 
 def random_population(rng, params, count, onus=None, first_alloc_id=0x100, fixed_share=0.5,
                       load=0.6, intervals=range(1, 9)):
@@ -52,3 +58,65 @@ async def check_states(test, port, indices, margin=200):
             await test.ticker.until(upcoming + 1)
             await test.settle(port)
         await test.regs.read_state(port, index)
+
+
+def grants_by_frame(test, port):
+    """Return a dict, filled as lists stream, of list frame to {alloc-ID: granted units}."""
+    grants = {}
+
+    def collect(list_port, frame_list, start, end):
+        if list_port != port or frame_list.missed:
+            return
+        units = grants.setdefault(frame_list.frame, {})
+        for record in frame_list.records:
+            units[record.alloc_id] = units.get(record.alloc_id, 0) + record.size
+
+    test.scoreboard.list_hooks.append(collect)
+    return grants
+
+
+def backlogged_population(rng, params, count, first_alloc_id=0x100, guaranteed_share=0.3,
+                          load=0.5):
+    """Every T-CONT backlogged: sources far above their maximum, mixed guaranteed, non-assured and
+    best-effort figures, weights 1 to 255; guarantees sum to about `load` of a frame."""
+    budget = params.frame * load / (count * guaranteed_share)
+    alloc_ids = rng.sample(range(first_alloc_id, (1 << params.id_w) - 64), count)
+    specs = []
+    for index in range(count):
+        assured = int(budget * rng.uniform(0.5, 1.5)) if rng.random() < guaranteed_share else 0
+        maximum = assured + rng.choice((50, rng.randint(50, 400), rng.randint(400, 3000)))
+        nonassured = rng.choice((0, rng.randint(0, maximum - assured)))
+        specs.append(TcontSpec(index, alloc_ids[index], index % params.onus, assured=assured,
+                               maximum=maximum, nonassured=nonassured, weight=rng.randint(1, 255),
+                               source=CbrSource(2 * maximum + 100)))
+    return specs
+
+
+async def measure_utilization(test, ports, lists, warmup):
+    """Read GRANTED_UNITS and CAPACITY_UNITS of every list of `ports` (checked against the model),
+    print them, and check the target in every list after `warmup`."""
+    figures = {port: [] for port in ports}
+    for _ in range(lists):
+        await test.frames_all(ports, 1)
+        for port in ports:
+            await test.settle(port)
+        for port in ports:
+            frame = test.model.ports[port].frame_counter
+            granted = await test.regs.read_counter(port, regs.GRANTED_UNITS)
+            capacity = await test.regs.read_counter(port, regs.CAPACITY_UNITS)
+            share = granted / capacity if capacity else 0.0
+            figures[port].append((frame, granted, capacity, share))
+            test.logger.info(f"port {port} list {frame}: GRANTED_UNITS {granted}, CAPACITY_UNITS "
+                             f"{capacity}, {100 * share:.1f}%")
+    for port in ports:
+        steady = [figure for figure in figures[port] if figure[0] > warmup]
+        test.scoreboard.check(steady, f"port {port}: no list after list {warmup} measured")
+        low = [(frame, f"{100 * share:.1f}%") for frame, _, _, share in steady
+               if share < UTILIZATION_TARGET]
+        lowest = min(share for *_, share in steady)
+        test.logger.info(f"port {port}: lowest utilization after list {warmup} {100 * lowest:.1f}% "
+                         f"over {len(steady)} lists, target {100 * UTILIZATION_TARGET:.0f}%")
+        test.scoreboard.check(not low,
+                              f"port {port}: lists below {100 * UTILIZATION_TARGET:.0f}% of "
+                              f"CAPACITY_UNITS: {low}")
+    return figures
