@@ -132,9 +132,10 @@ class ResidualCarriesUnserved(CqBaseTest):
 @pyuvm.test()
 class ShortfallReturnsSurplus(CqBaseTest):
     """A T-CONT with assured, non-assured and best-effort demand fills the frame with surplus. A
-    quiet window trims its burst, and the units it loses go back to its best-effort deficit, then
-    to its non-assured deficit, before the carry; a window up to the frame end defers the burst,
-    so its whole surplus returns and its guaranteed grant is carried.
+    quiet window pushes its burst behind it, where it is trimmed, and the units it loses go back
+    to its best-effort deficit, then to its non-assured deficit, before the carry; a window that
+    ends too close to the frame end defers the burst, so its whole surplus returns and its
+    guaranteed grant is carried.
 
     Interface specification, placement pass (shortfall returns; no design-review row).
     """
@@ -147,7 +148,7 @@ class ShortfallReturnsSurplus(CqBaseTest):
         specs = [
             TcontSpec(0, 0xC0, 0, assured=5000, nonassured=3000, maximum=60000, weight=1,
                       source=CbrSource(70000)),
-            TcontSpec(1, 0xC1, 1, assured=500, maximum=500, source=CbrSource(500)),
+            TcontSpec(1, 0xC1, 0, assured=500, maximum=500, source=CbrSource(500)),
         ]
         await self.configure_port(0, gaps=(100, 100, 100, 100), gains=FAST_GAINS)
         await self.provision(0, specs)
@@ -158,8 +159,8 @@ class ShortfallReturnsSurplus(CqBaseTest):
         await self.frames(0, 6)
         await check_states(self, 0, range(2))
 
-        # Trim: a window late in the frame pushes the bursts behind it
-        for start, length in ((params.frame - 4880, 1000), (params.frame - 8000, 8000)):
+        # The burst starts at 0 and meets the window, so it moves behind it
+        for start, length in ((10000, 1000), (10000, params.frame - 50 - 10000)):
             await self.settle(0)
             frame = self.model.ports[0].frame_counter + 1
             await self.regs.write_port(0, regs.QUIET_FRAME, frame)
