@@ -39,6 +39,12 @@ Unit tests
      - ``pi_lane``, ``guar_alloc_*``
      - random operands and every clamp against the arithmetic reference, with
        stalls; record budget and splits
+   * - Surplus allocator
+     - ``surplus_alloc_*``
+     - first and later rounds against the round function of the reference
+       model with random quanta, capacities, free records, deficits near both
+       saturation limits and ONU charges, with stalls and bubbles; T-CONTs of
+       one ONU back to back after a taking; ONU marks and the overhead sum
    * - Burst packer
      - ``burst_packer_*``
      - exact records, quiet windows and spill, deferral, splits, PLOAM and
@@ -84,6 +90,21 @@ Top-level tests
    * - ``top_deadline_*``
      - full population of both variants with all syncs aligned at 75% of
        the frame, granted share of the capacity
+   * - ``top_surplus``
+     - poll grants with their interval and countdown, polling turned off by
+       a poll size or interval of 0, unserved demand carried into the next
+       residual, a trimmed and a deferred burst returning surplus to both
+       deficits before the carry, guarantee drops with their interrupt
+   * - ``top_tiers``
+     - best-effort T-CONTs refused surplus records first in visiting order
+       while 600 guaranteed T-CONTs rotate through a budget of 480 records
+   * - ``top_utilization_*``, ``top_besteffort``
+     - every T-CONT backlogged at full population (1,024 per port for
+       XGS-PON, 512 for GPON, two ports): ``GRANTED_UNITS`` at least 95% of
+       ``CAPACITY_UNITS`` in every list after the fourth, printed per list;
+       1,024 best-effort T-CONTs with a maximum of 50 words on 256 ONUs with
+       32-word gaps; weights 3 and 1 on alternate indices sharing between
+       2.5 and 3.5 to 1, no T-CONT starved
 
 Planned
 -------
@@ -91,11 +112,9 @@ Planned
 These cases wait for units that are not built yet:
 
 * Surplus fairness over 256 DBA cycles at full population with mixed weights,
-  and with non-assured and best-effort T-CONTs on alternate indices.
-* A best-effort T-CONT refused a surplus record first in visiting order,
-  while guaranteed T-CONTs past record 512 still rotate.
-* 1,024 best-effort T-CONTs with a small maximum on 256 ONUs reaching 95% of
-  the capacity.
+  and with non-assured and best-effort T-CONTs on alternate indices. The
+  weighted case of ``top_besteffort`` runs 16 lists, because a longer run
+  at full population does not fit the time of a CI row.
 * PI step from 20% to 80% of the maximum, and a step down after 100 cycles
   at the maximum clamp, on the RTL in closed loop.
 * Idle words at or below 10% of granted words with on-off sources, stating

@@ -32,6 +32,13 @@ def build_params(dut):
     return Params(variant, ports, values["TCONTS_PER_PORT"], values["ONUS_PER_PORT"])
 
 
+def longest_computation(params):
+    """Clock cycles of a computation with every surplus round running, 512 extra records and the
+    table slot rate at its bound, with a margin for the start and the hand-over to the next."""
+    tconts = params.tconts
+    return 6 * tconts + params.onus + 180 + params.records + 2 * tconts // 16 + 16
+
+
 class TcontSpec:
     """One T-CONT to provision: SLA figures, alloc-ID, ONU and traffic source."""
 
@@ -96,7 +103,7 @@ class CqBaseTest(uvm_test):
         # Let reset settle every output before the AXI master samples them
         await self.ticker.wait(4)
         latency_min = self.LATENCY_MIN if self.LATENCY_MIN is not None else self.params.tconts
-        latency_max = self.LATENCY_MAX if self.LATENCY_MAX is not None else 4 * self.params.tconts + 400
+        latency_max = self.LATENCY_MAX if self.LATENCY_MAX is not None else longest_computation(self.params)
         self.env.attach(self.dut, self.ticker, self.params, self.SEED, latency_min, latency_max)
         self.regs = self.env.registers
         self.scoreboard = self.env.scoreboard

@@ -33,7 +33,6 @@ class BestEffortFullPopulation(CqBaseTest):
 
     SEED = 171
     WATCHDOG_CYCLES = 2500000
-    LATENCY_MAX = 12000
     LISTS = 16
     WARMUP = 4
     WINDOW_FROM = 7

@@ -23,7 +23,6 @@ class TierPointers(CqBaseTest):
 
     SEED = 151
     WATCHDOG_CYCLES = 900000
-    LATENCY_MAX = 12000
     BEST_EFFORT = 40
     GUARANTEED = 600
     FRAMES = 8

@@ -36,7 +36,6 @@ class FullPopulation(CqBaseTest):
 
     SEED = 161
     WATCHDOG_CYCLES = 2000000
-    LATENCY_MAX = 12000
     LISTS = 12
     WARMUP = 4
 
