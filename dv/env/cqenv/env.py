@@ -33,10 +33,11 @@ def build_params(dut):
 
 
 def longest_computation(params):
-    """Clock cycles of a computation with every surplus round running, 512 extra records and the
-    table slot rate at its bound, with a margin for the start and the hand-over to the next."""
+    """Clock cycles of a computation with every surplus round running, every possible extra record
+    and the table slot rate at its bound, with a margin for the start and the hand-over to the next."""
     tconts = params.tconts
-    return 6 * tconts + params.onus + 180 + params.records + 2 * tconts // 16 + 16
+    extra_records = min(2 * tconts, params.records)
+    return 6 * tconts + params.onus + 180 + extra_records + 2 * tconts // 16 + 16
 
 
 class TcontSpec:

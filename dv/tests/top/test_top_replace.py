@@ -7,7 +7,8 @@ from cqmodel import regs
 
 from top.topcommon import random_population, standard_port
 
-PERIOD = 5000
+# Two of the longest computations fit between the third close sync and the next one
+PERIOD = 9000
 
 
 @pyuvm.test()
