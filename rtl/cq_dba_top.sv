@@ -35,20 +35,20 @@ module cq_dba_top
     input logic [NUM_PORTS-1:0] i_frame_sync,
 
     // Deframer descriptors
-    input logic [NUM_PORTS-1:0]           i_desc_valid,
+    input logic [NUM_PORTS-1:0]             i_desc_valid,
     input logic [NUM_PORTS-1:0][  ID_W-1:0] i_desc_alloc_id,
     input logic [NUM_PORTS-1:0][UNIT_W-1:0] i_desc_length,
-    input logic [NUM_PORTS-1:0]           i_desc_idle,
-    input logic [NUM_PORTS-1:0]           i_desc_header_error,
-    input logic [NUM_PORTS-1:0]           i_desc_burst_start,
-    input logic [NUM_PORTS-1:0]           i_desc_burst_end,
-    input logic [NUM_PORTS-1:0]           i_desc_lost,
+    input logic [NUM_PORTS-1:0]             i_desc_idle,
+    input logic [NUM_PORTS-1:0]             i_desc_header_error,
+    input logic [NUM_PORTS-1:0]             i_desc_burst_start,
+    input logic [NUM_PORTS-1:0]             i_desc_burst_end,
+    input logic [NUM_PORTS-1:0]             i_desc_lost,
 
     // DBRu reports
-    input logic [NUM_PORTS-1:0]         i_dbru_valid,
+    input logic [NUM_PORTS-1:0]           i_dbru_valid,
     input logic [NUM_PORTS-1:0][ID_W-1:0] i_dbru_alloc_id,
-    input logic [NUM_PORTS-1:0][  23:0] i_dbru_occupancy,
-    input logic [NUM_PORTS-1:0]         i_dbru_crc_error,
+    input logic [NUM_PORTS-1:0][    23:0] i_dbru_occupancy,
+    input logic [NUM_PORTS-1:0]           i_dbru_crc_error,
 
     // Allocation lists
     output logic [NUM_PORTS-1:0]             o_list_valid,
@@ -63,6 +63,7 @@ module cq_dba_top
   localparam int EIDX_W = $clog2(PPE) + LIDX_W;
   localparam int OIDX_W = $clog2(ONUS_PER_PORT);
   localparam int ONU_ADDR_W = PIE_W + OIDX_W;
+  localparam int REGS_SLOT_W = 128;
 
   // Register file and table access
   cq_port_cfg_t [NUM_PORTS-1:0] port_cfg;
@@ -104,9 +105,14 @@ module cq_dba_top
   cq_slot_op_e [1:0] slot_op;
   logic [1:0] slot_shadow;
   logic [1:0][EIDX_W-1:0] slot_index;
-  logic [1:0][127:0] slot_wdata;
+  logic [1:0][REGS_SLOT_W-1:0] regs_slot_wdata;
+  logic [1:0][REGS_SLOT_W-1:0] regs_slot_rdata;
+  logic [1:0][TABLE_DATA_W-1:0] slot_wdata;
   logic [1:0] slot_done;
-  logic [1:0][127:0] slot_rdata;
+  // The register file reads the low entry bits only until it takes whole entries
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0][TABLE_DATA_W-1:0] slot_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [NUM_PORTS-1:0] map_req;
   cq_map_op_e map_op;
@@ -141,6 +147,7 @@ module cq_dba_top
   logic [1:0][31:0] list_granted;
   logic [1:0][31:0] list_capacity;
   logic [1:0][COUNT_W-1:0] list_deferred;
+  logic [1:0][31:0] list_dropped;
 
   // Registered list writes towards the list buffers
   logic [1:0][PORT_W-1:0] list_port_r;
@@ -154,6 +161,10 @@ module cq_dba_top
   logic [1:0][31:0] list_granted_r;
   logic [1:0][31:0] list_capacity_r;
   logic [1:0][COUNT_W-1:0] list_deferred_r;
+  // The guarantee drop counter of the register file does not take it yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0][31:0] list_dropped_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Per-port upstream wiring
   logic [NUM_PORTS-1:0] lookup_valid;
@@ -264,9 +275,9 @@ module cq_dba_top
       .o_slot_op        (slot_op),
       .o_slot_shadow    (slot_shadow),
       .o_slot_index     (slot_index),
-      .o_slot_wdata     (slot_wdata),
+      .o_slot_wdata     (regs_slot_wdata),
       .i_slot_done      (slot_done),
-      .i_slot_rdata     (slot_rdata),
+      .i_slot_rdata     (regs_slot_rdata),
       .o_map_req        (map_req),
       .o_map_op         (map_op),
       .o_map_alloc_id   (map_alloc_id),
@@ -380,31 +391,31 @@ module cq_dba_top
     cq_burst_acct #(
         .ID_W(ID_W)
     ) u_burst_acct (
-        .i_clk               (i_clk),
-        .i_rst_n             (i_rst_n),
-        .i_init_done         (init_done),
-        .i_desc_valid        (i_desc_valid[p]),
-        .i_desc_alloc_id     (i_desc_alloc_id[p]),
-        .i_desc_length       (i_desc_length[p]),
-        .i_desc_idle         (i_desc_idle[p]),
-        .i_desc_header_error (i_desc_header_error[p]),
-        .i_desc_burst_start  (i_desc_burst_start[p]),
-        .i_desc_burst_end    (i_desc_burst_end[p]),
-        .i_desc_lost         (i_desc_lost[p]),
-        .o_lookup_valid      (lookup_valid[p]),
-        .o_lookup_alloc_id   (lookup_alloc_id[p]),
-        .i_lookup_valid      (lookup_result_valid[p]),
-        .i_lookup_found      (lookup_found[p]),
-        .i_lookup_index      (lookup_index[p]),
-        .o_update_valid      (update_valid[p]),
-        .o_update            (update[p]),
-        .i_update_ready      (update_ready[p]),
-        .o_fifo_overflow     (acct_overflow[p]),
-        .o_unmapped          (acct_unmapped[p]),
-        .o_header_error      (acct_header_error[p]),
-        .o_lost_burst        (acct_lost[p]),
-        .o_overflow_sticky   (overflow_sticky[p]),
-        .i_overflow_clear    (overflow_clear[p])
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_init_done        (init_done),
+        .i_desc_valid       (i_desc_valid[p]),
+        .i_desc_alloc_id    (i_desc_alloc_id[p]),
+        .i_desc_length      (i_desc_length[p]),
+        .i_desc_idle        (i_desc_idle[p]),
+        .i_desc_header_error(i_desc_header_error[p]),
+        .i_desc_burst_start (i_desc_burst_start[p]),
+        .i_desc_burst_end   (i_desc_burst_end[p]),
+        .i_desc_lost        (i_desc_lost[p]),
+        .o_lookup_valid     (lookup_valid[p]),
+        .o_lookup_alloc_id  (lookup_alloc_id[p]),
+        .i_lookup_valid     (lookup_result_valid[p]),
+        .i_lookup_found     (lookup_found[p]),
+        .i_lookup_index     (lookup_index[p]),
+        .o_update_valid     (update_valid[p]),
+        .o_update           (update[p]),
+        .i_update_ready     (update_ready[p]),
+        .o_fifo_overflow    (acct_overflow[p]),
+        .o_unmapped         (acct_unmapped[p]),
+        .o_header_error     (acct_header_error[p]),
+        .o_lost_burst       (acct_lost[p]),
+        .o_overflow_sticky  (overflow_sticky[p]),
+        .i_overflow_clear   (overflow_clear[p])
     );
 
     assign obs_select = obs_port_r[E] == PIE_W'(P_IN_E);
@@ -412,22 +423,22 @@ module cq_dba_top
     cq_obs_store #(
         .TCONTS_PER_PORT(TCONTS_PER_PORT)
     ) u_obs_store (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .o_init_done     (obs_init_done[p]),
-        .i_update_valid  (update_valid[p]),
-        .i_update        (update[p]),
-        .o_update_ready  (update_ready[p]),
-        .i_sync          (obs_sync[p]),
-        .i_opens_cycle   (obs_opens_cycle[p]),
-        .i_eng_rd_en     (obs_rd_en_r[E] && obs_select),
-        .i_eng_rd_index  (obs_rd_index_r[E]),
-        .o_eng_rd_data   (port_obs_data[p]),
-        .i_eng_clr_en    (obs_clr_en_r[E] && obs_select),
-        .i_eng_clr_index (obs_clr_index_r[E]),
-        .o_closed_count  (port_obs_count[p]),
-        .i_eng_read_done (obs_read_done_r[E] && obs_select),
-        .o_closed_unread (obs_closed_unread[p])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .o_init_done    (obs_init_done[p]),
+        .i_update_valid (update_valid[p]),
+        .i_update       (update[p]),
+        .o_update_ready (update_ready[p]),
+        .i_sync         (obs_sync[p]),
+        .i_opens_cycle  (obs_opens_cycle[p]),
+        .i_eng_rd_en    (obs_rd_en_r[E] && obs_select),
+        .i_eng_rd_index (obs_rd_index_r[E]),
+        .o_eng_rd_data  (port_obs_data[p]),
+        .i_eng_clr_en   (obs_clr_en_r[E] && obs_select),
+        .i_eng_clr_index(obs_clr_index_r[E]),
+        .o_closed_count (port_obs_count[p]),
+        .i_eng_read_done(obs_read_done_r[E] && obs_select),
+        .o_closed_unread(obs_closed_unread[p])
     );
 
     cq_list_buf u_list_buf (
@@ -546,14 +557,15 @@ module cq_dba_top
         .o_list_count   (list_count[e]),
         .o_list_granted (list_granted[e]),
         .o_list_capacity(list_capacity[e]),
-        .o_list_deferred(list_deferred[e])
+        .o_list_deferred(list_deferred[e]),
+        .o_list_dropped (list_dropped[e])
     );
 
     assign engine_init_done[e] = sla_init_done && core_init_done;
 
     // Select the closed count and read data of the engine's port
     always_comb begin
-      obs_count[e] = '0;
+      obs_count[e]   = '0;
       obs_rd_data[e] = '0;
       for (int i = 0; i < PPE; i++) begin
         if (obs_port[e] == PIE_W'(i)) obs_count[e] = port_obs_count[e*PPE+i];
@@ -587,6 +599,12 @@ module cq_dba_top
     end
   end
 
+  // Widen slot data to whole entries, the register file still moves 128 bits
+  for (genvar e = 0; e < 2; e++) begin : g_slot_width
+    assign slot_wdata[e] = TABLE_DATA_W'(regs_slot_wdata[e]);
+    assign regs_slot_rdata[e] = slot_rdata[e][REGS_SLOT_W-1:0];
+  end
+
   // Register list writes towards the list buffers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -601,6 +619,7 @@ module cq_dba_top
       list_granted_r <= '0;
       list_capacity_r <= '0;
       list_deferred_r <= '0;
+      list_dropped_r <= '0;
     end else begin
       list_port_r <= list_port;
       list_frame_r <= list_frame;
@@ -613,6 +632,7 @@ module cq_dba_top
       list_granted_r <= list_granted;
       list_capacity_r <= list_capacity;
       list_deferred_r <= list_deferred;
+      list_dropped_r <= list_dropped;
     end
   end
 
