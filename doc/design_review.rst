@@ -35,7 +35,14 @@ First review
      - high
      - Signed deficits with debt, pointer on the first refused or unmet
        T-CONT, each tier's first round hands out that tier's records.
-     - not yet covered (surplus allocator not built)
+     - not yet covered: ``top_besteffort`` (1,024 backlogged best-effort
+       T-CONTs with weights 3 and 1) and ``top_utilization_xgs`` and
+       ``top_utilization_gpon`` (every T-CONT backlogged) run the case,
+       their lists match the model and their utilization and share checks
+       pass, but the rows fail at their state-entry reads until the register
+       file decodes ``TBL_DATA4`` to ``TBL_DATA7`` and ``GUARANTEE_DROPS``;
+       ``surplus_alloc_*`` (the allocator's round decisions, debt and first
+       unmet T-CONT) pass
    * - 3
      - 1,024 random alloc-IDs in 512 four-way buckets under one hash leave
        about 38 keys without a way.
@@ -138,10 +145,14 @@ Second review
        512 never get a record.
      - high
      - Each tier has its own start pointer, moved only by refusals in that
-       tier. The guaranteed pointer is built; the surplus pointers come with
-       the surplus allocator.
-     - ``top_rules`` (StartPointer) for the guaranteed pointer; the surplus
-       tiers are not built
+       tier.
+     - not yet covered: ``top_tiers`` (TierPointers: best-effort T-CONTs
+       refused first in visiting order while 600 guaranteed T-CONTs rotate
+       through 480 records) runs the case, its lists match the model and its
+       pointer, guarantee and service checks pass, but the row fails at its
+       state-entry reads until the register file decodes ``TBL_DATA4`` to
+       ``TBL_DATA7``; ``top_rules`` (StartPointer, the guaranteed pointer)
+       stops at its first state-entry read for the same reason
    * - S2
      - A large guaranteed burst deferred once by a quiet window grows its
        carry past the frame and is deferred for good.
@@ -157,10 +168,15 @@ Second review
      - At full population a T-CONT without guarantees gets a record only
        every second frame and its residual caps it at half its maximum.
      - high
-     - The surplus allocator will add a refused T-CONT's unserved demand to
-       its next residual, bounded by its maximum times the frames since its
-       last grant.
-     - not yet covered (surplus allocator not built)
+     - A refused T-CONT's unserved demand joins its next residual, bounded
+       by its maximum times the frames since its last grant.
+     - not yet covered: ``top_besteffort`` (1,024 best-effort T-CONTs of at
+       most 50 words on 256 ONUs with 32-word gaps) runs the case, its lists
+       match the model and its utilization check passes, but the row fails
+       at its state-entry reads until the register file decodes
+       ``TBL_DATA4`` to ``TBL_DATA7``; ``top_surplus``
+       (ResidualCarriesUnserved) stops at its first state-entry read for the
+       same reason
    * - S4
      - With a multi-frame DBA cycle a reported occupancy is granted again in
        every frame of the cycle.
