@@ -32,6 +32,14 @@ def build_params(dut):
     return Params(variant, ports, values["TCONTS_PER_PORT"], values["ONUS_PER_PORT"])
 
 
+def longest_computation(params):
+    """Clock cycles of a computation with every surplus round running, every possible extra record
+    and the table slot rate at its bound, with a margin for the start and the hand-over to the next."""
+    tconts = params.tconts
+    extra_records = min(2 * tconts, params.records)
+    return 6 * tconts + params.onus + 180 + extra_records + 2 * tconts // 16 + 16
+
+
 class TcontSpec:
     """One T-CONT to provision: SLA figures, alloc-ID, ONU and traffic source."""
 
@@ -96,7 +104,7 @@ class CqBaseTest(uvm_test):
         # Let reset settle every output before the AXI master samples them
         await self.ticker.wait(4)
         latency_min = self.LATENCY_MIN if self.LATENCY_MIN is not None else self.params.tconts
-        latency_max = self.LATENCY_MAX if self.LATENCY_MAX is not None else 4 * self.params.tconts + 400
+        latency_max = self.LATENCY_MAX if self.LATENCY_MAX is not None else longest_computation(self.params)
         self.env.attach(self.dut, self.ticker, self.params, self.SEED, latency_min, latency_max)
         self.regs = self.env.registers
         self.scoreboard = self.env.scoreboard
@@ -243,7 +251,7 @@ class CqBaseTest(uvm_test):
     async def check_counters(self, port):
         """Compare every counter with the model; latencies only against their bounds."""
         await self.settle(port)
-        for offset in range(0, 0x38, 4):
+        for offset in range(0, regs.GUARANTEE_DROPS + 4, 4):
             await self.regs.read_counter(port, offset)
         if self.scoreboard.lists_checked[port] > 1:
             last = await self.regs.read_counter(port, regs.LATENCY_LAST)

@@ -83,6 +83,9 @@ class SmokeAddressMap(CqBaseTest):
         await self.regs.write_port(0, regs.SETPOINTS, 0x12345678, )
         await self.regs.write(regs.port_register(0, regs.SETPOINTS), 0x0000AB00, strobe=0b0010)
         await self.regs.read_port(0, regs.SETPOINTS)
+        for word in range(4, 8):
+            await self.regs.write(regs.TBL_DATA[word], 0x0101_0101 * (word + 1))
+            await self.regs.read(regs.TBL_DATA[word])
 
         # Back-to-back writes, then back-to-back reads
         values = [self.rng.getrandbits(32) for _ in range(4)]
