@@ -612,6 +612,9 @@ module cq_dba_top
         .o_obs_clr_index(obs_clr_index[e]),
         .i_obs_count    (obs_count[e]),
         .o_obs_read_done(obs_read_done[e]),
+        .o_dbru_rd_en   (report_rd_en[e]),
+        .o_dbru_rd_index(report_rd_index[e]),
+        .i_dbru_rd_data (report_rd_data_r[e]),
         .i_slot_req     (slot_req[e]),
         .i_slot_op      (slot_op[e]),
         .i_slot_shadow  (slot_shadow[e]),
@@ -637,21 +640,13 @@ module cq_dba_top
         .o_list_granted (list_granted[e]),
         .o_list_capacity(list_capacity[e]),
         .o_list_deferred(list_deferred[e]),
-        .o_list_dropped (list_dropped[e])
+        .o_list_dropped (list_dropped[e]),
+        .o_list_opens   (list_opens_cycle[e]),
+        .o_list_used    (list_used[e]),
+        .o_list_idle    (list_idle[e])
     );
 
     assign engine_init_done[e] = table_init_done && core_init_done;
-
-    // Port sums of the statistics, held at zero until the engine feeds its statistics unit
-    assign list_opens_cycle[e] = 1'b0;
-    assign list_used[e] = '0;
-    assign list_idle[e] = '0;
-
-    // Report reads
-    // The engine does not read the report store yet, so its requests are tied off here and the
-    // registered read data goes nowhere.
-    assign report_rd_en[e] = 1'b0;
-    assign report_rd_index[e] = '0;
 
     // Select the closed count and read data of the engine's port
     always_comb begin

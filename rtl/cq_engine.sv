@@ -45,6 +45,11 @@ module cq_engine
     input  logic    [FRAME_CNT_W-1:0] i_obs_count,
     output logic                      o_obs_read_done,
 
+    // Report store, of the port on o_obs_port
+    output logic                    o_dbru_rd_en,
+    output logic       [LIDX_W-1:0] o_dbru_rd_index,
+    input  cq_report_t              i_dbru_rd_data,
+
     // Software slot
     input  logic                          i_slot_req,
     input  cq_slot_op_e                   i_slot_op,
@@ -80,12 +85,16 @@ module cq_engine
     output logic       [   FIGURE_W-1:0] o_list_granted,
     output logic       [   FIGURE_W-1:0] o_list_capacity,
     output logic       [    COUNT_W-1:0] o_list_deferred,
-    output logic       [   FIGURE_W-1:0] o_list_dropped
+    output logic       [   FIGURE_W-1:0] o_list_dropped,
+    output logic                         o_list_opens,
+    output logic       [   FIGURE_W-1:0] o_list_used,
+    output logic       [   FIGURE_W-1:0] o_list_idle
 );
 
   // Pipeline stages, counted in unfrozen cycles after the read
   localparam int EST_READ_STAGE = OBS_LATENCY + 1;
-  localparam int EST_GUAR_STAGE = EST_READ_STAGE + PI_LATENCY;
+  localparam int EST_DBRU_STAGE = EST_READ_STAGE + PI_LATENCY;
+  localparam int EST_GUAR_STAGE = EST_DBRU_STAGE + DBRU_LATENCY;
   localparam int EST_WRITE_STAGE = EST_GUAR_STAGE + GUAR_LATENCY;
   localparam int FEED_STAGE = RAM_LATENCY + 1;
   localparam int ROUND_WRITE_STAGE = FEED_STAGE + SURPLUS_LATENCY;
@@ -141,6 +150,7 @@ module cq_engine
   logic [RAM_LATENCY-1:0] scratch_land_r;
   logic [RAM_LATENCY-1:0] scratch_land_half_r;
   logic [OBS_LATENCY-1:0] obs_land_r;
+  logic [OBS_LATENCY-1:0] report_land_r;
 
   // RAM ports
   cq_state_t state_rdata[2];
@@ -160,20 +170,24 @@ module cq_engine
   cq_state_t state_head;
   cq_obs_t obs_head;
   cq_scratch_t scratch_head;
+  cq_report_t report_head;
   logic sla_full;
   logic state_full;
   logic obs_full;
   logic scratch_full;
+  logic report_full;
   logic sla_empty;
   logic state_empty;
   logic obs_empty;
   logic scratch_empty;
+  logic report_empty;
   /* verilator lint_off UNUSEDSIGNAL */
   // Queue fill levels are only checked through the full flags
   logic [$clog2(EST_FIFO_DEPTH+1)-1:0] sla_count;
   logic [$clog2(EST_FIFO_DEPTH+1)-1:0] state_count;
   logic [$clog2(EST_FIFO_DEPTH+1)-1:0] obs_count;
   logic [$clog2(PLACE_FIFO_DEPTH+1)-1:0] scratch_count;
+  logic [$clog2(EST_FIFO_DEPTH+1)-1:0] report_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Estimate pass
@@ -298,6 +312,17 @@ module cq_engine
   logic slot_state_r;
   logic slot_half_r;
   logic [SLOT_DATA_W-1:0] slot_rdata_r;
+  logic slot_stats_r;
+
+  // Statistics
+  logic stats_init_done;
+  logic stats_valid;
+  logic stats_slot_done;
+  logic [STATS_ENTRY_W-1:0] stats_slot_rdata;
+
+  if (SLOT_DATA_W < STATS_ENTRY_W) begin : g_slot_width_check
+    $error("cq_engine slot data is narrower than a statistics entry");
+  end
 
   cq_pass_ctrl #(
       .VARIANT          (VARIANT),
@@ -377,7 +402,7 @@ module cq_engine
     end
   end
 
-  assign o_init_done = ~sweep_r;
+  assign o_init_done = ~sweep_r & stats_init_done;
 
   // Decode the slot operation
   assign slot_sla = slot_go & ((i_slot_op == SLOT_SLA_READ) | (i_slot_op == SLOT_SLA_WRITE));
@@ -411,6 +436,10 @@ module cq_engine
   assign o_obs_clr_index = est_wb_index;
   assign o_obs_read_done = est_done & req.opens_cycle;
 
+  // Read the report store in every estimate pass
+  assign o_dbru_rd_en = est_running & issue;
+  assign o_dbru_rd_index = issue_index;
+
   // Follow pass reads to their data
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -420,6 +449,7 @@ module cq_engine
       scratch_land_r <= '0;
       scratch_land_half_r <= '0;
       obs_land_r <= '0;
+      report_land_r <= '0;
     end else begin
       state_land_r <= {state_land_r[RAM_LATENCY-2:0], issue & ~round_running};
       state_land_half_r <= {state_land_half_r[RAM_LATENCY-2:0], issue_index[0]};
@@ -427,6 +457,7 @@ module cq_engine
       scratch_land_r <= {scratch_land_r[RAM_LATENCY-2:0], (round_running | place_running) & issue};
       scratch_land_half_r <= {scratch_land_half_r[RAM_LATENCY-2:0], issue_index[0]};
       obs_land_r <= {obs_land_r[OBS_LATENCY-2:0], o_obs_rd_en};
+      report_land_r <= {report_land_r[OBS_LATENCY-2:0], o_dbru_rd_en};
     end
   end
 
@@ -573,6 +604,21 @@ module cq_engine
   );
 
   cq_fifo #(
+      .WIDTH(REPORT_W),
+      .DEPTH(EST_FIFO_DEPTH)
+  ) u_report_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (report_land_r[OBS_LATENCY-1]),
+      .i_data (i_dbru_rd_data),
+      .o_full (report_full),
+      .i_pop  (est_consume),
+      .o_data (report_head),
+      .o_empty(report_empty),
+      .o_count(report_count)
+  );
+
+  cq_fifo #(
       .WIDTH(SCRATCH_W),
       .DEPTH(PLACE_FIFO_DEPTH)
   ) u_scratch_queue (
@@ -592,6 +638,7 @@ module cq_engine
       .TCONTS_PER_PORT(TCONTS_PER_PORT),
       .ONUS_PER_PORT  (ONUS_PER_PORT),
       .READ_STAGE     (EST_READ_STAGE),
+      .DBRU_STAGE     (EST_DBRU_STAGE),
       .GUAR_STAGE     (EST_GUAR_STAGE),
       .WRITE_STAGE    (EST_WRITE_STAGE)
   ) u_est_pipe (
@@ -610,6 +657,7 @@ module cq_engine
       .i_state        (state_head),
       .i_obs          (obs_head),
       .i_obs_count    (i_obs_count),
+      .i_report       (report_head),
       .o_charge_en    (charge_en),
       .o_charge_onu   (charge_onu),
       .i_charge       (charge),
@@ -629,6 +677,34 @@ module cq_engine
       .o_weight_na    (weight_na),
       .o_weight_be    (weight_be),
       .o_dropped      (est_dropped)
+  );
+
+  // Add the closed observations of a pass that opens a DBA cycle to the statistics
+  assign stats_valid = est_consume & req.opens_cycle;
+
+  cq_stats #(
+      .NUM_PORTS      (NUM_PORTS),
+      .TCONTS_PER_PORT(TCONTS_PER_PORT)
+  ) u_stats (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .o_init_done      (stats_init_done),
+      .i_stall          (est_hold),
+      .i_comp_start     (comp_start),
+      .i_opens_cycle    (req.opens_cycle),
+      .i_valid          (stats_valid),
+      .i_index          (EIDX_W'({pie, est_consume_index})),
+      .i_granted        (state_head.valid ? state_head.cycle_granted : '0),
+      .i_used           (obs_head.data_units),
+      .i_idle           (obs_head.idle_units),
+      .o_sum_opens_cycle(o_list_opens),
+      .o_sum_used       (o_list_used),
+      .o_sum_idle       (o_list_idle),
+      .i_slot_go        (slot_go),
+      .i_slot_op        (i_slot_op),
+      .i_slot_index     (i_slot_index),
+      .o_slot_done      (stats_slot_done),
+      .o_slot_rdata     (stats_slot_rdata)
   );
 
   cq_round_pipe #(
@@ -826,11 +902,13 @@ module cq_engine
     if (!i_rst_n) begin
       slot_stage_r <= '0;
       slot_state_r <= 1'b0;
+      slot_stats_r <= 1'b0;
       slot_half_r  <= 1'b0;
     end else begin
       slot_stage_r <= {slot_stage_r[RAM_LATENCY-1:0], slot_go};
       if (slot_go) begin
         slot_state_r <= slot_state;
+        slot_stats_r <= ~slot_sla & ~slot_state;
         slot_half_r  <= i_slot_index[0];
       end
     end
@@ -844,7 +922,7 @@ module cq_engine
   end
 
   assign o_slot_done = slot_stage_r[RAM_LATENCY];
-  assign o_slot_rdata = slot_rdata_r;
+  assign o_slot_rdata = slot_stats_r ? SLOT_DATA_W'(stats_slot_rdata) : slot_rdata_r;
 
   // Drive the list and commit outputs
   assign o_copy_done = est_done & req.commit;
@@ -870,17 +948,36 @@ module cq_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) obs_land_r[OBS_LATENCY-1] |-> !obs_full);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       scratch_land_r[RAM_LATENCY-1] |-> !scratch_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      report_land_r[OBS_LATENCY-1] |-> !report_full);
 
   // Data waits for its stage, never the other way round
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      est_consume |-> !sla_empty && !state_empty && (!req.opens_cycle || !obs_empty));
+      est_consume |-> !sla_empty && !state_empty && !report_empty
+      && (!req.opens_cycle || !obs_empty));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       place_consume |-> !scratch_empty && !state_empty);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) round_consume |-> !scratch_empty);
 
   // Queues empty between passes
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      comp_start |-> sla_empty && state_empty && obs_empty && scratch_empty);
+      comp_start |-> sla_empty && state_empty && obs_empty && scratch_empty && report_empty);
+
+  // Reports are read only by the estimate pass, which never reads one half twice in a row
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dbru_rd_en |-> est_running);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dbru_rd_en ##1 o_dbru_rd_en |-> o_dbru_rd_index[0] != $past(
+      o_dbru_rd_index[0]
+  ));
+
+  // Statistics take input only in a pass that opens a DBA cycle, and answer with the slot
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stats_valid |-> est_running && req.opens_cycle);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stats_slot_done |-> o_slot_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_slot_done && slot_stats_r |-> stats_slot_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_list_done |-> o_list_opens == req.opens_cycle);
 
   // Slot only between estimate and placement accesses
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,8 +7,9 @@ module cq_est_pipe
     parameter int TCONTS_PER_PORT = 1024,
     parameter int ONUS_PER_PORT = 256,
     parameter int READ_STAGE = 5,
-    parameter int GUAR_STAGE = 17,
-    parameter int WRITE_STAGE = 19,
+    parameter int DBRU_STAGE = 17,
+    parameter int GUAR_STAGE = 19,
+    parameter int WRITE_STAGE = 21,
     localparam int LIDX_W = $clog2(TCONTS_PER_PORT),
     localparam int OIDX_W = $clog2(ONUS_PER_PORT),
     localparam int CHARGE_W = UNIT_W + 1,
@@ -18,7 +19,7 @@ module cq_est_pipe
     input logic i_clk,
     input logic i_rst_n,
 
-    // Computation, of which the PI, poll and cycle fields are used here
+    // Computation, of which the PI, poll, report and cycle fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input cq_request_t               i_req,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -27,15 +28,16 @@ module cq_est_pipe
     input logic        [ UNIT_W-1:0] i_grant_cap,
 
     // Issue and landed data
-    input  logic                        i_hold,
-    input  logic                        i_issue,
-    input  logic      [     LIDX_W-1:0] i_issue_index,
-    output logic                        o_consume,
-    output logic      [     LIDX_W-1:0] o_consume_index,
-    input  cq_sla_t                     i_sla,
-    input  cq_state_t                   i_state,
-    input  cq_obs_t                     i_obs,
-    input  logic      [FRAME_CNT_W-1:0] i_obs_count,
+    input  logic                         i_hold,
+    input  logic                         i_issue,
+    input  logic       [     LIDX_W-1:0] i_issue_index,
+    output logic                         o_consume,
+    output logic       [     LIDX_W-1:0] o_consume_index,
+    input  cq_sla_t                      i_sla,
+    input  cq_state_t                    i_state,
+    input  cq_obs_t                      i_obs,
+    input  logic       [FRAME_CNT_W-1:0] i_obs_count,
+    input  cq_report_t                   i_report,
 
     // ONU charge lookup, answered one clock cycle after an enabled lookup
     output logic                o_charge_en,
@@ -72,7 +74,8 @@ module cq_est_pipe
   localparam int NEED_SUM_W = UNIT_W + 1;
   localparam logic [UNIT_W-1:0] UNIT_MAX = '1;
 
-  if (WRITE_STAGE != GUAR_STAGE + GUAR_LATENCY || GUAR_STAGE != READ_STAGE + PI_LATENCY)
+  if (WRITE_STAGE != GUAR_STAGE + GUAR_LATENCY || GUAR_STAGE != DBRU_STAGE + DBRU_LATENCY
+      || DBRU_STAGE != READ_STAGE + PI_LATENCY)
   begin : g_stage_check
     $error("cq_est_pipe stages do not match the unit latencies");
   end
@@ -87,8 +90,17 @@ module cq_est_pipe
     logic [INTERVAL_W-1:0] fixed_interval;
     logic [UNIT_W-1:0]     nonassured;
     logic [WEIGHT_W-1:0]   weight;
+    logic                  init;
+    cq_report_t            report;
     cq_state_t             state;
   } side_t;
+
+  // Report tracking fields, from the demand stage to the write stage
+  typedef struct packed {
+    logic [SEQ_W-1:0]       seq;
+    logic [AGE_W-1:0]       age;
+    logic [OCCUPANCY_W-1:0] remaining;
+  } tracking_t;
 
   // Pipeline
   logic valid_r[1:WRITE_STAGE];
@@ -98,6 +110,9 @@ module cq_est_pipe
   logic [INTEGRAL_W-1:0] integral_r[GUAR_STAGE+1:WRITE_STAGE];
   logic [UNIT_W-1:0] demand_r[GUAR_STAGE+1:WRITE_STAGE];
   logic [UNIT_W-1:0] need_r[GUAR_STAGE+1:WRITE_STAGE];
+  tracking_t tracking_r[GUAR_STAGE+1:WRITE_STAGE];
+  logic [UNIT_W-1:0] assured_scaled_r[DBRU_STAGE+1:GUAR_STAGE];
+  logic [UNIT_W-1:0] lo_r[DBRU_STAGE+1:GUAR_STAGE];
   logic [UNIT_W-1:0] residual_na_r;
   logic [UNIT_W-1:0] residual_be_r;
   logic hungry_na_r;
@@ -114,16 +129,17 @@ module cq_est_pipe
   logic [UNIT_W-1:0] need;
   logic [UNIT_W-1:0] residual_na;
 
-  // PI lane and allocator results
+  // PI lane, demand stage and allocator results
   logic lane_valid;
   logic [INTEGRAL_W-1:0] lane_integral;
   logic [UNIT_W-1:0] lane_demand;
   logic [UNIT_W-1:0] lane_assured_scaled;
   logic [UNIT_W-1:0] lane_lo;
-  // The upper bound is checked inside the lane
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [UNIT_W-1:0] lane_hi;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic dbru_valid;
+  logic [UNIT_W-1:0] dbru_demand;
+  logic [INTEGRAL_W-1:0] dbru_integral;
+  tracking_t dbru_tracking;
   logic guar_valid;
   logic [LOCAL_W-1:0] guar_index;
   logic [INTERVAL_W-1:0] guar_countdown;
@@ -174,13 +190,21 @@ module cq_est_pipe
       for (int stage = CHARGE_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
         charge_r[stage] <= charge_r[stage-1];
       end
-      integral_r[GUAR_STAGE+1] <= lane_integral;
-      demand_r[GUAR_STAGE+1] <= lane_demand;
+      assured_scaled_r[DBRU_STAGE+1] <= lane_assured_scaled;
+      lo_r[DBRU_STAGE+1] <= lane_lo;
+      for (int stage = DBRU_STAGE + 2; stage <= GUAR_STAGE; stage++) begin
+        assured_scaled_r[stage] <= assured_scaled_r[stage-1];
+        lo_r[stage] <= lo_r[stage-1];
+      end
+      integral_r[GUAR_STAGE+1] <= dbru_integral;
+      demand_r[GUAR_STAGE+1] <= dbru_demand;
       need_r[GUAR_STAGE+1] <= need;
+      tracking_r[GUAR_STAGE+1] <= dbru_tracking;
       for (int stage = GUAR_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
         integral_r[stage] <= integral_r[stage-1];
         demand_r[stage] <= demand_r[stage-1];
         need_r[stage] <= need_r[stage-1];
+        tracking_r[stage] <= tracking_r[stage-1];
       end
       residual_na_r <= residual_na;
       residual_be_r <= need_r[NEED_STAGE] - residual_na;
@@ -205,6 +229,8 @@ module cq_est_pipe
     side.fixed_interval = i_sla.fixed_interval;
     side.nonassured = i_sla.nonassured;
     side.weight = i_sla.weight;
+    side.init = init;
+    side.report = i_report;
     side.state = i_state;
     if (init) begin
       side.state = '0;
@@ -257,6 +283,33 @@ module cq_est_pipe
       .o_hi                 (lane_hi)
   );
 
+  cq_dbru_demand u_dbru_demand (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_stall           (i_hold),
+      .i_valid           (lane_valid),
+      .i_active          (side_r[DBRU_STAGE].active),
+      .i_init            (side_r[DBRU_STAGE].init),
+      .i_reporting       (side_r[DBRU_STAGE].reporting),
+      .i_opens_cycle     (i_req.opens_cycle),
+      .i_stale_limit     (i_req.cfg.stale_limit),
+      .i_report_seq      (side_r[DBRU_STAGE].report.seq),
+      .i_report_occupancy(side_r[DBRU_STAGE].report.occupancy),
+      .i_dbru_seq        (side_r[DBRU_STAGE].state.dbru_seq),
+      .i_dbru_age        (side_r[DBRU_STAGE].state.dbru_age),
+      .i_remaining       (side_r[DBRU_STAGE].state.remaining),
+      .i_lo              (lane_lo),
+      .i_hi              (lane_hi),
+      .i_demand          (lane_demand),
+      .i_integral        (lane_integral),
+      .o_valid           (dbru_valid),
+      .o_demand          (dbru_demand),
+      .o_integral        (dbru_integral),
+      .o_dbru_seq        (dbru_tracking.seq),
+      .o_dbru_age        (dbru_tracking.age),
+      .o_remaining       (dbru_tracking.remaining)
+  );
+
   cq_guar_alloc #(
       .VARIANT(VARIANT)
   ) u_guar_alloc (
@@ -271,8 +324,8 @@ module cq_est_pipe
       .i_fixed_size    (side_r[GUAR_STAGE].fixed_size),
       .i_fixed_interval(side_r[GUAR_STAGE].fixed_interval),
       .i_countdown     (side_r[GUAR_STAGE].state.fixed_countdown),
-      .i_assured_scaled(lane_assured_scaled),
-      .i_demand        (lane_demand),
+      .i_assured_scaled(assured_scaled_r[GUAR_STAGE]),
+      .i_demand        (dbru_demand),
       .i_carry         (side_r[GUAR_STAGE].state.carry),
       .i_grant_cap     (i_grant_cap),
       .i_poll_size     (i_req.cfg.poll_size),
@@ -293,7 +346,8 @@ module cq_est_pipe
   );
 
   // Surplus need, the demand above lo plus what went unserved
-  assign need_sum = (lane_demand > lane_lo) ? NEED_SUM_W'(lane_demand - lane_lo) : '0;
+  assign need_sum = (dbru_demand > lo_r[GUAR_STAGE]) ? NEED_SUM_W'(dbru_demand - lo_r[GUAR_STAGE])
+      : '0;
   assign need = ((need_sum + NEED_SUM_W'(side_r[GUAR_STAGE].state.unserved)) > NEED_SUM_W'(UNIT_MAX))
       ? UNIT_MAX : UNIT_W'(need_sum + NEED_SUM_W'(side_r[GUAR_STAGE].state.unserved));
 
@@ -311,6 +365,9 @@ module cq_est_pipe
     o_state.valid = last.active;
     o_state.integral = integral_r[WRITE_STAGE];
     o_state.demand = demand_r[WRITE_STAGE];
+    o_state.dbru_seq = tracking_r[WRITE_STAGE].seq;
+    o_state.dbru_age = tracking_r[WRITE_STAGE].age;
+    o_state.remaining = tracking_r[WRITE_STAGE].remaining;
     if (last.active) begin
       o_state.fixed_countdown = guar_countdown;
       o_state.carry = guar_carry;
@@ -383,7 +440,8 @@ module cq_est_pipe
 
 `ifndef SYNTHESIS
   // Units keep the fixed latencies
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid == valid_r[GUAR_STAGE]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid == valid_r[DBRU_STAGE]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dbru_valid == valid_r[GUAR_STAGE]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) guar_valid == valid_r[WRITE_STAGE]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       guar_valid |-> guar_index == LOCAL_W'(index_r[WRITE_STAGE]));

@@ -5,9 +5,6 @@
 // Package constants serve every build, and each build uses only some
 lint_off -rule UNUSEDPARAM -file "*/cq_pkg.sv"
 
-// The engines do not take report read data until their estimate pass reads the report store
-lint_off -rule UNUSEDSIGNAL -file "*/cq_dba_top.sv" -match "*report_rd_data_r*"
-
 // The closed-bank unread status has no reader until the statistics unit is built
 lint_off -rule UNUSEDSIGNAL -file "*/cq_dba_top.sv" -match "*obs_closed_unread*"
 
