@@ -17,6 +17,7 @@ UNIT_MAX = 0xFFFF
 
 # Slot operations
 SLOT_SLA_READ, SLOT_SLA_WRITE, SLOT_STATE_READ, SLOT_STATE_WRITE = range(4)
+SLOT_STATS_READ, SLOT_STATS_TAKE, SLOT_STATS_CLEAR = range(4, 7)
 
 # Grant bound of a slot outside an in-flight hold, plus the longest hold
 SLOT_GRANT_LIMIT = 16
@@ -34,6 +35,12 @@ DEFICIT_W = 24
 DEFICIT_MAX = (1 << (DEFICIT_W - 1)) - 1
 DEFICIT_MIN = -(1 << (DEFICIT_W - 1))
 CYCLE_MAX = (1 << 20) - 1
+AGE_MAX = 15
+SEQ_MOD = 16
+OCCUPANCY_W = 24
+STATS_MASK = (1 << 48) - 1
+STATS_LANE_W = 64
+FIGURE_MASK = (1 << 32) - 1
 RECORD_FIELDS = (("alloc_id", 14), ("start", 16), ("size", 16), ("dbru", 1), ("ploam", 1),
                  ("profile", 2))
 CFG_FIELDS = (("surplus_reserve", 10), ("gap0", 16), ("gap1", 16), ("gap2", 16), ("gap3", 16),
@@ -74,6 +81,17 @@ def new_state():
     return {name: 0 for name, _ in STATE_FIELDS}
 
 
+def unpack_stats(word):
+    """Granted, used and idle counters of a statistics entry, checking the zero bits."""
+    fields = []
+    for lane in range(3):
+        value = (word >> (STATS_LANE_W * lane)) & ((1 << STATS_LANE_W) - 1)
+        assert value <= STATS_MASK, f"statistics lane {lane} has bits above bit 47"
+        fields.append(value)
+    assert word >> (3 * STATS_LANE_W) == 0, "statistics entry has bits above its third lane"
+    return tuple(fields)
+
+
 def sat(value):
     return clamp(value, DEFICIT_MIN, DEFICIT_MAX)
 
@@ -108,6 +126,10 @@ class EngineModel:
         self.later_given = 0
         self.returned = 0
         self.unserved = 0
+        self.stats = [(0, 0, 0)] * tconts
+        self.sums = (0, 0, 0)
+        self.fresh = 0
+        self.new_reports = 0
 
     def pi_update(self, st, low, high, obs, frames, cfg):
         served = min(((obs["data"] + obs["idle"]) * recip(frames)) >> 16, UNIT_MAX)
@@ -128,8 +150,43 @@ class EngineModel:
         else:
             st["integral"] = clamp(st["integral"], low << 8, high << 8)
 
-    def compute(self, req, sla, obs, frames, onu_cfg):
+    def reported_demand(self, st, entry, report, initialized, low, high, req):
+        """Follow the report entry and take a fresh report's demand."""
+        seq, occupancy = report
+        if initialized:
+            st.update(dbru_seq=seq, dbru_age=AGE_MAX, remaining=0)
+        elif seq != st["dbru_seq"]:
+            st.update(dbru_seq=seq, dbru_age=0, remaining=occupancy)
+            self.new_reports += 1
+        elif req["opens_cycle"]:
+            st["dbru_age"] = min(st["dbru_age"] + 1, AGE_MAX)
+        if entry["reporting"] and st["dbru_age"] < req["cfg"]["stale_limit"]:
+            st["demand"] = clamp(st["remaining"], low, high)
+            st["integral"] = st["demand"] << 8
+            self.fresh += 1
+
+    def add_stats(self, req, obs):
+        """Statistics of a pass that opens a DBA cycle, from the state as the pass reads it."""
+        if not req["opens_cycle"]:
+            self.sums = (0, 0, 0)
+            return
+        used_sum = idle_sum = 0
+        for index in range(self.tconts):
+            st = self.state[index]
+            granted = st["cycle_granted"] if st["valid"] else 0
+            used, idle = obs[index]["data"], obs[index]["idle"]
+            old = self.stats[index]
+            self.stats[index] = ((old[0] + granted) & STATS_MASK, (old[1] + used) & STATS_MASK,
+                                 (old[2] + idle) & STATS_MASK)
+            used_sum += used
+            idle_sum += idle
+        self.sums = (1, used_sum & FIGURE_MASK, idle_sum & FIGURE_MASK)
+
+    def compute(self, req, sla, obs, frames, onu_cfg, reports=None):
         """Return the list figures and the records by slot."""
+        if reports is None:
+            reports = [(0, 0)] * self.tconts
+        self.add_stats(req, obs)
         cfg = req["cfg"]
         gaps = [cfg[f"gap{i}"] for i in range(4)]
         grant_cap = max(self.frame - max(gaps) - self.ploamu, 0)
@@ -156,12 +213,14 @@ class EngineModel:
             assured = min((entry["assured"] * req["assured_scale"]) >> 16, UNIT_MAX)
             low = min(fixed_rate + assured, UNIT_MAX)
             high = max(entry["maximum"], low)
-            if not st["valid"]:
+            initialized = not st["valid"]
+            if initialized:
                 st.update(new_state())
                 st.update(integral=low << 8, demand=low, valid=1)
             if req["opens_cycle"]:
                 self.pi_update(st, low, high, obs[index], frames, cfg)
                 st["cycle_granted"] = 0
+            self.reported_demand(st, entry, reports[index], initialized, low, high, req)
             if entry["fixed_size"] == 0:
                 fixed, st["countdown"] = 0, 0
             elif st["countdown"] == 0:
@@ -367,6 +426,7 @@ class EngineModel:
                     - gap_total) & 0xFFFFFFFF
         granted = sum(r["size"] for r in records.values())
         return {"records": records, "count": len(records), "granted": granted,
+                "opens": self.sums[0], "used": self.sums[1], "idle": self.sums[2],
                 "capacity": capacity, "deferred": deferred, "visit_start": visit_start,
                 "dropped": dropped, "rounds": self.rounds - rounds_before,
                 "extra": sum(needed - 1 for _, needed in took.values())}
@@ -387,6 +447,8 @@ class Bench:
         self.banks = [[unpack(SLA_FIELDS, 0) for _ in range(self.tconts)] for _ in range(2)]
         self.obs = [{"data": 0, "idle": 0, "invalid": 0} for _ in range(self.tconts)]
         self.obs_count = 1
+        self.reports = [(0, 0)] * self.tconts
+        self.report_reads = 0
         self.onu_cfg = [(0, 0)] * self.onus
         self.cycle = 0
         self.events = []
@@ -397,6 +459,7 @@ class Bench:
         self.pops = 0
         self.lengths_checked = 0
         self.history = [[new_state() for _ in range(self.tconts)]] * 2
+        self.stats_history = [list(self.model.stats)]
 
     def start(self):
         cocotb.start_soon(Clock(self.dut.i_clk, 2, unit="ns").start())
@@ -410,6 +473,7 @@ class Bench:
         dut.i_sla_rd_data.value = 0
         dut.i_obs_rd_data.value = 0
         dut.i_obs_count.value = self.obs_count
+        dut.i_dbru_rd_data.value = 0
         dut.i_slot_req.value = 0
         dut.i_slot_op.value = 0
         dut.i_slot_shadow.value = 0
@@ -434,6 +498,8 @@ class Bench:
         dut = self.dut
         sla_pipe = [None] * RAM_LATENCY
         obs_pipe = [None] * OBS_LATENCY
+        report_pipe = [None] * OBS_LATENCY
+        last_report_half = None
         while True:
             await FallingEdge(dut.i_clk)
             self.cycle += 1
@@ -445,6 +511,9 @@ class Bench:
             landed = obs_pipe.pop(0)
             if landed is not None:
                 dut.i_obs_rd_data.value = landed
+            landed = report_pipe.pop(0)
+            if landed is not None:
+                dut.i_dbru_rd_data.value = landed
 
             # Take this cycle's reads and writes
             rd_en = int(dut.o_sla_rd_en.value)
@@ -471,6 +540,16 @@ class Bench:
                 obs_pipe.append((entry["invalid"] << 40) | (entry["data"] << 20) | entry["idle"])
             else:
                 obs_pipe.append(None)
+            if int(dut.o_dbru_rd_en.value):
+                index = int(dut.o_dbru_rd_index.value)
+                assert last_report_half != index % 2, "report store half read twice in a row"
+                last_report_half = index % 2
+                seq, occupancy = self.reports[index]
+                report_pipe.append((seq << OCCUPANCY_W) | occupancy)
+                self.report_reads += 1
+            else:
+                last_report_half = None
+                report_pipe.append(None)
             if int(dut.o_obs_clr_en.value):
                 index = int(dut.o_obs_clr_index.value)
                 if int(dut.o_obs_rd_en.value):
@@ -503,7 +582,9 @@ class Bench:
                     granted=int(dut.o_list_granted.value),
                     capacity=int(dut.o_list_capacity.value),
                     deferred=int(dut.o_list_deferred.value),
-                    dropped=int(dut.o_list_dropped.value))
+                    dropped=int(dut.o_list_dropped.value),
+                    opens=int(dut.o_list_opens.value), used=int(dut.o_list_used.value),
+                    idle=int(dut.o_list_idle.value))
                 self.lists.append(self.current)
 
     async def write_onu(self, onu, profile, ploam):
@@ -535,6 +616,8 @@ class Bench:
         self.model.bank = expected_bank
         active = [dict(entry) for entry in self.banks[expected_bank]]
         obs = [dict(entry) for entry in self.obs]
+        reports = list(self.reports)
+        reads_before = self.report_reads
         word = pack(REQUEST_FIELDS, {**req, "cfg": pack(CFG_FIELDS, req["cfg"])})
         done_before = len(self.lists)
         pops_before = self.pops
@@ -552,9 +635,12 @@ class Bench:
         assert len(self.lists) > done_before, f"list of frame {req['frame']} never finished"
         await FallingEdge(dut.i_clk)
         result = self.lists[-1]
-        expected = self.model.compute(req, active, obs, self.obs_count, self.onu_cfg)
+        expected = self.model.compute(req, active, obs, self.obs_count, self.onu_cfg, reports)
         self.history.append([encoded(st) for st in self.model.estimated])
         self.history.append([encoded(st) for st in self.model.state])
+        self.stats_history.append(list(self.model.stats))
+        reads = self.report_reads - reads_before
+        assert reads == self.tconts, f"frame {req['frame']}: {reads} report reads"
         if not result.get("slots"):
             first_read = next(index for cycle, _, index in self.sla_reads
                               if cycle > result["start"])
@@ -579,7 +665,8 @@ class Bench:
     def check_list(self, req, result, expected):
         frame = req["frame"]
         assert result["frame"] == frame and result["port"] == self.port
-        for name in ("count", "granted", "capacity", "deferred", "dropped"):
+        for name in ("count", "granted", "capacity", "deferred", "dropped", "opens", "used",
+                     "idle"):
             assert result[name] == expected[name], \
                 f"frame {frame}: {name} {result[name]} != expected {expected[name]}"
         assert sorted(result["records"]) == sorted(expected["records"]), \
@@ -597,9 +684,9 @@ class Bench:
             frame, result["count"], result["granted"], result["capacity"], result["deferred"],
             expected["rounds"], cycles)
 
-        # Pass lengths: 2T + ONUS_PER_PORT + 40 + R(T + 35) plus one per extra record
+        # Pass lengths: 2T + ONUS_PER_PORT + 42 + R(T + 35) plus one per extra record
         if not result.get("slots"):
-            length = (2 * self.tconts + self.onus + 40 + expected["rounds"] * (self.tconts + 35)
+            length = (2 * self.tconts + self.onus + 42 + expected["rounds"] * (self.tconts + 35)
                       + expected["extra"])
             assert cycles == length, f"frame {frame}: {cycles} cycles, expected {length}"
             self.lengths_checked += 1
@@ -633,6 +720,20 @@ class Bench:
             want = encoded(self.model.state[index])
             assert got == want, f"state {index}: {got} != expected {want}"
         self.dut._log.info("state of %d T-CONTs matches", self.tconts)
+
+    async def check_stats(self):
+        """Read every statistics entry through the slot and compare with the model."""
+        for index in range(self.tconts):
+            rdata, _ = await self.slot(SLOT_STATS_READ, index)
+            got = unpack_stats(rdata)
+            assert got == self.model.stats[index], \
+                f"statistics {index}: {got} != expected {self.model.stats[index]}"
+        self.dut._log.info("statistics of %d T-CONTs match", self.tconts)
+
+    def report(self, index, occupancy):
+        """Accept one report into the store stand-in, as the intake would."""
+        seq, _ = self.reports[index]
+        self.reports[index] = ((seq + 1) % SEQ_MOD, occupancy)
 
 
 def random_sla(rng, index, onus, big=False):
@@ -795,7 +896,8 @@ async def test_slots_racing(dut):
             for _ in range(rng.randint(0, 12)):
                 await RisingEdge(dut.i_clk)
             index = rng.randrange(bench.tconts)
-            op = rng.choice([SLOT_SLA_READ, SLOT_SLA_READ, SLOT_STATE_READ, SLOT_SLA_WRITE])
+            op = rng.choice([SLOT_SLA_READ, SLOT_SLA_READ, SLOT_STATE_READ, SLOT_SLA_WRITE,
+                             SLOT_STATS_READ])
             if op == SLOT_SLA_READ:
                 shadow = rng.randint(0, 1)
                 bank = bench.model.bank ^ shadow
@@ -808,6 +910,10 @@ async def test_slots_racing(dut):
                 _, waited = await bench.slot(op, index, shadow=1, wdata=pack(SLA_FIELDS, entry))
                 if bench.banks[bench.model.bank ^ 1][index] != entry:
                     mismatches.append(("shadow write", index))
+            elif op == SLOT_STATS_READ:
+                finished = len(bench.stats_history) - 1
+                rdata, waited = await bench.slot(op, index)
+                bench.stats_reads.append((index, unpack_stats(rdata), finished))
             else:
                 finished = len(bench.history) - 1
                 rdata, waited = await bench.slot(op, index)
@@ -815,6 +921,7 @@ async def test_slots_racing(dut):
             waits.append(waited)
 
     bench.state_reads = []
+    bench.stats_reads = []
     user = cocotb.start_soon(slot_user())
     for frame in range(1, 9):
         opens = int(frame % 2 == 0)
@@ -837,7 +944,15 @@ async def test_slots_racing(dut):
                                                                        len(bench.history)))]
         assert got in forms, f"state {index} read {got}, expected one of {forms}"
     dut._log.info("%d racing state reads consistent", len(bench.state_reads))
+
+    # A statistics read racing a computation has all of its estimate pass's units or none
+    for index, got, finished in bench.stats_reads:
+        forms = [bench.stats_history[n][index]
+                 for n in range(finished, min(finished + 2, len(bench.stats_history)))]
+        assert got in forms, f"statistics {index} read {got}, expected one of {forms}"
+    dut._log.info("%d racing statistics reads consistent", len(bench.stats_reads))
     await bench.check_state()
+    await bench.check_stats()
 
 
 def assured_only(onu, grant, alloc_id, reporting=0):
@@ -895,3 +1010,60 @@ async def test_trimmed_bursts(dut):
         frame += 3
     dut._log.info("%d trimmed bursts, %d partial and %d empty grants, %d split grants cut",
                   bench.model.trimmed, bench.model.partial, bench.model.starved, bench.model.fewer)
+
+
+@cocotb.test()
+async def test_reports_and_stats(dut):
+    """Reported demand of status-reporting T-CONTs, statistics and their slot operations."""
+    bench, rng = await setup(dut, 53)
+    fill_bank(bench, 0, rng, inactive={6})
+    for index in range(bench.tconts):
+        bench.banks[0][index]["reporting"] = int(index % 4 != 3)
+    gaps = (20, 60, 100, 140)
+    high = (1 << OCCUPANCY_W) - 1
+
+    # Reports of many sizes, stale limits from off to long, DBA cycles now and then
+    for frame in range(1, 31):
+        for index in rng.sample(range(bench.tconts), rng.randint(0, bench.tconts // 2)):
+            bench.report(index, rng.choice([0, rng.randint(1, 500), rng.randint(500, 20000),
+                                            high]))
+        opens = int(frame % 3 != 1)
+        if opens:
+            for index in range(bench.tconts):
+                bench.obs[index] = {"data": rng.randint(0, 30000), "idle": rng.randint(0, 4000),
+                                    "invalid": int(rng.random() < 0.1)}
+            bench.obs_count = rng.randint(1, 4)
+            dut.i_obs_count.value = bench.obs_count
+        req = bench.request(frame, opens_cycle=opens, gaps=gaps, reserve=rng.choice([32, 500]),
+                            kp=0x1000, ki=0x0800)
+        req["cfg"]["stale_limit"] = rng.choice([0, 1, 3, 15]) if frame > 10 else 3
+        await bench.run(req)
+        if frame % 10 == 0:
+            await bench.check_state()
+            await bench.check_stats()
+
+    # A T-CONT reactivated after a report adopts the entry's sequence and starts stale
+    bench.banks[0][2]["active"] = 0
+    await bench.run(bench.request(31, opens_cycle=1, gaps=gaps))
+    bench.report(2, 9000)
+    bench.banks[0][2]["active"] = 1
+    await bench.run(bench.request(32, opens_cycle=1, gaps=gaps))
+    await bench.check_state()
+    st = bench.model.state[2]
+    assert st["dbru_age"] == AGE_MAX and st["remaining"] == 0, "case built wrong"
+
+    # Read and clear, alone and with an estimate pass between the take and the clear
+    for index, between in ((1, False), (4, True), (5, False)):
+        rdata, _ = await bench.slot(SLOT_STATS_TAKE, index)
+        want = bench.model.stats[index]
+        assert unpack_stats(rdata) == want, f"take {index}: {unpack_stats(rdata)} != {want}"
+        bench.model.stats[index] = (0, 0, 0)
+        if between:
+            await bench.run(bench.request(33, opens_cycle=1, gaps=gaps))
+        rdata, _ = await bench.slot(SLOT_STATS_CLEAR, index)
+        assert unpack_stats(rdata) == (0, 0, 0), "a clear returned data"
+    await bench.check_stats()
+    model = bench.model
+    dut._log.info("%d new reports, %d fresh reported demands", model.new_reports, model.fresh)
+    assert model.new_reports > 0 and model.fresh > 0, "no report was used"
+    assert any(entry[0] for entry in model.stats), "no granted units counted"
