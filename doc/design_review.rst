@@ -101,8 +101,9 @@ First review
        cycle.
      - ``dbru_intake_xgs``, ``dbru_intake_gpon`` and ``dbru_intake_tiny``
        (a reader alternating halves meets the landing write, reports and
-       descriptor lookups at both peak rates lose nothing); the engine does
-       not read the store yet
+       descriptor lookups at both peak rates lose nothing); ``engine`` (the
+       estimate pass reads the store alternating halves, checked by the
+       store stand-in and asserted)
    * - 12
      - The ONU work table needs a read and a write every clock cycle at any
        ONU and has no fitting macro.
@@ -170,5 +171,8 @@ Second review
      - medium
      - A status-reporting T-CONT keeps its remaining occupancy in its
        state, less each frame's grant, and takes its demand from it.
-     - ``dbru_demand`` (the demand stage over a report's lifetime); not yet
-       covered in the engine, which does not read the report store yet
+     - ``dbru_demand`` (the demand stage over a report's lifetime);
+       ``engine`` and ``engine_engine1_t32`` (reports over DBA cycles of one
+       and two frames, remaining occupancy in the state checked against the
+       compact reference); the eight-frame case at the top level is not yet
+       covered

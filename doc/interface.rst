@@ -1226,10 +1226,6 @@ from the first clock cycle after reset.
 Known limits
 ------------
 
-The engine does not read the report store or feed the statistics unit yet.
-Every T-CONT is estimated as non-reporting, and ``USED_UNITS``, ``IDLE_UNITS``
-and table 6 do not hold the figures specified above.
-
 The sequence number has 4 bits. If 16 reports of one T-CONT are accepted
 between two estimate passes of its port, the entry's sequence comes back to
 ``dbru_seq`` and the last of them is not seen as new. An ONU sends a report

@@ -466,10 +466,11 @@ Scheduling engine
 ``cq_engine`` pops a request when idle and runs its passes. It owns the T-CONT
 state RAM (``PPE x TCONTS_PER_PORT`` entries, even and odd) and the scratch
 RAM (``TCONTS_PER_PORT`` entries of ``cq_scratch_t``, even and odd), and
-instantiates ``cq_pass_ctrl``, the three pass pipelines, ``cq_surplus_alloc``
-and ``cq_burst_packer``. ``cq_pass_ctrl`` keeps the per-port bank selects,
-the guaranteed, non-assured and best-effort start pointers and the ONU start
-pointers. ``cq_est_pipe`` holds ``cq_pi_lane`` and ``cq_guar_alloc``.
+instantiates ``cq_pass_ctrl``, the three pass pipelines, ``cq_surplus_alloc``,
+``cq_burst_packer`` and ``cq_stats``. ``cq_pass_ctrl`` keeps the per-port bank
+selects, the guaranteed, non-assured and best-effort start pointers and the
+ONU start pointers. ``cq_est_pipe`` holds ``cq_pi_lane``, ``cq_dbru_demand``
+and ``cq_guar_alloc``.
 
 Each pass issues one T-CONT per clock cycle and writes back the T-CONT issued
 an odd, fixed number of clock cycles earlier, so the read and the write fall
@@ -492,9 +493,10 @@ keeps the weight of the later round. Every surplus taking is added to the
 ONU's burst in the packer as it is written back.
 
 It drives the SLA table ports, the observation ports (``o_obs_port`` and the
-requests above), ``o_copy_done`` with ``o_copy_port`` to ``cq_sla_ctrl``,
-and the list writes below, whose ``o_list_done`` and ``o_list_port`` also
-tell the frame sequencer that a computation finished. At a computation
+requests above), the report store reads, ``o_copy_done`` with
+``o_copy_port`` to ``cq_sla_ctrl``, and the list writes below, whose
+``o_list_done`` and ``o_list_port`` also tell the frame sequencer that a
+computation finished. At a computation
 start with ``commit`` set it flips the port's bank select, and its estimate
 pass copies each active entry into the other bank.
 
@@ -513,15 +515,18 @@ pass copies each active entry into the other bank.
      - figures of the finished list, valid with done
    * - ``o_list_dropped``
      - dropped guaranteed units of the computation, 32 bits, valid with done
+   * - ``o_list_opens``, ``o_list_used``, ``o_list_idle``
+     - the request opened a DBA cycle, and the used and idle units its
+       estimate pass added to the statistics, 32 bits each, valid with done
 
 The engine pops a request and pulses ``o_list_start`` two clock cycles
 later. The pass lengths for ``T`` T-CONTs are in the table below. From
 ``o_list_start`` to ``o_list_done`` a computation takes ``2T +
-ONUS_PER_PORT + 40 + R x (T + 35)`` clock cycles for ``R`` running rounds
+ONUS_PER_PORT + 42 + R x (T + 35)`` clock cycles for ``R`` running rounds
 (0 to 4), plus one per extra record and one per software slot granted in the
 estimate or placement pass, and the next request starts three clock cycles
 after ``o_list_done``. With every round running this is ``6T +
-ONUS_PER_PORT + 180``: 6,580 clock cycles for an XGS-PON port and 3,380 for
+ONUS_PER_PORT + 182``: 6,582 clock cycles for an XGS-PON port and 3,382 for
 a GPON port. An engine serves ``PPE`` ports one after the other, so at full
 population with every round running, 512 extra records per list and the
 slot rate at its bound (one in 16 clock cycles of the two passes), the last
@@ -539,9 +544,9 @@ deadline itself.
      - Clock cycles
      - Made of
    * - estimate pass
-     - ``T + 19``
-     - four for the observations, one, twelve in the PI lane, two in the
-       allocator
+     - ``T + 21``
+     - four for the observations and reports, one, twelve in the PI lane,
+       two in the reported-demand stage, two in the allocator
    * - capacity
      - 3
      - end of the pass, sum of the overhead and grants, load of ``C`` and ``Fr``
@@ -558,7 +563,8 @@ deadline itself.
    * - placement pass
      - ``T + 7``
      - plus one per extra record of a split grant, then two to finish
- Landed RAM and observation data wait in short queues, because
+
+Landed RAM, observation and report data wait in short queues, because
 a slot can freeze the pipeline after a read is issued. A slot is held while
 its entry lies anywhere in the running pass's in-flight window.
 
@@ -685,8 +691,8 @@ Engine hookup
 ~~~~~~~~~~~~~
 
 The engine instantiates one ``cq_stats`` and feeds it from the estimate pass
-at ``EST_READ_STAGE``, where the pass consumes the SLA, state and observation
-heads:
+at ``EST_READ_STAGE``, where the pass consumes the SLA, state, observation and
+report heads:
 
 .. list-table::
    :header-rows: 1
@@ -700,7 +706,7 @@ heads:
    * - ``i_valid``
      - ``est_consume & req.opens_cycle``
    * - ``i_index``
-     - ``{pie, est_index_r[EST_READ_STAGE]}``
+     - ``{pie, est_consume_index}``
    * - ``i_granted``
      - ``state_head.valid ? state_head.cycle_granted : '0``
    * - ``i_used``, ``i_idle``
@@ -711,15 +717,16 @@ heads:
      - ANDed into ``o_init_done``
 
 The statistics write-back falls at ``EST_READ_STAGE + STATS_LATENCY`` (8),
-before ``EST_WRITE_STAGE`` (19), so the pass control's slot hold already keeps
+before ``EST_WRITE_STAGE`` (21), so the pass control's slot hold already keeps
 slots off every entry in flight in ``cq_stats``. A slot freezes the pass, so
 ``est_hold`` stalls ``cq_stats`` in the slot's clock cycle, and outside the
 estimate pass its pipeline is empty. The engine keeps its own slot done timing
 and, for a statistics operation, returns ``o_slot_rdata`` of ``cq_stats``
 zero-extended in place of its SLA or state data, so the slot bus must be at
-least ``STATS_ENTRY_W`` (192) bits wide. The engine adds the outputs
-``o_list_opens``, ``o_list_used`` and ``o_list_idle`` (``o_sum_opens_cycle``,
-``o_sum_used``, ``o_sum_idle``), valid with ``o_list_done``. The top level
+least ``STATS_ENTRY_W`` (192) bits wide (checked at elaboration). The
+engine outputs ``o_list_opens``, ``o_list_used`` and ``o_list_idle`` are
+``o_sum_opens_cycle``, ``o_sum_used`` and ``o_sum_idle``, valid with
+``o_list_done``. The top level
 registers them with the other list figures and passes them to ``cq_regs``
 (``i_list_opens``, ``i_list_used``, ``i_list_idle``), which keeps the sums of
 a computation that opened a DBA cycle as the port's ``USED_UNITS`` and
@@ -968,7 +975,8 @@ last T-CONT's ``o_valid``.
 ``o_sla_wr_en``, ``o_sla_wr_bank``, ``o_sla_wr_index``, ``o_sla_wr_data``;
 ``o_obs_port`` [``PIE_W``], ``o_obs_rd_en``, ``o_obs_rd_index``
 [``LIDX_W``], ``i_obs_rd_data``, ``o_obs_clr_en``, ``o_obs_clr_index``,
-``i_obs_count``, ``o_obs_read_done``; ``i_slot_req``, ``i_slot_op``,
+``i_obs_count``, ``o_obs_read_done``; ``o_dbru_rd_en``, ``o_dbru_rd_index``
+[``LIDX_W``], ``i_dbru_rd_data`` (``cq_report_t``); ``i_slot_req``, ``i_slot_op``,
 ``i_slot_shadow``, ``i_slot_index`` [``EIDX_W``], ``i_slot_wdata``
 [``TABLE_DATA_W``], ``o_slot_done``, ``o_slot_rdata`` [``TABLE_DATA_W``]; ``i_onu_we``, ``i_onu_re``,
 ``i_onu_addr``, ``i_onu_wdata``, ``o_onu_rdata`` (to the packer);
@@ -976,52 +984,56 @@ last T-CONT's ``o_valid``.
 [``PORT_W``], ``o_list_frame``, ``o_list_start``, ``o_list_wr_en``,
 ``o_list_wr_slot``, ``o_list_wr_data``, ``o_list_done``, ``o_list_count``
 [``COUNT_W``], ``o_list_granted`` [32], ``o_list_capacity`` [32],
-``o_list_deferred`` [``COUNT_W``], ``o_list_dropped`` [32]. Ports are global
-numbers on every
+``o_list_deferred`` [``COUNT_W``], ``o_list_dropped`` [32], ``o_list_opens``,
+``o_list_used``, ``o_list_idle`` [32]. Ports are global numbers on every
 output. ``i_obs_count`` is the closed count of the port on ``o_obs_port``.
 
 Engine hookup of the report store
 ---------------------------------
 
-The engine does not read the report store yet. The top level ties its
-report requests (``report_rd_en``, ``report_rd_index``) to zero and leaves
-the registered read data ``report_rd_data_r`` unused, with a lint waiver.
-The estimate pass takes reports as follows.
+The estimate pass reads the report store of the port on ``o_obs_port`` with
+``o_dbru_rd_en = est_running & issue`` and ``o_dbru_rd_index =
+issue_index``, in every estimate pass whether or not it opens a DBA cycle.
+The placement pass never reads the store. Consecutive indices alternate
+halves and a freeze only leaves clock cycles without a read, so the store's
+rule of no half read twice in a row holds (asserted). The top level registers
+the request and the read data once each, so ``i_dbru_rd_data`` lands
+``OBS_LATENCY`` clock cycles after the read, follows ``report_land_r`` into a
+report queue of ``EST_FIFO_DEPTH`` entries and is popped with
+``est_consume``.
 
-* Ports of ``cq_engine``: ``o_dbru_rd_en``, ``o_dbru_rd_index``
-  [``LIDX_W``] and ``i_dbru_rd_data`` (``cq_report_t``). The port is the one
-  on ``o_obs_port``. At the top level they replace the tie-offs and take
-  ``report_rd_data_r[e]``, and the waiver goes.
-* Read: ``o_dbru_rd_en = est_running & issue`` with ``o_dbru_rd_index =
-  issue_index``, in every estimate pass whether or not it opens a DBA cycle.
-  The placement pass never reads the store. Consecutive indices alternate
-  halves and a freeze only leaves clock cycles without a read, so the store's
-  rule of no half read twice in a row holds. The data lands ``OBS_LATENCY``
-  clock cycles after the read (a landing shift register like ``obs_land_r``)
-  in a report queue of ``EST_FIFO_DEPTH`` entries, popped with
-  ``est_consume``.
-* Stages: ``EST_DBRU_STAGE = EST_READ_STAGE + PI_LATENCY`` (17),
-  ``EST_GUAR_STAGE = EST_DBRU_STAGE + DBRU_LATENCY`` (19) and
-  ``EST_WRITE_STAGE = EST_GUAR_STAGE + GUAR_LATENCY`` (21, still odd). The
-  write-back follows the read by 21 clock cycles and the estimate pass takes
-  ``T + 21``, so a computation takes two clock cycles more than today.
-* ``est_side`` gains ``init`` (``est_init``), ``report`` (the queue head)
-  and ``remaining`` (``state_head.remaining``), carried to
-  ``EST_DBRU_STAGE``.
-* ``cq_dbru_demand`` at ``EST_DBRU_STAGE``: ``i_stall = est_hold``,
-  ``i_valid = lane_valid``, ``i_active``, ``i_init``, ``i_reporting``,
-  ``i_dbru_seq``, ``i_dbru_age`` and ``i_remaining`` from
-  ``est_side_r[EST_DBRU_STAGE]``, ``i_report_seq`` and
-  ``i_report_occupancy`` from its ``report``, ``i_opens_cycle =
-  req.opens_cycle``, ``i_stale_limit = req.cfg.stale_limit``, and
-  ``i_lo``, ``i_hi``, ``i_demand``, ``i_integral`` from the lane.
-* ``cq_guar_alloc`` takes ``i_valid`` and ``i_index`` at the new
-  ``EST_GUAR_STAGE``, ``i_demand`` from ``o_demand`` and
-  ``i_assured_scaled`` from ``lane_assured_scaled`` delayed by
-  ``DBRU_LATENCY`` registers that hold on ``est_hold``. ``est_integral_r``
-  and ``est_demand_r`` start from ``o_integral`` and ``o_demand``.
-* Write-back: ``dbru_seq``, ``dbru_age`` and ``remaining`` of the written
-  state come from the unit's outputs, carried to ``EST_WRITE_STAGE``.
-* Placement: the answer stage lowers ``remaining`` by the placed grant,
-  saturating at zero, and the state is written back whenever that changes
-  it, besides the cases it is written today.
+The report reaches ``cq_dbru_demand``, which sits between the PI lane and the
+guaranteed allocator, so the estimate stages are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Value
+     - Made of
+   * - ``EST_READ_STAGE``
+     - 5
+     - ``OBS_LATENCY + 1``
+   * - ``EST_DBRU_STAGE``
+     - 17
+     - ``EST_READ_STAGE + PI_LATENCY``
+   * - ``EST_GUAR_STAGE``
+     - 19
+     - ``EST_DBRU_STAGE + DBRU_LATENCY``
+   * - ``EST_WRITE_STAGE``
+     - 21
+     - ``EST_GUAR_STAGE + GUAR_LATENCY``, odd as every write-back distance
+
+The side figures of ``cq_est_pipe`` carry the init flag and the report to
+``EST_DBRU_STAGE``, where ``cq_dbru_demand`` takes them with the state's
+``dbru_seq``, ``dbru_age`` and ``remaining``, the SLA entry's ``active`` and
+``reporting`` bits, ``req.opens_cycle``, ``req.cfg.stale_limit`` and the
+lane's ``lo``, ``hi``, demand and integral. It stalls with ``est_hold``. The
+allocator takes its demand from ``o_demand``, and the lane's scaled assured
+figure and ``lo`` are delayed by ``DBRU_LATENCY`` registers that also hold on
+``est_hold``. The written state takes its integral and demand from the
+unit, and its ``dbru_seq``, ``dbru_age`` and ``remaining`` from the unit's
+outputs carried to ``EST_WRITE_STAGE``.
+
+The placement pass writes back every T-CONT, and its answer stage lowers
+``remaining`` by the placed grant ``p``, saturating at zero.

@@ -51,7 +51,9 @@ Unit tests
    * - Engine
      - ``engine*``
      - lists and state against a compact reference, copy-back, slots racing
-       the passes
+       the passes, reported demand from a report store stand-in, statistics
+       and port sums, statistics reads racing the estimate pass, reads and
+       clears
    * - Statistics
      - ``stats_*``
      - counters and port sums against a reference, with random stalls, reads

@@ -83,9 +83,6 @@ Only what works today is listed here.
 - Double-buffered list buffers streaming a header and the records, with
   missed and overrun handling.
 
-Not connected yet: the engine does not read the report store or feed the
-statistics unit, so every T-CONT is estimated as non-reporting.
-
 ## Build and test
 
 The test command, which CI runs, is:
@@ -157,7 +154,5 @@ distributes the rest yet.
 | Guarantees in frames that the commit check cannot see | The check charges every guaranteed ONU its overhead, so a commit that passes holds in every plain frame, but it cannot see quiet windows, spill, carry, poll grants or the guaranteed record budget (interface specification, SLA tables and commit). |
 | Synthesis and layout figures of the whole builds predate the guarantee accounting | `make synth` of the builds and `make pnr` were not run again; only the changed register file, SLA control and table engine units were (`syn/README.rst`). |
 | `GUARANTEE_DROPS` and `IRQ.GUARANTEE_DROP` never count | The register, counter and interrupt are built, but the engine's dropped guaranteed units are tied to zero at the top until the engine drives them. |
-| Statistics not fed by the engine | `cq_stats`, table 6 and the `USED_UNITS` and `IDLE_UNITS` registers are built and tested in their unit tests (`make test T=stats_p2_t16`, `T=regs_smoke`), but the engine does not feed `cq_stats` yet: the utilization registers read 0 and a table 6 command returns whatever SLA entry the engine read last. The hookup is described in the microarchitecture document (Statistics, Engine hookup). |
-| Status-reporting demand not connected to the engine | Reports are looked up, counted and stored, and the demand stage passes its unit test (`make test T=dbru_demand`), but the estimate pass does not read the report store yet, so every T-CONT is estimated as non-reporting. Review row S4 and the report half of row 11 wait for it. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | Line and branch coverage below 90% | `make coverage` measured 88.3% of lines and 86.2% of branches over every registry row, counted per instance. Unreached: a poll register write, a list finished in the clock cycle of its sync, a shadow write refused busy after its read, the table engine's default state; the 16-port builds exercise few of their ports. No exclusion is taken beyond the elaboration-time functions. |
