@@ -207,6 +207,7 @@ class DeframerAgent(uvm_component):
         self.margin = 60
         self.last_valid = False
         self.sent = {}
+        self.listeners = []
 
     def attach(self, dut, ticker, params, seed, scoreboard, sync_agent):
         self.dut = dut
@@ -333,6 +334,8 @@ class DeframerAgent(uvm_component):
         for descriptor in descriptors:
             descriptor["cycle"] = cycle
             cycle += DESCRIPTOR_SPACING + (1 if self.rng.random() < 0.2 else 0)
+        for listener in self.listeners:
+            listener(port, frame_list.frame, descriptors)
         self.schedule[port].extend(descriptors)
 
     def idle(self):

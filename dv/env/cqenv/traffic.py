@@ -109,6 +109,11 @@ class OnuPopulation:
                 frames.append((remaining, 0))
                 queue -= remaining - header
             else:
+                # Send what is queued before padding, as an ONU does
+                if queue > 0 and remaining > queue + header:
+                    frames.append((queue + header, 0))
+                    remaining -= queue + header
+                    queue = 0
                 frames.append((remaining, 1))
         if traffic is not None:
             traffic.queue = queue
