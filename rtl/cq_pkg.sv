@@ -63,6 +63,7 @@ package cq_pkg;
   localparam int PI_LATENCY = 12;
   localparam int GUAR_LATENCY = 2;
   localparam int PLACE_LATENCY = 2;
+  localparam int SURPLUS_LATENCY = 6;
   localparam int CHECK_CYCLES_PER_PORT = 24;
   localparam int QUEUE_DEPTH = 8;
 
@@ -130,6 +131,39 @@ package cq_pkg;
   } cq_state_t;
 
   localparam int STATE_W = $bits(cq_state_t);
+
+  // Per-frame figures of one T-CONT, from the estimate pass to the placement pass
+  typedef struct packed {
+    logic [ALLOC_ID_W-1:0]       alloc_id;
+    logic [ONU_W-1:0]            onu;
+    logic                        dbru;
+    logic                        active;
+    logic                        hungry;
+    logic [WEIGHT_W-1:0]         weight;
+    logic [UNIT_W:0]             charge;
+    logic [UNIT_W-1:0]           need;
+    logic [UNIT_W-1:0]           grant;
+    logic [1:0]                  records;
+    logic [UNIT_W-1:0]           residual_na;
+    logic [UNIT_W-1:0]           residual_be;
+    logic signed [DEFICIT_W-1:0] deficit_na;
+    logic signed [DEFICIT_W-1:0] deficit_be;
+    logic [UNIT_W-1:0]           given_na;
+    logic [UNIT_W-1:0]           given_be;
+  } cq_scratch_t;
+
+  localparam int SCRATCH_W = $bits(cq_scratch_t);
+
+  // Burst packer work entry of one ONU, sums until the layout and placement state after
+  localparam int WORK_UNITS_W = 17;
+
+  typedef struct packed {
+    logic [WORK_UNITS_W-1:0] units_cursor;
+    logic [COUNT_W-1:0]      records_slot;
+    logic                    deferred;
+    logic                    ploam_owed;
+    logic [PROFILE_W-1:0]    profile;
+  } cq_work_entry_t;
 
   // Observation entry, one per T-CONT and bank
   typedef struct packed {
