@@ -61,18 +61,9 @@ class WordLog:
                 data += descriptor["length"]
             words[descriptor["alloc_id"]] = (data, idle)
 
-    def totals(self, frames, alloc_ids):
-        data = idle = 0
-        for frame in frames:
-            for alloc_id in alloc_ids:
-                more_data, more_idle = self.words.get(frame, {}).get(alloc_id, (0, 0))
-                data += more_data
-                idle += more_idle
-        return data, idle
-
 
 def set_rate(population, alloc_id, rate, buffer_frames=0):
-    """Change a CBR T-CONT's rate; an ONU queue of 0 frames drops what a frame's grant leaves."""
+    """Change a CBR T-CONT's rate. With a queue of 0 frames its ONU drops what a grant leaves."""
     traffic = population.tconts[alloc_id]
     traffic.source.rate = rate
     traffic.queue_limit = rate * (buffer_frames + 1)
