@@ -35,7 +35,11 @@ First review
      - high
      - Signed deficits with debt, pointer on the first refused or unmet
        T-CONT, each tier's first round hands out that tier's records.
-     - not yet covered (surplus allocator not built)
+     - ``top_records_out`` (RecordsRunOut: 1,024 backlogged best-effort
+       T-CONTs with weights 3 and 1, half of them slot holders, records out
+       in every frame; over 256 DBA cycles every weight group is within 1% of
+       its weight share, slot holders as much as the others, and no T-CONT
+       waits more than 16 DBA cycles for surplus)
    * - 3
      - 1,024 random alloc-IDs in 512 four-way buckets under one hash leave
        about 38 keys without a way.
@@ -118,7 +122,10 @@ First review
      - low
      - Kept as the requirements define it; the on-off idle test states its
        T-CONT mix.
-     - not yet covered
+     - ``top_idle`` (OnOffIdle: 8 CBR T-CONTs with assured figures and 24
+       on-off T-CONTs with an assured figure of 100; the assured grant of an
+       on-off T-CONT whose source is off counts as idle words, 8.7% idle in
+       converged DBA cycles against the 10% target)
 
 Second review
 -------------

@@ -84,22 +84,103 @@ Top-level tests
    * - ``top_deadline_*``
      - full population of both variants with all syncs aligned at 75% of
        the frame, granted share of the capacity
+   * - ``top_loop``
+     - PI step from 20% to 80% of the maximum, and a step down after 100 DBA
+       cycles on the maximum clamp, in closed loop against the floating-point
+       loop model
+   * - ``top_idle``
+     - idle words with on-off sources once the loop has converged
+   * - ``top_fairness``
+     - fixed and assured figures met in every DBA cycle, best-effort shares
+       with weights 1 to 8 under oversubscription
+   * - ``top_records_out``
+     - 1,024 backlogged best-effort T-CONTs past the record limit, debt of
+       slot holders, no starvation
+
+Closed-loop targets
+-------------------
+
+The closed-loop rows answer every list with ONU models. Each T-CONT has a
+queue fed by a CBR or on-off source, and its ONU fills every grant with data
+while the queue lasts and with idle XGEM frames after that. The deframer
+descriptors follow the granted lists, and every list is compared exactly
+with the reference model. The builds are reduced (64 T-CONTs and 16 ONUs a
+port, or 1,024 and 256 for ``top_records_out``), DBA cycles are one frame
+long, and the registers keep their reset gains and setpoints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Row and stimulus
+     - How it is measured
+   * - A load step settles within 5% in 16 DBA cycles, and the grant never
+       exceeds the maximum
+     - ``top_loop``: a probe T-CONT (assured 500, maximum 10,000, best-effort
+       tier) beside six non-assured T-CONTs with CBR and on-off sources, its
+       load stepped from 2,000 to 8,000 units per frame, and from 15,000 (100
+       DBA cycles on the clamp) to 2,000. Its ONU drops what a grant leaves,
+       as the plant of the floating-point loop model does.
+     - settling against the loop model's final grant, every DBA cycle within
+       the 5% band of the floating-point loop driven by the same load
+   * - Idle words at or below 10% of granted words with on-off sources once
+       the loop has converged
+     - ``top_idle``: 8 CBR T-CONTs whose assured figure equals their rate
+       (800 units per frame) and 24 on-off T-CONTs (1,200 units per frame
+       while on, on and off for 64 DBA cycles on average, maximum 2,000,
+       assured 100), with ONU queues that keep their backlog
+     - idle over granted words of every T-CONT in the DBA cycles in which its
+       source has held its state for 16 cycles, over 256 cycles after 32 of
+       convergence. Every granted word counts, so the assured grant of an
+       on-off T-CONT whose source is off enters the figure as idle words.
+   * - Best-effort shares within 2% of their weights over 256 DBA cycles
+     - ``top_fairness``: 8 guaranteed T-CONTs (fixed intervals 1 to 4 and
+       assured figures) and 8 backlogged best-effort T-CONTs with weights 1,
+       3, 2, 6, 1, 8, 3 and 1 under oversubscription; ``top_records_out``:
+       1,024 backlogged best-effort T-CONTs with weights 3 and 1, half of them
+       holding a record through an assured figure of 8 units, so records run
+       out in every frame. Both poll every 8 frames with 64 units, which
+       starts the T-CONTs that have no guarantee.
+     - each T-CONT's units over its weight share (``top_fairness``), and each
+       group of one weight and one kind over its weight share, so slot
+       holders that took capacity without debt would show
+       (``top_records_out``). No T-CONT may wait more than twice the cycles
+       that the free records need to go round the T-CONTs without a
+       guaranteed record.
+
+Measured with ``make test`` on these rows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Result
+   * - ``top_loop``
+     - settles after 13 DBA cycles for the step up and 11 for the step down,
+       as the floating-point loop does; the grant reaches the maximum and
+       never passes it
+   * - ``top_idle``
+     - 8.7% idle words in converged cycles; 12.1% over every cycle, where
+       the transients after each switch of a source count too; 11.4% and
+       15.6% for the on-off T-CONTs alone
+   * - ``top_fairness``
+     - largest share error 0.85%; every guarantee met in every DBA cycle
+   * - ``top_records_out``
+     - weight groups within 0.96% of 3:1, slot holders 0.9% below and the
+       others 0.9% above their weight share; single T-CONTs from -5.0% to
+       +1.7%; longest wait for surplus 16 DBA cycles (limit 34)
 
 Planned
 -------
 
 These cases wait for units that are not built yet:
 
-* Surplus fairness over 256 DBA cycles at full population with mixed weights,
-  and with non-assured and best-effort T-CONTs on alternate indices.
+* Surplus shares over 256 DBA cycles at full population with non-assured and
+  best-effort T-CONTs on alternate indices.
 * A best-effort T-CONT refused a surplus record first in visiting order,
   while guaranteed T-CONTs past record 512 still rotate.
 * 1,024 best-effort T-CONTs with a small maximum on 256 ONUs reaching 95% of
   the capacity.
-* PI step from 20% to 80% of the maximum, and a step down after 100 cycles
-  at the maximum clamp, on the RTL in closed loop.
-* Idle words at or below 10% of granted words with on-off sources, stating
-  the T-CONT mix.
 * DBRu reports at one every three clock cycles during the port's estimate
   pass with none lost, and a reported occupancy over an eight-frame DBA
   cycle granted once.
