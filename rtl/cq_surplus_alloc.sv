@@ -117,7 +117,7 @@ module cq_surplus_alloc
     logic [PART_W-1:0]           part_low;
     logic [PART_W-1:0]           part_high;
     logic [UNIT_W-1:0]           room;
-    logic [UNIT_W-1:0]           headroom;
+    logic [UNIT_W-1:0]           reach;
     logic                        hungry;
     // stage 2
     logic signed [CREDIT_W-1:0]  credit;
@@ -157,7 +157,8 @@ module cq_surplus_alloc
   stage_t stage_r[SURPLUS_LATENCY];
   stage_t stage_nxt[SURPLUS_LATENCY];
 
-  // Stage 2 to 5 working values
+  // Stage 1 to 5 working values
+  logic [UNIT_W-1:0] headroom;
   // The product's top bits above the credit range are always zero
   logic [PRODUCT_W-1:0] product;
   logic [CREDIT_UNITS_W-1:0] credit_units;
@@ -197,12 +198,13 @@ module cq_surplus_alloc
     stage_nxt[0].onu = i_onu;
     stage_nxt[0].charge = i_charge;
 
-    // Start q x w, find the room left in the records
+    // Start q x w, find the room left in the records and the reach of a grant
     stage_nxt[1] = stage_r[0];
     stage_nxt[1].part_low = quantum_r[QUANTUM_HALF_W-1:0] * stage_r[0].weight;
     stage_nxt[1].part_high = quantum_r[QUANTUM_W-1:QUANTUM_HALF_W] * stage_r[0].weight;
     stage_nxt[1].room = room_in(stage_r[0].records, stage_r[0].grant);
-    stage_nxt[1].headroom = UNIT_W'(SPLIT_THRICE - {1'b0, stage_r[0].grant});
+    headroom = UNIT_W'(SPLIT_THRICE - {1'b0, stage_r[0].grant});
+    stage_nxt[1].reach = (headroom < stage_r[0].residual) ? headroom : stage_r[0].residual;
     stage_nxt[1].hungry = stage_r[0].active & (stage_r[0].weight != '0)
         & (stage_r[0].residual != '0);
 
@@ -228,10 +230,7 @@ module cq_surplus_alloc
     // Bound the first round's want, count its extra records
     stage_nxt[3] = stage_r[2];
     credit_units = stage_r[2].credit[CREDIT_W-1] ? '0 : stage_r[2].credit[CREDIT_W-1:DEFICIT_FRAC];
-    want = stage_r[2].residual;
-    if (stage_r[2].headroom < want) begin
-      want = stage_r[2].headroom;
-    end
+    want = stage_r[2].reach;
     if (CREDIT_UNITS_W'(want) > credit_units) begin
       want = UNIT_W'(credit_units);
     end
