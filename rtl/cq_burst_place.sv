@@ -49,6 +49,7 @@ module cq_burst_place
   localparam logic [UNIT_W:0] TWO_SPLITS = (UNIT_W + 1)'(2 * split_units(VARIANT));
   localparam int ROOM_END = frame_units(VARIANT);
   localparam int ROOM_END_PLOAM = frame_units(VARIANT) - ploamu_units(VARIANT);
+  localparam int WHOLE_W = SUM_W + 2;
 
   // Cursor bound below which more than splits records of SPLIT fit
   function automatic logic [SUM_W-1:0] room_limit(input int room_end, input int splits);
@@ -73,13 +74,20 @@ module cq_burst_place
   logic [1:0] place_records_r;
   logic [ALLOC_ID_W-1:0] place_alloc_id_r;
   logic place_dbru_r;
+  logic [UNIT_W-1:0] place_first_r;
+  logic [UNIT_W-1:0] place_first_ploam_r;
+  logic [UNIT_W-1:0] place_last_r;
+  logic [WHOLE_W-1:0] place_room_r;
+  logic [WHOLE_W-1:0] place_room_ploam_r;
+  logic [UNIT_W-1:0] input_first;
+  logic [UNIT_W-1:0] input_split_total;
+  logic [WHOLE_W-1:0] input_room;
   logic place_burst;
   logic place_open;
   logic [UNIT_W-1:0] place_ploam_units;
   logic [UNIT_W-1:0] place_first_size;
-  logic [UNIT_W:0] place_split_total;
-  logic [UNIT_W-1:0] place_last_size;
-  logic [SUM_W:0] place_whole_end;
+  logic [SUM_W-1:0] place_whole_end;
+  logic [WHOLE_W-1:0] place_room;
   logic place_whole;
   logic [SUM_W-1:0] room_one_limit;
   logic [SUM_W-1:0] room_two_limit;
@@ -120,6 +128,15 @@ module cq_burst_place
     end
   end
 
+  // Size the records and the room for the whole grant ahead of the read
+  // The work table read leaves no time to add the grant to the cursor, so the sums are taken
+  // on the placement inputs and only compared with the cursor after the read.
+  always_comb begin
+    input_first = (i_place_records > 2'd1) ? SPLIT_UNITS : i_place_units;
+    input_split_total = UNIT_W'(split_total(i_place_records));
+    input_room = WHOLE_W'(FRAME_UNITS) - WHOLE_W'(i_place_units);
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_place_valid) begin
       place_onu_r <= i_place_onu;
@@ -127,19 +144,22 @@ module cq_burst_place
       place_records_r <= i_place_records;
       place_alloc_id_r <= i_place_alloc_id;
       place_dbru_r <= i_place_dbru;
+      place_first_r <= input_first;
+      place_first_ploam_r <= input_first + PLOAM_UNITS;
+      place_last_r <= i_place_units - input_split_total;
+      place_room_r <= input_room;
+      place_room_ploam_r <= input_room - WHOLE_W'(PLOAM_UNITS);
     end
   end
 
-  // Size the first and last records of the whole grant
+  // Check whether the whole grant fits before the frame end
   always_comb begin
     place_burst = i_work_holds && !i_work_read.deferred && (place_records_r != '0);
     place_ploam_units = i_work_read.ploam_owed ? PLOAM_UNITS : '0;
-    place_first_size = ((place_records_r > 2'd1) ? SPLIT_UNITS : place_units_r) + place_ploam_units;
-    place_split_total = split_total(place_records_r);
-    place_last_size = place_units_r - place_split_total[UNIT_W-1:0];
-    place_whole_end = (SUM_W + 1)'(i_work_read.units_cursor) + (SUM_W + 1)'(place_ploam_units) +
-        (SUM_W + 1)'(place_units_r);
-    place_whole = place_whole_end <= (SUM_W + 1)'(FRAME_UNITS);
+    place_first_size = i_work_read.ploam_owed ? place_first_ploam_r : place_first_r;
+    place_whole_end = i_work_read.units_cursor + SUM_W'(place_ploam_units) + SUM_W'(place_units_r);
+    place_room = i_work_read.ploam_owed ? place_room_ploam_r : place_room_r;
+    place_whole = !place_room[WHOLE_W-1] && (WHOLE_W'(i_work_read.units_cursor) <= place_room);
   end
 
   // Compare the cursor with the room left before the frame end
@@ -191,7 +211,7 @@ module cq_burst_place
       place_units   = place_whole ? place_units_r : trim_units;
     end
     place_entry = i_work_read;
-    place_entry.units_cursor = place_whole ? place_whole_end[SUM_W-1:0] : SUM_W'(FRAME_UNITS);
+    place_entry.units_cursor = place_whole ? place_whole_end : SUM_W'(FRAME_UNITS);
     place_entry.records_slot = place_whole ? i_work_read.records_slot + COUNT_W'(place_records_r)
         : i_work_read.records_slot + COUNT_W'(room_one ? trim_records : 2'd0);
     place_entry.ploam_owed = 1'b0;
@@ -224,7 +244,7 @@ module cq_burst_place
       rec_nxt.ploam = i_work_read.ploam_owed;
       rec_nxt.profile = i_work_read.profile;
       extra_nxt = place_records - 2'd1;
-      last_size_nxt = place_whole ? place_last_size : trim_last_size;
+      last_size_nxt = place_whole ? place_last_r : trim_last_size;
     end else if (extra_r != '0) begin
       rec_valid_nxt = 1'b1;
       rec_slot_nxt = rec_slot_r + 1'b1;
@@ -279,8 +299,10 @@ module cq_burst_place
 
 `ifndef SYNTHESIS
   logic [UNIT_W:0] check_split_total;
+  logic [UNIT_W:0] place_split_total;
 
   assign check_split_total = split_total(place_records);
+  assign place_split_total = split_total(place_records_r);
 
   // Placement spacing and record counts
   assert property (@(posedge i_clk) disable iff (!i_rst_n) place_valid_r |-> extra_r == '0);
