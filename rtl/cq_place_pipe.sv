@@ -102,6 +102,8 @@ module cq_place_pipe
   logic [COUNT_W-1:0] expected_r;
   logic [FIGURE_W-1:0] dropped_r;
   logic [SUM_W-1:0] dropped;
+  logic drop_valid_r;
+  logic [SUM_W-1:0] drop_r;
 
   // Return units to a deficit with saturation
   function automatic logic signed [DEFICIT_W-1:0] deficit_return(
@@ -229,13 +231,31 @@ module cq_place_pipe
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       expected_r <= '0;
-      dropped_r  <= '0;
     end else if (i_comp_start) begin
       expected_r <= '0;
-      dropped_r  <= '0;
     end else if (answer_pop) begin
       expected_r <= expected_r + COUNT_W'(placed_records);
-      dropped_r  <= dropped_r + FIGURE_W'(dropped);
+    end
+  end
+
+  // Sum the dropped units one clock cycle after the answer
+  // The list is done at least two clock cycles after the last answer, so the total is complete
+  // by then.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_valid_r <= 1'b0;
+      drop_r <= '0;
+      dropped_r <= '0;
+    end else if (i_comp_start) begin
+      drop_valid_r <= 1'b0;
+      drop_r <= '0;
+      dropped_r <= '0;
+    end else begin
+      drop_valid_r <= answer_pop;
+      drop_r <= dropped;
+      if (drop_valid_r) begin
+        dropped_r <= dropped_r + FIGURE_W'(drop_r);
+      end
     end
   end
 
