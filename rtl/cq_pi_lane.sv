@@ -42,15 +42,14 @@ module cq_pi_lane
   // Operand widths
   localparam int HALF_W = 8;
   localparam int SUM_W = OBS_W + 1;
-  localparam int SUM_LOW_W = 11;
-  localparam int SUM_HIGH_W = SUM_W - SUM_LOW_W;
+  localparam int SUM_PART_W = 7;
+  localparam int SUM_PARTS = SUM_W / SUM_PART_W;
   localparam int RATE_W = UNIT_W + 1;
   localparam int FIXED_PART_W = HALF_W + RECIP_W;
   localparam int FIXED_PRODUCT_W = UNIT_W + RECIP_W;
   localparam int ASSURED_PART_W = HALF_W + SCALE_W;
   localparam int ASSURED_PRODUCT_W = UNIT_W + SCALE_W;
-  localparam int SUM_LOW_PART_W = SUM_LOW_W + RECIP_W;
-  localparam int SUM_HIGH_PART_W = SUM_HIGH_W + RECIP_W;
+  localparam int SUM_PART_PRODUCT_W = SUM_PART_W + RECIP_W;
   localparam int SUM_PRODUCT_W = SUM_W + RECIP_W;
   localparam int AVERAGE_W = SUM_PRODUCT_W - RECIP_FRAC;
   localparam int LO_SUM_W = RATE_W + 1;
@@ -72,6 +71,10 @@ module cq_pi_lane
   localparam logic signed [INCREMENT_W-1:0] INCREMENT_MAX = INCREMENT_W'(1 << INTEGRAL_W);
   localparam logic signed [INCREMENT_W-1:0] INCREMENT_MIN = -INCREMENT_MAX;
 
+  if (SUM_PARTS * SUM_PART_W != SUM_W) begin : g_sum_check
+    $error("cq_pi_lane needs the sums in whole parts of %0d bits", SUM_PART_W);
+  end
+
   // Reciprocal table
   typedef logic [RECIP_W-1:0] recip_table_t[2**FRAME_CNT_W];
 
@@ -84,6 +87,9 @@ module cq_pi_lane
   endfunction
 
   localparam recip_table_t RECIP = build_recip_table();
+
+  // Product of a sum and a reciprocal, seven bits of the sum at a time
+  typedef logic [SUM_PART_PRODUCT_W-1:0] sum_part_t;
 
   // Product of the error and a quarter of a gain
   typedef logic signed [GAIN_PART_W-1:0] gain_part_t;
@@ -102,7 +108,8 @@ module cq_pi_lane
     logic [UNIT_W-1:0]                  demand;
     logic [SUM_W-1:0]                   gsum;
     logic [SUM_W-1:0]                   isum;
-    logic [RECIP_W-1:0]                 recip_count;
+    logic [RECIP_W-1:0]                 recip_received;
+    logic [RECIP_W-1:0]                 recip_idle;
     logic [UNIT_W-1:0]                  fixed_size;
     logic [RECIP_W-1:0]                 recip_interval;
     logic [UNIT_W-1:0]                  assured;
@@ -112,10 +119,8 @@ module cq_pi_lane
     logic [FIXED_PART_W-1:0]            fixed_high;
     logic [ASSURED_PART_W-1:0]          assured_low;
     logic [ASSURED_PART_W-1:0]          assured_high;
-    logic [SUM_LOW_PART_W-1:0]          gsum_low;
-    logic [SUM_HIGH_PART_W-1:0]         gsum_high;
-    logic [SUM_LOW_PART_W-1:0]          isum_low;
-    logic [SUM_HIGH_PART_W-1:0]         isum_high;
+    sum_part_t [SUM_PARTS-1:0]          gsum_part;
+    sum_part_t [SUM_PARTS-1:0]          isum_part;
     // stage 3
     logic [RATE_W-1:0]                  fixed_rate;
     logic [RATE_W-1:0]                  assured_full;
@@ -137,6 +142,7 @@ module cq_pi_lane
     logic [TARGET_W-1:0]                target;
     // stage 7
     logic signed [ERROR_W-1:0]          error;
+    logic signed [ERROR_W-1:0]          error_ki;
     // stage 8
     gain_part_t [QUARTERS-1:0]          kp_part;
     gain_part_t [QUARTERS-1:0]          ki_part;
@@ -186,7 +192,9 @@ module cq_pi_lane
     stage_nxt[0].demand = i_demand;
     stage_nxt[0].gsum = i_gsum;
     stage_nxt[0].isum = i_isum;
-    stage_nxt[0].recip_count = RECIP[i_count];
+    // Each product takes its own copy of 1/n to halve the load on the registers
+    stage_nxt[0].recip_received = RECIP[i_count];
+    stage_nxt[0].recip_idle = RECIP[i_count];
     stage_nxt[0].fixed_size = i_fixed_size;
     stage_nxt[0].recip_interval = RECIP[FRAME_CNT_W'(i_fixed_interval)+FRAME_CNT_W'(1)];
     stage_nxt[0].assured = i_assured;
@@ -198,10 +206,13 @@ module cq_pi_lane
     stage_nxt[1].fixed_high = stage_r[0].fixed_size[UNIT_W-1:HALF_W] * stage_r[0].recip_interval;
     stage_nxt[1].assured_low = stage_r[0].assured[HALF_W-1:0] * stage_r[0].scale;
     stage_nxt[1].assured_high = stage_r[0].assured[UNIT_W-1:HALF_W] * stage_r[0].scale;
-    stage_nxt[1].gsum_low = stage_r[0].gsum[SUM_LOW_W-1:0] * stage_r[0].recip_count;
-    stage_nxt[1].gsum_high = stage_r[0].gsum[SUM_W-1:SUM_LOW_W] * stage_r[0].recip_count;
-    stage_nxt[1].isum_low = stage_r[0].isum[SUM_LOW_W-1:0] * stage_r[0].recip_count;
-    stage_nxt[1].isum_high = stage_r[0].isum[SUM_W-1:SUM_LOW_W] * stage_r[0].recip_count;
+    // Thirds of G and I keep each product short enough for the clock
+    for (int part = 0; part < SUM_PARTS; part++) begin
+      stage_nxt[1].gsum_part[part] = stage_r[0].gsum[part*SUM_PART_W+:SUM_PART_W] *
+          stage_r[0].recip_received;
+      stage_nxt[1].isum_part[part] = stage_r[0].isum[part*SUM_PART_W+:SUM_PART_W] *
+          stage_r[0].recip_idle;
+    end
 
     // Sum the partial products of F, As, G and I
     stage_nxt[2] = stage_r[1];
@@ -209,10 +220,14 @@ module cq_pi_lane
         + (FIXED_PRODUCT_W'(stage_r[1].fixed_high) << HALF_W);
     assured_product = ASSURED_PRODUCT_W'(stage_r[1].assured_low)
         + (ASSURED_PRODUCT_W'(stage_r[1].assured_high) << HALF_W);
-    received_product = SUM_PRODUCT_W'(stage_r[1].gsum_low)
-        + (SUM_PRODUCT_W'(stage_r[1].gsum_high) << SUM_LOW_W);
-    idle_product = SUM_PRODUCT_W'(stage_r[1].isum_low)
-        + (SUM_PRODUCT_W'(stage_r[1].isum_high) << SUM_LOW_W);
+    received_product = '0;
+    idle_product = '0;
+    for (int part = 0; part < SUM_PARTS; part++) begin
+      received_product = received_product +
+          (SUM_PRODUCT_W'(stage_r[1].gsum_part[part]) << (part * SUM_PART_W));
+      idle_product = idle_product +
+          (SUM_PRODUCT_W'(stage_r[1].isum_part[part]) << (part * SUM_PART_W));
+    end
     stage_nxt[2].fixed_rate = fixed_product[FIXED_PRODUCT_W-1-:RATE_W];
     stage_nxt[2].assured_full = assured_product[ASSURED_PRODUCT_W-1-:RATE_W];
     stage_nxt[2].received_full = received_product[SUM_PRODUCT_W-1:RECIP_FRAC];
@@ -248,9 +263,10 @@ module cq_pi_lane
         + (TARGET_PRODUCT_W'(stage_r[4].target_high) << HALF_W);
     stage_nxt[5].target = target_product[TARGET_PRODUCT_W-1:SETPOINT_FRAC];
 
-    // Form the error
+    // Form the error, one copy for each gain product
     stage_nxt[6] = stage_r[5];
     stage_nxt[6].error = $signed(ERROR_W'(stage_r[5].target)) - $signed(ERROR_W'(stage_r[5].idle));
+    stage_nxt[6].error_ki = stage_nxt[6].error;
 
     // Start Kp x e and Ki x e, four bits of each gain at a time
     // Quarters rather than halves keep each product short enough for the clock.
@@ -258,7 +274,7 @@ module cq_pi_lane
     for (int q = 0; q < QUARTERS; q++) begin
       stage_nxt[7].kp_part[q] = stage_r[6].error *
           $signed({1'b0, stage_r[6].kp[q*QUARTER_W+:QUARTER_W]});
-      stage_nxt[7].ki_part[q] = stage_r[6].error *
+      stage_nxt[7].ki_part[q] = stage_r[6].error_ki *
           $signed({1'b0, stage_r[6].ki[q*QUARTER_W+:QUARTER_W]});
     end
 
