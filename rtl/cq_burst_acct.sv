@@ -49,6 +49,7 @@ module cq_burst_acct
     logic              burst_end;
     logic              lost;
     logic              overflow_mark;
+    logic              same_id;
   } descriptor_t;
 
   localparam int DESCRIPTOR_W = $bits(descriptor_t);
@@ -87,10 +88,10 @@ module cq_burst_acct
   logic drop;
   logic drop_pending_r;
   logic overflow_sticky_r;
+  logic [ID_W-1:0] last_id_r;
 
   // Open allocation
   logic open_r;
-  logic [ID_W-1:0] open_id_r;
   closed_t open_sum_r;
   closed_t head_sum;
   logic head_opens;
@@ -140,7 +141,8 @@ module cq_burst_acct
           burst_start: i_desc_burst_start,
           burst_end: i_desc_burst_end,
           lost: i_desc_lost,
-          overflow_mark: drop_pending_r
+          overflow_mark: drop_pending_r,
+          same_id: i_desc_alloc_id == last_id_r
       };
 
   cq_fifo #(
@@ -159,6 +161,17 @@ module cq_burst_acct
   );
 
   assign head = descriptor_t'(head_bits);
+
+  // Keep the allocation of the last queued descriptor
+  // The queue keeps the order, so the descriptor ahead of the head is the one that left the open
+  // allocation, and the head compares its allocation on the way in rather than at the head.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_id_r <= '0;
+    end else if (queue_push && !queue_full) begin
+      last_id_r <= i_desc_alloc_id;
+    end
+  end
 
   // Remember a drop for the next accepted descriptor
   always_ff @(posedge i_clk) begin
@@ -185,7 +198,7 @@ module cq_burst_acct
   // A descriptor that opens an allocation while another is open first closes the old one in a
   // clock cycle of its own and stays at the head, so every clock cycle closes at most one.
   // A new allocation also waits while the lookup of the last one is held at the shared port.
-  assign head_opens = ~open_r | (head.alloc_id != open_id_r) | head.burst_start;
+  assign head_opens = ~open_r | ~head.same_id | head.burst_start;
   assign close_previous = ~queue_empty & open_r & head_opens;
   assign lookup_held = lookup_valid_r & ~i_lookup_ready;
   assign take = ~queue_empty & ~close_previous &
@@ -231,7 +244,6 @@ module cq_burst_acct
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      open_id_r  <= head.alloc_id;
       open_sum_r <= head_sum;
     end
   end
