@@ -73,6 +73,19 @@ module cq_frame_seq
 
   assign sync = i_frame_sync & {NUM_PORTS{i_init_done}};
 
+  // Take the clock cycles between two times, the upper half picked by the lower half's borrow
+  // A borrow chain over all 32 bits does not fit the clock, so both upper differences are formed
+  // beside the lower one.
+  function automatic logic [31:0] elapsed(input logic [31:0] later, input logic [31:0] earlier);
+    logic [16:0] low;
+    logic [15:0] high;
+    logic [15:0] high_borrowed;
+    low = {1'b0, later[15:0]} - {1'b0, earlier[15:0]};
+    high = later[31:16] - earlier[31:16];
+    high_borrowed = later[31:16] + ~earlier[31:16];
+    return {low[16] ? high_borrowed : high, low[15:0]};
+  endfunction
+
   // Build snapshots
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -223,7 +236,7 @@ module cq_frame_seq
         for (int e = 0; e < 2; e++) begin
           if (i_done[e] && (int'(i_done_port[e]) == p)) begin
             o_latency_valid[p] <= 1'b1;
-            o_latency[p] <= now_r - started_at_r[p];
+            o_latency[p] <= elapsed(now_r, started_at_r[p]);
           end
         end
       end
