@@ -156,9 +156,6 @@ module cq_dba_top
   logic [1:0][PORT_W-1:0] list_port_r;
   logic [1:0][FRAME_NUM_W-1:0] list_frame_r;
   logic [1:0] list_start_r;
-  logic [1:0] list_wr_en_r;
-  logic [1:0][SLOT_W-1:0] list_wr_slot_r;
-  cq_record_t [1:0] list_wr_data_r;
   logic [1:0] list_done_r;
   logic [1:0][COUNT_W-1:0] list_count_r;
   logic [1:0][31:0] list_granted_r;
@@ -411,6 +408,10 @@ module cq_dba_top
     localparam int P_IN_E = p % PPE;
 
     logic obs_select;
+    logic list_hit;
+    logic list_wr_en_r;
+    logic [SLOT_W-1:0] list_wr_slot_r;
+    cq_record_t list_wr_data_r;
 
     cq_allocmap #(
         .TCONTS_PER_PORT(TCONTS_PER_PORT),
@@ -518,6 +519,26 @@ module cq_dba_top
         .o_closed_unread(obs_closed_unread[p])
     );
 
+    // Register the list writes of each port apart
+    // One register driving the buffer RAMs of every port of an engine is too slow, and the
+    // enable by port keeps synthesis from merging the copies.
+    assign list_hit = list_wr_en[E] && (list_port[E] == PORT_W'(p));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        list_wr_en_r <= 1'b0;
+      end else begin
+        list_wr_en_r <= list_hit;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (list_hit) begin
+        list_wr_slot_r <= list_wr_slot[E];
+        list_wr_data_r <= list_wr_data[E];
+      end
+    end
+
     cq_list_buf u_list_buf (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),
@@ -527,9 +548,9 @@ module cq_dba_top
         .i_sync_enabled  (list_enabled[p]),
         .i_wr_start      (list_start_r[E] && (list_port_r[E] == PORT_W'(p))),
         .i_wr_frame      (list_frame_r[E]),
-        .i_wr_en         (list_wr_en_r[E] && (list_port_r[E] == PORT_W'(p))),
-        .i_wr_slot       (list_wr_slot_r[E]),
-        .i_wr_data       (list_wr_data_r[E]),
+        .i_wr_en         (list_wr_en_r),
+        .i_wr_slot       (list_wr_slot_r),
+        .i_wr_data       (list_wr_data_r),
         .i_wr_done       (list_done_r[E] && (list_port_r[E] == PORT_W'(p))),
         .i_wr_count      (list_count_r[E]),
         .o_valid         (o_list_valid[p]),
@@ -700,9 +721,6 @@ module cq_dba_top
       list_port_r <= '0;
       list_frame_r <= '0;
       list_start_r <= '0;
-      list_wr_en_r <= '0;
-      list_wr_slot_r <= '0;
-      list_wr_data_r <= '0;
       list_done_r <= '0;
       list_count_r <= '0;
       list_granted_r <= '0;
@@ -716,9 +734,6 @@ module cq_dba_top
       list_port_r <= list_port;
       list_frame_r <= list_frame;
       list_start_r <= list_start;
-      list_wr_en_r <= list_wr_en;
-      list_wr_slot_r <= list_wr_slot;
-      list_wr_data_r <= list_wr_data;
       list_done_r <= list_done;
       list_count_r <= list_count;
       list_granted_r <= list_granted;
