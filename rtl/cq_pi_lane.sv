@@ -108,8 +108,7 @@ module cq_pi_lane
     logic [UNIT_W-1:0]                  demand;
     logic [SUM_W-1:0]                   gsum;
     logic [SUM_W-1:0]                   isum;
-    logic [RECIP_W-1:0]                 recip_received;
-    logic [RECIP_W-1:0]                 recip_idle;
+    logic [RECIP_W-1:0]                 recip_count;
     logic [UNIT_W-1:0]                  fixed_size;
     logic [RECIP_W-1:0]                 recip_interval;
     logic [UNIT_W-1:0]                  assured;
@@ -142,7 +141,6 @@ module cq_pi_lane
     logic [TARGET_W-1:0]                target;
     // stage 7
     logic signed [ERROR_W-1:0]          error;
-    logic signed [ERROR_W-1:0]          error_ki;
     // stage 8
     gain_part_t [QUARTERS-1:0]          kp_part;
     gain_part_t [QUARTERS-1:0]          ki_part;
@@ -192,9 +190,7 @@ module cq_pi_lane
     stage_nxt[0].demand = i_demand;
     stage_nxt[0].gsum = i_gsum;
     stage_nxt[0].isum = i_isum;
-    // Each product takes its own copy of 1/n to halve the load on the registers
-    stage_nxt[0].recip_received = RECIP[i_count];
-    stage_nxt[0].recip_idle = RECIP[i_count];
+    stage_nxt[0].recip_count = RECIP[i_count];
     stage_nxt[0].fixed_size = i_fixed_size;
     stage_nxt[0].recip_interval = RECIP[FRAME_CNT_W'(i_fixed_interval)+FRAME_CNT_W'(1)];
     stage_nxt[0].assured = i_assured;
@@ -209,9 +205,9 @@ module cq_pi_lane
     // Thirds of G and I keep each product short enough for the clock
     for (int part = 0; part < SUM_PARTS; part++) begin
       stage_nxt[1].gsum_part[part] = stage_r[0].gsum[part*SUM_PART_W+:SUM_PART_W] *
-          stage_r[0].recip_received;
+          stage_r[0].recip_count;
       stage_nxt[1].isum_part[part] = stage_r[0].isum[part*SUM_PART_W+:SUM_PART_W] *
-          stage_r[0].recip_idle;
+          stage_r[0].recip_count;
     end
 
     // Sum the partial products of F, As, G and I
@@ -263,10 +259,9 @@ module cq_pi_lane
         + (TARGET_PRODUCT_W'(stage_r[4].target_high) << HALF_W);
     stage_nxt[5].target = target_product[TARGET_PRODUCT_W-1:SETPOINT_FRAC];
 
-    // Form the error, one copy for each gain product
+    // Form the error
     stage_nxt[6] = stage_r[5];
     stage_nxt[6].error = $signed(ERROR_W'(stage_r[5].target)) - $signed(ERROR_W'(stage_r[5].idle));
-    stage_nxt[6].error_ki = stage_nxt[6].error;
 
     // Start Kp x e and Ki x e, four bits of each gain at a time
     // Quarters rather than halves keep each product short enough for the clock.
@@ -274,7 +269,7 @@ module cq_pi_lane
     for (int q = 0; q < QUARTERS; q++) begin
       stage_nxt[7].kp_part[q] = stage_r[6].error *
           $signed({1'b0, stage_r[6].kp[q*QUARTER_W+:QUARTER_W]});
-      stage_nxt[7].ki_part[q] = stage_r[6].error_ki *
+      stage_nxt[7].ki_part[q] = stage_r[6].error *
           $signed({1'b0, stage_r[6].ki[q*QUARTER_W+:QUARTER_W]});
     end
 
