@@ -123,6 +123,11 @@ module cq_surplus_alloc
     logic signed [CREDIT_W-1:0]  credit;
     logic [UNIT_W-1:0]           share;
     logic                        handled;
+    logic [RECORDS_W-1:0]        reach_records;
+    logic                        past_one;
+    logic                        past_two;
+    logic [UNIT_W-1:0]           below_one;
+    logic [UNIT_W-1:0]           below_two;
     // stage 3
     logic [UNIT_W-1:0]           want;
     logic [RECORDS_W-1:0]        extra;
@@ -165,6 +170,10 @@ module cq_surplus_alloc
   logic [SHARE_W-1:0] share_units;
   logic [UNIT_W-1:0] want;
   logic [UNIT_W:0] grant_wanted;
+  logic [UNIT_W:0] grant_reach;
+  logic [UNIT_W:0] grant_share;
+  logic [RECORDS_W-1:0] credit_records;
+  logic [RECORDS_W-1:0] want_records;
 
   // Decision
   logic [CHARGE_W-1:0] charge_due;
@@ -222,6 +231,16 @@ module cq_surplus_alloc
       stage_nxt[2].share = UNIT_W'(share_units);
     end
     stage_nxt[2].handled = stage_r[1].hungry;
+
+    // Count the records of the grant and its reach, and the room below each record step
+    // Records grow with the amount, so the records of the grant and the want are the fewer of
+    // those for the reach and for the credit, and the credit is compared with the steps directly.
+    grant_reach = {1'b0, stage_r[1].grant} + {1'b0, stage_r[1].reach};
+    stage_nxt[2].reach_records = records_for(grant_reach);
+    stage_nxt[2].past_one = {1'b0, stage_r[1].grant} > SPLIT;
+    stage_nxt[2].past_two = {1'b0, stage_r[1].grant} > SPLIT_TWICE;
+    stage_nxt[2].below_one = UNIT_W'(SPLIT - {1'b0, stage_r[1].grant});
+    stage_nxt[2].below_two = UNIT_W'(SPLIT_TWICE - {1'b0, stage_r[1].grant});
     if (later_r) begin
       stage_nxt[2].handled = stage_r[1].hungry & (stage_r[1].records != '0)
           & (stage_r[1].room != '0);
@@ -238,8 +257,22 @@ module cq_surplus_alloc
       want = stage_r[2].share;
     end
     grant_wanted = {1'b0, stage_r[2].grant} + {1'b0, want};
+    credit_records = RECORDS_W'(1);
+    if ((stage_r[2].grant == '0) && (credit_units == '0)) begin
+      credit_records = RECORDS_W'(0);
+    end else if (stage_r[2].past_two || (credit_units > CREDIT_UNITS_W'(stage_r[2].below_two))) begin
+      credit_records = RECORDS_W'(3);
+    end else if (stage_r[2].past_one || (credit_units > CREDIT_UNITS_W'(stage_r[2].below_one))) begin
+      credit_records = RECORDS_W'(2);
+    end
+    want_records = (credit_records < stage_r[2].reach_records) ? credit_records
+        : stage_r[2].reach_records;
+    grant_share = {1'b0, stage_r[2].grant} + {1'b0, stage_r[2].share};
+    if (later_r) begin
+      want_records = records_for(grant_share);
+    end
     stage_nxt[3].want = want;
-    stage_nxt[3].extra = records_for(grant_wanted) - stage_r[2].records;
+    stage_nxt[3].extra = want_records - stage_r[2].records;
     stage_nxt[3].want_charge = NEED_W'(want) + NEED_W'(stage_r[2].charge);
     stage_nxt[3].keep = (stage_r[2].room < want) ? stage_r[2].room : want;
 
