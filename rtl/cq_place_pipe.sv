@@ -78,7 +78,12 @@ module cq_place_pipe
   side_t side_r[FEED_STAGE+1:ANSWER_STAGE];
   side_t side;
   side_t answer;
-  cq_state_t state_r;
+  side_t wb_entry_r;
+  logic [UNIT_W-1:0] wb_placed_r;
+  logic [UNIT_W-1:0] wb_back_na_r;
+  logic [UNIT_W-1:0] wb_back_be_r;
+  logic [SUM_W-1:0] wb_carry_r;
+  logic [CYCLE_UNITS_W:0] wb_cycle_r;
   logic answer_pop;
 
   // Answer queue
@@ -137,7 +142,12 @@ module cq_place_pipe
       for (int stage = FEED_STAGE + 2; stage <= ANSWER_STAGE; stage++) begin
         side_r[stage] <= side_r[stage-1];
       end
-      state_r <= next_state(answer, placed, returned_na, returned_be, carry_sum, cycle_sum);
+      wb_entry_r <= answer;
+      wb_placed_r <= placed;
+      wb_back_na_r <= returned_na;
+      wb_back_be_r <= returned_be;
+      wb_carry_r <= carry_sum;
+      wb_cycle_r <= cycle_sum;
     end
   end
 
@@ -262,7 +272,12 @@ module cq_place_pipe
   // Write every T-CONT back
   assign o_wb = valid_r[WRITE_STAGE] & ~i_freeze;
   assign o_wb_index = index_r[WRITE_STAGE];
-  assign o_state = state_r;
+
+  // Form the new state at the write-back
+  // The answer stage has no time left for the deficit returns and clamps, so they are taken
+  // from the registered answer figures in the write-back clock cycle.
+  assign o_state = next_state(wb_entry_r, wb_placed_r, wb_back_na_r, wb_back_be_r, wb_carry_r,
+                              wb_cycle_r);
   assign o_records_expected = expected_r;
   assign o_dropped = dropped_r;
 
