@@ -620,6 +620,14 @@ valid vector that clears in one clock cycle at ``i_comp_start``).
   ``o_charge`` one clock cycle later, held while ``i_charge_en`` is low.
 * ``i_comp_start`` and ``i_layout_start`` never come in the same clock cycle;
   the layout starts at least one clock cycle after the computation.
+* An accumulation is read in the clock cycle after ``i_acc_valid`` and added
+  and written back in the next, so ``i_layout_start`` must come at least two
+  clock cycles after the last ``i_acc_valid``. A read of the ONU that the
+  previous accumulation is writing takes the new sums from the adder, so
+  accumulations at the same ONU may follow one another in every clock cycle.
+  The engine meets the spacing without an idle clock cycle, because the round
+  end (or the capacity steps after the estimate pass) lies between the last
+  write-back and the layout start.
 * Layout: ``i_layout_start``, then ``o_layout_done`` after at most two clock
   cycles per ONU plus a fixed turnaround, with ``o_deferred_count``,
   ``o_gap_total`` and ``o_records_used``.

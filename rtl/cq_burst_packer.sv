@@ -118,13 +118,22 @@ module cq_burst_packer
   logic [OIDX_W-1:0] work_write_onu;
   cq_work_entry_t work_write_data;
 
-  // Accumulate stage
+  // Accumulate read stage
   logic acc_valid_r;
   logic [OIDX_W-1:0] acc_onu_r;
   logic [UNIT_W-1:0] acc_units_r;
   logic [1:0] acc_records_r;
+  logic acc_forward;
   logic [SUM_W-1:0] acc_base_units;
   logic [COUNT_W-1:0] acc_base_records;
+
+  // Accumulate add stage
+  logic add_valid_r;
+  logic [OIDX_W-1:0] add_onu_r;
+  logic [UNIT_W-1:0] add_units_r;
+  logic [1:0] add_records_r;
+  logic [SUM_W-1:0] add_base_units_r;
+  logic [COUNT_W-1:0] add_base_records_r;
   logic [SUM_W:0] acc_units_sum;
   logic [COUNT_W:0] acc_records_sum;
   cq_work_entry_t acc_entry;
@@ -315,12 +324,43 @@ module cq_burst_packer
     end
   end
 
+  // Read the ONU's sums, or take them from the add stage when it holds the same ONU
+  // The add stage writes the table at the end of this clock cycle, so the read here is one
+  // accumulation behind for that ONU.
+  assign acc_forward = add_valid_r && (add_onu_r == acc_onu_r);
+
+  always_comb begin
+    if (acc_forward) begin
+      acc_base_units   = acc_entry.units_cursor;
+      acc_base_records = acc_entry.records_slot;
+    end else begin
+      acc_base_units   = work_read_holds ? work_read.units_cursor : '0;
+      acc_base_records = work_read_holds ? work_read.records_slot : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      add_valid_r <= 1'b0;
+    end else begin
+      add_valid_r <= acc_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (acc_valid_r) begin
+      add_onu_r <= acc_onu_r;
+      add_units_r <= acc_units_r;
+      add_records_r <= acc_records_r;
+      add_base_units_r <= acc_base_units;
+      add_base_records_r <= acc_base_records;
+    end
+  end
+
   // Add into the ONU with saturation
   always_comb begin
-    acc_base_units = work_read_holds ? work_read.units_cursor : '0;
-    acc_base_records = work_read_holds ? work_read.records_slot : '0;
-    acc_units_sum = {1'b0, acc_base_units} + (SUM_W + 1)'(acc_units_r);
-    acc_records_sum = {1'b0, acc_base_records} + (COUNT_W + 1)'(acc_records_r);
+    acc_units_sum = {1'b0, add_base_units_r} + (SUM_W + 1)'(add_units_r);
+    acc_records_sum = {1'b0, add_base_records_r} + (COUNT_W + 1)'(add_records_r);
     acc_entry = '0;
     acc_entry.units_cursor = acc_units_sum[SUM_W] ? '1 : acc_units_sum[SUM_W-1:0];
     acc_entry.records_slot = acc_records_sum[COUNT_W] ? '1 : acc_records_sum[COUNT_W-1:0];
@@ -530,9 +570,9 @@ module cq_burst_packer
     work_write = 1'b0;
     work_write_onu = put_onu_r;
     work_write_data = put_entry;
-    if (acc_valid_r) begin
+    if (add_valid_r) begin
       work_write = 1'b1;
-      work_write_onu = acc_onu_r;
+      work_write_onu = add_onu_r;
       work_write_data = acc_entry;
     end else if (place_read) begin
       work_write = place_write;
@@ -600,10 +640,14 @@ module cq_burst_packer
 
   // One phase uses the work table at a time
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {acc_valid_r, place_read, walk_r | fig_valid_r | lim_valid_r | put_valid_r}
+      {acc_valid_r | add_valid_r, place_read, walk_r | fig_valid_r | lim_valid_r | put_valid_r}
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_layout_start | i_comp_start) |-> !(walk_r | fig_valid_r | lim_valid_r | put_valid_r));
+
+  // The last accumulation is written before the walk reads the table
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_layout_start | i_comp_start) |-> !acc_valid_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_comp_start |-> {1'b0, i_port} < PORT_END);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

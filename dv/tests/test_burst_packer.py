@@ -150,7 +150,8 @@ class Bench:
             dut.i_acc_units.value = tcont.grant
             dut.i_acc_records.value = tcont.records
             await self.tick()
-        await self.idle(self.rng.randrange(3))
+        # The layout may start two clock cycles after the last accumulate at the earliest
+        await self.idle(1 + self.rng.randrange(2))
 
         # Lay out the bursts
         dut.i_layout_start.value = 1
