@@ -52,6 +52,8 @@ module cq_place_pipe
   localparam int ANSWER_DEPTH = PLACE_LATENCY + 2;
   localparam int SUM_W = UNIT_W + 1;
   localparam int SPEND_W = DEFICIT_W + 1;
+  localparam int DIFF_W = UNIT_W + 3;
+  localparam int PREP_STAGE = FEED_STAGE + 2;
   localparam logic [SUM_W-1:0] FRAME = SUM_W'(frame_units(VARIANT));
   localparam logic [UNIT_W-1:0] SPLIT = UNIT_W'(split_units(VARIANT));
   localparam logic [UNIT_W:0] TWO_SPLITS = (UNIT_W + 1)'(2 * split_units(VARIANT));
@@ -72,12 +74,25 @@ module cq_place_pipe
     cq_state_t                   state;
   } side_t;
 
+  // Answer operands formed before the answer, p being the placed units
+  typedef struct packed {
+    logic signed [DIFF_W-1:0] keep_limit;     // grant - surplus, p below it leaves a carry
+    logic signed [DIFF_W-1:0] be_limit;       // grant - given_be, p below it returns NA units
+    logic signed [DIFF_W-1:0] carry_base;     // carry + grant - surplus
+    logic signed [DIFF_W-1:0] drop_base;      // carry + grant - surplus - frame
+    logic [SUM_W-1:0]         carry_dropped;  // units the carry alone drops
+    logic [UNIT_W-1:0]        given_na;
+  } prep_t;
+
   // Pipeline
   logic valid_r[1:WRITE_STAGE];
   logic [LIDX_W-1:0] index_r[1:WRITE_STAGE];
   side_t side_r[FEED_STAGE+1:ANSWER_STAGE];
   side_t side;
   side_t answer;
+  prep_t prep_r[PREP_STAGE:ANSWER_STAGE];
+  prep_t prep;
+  prep_t answer_prep;
   side_t wb_entry_r;
   logic [UNIT_W-1:0] wb_placed_r;
   logic [UNIT_W-1:0] wb_back_na_r;
@@ -97,10 +112,13 @@ module cq_place_pipe
 
   // Shortfall split
   logic [UNIT_W-1:0] placed;
+  logic signed [DIFF_W-1:0] placed_wide;
   logic [UNIT_W-1:0] shortfall;
-  logic [UNIT_W-1:0] returned;
   logic [UNIT_W-1:0] returned_be;
   logic [UNIT_W-1:0] returned_na;
+  logic [UNIT_W-1:0] na_left;
+  logic [SUM_W-1:0] carry_left;
+  logic signed [DIFF_W-1:0] drop_left;
   logic [SUM_W-1:0] carry_sum;
   logic [CYCLE_UNITS_W:0] cycle_sum;
   logic [RECORDS_W-1:0] placed_records;
@@ -142,12 +160,16 @@ module cq_place_pipe
       for (int stage = FEED_STAGE + 2; stage <= ANSWER_STAGE; stage++) begin
         side_r[stage] <= side_r[stage-1];
       end
-      wb_entry_r <= answer;
-      wb_placed_r <= placed;
+      prep_r[PREP_STAGE] <= prep;
+      for (int stage = PREP_STAGE + 1; stage <= ANSWER_STAGE; stage++) begin
+        prep_r[stage] <= prep_r[stage-1];
+      end
+      wb_entry_r   <= answer;
+      wb_placed_r  <= placed;
       wb_back_na_r <= returned_na;
       wb_back_be_r <= returned_be;
-      wb_carry_r <= carry_sum;
-      wb_cycle_r <= cycle_sum;
+      wb_carry_r   <= carry_sum;
+      wb_cycle_r   <= cycle_sum;
     end
   end
 
@@ -188,17 +210,55 @@ module cq_place_pipe
       .o_count(answer_count)
   );
 
+  // Form the answer operands ahead of the answer
+  // The shortfall s = grant - p is returned to the best-effort tier up to given_be, then to
+  // the non-assured tier up to given_na, and the rest is carried. Each bound is a comparison
+  // of p with a limit formed here, so the answer stage has no chain of subtractions.
+  always_comb begin
+    prep.keep_limit = $signed(DIFF_W'(side_r[FEED_STAGE+1].grant)) -
+        $signed(DIFF_W'(side_r[FEED_STAGE+1].surplus));
+    prep.be_limit = $signed(DIFF_W'(side_r[FEED_STAGE+1].grant)) -
+        $signed(DIFF_W'(side_r[FEED_STAGE+1].given_be));
+    prep.carry_base = $signed(DIFF_W'(side_r[FEED_STAGE+1].state.carry)) + prep.keep_limit;
+    prep.drop_base = prep.carry_base - $signed(DIFF_W'(FRAME));
+    prep.carry_dropped = (SUM_W'(side_r[FEED_STAGE+1].state.carry) > FRAME)
+        ? SUM_W'(side_r[FEED_STAGE+1].state.carry) - FRAME : '0;
+    prep.given_na = UNIT_W'(side_r[FEED_STAGE+1].surplus - SUM_W'(side_r[FEED_STAGE+1].given_be));
+  end
+
   // Split the shortfall into surplus returns and carry
   assign answer = side_r[ANSWER_STAGE];
+  assign answer_prep = prep_r[ANSWER_STAGE];
   assign answer_pop = valid_r[ANSWER_STAGE] & ~i_freeze & answer.placed;
   assign placed = answer.placed ? answer_head : '0;
+  assign placed_wide = $signed(DIFF_W'(placed));
   assign shortfall = answer.grant - placed;
-  assign returned = (SUM_W'(shortfall) < answer.surplus) ? shortfall : UNIT_W'(answer.surplus);
-  assign returned_be = (returned < answer.given_be) ? returned : answer.given_be;
-  assign returned_na = returned - returned_be;
-  assign carry_sum = SUM_W'(answer.state.carry) + SUM_W'(shortfall - returned);
+  assign na_left = UNIT_W'(answer_prep.be_limit - placed_wide);
+  assign carry_left = SUM_W'(answer_prep.carry_base - placed_wide);
+  assign drop_left = answer_prep.drop_base - placed_wide;
+  assign returned_be = (placed_wide > answer_prep.be_limit) ? shortfall : answer.given_be;
+
+  always_comb begin
+    if (placed_wide >= answer_prep.be_limit) begin
+      returned_na = '0;
+    end else if (placed_wide > answer_prep.keep_limit) begin
+      returned_na = na_left;
+    end else begin
+      returned_na = answer_prep.given_na;
+    end
+  end
+
+  always_comb begin
+    if (placed_wide < answer_prep.keep_limit) begin
+      carry_sum = carry_left;
+      dropped   = (drop_left > 0) ? drop_left[SUM_W-1:0] : '0;
+    end else begin
+      carry_sum = SUM_W'(answer.state.carry);
+      dropped   = answer_prep.carry_dropped;
+    end
+  end
+
   assign cycle_sum = (CYCLE_UNITS_W + 1)'(answer.state.cycle_granted) + (CYCLE_UNITS_W + 1)'(placed);
-  assign dropped = (carry_sum > FRAME) ? carry_sum - FRAME : '0;
 
   // New state of one T-CONT, from the figures the answer stage does not use
   /* verilator lint_off UNUSEDSIGNAL */
@@ -276,8 +336,9 @@ module cq_place_pipe
   // Form the new state at the write-back
   // The answer stage has no time left for the deficit returns and clamps, so they are taken
   // from the registered answer figures in the write-back clock cycle.
-  assign o_state = next_state(wb_entry_r, wb_placed_r, wb_back_na_r, wb_back_be_r, wb_carry_r,
-                              wb_cycle_r);
+  assign o_state = next_state(
+      wb_entry_r, wb_placed_r, wb_back_na_r, wb_back_be_r, wb_carry_r, wb_cycle_r
+  );
   assign o_records_expected = expected_r;
   assign o_dropped = dropped_r;
 
@@ -291,9 +352,27 @@ module cq_place_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       answer_pop |-> answer_head <= answer.grant);
 
+  // Direct form of the shortfall split, kept for the checks only
+  logic [UNIT_W-1:0] check_returned;
+  logic [UNIT_W-1:0] check_returned_be;
+  logic [ SUM_W-1:0] check_carry_sum;
+
+  assign check_returned = (SUM_W'(shortfall) < answer.surplus) ? shortfall
+      : UNIT_W'(answer.surplus);
+  assign check_returned_be = (check_returned < answer.given_be) ? check_returned : answer.given_be;
+  assign check_carry_sum = SUM_W'(answer.state.carry) + SUM_W'(shortfall - check_returned);
+
   // The surplus returned never exceeds what the rounds gave
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      answer_pop |-> SUM_W'(returned) <= answer.surplus);
+      answer_pop |-> SUM_W'(check_returned) <= answer.surplus);
+
+  // The split from the early operands equals the direct form
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[ANSWER_STAGE] && !i_freeze && (placed <= answer.grant) |->
+      (returned_be == check_returned_be) &&
+      (returned_na == check_returned - check_returned_be) &&
+      (carry_sum == check_carry_sum) &&
+      (dropped == ((check_carry_sum > FRAME) ? check_carry_sum - FRAME : '0)));
 `endif
 
 endmodule
