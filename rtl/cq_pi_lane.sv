@@ -44,12 +44,14 @@ module cq_pi_lane
   localparam int SUM_W = OBS_W + 1;
   localparam int SUM_PART_W = 7;
   localparam int SUM_PARTS = SUM_W / SUM_PART_W;
+  localparam int RECIP_LOW_W = 9;
   localparam int RATE_W = UNIT_W + 1;
-  localparam int FIXED_PART_W = HALF_W + RECIP_W;
+  localparam int FIXED_PART_W = HALF_W + RECIP_LOW_W;
   localparam int FIXED_PRODUCT_W = UNIT_W + RECIP_W;
-  localparam int ASSURED_PART_W = HALF_W + SCALE_W;
+  localparam int SCALE_LOW_W = 9;
+  localparam int ASSURED_PART_W = HALF_W + SCALE_LOW_W;
   localparam int ASSURED_PRODUCT_W = UNIT_W + SCALE_W;
-  localparam int SUM_PART_PRODUCT_W = SUM_PART_W + RECIP_W;
+  localparam int SUM_PART_PRODUCT_W = SUM_PART_W + RECIP_LOW_W;
   localparam int SUM_PRODUCT_W = SUM_W + RECIP_W;
   localparam int AVERAGE_W = SUM_PRODUCT_W - RECIP_FRAC;
   localparam int LO_SUM_W = RATE_W + 1;
@@ -88,8 +90,12 @@ module cq_pi_lane
 
   localparam recip_table_t RECIP = build_recip_table();
 
-  // Product of a sum and a reciprocal, seven bits of the sum at a time
+  // Product of seven bits of a sum and one half of a reciprocal
   typedef logic [SUM_PART_PRODUCT_W-1:0] sum_part_t;
+
+  // Products of a half of F or As and a half of its factor
+  typedef logic [FIXED_PART_W-1:0] fixed_part_t;
+  typedef logic [ASSURED_PART_W-1:0] assured_part_t;
 
   // Product of the error and a quarter of a gain
   typedef logic signed [GAIN_PART_W-1:0] gain_part_t;
@@ -114,12 +120,10 @@ module cq_pi_lane
     logic [UNIT_W-1:0]                  assured;
     logic [SCALE_W-1:0]                 scale;
     // stage 2
-    logic [FIXED_PART_W-1:0]            fixed_low;
-    logic [FIXED_PART_W-1:0]            fixed_high;
-    logic [ASSURED_PART_W-1:0]          assured_low;
-    logic [ASSURED_PART_W-1:0]          assured_high;
-    sum_part_t [SUM_PARTS-1:0]          gsum_part;
-    sum_part_t [SUM_PARTS-1:0]          isum_part;
+    fixed_part_t [3:0]                  fixed_part;
+    assured_part_t [3:0]                assured_part;
+    sum_part_t [2*SUM_PARTS-1:0]        gsum_part;
+    sum_part_t [2*SUM_PARTS-1:0]        isum_part;
     // stage 3
     logic [RATE_W-1:0]                  fixed_rate;
     logic [RATE_W-1:0]                  assured_full;
@@ -198,31 +202,54 @@ module cq_pi_lane
 
     // Start the products of F, As, G and I
     stage_nxt[1] = stage_r[0];
-    stage_nxt[1].fixed_low = stage_r[0].fixed_size[HALF_W-1:0] * stage_r[0].recip_interval;
-    stage_nxt[1].fixed_high = stage_r[0].fixed_size[UNIT_W-1:HALF_W] * stage_r[0].recip_interval;
-    stage_nxt[1].assured_low = stage_r[0].assured[HALF_W-1:0] * stage_r[0].scale;
-    stage_nxt[1].assured_high = stage_r[0].assured[UNIT_W-1:HALF_W] * stage_r[0].scale;
-    // Thirds of G and I keep each product short enough for the clock
+    // Each half of F and As times each half of its factor, indexed {half, factor half}
+    for (int half = 0; half < 2; half++) begin
+      stage_nxt[1].fixed_part[2*half] = stage_r[0].fixed_size[half*HALF_W+:HALF_W] *
+          stage_r[0].recip_interval[RECIP_LOW_W-1:0];
+      stage_nxt[1].fixed_part[2*half+1] = FIXED_PART_W'(
+          stage_r[0].fixed_size[half*HALF_W+:HALF_W] *
+          stage_r[0].recip_interval[RECIP_W-1:RECIP_LOW_W]);
+      stage_nxt[1].assured_part[2*half] = stage_r[0].assured[half*HALF_W+:HALF_W] *
+          stage_r[0].scale[SCALE_LOW_W-1:0];
+      stage_nxt[1].assured_part[2*half+1] = ASSURED_PART_W'(
+          stage_r[0].assured[half*HALF_W+:HALF_W] * stage_r[0].scale[SCALE_W-1:SCALE_LOW_W]);
+    end
+    // Thirds of G and I times each half of the reciprocal keep each product short enough for
+    // the clock
     for (int part = 0; part < SUM_PARTS; part++) begin
-      stage_nxt[1].gsum_part[part] = stage_r[0].gsum[part*SUM_PART_W+:SUM_PART_W] *
-          stage_r[0].recip_count;
-      stage_nxt[1].isum_part[part] = stage_r[0].isum[part*SUM_PART_W+:SUM_PART_W] *
-          stage_r[0].recip_count;
+      stage_nxt[1].gsum_part[2*part] = stage_r[0].gsum[part*SUM_PART_W+:SUM_PART_W] *
+          stage_r[0].recip_count[RECIP_LOW_W-1:0];
+      stage_nxt[1].gsum_part[2*part+1] = SUM_PART_PRODUCT_W'(
+          stage_r[0].gsum[part*SUM_PART_W+:SUM_PART_W] *
+          stage_r[0].recip_count[RECIP_W-1:RECIP_LOW_W]);
+      stage_nxt[1].isum_part[2*part] = stage_r[0].isum[part*SUM_PART_W+:SUM_PART_W] *
+          stage_r[0].recip_count[RECIP_LOW_W-1:0];
+      stage_nxt[1].isum_part[2*part+1] = SUM_PART_PRODUCT_W'(
+          stage_r[0].isum[part*SUM_PART_W+:SUM_PART_W] *
+          stage_r[0].recip_count[RECIP_W-1:RECIP_LOW_W]);
     end
 
     // Sum the partial products of F, As, G and I
     stage_nxt[2] = stage_r[1];
-    fixed_product = FIXED_PRODUCT_W'(stage_r[1].fixed_low)
-        + (FIXED_PRODUCT_W'(stage_r[1].fixed_high) << HALF_W);
-    assured_product = ASSURED_PRODUCT_W'(stage_r[1].assured_low)
-        + (ASSURED_PRODUCT_W'(stage_r[1].assured_high) << HALF_W);
+    fixed_product = '0;
+    assured_product = '0;
+    for (int half = 0; half < 2; half++) begin
+      fixed_product = fixed_product +
+          (FIXED_PRODUCT_W'(stage_r[1].fixed_part[2*half]) << (half * HALF_W)) +
+          (FIXED_PRODUCT_W'(stage_r[1].fixed_part[2*half+1]) << (half * HALF_W + RECIP_LOW_W));
+      assured_product = assured_product +
+          (ASSURED_PRODUCT_W'(stage_r[1].assured_part[2*half]) << (half * HALF_W)) +
+          (ASSURED_PRODUCT_W'(stage_r[1].assured_part[2*half+1]) << (half * HALF_W + SCALE_LOW_W));
+    end
     received_product = '0;
     idle_product = '0;
     for (int part = 0; part < SUM_PARTS; part++) begin
       received_product = received_product +
-          (SUM_PRODUCT_W'(stage_r[1].gsum_part[part]) << (part * SUM_PART_W));
+          (SUM_PRODUCT_W'(stage_r[1].gsum_part[2*part]) << (part * SUM_PART_W)) +
+          (SUM_PRODUCT_W'(stage_r[1].gsum_part[2*part+1]) << (part * SUM_PART_W + RECIP_LOW_W));
       idle_product = idle_product +
-          (SUM_PRODUCT_W'(stage_r[1].isum_part[part]) << (part * SUM_PART_W));
+          (SUM_PRODUCT_W'(stage_r[1].isum_part[2*part]) << (part * SUM_PART_W)) +
+          (SUM_PRODUCT_W'(stage_r[1].isum_part[2*part+1]) << (part * SUM_PART_W + RECIP_LOW_W));
     end
     stage_nxt[2].fixed_rate = fixed_product[FIXED_PRODUCT_W-1-:RATE_W];
     stage_nxt[2].assured_full = assured_product[ASSURED_PRODUCT_W-1-:RATE_W];
