@@ -279,8 +279,13 @@ module cq_surplus_alloc
     // A taking in this clock cycle reaches the T-CONT behind it here
     stage_nxt[3].holds = holds_r[stage_r[2].onu] | (takes & (stage_r[2].onu == stage_r[3].onu));
 
-    // Keep the decision
+    // Keep the decision, pick the figure the taking is spent from
+    // From stage 4 on the credit field holds the deficit in a later round, so the spend in the
+    // next stage does not wait on the round flag.
     stage_nxt[4] = stage_r[3];
+    if (later_r) begin
+      stage_nxt[4].credit = CREDIT_W'(stage_r[3].deficit);
+    end
     stage_nxt[4].given = '0;
     if (takes) begin
       stage_nxt[4].given = (NEED_W'(stage_r[3].want) < left_after_charge) ? stage_r[3].want
@@ -293,7 +298,7 @@ module cq_surplus_alloc
     stage_nxt[5] = stage_r[4];
     grant_after = {1'b0, stage_r[4].grant} + {1'b0, stage_r[4].given};
     residual_after = stage_r[4].residual - stage_r[4].given;
-    deficit_base = later_r ? SPEND_W'(stage_r[4].deficit) : SPEND_W'(stage_r[4].credit);
+    deficit_base = SPEND_W'(stage_r[4].credit);
     deficit_spent = deficit_base - $signed(SPEND_W'({stage_r[4].given, DEFICIT_FRAC'(0)}));
     if (deficit_spent > DEFICIT_MAX) begin
       deficit_after = DEFICIT_MAX[DEFICIT_W-1:0];
