@@ -11,6 +11,7 @@ from cqmodel import regs
 
 from .agents import DeframerAgent, FramerAgent, SyncAgent
 from .registers import RegisterAgent
+from .reports import REPORT_SPACING, ReportAgent
 from .scoreboard import Scoreboard
 from .ticker import Ticker
 from .traffic import OnuPopulation
@@ -52,6 +53,7 @@ class CqEnv(uvm_env):
         self.sync = SyncAgent("sync", self)
         self.framer = FramerAgent("framer", self)
         self.deframer = DeframerAgent("deframer", self)
+        self.reports = ReportAgent("reports", self)
         self.scoreboard = Scoreboard("scoreboard", self)
 
     def attach(self, dut, ticker, params, seed, latency_min, latency_max):
@@ -62,6 +64,7 @@ class CqEnv(uvm_env):
         self.sync.attach(dut, ticker, params.num_ports)
         self.framer.attach(dut, ticker, params.num_ports, seed + 1, self.scoreboard)
         self.deframer.attach(dut, ticker, params, seed + 2, self.scoreboard, self.sync)
+        self.reports.attach(dut, ticker, params, self.scoreboard, REPORT_SPACING)
         self.scoreboard.deframer = self.deframer
         self.scoreboard.framer = self.framer
         self.sync.listeners.append(self.scoreboard.on_sync)
@@ -227,6 +230,7 @@ class CqBaseTest(uvm_test):
         self.env.sync.extra.clear()
         for queue in self.env.deframer.schedule.values():
             queue.clear()
+        self.env.reports.clear()
         for port in self.env.framer.beats:
             self.env.framer.beats[port] = []
         self.env.framer.held.clear()

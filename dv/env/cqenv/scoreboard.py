@@ -29,6 +29,7 @@ class Scoreboard(uvm_component):
         self.list_hooks = []
         self.branch_requests = {}
         self.skip_commands = {}
+        self.report_requests = {}
 
     def attach(self, params, latency_min, latency_max):
         self.params = params
@@ -77,6 +78,35 @@ class Scoreboard(uvm_component):
                              descriptor.get("burst_start", 0), descriptor.get("burst_end", 0),
                              descriptor.get("lost", 0))
 
+    def report(self, port, cycle, report):
+        tag = report.get("tag")
+        for model in self.models:
+            marks = getattr(model, "report_marks", {})
+            order = marks.pop(tag, None) if tag is not None else None
+            if order == "skip":
+                continue
+            model.dbru(port, cycle, report["alloc_id"], report["occupancy"], report.get("crc_error", 0),
+                       order=order, mapped=report.get("mapped"))
+
+    def branch_report(self, port, report):
+        """At the next sync of `port`, add a branch whose pass sees the tagged `report`; in the
+        others the report lands after the pass."""
+        self.report_requests.setdefault(port, []).append(report)
+
+    def keep_models(self, predicate, what):
+        """Keep the model branches for which `predicate(model)` holds; fail if none does."""
+        matching = [branch for branch, model in enumerate(self.models) if predicate(model)]
+        self.check(matching, f"no model branch agrees with {what}")
+        if len(matching) == len(self.models):
+            return
+        self.models = [self.models[branch] for branch in matching]
+        self.skip_commands = {matching.index(branch): command
+                              for branch, command in self.skip_commands.items() if branch in matching}
+        for queue in self.expected.values():
+            for position, (cycle, later) in enumerate(queue):
+                queue[position] = (cycle, [later[branch] for branch in matching])
+        self.logger.info(f"{what} kept model branches {matching}")
+
     def finish_init(self):
         for model in self.models:
             model.finish_init()
@@ -103,6 +133,14 @@ class Scoreboard(uvm_component):
             branch.deactivate(port, index, alloc_id)
             self.models.append(branch)
             self.skip_commands[len(self.models) - 1] = command
+        for report in self.report_requests.pop(port, []):
+            for model in list(self.models):
+                branch = model.clone()
+                branch.dbru(port, cycle, report["alloc_id"], report["occupancy"],
+                            report.get("crc_error", 0), order="settled")
+                branch.report_marks = dict(getattr(model, "report_marks", {}), **{report["tag"]: "skip"})
+                model.report_marks = dict(getattr(model, "report_marks", {}), **{report["tag"]: "after"})
+                self.models.append(branch)
         outcomes = [model.sync(port, cycle, streaming) for model in self.models]
         if self.deframer is not None:
             self.deframer.on_sync(port, cycle)

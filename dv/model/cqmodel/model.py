@@ -3,6 +3,8 @@
 import copy
 
 from .arith import FRAME_COUNT_MAX, OBS_MAX, UNIT_MAX, figures, pi_update, records_needed
+from .dbru import ReportModel
+from .guarantee import check_port, commit_overhead
 from .entries import FrameList, Record, SlaEntry, StateEntry
 from .params import Params
 from .surplus import BE, DEFICIT_ONE, NA, TIERS, Claim, saturate, surplus_rounds
@@ -243,6 +245,7 @@ class PortModel:
             "surplus_reserve": (self.guarantee >> 16) & 0x3FF,
             "poll_size": self.poll & 0xFFFF,
             "poll_interval": (self.poll >> 16) & 0xFF,
+            "stale_limit": (self.poll >> 24) & 0xF,
         }
 
     def count(self, name, amount=1):
@@ -260,7 +263,7 @@ class Engine:
         self.busy_high = -1
 
 
-class CqModel:
+class CqModel(ReportModel):
     """Reference model; every call names the clock cycle (rising edge) that samples the event."""
 
     def __init__(self, params=None, latency_min=None, latency_max=None):
@@ -565,13 +568,8 @@ class CqModel:
                 continue
             capacity = port.guarantee & 0xFFFF
             fixed_sum, assured_sum = self.shadow_sums(port)
-            if fixed_sum > capacity:
-                results[port.number] = ("refused", None)
-            elif fixed_sum + assured_sum > capacity:
-                scale = (capacity - fixed_sum) * 65536 // assured_sum
-                results[port.number] = ("scaled", scale)
-            else:
-                results[port.number] = ("plain", UNIT_SCALE_ONE)
+            overhead = commit_overhead(port, self.params)
+            results[port.number] = check_port(capacity, fixed_sum, assured_sum, overhead, UNIT_SCALE_ONE)
             port.commit_busy = True
             port.checking = True
         self.check = {"end": cycle + self.params.check_cycles, "results": results}
@@ -748,6 +746,7 @@ class CqModel:
             port.commit_busy = False
         order = [(port.start_pointer + step) % params.tconts for step in range(params.tconts)]
         work = Computation(request, order)
+        self._report_pass_start(port, finish_low - self.latency_min, finish_high)
 
         self._estimate_pass(port, request, work)
         self._surplus(port, request, work)
@@ -816,7 +815,8 @@ class CqModel:
                 continue
             _, assured_scaled, low, high = figures(sla, request.assured_scale)
             state = port.state[index]
-            if state is None or not state.valid:
+            initialized = state is None or not state.valid
+            if initialized:
                 state = StateEntry(integral=low << 8, demand=low, valid=1)
             else:
                 state = state.copy()
@@ -826,6 +826,7 @@ class CqModel:
                     closed_bank.idle[index], closed_bank.invalid[index], closed_bank.count,
                     cfg["idle_setpoint"], cfg["saturation_setpoint"], cfg["kp"], cfg["ki"])
                 state.cycle_granted = 0
+            self._report_demand(port, index, sla, state, initialized, request, low, high)
 
             # Fixed grant
             if sla.fixed_size == 0:

@@ -1,0 +1,81 @@
+"""DBRu report stream driver."""
+
+from collections import deque
+
+from pyuvm import uvm_component
+
+from .agents import _pack
+
+OCCUPANCY_W = 24
+
+# Closest spacing of two reports of one port, in clock cycles
+REPORT_SPACING = 3
+
+
+class ReportAgent(uvm_component):
+    """Drives every port's report stream from a schedule of timed reports."""
+
+    def build_phase(self):
+        self.schedule = {}
+        self.next_free = {}
+        self.sent = {}
+        self.last_valid = False
+        self.spacing = 3
+        self.listeners = []
+
+    def attach(self, dut, ticker, params, scoreboard, spacing):
+        self.dut = dut
+        self.ticker = ticker
+        self.params = params
+        self.scoreboard = scoreboard
+        self.spacing = spacing
+        for port in range(params.num_ports):
+            self.schedule[port] = deque()
+            self.next_free[port] = 0
+            self.sent[port] = 0
+        ticker.drivers.append(self._drive)
+
+    def send(self, port, alloc_id, occupancy, cycle, crc_error=0, tag=None):
+        """Queue one report for `cycle` or the first free slot after it."""
+        self.schedule[port].append(dict(alloc_id=alloc_id, occupancy=occupancy, crc_error=crc_error,
+                                        cycle=cycle, tag=tag))
+
+    def send_many(self, port, reports, first_cycle, spacing=None):
+        """Queue [(alloc_id, occupancy, crc_error)] back to back at `spacing` clock cycles."""
+        spacing = spacing or self.spacing
+        for number, (alloc_id, occupancy, crc_error) in enumerate(reports):
+            self.send(port, alloc_id, occupancy, first_cycle + spacing * number, crc_error)
+
+    def idle(self, port=None):
+        ports = [port] if port is not None else list(self.schedule)
+        return all(not self.schedule[number] for number in ports)
+
+    def clear(self):
+        for queue in self.schedule.values():
+            queue.clear()
+
+    def _drive(self, cycle):
+        active = []
+        for port, queue in self.schedule.items():
+            if queue and queue[0]["cycle"] <= cycle and self.next_free[port] <= cycle:
+                report = queue.popleft()
+                report["cycle"] = cycle
+                active.append((port, report))
+                self.next_free[port] = cycle + self.spacing
+        if not active and not self.last_valid:
+            return
+        ports = self.params.num_ports
+        fields = {name: [0] * ports for name in ("valid", "alloc_id", "occupancy", "crc_error")}
+        for port, report in active:
+            fields["valid"][port] = 1
+            fields["alloc_id"][port] = report["alloc_id"]
+            fields["occupancy"][port] = report["occupancy"]
+            fields["crc_error"][port] = report["crc_error"]
+            self.sent[port] += 1
+            self.scoreboard.report(port, cycle, report)
+            for listener in self.listeners:
+                listener(port, cycle, report)
+        widths = {"alloc_id": self.params.id_w, "occupancy": OCCUPANCY_W}
+        for name, values in fields.items():
+            getattr(self.dut, "i_dbru_" + name).value = _pack(values, widths.get(name, 1))
+        self.last_valid = bool(active)

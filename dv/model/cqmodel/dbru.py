@@ -1,0 +1,167 @@
+"""DBRu intake, report store and demand from reports."""
+
+from .arith import clamp
+
+SEQUENCE_MODULO = 16
+AGE_MAX = 15
+OCCUPANCY_MAX = (1 << 24) - 1
+GPON_BLOCK_BYTES = 48
+
+# Clock cycles from a report at the ports to its store write, at most
+STORE_LATENCY = 8
+
+
+class ReportStore:
+    """Report store of one port: sequence and occupancy per T-CONT, with the writes still in
+    flight kept in order with their clock cycle, so that a pass can tell which it surely saw.
+
+    A write's order is None (placed by its clock cycle), "before" or "settled" (seen by every
+    later pass), or "after" (missed by the next pass of the port, seen by the ones after it).
+    """
+
+    def __init__(self, tconts):
+        self.sequence = [0] * tconts
+        self.occupancy = [0] * tconts
+        self.writes = []
+        self.last_pass = None
+
+    def visible(self, index, start_low, ambiguous):
+        """Return (sequence, occupancy) that a pass starting no earlier than `start_low` reads."""
+        sequence = self.sequence[index]
+        occupancy = self.occupancy[index]
+        for write in self.writes:
+            if write["index"] != index:
+                continue
+            if write["order"] == "after":
+                write["skipped"] = True
+                break
+            if write["order"] is None and write["cycle"] + STORE_LATENCY >= start_low:
+                ambiguous.append(write)
+                break
+            sequence, occupancy = write["sequence"], write["occupancy"]
+        return sequence, occupancy
+
+    def start_pass(self, start_low, finish_high):
+        """Release the writes an earlier pass missed and fold the ones every pass now sees."""
+        for write in self.writes:
+            if write.get("skipped"):
+                write["order"] = "settled"
+        while self.writes:
+            write = self.writes[0]
+            surely_seen = write["order"] in ("before", "settled") or (
+                write["order"] is None and write["cycle"] + STORE_LATENCY < start_low)
+            if not surely_seen:
+                break
+            self.sequence[write["index"]] = write["sequence"]
+            self.occupancy[write["index"]] = write["occupancy"]
+            self.writes.pop(0)
+        self.last_pass = (start_low, finish_high, set())
+
+    def latest_sequence(self, index):
+        sequence = self.sequence[index]
+        for write in self.writes:
+            if write["index"] == index:
+                sequence = write["sequence"]
+        return sequence
+
+
+def occupancy_units(params, occupancy):
+    """Stored occupancy in grant units: words unchanged, GPON 48-byte blocks in bytes."""
+    if params.variant:
+        return min(occupancy * GPON_BLOCK_BYTES, OCCUPANCY_MAX)
+    return min(occupancy, OCCUPANCY_MAX)
+
+
+def report_demand(state, reporting, initialized, opens_cycle, stale_limit, sequence, occupancy,
+                  low, high):
+    """Follow the report entry after the PI update; return True if a fresh report set the demand."""
+    if initialized:
+        state.dbru_seq = sequence
+        state.dbru_age = AGE_MAX
+        state.remaining = 0
+    elif sequence != state.dbru_seq:
+        state.dbru_seq = sequence
+        state.dbru_age = 0
+        state.remaining = occupancy
+    elif opens_cycle:
+        state.dbru_age = min(state.dbru_age + 1, AGE_MAX)
+    if not reporting or state.dbru_age >= stale_limit:
+        return False
+    state.demand = clamp(state.remaining, low, high)
+    state.integral = state.demand << 8
+    return True
+
+
+class ReportModel:
+    """DBRu part of the reference model, mixed into CqModel.
+
+    The estimate pass follows the report entries only when `reports_read` is set. The
+    specification lists the engine's reading of the entries as not built yet, so it is off by
+    default and the tests of reported demand turn it on.
+    """
+
+    reports_read = False
+
+    def report_store(self, port):
+        store = getattr(port, "report_store", None)
+        if store is None:
+            store = ReportStore(self.params.tconts)
+            port.report_store = store
+        return store
+
+    def dbru(self, port_number, cycle, alloc_id, occupancy, crc_error=0, order=None, mapped=None):
+        """One report at the ports. `order` ("before" or "after") settles a report that meets the
+        pass reading its entry; `mapped` (False) settles a lookup that meets a map delete."""
+        self.advance(cycle)
+        if not self.init_done:
+            return
+        port = self.ports[port_number]
+        if crc_error:
+            port.count("CRC_ERRORS")
+            return
+        index = port.alloc_map.lookup(alloc_id & ((1 << self.params.id_w) - 1))
+        if mapped is False:
+            index = None
+        if index is None:
+            port.count("UNMAPPED")
+            return
+        store = self.report_store(port)
+        queued = any(request.port == port_number for engine in self.engines for request in engine.queue)
+        last = store.last_pass
+        if order == "after" and not queued:
+            # The pass in question has run in the model already
+            order = "settled"
+        elif order == "before" and not queued:
+            raise _errors()[1](f"port {port_number} report at {cycle} cannot be put ahead of a pass "
+                               f"the model has already run")
+        elif order is None and last is not None:
+            start_low, finish_high, used = last
+            if index in used and cycle + STORE_LATENCY >= start_low and cycle <= finish_high:
+                raise _errors()[0](f"port {port_number} report for index {index} at cycle {cycle} "
+                                   f"meets the pass running in [{start_low}, {finish_high}]")
+        sequence = (store.latest_sequence(index) + 1) % SEQUENCE_MODULO
+        store.writes.append(dict(index=index, cycle=cycle, order=order, sequence=sequence,
+                                 occupancy=occupancy_units(self.params, occupancy)))
+
+    def _report_pass_start(self, port, start_low, finish_high):
+        self.report_store(port).start_pass(start_low, finish_high)
+
+    def _report_demand(self, port, index, sla, state, initialized, request, low, high):
+        """Report fields and reported demand of an active T-CONT after its PI update."""
+        if not self.reports_read:
+            return
+        store = self.report_store(port)
+        start_low, _, used = store.last_pass
+        ambiguous = []
+        sequence, occupancy = store.visible(index, start_low, ambiguous)
+        if ambiguous:
+            raise _errors()[0](f"port {port.number} report for index {index} at cycle "
+                               f"{ambiguous[0]['cycle']} meets the pass from {start_low}")
+        used.add(index)
+        report_demand(state, sla.reporting, initialized, request.opens_cycle,
+                      request.cfg["stale_limit"], sequence, occupancy, low, high)
+
+
+def _errors():
+    from .model import ModelAmbiguity, ModelError
+    return ModelAmbiguity, ModelError

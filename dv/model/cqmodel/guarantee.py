@@ -1,0 +1,21 @@
+"""Guarantee accounting of the commit check."""
+
+
+def guaranteed_onus(shadow):
+    """ONUs holding at least one active shadow entry with a fixed size or an assured figure."""
+    return {entry.onu for entry in shadow
+            if entry is not None and entry.active and (entry.fixed_size > 0 or entry.assured > 0)}
+
+
+def commit_overhead(port, params):
+    """Per-ONU burst overhead the check charges: the largest gap plus the PLOAMu per ONU."""
+    return len(guaranteed_onus(port.shadow)) * (max(port.gaps()) + params.ploamu)
+
+
+def check_port(capacity, fixed_sum, assured_sum, overhead, scale_one):
+    """Outcome of one port's check: ("refused", None), ("scaled", scale) or ("plain", scale_one)."""
+    if fixed_sum + overhead > capacity:
+        return "refused", None
+    if fixed_sum + overhead + assured_sum > capacity:
+        return "scaled", (capacity - fixed_sum - overhead) * scale_one // assured_sum
+    return "plain", scale_one
