@@ -29,7 +29,6 @@ class Scoreboard(uvm_component):
         self.list_hooks = []
         self.branch_requests = {}
         self.skip_commands = {}
-        self.report_requests = {}
 
     def attach(self, params, latency_min, latency_max):
         self.params = params
@@ -79,24 +78,46 @@ class Scoreboard(uvm_component):
                              descriptor.get("lost", 0))
 
     def report(self, port, cycle, report):
+        """Feed a report to every branch. A report with `fork_unmapped` meets a map delete, so
+        each branch gets a twin in which its lookup finds nothing."""
         tag = report.get("tag")
-        for model in self.models:
+        arguments = (port, cycle, report["alloc_id"], report["occupancy"], report.get("crc_error", 0))
+        for parent, model in enumerate(list(self.models)):
             marks = getattr(model, "report_marks", {})
-            order = marks.pop(tag, None) if tag is not None else None
+            order, after_pass = marks.pop(tag, (None, None)) if tag is not None else (None, None)
             if order == "skip":
                 continue
-            model.dbru(port, cycle, report["alloc_id"], report["occupancy"], report.get("crc_error", 0),
-                       order=order, mapped=report.get("mapped"))
+            if "fork_index" in report:
+                twin = model.clone()
+                twin.dbru(*arguments, order=order, after_pass=after_pass, mapped=report["fork_index"])
+                self._add_branch(parent, twin)
+            model.dbru(*arguments, order=order, after_pass=after_pass)
 
-    def branch_report(self, port, report):
-        """At the next sync of `port`, add a branch whose pass sees the tagged `report`; in the
-        others the report lands after the pass."""
-        self.report_requests.setdefault(port, []).append(report)
+    def _add_branch(self, parent, branch):
+        """Append a model branch that shares `parent`'s outcomes of the lists already queued."""
+        self.models.append(branch)
+        for queue in self.expected.values():
+            for position, (cycle, outcomes) in enumerate(queue):
+                if len(outcomes) == len(self.models) - 1:
+                    queue[position] = (cycle, outcomes + [outcomes[parent]])
+
+    def branch_report(self, port, report, cycle):
+        """Follow both outcomes of a tagged `report` that will meet the next pass of `port`: a
+        new branch of every model sees it in that pass, the others see it in the pass after."""
+        for parent, model in enumerate(list(self.models)):
+            branch = model.clone()
+            branch.dbru(port, cycle, report["alloc_id"], report["occupancy"], report.get("crc_error", 0),
+                        order="settled")
+            marks = getattr(model, "report_marks", {})
+            passes = model.report_store(model.ports[port]).passes
+            branch.report_marks = dict(marks, **{report["tag"]: ("skip", None)})
+            model.report_marks = dict(marks, **{report["tag"]: ("after", passes)})
+            self._add_branch(parent, branch)
 
     def keep_models(self, predicate, what):
         """Keep the model branches for which `predicate(model)` holds; fail if none does."""
         matching = [branch for branch, model in enumerate(self.models) if predicate(model)]
-        self.check(matching, f"no model branch agrees with {what}")
+        self.check(bool(matching), f"no model branch agrees with {what}")
         if len(matching) == len(self.models):
             return
         self.models = [self.models[branch] for branch in matching]
@@ -133,14 +154,6 @@ class Scoreboard(uvm_component):
             branch.deactivate(port, index, alloc_id)
             self.models.append(branch)
             self.skip_commands[len(self.models) - 1] = command
-        for report in self.report_requests.pop(port, []):
-            for model in list(self.models):
-                branch = model.clone()
-                branch.dbru(port, cycle, report["alloc_id"], report["occupancy"],
-                            report.get("crc_error", 0), order="settled")
-                branch.report_marks = dict(getattr(model, "report_marks", {}), **{report["tag"]: "skip"})
-                model.report_marks = dict(getattr(model, "report_marks", {}), **{report["tag"]: "after"})
-                self.models.append(branch)
         outcomes = [model.sync(port, cycle, streaming) for model in self.models]
         if self.deframer is not None:
             self.deframer.on_sync(port, cycle)

@@ -15,8 +15,8 @@ class ReportStore:
     """Report store of one port: sequence and occupancy per T-CONT, with the writes still in
     flight kept in order with their clock cycle, so that a pass can tell which it surely saw.
 
-    A write's order is None (placed by its clock cycle), "before" or "settled" (seen by every
-    later pass), or "after" (missed by the next pass of the port, seen by the ones after it).
+    A write's order is None (placed by its clock cycle), "settled" (seen by every later pass),
+    or "after" (missed by the next pass of the port, seen by the ones after it).
     """
 
     def __init__(self, tconts):
@@ -24,6 +24,7 @@ class ReportStore:
         self.occupancy = [0] * tconts
         self.writes = []
         self.last_pass = None
+        self.passes = 0
 
     def visible(self, index, start_low, ambiguous):
         """Return (sequence, occupancy) that a pass starting no earlier than `start_low` reads."""
@@ -48,7 +49,7 @@ class ReportStore:
                 write["order"] = "settled"
         while self.writes:
             write = self.writes[0]
-            surely_seen = write["order"] in ("before", "settled") or (
+            surely_seen = write["order"] == "settled" or (
                 write["order"] is None and write["cycle"] + STORE_LATENCY < start_low)
             if not surely_seen:
                 break
@@ -56,6 +57,7 @@ class ReportStore:
             self.occupancy[write["index"]] = write["occupancy"]
             self.writes.pop(0)
         self.last_pass = (start_low, finish_high, set())
+        self.passes += 1
 
     def latest_sequence(self, index):
         sequence = self.sequence[index]
@@ -109,9 +111,14 @@ class ReportModel:
             port.report_store = store
         return store
 
-    def dbru(self, port_number, cycle, alloc_id, occupancy, crc_error=0, order=None, mapped=None):
-        """One report at the ports. `order` ("before" or "after") settles a report that meets the
-        pass reading its entry; `mapped` (False) settles a lookup that meets a map delete."""
+    def dbru(self, port_number, cycle, alloc_id, occupancy, crc_error=0, order=None, after_pass=None,
+             mapped=None):
+        """One report at the ports.
+
+        A report that meets the pass reading its entry needs an `order`: "settled" (the next pass
+        sees it) or "after" (the pass that follows the port's pass number `after_pass` misses it).
+        `mapped` settles a lookup that meets a map update: False finds nothing, an index finds it.
+        """
         self.advance(cycle)
         if not self.init_done:
             return
@@ -120,20 +127,16 @@ class ReportModel:
             port.count("CRC_ERRORS")
             return
         index = port.alloc_map.lookup(alloc_id & ((1 << self.params.id_w) - 1))
-        if mapped is False:
-            index = None
+        if mapped is not None:
+            index = None if mapped is False else mapped
         if index is None:
             port.count("UNMAPPED")
             return
         store = self.report_store(port)
-        queued = any(request.port == port_number for engine in self.engines for request in engine.queue)
         last = store.last_pass
-        if order == "after" and not queued:
-            # The pass in question has run in the model already
+        if order == "after" and store.passes > after_pass:
+            # The pass it missed has already run in the model
             order = "settled"
-        elif order == "before" and not queued:
-            raise _errors()[1](f"port {port_number} report at {cycle} cannot be put ahead of a pass "
-                               f"the model has already run")
         elif order is None and last is not None:
             start_low, finish_high, used = last
             if index in used and cycle + STORE_LATENCY >= start_low and cycle <= finish_high:

@@ -201,16 +201,39 @@ def test_report_meeting_a_pass_needs_an_order():
     bench.port(0, regs.PORT_CTRL, 1)
     bench.sync(0)
     model = bench.model
+    passes = model.report_store(model.ports[0]).passes
     sync = bench.tick(10)
     model.sync(0, sync)
     with pytest.raises(ModelAmbiguity):
         model.dbru(0, sync + 2, 0x46, 900)
 
     # Placed after the pass, the report is new in the next one
-    model.dbru(0, sync + 2, 0x46, 900, order="after")
+    model.dbru(0, sync + 2, 0x46, 900, order="after", after_pass=passes)
     state = model.state_of(0, 0)
     assert (state.dbru_seq, state.dbru_age, state.remaining) == (0, 15, 0)
     bench.tick(20)
     bench.sync(0)
     state = model.state_of(0, 0)
     assert (state.dbru_seq, state.dbru_age, state.demand) == (1, 0, 900)
+
+
+def test_report_ordered_after_a_pass_not_yet_run():
+    bench = make_bench()
+    bench.onu(0, 0)
+    provision(bench, 0, entry(0x47, 0, assured=10, maximum=4000))
+    bench.commit(1)
+    bench.port(0, regs.PORT_CTRL, 1)
+    bench.sync(0)
+    model = bench.model
+    passes = model.report_store(model.ports[0]).passes
+
+    # Two clock cycles ahead of the sync, ordered after the pass that sync starts
+    sync = bench.tick(30)
+    model.dbru(0, sync - 2, 0x47, 700, order="after", after_pass=passes)
+    model.sync(0, sync)
+    state = model.state_of(0, 0)
+    assert (state.dbru_seq, state.dbru_age, state.demand) == (0, 15, 10)
+    bench.tick(20)
+    bench.sync(0)
+    state = model.state_of(0, 0)
+    assert (state.dbru_seq, state.dbru_age, state.demand) == (1, 0, 700)
