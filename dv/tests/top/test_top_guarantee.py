@@ -16,8 +16,8 @@ IRQ_GUARANTEE_DROP = 1 << 6
 
 def guarantee_specs(rng, params, gaps_charged, surplus=0, onus=ONUS, first_alloc_id=0x300):
     """Fixed and assured figures on `onus` ONUs that sum to the frame less the charged overhead,
-    plus `surplus` units (negative leaves room)."""
-    room = params.frame - onus * gaps_charged - surplus
+    plus `surplus` units."""
+    room = params.frame - onus * gaps_charged + surplus
     count = onus * PER_ONU
     cuts = sorted(rng.sample(range(1, room), count - 1))
     shares = [high - low for low, high in zip([0] + cuts, cuts + [room])]
@@ -117,7 +117,8 @@ class GuaranteeBase(CqBaseTest):
         self.watch(specs)
         if not self.env.sync.periods:
             self.start_syncs({0: PERIOD}, {})
-        await self.frames(0, FRAMES)
+        while len(self.granted) < FRAMES:
+            await self.frames(0, 1)
         self.check_honored(specs, scale)
         await self.check_no_drop()
         await check_states(self, 0, [spec.index for spec in specs])
