@@ -29,6 +29,7 @@ class ReportTraffic:
         self.frame_seen = None
         self.sent = {"active": 0, "crc": 0, "unmapped": 0, "inactive": 0}
         self.running = False
+        self.paused = False
         self.task = None
 
     def start(self):
@@ -72,6 +73,9 @@ class ReportTraffic:
         agent = test.env.reports
         rng = test.rng
         while self.running:
+            if self.paused:
+                await test.ticker.wait(1)
+                continue
             cycle = test.ticker.cycle + 1
             kind, alloc_id, crc_error = self._pick(cycle, rng)
             agent.send(self.port, alloc_id, self.occupancy(alloc_id, rng), cycle, crc_error)

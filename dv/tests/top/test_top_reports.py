@@ -33,7 +33,7 @@ class ReportBase(CqBaseTest):
     clock cycles in each frame."""
 
     WATCHDOG_CYCLES = 200000
-    READ = False
+    READ = None
     CYCLE_LOG2 = 0
     STALE_LIMIT = 4
     FRAMES = 8
@@ -100,9 +100,11 @@ class ReportBase(CqBaseTest):
             await self.check_counters(port)
 
     def model_switch(self):
-        for model in self.scoreboard.models:
-            model.reports_read = self.READ
-        self.logger.info(f"model {'reads' if self.READ else 'does not read'} the report entries")
+        if self.READ is not None:
+            for model in self.scoreboard.models:
+                model.reports_read = self.READ
+        reads = self.scoreboard.model.reports_read
+        self.logger.info(f"model {'reads' if reads else 'does not read'} the report entries")
 
     async def reset(self, cycles=8, wait_init=True):
         await super().reset(cycles, wait_init)
@@ -115,8 +117,8 @@ class ReportBase(CqBaseTest):
 
 @pyuvm.test()
 class ReportIntake(ReportBase):
-    """Intake alone, as built today: CRC errors and unknown alloc-IDs counted, reports of both
-    ports at the peak rate with descriptors at theirs, and the engine not yet reading the store."""
+    """Reports of both ports at the peak rate with descriptors at theirs: CRC errors and unknown
+    alloc-IDs counted, the report entries followed as the model's default says the engine does."""
 
     SEED = 151
 
