@@ -1,15 +1,16 @@
 """Guarantee accounting of the commit check."""
 
 
-def guaranteed_onus(shadow):
-    """ONUs holding at least one active shadow entry with a fixed size or an assured figure."""
-    return {entry.onu for entry in shadow
+def guaranteed_onus(shadow, onus):
+    """ONUs (the entry's ONU field modulo `onus`) named by at least one active shadow entry with
+    a fixed size or an assured figure."""
+    return {entry.onu % onus for entry in shadow
             if entry is not None and entry.active and (entry.fixed_size > 0 or entry.assured > 0)}
 
 
 def commit_overhead(port, params):
-    """Per-ONU burst overhead the check charges: the largest gap plus the PLOAMu per ONU."""
-    return len(guaranteed_onus(port.shadow)) * (max(port.gaps()) + params.ploamu)
+    """Burst overhead the check charges: the largest gap plus the PLOAMu per guaranteed ONU."""
+    return len(guaranteed_onus(port.shadow, params.onus)) * (max(port.gaps()) + params.ploamu)
 
 
 def check_port(capacity, fixed_sum, assured_sum, overhead, scale_one):

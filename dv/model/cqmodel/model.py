@@ -5,6 +5,7 @@ import copy
 from .arith import FRAME_COUNT_MAX, OBS_MAX, UNIT_MAX, figures, pi_update, records_needed
 from .dbru import ReportModel
 from .guarantee import check_port, commit_overhead
+from .stats import UTILIZATION_BASE, StatsModel
 from .entries import FrameList, Record, SlaEntry, StateEntry
 from .params import Params
 from .surplus import BE, DEFICIT_ONE, NA, TIERS, Claim, saturate, surplus_rounds
@@ -263,7 +264,7 @@ class Engine:
         self.busy_high = -1
 
 
-class CqModel(ReportModel):
+class CqModel(ReportModel, StatsModel):
     """Reference model; every call names the clock cycle (rising edge) that samples the event."""
 
     def __init__(self, params=None, latency_min=None, latency_max=None):
@@ -339,6 +340,8 @@ class CqModel(ReportModel):
             if offset == 0x24:
                 self.ports[port].counters["LATENCY_MAX"] = 0
             return 0
+        if UTILIZATION_BASE <= address:
+            return self.utilization_write(address)
         return 2
 
     def _write_global(self, address, data, mask, cycle):
@@ -419,6 +422,8 @@ class CqModel(ReportModel):
             if name in ("LATENCY_LAST", "LATENCY_MAX") or name in port.unknown_counters:
                 return 0, 0, 0
             return 0, port.counters[name], MASK32
+        if UTILIZATION_BASE <= address:
+            return self.utilization_read(address)
         return 2, 0, MASK32
 
     def _read_global(self, address):
@@ -476,7 +481,8 @@ class CqModel(ReportModel):
             return
         port = self.ports[port_number]
         limit = params.onus if table == 4 else params.tconts
-        known = {(0, 0), (0, 1), (1, 0), (2, 0), (3, 0), (3, 1), (3, 2), (4, 0), (4, 1), (5, 1)}
+        known = {(0, 0), (0, 1), (1, 0), (2, 0), (3, 0), (3, 1), (3, 2), (4, 0), (4, 1), (5, 1), (6, 0),
+                 (6, 1)}
         if (table, operation) not in known or (table != 3 and index >= limit) \
                 or (table == 3 and operation == 1 and index >= params.tconts):
             self.tbl_result = BAD_COMMAND
@@ -519,6 +525,8 @@ class CqModel(ReportModel):
             port.onu_cfg[index] = (value & 3, (value >> 2) & 1)
         elif (table, operation) == (5, 1):
             result = self.deactivate(port_number, index, alloc_id)
+        elif table == 6:
+            result = self._stats_command(port, index, operation)
         self.tbl_result = result
 
     def _data_value(self):
@@ -753,6 +761,7 @@ class CqModel(ReportModel):
         self._layout(port, request, work)
         records = self._placement_pass(port, request, work)
         port.onu_start = (port.onu_start + 1) % params.onus
+        self._stats_finish(port, request)
 
         # List and its figures
         result = FrameList(request.frame, 0, records, request)
@@ -805,6 +814,8 @@ class CqModel(ReportModel):
         records_taken = 0
         granted = 0
         for index in work.order:
+            if request.opens_cycle:
+                self._stats_cycle(port, index, closed_bank)
             sla = port.active[index]
             if sla is None or not sla.active:
                 if port.state[index] is not None:

@@ -5,10 +5,9 @@ MASK32 = 0xFFFFFFFF
 # Table 6 entry: field, low bit, width
 STATS_LAYOUT = (
     ("granted", 0, 48),
-    ("used", 48, 48),
-    ("idle", 96, 48),
+    ("used", 64, 48),
+    ("idle", 128, 48),
 )
-STATS_WIDTH = 144
 TABLE_STATS = 6
 UTILIZATION_BASE = 0xC00
 UTILIZATION_STRIDE = 0x40
@@ -39,15 +38,18 @@ class StatsModel:
             port.stats = stats
         return stats
 
-    def _stats_cycle(self, port, index, state, closed_bank):
-        """Add one T-CONT's DBA cycle to its counters; the estimate pass of a request that opens
-        a DBA cycle calls this before it clears the cycle's granted units."""
+    def _stats_cycle(self, port, index, closed_bank):
+        """Add one T-CONT's DBA cycle to its counters, active or not. The estimate pass of a
+        request that opens a DBA cycle calls this with the state and the closed entry as it reads
+        them, before it changes either."""
         stats = self.stats_port(port)
         counters = stats.counters[index]
         width = {name: width for name, _, width in STATS_LAYOUT}
+        state = port.state[index]
+        granted = state.cycle_granted if state is not None and state.valid else 0
         used = closed_bank.data[index]
         idle = closed_bank.idle[index]
-        for name, amount in (("granted", state.cycle_granted), ("used", used), ("idle", idle)):
+        for name, amount in (("granted", granted), ("used", used), ("idle", idle)):
             counters[name] = (counters[name] + amount) & ((1 << width[name]) - 1)
         if stats.sums is None:
             stats.sums = dict(used=0, idle=0)

@@ -64,19 +64,20 @@ def test_scaled_commit_and_split_records():
     bench.shadow(0, 0, fixed_entry(300, 0, 0, assured=30000))
     bench.shadow(0, 1, fixed_entry(301, 1, 0, assured=20000))
     bench.commit(1)
-    # scale = floor(38880 x 65536 / 50000) = 50960
+    # Two guaranteed ONUs with no gaps: OH = 2 x 12,
+    # scale = floor((38880 - 24) x 65536 / 50000) = 50929
     assert bench.read(regs.COMMIT_SCALED) == 1
-    assert bench.model.ports[0].pending_scale == 50960
+    assert bench.model.ports[0].pending_scale == 50929
     assert bench.shadow(0, 2, fixed_entry(302, 2, 10)) == 1
     bench.port(0, regs.PORT_CTRL, 1)
     bench.sync(0)
-    assert bench.read(regs.counter_register(0, regs.ASSURED_SCALE)) == 50960
+    assert bench.read(regs.counter_register(0, regs.ASSURED_SCALE)) == 50929
     listed = bench.sync(0)
-    # As = 23327 (split 16371 + 6956) and 15551
+    # As = 23313 (split 16371 + 6942) and 15542
     assert listed.records == [
         Record(300, 0, 16371),
-        Record(300, 16371, 6956),
-        Record(301, 23327, 15551),
+        Record(300, 16371, 6942),
+        Record(301, 23313, 15542),
     ]
     assert bench.shadow(0, 2, fixed_entry(302, 2, 10)) == 0
 
@@ -103,15 +104,16 @@ def test_cap_and_carry():
     bench.shadow(0, 0, fixed_entry(500, 0, 0, assured=65535))
     bench.port(0, regs.GUARANTEE, 32 << 16 | 0xFFFF)
     bench.commit(1)
-    assert bench.read(regs.COMMIT_SCALED) == 0
+    # OH = 12 scales to floor(65523 x 65536 / 65535) = 65523, As = 65522
+    assert bench.read(regs.COMMIT_SCALED) == 1
     bench.port(0, regs.PORT_CTRL, 1)
     bench.sync(0)
     state = bench.model.state_of(0, 0)
-    # g = 38880 - 0 - 12 = 38868, carry = 65535 - 38868
+    # g = 38880 - 0 - 12 = 38868, carry = 65522 - 38868
     assert state.last_grant == 38868
-    assert state.carry == 26667
+    assert state.carry == 26654
     bench.sync(0)
-    # T = 65535 + 26667 = 92202, carry = min(92202 - 38868, 38880)
+    # T = 65522 + 26654 = 92176, carry = min(92176 - 38868, 38880)
     assert bench.model.state_of(0, 0).carry == 38880
 
 

@@ -223,33 +223,38 @@ def test_guarantee_drops_counted_with_interrupt():
     bench.shadow(0, 0, fixed_entry(500, 0, 0, assured=65535))
     bench.port(0, regs.GUARANTEE, 32 << 16 | 0xFFFF)
     bench.commit(1)
+
+    # The check charges the ONU its PLOAMu: scale = floor(65523 x 65536 / 65535) = 65523,
+    # As = floor(65535 x 65523 / 65536) = 65522
+    assert bench.read(regs.COMMIT_SCALED) == 1
+    assert model.ports[0].pending_scale == 65523
     bench.write(regs.IRQ_ENABLE, 0x40)
     assert bench.read(regs.IRQ_ENABLE) == 0x40
     bench.port(0, regs.PORT_CTRL, 1)
     drops = regs.counter_register(0, regs.GUARANTEE_DROPS)
 
-    # g = 38868 and carry 26667, nothing dropped
+    # g = 38868 and carry 26654, nothing dropped
     bench.sync(0)
-    assert (bench.read(drops), bench.read(regs.IRQ_STATUS), model.irq_line()) == (0, 0, 0)
+    assert (bench.read(drops), bench.read(regs.IRQ_STATUS) & 0x40, model.irq_line()) == (0, 0, 0)
 
-    # T - g = 65535 + 26667 - 38868 = 53334, capped at 38880: 14454 dropped
+    # T - g = 65522 + 26654 - 38868 = 53308, capped at 38880: 14428 dropped
     bench.sync(0)
-    assert bench.read(drops) == 14454
-    assert bench.read(regs.IRQ_STATUS) == 0x40 and model.irq_line() == 1
-    bench.write(regs.IRQ_STATUS, 0x40)
+    assert bench.read(drops) == 14428
+    assert bench.read(regs.IRQ_STATUS) & 0x40 and model.irq_line() == 1
+    bench.write(regs.IRQ_STATUS, 0x7F)
     assert bench.read(regs.IRQ_STATUS) == 0 and model.irq_line() == 0
 
-    # T - g = 65535 + 38880 - 38868 = 65547: 26667 dropped
+    # T - g = 65522 + 38880 - 38868 = 65534: 26654 dropped
     bench.sync(0)
-    assert bench.read(drops) == 14454 + 26667
+    assert bench.read(drops) == 14428 + 26654
 
-    # A window over the whole frame defers the burst: 26667 in the estimate pass and
+    # A window over the whole frame defers the burst: 26654 in the estimate pass and
     # 38880 + 38868 - 38880 in the placement pass
     quiet(bench, 0, FRAME)
     bench.sync(0)
     assert model.ports[0].counters["DEFERRED_BURSTS"] == 1
     assert model.state_of(0, 0).carry == FRAME
-    assert bench.read(drops) == 14454 + 26667 + 26667 + 38868
+    assert bench.read(drops) == 14428 + 26654 + 26654 + 38868
     assert bench.read(regs.IRQ_STATUS) == 0x40
 
 
