@@ -73,6 +73,14 @@ class ResetUnderReports(CqBaseTest):
             self.env.deframer.schedule[port].append(
                 dict(alloc_id=0x100 + 0x400 * port, length=40, cycle=release, burst_start=1,
                      header_error=1 - port, lost=port))
+        seen = {}
+
+        def sample(cycle):
+            if cycle == release:
+                seen.update(reset_n=int(self.dut.i_rst_n.value), reports=int(self.dut.i_dbru_valid.value),
+                            descriptors=int(self.dut.i_desc_valid.value))
+
+        self.ticker.monitors.append(sample)
         await self.ticker.until(release)
         self.dut.i_rst_n.value = 1
         self.reset_release = release
@@ -81,6 +89,10 @@ class ResetUnderReports(CqBaseTest):
                          f"reset ended, reports and descriptors sent: {self.env.reports.sent}, "
                          f"{self.env.deframer.sent}")
         await self.regs.read(regs.IRQ_ENABLE)
+        self.ticker.monitors.remove(sample)
+        every = (1 << len(ports)) - 1
+        self.scoreboard.check(seen == dict(reset_n=1, reports=every, descriptors=every),
+                              f"first cycle after reset drove {seen}")
         await self.wait_init()
 
         # Nothing taken before the end of the sweep counts
