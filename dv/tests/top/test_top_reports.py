@@ -249,7 +249,9 @@ class ReportMeetings(CqBaseTest):
 
         # Reports meeting the sync and the pass at several offsets
         for number, offset in enumerate(self.OFFSETS):
-            spec = specs[(number * 5 + self.model.ports[0].start_pointer) % count]
+            # Aim at the T-CONT the pass reads a few clock cycles before the offset
+            position = (self.model.ports[0].start_pointer + max(offset - 4, 0)) % params.tconts
+            spec = specs[position % count]
             sync = await self.wait_sync(0, -40)
             tag = f"meet{number}"
             report = dict(alloc_id=spec.alloc_id, occupancy=400 + 37 * number, tag=tag)
