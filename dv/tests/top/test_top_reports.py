@@ -162,8 +162,8 @@ class ReportedDemand(ReportBase):
 @pyuvm.test()
 class ReportEightFrameCycle(CqBaseTest):
     """One report per eight-frame DBA cycle, landing at a different frame of each cycle, is
-    granted once: the T-CONT's grants over the frames up to the next report add up to the
-    reported occupancy. Design-review row S4."""
+    granted once: over the frames up to the next report, a T-CONT gets the reported occupancy
+    once and its assured figure in the other frames. Design-review row S4."""
 
     SEED = 153
     WATCHDOG_CYCLES = 400000
@@ -210,14 +210,15 @@ class ReportEightFrameCycle(CqBaseTest):
         await self.frames(0, 10)
         await check_states(self, 0, range(4))
 
-        # Grants from each report's frame up to the next report's frame
+        # Grants from each report's frame up to the next report's frame: the report's frame takes
+        # clamp(occupancy, lo, hi) and uses the report up, later frames take lo
         lo = {0x300: 0, 0x301: 100}
         limits = [frame for frame, _ in sent] + [grants[-1][0] + 1]
         for number, (frame, occupancy) in enumerate(sent):
             window = [units for listed, units in grants if frame <= listed < limits[number + 1]]
             for position, alloc_id in enumerate((0x300, 0x301)):
                 total = sum(units[alloc_id] for units in window)
-                expected = max(occupancy[position], lo[alloc_id] * len(window))
+                expected = max(occupancy[position], lo[alloc_id]) + lo[alloc_id] * (len(window) - 1)
                 self.scoreboard.check(total == expected,
                                       f"alloc-ID {alloc_id:#x}: {total} units over frames {frame} to "
                                       f"{limits[number + 1] - 1} after a report of {occupancy[position]}, "
