@@ -27,10 +27,16 @@ class ReportTraffic:
         self.silent = set()
         self.budget = {}
         self.frame_seen = None
-        self.sent = {"active": 0, "crc": 0, "unmapped": 0, "inactive": 0}
+        self.sent = {"active": 0, "crc": 0, "unmapped": 0, "inactive": 0, "planned": 0}
+        self.planned = []
         self.running = False
         self.paused = False
         self.task = None
+
+    def plan(self, alloc_id, occupancy, cycle, tag):
+        """Send a tagged report in the first slot from `cycle` on, window or not."""
+        self.planned.append(dict(alloc_id=alloc_id, occupancy=occupancy, cycle=cycle, tag=tag))
+        self.planned.sort(key=lambda report: report["cycle"])
 
     def start(self):
         self.running = True
@@ -77,6 +83,13 @@ class ReportTraffic:
                 await test.ticker.wait(1)
                 continue
             cycle = test.ticker.cycle + 1
+            if self.planned and self.planned[0]["cycle"] <= cycle:
+                report = self.planned.pop(0)
+                agent.send(self.port, report["alloc_id"], report["occupancy"], cycle, tag=report["tag"])
+                self.sent["planned"] += 1
+                report["sent"] = cycle
+                await test.ticker.wait(agent.spacing)
+                continue
             kind, alloc_id, crc_error = self._pick(cycle, rng)
             agent.send(self.port, alloc_id, self.occupancy(alloc_id, rng), cycle, crc_error)
             self.sent[kind] += 1

@@ -160,6 +160,40 @@ class ReportedDemand(ReportBase):
 
 
 @pyuvm.test()
+class ReportsDuringPass(ReportBase):
+    """Reports of active T-CONTs throughout each estimate pass, in the stream at its peak rate:
+    none is lost, each is seen by the pass or is new in the next one, and the model follows both
+    outcomes until a state read decides. Design-review row 11."""
+
+    SEED = 155
+    READ = True
+    FRAMES = 6
+    PER_PASS = 3
+
+    async def scenario(self, traffic):
+        port = 0
+        specs, reports = traffic[port]
+        active = [spec for spec in specs]
+        spread = max(1, (self.model.latency_min + 40) // self.PER_PASS)
+        for frame in range(self.FRAMES):
+            sync = await self.wait_sync(port, -40)
+            targets = self.rng.sample(active, self.PER_PASS)
+            for number, spec in enumerate(targets):
+                tag = f"pass{frame}.{number}"
+                occupancy = self.rng.randrange(0, 4000)
+                report = dict(alloc_id=spec.alloc_id, occupancy=occupancy, tag=tag)
+                self.scoreboard.branch_report(port, report, self.ticker.cycle)
+                reports.plan(spec.alloc_id, occupancy, sync + number * spread, tag)
+            await self.ticker.until(sync + self.model.latency_max + 40)
+            for spec in targets:
+                state = await prune_by_state(self, port, spec.index)
+                self.logger.info(f"frame {frame}: report of index {spec.index} "
+                                 f"{'seen by its pass' if state.dbru_age == 0 else 'left for the next pass'}")
+            await self.frames(port, 1)
+        await self.frames_all(list(traffic), 1)
+
+
+@pyuvm.test()
 class ReportEightFrameCycle(CqBaseTest):
     """One report per eight-frame DBA cycle, landing at a different frame of each cycle, is
     granted once: over the frames up to the next report, a T-CONT gets the reported occupancy
