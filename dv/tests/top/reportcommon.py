@@ -29,12 +29,15 @@ class ReportTraffic:
         self.frame_seen = None
         self.sent = {"active": 0, "crc": 0, "unmapped": 0, "inactive": 0, "planned": 0}
         self.planned = []
+        self.reserved = set()
         self.running = False
         self.paused = False
         self.task = None
 
     def plan(self, alloc_id, occupancy, cycle, tag):
-        """Send a tagged report in the first slot from `cycle` on, window or not."""
+        """Send a tagged report in the first slot from `cycle` on, window or not. Until it is
+        sent, its T-CONT gets no other report, so that the model branches keep the order."""
+        self.reserved.add(alloc_id)
         self.planned.append(dict(alloc_id=alloc_id, occupancy=occupancy, cycle=cycle, tag=tag))
         self.planned.sort(key=lambda report: report["cycle"])
 
@@ -61,7 +64,8 @@ class ReportTraffic:
             self.budget = {alloc_id: self.per_frame for alloc_id in self.active
                            if alloc_id not in self.silent}
         if not self.unsafe(cycle):
-            ready = [alloc_id for alloc_id, left in self.budget.items() if left]
+            ready = [alloc_id for alloc_id, left in self.budget.items()
+                     if left and alloc_id not in self.reserved]
             if ready and rng.random() < 0.6:
                 alloc_id = rng.choice(ready)
                 self.budget[alloc_id] -= 1
@@ -85,6 +89,7 @@ class ReportTraffic:
             cycle = test.ticker.cycle + 1
             if self.planned and self.planned[0]["cycle"] <= cycle:
                 report = self.planned.pop(0)
+                self.reserved.discard(report["alloc_id"])
                 agent.send(self.port, report["alloc_id"], report["occupancy"], cycle, tag=report["tag"])
                 self.sent["planned"] += 1
                 report["sent"] = cycle

@@ -187,8 +187,9 @@ class ReportsDuringPass(ReportBase):
             await self.ticker.until(sync + self.model.latency_max + 40)
             for spec in targets:
                 state = await prune_by_state(self, port, spec.index)
-                self.logger.info(f"frame {frame}: report of index {spec.index} "
-                                 f"{'seen by its pass' if state.dbru_age == 0 else 'left for the next pass'}")
+                self.logger.info(f"frame {frame}: index {spec.index} at sequence {state.dbru_seq}, "
+                                 f"age {state.dbru_age} after the pass, "
+                                 f"{len(self.scoreboard.models)} model branches left")
             await self.frames(port, 1)
         await self.frames_all(list(traffic), 1)
 
