@@ -45,7 +45,7 @@ variant's full size and can be lowered for reduced builds.
      - 256
      - 128
      - 32
-     - ONUs per port, a power of two from 4 to 256
+     - ONUs per port, a power of two from 4 to 256, at most ``TCONTS_PER_PORT``
    * - ``ID_W`` (derived)
      - 14
      - 12
@@ -578,6 +578,87 @@ raised. A window armed in the clock cycle of the sync that queues its frame
 is therefore late. A request with no window has ``quiet_start = quiet_end =
 0``. Rearming never changes a spill that a request has already taken.
 
+Statistics
+----------
+
+Every T-CONT has three statistics counters: granted units, used units and
+idle units. Each is 48 bits wide and wraps modulo 2^48. The init sweep clears
+them.
+
+The estimate pass of every computation whose request opens a DBA cycle adds
+to the counters of each T-CONT of the port, active or not, with the closed
+observation entry that the pass reads and then clears.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Adds
+   * - granted
+     - the state's units granted in the running DBA cycle as the pass reads
+       them, or 0 if the state is not valid
+   * - used
+     - the data units of the closed observation entry
+   * - idle
+     - the idle units of the closed observation entry
+
+The used and idle counters take the raw sums of the DBA cycle, not the
+frame-scaled ``G`` and ``I`` of the PI update. The units of an allocation
+marked invalid still count, while the lengths that a header error or a lost
+descriptor drops were never counted. A closed entry holds up to 2^20 - 1
+units per field, more than a DBA cycle of 8 frames can carry, so the counts
+are exact unless a bank stayed closed and unread over several DBA cycles and
+saturated.
+
+The units of one T-CONT cannot exceed ``FRAME`` per frame, so a counter wraps
+no sooner than 2^48 / (8,000 x ``FRAME``) seconds after it was cleared: 10.4
+days for XGS-PON (words) and 20.9 days for GPON (bytes). Read each entry
+within that time, or take differences modulo 2^48.
+
+You reach the counters through indirect table 6. Operation 0 reads an entry,
+and operation 1 reads it and clears it as one step: it returns the entry as it
+was at that step, and units that a pass adds later count toward the next
+read. Where a command meets the estimate pass on the same entry is given in
+Where requests meet.
+
+.. list-table:: Statistics entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Data words
+   * - 47:0
+     - granted units
+     - ``TBL_DATA0``, ``TBL_DATA1[15:0]``
+   * - 111:64
+     - used units
+     - ``TBL_DATA2``, ``TBL_DATA3[15:0]``
+   * - 175:128
+     - idle units
+     - ``TBL_DATA4``, ``TBL_DATA5[15:0]``
+
+The other bits of the entry read as zero.
+
+Each port also has two read-only utilization registers in a block at ``0xC00
++ 0x40 x p``. They hold the sums, over the port's T-CONTs, of the used and
+idle units that the estimate pass of the port's last finished computation that
+opened a DBA cycle added to the counters. They are taken when that
+computation finishes, whether or not its list is sent in time, and are 0 after
+reset.
+
+.. list-table:: Per-port utilization (offset from the utilization block)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Holds
+   * - 0x00
+     - USED_UNITS
+     - data units of the port's last DBA cycle
+   * - 0x04
+     - IDLE_UNITS
+     - idle units of the port's last DBA cycle
+
 SLA tables and commit
 ---------------------
 
@@ -590,16 +671,48 @@ completes is cycle 0, ``COMMIT_PENDING.checking`` is high in cycles 1 to
 ``N - 1`` with ``N = 24 x NUM_PORTS``, and the results, the arming and the
 interrupts appear together in cycle ``N``. A ``COMMIT`` with an empty set
 still runs the check.
-For each port of the set, with the shadow sums of the active shadow entries
-(``fixed_sum`` of fixed sizes, ``assured_sum`` of assured figures) and the
-port's guarantee capacity ``cap``:
 
-* If ``fixed_sum > cap`` the port's commit is refused: its bit in
+The check charges every ONU that holds a guarantee its burst overhead. A
+shadow entry is guaranteed when it is active and its fixed size or its
+assured figure is above 0, and an ONU is guaranteed when at least one
+guaranteed shadow entry of the port names it (the ONU field modulo
+``ONUS_PER_PORT``). For each port of the set the
+check takes the shadow sums of the active shadow entries (``fixed_sum`` of
+fixed sizes, ``assured_sum`` of assured figures), the number ``G`` of
+guaranteed ONUs, the port's guarantee capacity ``cap`` and ``GMAX``, the
+largest of the port's four profile gaps at the time of the check. The
+overhead is ``OH = G x (GMAX + PLOAMU)``.
+
+* If ``fixed_sum + OH > cap`` the port's commit is refused: its bit in
   ``COMMIT_REFUSED`` and ``IRQ.COMMIT_REFUSED`` are set.
-* Otherwise, if ``fixed_sum + assured_sum > cap``, the pending scale is
-  ``floor((cap - fixed_sum) x 65536 / assured_sum)``, its bit in
+* Otherwise, if ``fixed_sum + OH + assured_sum > cap``, the pending scale is
+  ``floor((cap - fixed_sum - OH) x 65536 / assured_sum)``, its bit in
   ``COMMIT_SCALED`` and ``IRQ.ASSURED_SCALED`` are set.
 * Otherwise the pending scale is 65,536.
+
+For example, with ``cap = 38880``, gaps of 100, 300, 200 and 50 units, three
+guaranteed ONUs, ``fixed_sum = 30000`` and ``assured_sum = 10000`` on
+XGS-PON, ``OH = 3 x 312 = 936`` and the pending scale is
+``floor(7944 x 65536 / 10000) = 52061``.
+
+A commit that passes the check at a capacity of at most ``FRAME`` holds in
+every frame. The fixed grants, the scaled assured grants and the gap and
+PLOAMu of each guaranteed ONU then fit in the frame together, so no burst
+that carries a guarantee is deferred or trimmed. The check cannot see what
+only the frame shows:
+
+* a quiet window and its spill into the next frame, which shorten that frame,
+* carry, which a deferral, a trimmed burst or a refused record leaves behind
+  and the next frame grants on top of the guarantee,
+* poll grants, which raise a T-CONT's guaranteed total to the poll size,
+* the guaranteed record budget, which can refuse T-CONTs when a port has
+  more guaranteed records than ``512 - SURPLUS_RESERVE``,
+* a change of the profile gaps after the check.
+
+Guaranteed units that do not fit for these reasons wait in the carry, and
+those that the carry cap removes are counted (see Guarantee drops). Lower
+the capacity by the length of the quiet windows you plan if their frames
+must hold every guarantee as well.
 
 A port that is not refused is then armed. The first request of that port
 whose frame opens a DBA cycle and whose sync comes after the arming takes the
@@ -622,7 +735,8 @@ Deactivation
 
 A deactivation command names the port, the local index and the alloc-ID. It
 deletes the alloc-ID from the port's map, clears the active bit in both SLA
-entries, subtracts the shadow entry from the shadow sums if it was active,
+entries, takes the shadow entry out of the shadow sums and the guaranteed
+ONUs if it was active,
 and clears the T-CONT state's valid bit. A list already finished keeps the
 T-CONT's grant, lists whose computation starts after the command has
 finished do not have it, and a computation already running may go either
@@ -764,10 +878,8 @@ the next sync of the port, through the request snapshot.
      - RO: [0] armed, [1] applied, [2] late (cleared by the next arming)
      - 0
 
-The commit check compares fixed and assured figures with the guarantee
-capacity and counts neither gaps nor the PLOAMu. Set the capacity below the
-frame by the gaps and PLOAMu of the ONUs you provision, or a burst can be
-trimmed in every frame.
+The guarantee capacity bounds a port's guaranteed units per frame, burst
+overhead included, and resets to the whole frame (see SLA tables and commit).
 
 Per-port counters lie at ``0x800 + 0x40 x p``. They are 32 bits, wrap, and
 are read-only except ``LATENCY_MAX``, which a write clears.
@@ -824,6 +936,9 @@ are read-only except ``LATENCY_MAX``, which a write clears.
      - GUARANTEE_DROPS
      - dropped guaranteed units (see Guarantee drops)
 
+The per-port utilization registers at ``0xC00 + 0x40 x p`` are given under
+Statistics.
+
 Interrupt status bits are set by their event (MISS, OVERRUN and
 FIFO_OVERFLOW by any port) and cleared by writing one.
 
@@ -878,6 +993,11 @@ given. A command takes at most 128 clock cycles.
      - deactivate
      - 
      - DATA0 [13:0] alloc-ID
+   * - 6 statistics
+     - read
+     - read and clear
+     - 
+     - statistics entry (see Statistics)
 
 .. list-table:: Result codes
    :header-rows: 1
@@ -1003,6 +1123,11 @@ Where requests meet
    * - State table read during a computation of its port
      - returns the entry as before the estimate pass, after it, or after
        the placement pass
+   * - Statistics read, or read and clear, and the estimate pass on the same
+       entry
+     - the command waits while the pass holds the entry, so it returns the
+       entry with all of that pass's units or none of them; after a read and
+       clear that returned none, they are in the cleared entry
 
 Reset and init
 --------------
@@ -1019,8 +1144,8 @@ Known limits
 ------------
 
 These parts are specified by the architecture and are not built yet:
-DBRu intake and status-reporting demand, and statistics. Every T-CONT is
-estimated as non-reporting and ``CRC_ERRORS`` stays zero.
+DBRu intake and status-reporting demand. Every T-CONT is estimated as
+non-reporting and ``CRC_ERRORS`` stays zero.
 
 A status-reporting T-CONT will keep its remaining occupancy in its state,
 lower it by each frame's grant, and take every frame's demand from what

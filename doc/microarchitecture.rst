@@ -45,6 +45,9 @@ between units; the behaviour seen outside is in the interface specification.
    * - ``cq_burst_packer``
      - per engine
      - ONU config and work tables, burst layout, record placement
+   * - ``cq_stats``
+     - per engine
+     - per-T-CONT granted, used and idle counters, port sums
    * - ``cq_list_buf``
      - per port
      - double-buffered list and record stream
@@ -81,6 +84,15 @@ them. It drives ``o_port_cfg[P]`` (``cq_port_cfg_t``), ``o_guar_cap[P]`` and
 ``i_quiet_late[P]`` pulses, which disarm the window and set its status. An
 arming write in the same clock cycle as such a pulse wins.
 
+The list figures of both engines (``i_list_done``, ``i_list_port``,
+``i_list_granted``, ``i_list_capacity``, ``i_list_dropped`` and the deferred
+count) are registered once inside ``cq_regs``, with the port they hit
+already decoded, so the counters take them two clock cycles after the
+engine's done. ``i_list_dropped`` (32 bits) adds to ``GUARANTEE_DROPS`` and
+raises ``IRQ.GUARANTEE_DROP`` when it is above 0. A write to
+``LATENCY_MAX`` clears it in the next clock cycle, and a latency that arrives
+in the clock cycle of the write is kept.
+
 The table access engine runs one command at a time and answers busy while
 ``init_done`` is low. It reaches the other units through these ports.
 
@@ -95,7 +107,8 @@ The table access engine runs one command at a time and answers busy while
      - held high until ``i_slot_done``
    * - ``o_slot_op``
      - out
-     - ``cq_slot_op_e``: SLA read, SLA write, state read, state write
+     - ``cq_slot_op_e``: SLA read, SLA write, state read, state write,
+       statistics read, take and clear
    * - ``o_slot_shadow``
      - out
      - SLA access to the shadow bank (else active)
@@ -104,7 +117,7 @@ The table access engine runs one command at a time and answers busy while
      - engine-local T-CONT index
    * - ``o_slot_wdata``
      - out
-     - 128 bits, SLA or state entry in the low bits
+     - ``TABLE_DATA_W`` (256) bits, SLA or state entry in the low bits
    * - ``i_slot_done``
      - in
      - pulse, the access is complete
@@ -118,7 +131,9 @@ shadow write first reads the old entry through a slot, then writes, then
 sends the sum update. A deactivation is: map delete, active SLA read and
 write with ``active`` clear, shadow SLA read and write with ``active`` clear
 (and its sum update), state write of all zeros. A map error on the delete is
-reported and the rest still runs.
+reported and the rest still runs. A statistics read is one read slot. A read
+and clear is a take slot, which reads the entry and holds a clear of it, then a
+clear slot of the same entry.
 
 .. list-table:: Map update, shared buses with one request line per port
    :header-rows: 1
@@ -149,8 +164,13 @@ reported and the rest still runs.
      - index found by a lookup, valid with done
 
 The sum update to ``cq_sla_ctrl`` is one pulse ``o_sum_valid`` with
-``o_sum_port``, ``o_sum_sub`` and ``o_sum_add`` (each a fixed size and an
-assured figure, zero for an inactive entry). ``i_shadow_busy[P]`` from
+``o_sum_port`` and the old and new entry's figures, ``o_sum_sub_*`` and
+``o_sum_add_*``: a fixed size and an assured figure (zero for an inactive
+entry), an ONU, and a guaranteed flag (active with a fixed size or an
+assured figure above 0). A shadow write sends the entry it read and the one
+it writes, a deactivation the shadow entry it clears and an empty new entry.
+Two sum updates are always at least four clock cycles apart, because each
+takes a slot read and a slot write. ``i_shadow_busy[P]`` from
 ``cq_sla_ctrl`` refuses shadow writes.
 
 ONU config lives in the packer. The table engine writes it with
@@ -162,14 +182,42 @@ SLA control
 -----------
 
 ``cq_sla_ctrl`` keeps ``fixed_sum`` (26 bits) and ``assured_sum`` (26 bits)
-per port, changed by every sum update. ``i_commit_valid`` with
-``i_commit_ports`` starts the check, which walks all ports in
-``CHECK_CYCLES_PER_PORT`` clock cycles each with ``cq_div_serial``. It
-drives ``o_checking``, ``o_armed[P]``, ``o_pending_scale[P]``,
-``o_refused[P]``, ``o_scaled[P]`` and the pulses ``o_irq_refused`` and
-``o_irq_scaled``. ``o_shadow_busy[P]`` is high from the commit write until
-``i_copy_done`` for the port, or until the end of the check for a refused
-port. ``i_commit_taken[P]`` from the frame sequencer clears ``o_armed``.
+per port, and the guaranteed shadow entries of every ONU of every port in a
+``cq_ram_1rw`` of ``NUM_PORTS x ONUS_PER_PORT / 4`` words, four ONUs to a
+word and ``$clog2(TCONTS_PER_PORT) + 1`` bits to an ONU. Beside it, a flop
+per port counts the ONUs whose count is above 0. The RAM has its own init
+sweep of one word per clock cycle, which ends within the chip's bound
+because ``ONUS_PER_PORT`` is at most ``TCONTS_PER_PORT``, and
+``o_init_done`` joins the other units' at the top level.
+
+A sum update (``i_sum_*``, the table engine's fields) is registered, and the
+sums change in the next clock cycle. The counts take a read-modify-write of
+at most two words: the first word (the old entry's ONU, or the new entry's
+when the old entry is not guaranteed) is read in the clock cycle of the
+update, the new entry's one clock cycle later, and each is written back
+with its ONU count two clock cycles after its read. Old and new ONUs in one
+word share one read-modify-write, and the same ONU on both sides changes
+nothing. The last write-back is four clock cycles after the update, which is
+why updates must be four clock cycles apart (asserted).
+
+``i_commit_valid`` with ``i_commit_ports`` starts the check, which keeps
+``CHECK_CYCLES_PER_PORT x NUM_PORTS`` clock cycles from the commit to the
+results. It waits ``6 x NUM_PORTS - 6`` clock cycles, then gives each port
+one slot of 18 clock cycles for ``cq_div_serial`` (16 quotient bits). A
+port's operands are prepared in the five clock cycles before its division,
+one step each: read the sums, the ONU count, the capacity and the four gaps;
+add the PLOAMu to the largest gap; multiply by the ONU count; add the fixed
+sum; compare and take the room left. The quotient of the last port arrives
+in the clock cycle before the results, which it joins directly. A sum update
+that arrives by clock cycle 1 of the check (a shadow write that passed the
+busy check in the commit's own clock cycle) therefore counts for every
+port. The check drives ``o_checking``, ``o_armed[P]``,
+``o_pending_scale[P]``, ``o_refused[P]``, ``o_scaled[P]`` and the pulses
+``o_irq_refused`` and ``o_irq_scaled``. It reads the capacities
+``i_guar_cap[P]`` and the profile gaps ``i_gap[P]`` of the register file.
+``o_shadow_busy[P]`` is high from the commit write until ``i_copy_done`` for
+the port, or until the end of the check for a refused port.
+``i_commit_taken[P]`` from the frame sequencer clears ``o_armed``.
 
 SLA table
 ---------
@@ -368,6 +416,106 @@ valid vector that clears in one clock cycle at ``i_comp_start``).
   answers ``o_place_deferred`` a fixed number of clock cycles after the
   input, stated in the module.
 * ``o_granted_units`` is the sum of the placed record sizes.
+
+Statistics
+----------
+
+``cq_stats #(NUM_PORTS, TCONTS_PER_PORT)`` keeps a ``cq_stats_t`` entry
+(three ``STATS_W`` counters) per engine-local T-CONT index in two
+``cq_ram_1rw`` halves, even and odd by the lowest index bit, and runs its own
+init sweep of ``PPE x TCONTS_PER_PORT / 2`` clock cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``o_init_done``
+     - out
+     - the sweep has cleared every entry
+   * - ``i_stall``
+     - in
+     - holds the pipeline, valid included
+   * - ``i_comp_start``, ``i_opens_cycle``
+     - in
+     - pulse, a computation starts: clears the port sums and takes whether
+       its request opens a DBA cycle
+   * - ``i_valid``, ``i_index`` [``EIDX_W``]
+     - in
+     - one T-CONT, taken in a clock cycle with ``i_stall`` low
+   * - ``i_granted`` [``CYCLE_UNITS_W``], ``i_used``, ``i_idle`` [``OBS_W``]
+     - in
+     - units to add, with ``i_valid``
+   * - ``o_sum_opens_cycle``, ``o_sum_used``, ``o_sum_idle`` [``PORT_FIGURE_W``]
+     - out
+     - the opens flag and the used and idle units taken since
+       ``i_comp_start``
+   * - ``i_slot_go``, ``i_slot_op``, ``i_slot_index`` [``EIDX_W``]
+     - in
+     - a granted slot; only the three statistics operations act
+   * - ``o_slot_done``, ``o_slot_rdata`` [``STATS_ENTRY_W``]
+     - out
+     - pulse ``RAM_LATENCY + 1`` clock cycles after a statistics slot, with
+       the entry in the table layout (zero for a clear)
+
+A T-CONT is read when it is taken and written back exactly ``STATS_LATENCY``
+(3) unstalled clock cycles later. Consecutive inputs must be consecutive
+engine-local indices of one port, one per unstalled clock cycle, as a pass
+issues them, so the read and the write-back of a clock cycle always fall on
+different halves. Read data that lands while the pipeline is stalled waits in
+a two-entry queue.
+
+A statistics slot must come in a clock cycle in which nothing is taken or
+written back (a stalled clock cycle or an empty pipeline) and never address an
+entry between its input and its write-back. A read slot reads the entry. A
+take slot reads it and holds a clear of it: the pass's next input of that
+entry adds to zero and drops the hold, and the clear slot then writes zero
+only if the hold is still there. At most one take is held.
+
+Engine hookup
+~~~~~~~~~~~~~
+
+The engine instantiates one ``cq_stats`` and feeds it from the estimate pass
+at ``EST_READ_STAGE``, where the pass consumes the SLA, state and observation
+heads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cq_stats`` port
+     - Engine signal
+   * - ``i_stall``
+     - ``est_hold``
+   * - ``i_comp_start``, ``i_opens_cycle``
+     - ``comp_start``, ``req.opens_cycle``
+   * - ``i_valid``
+     - ``est_consume & req.opens_cycle``
+   * - ``i_index``
+     - ``{pie, est_index_r[EST_READ_STAGE]}``
+   * - ``i_granted``
+     - ``state_head.valid ? state_head.cycle_granted : '0``
+   * - ``i_used``, ``i_idle``
+     - ``obs_head.data_units``, ``obs_head.idle_units``
+   * - ``i_slot_go``, ``i_slot_op``, ``i_slot_index``
+     - ``slot_go``, ``i_slot_op``, ``i_slot_index``
+   * - ``o_init_done``
+     - ANDed into ``o_init_done``
+
+The statistics write-back falls at ``EST_READ_STAGE + STATS_LATENCY`` (8),
+before ``EST_WRITE_STAGE`` (19), so the pass control's slot hold already keeps
+slots off every entry in flight in ``cq_stats``. A slot freezes the pass, so
+``est_hold`` stalls ``cq_stats`` in the slot's clock cycle, and outside the
+estimate pass its pipeline is empty. The engine keeps its own slot done timing
+and, for a statistics operation, returns ``o_slot_rdata`` of ``cq_stats``
+zero-extended in place of its SLA or state data, so the slot bus must be at
+least ``STATS_ENTRY_W`` (192) bits wide. The engine adds the outputs
+``o_list_opens``, ``o_list_used`` and ``o_list_idle`` (``o_sum_opens_cycle``,
+``o_sum_used``, ``o_sum_idle``), valid with ``o_list_done``. The top level
+registers them with the other list figures and passes them to ``cq_regs``
+(``i_list_opens``, ``i_list_used``, ``i_list_idle``), which keeps the sums of
+a computation that opened a DBA cycle as the port's ``USED_UNITS`` and
+``IDLE_UNITS``.
 
 List buffer
 -----------

@@ -12,16 +12,16 @@ module cq_table_engine
     input logic i_rst_n,
     input logic i_init_done,
 
-    input  logic               i_cmd_valid,
-    input  logic [        2:0] i_cmd_table,
-    input  logic [        1:0] i_cmd_op,
-    input  logic [ PORT_W-1:0] i_cmd_port,
-    input  logic [LOCAL_W-1:0] i_cmd_index,
-    input  logic [      127:0] i_data,
-    output logic               o_busy,
-    output logic [        3:0] o_result,
-    output logic               o_data_we,
-    output logic [      127:0] o_data,
+    input  logic                    i_cmd_valid,
+    input  logic [             2:0] i_cmd_table,
+    input  logic [             1:0] i_cmd_op,
+    input  logic [      PORT_W-1:0] i_cmd_port,
+    input  logic [     LOCAL_W-1:0] i_cmd_index,
+    input  logic [TABLE_DATA_W-1:0] i_data,
+    output logic                    o_busy,
+    output logic [             3:0] o_result,
+    output logic                    o_data_we,
+    output logic [TABLE_DATA_W-1:0] o_data,
 
     input logic [NUM_PORTS-1:0] i_shadow_busy,
 
@@ -29,9 +29,9 @@ module cq_table_engine
     output cq_slot_op_e [1:0]                                                      o_slot_op,
     output logic        [1:0]                                                      o_slot_shadow,
     output logic        [1:0][$clog2(NUM_PORTS / 2) + $clog2(TCONTS_PER_PORT)-1:0] o_slot_index,
-    output logic        [1:0][                                              127:0] o_slot_wdata,
+    output logic        [1:0][                                   TABLE_DATA_W-1:0] o_slot_wdata,
     input  logic        [1:0]                                                      i_slot_done,
-    input  logic        [1:0][                                              127:0] i_slot_rdata,
+    input  logic        [1:0][                                   TABLE_DATA_W-1:0] i_slot_rdata,
 
     output logic           [ NUM_PORTS-1:0]              o_map_req,
     output cq_map_op_e                                   o_map_op,
@@ -55,8 +55,12 @@ ONUS_PER_PORT
     output logic [PORT_W-1:0] o_sum_port,
     output logic [UNIT_W-1:0] o_sum_sub_fixed,
     output logic [UNIT_W-1:0] o_sum_sub_assured,
+    output logic [ ONU_W-1:0] o_sum_sub_onu,
+    output logic              o_sum_sub_guaranteed,
     output logic [UNIT_W-1:0] o_sum_add_fixed,
-    output logic [UNIT_W-1:0] o_sum_add_assured
+    output logic [UNIT_W-1:0] o_sum_add_assured,
+    output logic [ ONU_W-1:0] o_sum_add_onu,
+    output logic              o_sum_add_guaranteed
 );
 
   localparam int PPE = NUM_PORTS / 2;
@@ -65,7 +69,7 @@ ONUS_PER_PORT
   localparam int PIE_W = PPE > 1 ? $clog2(PPE) : 1;
   localparam int OIDX_W = $clog2(ONUS_PER_PORT);
   localparam int ONU_ADDR_W = PIE_W + OIDX_W;
-  localparam int DATA_W = 128;
+  localparam int DATA_W = TABLE_DATA_W;
   localparam logic [UNIT_W-1:0] MAX_GRANT = UNIT_W'(max_grant(VARIANT));
 
   // Result codes
@@ -84,6 +88,7 @@ ONUS_PER_PORT
   localparam logic [2:0] TABLE_MAP = 3'd3;
   localparam logic [2:0] TABLE_ONU = 3'd4;
   localparam logic [2:0] TABLE_DEACTIVATE = 3'd5;
+  localparam logic [2:0] TABLE_STATS = 3'd6;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -98,7 +103,9 @@ ONUS_PER_PORT
     ST_MAP,
     ST_MAP_WAIT,
     ST_ONU_READ,
-    ST_ONU_CAPTURE
+    ST_ONU_CAPTURE,
+    ST_READ_STATS,
+    ST_CLEAR_STATS
   } state_e;
 
   // Command
@@ -123,6 +130,8 @@ ONUS_PER_PORT
   logic is_onu_read;
   logic is_onu_write;
   logic is_deactivate;
+  logic is_stats_read;
+  logic is_stats_take;
   logic known;
   logic port_ok;
   logic index_ok;
@@ -181,6 +190,16 @@ ONUS_PER_PORT
   logic [UNIT_W-1:0] sum_add_fixed_nxt;
   logic [UNIT_W-1:0] sum_add_assured_r;
   logic [UNIT_W-1:0] sum_add_assured_nxt;
+  logic [ONU_W-1:0] sum_sub_onu_r;
+  logic [ONU_W-1:0] sum_sub_onu_nxt;
+  logic sum_sub_guaranteed_r;
+  logic sum_sub_guaranteed_nxt;
+  logic [ONU_W-1:0] sum_add_onu_r;
+  logic [ONU_W-1:0] sum_add_onu_nxt;
+  logic sum_add_guaranteed_r;
+  logic sum_add_guaranteed_nxt;
+  logic old_guaranteed;
+  logic new_guaranteed;
 
   // Data write-back
   logic data_we;
@@ -199,8 +218,10 @@ ONUS_PER_PORT
   assign is_onu_read = (table_r == TABLE_ONU) && (op_r == 2'd0);
   assign is_onu_write = (table_r == TABLE_ONU) && (op_r == 2'd1);
   assign is_deactivate = (table_r == TABLE_DEACTIVATE) && (op_r == 2'd1);
+  assign is_stats_read = (table_r == TABLE_STATS) && (op_r == 2'd0);
+  assign is_stats_take = (table_r == TABLE_STATS) && (op_r == 2'd1);
   assign known = is_shadow_read | is_shadow_write | is_active_read | is_state_read | is_map |
-      is_onu_read | is_onu_write | is_deactivate;
+      is_onu_read | is_onu_write | is_deactivate | is_stats_read | is_stats_take;
 
   // Check the port and the index against the build
   assign port_ok = {1'b0, port_r} < (PORT_W + 1)'(NUM_PORTS);
@@ -236,6 +257,11 @@ ONUS_PER_PORT
     cleared_entry = entry_r;
     cleared_entry.active = 1'b0;
   end
+
+  // A guaranteed entry is active with a fixed size or an assured figure
+  assign old_guaranteed = entry_r.active & ((entry_r.fixed_size != '0) | (entry_r.assured != '0));
+  assign new_guaranteed = new_entry.active &
+      ((new_entry.fixed_size != '0) | (new_entry.assured != '0));
 
   // Map operation of the command
   always_comb begin
@@ -291,6 +317,10 @@ ONUS_PER_PORT
     sum_sub_assured_nxt = sum_sub_assured_r;
     sum_add_fixed_nxt = sum_add_fixed_r;
     sum_add_assured_nxt = sum_add_assured_r;
+    sum_sub_onu_nxt = sum_sub_onu_r;
+    sum_sub_guaranteed_nxt = sum_sub_guaranteed_r;
+    sum_add_onu_nxt = sum_add_onu_r;
+    sum_add_guaranteed_nxt = sum_add_guaranteed_r;
     data_we = 1'b0;
     data_value = i_data;
 
@@ -330,6 +360,8 @@ ONUS_PER_PORT
           finish = 1'b1;
           result_nxt = RESULT_DONE;
           onu_we_nxt = 1'b1;
+        end else if (is_stats_read || is_stats_take) begin
+          state_nxt = ST_READ_STATS;
         end else begin
           state_nxt = ST_READ_ACTIVE;
           map_start = 1'b1;
@@ -373,6 +405,10 @@ ONUS_PER_PORT
             sum_sub_assured_nxt = entry_r.active ? entry_r.assured : '0;
             sum_add_fixed_nxt = new_entry.active ? new_entry.fixed_size : '0;
             sum_add_assured_nxt = new_entry.active ? new_entry.assured : '0;
+            sum_sub_onu_nxt = entry_r.onu;
+            sum_sub_guaranteed_nxt = old_guaranteed;
+            sum_add_onu_nxt = new_entry.onu;
+            sum_add_guaranteed_nxt = new_guaranteed;
           end
         end else if (slot_done) begin
           slot_req_nxt = 1'b0;
@@ -393,6 +429,10 @@ ONUS_PER_PORT
             sum_sub_assured_nxt = entry_r.active ? entry_r.assured : '0;
             sum_add_fixed_nxt = '0;
             sum_add_assured_nxt = '0;
+            sum_sub_onu_nxt = entry_r.onu;
+            sum_sub_guaranteed_nxt = old_guaranteed;
+            sum_add_onu_nxt = '0;
+            sum_add_guaranteed_nxt = 1'b0;
           end
         end else if (slot_done) begin
           slot_req_nxt = 1'b0;
@@ -440,11 +480,42 @@ ONUS_PER_PORT
         state_nxt = ST_ONU_CAPTURE;
       end
 
+      // A read and clear takes the entry, then clears it through a second slot
+      ST_READ_STATS: begin
+        if (!slot_req_r) begin
+          slot_req_nxt = 1'b1;
+          slot_op_nxt = is_stats_take ? SLOT_STATS_TAKE : SLOT_STATS_READ;
+          slot_shadow_nxt = 1'b0;
+        end else if (slot_done) begin
+          slot_req_nxt = 1'b0;
+          data_we = 1'b1;
+          data_value = slot_rdata;
+          if (is_stats_take) begin
+            state_nxt = ST_CLEAR_STATS;
+          end else begin
+            finish = 1'b1;
+            result_nxt = RESULT_DONE;
+          end
+        end
+      end
+
+      ST_CLEAR_STATS: begin
+        if (!slot_req_r) begin
+          slot_req_nxt = 1'b1;
+          slot_op_nxt = SLOT_STATS_CLEAR;
+          slot_shadow_nxt = 1'b0;
+        end else if (slot_done) begin
+          slot_req_nxt = 1'b0;
+          finish = 1'b1;
+          result_nxt = RESULT_DONE;
+        end
+      end
+
       ST_ONU_CAPTURE: begin
         finish = 1'b1;
         result_nxt = RESULT_DONE;
         data_we = 1'b1;
-        data_value = {125'd0, onu_rdata.ploam_request, onu_rdata.profile};
+        data_value = DATA_W'({onu_rdata.ploam_request, onu_rdata.profile});
       end
 
       default: begin
@@ -500,6 +571,10 @@ ONUS_PER_PORT
       sum_sub_assured_r <= '0;
       sum_add_fixed_r <= '0;
       sum_add_assured_r <= '0;
+      sum_sub_onu_r <= '0;
+      sum_sub_guaranteed_r <= 1'b0;
+      sum_add_onu_r <= '0;
+      sum_add_guaranteed_r <= 1'b0;
     end else begin
       slot_req_r <= slot_req_nxt;
       slot_op_r <= slot_op_nxt;
@@ -516,6 +591,10 @@ ONUS_PER_PORT
       sum_sub_assured_r <= sum_sub_assured_nxt;
       sum_add_fixed_r <= sum_add_fixed_nxt;
       sum_add_assured_r <= sum_add_assured_nxt;
+      sum_sub_onu_r <= sum_sub_onu_nxt;
+      sum_sub_guaranteed_r <= sum_sub_guaranteed_nxt;
+      sum_add_onu_r <= sum_add_onu_nxt;
+      sum_add_guaranteed_r <= sum_add_guaranteed_nxt;
     end
   end
 
@@ -571,6 +650,10 @@ ONUS_PER_PORT
   assign o_sum_sub_assured = sum_sub_assured_r;
   assign o_sum_add_fixed = sum_add_fixed_r;
   assign o_sum_add_assured = sum_add_assured_r;
+  assign o_sum_sub_onu = sum_sub_onu_r;
+  assign o_sum_sub_guaranteed = sum_sub_guaranteed_r;
+  assign o_sum_add_onu = sum_add_onu_r;
+  assign o_sum_add_guaranteed = sum_add_guaranteed_r;
 
 `ifndef SYNTHESIS
   // Slot requests held and stable until done
