@@ -65,7 +65,7 @@ class StatsAfterErrors(StatsBase):
             self.env.deframer.lose_burst(port, frame, 7, allocation=1, before=1)
             self.env.deframer.header_error(port, frame + 1, specs[0].alloc_id)
             self.env.deframer.header_error(port, frame + 2, specs[5].alloc_id)
-            self.env.deframer.unmapped_allocation(port, frame + 1, 0x7F0 + port, 300)
+            self.env.deframer.unmapped_allocation(port, frame + 1, 0xF0 + port, 300)
         await self.frames_all(ports, 6)
         for port in ports:
             counters = self.model.ports[port].counters
