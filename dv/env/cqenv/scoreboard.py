@@ -29,6 +29,7 @@ class Scoreboard(uvm_component):
         self.list_hooks = []
         self.branch_requests = {}
         self.skip_commands = {}
+        self.table_requests = {}
 
     def attach(self, params, latency_min, latency_max):
         self.params = params
@@ -140,6 +141,11 @@ class Scoreboard(uvm_component):
             self.expected[port].clear()
             self.lists_checked[port] = 0
 
+    def branch_table_command(self, port, command):
+        """At the next sync of `port`, add a twin of every branch that runs the table `command`
+        ahead of that sync's pass; the twin skips the command when the test writes it."""
+        self.table_requests[port] = command
+
     def branch_deactivation(self, port, index, alloc_id, command):
         """At the next sync of `port`, add a branch with the deactivation applied before it."""
         self.branch_requests[port] = (index, alloc_id, command)
@@ -154,6 +160,13 @@ class Scoreboard(uvm_component):
             branch.deactivate(port, index, alloc_id)
             self.models.append(branch)
             self.skip_commands[len(self.models) - 1] = command
+        command = self.table_requests.pop(port, None)
+        if command is not None:
+            for parent, model in enumerate(list(self.models)):
+                twin = model.clone()
+                twin.axi_write(0x020, command, 0xF, cycle)
+                self._add_branch(parent, twin)
+                self.skip_commands[len(self.models) - 1] = command
         outcomes = [model.sync(port, cycle, streaming) for model in self.models]
         if self.deframer is not None:
             self.deframer.on_sync(port, cycle)

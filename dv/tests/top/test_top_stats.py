@@ -6,6 +6,7 @@ from cqenv import CbrSource, CqBaseTest, TcontSpec
 from cqmodel import regs
 from cqmodel.stats import TABLE_STATS, UTILIZATION_BASE, UTILIZATION_STRIDE
 
+from top.reportcommon import MASK32
 from top.topcommon import check_states, random_population
 
 PERIOD = 4000
@@ -127,3 +128,52 @@ class StatsOneFrameCycle(StatsBase):
                 await self.read_stats(0, index)
         await self.check_counters(0)
         self.logger.info("per-frame statistics match the model")
+
+
+@pyuvm.test()
+class StatsReadRacesPass(StatsBase):
+    """Reads and reads and clears of table 6 written at offsets into the estimate pass that adds
+    to the same entry: each returns the entry with all of the pass's units or none, and after a
+    read and clear that returned none they are in the cleared entry."""
+
+    SEED = 173
+    CYCLE_LOG2 = 0
+    OFFSETS = (0, 2, 5, 9, 14, 20, 30, 45, 60, 90, 130, 200)
+
+    async def body(self):
+        params = self.params
+        count = min(24, params.tconts)
+        specs = [TcontSpec(index, 0x300 + index, index % 4, assured=200 + 20 * index, maximum=400,
+                           source=CbrSource(150 + 10 * index)) for index in range(count)]
+        await self.configure_port(0, cycle_log2=0)
+        await self.provision(0, specs)
+        await self.regs.commit(1)
+        await self.enable(0, 0)
+        self.start_syncs({0: PERIOD}, {})
+        await self.frames(0, 3)
+        for number, offset in enumerate(self.OFFSETS):
+            index = max(offset - 6, 0) % count
+            operation = OP_READ_CLEAR if number % 2 == 0 else 0
+            command = regs.table_command(TABLE_STATS, operation, 0, index)
+            sync = await self.wait_sync(0, -40)
+            self.scoreboard.branch_table_command(0, command)
+            await self.ticker.until(sync + offset - 2)
+            await self.regs.write(regs.TBL_CMD, command)
+            while (await self.regs.read(regs.TBL_STATUS, check=False)) & 1:
+                pass
+            words = [await self.regs.read(address, check=False) for address in regs.TBL_DATA]
+
+            def agrees(model):
+                return all((word ^ model.tbl_data[number]) & model.tbl_data_mask[number] & MASK32 == 0
+                           for number, word in enumerate(words))
+
+            before = len(self.scoreboard.models)
+            self.scoreboard.keep_models(agrees, f"statistics entry {index} written {offset} cycles "
+                                                f"after the sync")
+            self.logger.info(f"offset {offset}: {'read and clear' if operation else 'read'} of entry "
+                             f"{index} matched {len(self.scoreboard.models)} of {before} outcomes")
+            await self.settle(0)
+            await self.read_stats(0, index)
+            await self.frames(0, 1)
+        await self.check_counters(0)
+        self.logger.info("statistics commands racing the pass match an allowed outcome")
