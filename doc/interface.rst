@@ -391,7 +391,8 @@ For each T-CONT in visiting order:
 2. If it is active and its state is not valid, the state is initialized:
    ``integral = lo << 8``, ``demand = lo``, every other field zero, valid
    set.
-3. If the request opens a DBA cycle, the PI update below runs.
+3. If the request opens a DBA cycle, the PI update below runs and the units
+   granted in the running DBA cycle are cleared.
 4. Reported demand: see below. It can replace the demand and integral of
    steps 2 and 3.
 5. Fixed grant: if ``fixed_size = 0`` the countdown is set to 0 and the
@@ -601,12 +602,15 @@ Each T-CONT with ``Rt > 0``:
   DBRu flag set. Every record carries the ONU's profile index. The cursor
   advances by each record's size.
 
-For every active T-CONT the pass lowers ``remaining`` to ``max(remaining -
-p, 0)``, with ``p = 0`` for a T-CONT without records, and writes the deficits
-it left the surplus rounds with (after the returns above) and ``unserved``,
-which is ``need`` if the T-CONT was hungry in a tier and ends the rounds with
-``Rt = 0``, and 0 otherwise. A T-CONT refused a record thus finds its
-unserved demand in its next residual. Each frame adds at most ``demand - lo <=
+Every T-CONT adds ``p`` to its units granted in the running DBA cycle, which
+saturate at ``2^20 - 1``, and its remaining reported occupancy becomes
+``max(remaining - p, 0)``, where ``p`` is 0 for a T-CONT with ``Rt = 0``.
+
+For every active T-CONT the pass also writes the deficits it left the
+surplus rounds with (after the returns above) and ``unserved``, which is
+``need`` if the T-CONT was hungry in a tier and ends the rounds with ``Rt =
+0``, and 0 otherwise. A T-CONT refused a record thus finds its unserved
+demand in its next residual. Each frame adds at most ``demand - lo <=
 maximum`` to it, so it stays within the maximum times the frames since the
 T-CONT's last grant.
 

@@ -63,8 +63,6 @@ module cq_dba_top
   localparam int EIDX_W = $clog2(PPE) + LIDX_W;
   localparam int OIDX_W = $clog2(ONUS_PER_PORT);
   localparam int ONU_ADDR_W = PIE_W + OIDX_W;
-  // The engine's slot still carries 128 bits, the state entry is zero-extended past them
-  localparam int ENGINE_SLOT_W = 128;
 
   // Register file and table access
   cq_port_cfg_t [NUM_PORTS-1:0] port_cfg;
@@ -568,7 +566,6 @@ module cq_dba_top
     cq_sla_t sla_wr_data;
     logic table_init_done;
     logic core_init_done;
-    logic [ENGINE_SLOT_W-1:0] engine_slot_rdata;
 
     cq_sla_table #(
         .ENTRIES(PPE * TCONTS_PER_PORT)
@@ -619,9 +616,9 @@ module cq_dba_top
         .i_slot_op      (slot_op[e]),
         .i_slot_shadow  (slot_shadow[e]),
         .i_slot_index   (slot_index[e]),
-        .i_slot_wdata   (slot_wdata[e][ENGINE_SLOT_W-1:0]),
+        .i_slot_wdata   (slot_wdata[e]),
         .o_slot_done    (slot_done[e]),
-        .o_slot_rdata   (engine_slot_rdata),
+        .o_slot_rdata   (slot_rdata[e]),
         .i_onu_we       (onu_we[e]),
         .i_onu_re       (onu_re[e]),
         .i_onu_addr     (onu_addr),
@@ -639,14 +636,11 @@ module cq_dba_top
         .o_list_count   (list_count[e]),
         .o_list_granted (list_granted[e]),
         .o_list_capacity(list_capacity[e]),
-        .o_list_deferred(list_deferred[e])
+        .o_list_deferred(list_deferred[e]),
+        .o_list_dropped (list_dropped[e])
     );
 
     assign engine_init_done[e] = table_init_done && core_init_done;
-    assign slot_rdata[e] = TABLE_DATA_W'(engine_slot_rdata);
-
-    // The engine drives the dropped guaranteed units of its list
-    assign list_dropped[e] = '0;
 
     // Port sums of the statistics, held at zero until the engine feeds its statistics unit
     assign list_opens_cycle[e] = 1'b0;
@@ -661,7 +655,7 @@ module cq_dba_top
 
     // Select the closed count and read data of the engine's port
     always_comb begin
-      obs_count[e] = '0;
+      obs_count[e]   = '0;
       obs_rd_data[e] = '0;
       report_rd_data[e] = '0;
       for (int i = 0; i < PPE; i++) begin
