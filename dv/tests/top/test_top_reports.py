@@ -95,7 +95,9 @@ class ReportBase(CqBaseTest):
         for port in ports:
             specs, reports = traffic[port]
             self.logger.info(f"port {port} reports sent: {reports.sent}")
-            self.scoreboard.check(min(reports.sent.values()) > 0, f"stimulus: port {port} {reports.sent}")
+            kinds = ("active", "crc", "unmapped", "inactive")
+            self.scoreboard.check(all(reports.sent[kind] for kind in kinds),
+                                  f"stimulus: port {port} sent {reports.sent}")
             await check_states(self, port, [spec.index for spec in specs])
             await self.check_counters(port)
 
