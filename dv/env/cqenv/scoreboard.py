@@ -1,5 +1,6 @@
 """Scoreboard: the reference model, exact list comparison and list invariants."""
 
+import pickle
 from collections import deque
 
 from pyuvm import uvm_component
@@ -119,6 +120,16 @@ class Scoreboard(uvm_component):
         """Keep the model branches for which `predicate(model)` holds; fail if none does."""
         matching = [branch for branch, model in enumerate(self.models) if predicate(model)]
         self.check(bool(matching), f"no model branch agrees with {what}")
+
+        # Branches that have come back to the same state are followed once
+        signatures = set()
+        distinct = []
+        for branch in matching:
+            signature = _signature(self.models[branch])
+            if signature not in signatures:
+                signatures.add(signature)
+                distinct.append(branch)
+        matching = distinct
         if len(matching) == len(self.models):
             return
         self.models = [self.models[branch] for branch in matching]
@@ -229,6 +240,16 @@ class Scoreboard(uvm_component):
             for sync_cycle, _ in queue:
                 self.check(sync_cycle > now - grace,
                            f"port {port}: list of the sync at cycle {sync_cycle} never arrived")
+
+
+def _signature(model):
+    """Everything a model branch predicts from, its log left out."""
+    log = model.log
+    model.log = []
+    try:
+        return pickle.dumps(model)
+    finally:
+        model.log = log
 
 
 def _same(expected, actual):
