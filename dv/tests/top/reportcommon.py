@@ -111,8 +111,19 @@ async def table_read_unchecked(test, table, port, index):
     return sum(word << (32 * number) for number, word in enumerate(words))
 
 
+async def between_passes(test, port, margin=400):
+    """Return once no computation of `port` runs and its next sync is at least `margin` away."""
+    await test.settle(port)
+    upcoming = test.env.sync.upcoming(port)
+    if upcoming is not None and upcoming - test.ticker.cycle < margin:
+        await test.ticker.until(upcoming + 1)
+        await test.settle(port)
+
+
 async def prune_by_state(test, port, index):
-    """Read a T-CONT state entry, keep the model branches that predict it, then compare it."""
+    """Read a T-CONT state entry between passes, keep the model branches that predict it, then
+    compare it."""
+    await between_passes(test, port)
     value = await table_read_unchecked(test, regs.TABLE_STATE, port, index)
 
     def agrees(model):
