@@ -297,9 +297,9 @@ class ReportMeetings(CqBaseTest):
             self.env.reports.send(0, spec.alloc_id, report["occupancy"], sync + offset, tag=tag)
             await self.ticker.until(sync + self.model.latency_max + 40)
             state = await prune_by_state(self, 0, spec.index)
-            self.logger.info(f"offset {offset:+d}: report of index {spec.index} "
-                             f"{'seen' if state.dbru_age == 0 and state.dbru_seq else 'not seen'} by "
-                             f"the pass, {len(self.scoreboard.models)} model branches left")
+            self.logger.info(f"offset {offset:+d}: index {spec.index} at sequence {state.dbru_seq}, "
+                             f"age {state.dbru_age} after the pass, "
+                             f"{len(self.scoreboard.models)} model branches left")
             await self.frames(0, 1)
             await prune_by_state(self, 0, spec.index)
 
