@@ -95,14 +95,7 @@ def report_demand(state, reporting, initialized, opens_cycle, stale_limit, seque
 
 
 class ReportModel:
-    """DBRu part of the reference model, mixed into CqModel.
-
-    The estimate pass follows the report entries only when `reports_read` is set. The
-    specification lists the engine's reading of the entries as not built yet, so it is off by
-    default and the tests of reported demand turn it on.
-    """
-
-    reports_read = False
+    """DBRu part of the reference model, mixed into CqModel."""
 
     def report_store(self, port):
         store = getattr(port, "report_store", None)
@@ -151,8 +144,6 @@ class ReportModel:
 
     def _report_demand(self, port, index, sla, state, initialized, request, low, high):
         """Report fields and reported demand of an active T-CONT after its PI update."""
-        if not self.reports_read:
-            return
         store = self.report_store(port)
         start_low, _, used = store.last_pass
         ambiguous = []

@@ -11,7 +11,6 @@ from helpers import Bench
 def make_bench(variant=0, stale_limit=4):
     bench = Bench(Params(variant, 2, 64, 16))
     bench.model.latency_min, bench.model.latency_max = 1, 5
-    bench.model.reports_read = True
     bench.port(0, regs.POLL, stale_limit << 24)
     return bench
 

@@ -33,7 +33,6 @@ class ReportBase(CqBaseTest):
     clock cycles in each frame."""
 
     WATCHDOG_CYCLES = 200000
-    READ = None
     CYCLE_LOG2 = 0
     STALE_LIMIT = 4
     FRAMES = 8
@@ -76,7 +75,6 @@ class ReportBase(CqBaseTest):
         self.env.sync.listeners.append(burst)
 
     async def body(self):
-        self.model_switch()
         ports = range(min(2, self.params.num_ports))
         traffic = {}
         for port in ports:
@@ -101,18 +99,6 @@ class ReportBase(CqBaseTest):
             await check_states(self, port, [spec.index for spec in specs])
             await self.check_counters(port)
 
-    def model_switch(self):
-        if self.READ is not None:
-            for model in self.scoreboard.models:
-                model.reports_read = self.READ
-        reads = self.scoreboard.model.reports_read
-        self.logger.info(f"model {'reads' if reads else 'does not read'} the report entries")
-
-    async def reset(self, cycles=8, wait_init=True):
-        await super().reset(cycles, wait_init)
-        if hasattr(self, "scoreboard"):
-            self.model_switch()
-
     async def scenario(self, traffic):
         await self.frames_all(list(traffic), self.FRAMES)
 
@@ -120,7 +106,7 @@ class ReportBase(CqBaseTest):
 @pyuvm.test()
 class ReportIntake(ReportBase):
     """Reports of both ports at the peak rate with descriptors at theirs: CRC errors and unknown
-    alloc-IDs counted, the report entries followed as the model's default says the engine does."""
+    alloc-IDs counted, and every report of an active T-CONT used by the next pass."""
 
     SEED = 151
 
@@ -131,7 +117,6 @@ class ReportedDemand(ReportBase):
     go stale after the limit, falling back to estimation from the last reported figure."""
 
     SEED = 152
-    READ = True
     CYCLE_LOG2 = 1
     STALE_LIMIT = 2
     FRAMES = 4
@@ -168,7 +153,6 @@ class ReportsDuringPass(ReportBase):
     outcomes until a state read decides. Design-review row 11."""
 
     SEED = 155
-    READ = True
     FRAMES = 6
     PER_PASS = 3
 
@@ -207,8 +191,6 @@ class ReportEightFrameCycle(CqBaseTest):
     CYCLES = 4
 
     async def body(self):
-        for model in self.scoreboard.models:
-            model.reports_read = True
         params = self.params
         specs = [
             TcontSpec(0, 0x300, 0, maximum=6000, weight=4, reporting=1, source=CbrSource(300)),
@@ -276,8 +258,6 @@ class ReportMeetings(CqBaseTest):
     OFFSETS = (-2, -1, 0, 1, 2, 3, 5, 8, 13, 21, 34, 55)
 
     async def body(self):
-        for model in self.scoreboard.models:
-            model.reports_read = True
         params = self.params
         count = min(40, params.tconts - 4)
         specs = mixed_population(self.rng, params, count, min(8, params.onus))
