@@ -757,12 +757,6 @@ class CqModel(ReportModel, StatsModel):
         work = Computation(request, order)
         self._report_pass_start(port, finish_low - self.latency_min, finish_high)
 
-        # Port sums of the closed bank, read by the estimate pass of a DBA cycle's first frame
-        if request.opens_cycle:
-            closed_bank = port.banks[1 - port.open_bank]
-            used_units = sum(closed_bank.data) & MASK32
-            idle_units = sum(closed_bank.idle) & MASK32
-
         self._estimate_pass(port, request, work)
         self._surplus(port, request, work)
         self._layout(port, request, work)
@@ -780,9 +774,6 @@ class CqModel(ReportModel, StatsModel):
                     - work.gap_sum) & MASK32
         port.counters["GRANTED_UNITS"] = granted & MASK32
         port.counters["CAPACITY_UNITS"] = capacity
-        if request.opens_cycle:
-            port.used_units = used_units
-            port.idle_units = idle_units
         if work.dropped > 0:
             port.count("GUARANTEE_DROPS", work.dropped)
             self.irq_status |= IRQ_GUARANTEE_DROP
