@@ -4,6 +4,7 @@ import pyuvm
 
 from cqenv import CbrSource, CqBaseTest, OnOffSource, TcontSpec
 from cqmodel import regs
+from cqmodel.dbru import GPON_BLOCK_BYTES
 
 from top.reportcommon import ReportTraffic, prune_by_counter, prune_by_state
 from top.topcommon import check_states, standard_port
@@ -214,17 +215,20 @@ class ReportEightFrameCycle(CqBaseTest):
         await self.frames(0, 10)
 
         # One report of each status-reporting T-CONT in each cycle, at a later frame every time
+        unit = GPON_BLOCK_BYTES if params.variant else 1
         sent = []
         for cycle in range(self.CYCLES):
             while (self.model.ports[0].frame_counter + 1) % 8 != (cycle * 3) % 8:
                 await self.frames(0, 1)
             sync = await self.wait_sync(0, self.model.latency_max + 40)
             frame = self.model.ports[0].frame_counter + 1
-            occupancy = (2500 + 700 * cycle, 1200 + 300 * cycle)
-            self.env.reports.send(0, 0x300, occupancy[0], self.ticker.cycle + 1)
-            self.env.reports.send(0, 0x301, occupancy[1], self.ticker.cycle + 4)
+            # GPON reports count 48-byte blocks
+            reported = [units // unit for units in (2500 + 700 * cycle, 1200 + 300 * cycle)]
+            occupancy = [figure * unit for figure in reported]
+            self.env.reports.send(0, 0x300, reported[0], self.ticker.cycle + 1)
+            self.env.reports.send(0, 0x301, reported[1], self.ticker.cycle + 4)
             sent.append((frame, occupancy))
-            self.logger.info(f"reports of {occupancy} ahead of the pass of frame {frame}")
+            self.logger.info(f"reports of {occupancy} units ahead of the pass of frame {frame}")
             await check_states(self, 0, range(4))
         await self.frames(0, 10)
         await check_states(self, 0, range(4))
