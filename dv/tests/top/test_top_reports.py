@@ -263,7 +263,7 @@ class ReportMeetings(CqBaseTest):
 
     async def body(self):
         params = self.params
-        count = min(40, params.tconts - 4)
+        count = min(60, params.tconts - 4)
         specs = mixed_population(self.rng, params, count, min(8, params.onus))
         await standard_port(self, 0, specs, cycle_log2=0)
         self.start_syncs({0: PERIOD}, {})
@@ -271,9 +271,9 @@ class ReportMeetings(CqBaseTest):
 
         # Reports meeting the sync and the pass at several offsets
         for number, offset in enumerate(self.OFFSETS):
-            # Aim at the T-CONT the pass reads a few clock cycles before the offset
-            position = (self.model.ports[0].start_pointer + max(offset - 4, 0)) % params.tconts
-            spec = specs[position % count]
+            # Aim from a few entries before to a few after the one the pass reads at the offset
+            position = min(max(max(offset, 0) + number - 4, 0), count - 1)
+            spec = specs[(self.model.ports[0].start_pointer + position) % count]
             sync = await self.wait_sync(0, -40)
             tag = f"meet{number}"
             report = dict(alloc_id=spec.alloc_id, occupancy=400 + 37 * number, tag=tag)
