@@ -5,6 +5,7 @@ import pyuvm
 from cqenv import CbrSource, CqBaseTest, OnOffSource, TcontSpec
 from cqmodel import regs
 from cqmodel.dbru import GPON_BLOCK_BYTES
+from cqenv.registers import COMMAND_CYCLES
 
 from top.reportcommon import ReportTraffic, prune_by_counter, prune_by_state
 from top.topcommon import check_states, standard_port
@@ -260,6 +261,7 @@ class ReportMeetings(CqBaseTest):
     SEED = 154
     WATCHDOG_CYCLES = 400000
     OFFSETS = (-2, -1, 0, 1, 2, 3, 5, 8, 13, 21, 34, 55)
+    DELAYS = (1, 8, 24, 64, 140)
 
     async def body(self):
         params = self.params
@@ -287,35 +289,45 @@ class ReportMeetings(CqBaseTest):
             await self.frames(0, 1)
             await prune_by_state(self, 0, spec.index)
 
-        # A report in the clock cycle after the deactivation command is written
-        victim = specs[4]
-        await self.wait_sync(0, self.model.latency_max + 100)
-        await self.regs.write(regs.TBL_DATA[0], victim.alloc_id)
-        fired = {}
+        # Reports at several delays after a deactivation command, each then reactivated
+        outcomes = []
+        for number, delay in enumerate(self.DELAYS):
+            victim = specs[4 + number]
+            await self.wait_sync(0, self.model.latency_max + 100)
+            await self.regs.write(regs.TBL_DATA[0], victim.alloc_id)
+            fired = {}
 
-        def report_on_command(cycle):
-            if not fired and self.env.sync._write_completes(regs.TBL_CMD, self.regs):
-                fired["cycle"] = cycle
-                self.env.reports.send(0, victim.alloc_id, 999, cycle + 1)
-                self.env.reports.schedule[0][-1]["fork_index"] = victim.index
+            def report_on_command(cycle, victim=victim, delay=delay, fired=fired):
+                if not fired and self.env.sync._write_completes(regs.TBL_CMD, self.regs):
+                    fired["cycle"] = cycle
+                    self.env.reports.send(0, victim.alloc_id, 999, cycle + delay)
 
-        unmapped_before = self.model.ports[0].counters["UNMAPPED"]
-        self.ticker.drivers.append(report_on_command)
-        result, _ = await self.regs.command(regs.TABLE_DEACTIVATE, regs.OP_DEACTIVATE, 0, victim.index)
-        self.ticker.drivers.remove(report_on_command)
-        self.scoreboard.check(result == 0 and fired, f"deactivation answered {result}, report {fired}")
-        await prune_by_counter(self, 0, regs.UNMAPPED, "UNMAPPED")
-        outcome = "unmapped" if self.model.ports[0].counters["UNMAPPED"] > unmapped_before else "stored"
-        self.logger.info(f"report after the deactivation command at cycle {fired['cycle']}: {outcome}")
-        await self.regs.read_state(0, victim.index)
+                    # Past the command's time limit the lookup surely finds nothing
+                    if delay <= COMMAND_CYCLES:
+                        self.env.reports.schedule[0][-1]["fork_index"] = victim.index
 
-        # Reactivate under a new alloc-ID; the first pass adopts the sequence
-        fresh = TcontSpec(victim.index, (1 << params.id_w) - 3, victim.onu, assured=victim.entry.assured,
-                          maximum=victim.entry.maximum, weight=3, reporting=1, source=victim.source)
-        await self.provision(0, [fresh])
-        await self.regs.commit(1)
-        await self.frames(0, 3)
-        await prune_by_state(self, 0, fresh.index)
+            unmapped_before = self.model.ports[0].counters["UNMAPPED"]
+            self.ticker.drivers.append(report_on_command)
+            result, _ = await self.regs.command(regs.TABLE_DEACTIVATE, regs.OP_DEACTIVATE, 0,
+                                                victim.index)
+            await self.ticker.until(fired.get("cycle", 0) + delay + 20)
+            self.ticker.drivers.remove(report_on_command)
+            self.scoreboard.check(result == 0 and fired, f"deactivation answered {result}, report {fired}")
+            await prune_by_counter(self, 0, regs.UNMAPPED, "UNMAPPED")
+            outcome = "unmapped" if self.model.ports[0].counters["UNMAPPED"] > unmapped_before else "stored"
+            outcomes.append(outcome)
+            self.logger.info(f"report {delay} cycles after the deactivation command: {outcome}")
+            await self.regs.read_state(0, victim.index)
+
+            # Reactivate under a new alloc-ID; the first pass adopts the sequence
+            fresh = TcontSpec(victim.index, (1 << params.id_w) - 3 - number, victim.onu,
+                              assured=victim.entry.assured, maximum=victim.entry.maximum, weight=3,
+                              reporting=1, source=victim.source)
+            await self.provision(0, [fresh])
+            await self.regs.commit(1)
+            await self.frames(0, 3)
+            await prune_by_state(self, 0, fresh.index)
+        self.logger.info(f"reports after deactivation: {outcomes}")
         await check_states(self, 0, range(count))
         await self.check_counters(0)
         self.logger.info("meeting cases match one allowed outcome each")

@@ -167,11 +167,11 @@ class StatsReadRacesPass(StatsBase):
                 return all((word ^ model.tbl_data[number]) & model.tbl_data_mask[number] & MASK32 == 0
                            for number, word in enumerate(words))
 
-            before = len(self.scoreboard.models)
+            later = agrees(self.scoreboard.models[0])
             self.scoreboard.keep_models(agrees, f"statistics entry {index} written {offset} cycles "
                                                 f"after the sync")
             self.logger.info(f"offset {offset}: {'read and clear' if operation else 'read'} of entry "
-                             f"{index} matched {len(self.scoreboard.models)} of {before} outcomes")
+                             f"{index} taken {'after' if later else 'ahead of'} the pass")
             await self.settle(0)
             await self.read_stats(0, index)
             await self.frames(0, 1)
