@@ -142,9 +142,9 @@ class StatsReadRacesPass(StatsBase):
 
     async def body(self):
         params = self.params
-        count = min(24, params.tconts)
-        specs = [TcontSpec(index, 0x300 + index, index % 4, assured=200 + 20 * index, maximum=400,
-                           source=CbrSource(150 + 10 * index)) for index in range(count)]
+        count = min(48, params.tconts)
+        specs = [TcontSpec(index, 0x300 + index, index % 4, assured=100 + 10 * index, maximum=700,
+                           source=CbrSource(100 + 5 * index)) for index in range(count)]
         await self.configure_port(0, cycle_log2=0)
         await self.provision(0, specs)
         await self.regs.commit(1)
@@ -152,7 +152,8 @@ class StatsReadRacesPass(StatsBase):
         self.start_syncs({0: PERIOD}, {})
         await self.frames(0, 3)
         for number, offset in enumerate(self.OFFSETS):
-            index = max(offset - 6, 0) % count
+            # Sweep from entries the pass has passed to ones it has yet to reach
+            index = min(max(offset - 6, 0) + 3 * number, count - 1)
             operation = OP_READ_CLEAR if number % 2 == 0 else 0
             command = regs.table_command(TABLE_STATS, operation, 0, index)
             sync = await self.wait_sync(0, -40)
