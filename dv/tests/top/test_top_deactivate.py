@@ -5,7 +5,7 @@ import pyuvm
 from cqenv import CqBaseTest, TcontSpec
 from cqmodel import regs
 
-from top.topcommon import random_population, standard_port
+from top.topcommon import check_states, random_population, standard_port
 
 PERIOD = 5000
 
@@ -88,7 +88,7 @@ class DeactivateDuringPass(CqBaseTest):
                              f"{victim.alloc_id} taken {self.regs.last_command_cycle - sync} "
                              f"cycles after the sync")
             await self.frames(0, 1)
-            await self.regs.read_state(0, victim.index)
+            await check_states(self, 0, [victim.index])
 
             # Reactivate under a new alloc-ID through the shadow bank and a commit
             fresh = TcontSpec(victim.index, next_alloc_id, victim.onu, assured=victim.entry.assured,
@@ -98,6 +98,6 @@ class DeactivateDuringPass(CqBaseTest):
             await self.provision(0, [fresh])
             await self.regs.commit(1)
             await self.frames(0, 2)
-            await self.regs.read_state(0, fresh.index)
+            await check_states(self, 0, [fresh.index])
         await self.check_counters(0)
         self.logger.info(f"{len(offsets)} deactivation offsets match the model")

@@ -98,7 +98,8 @@ class ResidualCarriesUnserved(CqBaseTest):
             TcontSpec(1, 0xB1, 0, fixed_size=15000, interval=2, source=CbrSource(8000)),
             TcontSpec(2, 0xB2, 0, fixed_size=15000, interval=2, source=CbrSource(8000)),
         ]
-        await self.configure_port(0, gaps=(16, 9000, 16, 16), gains=FAST_GAINS)
+        # The check charges ONU 0 the 9,000-word gap, so a full-frame capacity would refuse it
+        await self.configure_port(0, gaps=(16, 9000, 16, 16), gains=FAST_GAINS, capacity=0xFFFF)
         await self.provision(0, specs, onu_profiles={1: 1})
         await self.regs.commit(1)
         await self.enable(0)
