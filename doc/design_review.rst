@@ -111,7 +111,11 @@ First review
        (a reader alternating halves meets the landing write, reports and
        descriptor lookups at both peak rates lose nothing); ``engine`` (the
        estimate pass reads the store alternating halves, checked by the
-       store stand-in and asserted)
+       store stand-in and asserted); ``top_reports_xgs`` and
+       ``top_reports_gpon`` (ReportsDuringPass: reports of active T-CONTs
+       through every estimate pass in the stream at its peak rate, each
+       seen by its pass or new in the next, none lost; ReportIntake: both
+       streams at their peak rates on both ports, every report counted)
    * - 12
      - The ONU work table needs a read and a write every clock cycle at any
        ONU and has no fitting macro.
@@ -194,5 +198,8 @@ Second review
      - ``dbru_demand`` (the demand stage over a report's lifetime);
        ``engine`` and ``engine_engine1_t32`` (reports over DBA cycles of one
        and two frames, remaining occupancy in the state checked against the
-       compact reference); the eight-frame case at the top level is not yet
-       covered
+       compact reference); ``top_reports_xgs`` and ``top_reports_gpon``
+       (ReportEightFrameCycle: one report per eight-frame DBA cycle, landing
+       at frames 0, 3, 6 and 1 of the cycle; up to the next report each
+       T-CONT gets the report once and its assured figure in the other
+       frames)

@@ -130,6 +130,33 @@ Top-level tests
    * - ``top_records_out``
      - 1,024 backlogged best-effort T-CONTs past the record limit, debt of
        slot holders, no starvation
+   * - ``top_guarantee_*``
+     - fixed and assured figures that fill the frame exactly with the gap and
+       PLOAMu the check charges per guaranteed ONU, at the reset capacity and
+       reserve, with and without profile gaps: every guarantee met in every
+       frame and no guarantee drop; one assured unit more scaled and met at
+       the scaled figures; one fixed unit more, and a guaranteed T-CONT on
+       one more ONU, refused with the committed bank left in force; a
+       best-effort T-CONT on a new ONU charged nothing
+   * - ``top_reports_*``
+     - reports at one every three clock cycles on both ports with descriptors
+       at their own peak rate, CRC errors, unknown alloc-IDs and mapped
+       inactive T-CONTs; status-reporting and non-reporting T-CONTs mixed,
+       reports going stale and the demand falling back to estimation; reports
+       through every estimate pass, each seen by its pass or new in the next;
+       one report per eight-frame DBA cycle granted once; reports around the
+       sync and the entry the pass reads, and after deactivation commands,
+       followed by a reactivation that adopts the entry's sequence
+   * - ``top_reset_reports*``
+     - reset with reports alone running, a report, a descriptor and a
+       register write in the first clock cycle after reset, from random
+       initial values
+   * - ``top_stats_*``
+     - statistics of every T-CONT, read and read and cleared, after lost
+       bursts, header errors and unmapped allocations with two-frame DBA
+       cycles; one-frame cycles; ``USED_UNITS`` and ``IDLE_UNITS``; table 6
+       commands at offsets into the estimate pass, each with all or none of
+       the pass's units
 
 Closed-loop targets
 -------------------
@@ -213,6 +240,3 @@ These cases wait for units that are not built yet:
   best-effort T-CONTs on alternate indices. The weighted case of
   ``top_besteffort`` runs 16 lists, because a longer run at full population
   does not fit the time of a CI row.
-* DBRu reports at one every three clock cycles during the port's estimate
-  pass with none lost, and a reported occupancy over an eight-frame DBA
-  cycle granted once.
