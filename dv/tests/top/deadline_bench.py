@@ -176,11 +176,14 @@ class DeadlineBench:
         return await self.command(regs.TABLE_ONU, regs.OP_WRITE, port, onu, [profile | ploam << 2])
 
     # Provisioning of every port
-    async def provision(self, specs, gaps, onu_config):
-        """specs[port] lists (index, SlaEntry); onu_config[port] maps ONU to (profile, ploam)."""
+    async def provision(self, specs, gaps, onu_config, capacity=None):
+        """specs[port] lists (index, SlaEntry); onu_config[port] maps ONU to (profile, ploam).
+        `capacity` replaces the reset guarantee capacity, the surplus reserve kept at 32."""
         for port in range(self.ports):
             await self.write(regs.port_register(port, regs.GAPS01), gaps[0] | gaps[1] << 16)
             await self.write(regs.port_register(port, regs.GAPS23), gaps[2] | gaps[3] << 16)
+            if capacity is not None:
+                await self.write(regs.port_register(port, regs.GUARANTEE), capacity | 32 << 16)
             for onu, (profile, ploam) in sorted(onu_config[port].items()):
                 await self.onu_write(port, onu, profile, ploam)
             for index, entry in specs[port]:
