@@ -1,5 +1,6 @@
 """Scoreboard: the reference model, exact list comparison and list invariants."""
 
+import pickle
 from collections import deque
 
 from pyuvm import uvm_component
@@ -29,6 +30,7 @@ class Scoreboard(uvm_component):
         self.list_hooks = []
         self.branch_requests = {}
         self.skip_commands = {}
+        self.table_requests = {}
 
     def attach(self, params, latency_min, latency_max):
         self.params = params
@@ -77,6 +79,67 @@ class Scoreboard(uvm_component):
                              descriptor.get("burst_start", 0), descriptor.get("burst_end", 0),
                              descriptor.get("lost", 0))
 
+    def report(self, port, cycle, report):
+        """Feed a report to every branch. A report with `fork_unmapped` meets a map delete, so
+        each branch gets a twin in which its lookup finds nothing."""
+        tag = report.get("tag")
+        arguments = (port, cycle, report["alloc_id"], report["occupancy"], report.get("crc_error", 0))
+        for parent, model in enumerate(list(self.models)):
+            marks = getattr(model, "report_marks", {})
+            order, after_pass = marks.pop(tag, (None, None)) if tag is not None else (None, None)
+            if order == "skip":
+                continue
+            if "fork_index" in report:
+                twin = model.clone()
+                twin.dbru(*arguments, order=order, after_pass=after_pass, mapped=report["fork_index"])
+                self._add_branch(parent, twin)
+            model.dbru(*arguments, order=order, after_pass=after_pass)
+
+    def _add_branch(self, parent, branch):
+        """Append a model branch that shares `parent`'s outcomes of the lists already queued."""
+        self.models.append(branch)
+        for queue in self.expected.values():
+            for position, (cycle, outcomes) in enumerate(queue):
+                if len(outcomes) == len(self.models) - 1:
+                    queue[position] = (cycle, outcomes + [outcomes[parent]])
+
+    def branch_report(self, port, report, cycle):
+        """Follow both outcomes of a tagged `report` that will meet the next pass of `port`: a
+        new branch of every model sees it in that pass, the others see it in the pass after."""
+        for parent, model in enumerate(list(self.models)):
+            branch = model.clone()
+            branch.dbru(port, cycle, report["alloc_id"], report["occupancy"], report.get("crc_error", 0),
+                        order="settled")
+            marks = getattr(model, "report_marks", {})
+            passes = model.report_store(model.ports[port]).passes
+            branch.report_marks = dict(marks, **{report["tag"]: ("skip", None)})
+            model.report_marks = dict(marks, **{report["tag"]: ("after", passes)})
+            self._add_branch(parent, branch)
+
+    def keep_models(self, predicate, what):
+        """Keep the model branches for which `predicate(model)` holds; fail if none does."""
+        matching = [branch for branch, model in enumerate(self.models) if predicate(model)]
+        self.check(bool(matching), f"no model branch agrees with {what}")
+
+        # Branches that have come back to the same state are followed once
+        signatures = set()
+        distinct = []
+        for branch in matching:
+            signature = _signature(self.models[branch])
+            if signature not in signatures:
+                signatures.add(signature)
+                distinct.append(branch)
+        matching = distinct
+        if len(matching) == len(self.models):
+            return
+        self.models = [self.models[branch] for branch in matching]
+        self.skip_commands = {matching.index(branch): command
+                              for branch, command in self.skip_commands.items() if branch in matching}
+        for queue in self.expected.values():
+            for position, (cycle, later) in enumerate(queue):
+                queue[position] = (cycle, [later[branch] for branch in matching])
+        self.logger.info(f"{what} kept model branches {matching}")
+
     def finish_init(self):
         for model in self.models:
             model.finish_init()
@@ -88,6 +151,11 @@ class Scoreboard(uvm_component):
         for port in self.expected:
             self.expected[port].clear()
             self.lists_checked[port] = 0
+
+    def branch_table_command(self, port, command):
+        """At the next sync of `port`, add a twin of every branch that runs the table `command`
+        ahead of that sync's pass; the twin skips the command when the test writes it."""
+        self.table_requests[port] = command
 
     def branch_deactivation(self, port, index, alloc_id, command):
         """At the next sync of `port`, add a branch with the deactivation applied before it."""
@@ -103,6 +171,13 @@ class Scoreboard(uvm_component):
             branch.deactivate(port, index, alloc_id)
             self.models.append(branch)
             self.skip_commands[len(self.models) - 1] = command
+        command = self.table_requests.pop(port, None)
+        if command is not None:
+            for parent, model in enumerate(list(self.models)):
+                twin = model.clone()
+                twin.axi_write(0x020, command, 0xF, cycle)
+                self._add_branch(parent, twin)
+                self.skip_commands[len(self.models) - 1] = command
         outcomes = [model.sync(port, cycle, streaming) for model in self.models]
         if self.deframer is not None:
             self.deframer.on_sync(port, cycle)
@@ -165,6 +240,16 @@ class Scoreboard(uvm_component):
             for sync_cycle, _ in queue:
                 self.check(sync_cycle > now - grace,
                            f"port {port}: list of the sync at cycle {sync_cycle} never arrived")
+
+
+def _signature(model):
+    """Everything a model branch predicts from, its log left out."""
+    log = model.log
+    model.log = []
+    try:
+        return pickle.dumps(model)
+    finally:
+        model.log = log
 
 
 def _same(expected, actual):

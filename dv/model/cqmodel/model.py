@@ -3,6 +3,9 @@
 import copy
 
 from .arith import FRAME_COUNT_MAX, OBS_MAX, UNIT_MAX, figures, pi_update, records_needed
+from .dbru import ReportModel
+from .guarantee import check_port, commit_overhead
+from .stats import UTILIZATION_BASE, StatsModel
 from .entries import FrameList, Record, SlaEntry, StateEntry
 from .params import Params
 from .surplus import BE, DEFICIT_ONE, NA, TIERS, Claim, saturate, surplus_rounds
@@ -193,10 +196,6 @@ class PortModel:
         self.unknown_counters = set()
         self.latency_bound = 0
 
-        # Utilization of the last computation that opened a DBA cycle
-        self.used_units = 0
-        self.idle_units = 0
-
         # Commit
         self.pending_scale = UNIT_SCALE_ONE
         self.armed_at = None
@@ -248,6 +247,7 @@ class PortModel:
             "surplus_reserve": (self.guarantee >> 16) & 0x3FF,
             "poll_size": self.poll & 0xFFFF,
             "poll_interval": (self.poll >> 16) & 0xFF,
+            "stale_limit": (self.poll >> 24) & 0xF,
         }
 
     def count(self, name, amount=1):
@@ -265,7 +265,7 @@ class Engine:
         self.busy_high = -1
 
 
-class CqModel:
+class CqModel(ReportModel, StatsModel):
     """Reference model; every call names the clock cycle (rising edge) that samples the event."""
 
     def __init__(self, params=None, latency_min=None, latency_max=None):
@@ -341,11 +341,8 @@ class CqModel:
             if offset == 0x24:
                 self.ports[port].counters["LATENCY_MAX"] = 0
             return 0
-        if 0xC00 <= address:
-            port, offset = divmod(address - 0xC00, 0x40)
-            if port >= params.num_ports or offset > 0x04:
-                return 2
-            return 0
+        if UTILIZATION_BASE <= address:
+            return self.utilization_write(address)
         return 2
 
     def _write_global(self, address, data, mask, cycle):
@@ -426,12 +423,8 @@ class CqModel:
             if name in ("LATENCY_LAST", "LATENCY_MAX") or name in port.unknown_counters:
                 return 0, 0, 0
             return 0, port.counters[name], MASK32
-        if 0xC00 <= address:
-            port_number, offset = divmod(address - 0xC00, 0x40)
-            if port_number >= params.num_ports or offset > 0x04:
-                return 2, 0, MASK32
-            port = self.ports[port_number]
-            return 0, port.idle_units if offset else port.used_units, MASK32
+        if UTILIZATION_BASE <= address:
+            return self.utilization_read(address)
         return 2, 0, MASK32
 
     def _read_global(self, address):
@@ -489,7 +482,8 @@ class CqModel:
             return
         port = self.ports[port_number]
         limit = params.onus if table == 4 else params.tconts
-        known = {(0, 0), (0, 1), (1, 0), (2, 0), (3, 0), (3, 1), (3, 2), (4, 0), (4, 1), (5, 1)}
+        known = {(0, 0), (0, 1), (1, 0), (2, 0), (3, 0), (3, 1), (3, 2), (4, 0), (4, 1), (5, 1), (6, 0),
+                 (6, 1)}
         if (table, operation) not in known or (table != 3 and index >= limit) \
                 or (table == 3 and operation == 1 and index >= params.tconts):
             self.tbl_result = BAD_COMMAND
@@ -532,6 +526,8 @@ class CqModel:
             port.onu_cfg[index] = (value & 3, (value >> 2) & 1)
         elif (table, operation) == (5, 1):
             result = self.deactivate(port_number, index, alloc_id)
+        elif table == 6:
+            result = self._stats_command(port, index, operation)
         self.tbl_result = result
 
     def _data_value(self):
@@ -581,13 +577,8 @@ class CqModel:
                 continue
             capacity = port.guarantee & 0xFFFF
             fixed_sum, assured_sum = self.shadow_sums(port)
-            if fixed_sum > capacity:
-                results[port.number] = ("refused", None)
-            elif fixed_sum + assured_sum > capacity:
-                scale = (capacity - fixed_sum) * 65536 // assured_sum
-                results[port.number] = ("scaled", scale)
-            else:
-                results[port.number] = ("plain", UNIT_SCALE_ONE)
+            overhead = commit_overhead(port, self.params)
+            results[port.number] = check_port(capacity, fixed_sum, assured_sum, overhead, UNIT_SCALE_ONE)
             port.commit_busy = True
             port.checking = True
         self.check = {"end": cycle + self.params.check_cycles, "results": results}
@@ -764,18 +755,14 @@ class CqModel:
             port.commit_busy = False
         order = [(port.start_pointer + step) % params.tconts for step in range(params.tconts)]
         work = Computation(request, order)
-
-        # Port sums of the closed bank, read by the estimate pass of a DBA cycle's first frame
-        if request.opens_cycle:
-            closed_bank = port.banks[1 - port.open_bank]
-            used_units = sum(closed_bank.data) & MASK32
-            idle_units = sum(closed_bank.idle) & MASK32
+        self._report_pass_start(port, finish_low - self.latency_min, finish_high)
 
         self._estimate_pass(port, request, work)
         self._surplus(port, request, work)
         self._layout(port, request, work)
         records = self._placement_pass(port, request, work)
         port.onu_start = (port.onu_start + 1) % params.onus
+        self._stats_finish(port, request)
         port.last_computation = work
 
         # List and its figures
@@ -787,9 +774,6 @@ class CqModel:
                     - work.gap_sum) & MASK32
         port.counters["GRANTED_UNITS"] = granted & MASK32
         port.counters["CAPACITY_UNITS"] = capacity
-        if request.opens_cycle:
-            port.used_units = used_units
-            port.idle_units = idle_units
         if work.dropped > 0:
             port.count("GUARANTEE_DROPS", work.dropped)
             self.irq_status |= IRQ_GUARANTEE_DROP
@@ -832,6 +816,8 @@ class CqModel:
         records_taken = 0
         granted = 0
         for index in work.order:
+            if request.opens_cycle:
+                self._stats_cycle(port, index, closed_bank)
             sla = port.active[index]
             if sla is None or not sla.active:
                 if port.state[index] is not None:
@@ -842,7 +828,8 @@ class CqModel:
                 continue
             _, assured_scaled, low, high = figures(sla, request.assured_scale)
             state = port.state[index]
-            if state is None or not state.valid:
+            initialized = state is None or not state.valid
+            if initialized:
                 state = StateEntry(integral=low << 8, demand=low, valid=1)
             else:
                 state = state.copy()
@@ -852,6 +839,7 @@ class CqModel:
                     closed_bank.idle[index], closed_bank.invalid[index], closed_bank.count,
                     cfg["idle_setpoint"], cfg["saturation_setpoint"], cfg["kp"], cfg["ki"])
                 state.cycle_granted = 0
+            self._report_demand(port, index, sla, state, initialized, request, low, high)
 
             # Fixed grant
             if sla.fixed_size == 0:
