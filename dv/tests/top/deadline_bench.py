@@ -19,6 +19,8 @@ from cqmodel import regs
 CLOCK_PERIOD_PS = 2352
 FRAME_CYCLES = 53125
 COMMAND_CYCLES = 128
+OCCUPANCY_W = 24
+REPORT_SPACING = 3
 DRIVEN_INPUTS = ("i_frame_sync", "i_desc_valid", "i_desc_alloc_id", "i_desc_length", "i_desc_idle",
                  "i_desc_header_error", "i_desc_burst_start", "i_desc_burst_end", "i_desc_lost",
                  "i_dbru_valid", "i_dbru_alloc_id", "i_dbru_occupancy", "i_dbru_crc_error")
@@ -176,14 +178,17 @@ class DeadlineBench:
         return await self.command(regs.TABLE_ONU, regs.OP_WRITE, port, onu, [profile | ploam << 2])
 
     # Provisioning of every port
-    async def provision(self, specs, gaps, onu_config, capacity=None):
+    async def provision(self, specs, gaps, onu_config, capacity=None, poll=None):
         """specs[port] lists (index, SlaEntry); onu_config[port] maps ONU to (profile, ploam).
-        `capacity` replaces the reset guarantee capacity, the surplus reserve kept at 32."""
+        `capacity` replaces the reset guarantee capacity, the surplus reserve kept at 32, and
+        `poll` the reset POLL value."""
         for port in range(self.ports):
             await self.write(regs.port_register(port, regs.GAPS01), gaps[0] | gaps[1] << 16)
             await self.write(regs.port_register(port, regs.GAPS23), gaps[2] | gaps[3] << 16)
             if capacity is not None:
                 await self.write(regs.port_register(port, regs.GUARANTEE), capacity | 32 << 16)
+            if poll is not None:
+                await self.write(regs.port_register(port, regs.POLL), poll)
             for onu, (profile, ploam) in sorted(onu_config[port].items()):
                 await self.onu_write(port, onu, profile, ploam)
             for index, entry in specs[port]:
@@ -212,6 +217,34 @@ class DeadlineBench:
     async def enable(self, ports, cycle_log2=0):
         for port in ports:
             await self.write(regs.port_register(port, regs.PORT_CTRL), 1 | cycle_log2 << 4)
+
+    # DBRu reports of every port at the closest spacing
+    async def report_all(self, reports):
+        """Send reports[port], a list of (alloc_id, occupancy), on all ports side by side."""
+        dut = self.dut
+        ports = self.ports
+        id_w = self.params.id_w
+        longest = max((len(queue) for queue in reports.values()), default=0)
+        await FallingEdge(dut.i_clk)
+        for number in range(longest):
+            valid = alloc_ids = occupancies = 0
+            cycle = self.cycle() + 1
+            for port, queue in reports.items():
+                if number >= len(queue):
+                    continue
+                alloc_id, occupancy = queue[number]
+                valid |= 1 << port
+                alloc_ids |= alloc_id << (id_w * port)
+                occupancies |= occupancy << (OCCUPANCY_W * port)
+                self.model.dbru(port, cycle, alloc_id, occupancy)
+            dut.i_dbru_valid.value = valid
+            dut.i_dbru_alloc_id.value = alloc_ids
+            dut.i_dbru_occupancy.value = occupancies
+            await FallingEdge(dut.i_clk)
+            dut.i_dbru_valid.value = 0
+            for _ in range(REPORT_SPACING - 1):
+                await FallingEdge(dut.i_clk)
+        return self.cycle()
 
     # One sync on every port, then the streamed lists
     async def sync_all(self, beat_limit, enabled, at=None):
@@ -297,34 +330,25 @@ class DeadlineBench:
             self.check(False, f"{where}: {problem}")
         return streamed
 
+    async def wait_first_lists(self, ports, limit):
+        """Poll LATENCY_LAST until every port in `ports` has finished a computation."""
+        waiting = set(ports)
+        while waiting:
+            for port in sorted(waiting):
+                if await self.read(regs.counter_register(port, regs.LATENCY_LAST)):
+                    waiting.discard(port)
+            if not waiting or not self.check(self.cycle() < limit,
+                                             f"ports {sorted(waiting)}: no computation finished "
+                                             f"by cycle {limit}"):
+                break
+            await self.wait_cycles(64)
+
     async def counters(self, port):
         values = {}
         for name in ("MISSES", "OVERRUNS", "DEFERRED_BURSTS", "LATENCY_LAST", "LATENCY_MAX",
                      "GRANTED_UNITS", "CAPACITY_UNITS"):
             values[name] = await self.read(regs.counter_register(port, getattr(regs, name)))
         return values
-
-
-def population(rng, params, load, fixed_share=0.5):
-    """Every T-CONT of a port active, with fixed and assured figures near `load` of a frame.
-
-    The commit check compares the sums of fixed sizes and assured figures with the
-    frame, so both are drawn so that their sum stays below it.
-    """
-    tconts = params.tconts
-    share = params.frame * load / tconts
-    alloc_ids = rng.sample(range(0x100, 1 << params.id_w), tconts)
-    entries = []
-    for index in range(tconts):
-        interval = rng.randint(1, 8)
-        fixed_size = max(1, int(share * fixed_share * rng.uniform(0.5, 1.5)))
-        assured = max(1, int(share * (1 - fixed_share) * rng.uniform(0.5, 1.5)))
-        maximum = assured + fixed_size + rng.randrange(0, max(2, int(share)))
-        entries.append((index, SlaEntry(
-            weight=rng.randrange(256), maximum=maximum, nonassured=0, assured=assured,
-            fixed_size=fixed_size, fixed_interval=interval - 1, reporting=rng.randrange(2),
-            onu=index % params.onus, alloc_id=alloc_ids[index], active=1)))
-    return entries
 
 
 def full_load_population(rng, params, target):
@@ -345,3 +369,34 @@ def full_load_population(rng, params, target):
             active=1)))
     return entries
 
+
+
+def surplus_population(rng, params, guarantee_units, occupancy):
+    """Every T-CONT active and status-reporting, with a weight and a maximum above its guarantee.
+
+    Fifteen in sixteen T-CONTs hold a guarantee, the fixed sizes and assured figures summing to
+    about `guarantee_units`. Odd T-CONTs have a best-effort residual of at most 16 units, so the
+    first best-effort round leaves capacity to its later round.
+    """
+    tconts = params.tconts
+    guaranteed = [index % 16 != 15 for index in range(tconts)]
+    share = guarantee_units / sum(guaranteed)
+    alloc_ids = rng.sample(range(0x100, 1 << params.id_w), tconts)
+    entries = []
+    reports = []
+    for index in range(tconts):
+        fixed_size = assured = 0
+        interval = 1
+        if guaranteed[index]:
+            interval = rng.randint(1, 8)
+            fixed_size = max(1, int(share / 2 * rng.uniform(0.5, 1.5)))
+            assured = max(1, int(share / 2 * rng.uniform(0.5, 1.5)))
+        nonassured = rng.randint(1, 16)
+        best_effort = rng.randint(1, 16) if index % 2 else rng.randint(64, 1024)
+        entries.append((index, SlaEntry(
+            weight=rng.randint(1, 255), maximum=fixed_size + assured + nonassured + best_effort,
+            nonassured=nonassured, assured=assured, fixed_size=fixed_size,
+            fixed_interval=interval - 1, reporting=1, onu=index % params.onus,
+            alloc_id=alloc_ids[index], active=1)))
+        reports.append((alloc_ids[index], occupancy))
+    return entries, reports

@@ -3,7 +3,8 @@
 import cocotb
 
 from cqmodel import regs
-from deadline_bench import FRAME_CYCLES, DeadlineBench, full_load_population, population
+from deadline_bench import (FRAME_CYCLES, REPORT_SPACING, DeadlineBench,
+                            full_load_population, surplus_population)
 
 SEED = 11
 SYNC_PERIOD = FRAME_CYCLES * 3 // 4 + 1
@@ -13,6 +14,12 @@ LIST_BEAT_LIMIT = 4096
 UTILIZATION_TARGET = 0.95
 UTILIZATION_LISTS = 10
 UTILIZATION_WARMUP = 4
+SURPLUS_ROUNDS = 4
+GUARANTEED_SHARE = 0.8
+OCCUPANCY = (1 << 24) - 1
+STALE_LIMIT = 15
+REPORTED_LIST = 2
+FIGURES_AHEAD = 1024
 
 
 def onu_configuration(params):
@@ -22,7 +29,7 @@ def onu_configuration(params):
 
 def watchdog_cycles(params, ports, frames):
     commands = (2 * params.tconts + params.onus) * ports
-    return commands * 200 + (frames + 2) * SYNC_PERIOD + 100000
+    return commands * 200 + (frames + 3) * SYNC_PERIOD + 100000
 
 
 async def first_sync(bench, enabled, onu_of):
@@ -37,28 +44,45 @@ async def first_sync(bench, enabled, onu_of):
 
 @cocotb.test()
 async def test_deadline(dut):
-    """Lists of all ports complete within 75% of the frame, syncs of all ports in one cycle."""
+    """Lists of all ports complete within 75% of the frame with every surplus round running."""
     bench = DeadlineBench(dut, SEED)
     params = bench.params
     ports = list(range(params.num_ports))
     await bench.start(watchdog_cycles(params, len(ports), CHECKED_LISTS))
 
-    # Provision every T-CONT of every port, then commit and enable
-    specs = [population(bench.rng, params, load=0.7) for _ in ports]
-    await bench.provision(specs, GAPS, [onu_configuration(params) for _ in ports])
+    # Provision guarantees on part of every port, below the frame less the charged overhead
+    onus = onu_configuration(params)
+    charged = params.onus * (max(GAPS) + params.ploamu)
+    guarantee = int(GUARANTEED_SHARE * (params.frame - charged))
+    populations = [surplus_population(bench.rng, params, guarantee, OCCUPANCY) for _ in ports]
+    specs = [entries for entries, _ in populations]
+    await bench.provision(specs, GAPS, [onus for _ in ports], poll=STALE_LIMIT << 24)
     await bench.commit_all()
     await bench.enable(ports, cycle_log2=0)
     onu_of = [{entry.alloc_id: entry.onu for _, entry in specs[port]} for port in ports]
     bench.log.info(f"provisioned {params.num_ports} x {params.tconts} T-CONTs by cycle "
-                   f"{bench.cycle()} in {bench.elapsed():.0f} s")
+                   f"{bench.cycle()} in {bench.elapsed():.0f} s; guarantees of about {guarantee} "
+                   f"units per port, commit overhead {charged}")
 
     # First sync
     await bench.wait_cycles(256)
     sync_cycle = await first_sync(bench, ports, onu_of)
     frame_start = bench.elapsed()
 
+    # Send one large report per T-CONT after the first computations. A report accepted before
+    # the computation that sets up the T-CONT's state is never used.
+    report_cycles = REPORT_SPACING * params.tconts
+    await bench.wait_first_lists(ports, sync_cycle + SYNC_PERIOD - report_cycles - 64)
+    first_report = bench.cycle()
+    last_report = await bench.report_all({port: populations[port][1] for port in ports})
+    bench.check(last_report < sync_cycle + SYNC_PERIOD - 16,
+                f"reports end at cycle {last_report}, sync 1 at {sync_cycle + SYNC_PERIOD}")
+    bench.log.info(f"{params.tconts} reports per port in cycles {first_report} to {last_report}")
+
     # Lists 1 onwards at 75% of the frame period
     records = 0
+    figures = {port: [] for port in ports}
+    registers = None
     for number in range(1, CHECKED_LISTS + 1):
         sync_cycle, expected, beats = await bench.sync_all(LIST_BEAT_LIMIT, ports,
                                                            sync_cycle + SYNC_PERIOD)
@@ -73,8 +97,52 @@ async def test_deadline(dut):
             bench.check(not streamed.missed, f"port {port}: list {number} missed")
             counts.append(len(streamed.records))
             records += len(streamed.records)
-        bench.log.info(f"sync {number} at cycle {sync_cycle}: record counts {counts} "
-                       f"({bench.elapsed():.0f} s)")
+
+            # Compare the list's utilization in the registers and in its own records
+            if registers is None:
+                continue
+            granted, capacity = registers[port]
+            sizes = sum(record.size for record in streamed.records)
+            bench.check(sizes == granted, f"port {port} list {number}: records sum to {sizes}, "
+                                          f"GRANTED_UNITS {granted}")
+            placed = {onu_of[port][record.alloc_id] for record in streamed.records}
+            own_capacity = params.frame - sum(GAPS[onus[onu][0]] for onu in placed)
+            figures[port].append((number, granted / capacity if capacity else 0.0,
+                                  sizes / own_capacity))
+
+        # Count the rounds of the computations this sync queued, from the model
+        bench.model.advance(bench.cycle())
+        rounds = []
+        for port in ports:
+            work = bench.model.ports[port].last_computation
+            if not bench.check(work is not None and work.request.frame == number + 1,
+                               f"port {port}: the model has not computed list {number + 1}"):
+                continue
+            ran = sum(outcome.ran for outcome in work.rounds)
+            rounds.append(ran)
+            if number + 1 < REPORTED_LIST:
+                continue
+            bench.check(ran == SURPLUS_ROUNDS and len(work.claims) == params.tconts,
+                        f"port {port} list {number + 1}: {ran} rounds ran over "
+                        f"{len(work.claims)} T-CONTs, expected {SURPLUS_ROUNDS} over "
+                        f"{params.tconts}")
+        shares = [figures[port][-1][1] for port in ports if figures[port]
+                  and figures[port][-1][0] == number]
+        utilization = f", lowest utilization {100 * min(shares):.1f}%" if shares else ""
+        bench.log.info(f"sync {number} at cycle {sync_cycle}: record counts {counts}{utilization}, "
+                       f"rounds of list {number + 1} {rounds} ({bench.elapsed():.0f} s)")
+
+        # Read the figures of the next list, finished before its sync
+        await bench.wait_until(sync_cycle + SYNC_PERIOD - FIGURES_AHEAD)
+        registers = {}
+        latencies = []
+        for port in ports:
+            granted = await bench.read_checked(regs.counter_register(port, regs.GRANTED_UNITS))
+            capacity = await bench.read_checked(regs.counter_register(port, regs.CAPACITY_UNITS))
+            registers[port] = (granted, capacity)
+            latencies.append(await bench.read(regs.counter_register(port, regs.LATENCY_LAST)))
+        bench.log.info(f"list {number + 1}: LATENCY_LAST largest {max(latencies)} cycles "
+                       f"({100 * max(latencies) / FRAME_CYCLES:.1f}% of the frame)")
         await bench.wait_until(sync_cycle + SYNC_PERIOD - 2)
         bench.check("1" not in str(dut.o_list_valid.value),
                     f"list valid high before sync {number + 1}")
@@ -92,6 +160,21 @@ async def test_deadline(dut):
     worst = max(latencies)
     bench.log.info(f"LATENCY_MAX per port {latencies}; largest {worst} cycles, "
                    f"{100 * worst / FRAME_CYCLES:.1f}% of {FRAME_CYCLES}")
+
+    # Check utilization once the deficits have settled
+    lowest = []
+    for port in ports:
+        steady = [figure for figure in figures[port] if figure[0] > UTILIZATION_WARMUP]
+        bench.check(steady, f"port {port}: no list after list {UTILIZATION_WARMUP} measured")
+        for number, share, own in steady:
+            bench.check(share >= UTILIZATION_TARGET and own >= UTILIZATION_TARGET,
+                        f"port {port} list {number}: utilization {100 * share:.1f}% of "
+                        f"CAPACITY_UNITS, {100 * own:.1f}% of the placed bursts' capacity, "
+                        f"target {100 * UTILIZATION_TARGET:.0f}%")
+        lowest.extend(min(share, own) for _, share, own in steady)
+    if lowest:
+        bench.log.info(f"lowest utilization after list {UTILIZATION_WARMUP} "
+                       f"{100 * min(lowest):.1f}% over {len(lowest)} lists")
     bench.log.info(f"{records} records checked, {bench.commands} table commands, "
                    f"{len(bench.failures)} failures, {bench.elapsed():.0f} s")
     bench.finish()
