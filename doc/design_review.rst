@@ -27,7 +27,7 @@ First review
      - Records are budgeted in the estimate pass up to 512 less the surplus
        reserve; the rest go to carry, charged neither capacity nor a gap; the
        start pointer moves to the first refused T-CONT.
-     - ``top_guaranteed`` (ManyGuaranteed: 600 guaranteed T-CONTs on a 1,024 port, every guarantee met over the window); ``top_deadline_xgs`` and ``top_deadline_gpon`` (1,024 and 512 guaranteed T-CONTs per port, 480 records a list)
+     - ``top_guaranteed`` (ManyGuaranteed: 600 guaranteed T-CONTs on a 1,024 port, every guarantee met over the window); ``top_deadline_xgs`` and ``top_deadline_gpon`` (960 and 480 guaranteed T-CONTs per port against a guaranteed budget of 480 records)
    * - 2
      - 1,024 backlogged best-effort T-CONTs with weights 3 and 1. Slot
        holders took leftover capacity without debt and some T-CONTs were
@@ -127,7 +127,13 @@ First review
      - The budget undercounted the GPON turnaround and the DBRu stalls.
      - low
      - Budget corrected to 55% and 57% worst case against 75%.
-     - ``top_deadline_xgs`` and ``top_deadline_gpon``: every list ready at a sync period of 75% of the frame, all ports synchronized; the budget of the surplus rounds is not measured, because they are not built
+     - ``top_deadline_xgs``, ``top_deadline_gpon`` and ``top_deadline_p2``: all ports
+       synchronized at a sync period of 75% of the frame, with loads that run
+       all four surplus rounds over every T-CONT in every computation after
+       the first, and no list missed over nine frames. The largest latency is
+       26,341 clock cycles (49.6% of the frame) on XGS-PON and 27,081 (51.0%)
+       on GPON. These loads split no grant and grant no software slot, so the
+       worst case of the budget is not reached.
    * - 14
      - A non-reporting T-CONT with assured bandwidth gets its assured grant
        even when idle.

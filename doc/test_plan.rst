@@ -101,8 +101,17 @@ Top-level tests
    * - ``top_reset*``
      - reset in mid-traffic, from random initial values
    * - ``top_deadline_*``
-     - full population of both variants with all syncs aligned at 75% of
-       the frame, granted share of the capacity
+     - full population of both variants and of a two-port build, with all
+       syncs aligned at 75% of the frame and one-frame DBA cycles. Every
+       T-CONT is status-reporting with one report of the largest occupancy
+       and a staleness limit of 15, and has a weight and non-assured and
+       best-effort residuals. Guarantees on 15 in 16 T-CONTs take the whole
+       guaranteed record budget. All four surplus rounds run over every
+       T-CONT in every computation after the reports, checked on the
+       reference model. Exact lists, no miss, ``LATENCY_MAX`` within the
+       sync period, and ``GRANTED_UNITS`` at least 95% of ``CAPACITY_UNITS``
+       after the fourth list. A second case on two ports has guarantees
+       that fill the frame at a raised guarantee capacity.
    * - ``top_surplus``
      - poll grants with their interval and countdown, polling turned off by
        a poll size or interval of 0, unserved demand carried into the next
@@ -157,6 +166,27 @@ Top-level tests
        cycles; one-frame cycles; ``USED_UNITS`` and ``IDLE_UNITS``; table 6
        commands at offsets into the estimate pass, each with all or none of
        the pass's units
+
+Measured with ``make test`` on the deadline rows, where the latency is the
+largest ``LATENCY_MAX`` of any port over nine frames and the utilization the
+lowest ``GRANTED_UNITS`` over ``CAPACITY_UNITS``, or over the capacity of the
+placed bursts where that is smaller, of any list after the fourth:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Largest latency
+     - Lowest utilization
+   * - ``top_deadline_xgs``
+     - 26,341 clock cycles (49.6% of the frame)
+     - 96.5%
+   * - ``top_deadline_gpon``
+     - 27,081 clock cycles (51.0% of the frame)
+     - 96.7%
+   * - ``top_deadline_p2``
+     - 6,586 clock cycles (12.4% of the frame)
+     - 97.1%
 
 Closed-loop targets
 -------------------

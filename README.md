@@ -130,9 +130,10 @@ eqy's partitioning of the lane's multipliers did not finish in eight minutes.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Largest computation latency, 8 ports of 1,024, one-frame DBA cycle, all syncs aligned | 75% of the frame | 9,361 clock cycles (17.6%), no missed list over nine frames at a 75% sync period | `make test T=top_deadline_xgs` |
-| Largest computation latency, 16 GPON ports of 512 | 75% of the frame | 9,505 clock cycles (17.9%), no missed list | `make test T=top_deadline_gpon` |
+| Largest computation latency, 8 ports of 1,024, one-frame DBA cycle, all syncs aligned, all four surplus rounds running | 75% of the frame | 26,341 clock cycles (49.6%), no missed list over nine frames at a 75% sync period | `make test T=top_deadline_xgs` |
+| Largest computation latency, 16 GPON ports of 512, all four surplus rounds running | 75% of the frame | 27,081 clock cycles (51.0%), no missed list | `make test T=top_deadline_gpon` |
 | Granted share of the capacity with guarantees that fill the frame | 95% | at least 98.0% (XGS-PON) and 100% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
+| Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 96.5% (XGS-PON) and 96.7% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
 | PI step 20% to 80% of the maximum, loop model with the lane's exact arithmetic | 16 DBA cycles to within 5% | 11 cycles, worst 13 over the swept cases | `make model-check` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over every registry row | 90% each | 88.3% of lines, 86.2% of branches | `make coverage` |
@@ -140,10 +141,9 @@ eqy's partitioning of the lane's multipliers did not finish in eight minutes.
 | Full XGS-PON build synthesized at 2,353 ps | timed | 269,146 cells, 296 macros, +28 ps by the synthesis estimate | `make synth BUILD=xgs` |
 | Full GPON build synthesized at 2,353 ps | timed | 348,464 cells, 368 macros, +20 ps by the synthesis estimate | `make synth BUILD=gpon` |
 
-The latency figures leave room for the surplus rounds, which are not built.
-The utilization figure holds only where guarantees fill the frame; with
-smaller guarantees the grant is the guaranteed share, because nothing
-distributes the rest yet.
+The deadline loads split no grant and grant no software slot, so the latency
+figures stay below the worst case of the budget (Casiquiare-DBA
+microarchitecture, Scheduling engine).
 
 ## Known issues
 
