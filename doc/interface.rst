@@ -223,7 +223,9 @@ A report with ``i_dbru_crc_error`` set is dropped and counted in
 report whose alloc-ID is not in the map is dropped and counted in
 ``UNMAPPED``. A report of a mapped alloc-ID is accepted: it writes its
 occupancy into its T-CONT's report entry and adds one, modulo 16, to the
-entry's 4-bit sequence number. The init sweep clears every report entry to
+entry's 4-bit sequence number. An accepted report that arrives in clock cycle
+``c`` is in its entry by clock cycle ``c + 8``, so an estimate pass that reads
+the entry later sees it. The init sweep clears every report entry to
 sequence 0 and occupancy 0.
 
 The occupancy is converted to grant units when the report is accepted.
@@ -1181,6 +1183,9 @@ Where requests meet
      - the commit waits for the next boundary
    * - Quiet window armed in the clock cycle of its sync
      - late, not applied
+   * - Write to ``GUARANTEE``, ``GAPS01`` or ``GAPS23`` of a port while a
+       commit check runs
+     - the check of that port uses the old or the new value
    * - Two updates of one observation entry in flight
      - both are summed
    * - Sync and a finished computation of the same port in one clock cycle

@@ -35,10 +35,12 @@ cat >"$out/prove.ys" <<YS
 plugin -i slang
 read_slang -D SYNTHESIS --top $module $repo_root/rtl/cq_pkg.sv $repo_root/$file
 prep -flatten -top $module
+memory_map
 rename $module gold
 design -stash gold
 read_slang -D SYNTHESIS --top $module $out/gate/cq_pkg.sv $out/gate/$module.sv
 prep -flatten -top $module
+memory_map
 rename $module gate
 design -stash gate
 design -copy-from gold -as gold gold
@@ -46,6 +48,7 @@ design -copy-from gate -as gate gate
 equiv_make gold gate equiv
 hierarchy -top equiv
 async2sync
+equiv_struct
 equiv_simple -seq 2
 equiv_induct -seq 2
 tee -o $out/status.txt equiv_status -assert
