@@ -227,9 +227,9 @@ Measured with ``make test`` on these rows:
    * - ``top_fairness``
      - largest share error 0.85%; every guarantee met in every DBA cycle
    * - ``top_records_out``
-     - weight groups within 0.96% of 3:1, slot holders 0.9% below and the
-       others 0.9% above their weight share; single T-CONTs from -5.0% to
-       +1.7%; longest wait for surplus 16 DBA cycles (limit 34)
+     - weight groups within 0.98% of 3:1, slot holders 0.9% to 1.0% below
+       and the others 0.9% to 1.0% above their weight share; single T-CONTs
+       from -5.0% to +2.1%; longest wait for surplus 16 DBA cycles (limit 34)
 
 Planned
 -------

@@ -8,7 +8,10 @@ from cqmodel import regs
 from top.loopcommon import (SHARE_TARGET, GrantLog, records_out_population, share_errors,
                             slot_holder)
 
-PERIOD = 5000
+# Keep the period above the longest computation of 1,024 T-CONTs (7,236 clock cycles with every
+# round, extra record and slot). The model cannot tell whether a list that may finish around
+# its sync is in time.
+PERIOD = 7500
 GAPS = (8, 8, 16, 16)
 POLL = 64 | 8 << 16
 CONVERGE = 32
@@ -26,7 +29,7 @@ class RecordsRunOut(CqBaseTest):
     free records need to go round the T-CONTs without a guaranteed record."""
 
     SEED = 142
-    WATCHDOG_CYCLES = 2200000
+    WATCHDOG_CYCLES = 3300000
 
     async def body(self):
         params = self.params
