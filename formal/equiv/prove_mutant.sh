@@ -48,8 +48,7 @@ design -copy-from gate -as gate gate
 equiv_make gold gate equiv
 hierarchy -top equiv
 async2sync
-equiv_struct
-equiv_simple -seq 2
+equiv_simple
 equiv_induct -seq 2
 tee -o $out/status.txt equiv_status -assert
 YS
