@@ -164,13 +164,9 @@ Second review
      - high
      - Each tier has its own start pointer, moved only by refusals in that
        tier.
-     - not yet covered: ``top_tiers`` (TierPointers: best-effort T-CONTs
-       refused first in visiting order while 600 guaranteed T-CONTs rotate
-       through 480 records) runs the case, its lists match the model and its
-       pointer, guarantee and service checks pass, but the row fails at its
-       state-entry reads until the register file decodes ``TBL_DATA4`` to
-       ``TBL_DATA7``; ``top_rules`` (StartPointer, the guaranteed pointer)
-       stops at its first state-entry read for the same reason
+     - ``top_tiers`` (TierPointers: best-effort T-CONTs refused first in
+       visiting order while 600 guaranteed T-CONTs rotate through 480
+       records); ``top_rules`` (StartPointer, the guaranteed pointer)
    * - S2
      - A large guaranteed burst deferred once by a quiet window grows its
        carry past the frame and is deferred for good.
@@ -188,13 +184,9 @@ Second review
      - high
      - A refused T-CONT's unserved demand joins its next residual, bounded
        by its maximum times the frames since its last grant.
-     - not yet covered: ``top_besteffort`` (1,024 best-effort T-CONTs of at
-       most 50 words on 256 ONUs with 32-word gaps) runs the case, its lists
-       match the model and its utilization check passes, but the row fails
-       at its state-entry reads until the register file decodes
-       ``TBL_DATA4`` to ``TBL_DATA7``; ``top_surplus``
-       (ResidualCarriesUnserved) stops at its first state-entry read for the
-       same reason
+     - ``top_besteffort`` (1,024 best-effort T-CONTs of at most 50 words on
+       256 ONUs with 32-word gaps, 100% of the capacity granted);
+       ``top_surplus`` (ResidualCarriesUnserved)
    * - S4
      - With a multi-frame DBA cycle a reported occupancy is granted again in
        every frame of the cycle.

@@ -261,10 +261,9 @@ Measured with ``make test`` on these rows:
        and the others 0.9% to 1.0% above their weight share; single T-CONTs
        from -5.0% to +2.1%; longest wait for surplus 16 DBA cycles (limit 34)
 
-Planned
--------
+Not covered yet
+---------------
 
-These cases wait for units that are not built yet:
 
 * Surplus shares over 256 DBA cycles at full population with non-assured and
   best-effort T-CONTs on alternate indices. The weighted case of

@@ -6,22 +6,25 @@ T-CONTs over 8 XGS-PON ports or 16 GPON ports and streams one allocation list
 per port every 125 us frame, on one clock near 425 MHz.
 
 ```
-             AXI4-Lite                                   frame syncs
-                 |                                            |
-           +-----v-----+   +-------------+             +------v------+
-           |  cq_regs  |-->| cq_sla_ctrl |             | cq_frame_seq|
-           +-----+-----+   +------+------+             +--+-------+--+
-                 | slots, map,    | commit                | requests
-                 | ONU config     |                       |
- descriptors  +--v---------+   +--v--------------------------v--+
- ------------>| cq_burst_  |   |  cq_engine x 2                 |
- (per port)   | acct       |   |  cq_sla_table  cq_pi_lane      |
-              |  cq_allocmap   |  cq_guar_alloc cq_burst_packer |
-              +--+---------+   +--+----------------------+------+
-                 | updates        | read and clear       | records
-              +--v-----------+    |               +------v------+
-              | cq_obs_store |<---+               | cq_list_buf |--> lists
-              +--------------+                    +-------------+  (per port)
+             AXI4-Lite                                    frame syncs
+                 |                                             |
+           +-----v-----+   +-------------+              +------v------+
+           |  cq_regs  |-->| cq_sla_ctrl |              | cq_frame_seq|
+           +-----+-----+   +------+------+              +--+-------+--+
+                 | slots, map,    | commit                 | requests
+                 | ONU config     |                        |
+ descriptors  +--v---------+   +--v---------------------------v---+
+ ------------>| cq_burst_  |   |  cq_engine x 2                   |
+ (per port)   | acct       |   |  cq_sla_table    cq_pi_lane      |
+ DBRu reports | cq_dbru_   |   |  cq_dbru_demand  cq_guar_alloc   |
+ ------------>| intake     |   |  cq_surplus_alloc cq_stats       |
+              |  cq_allocmap   |  cq_burst_packer cq_burst_place  |
+              +--+-------+-+   +--+---------+-------------+-------+
+                 | updates|reports | read    |             | records
+              +--v------+ |        | and     |      +------v------+
+              |cq_obs_  |<+--------+ clear   |      | cq_list_buf |--> lists
+              |store    |   report store <---+      +-------------+  (per port)
+              +---------+
 ```
 
 The design is described in `doc/`:
@@ -68,18 +71,24 @@ Only what works today is listed here.
   bits and frame counts.
 - DBRu intake per port at one report every three clock cycles beside the
   descriptors, sharing the map's lookup port, with CRC errors, unmapped
-  alloc-IDs and a report store of sequence and occupancy per T-CONT. The
-  demand stage of status-reporting T-CONTs is built and tested on its own.
+  alloc-IDs and a report store of sequence and occupancy per T-CONT. A fresh
+  report drives the demand of a status-reporting T-CONT, lowered by every
+  grant until the next report, and a stale one falls back to the PI estimate.
+- Statistics per engine: granted, used and idle words per T-CONT in 48-bit
+  counters, read or read and cleared through table 6, and the used and idle
+  words of each port's last DBA cycle.
 - Frame sequencer with per-port request snapshots, replaced requests, quiet
   windows with spill and late detection, and computation latency.
 - Two scheduling engines. The estimate pass runs the PI lane (bit-exact to the
   specification's formats) and the guaranteed allocator with poll grants, the
   record budget, carry and rotating start pointer. Four surplus rounds share
   the capacity left over between the non-assured and best-effort tiers with
-  deficits and their own start pointers. The burst layout honours quiet
-  windows and trims a burst at the frame end, and the placement pass splits
-  large grants, returns what a trimmed burst could not place, and sets the
-  PLOAM and DBRu flags.
+  deficits, debt and their own start pointers, and carry a refused
+  T-CONT's unserved demand into its next residual. The burst layout honours
+  quiet windows and trims a burst at the frame end, and the placement pass
+  splits large grants, returns what a trimmed burst could not place to the
+  deficits and the carry, counts dropped guaranteed units, and sets the PLOAM
+  and DBRu flags.
 - Double-buffered list buffers streaming a header and the records, with
   missed and overrun handling.
 
@@ -111,9 +120,11 @@ cocotbext-axi and models the ONUs (CBR, on-off and Poisson sources), the
 deframer and the framer with random backpressure. Every list is compared with
 the model and checked for overlap, frame and quiet-window bounds, burst
 contiguity, start-time order and the 512-record limit. The top-level tests in
-`dv/tests/top` cover the rows of the design review that they name. The
-hardest units (observation store, alloc-ID map, PI lane, guaranteed
-allocator, burst packer, engine) have testbenches of their own.
+`dv/tests/top` cover the rows of the design review that they name, and the
+closed-loop rows answer every list with ONU models whose queues fill the
+grants with data or idle XGEM. The hardest units (observation store, alloc-ID
+map, PI lane, guaranteed and surplus allocators, burst packer, DBRu intake,
+statistics, engine) have testbenches of their own.
 
 SymbiYosys proves, at small sizes and without a depth bound, that the
 observation store loses and duplicates nothing, that the packer's bursts stay
@@ -121,10 +132,12 @@ inside the frame, outside the quiet region and apart, and that the frame
 sequencer serves requests oldest first (`make formal`, `formal/README.rst`).
 The mutants in `dv/mutants/mutants.tsv` are deliberate test bugs, applied to a
 copy of `rtl/` only. Two survivors are waived by reasoning, because they change
-only reset values that are never observed (`regs-02`, `sla_ctrl-02`). The
-survivor `pi_lane-01` is proved equivalent again in every `make mutants` run
-with the Yosys equivalence passes (`formal/equiv/prove_mutant.sh`), because
-eqy's partitioning of the lane's multipliers did not finish in eight minutes.
+only reset values that are never observed (`regs-02`, `sla_ctrl-02`). Two more
+are proved equivalent with the Yosys equivalence passes, as their rows state:
+`surplus_alloc-02` in 25 seconds and `pi_lane-01` in PIMINUTES minutes, because
+eqy's partitioning of the lane's multipliers did not finish. `make mutants`
+counts a row marked equivalent without proving it again, and
+`formal/equiv/prove_mutant.sh ID DIR` repeats a proof.
 
 ## Measured results
 
