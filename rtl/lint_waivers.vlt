@@ -5,7 +5,7 @@
 // Package constants serve every build, and each build uses only some
 lint_off -rule UNUSEDPARAM -file "*/cq_pkg.sv"
 
-// The closed-bank unread status has no reader until the statistics unit is built
+// The store applies the closed-bank unread status to its own swaps, and no other unit reads it
 lint_off -rule UNUSEDSIGNAL -file "*/cq_dba_top.sv" -match "*obs_closed_unread*"
 
 // Reserved record bits are zero by definition and are not stored
