@@ -30,8 +30,8 @@ OLD=$old NEW=$new awk -v line="$line" '
   }
   { print }' "$repo_root/$file" >"$out/gate/$module.sv"
 
-# Pair every cell of the two netlists and prove each pair
-cat >"$out/prove.ys" <<YS
+# Pair every cell of the two netlists
+cat >"$out/pair.ys" <<YS
 plugin -i slang
 read_slang -D SYNTHESIS --top $module $repo_root/rtl/cq_pkg.sv $repo_root/$file
 prep -flatten -top $module
@@ -48,9 +48,28 @@ design -copy-from gate -as gate gate
 equiv_make gold gate equiv
 hierarchy -top equiv
 async2sync
-equiv_simple
-equiv_induct -seq 2
-tee -o $out/status.txt equiv_status -assert
 YS
-yosys -q "$out/prove.ys" >"$out/prove.log" 2>&1
-tail -n 2 "$out/status.txt"
+
+# Prove the pairs in JOBS shares, each pair assuming the others, then fold in induction
+jobs=${JOBS:-1}
+{ cat "$out/pair.ys"; echo "select -write $out/cells.txt t:\$equiv"; } >"$out/list.ys"
+yosys -q "$out/list.ys" >"$out/list.log" 2>&1
+total=$(wc -l <"$out/cells.txt")
+for ((share = 0; share < jobs; share++)); do
+  awk -v jobs="$jobs" -v share="$share" '(NR - 1) % jobs == share' "$out/cells.txt" >"$out/cells$share.txt"
+  { cat "$out/pair.ys"
+    echo "select -read $out/cells$share.txt"
+    echo "equiv_simple %"
+    [ "$jobs" -eq 1 ] && echo "equiv_induct -seq 2 %"
+    echo "tee -o $out/status$share.txt equiv_status %"; } >"$out/prove$share.ys"
+  yosys -q "$out/prove$share.ys" >"$out/prove$share.log" 2>&1 &
+done
+wait
+proven=$(cat "$out"/status*.txt 2>/dev/null |
+  awk '/are proven and 0 are unproven/ { sum += $4 } END { print sum + 0 }')
+echo "$proven of $total paired cells proven"
+if [ "$total" -gt 0 ] && [ "$proven" -eq "$total" ]; then
+  echo "Equivalence successfully proven!"
+else
+  exit 1
+fi
