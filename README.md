@@ -106,7 +106,7 @@ model's self-tests and the closed-loop settling check), `make elab`
 (synthesis lint with chip rules and no latches), `make formal` (the
 SymbiYosys proofs) and `make mutants` (the deliberate test bugs of the units
 whose tests pass), and ends with one `N passed, N failed` line. It takes
-about 10 minutes on 8 cores. `make test T=name` runs one row of `dv/tests/tests.tsv`.
+about 13 minutes on 8 cores. `make test T=name` runs one row of `dv/tests/tests.tsv`.
 `make coverage` runs the same tests under Verilator for line and branch
 coverage and is not part of CI. The tools behind each step are listed in
 `tools/README.rst`.
