@@ -14,7 +14,10 @@ between units; the behaviour seen outside is in the interface specification.
      - Job
    * - ``cq_regs``
      - 1
-     - AXI4-Lite slave, registers, counters, interrupts, table access engine
+     - registers, counters, interrupts, table access engine
+   * - ``cq_axil_slave``
+     - 1 (in ``cq_regs``)
+     - AXI4-Lite channel handshakes, address capture, responses
    * - ``cq_sla_ctrl``
      - 1
      - shadow sums, commit check, commit window
@@ -102,6 +105,49 @@ them. It drives ``o_port_cfg[P]`` (``cq_port_cfg_t``), ``o_guar_cap[P]`` and
 ``o_quiet[P]`` (``cq_quiet_t``), and takes ``i_quiet_applied[P]`` and
 ``i_quiet_late[P]`` pulses, which disarm the window and set its status. An
 arming write in the same clock cycle as such a pulse wins.
+
+``cq_regs`` reaches the bus through ``cq_axil_slave``, which takes write
+address and data in either order, captures them, and hands the register map
+one request at a time. A request is answered in the clock cycle it is made,
+and the endpoint registers the answer into its AXI4-Lite response in the next
+clock cycle. A write request is made in the clock cycle both halves of the
+write are present. A read request is made one clock cycle after the read
+address is taken, so ``RVALID`` rises two clock cycles after ``ARVALID`` and
+``ARREADY`` meet. An unmapped word answers with an error, which the endpoint
+turns into ``SLVERR`` with zero read data. The endpoint holds its readies low
+while a response is waiting, so requests of one kind are never made in two
+consecutive clock cycles.
+
+.. list-table:: Register requests of ``cq_axil_slave``
+   :header-rows: 1
+
+   * - Signal
+     - Dir (endpoint)
+     - Meaning
+   * - ``o_write_valid``
+     - out
+     - pulse, one write request
+   * - ``o_write_addr``
+     - out
+     - byte address, ``ADDR_W`` (12) bits, valid with ``o_write_valid``
+   * - ``o_write_data``, ``o_write_strb``
+     - out
+     - ``DATA_W`` (32) bits of data and their byte strobes
+   * - ``i_write_error``
+     - in
+     - the address is unmapped, in the clock cycle of the request
+   * - ``o_read_valid``
+     - out
+     - pulse, one read request
+   * - ``o_read_addr``
+     - out
+     - byte address, valid with ``o_read_valid``
+   * - ``i_read_data``
+     - in
+     - read word, in the clock cycle of the request
+   * - ``i_read_error``
+     - in
+     - the address is unmapped, in the clock cycle of the request
 
 The list figures of both engines (``i_list_done``, ``i_list_port``,
 ``i_list_granted``, ``i_list_capacity``, ``i_list_dropped`` and the deferred

@@ -110,8 +110,6 @@ ONUS_PER_PORT
   localparam int IRQ_W = 7;
   localparam int WORDS_PER_BLOCK = 16;
   localparam int DATA_WORDS = TABLE_DATA_W / 32;
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // Global register words, address bits 7:2
   localparam logic [5:0] WORD_ID = 6'd0;
@@ -224,20 +222,12 @@ ONUS_PER_PORT
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Write channel
-  logic aw_held_r;
-  logic [11:0] aw_addr_r;
-  logic w_held_r;
-  logic [31:0] w_data_r;
-  logic [3:0] w_strb_r;
-  logic bvalid_r;
-  logic [1:0] bresp_r;
-  logic aw_take;
-  logic w_take;
+  // Register requests
   logic write_go;
   logic [11:0] write_addr;
   logic [31:0] write_data;
   logic [3:0] write_strb;
+  logic write_error;
   logic [31:0] write_mask;
   logic [31:0] write_bits;
   // The utilization block is read-only, so writes never look at its flag
@@ -247,17 +237,11 @@ ONUS_PER_PORT
   logic write_global;
   logic [NUM_PORTS-1:0] write_param;
   logic [NUM_PORTS-1:0] write_counter;
-
-  // Read channel
-  logic read_busy_r;
-  logic read_stage_r;
-  logic [11:0] ar_addr_r;
-  logic rvalid_r;
-  logic [1:0] rresp_r;
-  logic [31:0] rdata_r;
-  logic ar_take;
+  logic read_valid;
+  logic [11:0] read_addr;
   decode_t read_decode;
   logic [31:0] read_value;
+  logic read_error;
 
   // Global registers
   logic [IRQ_W-1:0] irq_status_r;
@@ -342,56 +326,49 @@ ONUS_PER_PORT
     $error("cq_regs needs an even NUM_PORTS from 2 to MAX_PORTS");
   end
 
-  // Accept address and data in either order, then answer
-  assign o_axi_awready = i_rst_n & ~aw_held_r & ~bvalid_r;
-  assign o_axi_wready = i_rst_n & ~w_held_r & ~bvalid_r;
-  assign aw_take = i_axi_awvalid & o_axi_awready;
-  assign w_take = i_axi_wvalid & o_axi_wready;
-  assign write_go = (aw_held_r | aw_take) & (w_held_r | w_take);
-  assign write_addr = aw_held_r ? aw_addr_r : i_axi_awaddr;
-  assign write_data = w_held_r ? w_data_r : i_axi_wdata;
-  assign write_strb = w_held_r ? w_strb_r : i_axi_wstrb;
+  // Take requests from the AXI4-Lite endpoint
+  cq_axil_slave #(
+      .ADDR_W(12),
+      .DATA_W(32)
+  ) u_axil_slave (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_axi_awaddr (i_axi_awaddr),
+      .i_axi_awvalid(i_axi_awvalid),
+      .o_axi_awready(o_axi_awready),
+      .i_axi_wdata  (i_axi_wdata),
+      .i_axi_wstrb  (i_axi_wstrb),
+      .i_axi_wvalid (i_axi_wvalid),
+      .o_axi_wready (o_axi_wready),
+      .o_axi_bresp  (o_axi_bresp),
+      .o_axi_bvalid (o_axi_bvalid),
+      .i_axi_bready (i_axi_bready),
+      .i_axi_araddr (i_axi_araddr),
+      .i_axi_arvalid(i_axi_arvalid),
+      .o_axi_arready(o_axi_arready),
+      .o_axi_rdata  (o_axi_rdata),
+      .o_axi_rresp  (o_axi_rresp),
+      .o_axi_rvalid (o_axi_rvalid),
+      .i_axi_rready (i_axi_rready),
+      .o_write_valid(write_go),
+      .o_write_addr (write_addr),
+      .o_write_data (write_data),
+      .o_write_strb (write_strb),
+      .i_write_error(write_error),
+      .o_read_valid (read_valid),
+      .o_read_addr  (read_addr),
+      .i_read_data  (read_value),
+      .i_read_error (read_error)
+  );
+
+  // Decode the write and answer unmapped words with an error
   assign write_decode = decode(write_addr);
+  assign write_error  = ~write_decode.mapped;
 
   always_comb begin
     for (int b = 0; b < 4; b++) write_mask[8*b+:8] = {8{write_strb[b]}};
   end
-  assign write_bits = write_data & write_mask;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_held_r <= 1'b0;
-      aw_addr_r <= '0;
-      w_held_r  <= 1'b0;
-      w_data_r  <= '0;
-      w_strb_r  <= '0;
-      bvalid_r  <= 1'b0;
-      bresp_r   <= RESP_OKAY;
-    end else begin
-      if (write_go) begin
-        aw_held_r <= 1'b0;
-        w_held_r  <= 1'b0;
-        bvalid_r  <= 1'b1;
-        bresp_r   <= write_decode.mapped ? RESP_OKAY : RESP_SLVERR;
-      end else begin
-        if (aw_take) begin
-          aw_held_r <= 1'b1;
-          aw_addr_r <= i_axi_awaddr;
-        end
-        if (w_take) begin
-          w_held_r <= 1'b1;
-          w_data_r <= i_axi_wdata;
-          w_strb_r <= i_axi_wstrb;
-        end
-        if (bvalid_r && i_axi_bready) begin
-          bvalid_r <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign o_axi_bvalid = bvalid_r;
-  assign o_axi_bresp  = bresp_r;
+  assign write_bits   = write_data & write_mask;
 
   // Route the write to its register
   assign write_global = write_go & write_decode.in_global & write_decode.mapped;
@@ -405,41 +382,9 @@ ONUS_PER_PORT
     end
   end
 
-  // Take one read, answer two clock cycles later
-  assign o_axi_arready = i_rst_n & ~read_busy_r;
-  assign ar_take = i_axi_arvalid & o_axi_arready;
-  assign read_decode = decode(ar_addr_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_busy_r <= 1'b0;
-      read_stage_r <= 1'b0;
-      ar_addr_r <= '0;
-      rvalid_r <= 1'b0;
-      rresp_r <= RESP_OKAY;
-      rdata_r <= '0;
-    end else begin
-      if (ar_take) begin
-        read_busy_r <= 1'b1;
-        read_stage_r <= 1'b1;
-        ar_addr_r <= i_axi_araddr;
-      end
-      if (read_stage_r) begin
-        read_stage_r <= 1'b0;
-        rvalid_r <= 1'b1;
-        rresp_r <= read_decode.mapped ? RESP_OKAY : RESP_SLVERR;
-        rdata_r <= read_decode.mapped ? read_value : '0;
-      end
-      if (rvalid_r && i_axi_rready) begin
-        rvalid_r <= 1'b0;
-        read_busy_r <= 1'b0;
-      end
-    end
-  end
-
-  assign o_axi_rvalid = rvalid_r;
-  assign o_axi_rresp  = rresp_r;
-  assign o_axi_rdata  = rdata_r;
+  // Decode the read
+  assign read_decode = decode(read_addr);
+  assign read_error  = ~read_decode.mapped;
 
   // Pad the per-port status inputs
   always_comb begin
@@ -855,46 +800,30 @@ ONUS_PER_PORT
     assign util_view[p]    = '0;
   end
 
+
 `ifndef SYNTHESIS
-  // Readies low in reset
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_awready && !o_axi_wready && !o_axi_arready);
+  // No unknown request
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({write_go, read_valid}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_go |-> !$isunknown(
+      {write_addr, write_data, write_strb}
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid |-> !$isunknown(read_addr));
 
-  // Responses held and stable until taken
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_bvalid && !i_axi_bready |=> o_axi_bvalid && $stable(
-      o_axi_bresp
-  ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_rvalid && !i_axi_rready |=> o_axi_rvalid && $stable(
-      o_axi_rresp
-  ) && $stable(
-      o_axi_rdata
-  ));
+  // Interrupt status bits hold until a write to IRQ_STATUS
+  for (genvar b = 0; b < IRQ_W; b++) begin : g_irq_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        irq_status_r[b] && !(write_global && write_decode.word == WORD_IRQ_STATUS) |=>
+        irq_status_r[b]);
+  end
 
-  // Requests held and stable until accepted
+  // Sticky overflows are cleared only by a write to OVERFLOW_STICKY
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_axi_awvalid && !o_axi_awready |=> i_axi_awvalid && $stable(
-      i_axi_awaddr
-  ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_axi_wvalid && !o_axi_wready |=> i_axi_wvalid && $stable(
-      i_axi_wdata
-  ) && $stable(
-      i_axi_wstrb
-  ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_axi_arvalid && !o_axi_arready |=> i_axi_arvalid && $stable(
-      i_axi_araddr
-  ));
+      !(write_global && write_decode.word == WORD_OVERFLOW_STICKY) |=> o_overflow_clear == '0);
 
-  // One write and one read at a time
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_bvalid |-> !o_axi_awready);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_rvalid |-> !o_axi_arready);
-
-  // No unknown control
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_axi_awvalid, i_axi_wvalid, i_axi_bready, i_axi_arvalid, i_axi_rready}
-  ));
+  // A list hits at most one port of its engine
+  for (genvar e = 0; e < 2; e++) begin : g_list_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(list_hit_r[e*PPE+:PPE]));
+  end
 `endif
 
 endmodule
