@@ -41,7 +41,19 @@ between units; the behaviour seen outside is in the interface specification.
      - frame counters, request snapshots and queues, latency
    * - ``cq_engine``
      - 2
-     - pass control, T-CONT state and scratch RAMs
+     - the engine's units and their wiring
+   * - ``cq_state_store``
+     - per engine
+     - T-CONT state and scratch RAMs, even and odd halves, write-back select
+   * - ``cq_land_queues``
+     - per engine
+     - landing of pass reads and the queues that hold them for their stage
+   * - ``cq_slot_access``
+     - per engine
+     - slot decode, SLA table port, slot read data return
+   * - ``cq_list_stage``
+     - per engine
+     - list write register, record count, deferred count and capacity
    * - ``cq_est_pipe``, ``cq_round_pipe``, ``cq_place_pipe``
      - per engine
      - estimate pass, surplus rounds and placement pass pipelines of the engine
@@ -78,6 +90,9 @@ between units; the behaviour seen outside is in the interface specification.
    * - ``cq_fifo``, ``cq_div_serial``, ``cq_alloc_hash``
      - 
      - FIFO, radix-2 serial divider, the two map hashes
+   * - ``cq_init_sweep``
+     - 
+     - reset init sweep counter
 
 Conventions
 -----------
@@ -92,7 +107,8 @@ clock cycles after the read, already registered, and takes one access per
 clock cycle.
 
 Every unit that owns RAM runs its own init sweep after reset and raises
-``o_init_done`` at its end. The top level ANDs them into ``init_done``, which
+``o_init_done`` at its end. ``cq_state_store``, ``cq_stats`` and
+``cq_dbru_intake`` count their sweep with ``cq_init_sweep``. The top level ANDs them into ``init_done``, which
 goes to ``cq_regs``, ``cq_frame_seq``, ``cq_burst_acct`` and
 ``cq_dbru_intake``.
 
@@ -509,11 +525,16 @@ request register per port, so a replacing request keeps the queue position.
 Scheduling engine
 -----------------
 
-``cq_engine`` pops a request when idle and runs its passes. It owns the T-CONT
-state RAM (``PPE x TCONTS_PER_PORT`` entries, even and odd) and the scratch
-RAM (``TCONTS_PER_PORT`` entries of ``cq_scratch_t``, even and odd), and
-instantiates ``cq_pass_ctrl``, the three pass pipelines, ``cq_surplus_alloc``,
-``cq_burst_packer`` and ``cq_stats``. ``cq_pass_ctrl`` keeps the per-port bank
+``cq_engine`` pops a request when idle and runs its passes. It holds no logic
+of its own beyond a few selects and instantiates ``cq_pass_ctrl``, the three
+pass pipelines, ``cq_surplus_alloc``, ``cq_burst_packer``, ``cq_stats`` and
+four units that carry its data. ``cq_state_store`` owns the T-CONT state RAM
+(``PPE x TCONTS_PER_PORT`` entries, even and odd) and the scratch RAM
+(``TCONTS_PER_PORT`` entries of ``cq_scratch_t``, even and odd).
+``cq_land_queues`` follows every pass read to its data and queues it.
+``cq_slot_access`` shares the SLA table between the estimate pass and the
+software slot and returns slot read data. ``cq_list_stage`` registers the
+packer's records on their way to the list buffer and counts them. ``cq_pass_ctrl`` keeps the per-port bank
 selects, the guaranteed, non-assured and best-effort start pointers and the
 ONU start pointers. ``cq_est_pipe`` holds ``cq_pi_lane``, ``cq_dbru_demand``
 and ``cq_guar_alloc``.
@@ -774,8 +795,8 @@ The statistics write-back falls at ``EST_READ_STAGE + STATS_LATENCY`` (8),
 before ``EST_WRITE_STAGE`` (21), so the pass control's slot hold already keeps
 slots off every entry in flight in ``cq_stats``. A slot freezes the pass, so
 ``est_hold`` stalls ``cq_stats`` in the slot's clock cycle, and outside the
-estimate pass its pipeline is empty. The engine keeps its own slot done timing
-and, for a statistics operation, returns ``o_slot_rdata`` of ``cq_stats``
+estimate pass its pipeline is empty. ``cq_slot_access`` keeps its own slot
+done timing and, for a statistics operation, returns ``o_slot_rdata`` of ``cq_stats``
 zero-extended in place of its SLA or state data, so the slot bus must be at
 least ``STATS_ENTRY_W`` (192) bits wide (checked at elaboration). The
 engine outputs ``o_list_opens``, ``o_list_used`` and ``o_list_idle`` are
@@ -1042,6 +1063,57 @@ last T-CONT's ``o_valid``.
 ``o_list_used``, ``o_list_idle`` [32]. Ports are global numbers on every
 output. ``i_obs_count`` is the closed count of the port on ``o_obs_port``.
 
+``cq_state_store #(NUM_PORTS, TCONTS_PER_PORT)``: ``o_init_done``;
+``i_port_in_engine`` [``PIE_W``], ``i_issue``, ``i_issue_index``
+[``LIDX_W``], ``i_round_running``, ``i_place_running``; ``i_est_wb``,
+``i_est_wb_index``, ``i_est_state``, ``i_est_scratch``; ``i_round_wb``,
+``i_round_wb_index``, ``i_round_scratch``; ``i_place_wb``,
+``i_place_wb_index``, ``i_place_state``; ``i_slot_state``, ``i_slot_write``,
+``i_slot_index`` [``EIDX_W``], ``i_slot_wdata`` (``cq_state_t``);
+``o_state_rdata`` [2] and ``o_scratch_rdata`` [2], the read data of the even
+and odd halves ``RAM_LATENCY`` clock cycles after the read. The running pass
+selects the write-back: placement for the state, rounds for the scratch,
+otherwise the estimate pass. The sweep writes zero to every state entry. A
+half takes its address from the sweep, else the slot, else the write-back,
+else the pass read, and at most one of the last three uses a half in a clock
+cycle (asserted).
+
+``cq_land_queues #(EST_DEPTH, PLACE_DEPTH)``: ``i_issue``, ``i_issue_half``,
+``i_est_running``, ``i_round_running``, ``i_place_running``,
+``i_obs_rd_en``, ``i_dbru_rd_en``; the read data ``i_sla_rd_data``,
+``i_state_rdata`` [2], ``i_scratch_rdata`` [2], ``i_obs_rd_data``,
+``i_dbru_rd_data``; the pops ``i_est_consume``, ``i_round_consume``,
+``i_place_consume`` with ``i_opens_cycle`` (``i_comp_start`` is only
+checked); the heads ``o_sla_head``, ``o_state_head``, ``o_obs_head``,
+``o_report_head``, ``o_scratch_head``. SLA, state and scratch data land
+``RAM_LATENCY`` clock cycles after the read, observations and reports
+``OBS_LATENCY``. The engine sizes the SLA, state, observation and report
+queues at ``EST_FIFO_DEPTH`` (5) and the scratch queue at
+``PLACE_FIFO_DEPTH`` (4).
+
+``cq_slot_access #(NUM_PORTS, TCONTS_PER_PORT)``: ``i_slot_go``,
+``i_slot_bank``, ``i_slot_op``, ``i_slot_index``, ``i_slot_wdata``
+[``TABLE_DATA_W``]; ``o_slot_state``, ``o_slot_write`` to the state store;
+``o_slot_done``, ``o_slot_rdata``; the estimate pass's
+``i_port_in_engine``, ``i_active_bank``, ``i_est_running``, ``i_issue``,
+``i_issue_index``, ``i_commit``, ``i_est_consume``,
+``i_est_consume_index``, ``i_sla_head``; the SLA table ports as on
+``cq_engine``; ``i_state_rdata`` [2], ``i_stats_done`` (only checked) and
+``i_stats_rdata`` [``STATS_ENTRY_W``]. An SLA slot takes the SLA table ports
+in its clock cycle. ``o_slot_done`` pulses ``RAM_LATENCY + 1`` clock cycles
+after ``i_slot_go``.
+
+``cq_list_stage #(TOTAL_W, FIGURE_W)``: ``i_comp_start``, ``i_rec_valid``,
+``i_rec_slot``, ``i_rec``, ``i_layout_done``, ``i_deferred`` [``COUNT_W``],
+``i_gap_total`` [``TOTAL_W``], ``i_capacity_base`` [``FIGURE_W``];
+``o_wr_en``, ``o_wr_slot``, ``o_wr_data`` one clock cycle after the packer's
+record; ``o_count``, the records written since ``i_comp_start``;
+``o_deferred`` and ``o_capacity`` (``i_capacity_base`` less the gaps),
+taken at ``i_layout_done``.
+
+``cq_init_sweep #(DEPTH)``: ``o_busy``, high from reset for ``DEPTH`` clock
+cycles, and ``o_addr``, which counts from 0 to ``DEPTH - 1`` meanwhile.
+
 Engine hookup of the report store
 ---------------------------------
 
@@ -1052,7 +1124,8 @@ The placement pass never reads the store. Consecutive indices alternate
 halves and a freeze only leaves clock cycles without a read, so the store's
 rule of no half read twice in a row holds (asserted). The top level registers
 the request and the read data once each, so ``i_dbru_rd_data`` lands
-``OBS_LATENCY`` clock cycles after the read, follows ``report_land_r`` into a
+``OBS_LATENCY`` clock cycles after the read, follows ``report_land_r`` of
+``cq_land_queues`` into a
 report queue of ``EST_FIFO_DEPTH`` entries and is popped with
 ``est_consume``.
 

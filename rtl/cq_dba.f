@@ -2,6 +2,7 @@ rtl/cq_pkg.sv
 rtl/cq_ram_1rw.sv
 rtl/cq_ram_1r1w.sv
 rtl/cq_fifo.sv
+rtl/cq_init_sweep.sv
 rtl/cq_div_serial.sv
 rtl/cq_alloc_hash.sv
 rtl/cq_table_engine.sv
@@ -25,6 +26,10 @@ rtl/cq_place_pipe.sv
 rtl/cq_burst_place.sv
 rtl/cq_burst_packer.sv
 rtl/cq_pass_ctrl.sv
+rtl/cq_state_store.sv
+rtl/cq_land_queues.sv
+rtl/cq_slot_access.sv
+rtl/cq_list_stage.sv
 rtl/cq_engine.sv
 rtl/cq_list_buf.sv
 rtl/cq_dba_top.sv

@@ -48,14 +48,14 @@ module cq_dbru_intake
   localparam int ROW_W = LIDX_W - 1;
   localparam int HALVES = 2;
   localparam int SEQ_WORD_W = HALVES * SEQ_W;
-  localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(HALF_DEPTH - 1);
   localparam logic [OCCUPANCY_W-1:0] OCCUPANCY_MAX = '1;
   localparam int GPON_BLOCK_BYTES = 48;
   localparam int SCALED_W = OCCUPANCY_W + $clog2(GPON_BLOCK_BYTES);
 
   // Init sweep
-  logic init_done_r;
-  logic [ROW_W-1:0] init_row_r;
+  logic init_busy;
+  logic init_done;
+  logic [ROW_W-1:0] init_row;
 
   // Report register and lookup
   logic report_taken;
@@ -101,19 +101,17 @@ module cq_dbru_intake
   logic unmapped_r;
 
   // Sweep the store and the sequences once after reset
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_done_r <= 1'b0;
-      init_row_r  <= '0;
-    end else if (!init_done_r) begin
-      init_row_r <= init_row_r + 1'b1;
-      if (init_row_r == LAST_ROW) begin
-        init_done_r <= 1'b1;
-      end
-    end
-  end
+  cq_init_sweep #(
+      .DEPTH(HALF_DEPTH)
+  ) u_sweep (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_busy (init_busy),
+      .o_addr (init_row)
+  );
 
-  assign o_init_done  = init_done_r;
+  assign init_done = ~init_busy;
+  assign o_init_done = init_done;
 
   // Take reports after the init sweep, drop those with a CRC error
   assign report_taken = i_dbru_valid & i_init_done;
@@ -204,16 +202,16 @@ module cq_dbru_intake
   always_comb begin
     seq_wdata = seq_rdata;
     seq_wdata[rmw_index_r[0]] = seq_next;
-    if (!init_done_r) begin
+    if (!init_done) begin
       seq_wdata = '0;
     end
   end
 
-  assign seq_en = ~init_done_r | report_found | seq_write;
+  assign seq_en = ~init_done | report_found | seq_write;
 
   always_comb begin
-    if (!init_done_r) begin
-      seq_addr = init_row_r;
+    if (!init_done) begin
+      seq_addr = init_row;
     end else if (seq_write) begin
       seq_addr = rmw_index_r[LIDX_W-1:1];
     end else begin
@@ -229,7 +227,7 @@ module cq_dbru_intake
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (seq_en),
-      .i_we   (~init_done_r | seq_write),
+      .i_we   (~init_done | seq_write),
       .i_addr (seq_addr),
       .i_wdata(seq_wdata),
       .o_rdata(seq_rdata)
@@ -264,11 +262,11 @@ module cq_dbru_intake
     assign intake_write_hit[h] = store_write & (store_index_r[0] == 1'(h));
 
     always_comb begin
-      store_en[h] = ~init_done_r | engine_read_hit[h] | intake_write_hit[h];
-      store_we[h] = ~init_done_r | intake_write_hit[h];
-      store_wdata[h] = init_done_r ? store_entry_r : '0;
-      if (!init_done_r) begin
-        store_addr[h] = init_row_r;
+      store_en[h] = ~init_done | engine_read_hit[h] | intake_write_hit[h];
+      store_we[h] = ~init_done | intake_write_hit[h];
+      store_wdata[h] = init_done ? store_entry_r : '0;
+      if (!init_done) begin
+        store_addr[h] = init_row;
       end else if (intake_write_hit[h]) begin
         store_addr[h] = store_index_r[LIDX_W-1:1];
       end else begin
@@ -328,7 +326,7 @@ module cq_dbru_intake
       i_eng_rd_en |=> !i_eng_rd_en || (i_eng_rd_index[0] != $past(
       i_eng_rd_index[0]
   )));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !i_eng_rd_en);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done |-> !i_eng_rd_en);
 
   // At most one access per half and clock cycle
   for (genvar h = 0; h < HALVES; h++) begin : g_port_check

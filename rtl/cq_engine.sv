@@ -102,12 +102,7 @@ module cq_engine
   localparam int EST_FIFO_DEPTH = EST_READ_STAGE;
   localparam int PLACE_FIFO_DEPTH = FEED_STAGE + 1;
 
-  // Tables
-  localparam int STATE_DEPTH = PPE * TCONTS_PER_PORT / 2;
-  localparam int STATE_ADDR_W = $clog2(STATE_DEPTH);
-  localparam int SCRATCH_DEPTH = TCONTS_PER_PORT / 2;
-  localparam int SCRATCH_ADDR_W = $clog2(SCRATCH_DEPTH);
-  localparam logic [STATE_ADDR_W-1:0] SWEEP_LAST = STATE_ADDR_W'(STATE_DEPTH - 1);
+  // Record and figure widths
   localparam int RECORDS_W = 2;
   localparam int TOTAL_W = 24;
   localparam int CHARGE_W = UNIT_W + 1;
@@ -139,56 +134,17 @@ module cq_engine
   logic slot_go;
   logic slot_bank;
 
-  // Init sweep
-  logic sweep_r;
-  logic [STATE_ADDR_W-1:0] sweep_addr_r;
+  // State and scratch tables, even and odd halves
+  logic state_init_done;
+  cq_state_t [1:0] state_rdata;
+  cq_scratch_t [1:0] scratch_rdata;
 
-  // Read landing, in real cycles
-  logic [RAM_LATENCY-1:0] state_land_r;
-  logic [RAM_LATENCY-1:0] state_land_half_r;
-  logic [RAM_LATENCY-1:0] sla_land_r;
-  logic [RAM_LATENCY-1:0] scratch_land_r;
-  logic [RAM_LATENCY-1:0] scratch_land_half_r;
-  logic [OBS_LATENCY-1:0] obs_land_r;
-  logic [OBS_LATENCY-1:0] report_land_r;
-
-  // RAM ports
-  cq_state_t state_rdata[2];
-  cq_scratch_t scratch_rdata[2];
-  cq_state_t state_landed;
-  cq_scratch_t scratch_landed;
-  logic [STATE_ADDR_W-1:0] issue_state_addr;
-  logic state_wb;
-  logic [LIDX_W-1:0] state_wb_index;
-  cq_state_t state_wb_data;
-  logic scratch_wb;
-  logic [LIDX_W-1:0] scratch_wb_index;
-  cq_scratch_t scratch_wb_data;
-
-  // Landing queues
+  // Landing queue heads
   cq_sla_t sla_head;
   cq_state_t state_head;
   cq_obs_t obs_head;
   cq_scratch_t scratch_head;
   cq_report_t report_head;
-  logic sla_full;
-  logic state_full;
-  logic obs_full;
-  logic scratch_full;
-  logic report_full;
-  logic sla_empty;
-  logic state_empty;
-  logic obs_empty;
-  logic scratch_empty;
-  logic report_empty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Queue fill levels are only checked through the full flags
-  logic [$clog2(EST_FIFO_DEPTH+1)-1:0] sla_count;
-  logic [$clog2(EST_FIFO_DEPTH+1)-1:0] state_count;
-  logic [$clog2(EST_FIFO_DEPTH+1)-1:0] obs_count;
-  logic [$clog2(PLACE_FIFO_DEPTH+1)-1:0] scratch_count;
-  logic [$clog2(EST_FIFO_DEPTH+1)-1:0] report_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Estimate pass
   logic est_consume;
@@ -297,32 +253,17 @@ module cq_engine
   logic [TOTAL_W-1:0] packer_granted;
 
   // List figures
-  logic list_wr_en_r;
-  logic [SLOT_W-1:0] list_wr_slot_r;
-  cq_record_t list_wr_data_r;
-  logic [COUNT_W-1:0] written_r;
-  logic [COUNT_W-1:0] deferred_r;
-  logic [FIGURE_W-1:0] capacity_r;
+  logic [COUNT_W-1:0] written;
 
   // Slot access
-  logic slot_sla;
   logic slot_state;
   logic slot_write;
-  logic [RAM_LATENCY:0] slot_stage_r;
-  logic slot_state_r;
-  logic slot_half_r;
-  logic [SLOT_DATA_W-1:0] slot_rdata_r;
-  logic slot_stats_r;
 
   // Statistics
   logic stats_init_done;
   logic stats_valid;
   logic stats_slot_done;
   logic [STATS_ENTRY_W-1:0] stats_slot_rdata;
-
-  if (SLOT_DATA_W < STATS_ENTRY_W) begin : g_slot_width_check
-    $error("cq_engine slot data is narrower than a statistics entry");
-  end
 
   cq_pass_ctrl #(
       .VARIANT          (VARIANT),
@@ -377,7 +318,7 @@ module cq_engine
       .i_layout_done     (layout_done),
       .i_place_feed      (place_feed),
       .i_place_records   (place_records),
-      .i_records_complete(written_r == expected),
+      .i_records_complete(written == expected),
       .o_finish          (finish),
       .i_slot_req        (i_slot_req),
       .i_slot_shadow     (i_slot_shadow),
@@ -389,44 +330,43 @@ module cq_engine
   // The PI lane and allocator stall only inside the estimate pass
   assign est_hold = freeze & est_running;
 
-  // Clear every state entry after reset
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sweep_r <= 1'b1;
-      sweep_addr_r <= '0;
-    end else if (sweep_r) begin
-      sweep_addr_r <= sweep_addr_r + 1'b1;
-      if (sweep_addr_r == SWEEP_LAST) begin
-        sweep_r <= 1'b0;
-      end
-    end
-  end
-
-  assign o_init_done = ~sweep_r & stats_init_done;
-
-  // Decode the slot operation
-  assign slot_sla = slot_go & ((i_slot_op == SLOT_SLA_READ) | (i_slot_op == SLOT_SLA_WRITE));
-  assign slot_state = slot_go & ((i_slot_op == SLOT_STATE_READ) | (i_slot_op == SLOT_STATE_WRITE));
-  assign slot_write = (i_slot_op == SLOT_SLA_WRITE) | (i_slot_op == SLOT_STATE_WRITE);
-
-  // Address the SLA table
-  always_comb begin
-    o_sla_rd_en = (est_running & issue) | (slot_sla & ~slot_write);
-    o_sla_rd_bank = active_bank;
-    o_sla_rd_index = EIDX_W'({pie, issue_index});
-    o_sla_wr_en = est_consume & req.commit;
-    o_sla_wr_bank = ~active_bank;
-    o_sla_wr_index = EIDX_W'({pie, est_consume_index});
-    o_sla_wr_data = sla_head;
-    if (slot_sla) begin
-      o_sla_rd_bank = slot_bank;
-      o_sla_rd_index = i_slot_index;
-      o_sla_wr_en = slot_write;
-      o_sla_wr_bank = slot_bank;
-      o_sla_wr_index = i_slot_index;
-      o_sla_wr_data = cq_sla_t'(i_slot_wdata[SLA_W-1:0]);
-    end
-  end
+  // Share the SLA table between the estimate pass and the slot
+  cq_slot_access #(
+      .NUM_PORTS      (NUM_PORTS),
+      .TCONTS_PER_PORT(TCONTS_PER_PORT)
+  ) u_slot_access (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_slot_go          (slot_go),
+      .i_slot_bank        (slot_bank),
+      .i_slot_op          (i_slot_op),
+      .i_slot_index       (i_slot_index),
+      .i_slot_wdata       (i_slot_wdata),
+      .o_slot_state       (slot_state),
+      .o_slot_write       (slot_write),
+      .o_slot_done        (o_slot_done),
+      .o_slot_rdata       (o_slot_rdata),
+      .i_port_in_engine   (pie),
+      .i_active_bank      (active_bank),
+      .i_est_running      (est_running),
+      .i_issue            (issue),
+      .i_issue_index      (issue_index),
+      .i_commit           (req.commit),
+      .i_est_consume      (est_consume),
+      .i_est_consume_index(est_consume_index),
+      .i_sla_head         (sla_head),
+      .o_sla_rd_en        (o_sla_rd_en),
+      .o_sla_rd_bank      (o_sla_rd_bank),
+      .o_sla_rd_index     (o_sla_rd_index),
+      .i_sla_rd_data      (i_sla_rd_data),
+      .o_sla_wr_en        (o_sla_wr_en),
+      .o_sla_wr_bank      (o_sla_wr_bank),
+      .o_sla_wr_index     (o_sla_wr_index),
+      .o_sla_wr_data      (o_sla_wr_data),
+      .i_state_rdata      (state_rdata),
+      .i_stats_done       (stats_slot_done),
+      .i_stats_rdata      (stats_slot_rdata)
+  );
 
   // Address the observation store
   assign o_obs_port = pie;
@@ -440,198 +380,70 @@ module cq_engine
   assign o_dbru_rd_en = est_running & issue;
   assign o_dbru_rd_index = issue_index;
 
-  // Follow pass reads to their data
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_land_r <= '0;
-      state_land_half_r <= '0;
-      sla_land_r <= '0;
-      scratch_land_r <= '0;
-      scratch_land_half_r <= '0;
-      obs_land_r <= '0;
-      report_land_r <= '0;
-    end else begin
-      state_land_r <= {state_land_r[RAM_LATENCY-2:0], issue & ~round_running};
-      state_land_half_r <= {state_land_half_r[RAM_LATENCY-2:0], issue_index[0]};
-      sla_land_r <= {sla_land_r[RAM_LATENCY-2:0], est_running & issue};
-      scratch_land_r <= {scratch_land_r[RAM_LATENCY-2:0], (round_running | place_running) & issue};
-      scratch_land_half_r <= {scratch_land_half_r[RAM_LATENCY-2:0], issue_index[0]};
-      obs_land_r <= {obs_land_r[OBS_LATENCY-2:0], o_obs_rd_en};
-      report_land_r <= {report_land_r[OBS_LATENCY-2:0], o_dbru_rd_en};
-    end
-  end
+  // Hold the T-CONT state and scratch entries
+  cq_state_store #(
+      .NUM_PORTS      (NUM_PORTS),
+      .TCONTS_PER_PORT(TCONTS_PER_PORT)
+  ) u_state_store (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .o_init_done     (state_init_done),
+      .i_port_in_engine(pie),
+      .i_issue         (issue),
+      .i_issue_index   (issue_index),
+      .i_round_running (round_running),
+      .i_place_running (place_running),
+      .i_est_wb        (est_wb),
+      .i_est_wb_index  (est_wb_index),
+      .i_est_state     (est_state),
+      .i_est_scratch   (est_scratch),
+      .i_round_wb      (round_wb),
+      .i_round_wb_index(round_wb_index),
+      .i_round_scratch (round_scratch),
+      .i_place_wb      (place_wb),
+      .i_place_wb_index(place_wb_index),
+      .i_place_state   (place_state),
+      .i_slot_state    (slot_state),
+      .i_slot_write    (slot_write),
+      .i_slot_index    (i_slot_index),
+      .i_slot_wdata    (cq_state_t'(i_slot_wdata[STATE_W-1:0])),
+      .o_state_rdata   (state_rdata),
+      .o_scratch_rdata (scratch_rdata)
+  );
 
-  assign state_landed   = state_rdata[state_land_half_r[RAM_LATENCY-1]];
-  assign scratch_landed = scratch_rdata[scratch_land_half_r[RAM_LATENCY-1]];
-
-  // Select the write-backs of the running pass
-  always_comb begin
-    state_wb = est_wb | place_wb;
-    state_wb_index = est_wb_index;
-    state_wb_data = est_state;
-    if (place_running) begin
-      state_wb_index = place_wb_index;
-      state_wb_data  = place_state;
-    end
-    scratch_wb = est_wb | round_wb;
-    scratch_wb_index = est_wb_index;
-    scratch_wb_data = est_scratch;
-    if (round_running) begin
-      scratch_wb_index = round_wb_index;
-      scratch_wb_data  = round_scratch;
-    end
-  end
-
-  assign issue_state_addr = STATE_ADDR_W'({pie, issue_index[LIDX_W-1:1]});
-
-  // State and scratch RAMs, even and odd halves
-  for (genvar h = 0; h < 2; h++) begin : g_half
-    logic state_read;
-    logic state_write;
-    logic state_slot;
-    logic state_en;
-    logic [STATE_ADDR_W-1:0] state_addr;
-    cq_state_t state_wdata;
-    logic scratch_read;
-    logic scratch_write;
-    logic [SCRATCH_ADDR_W-1:0] scratch_addr;
-
-    assign state_read = issue & ~round_running & (issue_index[0] == 1'(h));
-    assign state_write = state_wb & (state_wb_index[0] == 1'(h));
-    assign state_slot = slot_state & (i_slot_index[0] == 1'(h));
-    assign state_en = sweep_r | state_read | state_write | state_slot;
-
-    always_comb begin
-      if (sweep_r) begin
-        state_addr  = sweep_addr_r;
-        state_wdata = '0;
-      end else if (state_slot) begin
-        state_addr  = STATE_ADDR_W'(i_slot_index >> 1);
-        state_wdata = cq_state_t'(i_slot_wdata[STATE_W-1:0]);
-      end else if (state_write) begin
-        state_addr  = STATE_ADDR_W'({pie, state_wb_index[LIDX_W-1:1]});
-        state_wdata = state_wb_data;
-      end else begin
-        state_addr  = issue_state_addr;
-        state_wdata = state_wb_data;
-      end
-    end
-
-    cq_ram_1rw #(
-        .DEPTH(STATE_DEPTH),
-        .WIDTH(STATE_W)
-    ) u_state (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_en   (state_en),
-        .i_we   (sweep_r | state_write | (state_slot & slot_write)),
-        .i_addr (state_addr),
-        .i_wdata(state_wdata),
-        .o_rdata(state_rdata[h])
-    );
-
-    assign scratch_read = (round_running | place_running) & issue & (issue_index[0] == 1'(h));
-    assign scratch_write = scratch_wb & (scratch_wb_index[0] == 1'(h));
-    assign scratch_addr = scratch_write ? SCRATCH_ADDR_W'(scratch_wb_index >> 1)
-        : SCRATCH_ADDR_W'(issue_index >> 1);
-
-    cq_ram_1rw #(
-        .DEPTH(SCRATCH_DEPTH),
-        .WIDTH(SCRATCH_W)
-    ) u_scratch (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_en   (scratch_read | scratch_write),
-        .i_we   (scratch_write),
-        .i_addr (scratch_addr),
-        .i_wdata(scratch_wb_data),
-        .o_rdata(scratch_rdata[h])
-    );
-
-`ifndef SYNTHESIS
-    // One access per half and cycle
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        {state_read, state_write, state_slot}
-    ));
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(scratch_read && scratch_write));
-`endif
-  end
+  assign o_init_done = state_init_done & stats_init_done;
 
   // Queue landed read data until its stage takes it
-  cq_fifo #(
-      .WIDTH(SLA_W),
-      .DEPTH(EST_FIFO_DEPTH)
-  ) u_sla_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (sla_land_r[RAM_LATENCY-1]),
-      .i_data (i_sla_rd_data),
-      .o_full (sla_full),
-      .i_pop  (est_consume),
-      .o_data (sla_head),
-      .o_empty(sla_empty),
-      .o_count(sla_count)
+  cq_land_queues #(
+      .EST_DEPTH  (EST_FIFO_DEPTH),
+      .PLACE_DEPTH(PLACE_FIFO_DEPTH)
+  ) u_land_queues (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_issue        (issue),
+      .i_issue_half   (issue_index[0]),
+      .i_est_running  (est_running),
+      .i_round_running(round_running),
+      .i_place_running(place_running),
+      .i_obs_rd_en    (o_obs_rd_en),
+      .i_dbru_rd_en   (o_dbru_rd_en),
+      .i_sla_rd_data  (i_sla_rd_data),
+      .i_state_rdata  (state_rdata),
+      .i_scratch_rdata(scratch_rdata),
+      .i_obs_rd_data  (i_obs_rd_data),
+      .i_dbru_rd_data (i_dbru_rd_data),
+      .i_comp_start   (comp_start),
+      .i_opens_cycle  (req.opens_cycle),
+      .i_est_consume  (est_consume),
+      .i_round_consume(round_consume),
+      .i_place_consume(place_consume),
+      .o_sla_head     (sla_head),
+      .o_state_head   (state_head),
+      .o_obs_head     (obs_head),
+      .o_report_head  (report_head),
+      .o_scratch_head (scratch_head)
   );
 
-  cq_fifo #(
-      .WIDTH(STATE_W),
-      .DEPTH(EST_FIFO_DEPTH)
-  ) u_state_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (state_land_r[RAM_LATENCY-1]),
-      .i_data (state_landed),
-      .o_full (state_full),
-      .i_pop  (est_consume | place_consume),
-      .o_data (state_head),
-      .o_empty(state_empty),
-      .o_count(state_count)
-  );
-
-  cq_fifo #(
-      .WIDTH(OBS_ENTRY_W),
-      .DEPTH(EST_FIFO_DEPTH)
-  ) u_obs_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (obs_land_r[OBS_LATENCY-1]),
-      .i_data (i_obs_rd_data),
-      .o_full (obs_full),
-      .i_pop  (est_consume & req.opens_cycle),
-      .o_data (obs_head),
-      .o_empty(obs_empty),
-      .o_count(obs_count)
-  );
-
-  cq_fifo #(
-      .WIDTH(REPORT_W),
-      .DEPTH(EST_FIFO_DEPTH)
-  ) u_report_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (report_land_r[OBS_LATENCY-1]),
-      .i_data (i_dbru_rd_data),
-      .o_full (report_full),
-      .i_pop  (est_consume),
-      .o_data (report_head),
-      .o_empty(report_empty),
-      .o_count(report_count)
-  );
-
-  cq_fifo #(
-      .WIDTH(SCRATCH_W),
-      .DEPTH(PLACE_FIFO_DEPTH)
-  ) u_scratch_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (scratch_land_r[RAM_LATENCY-1]),
-      .i_data (scratch_landed),
-      .o_full (scratch_full),
-      .i_pop  (round_consume | place_consume),
-      .o_data (scratch_head),
-      .o_empty(scratch_empty),
-      .o_count(scratch_count)
-  );
 
   cq_est_pipe #(
       .VARIANT        (VARIANT),
@@ -872,57 +684,27 @@ module cq_engine
   );
 
   // Pass records to the list buffer and count them
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      list_wr_en_r <= 1'b0;
-      written_r <= '0;
-      deferred_r <= '0;
-      capacity_r <= '0;
-    end else begin
-      list_wr_en_r <= packer_rec_valid;
-      if (comp_start) begin
-        written_r <= '0;
-      end else if (list_wr_en_r) begin
-        written_r <= written_r + 1'b1;
-      end
-      if (layout_done) begin
-        deferred_r <= packer_deferred;
-        capacity_r <= capacity_base - FIGURE_W'(packer_gap_total);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    list_wr_slot_r <= packer_rec_slot;
-    list_wr_data_r <= packer_rec;
-  end
-
-  // Return slot read data
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_stage_r <= '0;
-      slot_state_r <= 1'b0;
-      slot_stats_r <= 1'b0;
-      slot_half_r  <= 1'b0;
-    end else begin
-      slot_stage_r <= {slot_stage_r[RAM_LATENCY-1:0], slot_go};
-      if (slot_go) begin
-        slot_state_r <= slot_state;
-        slot_stats_r <= ~slot_sla & ~slot_state;
-        slot_half_r  <= i_slot_index[0];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (slot_stage_r[RAM_LATENCY-1]) begin
-      slot_rdata_r <= slot_state_r ? SLOT_DATA_W'(state_rdata[slot_half_r])
-          : SLOT_DATA_W'(i_sla_rd_data);
-    end
-  end
-
-  assign o_slot_done = slot_stage_r[RAM_LATENCY];
-  assign o_slot_rdata = slot_stats_r ? SLOT_DATA_W'(stats_slot_rdata) : slot_rdata_r;
+  cq_list_stage #(
+      .TOTAL_W (TOTAL_W),
+      .FIGURE_W(FIGURE_W)
+  ) u_list_stage (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_comp_start   (comp_start),
+      .i_rec_valid    (packer_rec_valid),
+      .i_rec_slot     (packer_rec_slot),
+      .i_rec          (packer_rec),
+      .i_layout_done  (layout_done),
+      .i_deferred     (packer_deferred),
+      .i_gap_total    (packer_gap_total),
+      .i_capacity_base(capacity_base),
+      .o_wr_en        (o_list_wr_en),
+      .o_wr_slot      (o_list_wr_slot),
+      .o_wr_data      (o_list_wr_data),
+      .o_count        (written),
+      .o_deferred     (o_list_deferred),
+      .o_capacity     (o_list_capacity)
+  );
 
   // Drive the list and commit outputs
   assign o_copy_done = est_done & req.commit;
@@ -930,39 +712,12 @@ module cq_engine
   assign o_list_port = req.port;
   assign o_list_frame = req.frame;
   assign o_list_start = comp_start;
-  assign o_list_wr_en = list_wr_en_r;
-  assign o_list_wr_slot = list_wr_slot_r;
-  assign o_list_wr_data = list_wr_data_r;
   assign o_list_done = finish;
-  assign o_list_count = written_r;
+  assign o_list_count = written;
   assign o_list_granted = FIGURE_W'(packer_granted);
-  assign o_list_capacity = capacity_r;
-  assign o_list_deferred = deferred_r;
   assign o_list_dropped = est_dropped + place_dropped;
 
 `ifndef SYNTHESIS
-  // Landed data never overflows its queue
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sla_land_r[RAM_LATENCY-1] |-> !sla_full);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_land_r[RAM_LATENCY-1] |-> !state_full);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) obs_land_r[OBS_LATENCY-1] |-> !obs_full);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      scratch_land_r[RAM_LATENCY-1] |-> !scratch_full);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      report_land_r[OBS_LATENCY-1] |-> !report_full);
-
-  // Data waits for its stage, never the other way round
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      est_consume |-> !sla_empty && !state_empty && !report_empty
-      && (!req.opens_cycle || !obs_empty));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_consume |-> !scratch_empty && !state_empty);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) round_consume |-> !scratch_empty);
-
-  // Queues empty between passes
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      comp_start |-> sla_empty && state_empty && obs_empty && scratch_empty && report_empty);
-
   // Reports are read only by the estimate pass, which never reads one half twice in a row
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dbru_rd_en |-> est_running);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -970,12 +725,9 @@ module cq_engine
       o_dbru_rd_index[0]
   ));
 
-  // Statistics take input only in a pass that opens a DBA cycle, and answer with the slot
+  // Statistics take input only in a pass that opens a DBA cycle
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stats_valid |-> est_running && req.opens_cycle);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stats_slot_done |-> o_slot_done);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_slot_done && slot_stats_r |-> stats_slot_done);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_list_done |-> o_list_opens == req.opens_cycle);
 
@@ -986,7 +738,7 @@ module cq_engine
       slot_go && (est_running || place_running) |-> freeze);
 
   // Slot access only after the sweep
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !slot_go && !issue);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !state_init_done |-> !slot_go && !issue);
 
   // One accumulate source at a time
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(est_take && round_acc));
@@ -994,7 +746,7 @@ module cq_engine
 
   // Placed records counted at the end
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      finish |-> (written_r == expected) && (written_r <= packer_records_used));
+      finish |-> (written == expected) && (written <= packer_records_used));
 
   // A deferred burst places nothing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

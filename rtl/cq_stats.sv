@@ -37,7 +37,6 @@ module cq_stats
 
   localparam int HALF_DEPTH = PPE * TCONTS_PER_PORT / 2;
   localparam int HALF_ADDR_W = $clog2(HALF_DEPTH);
-  localparam logic [HALF_ADDR_W-1:0] SWEEP_LAST = HALF_ADDR_W'(HALF_DEPTH - 1);
   localparam int LANDING_DEPTH = 2;
   localparam int LANE_PAD_W = STATS_LANE_W - STATS_W;
 
@@ -55,8 +54,8 @@ module cq_stats
   } item_t;
 
   // Init sweep
-  logic sweep_r;
-  logic [HALF_ADDR_W-1:0] sweep_addr_r;
+  logic sweep;
+  logic [HALF_ADDR_W-1:0] sweep_addr;
 
   // Pipeline
   logic issue;
@@ -106,19 +105,16 @@ module cq_stats
   logic [PORT_FIGURE_W-1:0] sum_idle_r;
 
   // Clear every entry after reset
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sweep_r <= 1'b1;
-      sweep_addr_r <= '0;
-    end else if (sweep_r) begin
-      sweep_addr_r <= sweep_addr_r + 1'b1;
-      if (sweep_addr_r == SWEEP_LAST) begin
-        sweep_r <= 1'b0;
-      end
-    end
-  end
+  cq_init_sweep #(
+      .DEPTH(HALF_DEPTH)
+  ) u_sweep (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_busy (sweep),
+      .o_addr (sweep_addr)
+  );
 
-  assign o_init_done = ~sweep_r;
+  assign o_init_done = ~sweep;
 
   // Take one T-CONT per unstalled cycle
   assign advance = ~i_stall;
@@ -232,12 +228,12 @@ module cq_stats
     assign pipe_write = write_go & (write_index_r[0] == 1'(h));
     assign slot_write = slot_clear & slot_take_hit & (i_slot_index[0] == 1'(h));
     assign slot_access = ((slot_read | slot_take) & (i_slot_index[0] == 1'(h))) | slot_write;
-    assign en = sweep_r | pipe_read | pipe_write | slot_access;
-    assign we = sweep_r | pipe_write | slot_write;
+    assign en = sweep | pipe_read | pipe_write | slot_access;
+    assign we = sweep | pipe_write | slot_write;
 
     always_comb begin
-      if (sweep_r) begin
-        addr  = sweep_addr_r;
+      if (sweep) begin
+        addr  = sweep_addr;
         wdata = '0;
       end else if (slot_access) begin
         addr  = HALF_ADDR_W'(i_slot_index >> 1);
@@ -327,7 +323,7 @@ module cq_stats
 
 `ifndef SYNTHESIS
   // Nothing before the sweep ends
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !i_valid && !i_slot_go);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep |-> !i_valid && !i_slot_go);
 
   // A slot comes while the pass is stalled or has nothing in flight
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_stats |-> !issue && !write_go);
