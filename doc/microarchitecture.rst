@@ -108,9 +108,9 @@ clock cycle.
 
 Every unit that owns RAM runs its own init sweep after reset and raises
 ``o_init_done`` at its end. ``cq_state_store``, ``cq_stats`` and
-``cq_dbru_intake`` count their sweep with ``cq_init_sweep``. The top level ANDs them into ``init_done``, which
-goes to ``cq_regs``, ``cq_frame_seq``, ``cq_burst_acct`` and
-``cq_dbru_intake``.
+``cq_dbru_intake`` count their sweep with ``cq_init_sweep``. The top level
+ANDs them into ``init_done``, which goes to ``cq_regs``, ``cq_frame_seq``,
+``cq_burst_acct`` and ``cq_dbru_intake``.
 
 Register file
 -------------
@@ -534,10 +534,10 @@ four units that carry its data. ``cq_state_store`` owns the T-CONT state RAM
 ``cq_land_queues`` follows every pass read to its data and queues it.
 ``cq_slot_access`` shares the SLA table between the estimate pass and the
 software slot and returns slot read data. ``cq_list_stage`` registers the
-packer's records on their way to the list buffer and counts them. ``cq_pass_ctrl`` keeps the per-port bank
-selects, the guaranteed, non-assured and best-effort start pointers and the
-ONU start pointers. ``cq_est_pipe`` holds ``cq_pi_lane``, ``cq_dbru_demand``
-and ``cq_guar_alloc``.
+packer's records on their way to the list buffer and counts them.
+``cq_pass_ctrl`` keeps the per-port bank selects, the guaranteed, non-assured
+and best-effort start pointers and the ONU start pointers. ``cq_est_pipe``
+holds ``cq_pi_lane``, ``cq_dbru_demand`` and ``cq_guar_alloc``.
 
 Each pass issues one T-CONT per clock cycle and writes back the T-CONT issued
 an odd, fixed number of clock cycles earlier, so the read and the write fall
@@ -796,16 +796,15 @@ before ``EST_WRITE_STAGE`` (21), so the pass control's slot hold already keeps
 slots off every entry in flight in ``cq_stats``. A slot freezes the pass, so
 ``est_hold`` stalls ``cq_stats`` in the slot's clock cycle, and outside the
 estimate pass its pipeline is empty. ``cq_slot_access`` keeps its own slot
-done timing and, for a statistics operation, returns ``o_slot_rdata`` of ``cq_stats``
-zero-extended in place of its SLA or state data, so the slot bus must be at
-least ``STATS_ENTRY_W`` (192) bits wide (checked at elaboration). The
-engine outputs ``o_list_opens``, ``o_list_used`` and ``o_list_idle`` are
+done timing and, for a statistics operation, returns ``o_slot_rdata`` of
+``cq_stats`` zero-extended in place of its SLA or state data, so the slot bus
+must be at least ``STATS_ENTRY_W`` (192) bits wide (checked at elaboration).
+The engine outputs ``o_list_opens``, ``o_list_used`` and ``o_list_idle`` are
 ``o_sum_opens_cycle``, ``o_sum_used`` and ``o_sum_idle``, valid with
-``o_list_done``. The top level
-registers them with the other list figures and passes them to ``cq_regs``
-(``i_list_opens``, ``i_list_used``, ``i_list_idle``), which keeps the sums of
-a computation that opened a DBA cycle as the port's ``USED_UNITS`` and
-``IDLE_UNITS``.
+``o_list_done``. The top level registers them with the other list figures and
+passes them to ``cq_regs`` (``i_list_opens``, ``i_list_used``,
+``i_list_idle``), which keeps the sums of a computation that opened a DBA
+cycle as the port's ``USED_UNITS`` and ``IDLE_UNITS``.
 
 List buffer
 -----------
