@@ -14,10 +14,13 @@ between units; the behaviour seen outside is in the interface specification.
      - Job
    * - ``cq_regs``
      - 1
-     - registers, counters, interrupts, table access engine
+     - global registers, address decode, read mux, interrupts, table access engine
    * - ``cq_axil_slave``
      - 1 (in ``cq_regs``)
      - AXI4-Lite channel handshakes, address capture, responses
+   * - ``cq_port_regs``
+     - per port (in ``cq_regs``)
+     - per-port parameters, counters, quiet window status
    * - ``cq_sla_ctrl``
      - 1
      - shadow sums, commit check, commit window
@@ -173,6 +176,60 @@ engine's done. ``i_list_dropped`` (32 bits) adds to ``GUARANTEE_DROPS`` and
 raises ``IRQ.GUARANTEE_DROP`` when it is above 0. A write to
 ``LATENCY_MAX`` clears it in the next clock cycle, and a latency that arrives
 in the clock cycle of the write is kept.
+
+Each port's parameter, counter and utilization registers are held in its own
+``cq_port_regs``. ``cq_regs`` decodes the address, hands the port its write
+strobes, and selects the read word from the three views the port returns. The
+word offsets of the three blocks are named in ``cq_pkg``.
+
+.. list-table:: Ports of ``cq_port_regs``
+   :header-rows: 1
+
+   * - Signal
+     - Dir (port)
+     - Meaning
+   * - ``i_write_param``, ``i_write_counter``
+     - in
+     - pulse, a mapped write to this port's parameter or counter block
+   * - ``i_write_word``
+     - in
+     - word offset in the block, ``REG_OFFSET_W`` (4) bits
+   * - ``i_write_mask``, ``i_write_bits``
+     - in
+     - byte-strobe mask and the masked write data, 32 bits each
+   * - ``i_events``, ``i_replaced``
+     - in
+     - the port's event pulses (``cq_port_events_t``) and replaced request
+   * - ``i_latency_valid``, ``i_latency``
+     - in
+     - a latency of 32 bits for ``LATENCY_LAST`` and ``LATENCY_MAX``
+   * - ``i_frame_number``, ``i_assured_scale``
+     - in
+     - live values read through ``FRAME_NUMBER`` and ``ASSURED_SCALE``
+   * - ``i_quiet_applied``, ``i_quiet_late``
+     - in
+     - pulse, the sequencer applied the armed window or found it late
+   * - ``i_deferred_hit``, ``i_deferred_count``
+     - in
+     - registered deferred count of the port's engine, and that it is this port's
+   * - ``i_list_hit``
+     - in
+     - registered list done of the port's engine, and that it is this port's
+   * - ``i_list_granted``, ``i_list_capacity``, ``i_list_dropped``
+     - in
+     - registered list figures of the port's engine, 32 bits each
+   * - ``i_list_opens``, ``i_list_used``, ``i_list_idle``
+     - in
+     - the list opened a DBA cycle, and its used and idle words
+   * - ``o_port_cfg``, ``o_guar_cap``, ``o_quiet``
+     - out
+     - the port's parameters, as ``cq_regs`` drives them out
+   * - ``o_param_view``, ``o_counter_view``
+     - out
+     - ``REG_BLOCK_WORDS`` (16) read words of each block, zero where unmapped
+   * - ``o_util_view``
+     - out
+     - ``UTIL_WORDS`` (2) read words of the utilization block
 
 The table access engine runs one command at a time and answers busy while
 ``init_done`` is low. It reaches the other units through these ports.

@@ -7,6 +7,7 @@ rtl/cq_div_serial.sv
 rtl/cq_alloc_hash.sv
 rtl/cq_table_engine.sv
 rtl/cq_axil_slave.sv
+rtl/cq_port_regs.sv
 rtl/cq_regs.sv
 rtl/cq_sla_ctrl.sv
 rtl/cq_sla_table.sv

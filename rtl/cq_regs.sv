@@ -106,9 +106,7 @@ ONUS_PER_PORT
 );
 
   localparam int PPE = NUM_PORTS / 2;
-  localparam int FRAME = frame_units(VARIANT);
   localparam int IRQ_W = 7;
-  localparam int WORDS_PER_BLOCK = 16;
   localparam int DATA_WORDS = TABLE_DATA_W / 32;
 
   // Global register words, address bits 7:2
@@ -131,33 +129,8 @@ ONUS_PER_PORT
   localparam logic [5:0] WORD_TBL_DATA4 = 6'd20;
   localparam logic [5:0] WORD_TBL_DATA7 = 6'd23;
 
-  // Per-port parameter words
-  localparam logic [3:0] PARAM_PORT_CTRL = 4'd0;
-  localparam logic [3:0] PARAM_SETPOINTS = 4'd1;
-  localparam logic [3:0] PARAM_GAINS = 4'd2;
-  localparam logic [3:0] PARAM_POLL = 4'd3;
-  localparam logic [3:0] PARAM_GAPS01 = 4'd4;
-  localparam logic [3:0] PARAM_GAPS23 = 4'd5;
-  localparam logic [3:0] PARAM_GUARANTEE = 4'd6;
-  localparam logic [3:0] PARAM_QUIET_FRAME = 4'd7;
-  localparam logic [3:0] PARAM_QUIET_WINDOW = 4'd8;
-  localparam logic [3:0] PARAM_QUIET_STATUS = 4'd9;
-
-  // Per-port counter words
-  localparam logic [3:0] COUNTER_LATENCY_MAX = 4'd9;
-  localparam logic [3:0] COUNTER_GUARANTEE_DROPS = 4'd14;
-
-  // Per-port utilization words
-  localparam logic [3:0] UTIL_USED_UNITS = 4'd0;
-  localparam logic [3:0] UTIL_IDLE_UNITS = 4'd1;
-  localparam int UTIL_WORDS = 2;
-
   // Reset values
   localparam logic [31:0] ID_VALUE = 32'h4351_0001;
-  localparam logic [31:0] SETPOINTS_RESET = 32'h1000_0080;
-  localparam logic [31:0] GAINS_RESET = 32'h0400_0400;
-  localparam logic [27:0] POLL_RESET = 28'h408_0000;
-  localparam logic [25:0] GUARANTEE_RESET = {10'd32, UNIT_W'(FRAME)};
 
   typedef struct packed {
     logic              mapped;
@@ -283,43 +256,9 @@ ONUS_PER_PORT
   logic [1:0][PORT_FIGURE_W-1:0] list_idle_r;
   logic [1:0] drop_any;
 
-  // Per-port parameters
-  logic [NUM_PORTS-1:0] enable_r;
-  logic [NUM_PORTS-1:0][1:0] cycle_log2_r;
-  logic [NUM_PORTS-1:0][31:0] setpoints_r;
-  logic [NUM_PORTS-1:0][31:0] gains_r;
-  logic [NUM_PORTS-1:0][27:0] poll_r;
-  logic [NUM_PORTS-1:0][31:0] gaps01_r;
-  logic [NUM_PORTS-1:0][31:0] gaps23_r;
-  logic [NUM_PORTS-1:0][25:0] guarantee_r;
-  logic [NUM_PORTS-1:0][15:0] quiet_frame_r;
-  logic [NUM_PORTS-1:0][31:0] quiet_window_r;
-  logic [NUM_PORTS-1:0] quiet_armed_r;
-  logic [NUM_PORTS-1:0] quiet_applied_r;
-  logic [NUM_PORTS-1:0] quiet_late_r;
-
-  // Per-port counters
-  logic [NUM_PORTS-1:0][31:0] misses_r;
-  logic [NUM_PORTS-1:0][31:0] overruns_r;
-  logic [NUM_PORTS-1:0][31:0] fifo_overflows_r;
-  logic [NUM_PORTS-1:0][31:0] unmapped_r;
-  logic [NUM_PORTS-1:0][31:0] header_errors_r;
-  logic [NUM_PORTS-1:0][31:0] lost_bursts_r;
-  logic [NUM_PORTS-1:0][31:0] crc_errors_r;
-  logic [NUM_PORTS-1:0][31:0] deferred_bursts_r;
-  logic [NUM_PORTS-1:0][31:0] latency_last_r;
-  logic [NUM_PORTS-1:0][31:0] latency_max_r;
-  logic [NUM_PORTS-1:0][31:0] granted_units_r;
-  logic [NUM_PORTS-1:0][31:0] capacity_units_r;
-  logic [NUM_PORTS-1:0][31:0] guarantee_drops_r;
-  logic [NUM_PORTS-1:0] latency_clear_r;
-  logic [NUM_PORTS-1:0] latency_kept_r;
-  logic [NUM_PORTS-1:0][PORT_FIGURE_W-1:0] used_units_r;
-  logic [NUM_PORTS-1:0][PORT_FIGURE_W-1:0] idle_units_r;
-
   // Read views, padded to the full port count and block size
-  logic [MAX_PORTS-1:0][WORDS_PER_BLOCK-1:0][31:0] param_view;
-  logic [MAX_PORTS-1:0][WORDS_PER_BLOCK-1:0][31:0] counter_view;
+  logic [MAX_PORTS-1:0][REG_BLOCK_WORDS-1:0][31:0] param_view;
+  logic [MAX_PORTS-1:0][REG_BLOCK_WORDS-1:0][31:0] counter_view;
   logic [MAX_PORTS-1:0][UTIL_WORDS-1:0][31:0] util_view;
 
   if (NUM_PORTS < 2 || NUM_PORTS > MAX_PORTS || NUM_PORTS % 2 != 0) begin : g_ports_check
@@ -591,207 +530,40 @@ ONUS_PER_PORT
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     localparam int ENGINE = p / PPE;
 
-    logic [31:0] param_merged;
-    logic arm;
-    logic [1:0] miss_count;
-    logic [31:0] latency_max_base;
-    logic latency_clear;
-
-    assign param_merged = (param_view[p][write_decode.word[3:0]] & ~write_mask) | write_bits;
-    assign arm = write_param[p] && (write_decode.word[3:0] == PARAM_QUIET_WINDOW);
-
-    // Write the parameters
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        enable_r[p] <= 1'b0;
-        cycle_log2_r[p] <= '0;
-        setpoints_r[p] <= SETPOINTS_RESET;
-        gains_r[p] <= GAINS_RESET;
-        poll_r[p] <= POLL_RESET;
-        gaps01_r[p] <= '0;
-        gaps23_r[p] <= '0;
-        guarantee_r[p] <= GUARANTEE_RESET;
-        quiet_frame_r[p] <= '0;
-        quiet_window_r[p] <= '0;
-      end else if (write_param[p]) begin
-        case (write_decode.word[3:0])
-          PARAM_PORT_CTRL: begin
-            enable_r[p] <= param_merged[0];
-            cycle_log2_r[p] <= param_merged[5:4];
-          end
-          PARAM_SETPOINTS: setpoints_r[p] <= param_merged;
-          PARAM_GAINS: gains_r[p] <= param_merged;
-          PARAM_POLL: poll_r[p] <= param_merged[27:0];
-          PARAM_GAPS01: gaps01_r[p] <= param_merged;
-          PARAM_GAPS23: gaps23_r[p] <= param_merged;
-          PARAM_GUARANTEE: guarantee_r[p] <= param_merged[25:0];
-          PARAM_QUIET_FRAME: quiet_frame_r[p] <= param_merged[15:0];
-          PARAM_QUIET_WINDOW: quiet_window_r[p] <= param_merged;
-          default: ;
-        endcase
-      end
-    end
-
-    // Arm the quiet window, an arming write wins over the sequencer
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        quiet_armed_r[p] <= 1'b0;
-        quiet_applied_r[p] <= 1'b0;
-        quiet_late_r[p] <= 1'b0;
-      end else if (arm) begin
-        quiet_armed_r[p] <= 1'b1;
-        quiet_applied_r[p] <= 1'b0;
-        quiet_late_r[p] <= 1'b0;
-      end else if (i_quiet_applied[p]) begin
-        quiet_armed_r[p]   <= 1'b0;
-        quiet_applied_r[p] <= 1'b1;
-      end else if (i_quiet_late[p]) begin
-        quiet_armed_r[p] <= 1'b0;
-        quiet_late_r[p]  <= 1'b1;
-      end
-    end
-
-    // Count events
-    assign miss_count = {1'b0, i_events[p].miss} + {1'b0, i_replaced[p]};
-
-    // Clear LATENCY_MAX one clock cycle after the write, keeping a latency that came with it
-    assign latency_clear = write_counter[p] && (write_decode.word[3:0] == COUNTER_LATENCY_MAX);
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        latency_clear_r[p] <= 1'b0;
-        latency_kept_r[p]  <= 1'b0;
-      end else begin
-        latency_clear_r[p] <= latency_clear;
-        latency_kept_r[p]  <= i_latency_valid[p];
-      end
-    end
-
-    always_comb begin
-      latency_max_base = latency_max_r[p];
-      if (latency_clear_r[p]) begin
-        latency_max_base = latency_kept_r[p] ? latency_last_r[p] : '0;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        misses_r[p] <= '0;
-        overruns_r[p] <= '0;
-        fifo_overflows_r[p] <= '0;
-        unmapped_r[p] <= '0;
-        header_errors_r[p] <= '0;
-        lost_bursts_r[p] <= '0;
-        crc_errors_r[p] <= '0;
-        deferred_bursts_r[p] <= '0;
-        latency_last_r[p] <= '0;
-        latency_max_r[p] <= '0;
-        granted_units_r[p] <= '0;
-        capacity_units_r[p] <= '0;
-        guarantee_drops_r[p] <= '0;
-      end else begin
-        misses_r[p] <= misses_r[p] + 32'(miss_count);
-        overruns_r[p] <= overruns_r[p] + 32'(i_events[p].overrun);
-        fifo_overflows_r[p] <= fifo_overflows_r[p] + 32'(i_events[p].fifo_overflow);
-        unmapped_r[p] <= unmapped_r[p] + 32'(i_events[p].unmapped) +
-            32'(i_events[p].report_unmapped);
-        header_errors_r[p] <= header_errors_r[p] + 32'(i_events[p].header_error);
-        lost_bursts_r[p] <= lost_bursts_r[p] + 32'(i_events[p].lost_burst);
-        crc_errors_r[p] <= crc_errors_r[p] + 32'(i_events[p].crc_error);
-        if (deferred_hit_r[p]) begin
-          deferred_bursts_r[p] <= deferred_bursts_r[p] + 32'(deferred_count_r[ENGINE]);
-        end
-        latency_max_r[p] <= latency_max_base;
-        if (i_latency_valid[p]) begin
-          latency_last_r[p] <= i_latency[p];
-          if (i_latency[p] > latency_max_base) begin
-            latency_max_r[p] <= i_latency[p];
-          end
-        end
-        if (list_hit_r[p]) begin
-          granted_units_r[p]   <= list_granted_r[ENGINE];
-          capacity_units_r[p]  <= list_capacity_r[ENGINE];
-          guarantee_drops_r[p] <= guarantee_drops_r[p] + list_dropped_r[ENGINE];
-        end
-      end
-    end
-
-    // Keep the sums of the last computation that opened a DBA cycle
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        used_units_r[p] <= '0;
-        idle_units_r[p] <= '0;
-      end else if (list_hit_r[p] && list_opens_r[ENGINE]) begin
-        used_units_r[p] <= list_used_r[ENGINE];
-        idle_units_r[p] <= list_idle_r[ENGINE];
-      end
-    end
-
-    // Build the read views
-    always_comb begin
-      param_view[p] = '0;
-      param_view[p][PARAM_PORT_CTRL] = {26'd0, cycle_log2_r[p], 3'd0, enable_r[p]};
-      param_view[p][PARAM_SETPOINTS] = setpoints_r[p];
-      param_view[p][PARAM_GAINS] = gains_r[p];
-      param_view[p][PARAM_POLL] = {4'd0, poll_r[p]};
-      param_view[p][PARAM_GAPS01] = gaps01_r[p];
-      param_view[p][PARAM_GAPS23] = gaps23_r[p];
-      param_view[p][PARAM_GUARANTEE] = {6'd0, guarantee_r[p]};
-      param_view[p][PARAM_QUIET_FRAME] = {16'd0, quiet_frame_r[p]};
-      param_view[p][PARAM_QUIET_WINDOW] = quiet_window_r[p];
-      param_view[p][PARAM_QUIET_STATUS] = {
-        29'd0, quiet_late_r[p], quiet_applied_r[p], quiet_armed_r[p]
-      };
-    end
-
-    always_comb begin
-      counter_view[p] = '0;
-      counter_view[p][0] = misses_r[p];
-      counter_view[p][1] = overruns_r[p];
-      counter_view[p][2] = fifo_overflows_r[p];
-      counter_view[p][3] = unmapped_r[p];
-      counter_view[p][4] = header_errors_r[p];
-      counter_view[p][5] = lost_bursts_r[p];
-      counter_view[p][6] = crc_errors_r[p];
-      counter_view[p][7] = deferred_bursts_r[p];
-      counter_view[p][8] = latency_last_r[p];
-      counter_view[p][9] = latency_max_r[p];
-      counter_view[p][10] = granted_units_r[p];
-      counter_view[p][11] = capacity_units_r[p];
-      counter_view[p][12] = 32'(i_assured_scale[p]);
-      counter_view[p][13] = 32'(i_frame_number[p]);
-      counter_view[p][14] = guarantee_drops_r[p];
-    end
-
-    always_comb begin
-      util_view[p] = '0;
-      util_view[p][UTIL_USED_UNITS[0]] = 32'(used_units_r[p]);
-      util_view[p][UTIL_IDLE_UNITS[0]] = 32'(idle_units_r[p]);
-    end
-
-    // Drive the parameters
-    always_comb begin
-      o_port_cfg[p] = '0;
-      o_port_cfg[p].enable = enable_r[p];
-      o_port_cfg[p].cycle_log2 = cycle_log2_r[p];
-      o_port_cfg[p].idle_setpoint = setpoints_r[p][15:0];
-      o_port_cfg[p].saturation_setpoint = setpoints_r[p][31:16];
-      o_port_cfg[p].kp = gains_r[p][15:0];
-      o_port_cfg[p].ki = gains_r[p][31:16];
-      o_port_cfg[p].poll_size = poll_r[p][15:0];
-      o_port_cfg[p].poll_interval = poll_r[p][23:16];
-      o_port_cfg[p].stale_limit = poll_r[p][27:24];
-      o_port_cfg[p].gap = {gaps23_r[p], gaps01_r[p]};
-      o_port_cfg[p].surplus_reserve = guarantee_r[p][25:16];
-    end
-
-    assign o_guar_cap[p] = guarantee_r[p][15:0];
-    assign o_quiet[p] = '{
-            armed: quiet_armed_r[p],
-            frame: quiet_frame_r[p],
-            start: quiet_window_r[p][15:0],
-            length: quiet_window_r[p][31:16]
-        };
+    cq_port_regs #(
+        .VARIANT(VARIANT)
+    ) u_port_regs (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_write_param   (write_param[p]),
+        .i_write_counter (write_counter[p]),
+        .i_write_word    (write_decode.word[REG_OFFSET_W-1:0]),
+        .i_write_mask    (write_mask),
+        .i_write_bits    (write_bits),
+        .i_events        (i_events[p]),
+        .i_replaced      (i_replaced[p]),
+        .i_latency_valid (i_latency_valid[p]),
+        .i_latency       (i_latency[p]),
+        .i_frame_number  (i_frame_number[p]),
+        .i_assured_scale (i_assured_scale[p]),
+        .i_quiet_applied (i_quiet_applied[p]),
+        .i_quiet_late    (i_quiet_late[p]),
+        .i_deferred_hit  (deferred_hit_r[p]),
+        .i_deferred_count(deferred_count_r[ENGINE]),
+        .i_list_hit      (list_hit_r[p]),
+        .i_list_granted  (list_granted_r[ENGINE]),
+        .i_list_capacity (list_capacity_r[ENGINE]),
+        .i_list_dropped  (list_dropped_r[ENGINE]),
+        .i_list_opens    (list_opens_r[ENGINE]),
+        .i_list_used     (list_used_r[ENGINE]),
+        .i_list_idle     (list_idle_r[ENGINE]),
+        .o_port_cfg      (o_port_cfg[p]),
+        .o_guar_cap      (o_guar_cap[p]),
+        .o_quiet         (o_quiet[p]),
+        .o_param_view    (param_view[p]),
+        .o_counter_view  (counter_view[p]),
+        .o_util_view     (util_view[p])
+    );
   end
 
   for (genvar p = NUM_PORTS; p < MAX_PORTS; p++) begin : g_pad

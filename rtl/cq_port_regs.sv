@@ -1,0 +1,304 @@
+// Per-port registers and counters
+
+module cq_port_regs
+  import cq_pkg::*;
+#(
+    parameter int VARIANT = VARIANT_XGS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                    i_write_param,
+    input logic                    i_write_counter,
+    input logic [REG_OFFSET_W-1:0] i_write_word,
+    input logic [            31:0] i_write_mask,
+    input logic [            31:0] i_write_bits,
+
+    // A late quiet window only raises the interrupt, so it has no counter
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cq_port_events_t i_events,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_replaced,
+    input logic i_latency_valid,
+    input logic [31:0] i_latency,
+    input logic [FRAME_NUM_W-1:0] i_frame_number,
+    input logic [SCALE_W-1:0] i_assured_scale,
+    input logic i_quiet_applied,
+    input logic i_quiet_late,
+
+    input logic i_deferred_hit,
+    input logic [COUNT_W-1:0] i_deferred_count,
+    input logic i_list_hit,
+    input logic [31:0] i_list_granted,
+    input logic [31:0] i_list_capacity,
+    input logic [31:0] i_list_dropped,
+    input logic i_list_opens,
+    input logic [PORT_FIGURE_W-1:0] i_list_used,
+    input logic [PORT_FIGURE_W-1:0] i_list_idle,
+
+    output cq_port_cfg_t o_port_cfg,
+    output logic [UNIT_W-1:0] o_guar_cap,
+    output cq_quiet_t o_quiet,
+
+    output logic [REG_BLOCK_WORDS-1:0][31:0] o_param_view,
+    output logic [REG_BLOCK_WORDS-1:0][31:0] o_counter_view,
+    output logic [     UTIL_WORDS-1:0][31:0] o_util_view
+);
+
+  localparam int FRAME = frame_units(VARIANT);
+
+  // Reset values
+  localparam logic [31:0] SETPOINTS_RESET = 32'h1000_0080;
+  localparam logic [31:0] GAINS_RESET = 32'h0400_0400;
+  localparam logic [27:0] POLL_RESET = 28'h408_0000;
+  localparam logic [25:0] GUARANTEE_RESET = {10'd32, UNIT_W'(FRAME)};
+
+  // Parameters
+  logic enable_r;
+  logic [1:0] cycle_log2_r;
+  logic [31:0] setpoints_r;
+  logic [31:0] gains_r;
+  logic [27:0] poll_r;
+  logic [31:0] gaps01_r;
+  logic [31:0] gaps23_r;
+  logic [25:0] guarantee_r;
+  logic [15:0] quiet_frame_r;
+  logic [31:0] quiet_window_r;
+  logic quiet_armed_r;
+  logic quiet_applied_r;
+  logic quiet_late_r;
+
+  // Counters
+  logic [31:0] misses_r;
+  logic [31:0] overruns_r;
+  logic [31:0] fifo_overflows_r;
+  logic [31:0] unmapped_r;
+  logic [31:0] header_errors_r;
+  logic [31:0] lost_bursts_r;
+  logic [31:0] crc_errors_r;
+  logic [31:0] deferred_bursts_r;
+  logic [31:0] latency_last_r;
+  logic [31:0] latency_max_r;
+  logic [31:0] granted_units_r;
+  logic [31:0] capacity_units_r;
+  logic [31:0] guarantee_drops_r;
+  logic latency_clear_r;
+  logic latency_kept_r;
+  logic [PORT_FIGURE_W-1:0] used_units_r;
+  logic [PORT_FIGURE_W-1:0] idle_units_r;
+
+  logic [31:0] param_merged;
+  logic arm;
+  logic [1:0] miss_count;
+  logic [31:0] latency_max_base;
+  logic latency_clear;
+
+  assign param_merged = (o_param_view[i_write_word] & ~i_write_mask) | i_write_bits;
+  assign arm = i_write_param && (i_write_word == PARAM_QUIET_WINDOW);
+
+  // Write the parameters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r <= 1'b0;
+      cycle_log2_r <= '0;
+      setpoints_r <= SETPOINTS_RESET;
+      gains_r <= GAINS_RESET;
+      poll_r <= POLL_RESET;
+      gaps01_r <= '0;
+      gaps23_r <= '0;
+      guarantee_r <= GUARANTEE_RESET;
+      quiet_frame_r <= '0;
+      quiet_window_r <= '0;
+    end else if (i_write_param) begin
+      case (i_write_word)
+        PARAM_PORT_CTRL: begin
+          enable_r <= param_merged[0];
+          cycle_log2_r <= param_merged[5:4];
+        end
+        PARAM_SETPOINTS: setpoints_r <= param_merged;
+        PARAM_GAINS: gains_r <= param_merged;
+        PARAM_POLL: poll_r <= param_merged[27:0];
+        PARAM_GAPS01: gaps01_r <= param_merged;
+        PARAM_GAPS23: gaps23_r <= param_merged;
+        PARAM_GUARANTEE: guarantee_r <= param_merged[25:0];
+        PARAM_QUIET_FRAME: quiet_frame_r <= param_merged[15:0];
+        PARAM_QUIET_WINDOW: quiet_window_r <= param_merged;
+        default: ;
+      endcase
+    end
+  end
+
+  // Arm the quiet window, an arming write wins over the sequencer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quiet_armed_r <= 1'b0;
+      quiet_applied_r <= 1'b0;
+      quiet_late_r <= 1'b0;
+    end else if (arm) begin
+      quiet_armed_r <= 1'b1;
+      quiet_applied_r <= 1'b0;
+      quiet_late_r <= 1'b0;
+    end else if (i_quiet_applied) begin
+      quiet_armed_r   <= 1'b0;
+      quiet_applied_r <= 1'b1;
+    end else if (i_quiet_late) begin
+      quiet_armed_r <= 1'b0;
+      quiet_late_r  <= 1'b1;
+    end
+  end
+
+  // Count events
+  assign miss_count = {1'b0, i_events.miss} + {1'b0, i_replaced};
+
+  // Clear LATENCY_MAX one clock cycle after the write, keeping a latency that came with it
+  assign latency_clear = i_write_counter && (i_write_word == COUNTER_LATENCY_MAX);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      latency_clear_r <= 1'b0;
+      latency_kept_r  <= 1'b0;
+    end else begin
+      latency_clear_r <= latency_clear;
+      latency_kept_r  <= i_latency_valid;
+    end
+  end
+
+  always_comb begin
+    latency_max_base = latency_max_r;
+    if (latency_clear_r) begin
+      latency_max_base = latency_kept_r ? latency_last_r : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      misses_r <= '0;
+      overruns_r <= '0;
+      fifo_overflows_r <= '0;
+      unmapped_r <= '0;
+      header_errors_r <= '0;
+      lost_bursts_r <= '0;
+      crc_errors_r <= '0;
+      deferred_bursts_r <= '0;
+      latency_last_r <= '0;
+      latency_max_r <= '0;
+      granted_units_r <= '0;
+      capacity_units_r <= '0;
+      guarantee_drops_r <= '0;
+    end else begin
+      misses_r <= misses_r + 32'(miss_count);
+      overruns_r <= overruns_r + 32'(i_events.overrun);
+      fifo_overflows_r <= fifo_overflows_r + 32'(i_events.fifo_overflow);
+      unmapped_r <= unmapped_r + 32'(i_events.unmapped) + 32'(i_events.report_unmapped);
+      header_errors_r <= header_errors_r + 32'(i_events.header_error);
+      lost_bursts_r <= lost_bursts_r + 32'(i_events.lost_burst);
+      crc_errors_r <= crc_errors_r + 32'(i_events.crc_error);
+      if (i_deferred_hit) begin
+        deferred_bursts_r <= deferred_bursts_r + 32'(i_deferred_count);
+      end
+      latency_max_r <= latency_max_base;
+      if (i_latency_valid) begin
+        latency_last_r <= i_latency;
+        if (i_latency > latency_max_base) begin
+          latency_max_r <= i_latency;
+        end
+      end
+      if (i_list_hit) begin
+        granted_units_r   <= i_list_granted;
+        capacity_units_r  <= i_list_capacity;
+        guarantee_drops_r <= guarantee_drops_r + i_list_dropped;
+      end
+    end
+  end
+
+  // Keep the sums of the last computation that opened a DBA cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_units_r <= '0;
+      idle_units_r <= '0;
+    end else if (i_list_hit && i_list_opens) begin
+      used_units_r <= i_list_used;
+      idle_units_r <= i_list_idle;
+    end
+  end
+
+  // Build the read views
+  always_comb begin
+    o_param_view = '0;
+    o_param_view[PARAM_PORT_CTRL] = {26'd0, cycle_log2_r, 3'd0, enable_r};
+    o_param_view[PARAM_SETPOINTS] = setpoints_r;
+    o_param_view[PARAM_GAINS] = gains_r;
+    o_param_view[PARAM_POLL] = {4'd0, poll_r};
+    o_param_view[PARAM_GAPS01] = gaps01_r;
+    o_param_view[PARAM_GAPS23] = gaps23_r;
+    o_param_view[PARAM_GUARANTEE] = {6'd0, guarantee_r};
+    o_param_view[PARAM_QUIET_FRAME] = {16'd0, quiet_frame_r};
+    o_param_view[PARAM_QUIET_WINDOW] = quiet_window_r;
+    o_param_view[PARAM_QUIET_STATUS] = {29'd0, quiet_late_r, quiet_applied_r, quiet_armed_r};
+  end
+
+  always_comb begin
+    o_counter_view = '0;
+    o_counter_view[0] = misses_r;
+    o_counter_view[1] = overruns_r;
+    o_counter_view[2] = fifo_overflows_r;
+    o_counter_view[3] = unmapped_r;
+    o_counter_view[4] = header_errors_r;
+    o_counter_view[5] = lost_bursts_r;
+    o_counter_view[6] = crc_errors_r;
+    o_counter_view[7] = deferred_bursts_r;
+    o_counter_view[8] = latency_last_r;
+    o_counter_view[9] = latency_max_r;
+    o_counter_view[10] = granted_units_r;
+    o_counter_view[11] = capacity_units_r;
+    o_counter_view[12] = 32'(i_assured_scale);
+    o_counter_view[13] = 32'(i_frame_number);
+    o_counter_view[14] = guarantee_drops_r;
+  end
+
+  always_comb begin
+    o_util_view = '0;
+    o_util_view[UTIL_USED_UNITS[0]] = 32'(used_units_r);
+    o_util_view[UTIL_IDLE_UNITS[0]] = 32'(idle_units_r);
+  end
+
+  // Drive the parameters
+  always_comb begin
+    o_port_cfg = '0;
+    o_port_cfg.enable = enable_r;
+    o_port_cfg.cycle_log2 = cycle_log2_r;
+    o_port_cfg.idle_setpoint = setpoints_r[15:0];
+    o_port_cfg.saturation_setpoint = setpoints_r[31:16];
+    o_port_cfg.kp = gains_r[15:0];
+    o_port_cfg.ki = gains_r[31:16];
+    o_port_cfg.poll_size = poll_r[15:0];
+    o_port_cfg.poll_interval = poll_r[23:16];
+    o_port_cfg.stale_limit = poll_r[27:24];
+    o_port_cfg.gap = {gaps23_r, gaps01_r};
+    o_port_cfg.surplus_reserve = guarantee_r[25:16];
+  end
+
+  assign o_guar_cap = guarantee_r[15:0];
+  assign o_quiet = '{
+          armed: quiet_armed_r,
+          frame: quiet_frame_r,
+          start: quiet_window_r[15:0],
+          length: quiet_window_r[31:16]
+      };
+
+`ifndef SYNTHESIS
+  // A write goes to one block at most
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_write_param, i_write_counter}
+  ) && !(i_write_param && i_write_counter));
+
+  // An armed window has neither outcome set
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      quiet_armed_r |-> !quiet_applied_r && !quiet_late_r);
+
+  // A cleared LATENCY_MAX with no latency to keep reads zero
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      latency_clear_r && !latency_kept_r && !i_latency_valid |=> latency_max_r == '0);
+`endif
+
+endmodule
