@@ -838,7 +838,8 @@ and ``late`` bits.
    * - 0x000
      - ID
      - RO
-     - 0x4351_0001
+     - [31:16] 0x4351, [15:8] release major, [7:0] release minor. Release 1.0
+       reads 0x4351_0100.
    * - 0x004
      - CONFIG0
      - RO

@@ -129,8 +129,11 @@ ONUS_PER_PORT
   localparam logic [5:0] WORD_TBL_DATA4 = 6'd20;
   localparam logic [5:0] WORD_TBL_DATA7 = 6'd23;
 
-  // Reset values
-  localparam logic [31:0] ID_VALUE = 32'h4351_0001;
+  // Identification, release 1.0
+  localparam logic [15:0] ID_PREFIX = 16'h4351;
+  localparam logic [7:0] RELEASE_MAJOR = 8'd1;
+  localparam logic [7:0] RELEASE_MINOR = 8'd0;
+  localparam logic [31:0] ID_VALUE = {ID_PREFIX, RELEASE_MAJOR, RELEASE_MINOR};
 
   typedef struct packed {
     logic              mapped;

@@ -22,7 +22,10 @@
 #define CQ_COMMIT_REFUSED       0x048u
 #define CQ_COMMIT_SCALED        0x04Cu
 
-#define CQ_ID_VALUE             0x43510001u
+#define CQ_ID_VALUE             0x43510100u
+#define CQ_ID_PREFIX(v)         (((v) >> 16) & 0xFFFFu)
+#define CQ_ID_MAJOR(v)          (((v) >> 8) & 0xFFu)
+#define CQ_ID_MINOR(v)          ((v) & 0xFFu)
 
 #define CQ_CONFIG0_VARIANT      (1u << 0)
 #define CQ_CONFIG0_PORTS(v)     (((v) >> 8) & 0x1Fu)

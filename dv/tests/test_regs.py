@@ -6,6 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiLiteMaster, AxiResp
 from cqenv.registers import axi_lite_bus
+from cqmodel.regs import ID_VALUE
 
 # Build under test
 NUM_PORTS = 2
@@ -324,7 +325,7 @@ async def test_identity_and_reset_values(dut):
     """Identity, configuration and per-port reset values."""
     bench = Bench(dut)
     await bench.start()
-    assert await bench.read_ok(ID) == 0x43510001
+    assert await bench.read_ok(ID) == ID_VALUE
     assert await bench.read_ok(CONFIG0) == NUM_PORTS << 8
     assert await bench.read_ok(CONFIG1) == ONUS_PER_PORT << 16 | TCONTS_PER_PORT
     assert await bench.read_ok(STATUS) == 1
@@ -373,7 +374,7 @@ async def test_read_write_strobes_and_errors(dut):
 
     # Read-only registers keep their value
     assert await bench.write(ID, 0) == AxiResp.OKAY
-    assert await bench.read_ok(ID) == 0x43510001
+    assert await bench.read_ok(ID) == ID_VALUE
     assert await bench.write(counter(0, 0x00), 5) == AxiResp.OKAY
 
     # Unmapped addresses and absent ports

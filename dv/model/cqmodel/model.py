@@ -8,6 +8,7 @@ from .guarantee import check_port, commit_overhead
 from .stats import UTILIZATION_BASE, StatsModel
 from .entries import FrameList, Record, SlaEntry, StateEntry
 from .params import Params
+from .regs import ID_VALUE
 from .surplus import BE, DEFICIT_ONE, NA, TIERS, Claim, saturate, surplus_rounds
 
 try:
@@ -430,7 +431,7 @@ class CqModel(ReportModel, StatsModel):
     def _read_global(self, address):
         params = self.params
         if address == 0x000:
-            return 0, 0x43510001, MASK32
+            return 0, ID_VALUE, MASK32
         if address == 0x004:
             return 0, params.variant | params.num_ports << 8, MASK32
         if address == 0x008:
