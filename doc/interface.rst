@@ -634,6 +634,56 @@ placement pass, are summed per computation. When the sum is above 0 at the
 end of the computation, ``GUARANTEE_DROPS`` adds it and
 ``IRQ.GUARANTEE_DROP`` is set, whether or not the list is sent in time.
 
+Averaging window
+~~~~~~~~~~~~~~~~
+
+A T-CONT gets at least its guarantee and at most its maximum over every
+averaging window of its port. A window is 8 frames (``8 / L`` DBA cycles) and
+starts at each frame whose number is a multiple of 8, so it holds whole DBA
+cycles and at least one fixed service of every interval. The limits below
+hold over the computations of a whole window, and also over any first part of
+a window and over the part from the port's first computation after reset, with
+``m`` computations in place of 8.
+
+For one T-CONT over ``m`` such computations, with ``As``, ``lo`` and ``hi``
+taken from its active SLA entry and the assured scale of those computations:
+
+* ``R`` is the sum of its placed grants in their lists, that is, the sizes of
+  its records less ``PLOAMU`` on a record with the PLOAM flag.
+* ``c0``, ``u0`` and ``k0`` are the carry, unserved and fixed countdown of its
+  state as the first of them reads it, or 0 if that state is not valid.
+  ``c1`` is its carry after the last of them.
+* ``n`` is its number of fixed services among them, 0 if ``fixed_size = 0``
+  or ``k0 >= m``, and otherwise ``1 + floor((m - 1 - k0) / (fixed_interval +
+  1))``.
+* Its guarantee is ``O = n x fixed_size + m x As``. The demand never falls
+  below ``lo``, which is at least ``As``, so every active T-CONT is owed
+  ``As`` in every frame, and a status-reporting one whatever it reported.
+
+The two limits are:
+
+* Guarantee. The shortfall ``max(O + c0 - c1 - R, 0)`` is the part of the
+  guarantee that was neither granted nor left waiting in the carry. The
+  shortfalls of the port's T-CONTs sum to at most the units that
+  ``GUARANTEE_DROPS`` adds for the same computations.
+* Maximum. ``R`` is at most ``n x fixed_size + m x (hi - lo) + c0 + u0``
+  plus, for each of the computations, ``max(As, Pk)``, where ``Pk`` is the
+  poll size ``Ps`` of that computation if polling is on and ``lo < Ps``, and
+  0 otherwise.
+
+Units in the carry at the end of a window are owed, not lost. The carry is
+part of the next guaranteed total and is granted ahead of any surplus, but
+nothing bounds how long it waits for room, so while a port's frames stay full
+a T-CONT can stay up to ``FRAME`` units behind its guarantee with nothing
+counted (see SLA tables and commit).
+
+Nothing is checked over a window, or part of one, in which a frame has no
+list computed and sent in time (a missed list, an overrun, a replaced request,
+a disabled port or a reset), or in which a commit takes effect after its
+first computation. A T-CONT is not checked over one after whose last
+computation its active SLA entry is not active or its state is not valid,
+which covers a deactivation in it. Both limits hold in every other case.
+
 Quiet windows
 ~~~~~~~~~~~~~
 
@@ -781,7 +831,8 @@ only the frame shows:
 * a change of the profile gaps after the check.
 
 Guaranteed units that do not fit for these reasons wait in the carry, and
-those that the carry cap removes are counted (see Guarantee drops). Lower
+those that the carry cap removes are counted (see Guarantee drops and
+Averaging window). Lower
 the capacity by the length of the quiet windows you plan if their frames
 must hold every guarantee as well.
 
