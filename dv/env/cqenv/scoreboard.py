@@ -5,8 +5,9 @@ from collections import deque
 
 from pyuvm import uvm_component
 
-from cqmodel import CqModel, FrameList
+from cqmodel import FrameList
 
+from .averaging import AveragingWindow, WindowModel
 from .invariants import list_violations
 
 
@@ -34,7 +35,8 @@ class Scoreboard(uvm_component):
 
     def attach(self, params, latency_min, latency_max):
         self.params = params
-        self.models = [CqModel(params, latency_min, latency_max)]
+        self.models = [WindowModel(params, latency_min, latency_max)]
+        self.window = AveragingWindow(params, self.logger)
         for port in range(params.num_ports):
             self.expected[port] = deque()
             self.lists_checked[port] = 0
@@ -148,6 +150,7 @@ class Scoreboard(uvm_component):
         for model in self.models[1:]:
             self.models.remove(model)
         self.model.reset()
+        self.window.reset()
         for port in self.expected:
             self.expected[port].clear()
             self.lists_checked[port] = 0
@@ -225,6 +228,9 @@ class Scoreboard(uvm_component):
                                    context.quiet_end if context else 0,
                                    context.spill if context else 0)
         self.check(not problems, f"port {port} list {actual.frame}: " + "; ".join(problems))
+        problems = self.window.on_list(port, expected, actual)
+        self.check(not problems, f"port {port} averaging window to list {actual.frame}: "
+                                 + "; ".join(problems))
         self.lists_checked[port] += 1
         self.records_checked += len(actual.records)
         self.logger.info(f"port {port} list {actual.frame}: {len(actual.records)} records match"
@@ -236,6 +242,10 @@ class Scoreboard(uvm_component):
 
     def final_check(self, now, grace):
         """Every list expected from a sync older than `grace` cycles must have arrived."""
+        problems = self.window.finish()
+        self.logger.info(f"averaging windows per port (windows, T-CONT windows, with carry, "
+                         f"dropped units): {self.window.summary()}")
+        self.check(not problems, "averaging window at the end: " + "; ".join(problems))
         for port, queue in self.expected.items():
             for sync_cycle, _ in queue:
                 self.check(sync_cycle > now - grace,

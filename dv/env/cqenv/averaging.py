@@ -1,0 +1,169 @@
+"""Averaging-window check of guarantees and maximums."""
+
+from collections import Counter
+
+from cqmodel import CqModel
+from cqmodel.arith import figures
+
+WINDOW_FRAMES = 8
+
+
+class OpenWindow:
+    """What one model branch knows of a port's running window: the states its first computation
+    read, the assured scale, the poll size of each computation and the dropped units so far."""
+
+    __slots__ = ("first", "count", "start", "scale", "polls", "dropped")
+
+    def __init__(self, first, start, scale):
+        self.first = first
+        self.count = 0
+        self.start = start
+        self.scale = scale
+        self.polls = ()
+        self.dropped = 0
+
+    def extended(self, poll, dropped):
+        window = OpenWindow(self.first, self.start, self.scale)
+        window.count = self.count + 1
+        window.polls = self.polls + (poll,)
+        window.dropped = self.dropped + dropped
+        return window
+
+
+class WindowModel(CqModel):
+    """Reference model whose computed lists carry the window facts of their branch."""
+
+    def _compute(self, request, finish_low, finish_high):
+        port = self.ports[request.port]
+        before = list(port.state)
+        first = not hasattr(port, "window")
+        result = super()._compute(request, finish_low, finish_high)
+        cfg = request.cfg
+        poll = cfg["poll_size"] if cfg["poll_size"] and cfg["poll_interval"] else 0
+        window = getattr(port, "window", None)
+
+        # Open a run at a multiple of 8 or at the port's first computation, extend it while
+        # frames follow without a commit
+        if first or request.frame % WINDOW_FRAMES == 0:
+            window = OpenWindow(request.frame, before, request.assured_scale)
+        elif window is None or request.commit or request.frame != window.first + window.count:
+            window = None
+        if window is not None:
+            window = window.extended(poll, port.last_computation.dropped)
+        port.window = window
+        result.window = None if window is None else (window, list(port.state), list(port.active))
+        return result
+
+
+class AveragingWindow:
+    """Checks every T-CONT of every port over each averaging window, from the streamed lists and
+    the committed SLA entries, states and dropped units of the model branch that predicted them."""
+
+    def __init__(self, params, logger):
+        self.params = params
+        self.logger = logger
+        self.reset()
+
+    def reset(self):
+        self.runs = {}
+        self.windows = Counter()
+        self.tcont_windows = Counter()
+        self.carried = Counter()
+        self.dropped = Counter()
+
+    def on_list(self, port, expected, actual):
+        """Add one streamed list; return the broken limits of a window that it closes."""
+        frame = actual.frame
+        facts = getattr(expected, "window", None)
+        run = self.runs.get(port)
+        if facts is not None and facts[0].first == frame:
+            run = {"first": frame, "granted": {}}
+            self.runs[port] = run
+        elif run is None or (run["last"] + 1) & 0xFFFF != frame:
+            self.runs.pop(port, None)
+            return []
+        if actual.missed or facts is None:
+            del self.runs[port]
+            return []
+
+        # Placed grant per alloc-ID, PLOAMu left out
+        granted = run["granted"]
+        ploamu = self.params.ploamu
+        for record in actual.records:
+            units = record.size - (ploamu if record.ploam else 0)
+            granted[record.alloc_id] = granted.get(record.alloc_id, 0) + units
+        run["facts"] = facts
+        run["last"] = frame
+        if frame % WINDOW_FRAMES != WINDOW_FRAMES - 1:
+            return []
+        return self._close(port)
+
+    def finish(self):
+        """Check the runs that the end of the test leaves inside a window."""
+        problems = []
+        for port in list(self.runs):
+            problems += [f"port {port}: {problem}" for problem in self._close(port)]
+        return problems
+
+    def _close(self, port):
+        run = self.runs.pop(port)
+        granted = run["granted"]
+        frame = run["last"]
+        computations = frame - run["first"] + 1
+        window, end, active = run["facts"]
+        if window.first != run["first"] or window.count != computations:
+            return []
+        problems = []
+        shortfalls = []
+        short = 0
+        polls = Counter(window.polls)
+        checked = 0
+        for index, sla in enumerate(active):
+            if sla is None or not sla.active or end[index] is None or not end[index].valid:
+                continue
+            checked += 1
+            start = window.start[index]
+            carry_in, unserved_in, countdown = 0, 0, 0
+            if start is not None and start.valid:
+                carry_in, unserved_in, countdown = start.carry, start.unserved, start.countdown
+            carry_out = end[index].carry
+            _, assured, low, high = figures(sla, window.scale)
+            services = 0
+            if sla.fixed_size and countdown < computations:
+                services = 1 + (computations - 1 - countdown) // (sla.fixed_interval + 1)
+            fixed = services * sla.fixed_size
+            owed = fixed + computations * assured
+            received = granted.get(sla.alloc_id, 0)
+            where = f"index {index} alloc-ID {sla.alloc_id}"
+
+            # Guarantee: what is neither granted nor in the carry must be dropped and counted
+            shortfall = owed + carry_in - carry_out - received
+            if shortfall > 0:
+                short += shortfall
+                shortfalls.append(f"{where} short by {shortfall} (owed {owed}, carry {carry_in} "
+                                  f"to {carry_out}, granted {received})")
+            if carry_in or carry_out:
+                self.carried[port] += 1
+
+            # Maximum, poll grants and what the window started owing included
+            ceiling = (fixed + computations * (high - low) + carry_in + unserved_in
+                       + sum(times * max(assured, poll if low < poll else 0)
+                             for poll, times in polls.items()))
+            if received > ceiling:
+                problems.append(f"{where} granted {received}, above its maximum of {ceiling} "
+                                f"(fixed {fixed}, As {assured}, lo {low}, hi {high}, carry "
+                                f"{carry_in}, unserved {unserved_in})")
+        if short > window.dropped:
+            problems.append(f"{short} guaranteed units short, {window.dropped} counted in "
+                            f"GUARANTEE_DROPS: " + "; ".join(shortfalls[:4]))
+        self.windows[port] += 1
+        self.tcont_windows[port] += checked
+        self.dropped[port] += window.dropped
+        self.logger.info(f"port {port} window {window.first}..{frame}: {checked} T-CONTs checked, "
+                         f"{short} units short, {window.dropped} dropped, "
+                         f"{len(problems)} limits broken")
+        return problems
+
+    def summary(self):
+        return {port: (self.windows[port], self.tcont_windows[port], self.carried[port],
+                       self.dropped[port]) for port in sorted(self.windows)}
