@@ -201,3 +201,20 @@ Second review
        at frames 0, 3, 6 and 1 of the cycle; up to the next report each
        T-CONT gets the report once and its assured figure in the other
        frames)
+   * - S5
+     - The requirement that no T-CONT gets less than its guarantee or more
+       than its maximum over the averaging window had no window defined and
+       no check. A quiet window, a spill, a poll grant or the record budget
+       could cut a guarantee committed at the check's limit, and no row would
+       have seen a unit that was neither granted, carried nor counted.
+     - medium
+     - The averaging window is defined as 8 frames with both limits stated
+       per T-CONT, the carry and unserved demand of its state and the units
+       counted in ``GUARANTEE_DROPS`` included (Casiquiare-DBA interface
+       specification, Averaging window). The scoreboard of every top-level
+       row and the deadline bench check it on every streamed list.
+     - ``top_window`` (AveragingWindow: guarantees at the check's limit cut
+       by quiet windows of 9,000 to 20,000 words, two spills and poll grants,
+       every guarantee restored within its window; on a second port every
+       unit neither granted nor carried counted in ``GUARANTEE_DROPS``, with
+       ``IRQ.GUARANTEE_DROP``)

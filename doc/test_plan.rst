@@ -70,6 +70,16 @@ Unit tests
 Top-level tests
 ---------------
 
+Every list that a top-level row streams is compared with the model and
+checked for the list invariants and for the averaging window (Casiquiare-DBA
+interface specification, Averaging window). Each window, and the part of a
+window in which a row starts or ends, is checked for every T-CONT against its
+committed SLA entry and against the states and dropped units of the model
+branch that predicted the lists. The windows that the specification leaves
+unchecked are skipped, and each row logs per port how many windows and
+T-CONT windows it checked. A row shorter than its first whole window still
+checks the part it streams.
+
 .. list-table::
    :header-rows: 1
 
@@ -147,6 +157,19 @@ Top-level tests
        the scaled figures; one fixed unit more, and a guaranteed T-CONT on
        one more ONU, refused with the committed bank left in force; a
        best-effort T-CONT on a new ONU charged nothing
+   * - ``top_window``
+     - guarantees committed at the check's limit with 2,500 words to spare,
+       fixed intervals from 1 to 8, poll grants every second frame and
+       best-effort T-CONTs taking the rest, cut by quiet windows of 9,000 to
+       20,000 words at the start, middle and end of a frame, one spilling
+       into the next frame and one into the next window: what each T-CONT is
+       owed and not granted, counted from the lists alone, equals the model's
+       carry after every list and is back to 0 at the end of each window that
+       no quiet window reaches past; on a second port with scaled guarantees
+       and eight-frame DBA cycles and five frames of 30,000-word quiet
+       windows, the units owed and neither granted nor carried equal
+       ``GUARANTEE_DROPS`` after every list, and ``IRQ.GUARANTEE_DROP``
+       drives ``o_irq``
    * - ``top_reports_*``
      - reports at one every three clock cycles on both ports with descriptors
        at their own peak rate, CRC errors, unknown alloc-IDs and mapped

@@ -119,10 +119,11 @@ The cocotb and pyuvm environment in `dv/env/cqenv` drives the registers with
 cocotbext-axi and models the ONUs (CBR, on-off and Poisson sources), the
 deframer and the framer with random backpressure. Every list is compared with
 the model and checked for overlap, frame and quiet-window bounds, burst
-contiguity, start-time order and the 512-record limit. The top-level tests in
-`dv/tests/top` cover the rows of the design review that they name, and the
-closed-loop rows answer every list with ONU models whose queues fill the
-grants with data or idle XGEM. The hardest units (observation store, alloc-ID
+contiguity, start-time order and the 512-record limit, and every T-CONT is
+checked against its guarantee and maximum over the averaging window. The
+top-level tests in `dv/tests/top` cover the rows of the design review that
+they name, and the closed-loop rows answer every list with ONU models whose
+queues fill the grants with data or idle XGEM. The hardest units (observation store, alloc-ID
 map, PI lane, guaranteed and surplus allocators, burst packer, DBRu intake,
 statistics, engine) have testbenches of their own.
 
@@ -173,6 +174,6 @@ microarchitecture, Scheduling engine).
 | Single best-effort T-CONTs off their weight share by up to 5% when records run out | With 1,024 backlogged T-CONTs and records exhausted in every frame, each weight group holds its share within 1%, but single T-CONTs range from -5.0% to +2.1% over 256 DBA cycles (`top_records_out`). |
 | Surplus shares over 256 DBA cycles at full population with non-assured and best-effort T-CONTs on alternate indices | Not run: a row at full population over 256 cycles does not fit the time of a CI row. `top_besteffort` runs the weighted case over 16 lists. |
 | Netlist slack before repair negative in the full builds | Two passes of repairs closed every other failing path, but the XGS-PON build misses by 5.6 ps in the PI lane's stage 4 (setpoint times received words) and the GPON build by 24.7 ps in its stage 7 (error times gain quarters), timed before any repair (`make synth BUILD=xgs`, `BUILD=gpon`). The synthesis estimate meets the clock in every build and the small build meets after layout; the full builds are not laid out (`syn/README.rst`). |
-| Guarantees in frames that the commit check cannot see | The check charges every guaranteed ONU its overhead, so a commit that passes holds in every plain frame, but it cannot see quiet windows, spill, carry, poll grants or the guaranteed record budget (interface specification, SLA tables and commit). |
+| Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants, the guaranteed record budget and a gap change after the check can leave guaranteed units in the carry, and the averaging window counts them as owed, not missed. The carry is granted ahead of any surplus, but nothing bounds how long it waits for room, so while a port's frames stay full a T-CONT can stay up to one frame of units behind its guarantee with nothing counted; only what the carry cap removes is counted in `GUARANTEE_DROPS` (interface specification, Averaging window). `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame, and every unit past the cap counted when quiet windows leave no room for five frames. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | Branch coverage below 90% | `make coverage` measured 91.3% of lines and 88.5% of branches over every registry row, counted per instance; the record-limit row failed in that run and was fixed after it. No exclusion is taken beyond the elaboration-time functions. |
