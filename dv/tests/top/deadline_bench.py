@@ -12,8 +12,9 @@ from cocotbext.axi import AxiLiteMaster
 from cqenv.registers import axi_lite_bus
 
 from cqenv import build_params
+from cqenv.averaging import AveragingWindow, WindowModel
 from cqenv.invariants import list_violations
-from cqmodel import CqModel, FrameList, Header, SlaEntry
+from cqmodel import FrameList, Header, SlaEntry
 from cqmodel import regs
 
 CLOCK_PERIOD_PS = 2352
@@ -38,7 +39,8 @@ class DeadlineBench:
         self.ports = self.params.num_ports
 
         # Model that takes every computation as finished one cycle after it starts
-        self.model = CqModel(self.params, latency_min=0, latency_max=1)
+        self.model = WindowModel(self.params, latency_min=0, latency_max=1)
+        self.window = AveragingWindow(self.params, self.log)
         self.failures = []
         self.commands = 0
         self.command_polls = 0
@@ -54,6 +56,8 @@ class DeadlineBench:
         return condition
 
     def finish(self):
+        for problem in self.window.finish():
+            self.check(False, f"averaging window at the end: {problem}")
         assert not self.failures, f"{len(self.failures)} failures, first: {self.failures[:5]}"
 
     def cycle(self):
@@ -328,6 +332,8 @@ class DeadlineBench:
                                                    request.spill)
         for problem in list_violations(streamed, self.params, gaps, onu_of, *quiet):
             self.check(False, f"{where}: {problem}")
+        for problem in self.window.on_list(port, expected, streamed):
+            self.check(False, f"{where}: averaging window: {problem}")
         return streamed
 
     async def wait_first_lists(self, ports, limit):
