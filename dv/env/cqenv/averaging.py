@@ -51,7 +51,8 @@ class WindowModel(CqModel):
         if window is not None:
             window = window.extended(poll, port.last_computation.dropped)
         port.window = window
-        result.window = None if window is None else (window, list(port.state), list(port.active))
+        result.window = (window, list(port.state), list(port.active),
+                         port.counters["GUARANTEE_DROPS"])
         return result
 
 
@@ -66,6 +67,7 @@ class AveragingWindow:
 
     def reset(self):
         self.runs = {}
+        self.last_facts = {}
         self.windows = Counter()
         self.tcont_windows = Counter()
         self.carried = Counter()
@@ -75,14 +77,16 @@ class AveragingWindow:
         """Add one streamed list; return the broken limits of a window that it closes."""
         frame = actual.frame
         facts = getattr(expected, "window", None)
+        self.last_facts[port] = facts
         run = self.runs.get(port)
-        if facts is not None and facts[0].first == frame:
+        window = None if facts is None else facts[0]
+        if window is not None and window.first == frame:
             run = {"first": frame, "granted": {}}
             self.runs[port] = run
         elif run is None or (run["last"] + 1) & 0xFFFF != frame:
             self.runs.pop(port, None)
             return []
-        if actual.missed or facts is None:
+        if actual.missed or window is None:
             del self.runs[port]
             return []
 
@@ -110,7 +114,7 @@ class AveragingWindow:
         granted = run["granted"]
         frame = run["last"]
         computations = frame - run["first"] + 1
-        window, end, active = run["facts"]
+        window, end, active, _ = run["facts"]
         if window.first != run["first"] or window.count != computations:
             return []
         problems = []
