@@ -641,9 +641,9 @@ A T-CONT gets at least its guarantee and at most its maximum over every
 averaging window of its port. A window is 8 frames (``8 / L`` DBA cycles) and
 starts at each frame whose number is a multiple of 8, so it holds whole DBA
 cycles and at least one fixed service of every interval. The limits below
-hold over the computations of a whole window, and also over any first part of
-a window and over the part from the port's first computation after reset, with
-``m`` computations in place of 8.
+hold over the 8 computations of a window, and also over every part of a window
+that starts at its first computation or at the port's first computation after
+reset, with its ``m`` computations in place of 8.
 
 For one T-CONT over ``m`` such computations, with ``As``, ``lo`` and ``hi``
 taken from its active SLA entry and the assured scale of those computations:
@@ -664,7 +664,7 @@ The two limits are:
 
 * Guarantee. The shortfall ``max(O + c0 - c1 - R, 0)`` is the part of the
   guarantee that was neither granted nor left waiting in the carry. The
-  shortfalls of the port's T-CONTs sum to at most the units that
+  shortfalls of the port's checked T-CONTs sum to at most the units that
   ``GUARANTEE_DROPS`` adds for the same computations.
 * Maximum. ``R`` is at most ``n x fixed_size + m x (hi - lo) + c0 + u0``
   plus, for each of the computations, ``max(As, Pk)``, where ``Pk`` is the

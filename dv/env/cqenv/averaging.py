@@ -116,7 +116,8 @@ class AveragingWindow:
         computations = frame - run["first"] + 1
         window, end, active, _ = run["facts"]
         if window.first != run["first"] or window.count != computations:
-            return []
+            return [f"the model's window holds {window.count} computations from frame "
+                    f"{window.first}, the lists {computations} from frame {run['first']}"]
         problems = []
         shortfalls = []
         short = 0
