@@ -22,12 +22,31 @@ class OpenWindow:
         self.polls = ()
         self.dropped = 0
 
+    def __deepcopy__(self, memo):
+        return self
+
     def extended(self, poll, dropped):
         window = OpenWindow(self.first, self.start, self.scale)
         window.count = self.count + 1
         window.polls = self.polls + (poll,)
         window.dropped = self.dropped + dropped
         return window
+
+
+class WindowFacts:
+    """One computation's run, states after it, active SLA bank and GUARANTEE_DROPS. Nothing
+    changes it later, so model branches share it instead of copying it."""
+
+    __slots__ = ("window", "states", "active", "drops")
+
+    def __init__(self, window, states, active, drops):
+        self.window = window
+        self.states = states
+        self.active = active
+        self.drops = drops
+
+    def __deepcopy__(self, memo):
+        return self
 
 
 class WindowModel(CqModel):
@@ -51,8 +70,8 @@ class WindowModel(CqModel):
         if window is not None:
             window = window.extended(poll, port.last_computation.dropped)
         port.window = window
-        result.window = (window, list(port.state), list(port.active),
-                         port.counters["GUARANTEE_DROPS"])
+        result.window = WindowFacts(window, list(port.state), list(port.active),
+                                    port.counters["GUARANTEE_DROPS"])
         return result
 
 
@@ -79,7 +98,7 @@ class AveragingWindow:
         facts = getattr(expected, "window", None)
         self.last_facts[port] = facts
         run = self.runs.get(port)
-        window = None if facts is None else facts[0]
+        window = None if facts is None else facts.window
         if window is not None and window.first == frame:
             run = {"first": frame, "granted": {}}
             self.runs[port] = run
@@ -114,7 +133,8 @@ class AveragingWindow:
         granted = run["granted"]
         frame = run["last"]
         computations = frame - run["first"] + 1
-        window, end, active, _ = run["facts"]
+        facts = run["facts"]
+        window, end, active = facts.window, facts.states, facts.active
         if window.first != run["first"] or window.count != computations:
             return [f"the model's window holds {window.count} computations from frame "
                     f"{window.first}, the lists {computations} from frame {run['first']}"]

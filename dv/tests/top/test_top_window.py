@@ -200,7 +200,8 @@ class AveragingWindow(CqBaseTest):
                 fixed = entry.fixed_size if computation % (entry.fixed_interval + 1) == 0 else 0
                 behind += fixed + ((entry.assured * scale) >> 16) - units.get(entry.alloc_id, 0)
                 owed[entry.alloc_id] = (computation + 1, behind)
-            _, states, _, drops = self.scoreboard.window.last_facts[port]
+            facts = self.scoreboard.window.last_facts[port]
+            states, drops = facts.states, facts.drops
             carries = {spec.entry.alloc_id: states[spec.index].carry
                        for spec in self.guaranteed[port] if states[spec.index] is not None}
             self.history[port].append((frame_list.frame, {alloc_id: behind for alloc_id, (_, behind)
