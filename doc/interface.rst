@@ -513,11 +513,17 @@ T-CONT's ``Lna`` and ``D`` its ``deficit_na``, in the best-effort rounds
 A round runs when ``C > 0`` at its start and its hungry weight ``W`` is above
 0. ``W`` is ``Wna`` for NA1 and ``Wbe`` for BE1, both from the estimate pass,
 and for NA2 and BE2 it is summed by NA1 and BE1. A round that does not run
-changes nothing. A running round has the quantum ``q = floor(C x 256 / W)``,
-with ``C`` at the start of the round, and visits every T-CONT of the port in
-the order ``start, start+1, ...`` from its tier's start pointer (reset to 0).
+changes nothing. A running round visits every T-CONT of the port in the
+order ``start, start+1, ...`` from its tier's start pointer (reset to 0).
 Each tier has its own pointer, and the guaranteed pointer is separate from
-both.
+both. A running later round has the quantum ``q = floor(C x 256 / W)`` and a
+running first round ``q = floor(max(C - K, 0) x 256 / W)``, with ``C`` at the
+start of the round. ``K`` is the sum of the charges that takings paid in the
+same tier's first round of the port's previous computation. It is 0 after
+reset and after a computation in which that round did not run. Each port
+keeps one ``K`` per tier. A charge is spent on a gap and never given to a
+T-CONT, so the quantum leaves it out, and the credit of backlogged T-CONTs
+cannot grow without bound.
 
 Deficits are signed S15.8 (24 bits, in 1/256 units) and every update of one
 saturates to ``[-2^23, 2^23 - 1]``. ``sat(x)`` below is that saturation.
@@ -547,12 +553,19 @@ In a first round (NA1, BE1), each T-CONT that is hungry in the tier (``L >
    is added to the ``W`` of the tier's later round.
 
 In a later round (NA2, BE2), each active T-CONT with ``w > 0``, ``Rt > 0``,
-``L > 0`` and ``Gt < Rt x SPLIT`` gets ``given = min((q x w) >> 8, L, Rt x
-SPLIT - Gt, C)``, then ``C = C - given``, ``Gt = Gt + given``, ``L = L -
-given``, and ``D = 0`` if ``L = 0``, else ``D = sat(D - given x 256)``. A
-later round moves no pointer. What it gives beyond a T-CONT's credit is
-booked as debt, a negative deficit that lowers its credit in later
-computations.
+``L > 0`` and ``Gt < Rt x SPLIT`` is handled in visiting order with a running
+remainder ``f``, which is 0 at the start of the round:
+
+1. ``s = f + q x w`` and ``f = s mod 256``.
+2. ``given = min(s >> 8, L, Rt x SPLIT - Gt, C)``, then ``C = C - given``,
+   ``Gt = Gt + given``, ``L = L - given``, and ``D = 0`` if ``L = 0``, else
+   ``D = sat(D - given x 256)``.
+
+The remainder hands the fractions of ``q x w`` on to the next T-CONT, so the
+round gives out all but less than ``W / 256 + 1`` units of ``C`` when no
+other limit binds. A later round moves no pointer. What it gives beyond a
+T-CONT's credit is booked as debt, a negative deficit that lowers its credit
+in later computations.
 
 Each T-CONT leaves the rounds with ``Gt``, ``Rt``, its two deficits, and the
 surplus it was given in each tier, ``Sna`` and ``Sbe``.
@@ -1236,3 +1249,11 @@ between two estimate passes of its port, the entry's sequence comes back to
 ``dbru_seq`` and the last of them is not seen as new. An ONU sends a report
 only in an allocation with the DBRu flag, one per T-CONT and frame, so this
 cannot happen while the port is enabled.
+
+When the free records cannot serve every T-CONT that needs one in a frame,
+the T-CONTs without a guaranteed record take them in turn, one taking every
+``P`` frames, where ``P`` is the number of T-CONTs taking turns over the
+free records of a frame. Each taking holds the credit of about ``P`` frames,
+so over a window of ``N`` DBA cycles of one frame such a T-CONT's surplus can
+differ from its weight share by up to about ``P / (2N)`` of that share. The
+difference is near 0 when ``N`` is a multiple of ``P``.

@@ -216,6 +216,7 @@ class PortModel:
         self.alloc_map = AllocMap(params)
         self.start_pointer = 0
         self.surplus_pointers = [0, 0]
+        self.surplus_charges = [0, 0]
         self.last_computation = None
         self.onu_start = 0
 
@@ -916,8 +917,10 @@ class CqModel(ReportModel, StatsModel):
         params = self.params
         capacity, free, pointers, outcomes = surplus_rounds(
             work.claims, work.capacity, work.free, port.surplus_pointers, work.holding,
-            lambda onu: self._onu_charge(port, request, onu), params.split, params.tconts)
+            lambda onu: self._onu_charge(port, request, onu), params.split, params.tconts,
+            port.surplus_charges)
         port.surplus_pointers = pointers
+        port.surplus_charges = [outcomes[0].charged, outcomes[2].charged]
         work.capacity_left = capacity
         work.free = free
         work.rounds = outcomes

@@ -46,17 +46,20 @@ class Claim:
 
 
 class RoundOutcome:
-    def __init__(self, ran, capacity, free, later_weight=0, first_unmet=None, quantum=0):
+    def __init__(self, ran, capacity, free, later_weight=0, first_unmet=None, quantum=0,
+                 charged=0):
         self.ran = ran
         self.capacity = capacity
         self.free = free
         self.later_weight = later_weight
         self.first_unmet = first_unmet
         self.quantum = quantum
+        self.charged = charged
 
     def __repr__(self):
         return (f"RoundOutcome(ran={self.ran}, C={self.capacity}, Fr={self.free}, "
-                f"later W={self.later_weight}, first unmet={self.first_unmet}, q={self.quantum})")
+                f"later W={self.later_weight}, first unmet={self.first_unmet}, q={self.quantum}, "
+                f"charged={self.charged})")
 
 
 def quantum_of(capacity, weight_sum):
@@ -68,6 +71,8 @@ class Round:
 
     `holding` is the set of ONUs holding records and grows with every taking;
     `charge(onu)` is the gap and PLOAMu an ONU adds when it first takes a record.
+    `charged` sums the charges of a first round's takings, `fraction` is a
+    later round's running remainder.
     """
 
     def __init__(self, tier, later, capacity, free, quantum, holding, charge, split):
@@ -82,6 +87,8 @@ class Round:
         self.later_weight = 0
         self.first_unmet = None
         self.branch = None
+        self.charged = 0
+        self.fraction = 0
 
     def visit(self, claim):
         """Handle one T-CONT; return its given units (0 when the round passes it over)."""
@@ -110,6 +117,7 @@ class Round:
         elif extra <= self.free and self.capacity > onu_charge:
             given = min(want, self.capacity - onu_charge)
             self.capacity -= onu_charge + given
+            self.charged += onu_charge
             self.free -= extra
             self.holding.add(claim.onu)
             self.branch = "took"
@@ -147,8 +155,9 @@ class Round:
         if not claim.active or claim.weight <= 0 or claim.records <= 0 or residual <= 0 \
                 or claim.grant >= claim.records * self.split:
             return 0
-        given = min((self.quantum * claim.weight) >> 8, residual, claim.room(self.split),
-                    self.capacity)
+        share = self.fraction + self.quantum * claim.weight
+        self.fraction = share & (DEFICIT_ONE - 1)
+        given = min(share >> 8, residual, claim.room(self.split), self.capacity)
         self.branch = "later"
         self.capacity -= given
         claim.grant += given
@@ -161,21 +170,28 @@ class Round:
         return given
 
 
-def run_round(claims, tier, later, capacity, free, weight_sum, holding, charge, split):
-    """Run one round over `claims` in visiting order if it runs (C > 0 and W > 0)."""
+def run_round(claims, tier, later, capacity, free, weight_sum, holding, charge, split,
+              last_charges=0):
+    """Run one round over `claims` in visiting order if it runs (C > 0 and W > 0).
+
+    A first round's quantum leaves out `last_charges`, the charges of the tier's
+    first round in the port's previous computation.
+    """
     if capacity <= 0 or weight_sum <= 0:
         return RoundOutcome(False, capacity, free)
-    quantum = quantum_of(capacity, weight_sum)
+    base = capacity if later else max(capacity - last_charges, 0)
+    quantum = quantum_of(base, weight_sum)
     step = Round(tier, later, capacity, free, quantum, holding, charge, split)
     for claim in claims:
         step.visit(claim)
     return RoundOutcome(True, step.capacity, step.free, step.later_weight, step.first_unmet,
-                        quantum)
+                        quantum, step.charged)
 
 
-def first_round(claims, tier, capacity, free, weight_sum, holding, charge, split):
+def first_round(claims, tier, capacity, free, weight_sum, holding, charge, split, last_charges=0):
     """Run NA1 or BE1 over `claims` in visiting order."""
-    return run_round(claims, tier, False, capacity, free, weight_sum, holding, charge, split)
+    return run_round(claims, tier, False, capacity, free, weight_sum, holding, charge, split,
+                     last_charges)
 
 
 def later_round(claims, tier, capacity, free, weight_sum, split):
@@ -189,17 +205,21 @@ def visiting_order(claims, pointer, tconts):
             if (pointer + step) % tconts in claims]
 
 
-def surplus_rounds(claims, capacity, free, pointers, holding, charge, split, tconts):
+def surplus_rounds(claims, capacity, free, pointers, holding, charge, split, tconts,
+                   last_charges=(0, 0)):
     """Run NA1, NA2, BE1 and BE2; return (C, Fr, new pointers, outcomes of the four rounds).
 
-    `claims` maps local index to Claim, `pointers` holds the NA and BE start pointers.
+    `claims` maps local index to Claim, `pointers` holds the NA and BE start pointers and
+    `last_charges` the charges of each tier's first round in the port's previous computation.
+    The charges of this computation are in the outcomes of the first rounds.
     """
     pointers = list(pointers)
     outcomes = []
     for tier in TIERS:
         weight_sum = sum(claim.weight for claim in claims.values() if claim.hungry[tier])
         order = visiting_order(claims, pointers[tier], tconts)
-        first = first_round(order, tier, capacity, free, weight_sum, holding, charge, split)
+        first = first_round(order, tier, capacity, free, weight_sum, holding, charge, split,
+                            last_charges[tier])
         capacity, free = first.capacity, first.free
         if first.first_unmet is not None:
             pointers[tier] = first.first_unmet

@@ -66,6 +66,35 @@ def test_first_round_takes_and_charges_a_new_onu():
     assert model.ports[0].surplus_pointers == [0, 0]
 
 
+def test_first_round_charges_lower_the_next_quantum():
+    bench = make_bench()
+    bench.port(0, regs.GAPS01, 100)
+    bench.onu(0, 0)
+    bench.onu(0, 1)
+    provision(bench, 0, entry(0x20, 0, fixed=1000))
+    provision(bench, 1, entry(0x21, 1, weight=1, maximum=3000))
+    bench.commit(1)
+    bench.port(0, regs.PORT_CTRL, 1)
+    bench.sync(0)
+    pump(bench, 0x21, 1000)
+    bench.sync(0)
+    bench.read(regs.counter_register(0, regs.GRANTED_UNITS))
+
+    # BE1 pays the charge 100 of ONU 1; NA1 does not run, so its charges are 0
+    model = bench.model
+    port = model.ports[0]
+    assert port.last_computation.rounds[2].charged == 100
+    assert port.surplus_charges == [0, 100]
+
+    # The next BE1 has C = 38880 - 100 - 1000 = 37780 and W = 1: q = (37780 - 100) x 256
+    bench.sync(0)
+    bench.read(regs.counter_register(0, regs.GRANTED_UNITS))
+    rounds = port.last_computation.rounds
+    assert [outcome.ran for outcome in rounds] == [False, False, True, False]
+    assert rounds[2].quantum == (37780 - 100) * 256
+    assert port.surplus_charges == [0, 100]
+
+
 def test_refusal_unserved_growth_and_pointer():
     bench = make_bench()
     model = bench.model

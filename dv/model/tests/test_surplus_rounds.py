@@ -115,6 +115,43 @@ def test_later_round_books_debt():
     assert (outcome.capacity, outcome.free, outcome.first_unmet) == (250, 7, None)
 
 
+def test_later_round_hands_on_the_remainder():
+    a = claim(0, 0, 2, 100, 1, 1000)
+    no_record = claim(1, 0, 4, 0, 0, 1000)
+    b = claim(2, 0, 2, 100, 1, 1000)
+    c = claim(3, 0, 3, 100, 1, 1000)
+    outcome = later_round([a, no_record, b, c], BE, 100, 7, 7, SPLIT)
+
+    # q = 100 x 256 / 7 = 3657
+    # a: s = 7314, given 28, f = 146; the T-CONT without a record leaves f alone
+    # b: s = 146 + 7314 = 7460, given 29, f = 36
+    # c: s = 36 + 10971 = 11007, given 42, f = 255; 99 of 100 units given, 98 without f
+    assert outcome.quantum == 3657
+    assert [x.given[BE] for x in (a, no_record, b, c)] == [28, 0, 29, 42]
+    assert [x.deficit[BE] for x in (a, b, c)] == [-28 * 256, -29 * 256, -42 * 256]
+    assert (outcome.capacity, outcome.free) == (1, 7)
+
+
+def test_first_round_quantum_leaves_out_last_charges():
+    a = claim(0, 4, 1, 0, 0, 5000)
+    b = claim(1, 0, 1, 100, 1, 5000)
+    holding = {0}
+    outcome = first_round([a, b], BE, 1000, 3, 2, holding, charges({4: 50}), SPLIT,
+                          last_charges=200)
+
+    # q = (1000 - 200) x 256 / 2 = 102400, each wants 400
+    # a takes a record on ONU 4 and pays its charge 50, b fills its record: C = 150
+    assert outcome.quantum == 102400
+    assert (a.given[BE], b.given[BE], a.deficit[BE], b.deficit[BE]) == (400, 400, 0, 0)
+    assert (outcome.capacity, outcome.free, outcome.charged) == (150, 2, 50)
+
+    # Charges above C leave a quantum of 0: only the deficit is credit
+    d = claim(2, 0, 1, 100, 1, 5000, deficit=2560)
+    outcome = first_round([d], BE, 100, 3, 1, holding, charges({}), SPLIT, last_charges=300)
+    assert outcome.quantum == 0 and outcome.charged == 0
+    assert (d.given[BE], d.deficit[BE]) == (10, 0)
+
+
 def test_rounds_do_not_run_without_capacity_or_weight():
     a = claim(0, 0, 1, 0, 0, 1000, deficit=777)
     for capacity, weight_sum in ((0, 1), (1000, 0)):
