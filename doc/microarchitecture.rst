@@ -468,8 +468,9 @@ state RAM (``PPE x TCONTS_PER_PORT`` entries, even and odd) and the scratch
 RAM (``TCONTS_PER_PORT`` entries of ``cq_scratch_t``, even and odd), and
 instantiates ``cq_pass_ctrl``, the three pass pipelines, ``cq_surplus_alloc``,
 ``cq_burst_packer`` and ``cq_stats``. ``cq_pass_ctrl`` keeps the per-port bank
-selects, the guaranteed, non-assured and best-effort start pointers and the
-ONU start pointers. ``cq_est_pipe`` holds ``cq_pi_lane``, ``cq_dbru_demand``
+selects, the guaranteed, non-assured and best-effort start pointers, the ONU
+start pointers and each tier's first-round charges of the port's last
+computation. ``cq_est_pipe`` holds ``cq_pi_lane``, ``cq_dbru_demand``
 and ``cq_guar_alloc``.
 
 Each pass issues one T-CONT per clock cycle and writes back the T-CONT issued
@@ -485,11 +486,15 @@ freezes the estimate and placement pipelines for one clock cycle.
 
 Between the estimate pass and the layout ``cq_pass_ctrl`` sums the
 overhead and the guaranteed grants into ``C`` and loads ``C`` and ``Fr``
-into the surplus allocator. Each round then starts the quantum division
-``floor(C x 256 / W)`` on ``cq_div_serial`` (24 quotient bits) or, when
-``C = 0`` or ``W = 0``, is passed over in one clock cycle. At the end of a
-first round it moves the tier's start pointer to the first unmet T-CONT and
-keeps the weight of the later round. Every surplus taking is added to the
+into the surplus allocator. Each round then starts the quantum division on
+``cq_div_serial`` (24 quotient bits) or, when ``C = 0`` or ``W = 0``, is
+passed over in one clock cycle. A later round divides ``C x 256`` and a
+first round ``max(C - K, 0) x 256``, with ``K`` the tier's charges of the
+port's last computation, subtracted in the clock cycle that starts the
+division. At the end of a first round it moves the tier's start pointer to
+the first unmet T-CONT, keeps the weight of the later round and stores the
+round's charges (``o_charged``) as the tier's ``K``. A first round that is
+passed over stores 0. Every surplus taking is added to the
 ONU's burst in the packer as it is written back.
 
 It drives the SLA table ports, the observation ports (``o_obs_port`` and the
@@ -600,7 +605,12 @@ remaining capacity ``C`` and the free records ``Fr`` from one round to the
 next, and one flag per ONU of the port that tells whether the ONU holds
 records. The estimate pass sets the flags of the ONUs whose T-CONTs take
 guaranteed records, and a taking in a round sets its ONU's flag for every
-T-CONT behind it, including T-CONTs already inside the unit. The pipeline is
+T-CONT behind it, including T-CONTs already inside the unit. Besides ``C``
+and ``Fr`` it carries two figures from T-CONT to T-CONT: the charges paid by
+the takings of a first round, added in the decision stage beside ``C``, and
+the 8-bit remainder of a later round's shares. The remainder is added to
+``q x w`` in stage 2. Its loop closes on an 8-bit add, because the low
+bits of ``q x w`` come from the low half-product alone. The pipeline is
 described in the module.
 
 Burst packer
@@ -976,6 +986,10 @@ last T-CONT's ``o_valid``.
      - out
      - ``LOCAL_W``
      - the first unmet T-CONT of the round, held
+   * - ``o_charged``
+     - out
+     - ``UNIT_W``
+     - charges paid by the takings of the round, held; 0 in a later round
 
 ``cq_engine #(VARIANT, ENGINE, NUM_PORTS, TCONTS_PER_PORT, ONUS_PER_PORT)``:
 ``o_init_done``; ``i_req_valid``, ``i_req``, ``o_req_pop``; ``o_sla_rd_en``,

@@ -251,6 +251,7 @@ module cq_engine
   logic [UNIT_W-1:0] capacity_left;
   logic [WEIGHT_SUM_W-1:0] later_weight;
   logic unmet_any;
+  logic [UNIT_W-1:0] round_charged;
   logic round_wb;
   logic [LIDX_W-1:0] round_wb_index;
   cq_scratch_t round_scratch;
@@ -373,6 +374,7 @@ module cq_engine
       .i_later_weight    (later_weight),
       .i_unmet_any       (unmet_any),
       .i_first_unmet     (first_unmet[LIDX_W-1:0]),
+      .i_charged         (round_charged),
       .o_layout_start    (layout_start),
       .i_layout_done     (layout_done),
       .i_place_feed      (place_feed),
@@ -785,7 +787,8 @@ module cq_engine
       .o_free_records(free_records_left),
       .o_later_weight(later_weight),
       .o_unmet_any   (unmet_any),
-      .o_first_unmet (first_unmet)
+      .o_first_unmet (first_unmet),
+      .o_charged     (round_charged)
   );
 
   cq_place_pipe #(

@@ -65,6 +65,7 @@ module cq_pass_ctrl
     input  logic [WEIGHT_SUM_W-1:0] i_later_weight,
     input  logic                    i_unmet_any,
     input  logic [      LIDX_W-1:0] i_first_unmet,
+    input  logic [      UNIT_W-1:0] i_charged,
 
     output logic       o_layout_start,
     input  logic       i_layout_done,
@@ -138,6 +139,8 @@ module cq_pass_ctrl
   logic [PORT_ENTRIES-1:0][OIDX_W-1:0] onu_start_r;
   logic [PORT_ENTRIES-1:0][LIDX_W-1:0] na_start_r;
   logic [PORT_ENTRIES-1:0][LIDX_W-1:0] be_start_r;
+  logic [PORT_ENTRIES-1:0][UNIT_W-1:0] na_charged_r;
+  logic [PORT_ENTRIES-1:0][UNIT_W-1:0] be_charged_r;
 
   // Surplus rounds
   logic [CAPACITY_W-1:0] used_r;
@@ -145,6 +148,8 @@ module cq_pass_ctrl
   logic [1:0] round_r;
   logic [WEIGHT_SUM_W-1:0] later_weight_r;
   logic [WEIGHT_SUM_W-1:0] round_weight;
+  logic [UNIT_W-1:0] last_charged;
+  logic [UNIT_W-1:0] round_base;
   logic round_runs;
   logic round_last;
   logic divide_start;
@@ -325,6 +330,33 @@ module cq_pass_ctrl
   end
 
   assign round_runs   = (i_capacity_left != '0) & (round_weight != '0);
+
+  // Leave the tier's last charges out of a first round's quantum
+  assign last_charged = round_r[1] ? be_charged_r[pie_r] : na_charged_r[pie_r];
+  assign round_base = round_r[0] ? i_capacity_left
+      : (i_capacity_left > last_charged) ? i_capacity_left - last_charged : '0;
+
+  // Keep each tier's first-round charges for the port's next computation
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      na_charged_r <= '0;
+      be_charged_r <= '0;
+    end else if (!round_r[0]) begin
+      if (state_r == ST_ROUND_END) begin
+        if (round_r[1]) begin
+          be_charged_r[pie_r] <= i_charged;
+        end else begin
+          na_charged_r[pie_r] <= i_charged;
+        end
+      end else if (state_r == ST_PICK && !round_runs) begin
+        if (round_r[1]) begin
+          be_charged_r[pie_r] <= '0;
+        end else begin
+          na_charged_r[pie_r] <= '0;
+        end
+      end
+    end
+  end
   assign round_last   = round_r == ROUND_LAST_INDEX;
   assign divide_start = (state_r == ST_PICK) & round_runs;
 
@@ -358,7 +390,7 @@ module cq_pass_ctrl
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_start   (divide_start),
-      .i_num     ({i_capacity_left, DEFICIT_FRAC'(0)}),
+      .i_num     ({round_base, DEFICIT_FRAC'(0)}),
       .i_den     (round_weight),
       .o_busy    (divide_busy),
       .o_done    (divide_done),

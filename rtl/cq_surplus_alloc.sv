@@ -56,7 +56,8 @@ module cq_surplus_alloc
     output logic [     COUNT_W-1:0] o_free_records,
     output logic [WEIGHT_SUM_W-1:0] o_later_weight,
     output logic                    o_unmet_any,
-    output logic [     LOCAL_W-1:0] o_first_unmet
+    output logic [     LOCAL_W-1:0] o_first_unmet,
+    output logic [      UNIT_W-1:0] o_charged
 );
 
   // Operand widths
@@ -150,6 +151,8 @@ module cq_surplus_alloc
   logic [WEIGHT_SUM_W-1:0] later_weight_r;
   logic unmet_any_r;
   logic [LOCAL_W-1:0] first_unmet_r;
+  logic [UNIT_W-1:0] charged_r;
+  logic [DEFICIT_FRAC-1:0] fraction_r;
 
   // ONU flags and overhead
   logic [ONUS_PER_PORT-1:0] holds_r;
@@ -166,6 +169,7 @@ module cq_surplus_alloc
   logic [UNIT_W-1:0] headroom;
   // The product's top bits above the credit range are always zero
   logic [PRODUCT_W-1:0] product;
+  logic [PRODUCT_W-1:0] product_share;
   logic [CREDIT_UNITS_W-1:0] credit_units;
   logic [SHARE_W-1:0] share_units;
   logic [UNIT_W-1:0] want;
@@ -218,11 +222,13 @@ module cq_surplus_alloc
         & (stage_r[0].residual != '0);
 
     // Sum q x w, add the deficit, bound a later round's share
+    // A later round adds the remainder it carries, which stays 0 in a first round.
     stage_nxt[2] = stage_r[1];
     product = PRODUCT_W'(stage_r[1].part_low)
         + PRODUCT_W'({stage_r[1].part_high, QUANTUM_HALF_W'(0)});
+    product_share = product + PRODUCT_W'(fraction_r);
     stage_nxt[2].credit = CREDIT_W'(stage_r[1].deficit) + $signed({2'b00, product});
-    share_units = product[PRODUCT_W-1:DEFICIT_FRAC];
+    share_units = product_share[PRODUCT_W-1:DEFICIT_FRAC];
     stage_nxt[2].share = stage_r[1].residual;
     if (stage_r[1].room < stage_nxt[2].share) begin
       stage_nxt[2].share = stage_r[1].room;
@@ -367,6 +373,29 @@ module cq_surplus_alloc
     end
   end
 
+  // Sum the charges of a first round's takings
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      charged_r <= '0;
+    end else if (i_round_start) begin
+      charged_r <= '0;
+    end else if (!i_stall && takes) begin
+      charged_r <= charged_r + UNIT_W'(charge_due);
+    end
+  end
+
+  // Hand a later round's remainder on to the next T-CONT it gives to
+  // The low bits of the share sum come from part_low alone, so this loop is an 8-bit add.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fraction_r <= '0;
+    end else if (i_round_start) begin
+      fraction_r <= '0;
+    end else if (!i_stall && valid_r[1] && later_r && stage_nxt[2].handled) begin
+      fraction_r <= product_share[DEFICIT_FRAC-1:0];
+    end
+  end
+
   // Record the first unmet T-CONT and the later round's weight
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -446,6 +475,7 @@ module cq_surplus_alloc
   assign o_later_weight = later_weight_r;
   assign o_unmet_any = unmet_any_r;
   assign o_first_unmet = first_unmet_r;
+  assign o_charged = charged_r;
 
 `ifndef SYNTHESIS
   // No unknown control
@@ -493,6 +523,9 @@ module cq_surplus_alloc
   // A later round gives only inside the records held
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && later_r |-> !o_unmet);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[3] && later_r |-> !takes);
+
+  // A first round carries no remainder
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !later_r |-> fraction_r == '0);
 `endif
 
 endmodule

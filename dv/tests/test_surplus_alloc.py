@@ -21,7 +21,7 @@ OUTPUTS = ("given", "grant", "records", "residual", "deficit", "unmet")
 # Cases every random run must reach
 CASES = ("took_new_onu", "took_held_onu", "took_short", "refused_charge", "refused_records",
          "filled_held", "want_zero", "met_cleared", "saturated_high", "saturated_low",
-         "later_given", "later_debt", "later_room", "passed_over", "inactive")
+         "later_given", "later_debt", "later_room", "later_carry", "passed_over", "inactive")
 
 
 def signed(value, width):
@@ -188,6 +188,8 @@ class SurplusBench:
         if not step.later:
             weight = int(dut.o_later_weight.value)
             assert weight == step.later_weight, f"o_later_weight {weight}, expected {step.later_weight}"
+            charged = int(dut.o_charged.value)
+            assert charged == step.charged, f"o_charged {charged}, expected {step.charged}"
 
     # Reference step of the T-CONT that enters the pipeline
     def reference(self, tcont):
@@ -201,14 +203,15 @@ class SurplusBench:
         claim = Claim(tcont.index, tcont.onu, tcont.weight, tcont.grant, records, residual, deficit)
         claim.active = tcont.active
         held_before = tcont.onu in self.holding
+        fraction = step.fraction
         given = step.visit(claim)
         self.granted[tcont.index] = claim.grant
-        self.count_case(tcont, claim, given, held_before)
+        self.count_case(tcont, claim, given, held_before, fraction)
         return dict(given=given, grant=claim.grant, records=claim.records,
                     residual=claim.residual[tier], deficit=claim.deficit[tier],
                     unmet=int(claim.unmet[tier]))
 
-    def count_case(self, tcont, claim, given, held_before):
+    def count_case(self, tcont, claim, given, held_before, fraction):
         counts = self.counts
         step = self.round
         tier = step.tier
@@ -229,6 +232,9 @@ class SurplusBench:
                 counts["later_debt"] += 1
             if given and claim.grant == claim.records * self.split:
                 counts["later_room"] += 1
+            share = step.quantum * tcont.weight
+            if given and (fraction + share) >> 8 > share >> 8:
+                counts["later_carry"] += 1
             if tcont.deficit - given * 256 < DEFICIT_MIN and claim.residual[tier]:
                 counts["saturated_low"] += 1
         else:
@@ -393,3 +399,30 @@ async def test_one_onu_back_to_back(dut):
     assert bench.round.capacity == 0 and bench.round.free == 5
     assert bench.round.first_unmet == 4
     assert [bench.granted[index] for index in range(8)] == [200, 200, 200, 200, 100, 0, 0, 0]
+
+
+@cocotb.test()
+async def test_later_round_remainder(dut):
+    """A later round hands the fraction of each share on, so the T-CONTs it gives to get 99 of
+    100 units where the plain shares give 98; the first round before it sums its charges."""
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    bench = await start(dut, 7)
+    await bench.start_computation([])
+    bench.charges = {onu: 40 for onu in range(bench.onus)}
+    await bench.load(300, 10)
+
+    # First round, q = 100: two takings on ONUs 1 and 2 pay 40 each, the third rides on ONU 1
+    first = [Tcont(0, True, 1, 100, 0, 0, 1, 40), Tcont(1, True, 1, 100, 0, 0, 2, 40),
+             Tcont(2, True, 1, 20, 0, 0, 1, 40)]
+    await bench.run_round(False, 100 * 256, first, stall_rate=0.0, bubble_rate=0.0)
+    assert bench.round.charged == 80 and int(dut.o_charged.value) == 80
+    assert bench.round.capacity == 0
+
+    # Later round alone: q = 100 x 256 / 7 = 3657 with weights 2, 2 and 3
+    await bench.load(100, 7)
+    tconts = [Tcont(10, True, 2, 1000, 0, 100, 3, 0), Tcont(11, True, 4, 1000, 0, 0, 3, 0),
+              Tcont(12, True, 2, 1000, 0, 100, 3, 0), Tcont(13, True, 3, 1000, 0, 100, 3, 0)]
+    await bench.run_round(True, 3657, tconts, stall_rate=0.0, bubble_rate=0.0)
+    assert [bench.granted[index] - tcont.grant for index, tcont in zip(range(10, 14), tconts)] \
+        == [28, 0, 29, 42]
+    assert bench.round.capacity == 1
