@@ -59,6 +59,7 @@ help:
 	@echo "  mutants    mutation runs of the enabled units"
 	@echo "  ci         lint, test, model-check, elab, formal and mutants, with one total"
 	@echo "  coverage   the tests under Verilator with line, branch and user coverage"
+	@echo "  fairness-full  the mixed-tier fairness row at full population (about an hour, not in CI)"
 	@echo "  format     Verible formatting of rtl/*.sv in place"
 	@echo "  formal     SymbiYosys proofs and their planted-fault runs"
 	@echo "  synth      synthesis of BUILD (xgs, gpon, small) or of one unit (TOP=name); synth-units for all"
@@ -84,6 +85,11 @@ test:
 	echo "running $$(echo "$$rows" | wc -l) registry rows, $(JOBS) at a time"; \
 	echo "$$rows" | $(ROW_ENV) xargs -d '\n' -P $(JOBS) -I{} $(SIM_RUN_ROW) {} $(OUT)/test || true; \
 	$(REPORT) report --registry $(REGISTRY) --only '$(T)' --out $(OUT)/test --known $(KNOWN_FAILURES)
+
+# Rows too long for CI, one at a time
+.PHONY: fairness-full
+fairness-full:
+	@$(MAKE) --no-print-directory test REGISTRY=dv/tests/long.tsv T=top_mixed_full JOBS=1
 
 # Reference model self-tests and the closed-loop settling check
 .PHONY: model-check

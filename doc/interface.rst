@@ -522,8 +522,9 @@ start of the round. ``K`` is the sum of the charges that takings paid in the
 same tier's first round of the port's previous computation. It is 0 after
 reset and after a computation in which that round did not run. Each port
 keeps one ``K`` per tier. A charge is spent on a gap and never given to a
-T-CONT, so the quantum leaves it out, and the credit of backlogged T-CONTs
-cannot grow without bound.
+T-CONT. Leaving the last charges out keeps the credit that the rounds hand
+out close to the units they give, so the deficits of backlogged T-CONTs do
+not drift upward from one computation to the next.
 
 Deficits are signed S15.8 (24 bits, in 1/256 units) and every update of one
 saturates to ``[-2^23, 2^23 - 1]``. ``sat(x)`` below is that saturation.

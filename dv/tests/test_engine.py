@@ -121,6 +121,7 @@ class EngineModel:
         self.starved = 0
         self.fewer = 0
         self.tier_start = {"na": 0, "be": 0}
+        self.tier_charges = {"na": 0, "be": 0}
         self.rounds = 0
         self.takings = 0
         self.later_given = 0
@@ -282,9 +283,10 @@ class EngineModel:
         for tier in ("na", "be"):
             weight = sum(s["weight"] for s in scratch.values() if s["hungry"][tier])
             later_weight = 0
+            charged = 0
             if capacity > 0 and weight > 0:
                 self.rounds += 1
-                quantum = capacity * 256 // weight
+                quantum = max(capacity - self.tier_charges[tier], 0) * 256 // weight
                 first_unmet = None
                 for k in range(self.tconts):
                     index = (self.tier_start[tier] + k) % self.tconts
@@ -300,6 +302,7 @@ class EngineModel:
                     elif extra <= free and capacity > due:
                         given = min(want, capacity - due)
                         capacity -= due + given
+                        charged += due
                         free -= extra
                         holds.add(s["onu"])
                         self.takings += 1
@@ -320,9 +323,11 @@ class EngineModel:
                         later_weight += s["weight"]
                 if first_unmet is not None:
                     self.tier_start[tier] = first_unmet
+            self.tier_charges[tier] = charged
             if capacity > 0 and later_weight > 0:
                 self.rounds += 1
                 quantum = capacity * 256 // later_weight
+                fraction = 0
                 for k in range(self.tconts):
                     index = (self.tier_start[tier] + k) % self.tconts
                     s = scratch.get(index)
@@ -330,7 +335,9 @@ class EngineModel:
                             or s["residual"][tier] == 0 \
                             or s["grant"] >= s["records"] * self.split:
                         continue
-                    given = min((quantum * s["weight"]) >> 8, s["residual"][tier],
+                    share = fraction + quantum * s["weight"]
+                    fraction = share & 255
+                    given = min(share >> 8, s["residual"][tier],
                                 s["records"] * self.split - s["grant"], capacity)
                     capacity -= given
                     s["grant"] += given

@@ -19,7 +19,8 @@ MEASURED = 256
 class WeightedShares(CqBaseTest):
     """Eight backlogged best-effort T-CONTs with weights 1 to 8 (ratios up to 8:1) share what
     eight guaranteed T-CONTs leave. Every fixed and assured figure is met in every DBA cycle,
-    and each best-effort T-CONT's units over 256 DBA cycles are within 2% of its weight share.
+    and each best-effort T-CONT's units over 256 DBA cycles, and each weight group's, are within
+    2% of the weight share.
     Polling starts the best-effort T-CONTs, which have no guarantee."""
 
     SEED = 141
@@ -61,4 +62,20 @@ class WeightedShares(CqBaseTest):
                          f"{SHARE_TARGET:.0%}")
         self.scoreboard.check(abs(worst) <= SHARE_TARGET,
                               f"best-effort share {worst:+.2%} off its weight, target "
+                              f"{SHARE_TARGET:.0%}")
+
+        # Weight groups
+        groups = {}
+        for spec in best_effort:
+            groups.setdefault(spec.entry.weight, []).append(spec.index)
+        group_units = {weight: sum(totals[index] for index in members)
+                       for weight, members in groups.items()}
+        group_weights = {weight: weight * len(members) for weight, members in groups.items()}
+        group_errors = share_errors(group_units, group_weights)
+        for weight, error in sorted(group_errors.items()):
+            self.logger.info(f"weight {weight}, {len(groups[weight])} T-CONTs: share {error:+.2%} "
+                             f"off the weights")
+        worst_group = max(group_errors.values(), key=abs)
+        self.scoreboard.check(abs(worst_group) <= SHARE_TARGET,
+                              f"weight group share {worst_group:+.2%} off the weights, target "
                               f"{SHARE_TARGET:.0%}")
