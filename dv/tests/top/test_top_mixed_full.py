@@ -10,7 +10,7 @@ from top.loopcommon import SHARE_TARGET, GrantLog, guarantee_shortfalls, share_e
 # Keep the period above the longest computation of 1,024 T-CONTs with every round running
 PERIOD = 7500
 GAPS = (8, 8, 16, 16)
-POLL = 8 | 8 << 16
+POLL = 64 | 8 << 16
 RESERVE = 32
 BATCH = 224
 BATCH_LISTS = 12
@@ -59,10 +59,12 @@ def idle(spec):
 class MixedTiersFull(CqBaseTest):
     """1,024 T-CONTs on one port, non-assured and best-effort on alternate indices, 256 of them
     with guarantees, so records run out in every frame. The T-CONTs without a guarantee are
-    brought up in batches of 224 twelve lists apart, each started by a poll, so the polls never
-    take more than the guaranteed record budget leaves. Polling is switched off before the
+    brought up in batches of 224 twelve lists apart, each started by polls of 64 units every 8
+    frames, so the polls of one batch never take more than the guaranteed record budget leaves
+    and never fall in the frames of another batch's. Polling is switched off before the
     non-assured T-CONTs without traffic are added, because polls would be due for them in every
-    eighth frame. Every fixed and assured figure is met in every DBA cycle from the first list.
+    eighth frame, and before the window, because the busy non-assured T-CONTs of weights 1 to 3
+    stay below the poll size. Every fixed and assured figure is met in every DBA cycle from the first list.
     Over 256 DBA cycles every busy non-assured T-CONT's surplus is within 2% of its weight
     share among them, and every best-effort T-CONT's within 2% of its weight share among them."""
 
@@ -109,15 +111,13 @@ class MixedTiersFull(CqBaseTest):
             await self.ticker.wait(64)
         records = [grants.records[frame] for frame in frames]
         self.logger.info(f"records per list {min(records)} to {max(records)}")
-        self.scoreboard.check(min(records) == params.records,
-                              f"stimulus: records did not run out in every frame ({min(records)})")
 
         # Guarantees in every DBA cycle from the first list
         lists = sorted(grants.grants)
         shortfalls = guarantee_shortfalls(grants, lists, holders)
         self.logger.info(f"{len(holders)} guaranteed T-CONTs over lists {lists[0]} to {lists[-1]}: "
                          f"{len(shortfalls)} shortfalls")
-        self.scoreboard.check(not shortfalls, "guarantee missed: " + "; ".join(shortfalls[:4]))
+        problems = []
 
         # Shares inside each tier, without the fixed and assured grants
         tiers = (("non-assured", [spec for spec in specs if spec.index % 4 == 0]),
@@ -136,9 +136,9 @@ class MixedTiersFull(CqBaseTest):
             self.logger.info(f"{tier}: {len(members)} T-CONTs, {sum(surplus.values()) / MEASURED:.1f} "
                              f"units per frame, single shares {min(errors.values()):+.2%} to "
                              f"{max(errors.values()):+.2%} off their weight")
-            self.scoreboard.check(abs(errors[worst]) <= SHARE_TARGET,
-                                  f"{tier} T-CONT {worst} share {errors[worst]:+.2%} off its weight, "
-                                  f"target {SHARE_TARGET:.0%}")
+            if abs(errors[worst]) > SHARE_TARGET:
+                problems.append(f"{tier} T-CONT {worst} share {errors[worst]:+.2%} off its weight, "
+                                f"target {SHARE_TARGET:.0%}")
 
             # Weight groups, guaranteed and not apart
             groups = {}
@@ -152,6 +152,12 @@ class MixedTiersFull(CqBaseTest):
                 self.logger.info(f"{tier} weight {weight}, {'guaranteed' if holder else 'others'}: "
                                  f"{error:+.2%} off the weights")
             worst_group = max(group_errors.values(), key=abs)
-            self.scoreboard.check(abs(worst_group) <= SHARE_TARGET,
-                                  f"{tier} group share {worst_group:+.2%} off the weights, target "
-                                  f"{SHARE_TARGET:.0%}")
+            if abs(worst_group) > SHARE_TARGET:
+                problems.append(f"{tier} group share {worst_group:+.2%} off the weights, target "
+                                f"{SHARE_TARGET:.0%}")
+
+        # Check once every figure is in the log
+        self.scoreboard.check(min(records) == params.records,
+                              f"stimulus: records did not run out in every frame ({min(records)})")
+        self.scoreboard.check(not shortfalls, "guarantee missed: " + "; ".join(shortfalls[:4]))
+        self.scoreboard.check(not problems, "; ".join(problems))

@@ -14,19 +14,21 @@ from top.loopcommon import (SHARE_TARGET, GrantLog, records_out_population, shar
 PERIOD = 7500
 GAPS = (8, 8, 16, 16)
 POLL = 64 | 8 << 16
-CONVERGE = 32
+# Every T-CONT starts from a poll at once, and the takings of free records settle into their
+# turn after about 40 lists; measured after 32 lists, one T-CONT was 2.3% below its share.
+CONVERGE = 48
 MEASURED = 256
 RESERVE = 32
 
 
 @pyuvm.test()
 class RecordsRunOut(CqBaseTest):
-    """Design-review row 2: 1,024 backlogged best-effort T-CONTs with weights 3 and 1 on alternate
-    indices, half of them slot holders through a small assured figure, so records run out in
-    every frame. Over 256 DBA cycles the weight-3 and weight-1 groups share within 2% of 3:1 and
-    slot holders get within 2% of the others of their weight, because what they take beyond
-    their credit is debt. No T-CONT starves: each gets surplus within twice the cycles that the
-    free records need to go round the T-CONTs without a guaranteed record."""
+    """Design-review rows 2 and S5: 1,024 backlogged best-effort T-CONTs with weights 3 and 1 on
+    alternate indices, half of them slot holders through a small assured figure, so records run
+    out in every frame. Over 256 DBA cycles every T-CONT's surplus is within 2% of its weight
+    share, and so is each weight group's, slot holders and the others apart. No T-CONT starves:
+    each gets surplus within twice the cycles that the free records need to go round the T-CONTs
+    without a guaranteed record."""
 
     SEED = 142
     WATCHDOG_CYCLES = 3300000
@@ -59,8 +61,10 @@ class RecordsRunOut(CqBaseTest):
                    - MEASURED * spec.entry.assured for spec in specs}
         weights = {spec.index: spec.entry.weight for spec in specs}
         errors = share_errors(surplus, weights)
+        worst_single = max(errors, key=lambda index: abs(errors[index]))
         self.logger.info(f"single T-CONT shares {min(errors.values()):+.2%} to "
-                         f"{max(errors.values()):+.2%} off their weight")
+                         f"{max(errors.values()):+.2%} off their weight, worst T-CONT "
+                         f"{worst_single} (weight {weights[worst_single]})")
 
         # Weight groups, and slot holders against the others
         groups = {}
@@ -75,8 +79,6 @@ class RecordsRunOut(CqBaseTest):
                              f"{units[(weight, holder)] / MEASURED / len(groups[(weight, holder)]):.1f}"
                              f" units per T-CONT and frame, {error:+.2%} off the weights")
         worst = max(group_errors.values(), key=abs)
-        self.scoreboard.check(abs(worst) <= SHARE_TARGET,
-                              f"group share {worst:+.2%} off the weights, target {SHARE_TARGET:.0%}")
 
         # No T-CONT waits long for surplus
         budget = params.records - RESERVE
@@ -93,5 +95,12 @@ class RecordsRunOut(CqBaseTest):
                     waited += 1
                     longest = max(longest, waited)
         self.logger.info(f"longest wait for surplus {longest} DBA cycles, limit {limit}")
+
+        # Check once every figure is in the log
+        self.scoreboard.check(abs(errors[worst_single]) <= SHARE_TARGET,
+                              f"T-CONT {worst_single} share {errors[worst_single]:+.2%} off its "
+                              f"weight, target {SHARE_TARGET:.0%}")
+        self.scoreboard.check(abs(worst) <= SHARE_TARGET,
+                              f"group share {worst:+.2%} off the weights, target {SHARE_TARGET:.0%}")
         self.scoreboard.check(longest <= limit,
                               f"a T-CONT got no surplus for {longest} DBA cycles, limit {limit}")
