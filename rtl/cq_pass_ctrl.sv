@@ -357,6 +357,7 @@ module cq_pass_ctrl
       end
     end
   end
+
   assign round_last   = round_r == ROUND_LAST_INDEX;
   assign divide_start = (state_r == ST_PICK) & round_runs;
 

@@ -226,7 +226,8 @@ module cq_surplus_alloc
     stage_nxt[2] = stage_r[1];
     product = PRODUCT_W'(stage_r[1].part_low)
         + PRODUCT_W'({stage_r[1].part_high, QUANTUM_HALF_W'(0)});
-    product_share = product + PRODUCT_W'(fraction_r);
+    product_share = PRODUCT_W'(stage_r[1].part_low)
+        + PRODUCT_W'({stage_r[1].part_high, QUANTUM_HALF_W'(0)}) + PRODUCT_W'(fraction_r);
     stage_nxt[2].credit = CREDIT_W'(stage_r[1].deficit) + $signed({2'b00, product});
     share_units = product_share[PRODUCT_W-1:DEFICIT_FRAC];
     stage_nxt[2].share = stage_r[1].residual;
