@@ -59,7 +59,7 @@ help:
 	@echo "  mutants    mutation runs of the enabled units"
 	@echo "  ci         lint, test, model-check, elab, formal and mutants, with one total"
 	@echo "  coverage   the tests under Verilator with line, branch and user coverage"
-	@echo "  fairness-full  the mixed-tier fairness row at full population (about an hour, not in CI)"
+	@echo "  fairness-full  the mixed-tier fairness row at full population (about 25 minutes, not in CI)"
 	@echo "  format     Verible formatting of rtl/*.sv in place"
 	@echo "  formal     SymbiYosys proofs and their planted-fault runs"
 	@echo "  synth      synthesis of BUILD (xgs, gpon, small) or of one unit (TOP=name); synth-units for all"

@@ -201,3 +201,26 @@ Second review
        at frames 0, 3, 6 and 1 of the cycle; up to the next report each
        T-CONT gets the report once and its assured figure in the other
        frames)
+   * - S5
+     - 1,024 backlogged best-effort T-CONTs with weights 3 and 1, half of
+       them holding a record through an assured figure of 8, records out in
+       every frame: each weight group within 1% of its share, but single
+       T-CONTs from -5.0% to +2.1% over 256 DBA cycles. The rounds handed
+       out credit for the ONU charges of first-round takings and for the
+       units that the later round's rounded-down shares left over, none of
+       which any T-CONT was given, so the deficits rose by about 256 units a
+       frame. The slot holders' debt ran out, slot holders refused a
+       guaranteed record took free records, and the turn of the others
+       slipped by a frame, which cost some of them one taking in the
+       window.
+     - medium
+     - A first round's quantum leaves out the charges of the tier's first
+       round in the port's previous computation, and a later round hands
+       the remainder of each share on to the next T-CONT.
+     - ``top_records_out`` (every T-CONT from -1.03% to +0.50% of its
+       weight share after 48 lists of start-up); ``top_fairness`` (every
+       T-CONT and weight group within 0.01%); ``top_mixed_full``, run by
+       ``make fairness-full`` outside CI (busy non-assured T-CONTs from -1.85% to +0.28% and best-effort T-CONTs from -1.14% to +0.81% of their weight share inside their tier, no guarantee missed);
+       ``surplus_alloc_*`` (the charges of a first round and the later
+       round's remainder); ``engine`` (the rounds against the compact
+       reference over whole computations)

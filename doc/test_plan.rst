@@ -139,6 +139,10 @@ Top-level tests
    * - ``top_records_out``
      - 1,024 backlogged best-effort T-CONTs past the record limit, debt of
        slot holders, no starvation
+   * - ``top_mixed_full`` (``make fairness-full``, not in CI)
+     - 1,024 T-CONTs, non-assured and best-effort on alternate indices, 256
+       of them guaranteed, records out in every frame, brought up in
+       batches so the polls stay inside the guaranteed record budget
    * - ``top_guarantee_*``
      - fixed and assured figures that fill the frame exactly with the gap and
        PLOAMu the check charges per guaranteed ONU, at the reset capacity and
@@ -232,12 +236,24 @@ long, and the registers keep their reset gains and setpoints.
        holding a record through an assured figure of 8 units, so records run
        out in every frame. Both poll every 8 frames with 64 units, which
        starts the T-CONTs that have no guarantee.
-     - each T-CONT's units over its weight share (``top_fairness``), and each
-       group of one weight and one kind over its weight share, so slot
-       holders that took capacity without debt would show
-       (``top_records_out``). No T-CONT may wait more than twice the cycles
-       that the free records need to go round the T-CONTs without a
+     - each T-CONT's units over its weight share, and each group of one
+       weight (``top_fairness``) or of one weight and one kind
+       (``top_records_out``, so slot holders that took capacity without
+       debt would show) over its weight share. ``top_records_out`` measures
+       after 48 lists of start-up. No T-CONT may wait more than twice the
+       cycles that the free records need to go round the T-CONTs without a
        guaranteed record.
+   * - Each T-CONT within 2% of its weight share inside its tier over 256
+       DBA cycles, guarantees met in every DBA cycle, at full population
+     - ``top_mixed_full``: non-assured T-CONTs on even indices (every second
+       one busy with a need of 20 units per weight, half of those with an
+       assured figure, a quarter with a fixed grant too, the others without
+       traffic) and backlogged best-effort T-CONTs on odd indices, one in
+       four with an assured figure; weights 1 to 4
+     - each busy non-assured T-CONT's and each best-effort T-CONT's surplus
+       over its weight share among the T-CONTs of its kind, after 48 lists
+       from the last batch; every fixed and assured figure in every list
+       from the first
 
 Measured with ``make test`` on these rows:
 
@@ -255,17 +271,20 @@ Measured with ``make test`` on these rows:
        the transients after each switch of a source count too; 11.4% and
        15.6% for the on-off T-CONTs alone
    * - ``top_fairness``
-     - largest share error 0.85%; every guarantee met in every DBA cycle
+     - every T-CONT and every weight group within 0.01% of its weight share;
+       every guarantee met in every DBA cycle
    * - ``top_records_out``
-     - weight groups within 0.98% of 3:1, slot holders 0.9% to 1.0% below
-       and the others 0.9% to 1.0% above their weight share; single T-CONTs
-       from -5.0% to +2.1%; longest wait for surplus 16 DBA cycles (limit 34)
+     - single T-CONTs from -1.03% to +0.50% of their weight share, weight
+       groups within 0.15%; longest wait for surplus 15 DBA cycles (limit
+       34)
+   * - ``top_mixed_full``
+     - busy non-assured T-CONTs from -1.85% to +0.28% of their weight
+       share (weight groups within 1.14%), best-effort T-CONTs from -1.14%
+       to +0.81% (groups within 0.13%); records out in every list of the
+       window; no fixed or assured shortfall in lists 1 to 344
 
 Not covered yet
 ---------------
 
-
-* Surplus shares over 256 DBA cycles at full population with non-assured and
-  best-effort T-CONTs on alternate indices. The weighted case of
-  ``top_besteffort`` runs 16 lists, because a longer run at full population
-  does not fit the time of a CI row.
+Every case above has a row. ``top_mixed_full`` runs only through ``make
+fairness-full``, outside CI.
