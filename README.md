@@ -147,7 +147,7 @@ repeats a proof.
 | --- | --- | --- | --- |
 | Largest computation latency, 8 ports of 1,024, one-frame DBA cycle, all syncs aligned, all four surplus rounds running | 75% of the frame | 26,341 clock cycles (49.6%), no missed list over nine frames at a 75% sync period | `make test T=top_deadline_xgs` |
 | Largest computation latency, 16 GPON ports of 512, all four surplus rounds running | 75% of the frame | 27,081 clock cycles (51.0%), no missed list | `make test T=top_deadline_gpon` |
-| Granted share of the capacity, every T-CONT backlogged at full population (two ports) | 95% | at least 98.9% (XGS-PON) and 99.4% (GPON) from the fifth list on | `make test T=top_utilization_xgs`, `T=top_utilization_gpon` |
+| Granted share of the capacity, every T-CONT backlogged at full population (two ports) | 95% | at least 99.5% (XGS-PON) and 99.4% (GPON) from the fifth list on | `make test T=top_utilization_xgs`, `T=top_utilization_gpon` |
 | Granted share of the capacity, 1,024 best-effort T-CONTs of at most 50 words on 256 ONUs with 32-word gaps | 95% | 100% | `make test T=top_besteffort` |
 | Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 96.5% (XGS-PON) and 96.7% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
 | PI step 20% to 80% of the maximum on the RTL in closed loop, and a step down after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5%, grant never above the maximum | 13 and 11 DBA cycles, the same as the floating-point loop model; the grant never passes the maximum | `make test T=top_loop` |
@@ -175,7 +175,7 @@ microarchitecture, Scheduling engine).
 | Single T-CONT shares with records run out depend on the turn of the free records | A T-CONT without a guaranteed record gets its surplus in one taking every `P` frames, `P` being the T-CONTs that take turns over the free records of a frame, so over 256 DBA cycles its share can be off by up to about `P / 512` of it when 256 is not a multiple of `P` (interface specification, Known limits). `top_records_out` has `P = 16`. Found by reasoning and by the reference model alone with other record reserves, not by a registry row. |
 | Records-out and mixed-tier windows start after 48 lists | Every T-CONT starts from a poll at the same time, and the takings of free records settle into their turn after about 40 lists. The 48 lists were chosen after a first `top_records_out` run that measured from list 32 gave one T-CONT -2.27%. |
 | Mixed-tier row outside CI | `make fairness-full` runs `top_mixed_full` from `dv/tests/long.tsv`, which CI does not run. It took 1,485 s on a machine loaded by other simulations. The T-CONTs without a guarantee are brought up in batches of 224, because polling all 768 at once takes more records than the guaranteed budget leaves, and the reference model alone then refused some guarantees in the first lists. |
-| Synthesis and layout figures predate the surplus round change | The first-round charges and the later round's remainder added two registers per port and tier to `cq_pass_ctrl` and a remainder loop and a charge sum to `cq_surplus_alloc`. Lint and synthesis lint pass; `make synth` and `make pnr` were not run again. |
+| Synthesis and layout figures predate the surplus round change | The first-round charges and the later round's remainder added a 16-bit register per port and tier to `cq_pass_ctrl` and a remainder loop and a charge sum to `cq_surplus_alloc`. Lint and synthesis lint pass; `make synth` and `make pnr` were not run again. |
 | Non-assured shares in the mixed-tier row close to the target | The busy non-assured T-CONTs get their whole need, so their shares follow their PI demand, which dips below the maximum when the ONU model pads a grant's last XGEM frame with idle words. `make fairness-full` measured -1.85% for the lowest; runs of the reference model alone with other seeds of the ONU model came closer to 2%. |
 | Netlist slack before repair negative in the full builds | Two passes of repairs closed every other failing path, but the XGS-PON build misses by 5.6 ps in the PI lane's stage 4 (setpoint times received words) and the GPON build by 24.7 ps in its stage 7 (error times gain quarters), timed before any repair (`make synth BUILD=xgs`, `BUILD=gpon`). The synthesis estimate meets the clock in every build and the small build meets after layout; the full builds are not laid out (`syn/README.rst`). |
 | Guarantees in frames that the commit check cannot see | The check charges every guaranteed ONU its overhead, so a commit that passes holds in every plain frame, but it cannot see quiet windows, spill, carry, poll grants or the guaranteed record budget (interface specification, SLA tables and commit). |
