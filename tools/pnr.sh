@@ -63,9 +63,17 @@ for file in "$TIMING_ODB" "$TIMING_SDC" "$TIMING_SPEF" "$results/6_final.v"; do
   fi
 done
 echo "pnr: timing at corners $corners"
+
+# Time with the layout's own script, then check every net for opens
+{
+  echo "source {$SRC_ROOT/syn/pnr_timing.tcl}"
+  echo 'set wiring [open $out/wiring.txt w]'
+  echo 'puts $wiring [check_wiring]'
+  echo 'close $wiring'
+} >"$OUT/timing/run.tcl"
 status=0
-laypnr -exit "$here/pnr_timing.tcl" >"$OUT/timing/timing.log" 2>&1 || status=$?
-if [ $status -ne 0 ] || [ ! -f "$OUT/timing/timing.tsv" ]; then
+laypnr -exit "$OUT/timing/run.tcl" >"$OUT/timing/timing.log" 2>&1 || status=$?
+if [ $status -ne 0 ] || [ ! -f "$OUT/timing/timing.tsv" ] || [ ! -f "$OUT/timing/wiring.txt" ]; then
   echo "pnr: timing FAILED (exit $status, $OUT/timing/timing.log)" >&2
   tail -n 20 "$OUT/timing/timing.log" >&2
   exit 1
@@ -123,7 +131,7 @@ echo "pnr: routing violations ${route_violations:-unknown}"
 if [ "${route_violations:-unknown}" != 0 ]; then
   fail=1
 fi
-faults=$(awk -F'\t' 'NR > 1 { print $6; exit }' "$OUT/timing/timing.tsv")
+faults=$(tr -d ' \n' <"$OUT/timing/wiring.txt")
 echo "pnr: wiring faults ${faults:-unknown}"
 if [ "${faults:-unknown}" != 0 ]; then
   fail=1
@@ -131,6 +139,12 @@ fi
 rows=$(($(wc -l <"$OUT/timing/timing.tsv") - 1))
 if [ $rows -ne $(echo $corners | wc -w) ]; then
   echo "pnr: timing rows for $rows of the corners $corners"
+  fail=1
+fi
+number='^-?[0-9]+(\.[0-9]+)?$'
+if ! awk -F'\t' -v number="$number" 'NR > 1 { for (i = 2; i <= 5; i++) if ($i !~ number) bad = 1 }
+  END { exit bad }' "$OUT/timing/timing.tsv"; then
+  echo "pnr: unparsed slack in $OUT/timing/timing.tsv"
   fail=1
 fi
 if awk -F'\t' 'NR > 1 && ($2 < 0 || $4 < 0) { bad = 1 } END { exit !bad }' "$OUT/timing/timing.tsv"; then
