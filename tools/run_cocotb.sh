@@ -35,7 +35,9 @@ for list in $file_lists; do
   lists+=(-f "$list")
 done
 
+# Hand the row's parameters to the test as well, since a netlist top has none
 gparams=()
+test_parameters=()
 if [ "$params" != "-" ]; then
   for assignment in $params; do
     # INIT=random:S starts every register and memory from random values
@@ -43,9 +45,13 @@ if [ "$params" != "-" ]; then
       gparams+=(-initreg "${assignment#INIT=}")
       continue
     fi
-    gparams+=("-G$assignment")
+    test_parameters+=("$assignment")
+    if [ "${SIM_PARAMETERS:-on}" = on ]; then
+      gparams+=("-G$assignment")
+    fi
   done
 fi
+export TEST_PARAMETERS="${test_parameters[*]}"
 
 python_bin=$(python3 -c 'import sys; print(sys.executable)')
 vpi_lib=$(cocotb-config --lib-name-path vpi icarus)

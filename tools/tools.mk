@@ -10,3 +10,6 @@ ELAB_LINT = gatesyn lint --top $(1) --rules chip --no-latches \
 
 # Simulator: a plain SystemVerilog testbench, $(1): sources, $(2): top module
 SIM_PLAIN = poppy sim $(1) --top $(2)
+
+# Simulator: gate-level netlist with the cell models' paths and timing checks off
+SIM_NETLIST_FLAGS = -nospecify
