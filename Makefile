@@ -24,6 +24,13 @@ BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
 T ?=
 
+# Gate-level runs of the small build's synthesized netlist, with the PDK's cell models
+NETLIST ?= $(OUT)/syn/synth/small/cq_dba_top/net.v
+NETLIST_REGISTRY ?= dv/netlist/tests.tsv
+CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+	$(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v)
+NETLIST_F = $(OUT)/netlist/netlist.f
+
 # Shipped builds
 BUILDS := xgs gpon small
 BUILD_xgs_PARAMS :=
@@ -62,7 +69,10 @@ help:
 	@echo "  format     Verible formatting of rtl/*.sv in place"
 	@echo "  formal     SymbiYosys proofs and their planted-fault runs"
 	@echo "  synth      synthesis of BUILD (xgs, gpon, small) or of one unit (TOP=name); synth-units for all"
-	@echo "  pnr        layout of the small build, timing at both corners, equivalence of the routed netlist"
+	@echo "  pnr        layout of the small build, timing at both corners, equivalence of the routed netlist,"
+	@echo "             then netlist-test and netlist-reset"
+	@echo "  netlist-test   the netlist registry rows on the small build's synthesized netlist"
+	@echo "  netlist-reset  the same netlist from unknown values through reset, every control output known"
 	@echo "  clean      remove $(BUILD_DIR)/"
 	@echo "Variables: T=name JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR) REGISTRY=$(REGISTRY) RTL_F=$(RTL_F)"
 
@@ -140,6 +150,38 @@ coverage:
 	(cd $(SRC_ROOT) && verilator_coverage --annotate $(OUT)/coverage/annotated $(OUT)/coverage/merged.dat) || exit 1; \
 	echo "coverage: merged data of $${#data[@]} rows in $(OUT)/coverage (annotated/, merged.info)"; \
 	exit $$status
+
+# List the netlist and the cell models for the simulator
+.PHONY: netlist-files
+netlist-files:
+	@mkdir -p $(OUT)/netlist; \
+	if [ ! -f $(NETLIST) ]; then echo "netlist: no netlist $(NETLIST); run make synth first"; exit 1; fi; \
+	if [ $(words $(CELL_MODELS)) -lt 6 ]; then \
+	  echo "netlist: cell models missing under $(FLOW_HOME)/platforms/asap7/verilog/stdcell"; exit 1; \
+	fi; \
+	printf '%s\n' $(abspath $(NETLIST)) $(CELL_MODELS) >$(NETLIST_F)
+
+# Netlist registry rows; the row gives the test its parameters, since the netlist has none
+.PHONY: netlist-test
+netlist-test: netlist-files
+	@rows=$$($(REPORT) rows --registry $(NETLIST_REGISTRY)) || { echo "0 passed, 1 failed"; exit 1; }; \
+	echo "running $$(echo "$$rows" | wc -l) netlist rows on $(NETLIST)"; \
+	echo "$$rows" | $(ROW_ENV) FILE_LISTS="$(NETLIST_F) $(MACROS_F)" SIM_PARAMETERS=off \
+	  SIM_FLAGS="$(SIM_NETLIST_FLAGS)" xargs -d '\n' -P $(JOBS) -I{} $(SIM_RUN_ROW) {} $(OUT)/netlist/test || true; \
+	$(REPORT) report --registry $(NETLIST_REGISTRY) --out $(OUT)/netlist/test
+
+# Reset from unknown values, with no random start
+.PHONY: netlist-reset
+netlist-reset: netlist-files
+	@echo "reset check on $(NETLIST), log in $(OUT)/netlist/reset.log"; \
+	(cd $(SRC_ROOT) && $(call SIM_PLAIN,$(SIM_NETLIST_FLAGS) rtl/cq_pkg.sv -f $(NETLIST_F) -f $(MACROS_F) \
+	  dv/netlist/cq_reset_x_tb.sv,cq_reset_x_tb)) >$(OUT)/netlist/reset.log 2>&1; status=$$?; \
+	grep -E '^reset check:|ERROR|FATAL' $(OUT)/netlist/reset.log | head -n 30; \
+	if [ $$status -eq 0 ] && grep -q '^reset check: PASS' $(OUT)/netlist/reset.log; then \
+	  echo "1 passed, 0 failed"; \
+	else \
+	  echo "0 passed, 1 failed"; exit 1; \
+	fi
 
 .PHONY: format
 format:

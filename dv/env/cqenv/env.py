@@ -1,5 +1,6 @@
 """Environment and base test of the top level."""
 
+import os
 import random
 
 import cocotb
@@ -20,15 +21,19 @@ CLOCK_PERIOD_PS = 2352
 
 
 def build_params(dut):
-    """Read the build parameters from the design's parameters, or from its port widths."""
+    """Read the build parameters from the design's parameters, else from the test row's (a netlist
+    has none), else from the port widths."""
     ports = len(dut.i_frame_sync)
     id_w = len(dut.i_desc_alloc_id) // ports
+    row = dict(pair.split("=", 1) for pair in os.environ.get("TEST_PARAMETERS", "").split())
+    if "NUM_PORTS" in row and int(row["NUM_PORTS"]) != ports:
+        raise ValueError(f"the test row gives NUM_PORTS={row['NUM_PORTS']}, the design has {ports} ports")
     values = {}
     for name in ("VARIANT", "TCONTS_PER_PORT", "ONUS_PER_PORT"):
         try:
             values[name] = int(getattr(dut, name).value)
         except (AttributeError, TypeError, ValueError):
-            values[name] = None
+            values[name] = int(row[name]) if name in row else None
     variant = values["VARIANT"] if values["VARIANT"] is not None else (1 if id_w == 12 else 0)
     return Params(variant, ports, values["TCONTS_PER_PORT"], values["ONUS_PER_PORT"])
 
