@@ -33,9 +33,30 @@ synth-units:
 	{ tools/synth_summary.py --columns; cat $$table.rows; } >$$table; \
 	rm -f $$table.rows; column -t $$table; $(COUNT_RESULT)
 
-# Layout of the small build, timing at both corners, then the equivalence check
+# Layout of the small build, timing at both corners, then the equivalence check;
+# the netlist runs beside the layout
+PNR_NETLIST = $(SYN_OUT)/synth/small/cq_dba_top/net.v
 .PHONY: pnr
 pnr:
 	@$(SYN_ENV) BUILD=small TOP=cq_dba_top OUT=$(SYN_OUT)/synth/small/cq_dba_top tools/synth.sh
-	@$(SYN_ENV) NETLIST_DIR=$(SYN_OUT)/synth/small/cq_dba_top OUT=$(SYN_OUT)/pnr \
-	  NUM_CORES=$(JOBS) tools/pnr.sh
+	@mkdir -p $(SYN_OUT)/pnr; rm -f $(SYN_OUT)/pnr/netlist-*; passed=0; failed=0; \
+	echo "pnr: netlist reset check and netlist test in the background, logs in $(SYN_OUT)/pnr/netlist-*.log"; \
+	( $(MAKE) --no-print-directory netlist-reset NETLIST=$(PNR_NETLIST) >$(SYN_OUT)/pnr/netlist-reset.log 2>&1; \
+	  echo $$? >$(SYN_OUT)/pnr/netlist-reset.status; \
+	  $(MAKE) --no-print-directory netlist-test NETLIST=$(PNR_NETLIST) >$(SYN_OUT)/pnr/netlist-test.log 2>&1; \
+	  echo $$? >$(SYN_OUT)/pnr/netlist-test.status ) & netlist_job=$$!; \
+	if $(SYN_ENV) NETLIST_DIR=$(SYN_OUT)/synth/small/cq_dba_top OUT=$(SYN_OUT)/pnr NUM_CORES=$(JOBS) tools/pnr.sh; then \
+	  echo "PASS   layout"; passed=$$((passed + 1)); \
+	else \
+	  echo "FAIL   layout"; failed=$$((failed + 1)); \
+	fi; \
+	echo "pnr: waiting for the netlist runs"; wait $$netlist_job; \
+	for run in netlist-reset netlist-test; do \
+	  sed 's/^/       /' $(SYN_OUT)/pnr/$$run.log | tail -n 30; \
+	  if [ "$$(cat $(SYN_OUT)/pnr/$$run.status 2>/dev/null)" = 0 ]; then \
+	    echo "PASS   $$run"; passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL   $$run ($(SYN_OUT)/pnr/$$run.log)"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	$(COUNT_RESULT)
