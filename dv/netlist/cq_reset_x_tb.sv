@@ -21,6 +21,8 @@ module cq_reset_x_tb
 
   // Register addresses and fields
   localparam logic [11:0] ID_ADDRESS = 12'h000;
+  localparam logic [11:0] CONFIG0_ADDRESS = 12'h004;
+  localparam logic [11:0] CONFIG1_ADDRESS = 12'h008;
   localparam logic [11:0] STATUS_ADDRESS = 12'h00C;
   localparam logic [31:0] ID_VALUE = 32'h4351_0001;
   localparam logic [31:0] PORT_ENABLE = 32'h0000_0001;
@@ -73,17 +75,8 @@ module cq_reset_x_tb
   // Run the clock
   always #(PERIOD / 2) i_clk = ~i_clk;
 
-  // The netlist has no parameters; the RTL takes the build's
-`ifdef CQ_RTL_DUT
-  cq_dba_top #(
-      .VARIANT        (VARIANT),
-      .NUM_PORTS      (NUM_PORTS),
-      .TCONTS_PER_PORT(TCONTS_PER_PORT),
-      .ONUS_PER_PORT  (ONUS_PER_PORT)
-  ) u_dut (
-`else
+  // Take the netlist, which has the build's port widths and no parameters
   cq_dba_top u_dut (
-`endif
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_axi_awaddr       (i_axi_awaddr),
@@ -180,7 +173,7 @@ module cq_reset_x_tb
 
   // Read one register, waiting for each handshake
   task automatic axi_read(input logic [11:0] address, output logic [31:0] data);
-    i_axi_araddr = address;
+    i_axi_araddr  = address;
     i_axi_arvalid = 1'b1;
     do @(negedge i_clk); while (o_axi_arready !== 1'b1);
     step();
@@ -195,11 +188,11 @@ module cq_reset_x_tb
   task automatic axi_write(input logic [11:0] address, input logic [31:0] data);
     bit address_taken = 1'b0;
     bit data_taken = 1'b0;
-    i_axi_awaddr = address;
+    i_axi_awaddr  = address;
     i_axi_awvalid = 1'b1;
-    i_axi_wdata = data;
-    i_axi_wstrb = 4'hF;
-    i_axi_wvalid = 1'b1;
+    i_axi_wdata   = data;
+    i_axi_wstrb   = 4'hF;
+    i_axi_wvalid  = 1'b1;
     while (!(address_taken && data_taken)) begin
       @(negedge i_clk);
       address_taken = address_taken || (i_axi_awvalid && o_axi_awready === 1'b1);
@@ -229,15 +222,26 @@ module cq_reset_x_tb
     step();
     checking = 1'b1;
     step(RESET_CYCLES - 1);
-    i_rst_n = 1'b1;
+    i_rst_n  = 1'b1;
     in_reset = 1'b0;
     released = cycle;
 
     // Read from the first cycle after reset until the init sweep ends
     axi_read(ID_ADDRESS, data);
     if (data !== ID_VALUE) fail($sformatf("ID read 0x%08h", data));
+
+    // Check that the netlist is the build of the parameters
+    axi_read(CONFIG0_ADDRESS, data);
+    if (data[0] !== 1'(VARIANT) || data[12:8] !== 5'(NUM_PORTS)) begin
+      fail($sformatf("CONFIG0 read 0x%08h", data));
+    end
+    axi_read(CONFIG1_ADDRESS, data);
+    if (data[10:0] !== 11'(TCONTS_PER_PORT) || data[24:16] !== 9'(ONUS_PER_PORT)) begin
+      fail($sformatf("CONFIG1 read 0x%08h", data));
+    end
     do axi_read(STATUS_ADDRESS, data); while (data[0] !== 1'b1 && cycle - released <= INIT_CYCLES);
-    if (data[0] !== 1'b1) fail($sformatf("init_done still low %0d cycles after reset", cycle - released));
+    if (data[0] !== 1'b1)
+      fail($sformatf("init_done still low %0d cycles after reset", cycle - released));
     $display("reset check: init_done read %0d cycles after reset", cycle - released);
 
     // Enable every port and stream a list at each sync
@@ -253,8 +257,8 @@ module cq_reset_x_tb
                unknowns);
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (lists[port] != SYNCS) fail($sformatf("port %0d streamed %0d lists for %0d syncs", port,
-                                               lists[port], SYNCS));
+      if (lists[port] != SYNCS)
+        fail($sformatf("port %0d streamed %0d lists for %0d syncs", port, lists[port], SYNCS));
     end
 
     // Finish
