@@ -70,7 +70,7 @@ help:
 	@echo "  formal     SymbiYosys proofs and their planted-fault runs"
 	@echo "  synth      synthesis of BUILD (xgs, gpon, small) or of one unit (TOP=name); synth-units for all"
 	@echo "  pnr        layout of the small build, timing at both corners, equivalence of the routed netlist,"
-	@echo "             then netlist-test and netlist-reset"
+	@echo "             with netlist-test and netlist-reset beside the layout"
 	@echo "  netlist-test   the netlist registry rows on the small build's synthesized netlist"
 	@echo "  netlist-reset  the same netlist from unknown values through reset, every control output known"
 	@echo "  clean      remove $(BUILD_DIR)/"

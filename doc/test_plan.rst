@@ -261,6 +261,28 @@ Measured with ``make test`` on these rows:
        and the others 0.9% to 1.0% above their weight share; single T-CONTs
        from -5.0% to +2.1%; longest wait for surplus 16 DBA cycles (limit 34)
 
+Gate-level runs
+---------------
+
+``make pnr`` also simulates the small build's synthesized netlist with the
+PDK's cell models. Neither run is part of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - What it checks
+   * - ``netlist_smoke`` (``dv/netlist/tests.tsv``, ``make netlist-test``)
+     - the four cases of ``top_smoke`` at 2 ports of 128 T-CONTs and 32
+       ONUs, against the reference model
+   * - ``cq_reset_x_tb`` (``make netlist-reset``)
+     - from unknown values with no random start, every valid, ready,
+       interrupt and AXI response output known in every clock cycle from the
+       first edge in reset, streams idle and AXI ready low during reset, ID
+       read from the first cycle after reset, ``init_done`` within the bound of
+       the interface specification (Reset and init), and one list a port at
+       each of three syncs
+
 Not covered yet
 ---------------
 

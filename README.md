@@ -111,6 +111,15 @@ about 13 minutes on 8 cores. `make test T=name` runs one row of `dv/tests/tests.
 coverage and is not part of CI. The tools behind each step are listed in
 `tools/README.rst`.
 
+`make pnr` runs outside CI. It synthesizes the small build, lays it out,
+times it at both corners and proves the routed netlist equal to the RTL.
+Beside the layout it runs two checks on the synthesized netlist, which you can
+also run alone after `make synth`. `make netlist-test` runs the top-level
+smoke test on the netlist, and `make netlist-reset` starts the netlist from
+unknown values and checks every valid, ready, interrupt and AXI response
+output in every clock cycle of reset, the init sweep, register accesses and
+three lists a port. `syn/README.rst` describes both.
+
 ## Verification
 
 The reference model in `dv/model/cqmodel` is written from the interface
@@ -157,6 +166,7 @@ repeats a proof.
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over every registry row | 90% each | 91.3% of lines, 88.5% of branches (the record-limit row failed in that run, before its frame period was lengthened) | `make coverage` |
 | Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +408 ps (slow), hold +13 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
+| Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,070 clock cycles after it; `init_done` read 66 cycles after reset (bound 128) | `make netlist-reset` (run by `make pnr`) |
 | Full XGS-PON build synthesized at 2,353 ps | timed | 480,598 cells, 348 macros, +83 ps by the synthesis estimate, -5.6 ps netlist slack before repair | `make synth BUILD=xgs` |
 | Full GPON build synthesized at 2,353 ps | timed | 568,807 cells, 424 macros, +54 ps by the synthesis estimate, -24.7 ps netlist slack before repair | `make synth BUILD=gpon` |
 
@@ -173,6 +183,7 @@ microarchitecture, Scheduling engine).
 | Single best-effort T-CONTs off their weight share by up to 5% when records run out | With 1,024 backlogged T-CONTs and records exhausted in every frame, each weight group holds its share within 1%, but single T-CONTs range from -5.0% to +2.1% over 256 DBA cycles (`top_records_out`). |
 | Surplus shares over 256 DBA cycles at full population with non-assured and best-effort T-CONTs on alternate indices | Not run: a row at full population over 256 cycles does not fit the time of a CI row. `top_besteffort` runs the weighted case over 16 lists. |
 | Netlist slack before repair negative in the full builds | Two passes of repairs closed every other failing path, but the XGS-PON build misses by 5.6 ps in the PI lane's stage 4 (setpoint times received words) and the GPON build by 24.7 ps in its stage 7 (error times gain quarters), timed before any repair (`make synth BUILD=xgs`, `BUILD=gpon`). The synthesis estimate meets the clock in every build and the small build meets after layout; the full builds are not laid out (`syn/README.rst`). |
+| The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
 | Guarantees in frames that the commit check cannot see | The check charges every guaranteed ONU its overhead, so a commit that passes holds in every plain frame, but it cannot see quiet windows, spill, carry, poll grants or the guaranteed record budget (interface specification, SLA tables and commit). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | Branch coverage below 90% | `make coverage` measured 91.3% of lines and 88.5% of branches over every registry row, counted per instance; the record-limit row failed in that run and was fixed after it. No exclusion is taken beyond the elaboration-time functions. |
