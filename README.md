@@ -118,7 +118,8 @@ also run alone after `make synth`. `make netlist-test` runs the top-level
 smoke test on the netlist, and `make netlist-reset` starts the netlist from
 unknown values and checks every valid, ready, interrupt and AXI response
 output in every clock cycle of reset, the init sweep, register accesses and
-three lists a port. `syn/README.rst` describes both.
+three lists a port. `syn/README.rst` describes both. `make pnr JOBS=4` took 58
+minutes, of which the netlist test ran for 47 beside a layout of 22.
 
 ## Verification
 
@@ -166,6 +167,7 @@ repeats a proof.
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over every registry row | 90% each | 91.3% of lines, 88.5% of branches (the record-limit row failed in that run, before its frame period was lengthened) | `make coverage` |
 | Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +408 ps (slow), hold +13 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
+| Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs and 32 ONUs | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity) | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,070 clock cycles after it; `init_done` read 66 cycles after reset (bound 128) | `make netlist-reset` (run by `make pnr`) |
 | Full XGS-PON build synthesized at 2,353 ps | timed | 480,598 cells, 348 macros, +83 ps by the synthesis estimate, -5.6 ps netlist slack before repair | `make synth BUILD=xgs` |
 | Full GPON build synthesized at 2,353 ps | timed | 568,807 cells, 424 macros, +54 ps by the synthesis estimate, -24.7 ps netlist slack before repair | `make synth BUILD=gpon` |
