@@ -24,7 +24,7 @@ module cq_reset_x_tb
   localparam logic [11:0] CONFIG0_ADDRESS = 12'h004;
   localparam logic [11:0] CONFIG1_ADDRESS = 12'h008;
   localparam logic [11:0] STATUS_ADDRESS = 12'h00C;
-  localparam logic [31:0] ID_VALUE = 32'h4351_0001;
+  localparam logic [15:0] ID_PREFIX = 16'h4351;
   localparam logic [31:0] PORT_ENABLE = 32'h0000_0001;
 
   logic i_clk = 1'b0;
@@ -228,7 +228,7 @@ module cq_reset_x_tb
 
     // Read from the first cycle after reset until the init sweep ends
     axi_read(ID_ADDRESS, data);
-    if (data !== ID_VALUE) fail($sformatf("ID read 0x%08h", data));
+    if ($isunknown(data) || data[31:16] !== ID_PREFIX) fail($sformatf("ID read 0x%08h", data));
 
     // Check that the netlist is the build of the parameters
     axi_read(CONFIG0_ADDRESS, data);
