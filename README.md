@@ -185,7 +185,7 @@ microarchitecture, Scheduling engine).
 | Single best-effort T-CONTs off their weight share by up to 5% when records run out | With 1,024 backlogged T-CONTs and records exhausted in every frame, each weight group holds its share within 1%, but single T-CONTs range from -5.0% to +2.1% over 256 DBA cycles (`top_records_out`). |
 | Surplus shares over 256 DBA cycles at full population with non-assured and best-effort T-CONTs on alternate indices | Not run: a row at full population over 256 cycles does not fit the time of a CI row. `top_besteffort` runs the weighted case over 16 lists. |
 | Netlist slack before repair negative in the full builds | Two passes of repairs closed every other failing path, but the XGS-PON build misses by 5.6 ps in the PI lane's stage 4 (setpoint times received words) and the GPON build by 24.7 ps in its stage 7 (error times gain quarters), timed before any repair (`make synth BUILD=xgs`, `BUILD=gpon`). The synthesis estimate meets the clock in every build and the small build meets after layout; the full builds are not laid out (`syn/README.rst`). |
-| The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
 | Guarantees in frames that the commit check cannot see | The check charges every guaranteed ONU its overhead, so a commit that passes holds in every plain frame, but it cannot see quiet windows, spill, carry, poll grants or the guaranteed record budget (interface specification, SLA tables and commit). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | Branch coverage below 90% | `make coverage` measured 91.3% of lines and 88.5% of branches over every registry row, counted per instance; the record-limit row failed in that run and was fixed after it. No exclusion is taken beyond the elaboration-time functions. |
+| The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
