@@ -119,7 +119,8 @@ smoke test on the netlist, and `make netlist-reset` starts the netlist from
 unknown values and checks every valid, ready, interrupt and AXI response
 output in every clock cycle of reset, the init sweep, register accesses and
 three lists a port. `syn/README.rst` describes both. `make pnr JOBS=4` took 58
-minutes, of which the netlist test ran for 47 beside a layout of 22.
+minutes on a loaded machine. The netlist test ran for 47 of them, beside the
+layout, timing and equivalence proof, which took 31.
 
 ## Verification
 
