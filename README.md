@@ -120,7 +120,7 @@ unknown values and checks every valid, ready, interrupt and AXI response
 output in every clock cycle of reset, the init sweep, register accesses and
 three lists a port. `syn/README.rst` describes both. `make pnr JOBS=4` took 58
 minutes on a loaded machine. The netlist test ran for 47 of them, beside the
-layout, timing and equivalence proof, which took 31.
+layout, timing and equivalence proof, which took 30.
 
 ## Verification
 
