@@ -118,7 +118,7 @@ also run alone after `make synth`. `make netlist-test` runs the top-level
 smoke test on the netlist, and `make netlist-reset` starts the netlist from
 unknown values and checks every valid, ready, interrupt and AXI response
 output in every clock cycle of reset, the init sweep, register accesses and
-three lists a port. `syn/README.rst` describes both. `make pnr JOBS=4` took 58
+three lists a port. `syn/README.rst` describes both. `make pnr JOBS=4` took 49
 minutes on a loaded machine. The netlist test ran for 47 of them, beside the
 layout, timing and equivalence proof, which took 30.
 
