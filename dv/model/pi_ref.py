@@ -7,6 +7,9 @@ INTEGRAL_FRAC = 8
 SETPOINT_FRAC = 12
 GAIN_FRAC = 12
 ERROR_W = 24
+ERROR_MAX = (1 << (ERROR_W - 1)) - 1
+CLIMB_MAX = 2
+BOOST_SHIFT = 3
 
 
 def recip(n):
@@ -42,6 +45,8 @@ class LaneIn:
     ki: int
     integral: int
     demand: int
+    climb: int = 0
+    settle: int = 0
 
 
 @dataclass
@@ -52,6 +57,8 @@ class LaneOut:
     lo: int
     hi: int
     branch: str = "pass"
+    climb: int = 0
+    settle: int = 0
 
 
 def figures(fixed_size, fixed_interval, assured, maximum, scale):
@@ -70,17 +77,10 @@ def averages(gsum, isum, count):
     return received, idle
 
 
-def pi_update(integral, demand, lo, hi, received, idle, freeze,
-              idle_setpoint, saturation_setpoint, kp, ki):
-    """Return the new (integral, demand) of one PI update and its branch."""
+def pi_step(integral, lo, hi, error, kp, ki):
+    """Return the (integral, demand, branch) of the plain PI with error `error`."""
     lo_integral = lo << INTEGRAL_FRAC
     hi_integral = hi << INTEGRAL_FRAC
-    if freeze or received == 0:
-        branch = "freeze" if freeze else "hold"
-        return clamp(integral, lo_integral, hi_integral), clamp(demand, lo, hi), branch
-
-    setpoint = idle_setpoint if idle > 0 else saturation_setpoint
-    error = wrap_signed(((setpoint * received) >> SETPOINT_FRAC) - idle, ERROR_W)
     proportional = (kp * error) >> GAIN_FRAC
     control = proportional + (integral >> INTEGRAL_FRAC)
     new_demand = clamp(control, lo, hi)
@@ -102,20 +102,55 @@ def pi_update(integral, demand, lo, hi, received, idle, freeze,
     return new_integral, new_demand, branch
 
 
+def pi_update(integral, demand, lo, hi, received, idle, freeze,
+              idle_setpoint, saturation_setpoint, kp, ki, climb=0, settle=0):
+    """Return the new (integral, demand, climb, settle, branch) of one PI update."""
+    lo_integral = lo << INTEGRAL_FRAC
+    hi_integral = hi << INTEGRAL_FRAC
+    held = clamp(integral, lo_integral, hi_integral), clamp(demand, lo, hi)
+
+    # Freeze or hold keeps the climb
+    if freeze or received == 0:
+        return (*held, climb, 0, "freeze" if freeze else "hold")
+
+    # Skip the observation of a grant decided before the snap
+    if settle:
+        return (*held, 0, 0, "settle")
+
+    # Fully used grants, error boosted by the climb
+    if idle == 0:
+        error = (saturation_setpoint * received) >> SETPOINT_FRAC
+        error = min(error << (BOOST_SHIFT * climb), ERROR_MAX)
+        new_integral, new_demand, branch = pi_step(integral, lo, hi, error, kp, ki)
+        if climb:
+            branch += f"_boost{climb}"
+        return new_integral, new_demand, min(climb + 1, CLIMB_MAX), 0, branch
+
+    error = wrap_signed(((idle_setpoint * received) >> SETPOINT_FRAC) - idle, ERROR_W)
+
+    # First idle after a climb snaps to the setpoint's grant
+    if climb:
+        new_demand = clamp(received + error, lo, hi)
+        return new_demand << INTEGRAL_FRAC, new_demand, 0, 1, "snap"
+
+    new_integral, new_demand, branch = pi_step(integral, lo, hi, error, kp, ki)
+    return new_integral, new_demand, 0, 0, branch
+
+
 def lane(x: LaneIn) -> LaneOut:
     """One T-CONT through the PI lane."""
     _, assured_scaled, lo, hi = figures(x.fixed_size, x.fixed_interval,
                                         x.assured, x.maximum, x.scale)
-    integral, demand = x.integral, x.demand
+    integral, demand, climb, settle = x.integral, x.demand, x.climb, x.settle
     branch = "pass"
     if x.init:
-        integral, demand = lo << INTEGRAL_FRAC, lo
+        integral, demand, climb, settle = lo << INTEGRAL_FRAC, lo, 0, 0
     if x.update:
         received, idle = averages(x.gsum, x.isum, x.count)
-        integral, demand, branch = pi_update(integral, demand, lo, hi, received, idle,
-                                     x.freeze, x.idle_setpoint,
-                                     x.saturation_setpoint, x.kp, x.ki)
+        integral, demand, climb, settle, branch = pi_update(
+            integral, demand, lo, hi, received, idle, x.freeze, x.idle_setpoint,
+            x.saturation_setpoint, x.kp, x.ki, climb, settle)
     # The lane's As output is a unit field, saturated like every other figure
     return LaneOut(integral=integral, demand=demand,
                    assured_scaled=min(assured_scaled, UNIT_MAX), lo=lo, hi=hi,
-                   branch=branch)
+                   branch=branch, climb=climb, settle=settle)

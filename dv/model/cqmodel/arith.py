@@ -3,6 +3,8 @@
 UNIT_MAX = 0xFFFF
 OBS_MAX = (1 << 20) - 1
 FRAME_COUNT_MAX = 31
+ERROR_MAX = (1 << 23) - 1
+CLIMB_MAX = 2
 
 
 def recip(n):
@@ -27,21 +29,8 @@ def figures(sla, assured_scale):
     return fixed_rate, assured_scaled, low, high
 
 
-def pi_update(integral, demand, low, high, data, idle, invalid, frames,
-              idle_setpoint, saturation_setpoint, kp, ki):
-    """Return the new (integral, demand) of one T-CONT at a DBA-cycle boundary."""
-    g_sum = data + idle
-    i_sum = idle
-    served = min((g_sum * recip(frames)) >> 16, UNIT_MAX)
-    idle_rate = min((i_sum * recip(frames)) >> 16, UNIT_MAX)
-
-    # Freeze or hold
-    if invalid or served == 0:
-        return clamp(integral, low << 8, high << 8), clamp(demand, low, high)
-
-    # Proportional and integral terms
-    setpoint = idle_setpoint if idle_rate > 0 else saturation_setpoint
-    error = signed(((setpoint * served) >> 12) - idle_rate, 24)
+def _pi_terms(integral, low, high, error, kp, ki):
+    """Return the (integral, demand) of the plain PI with error `error`."""
     proportional = (kp * error) >> 12
     output = proportional + (integral >> 8)
     new_demand = clamp(output, low, high)
@@ -51,6 +40,39 @@ def pi_update(integral, demand, low, high, data, idle, invalid, frames,
     else:
         new_integral = clamp(integral, low << 8, high << 8)
     return new_integral, new_demand
+
+
+def pi_update(integral, demand, low, high, data, idle, invalid, frames,
+              idle_setpoint, saturation_setpoint, kp, ki, climb=0, settle=0):
+    """Return the new (integral, demand, climb, settle) of one T-CONT at a DBA-cycle boundary."""
+    g_sum = data + idle
+    i_sum = idle
+    served = min((g_sum * recip(frames)) >> 16, UNIT_MAX)
+    idle_rate = min((i_sum * recip(frames)) >> 16, UNIT_MAX)
+    held_integral = clamp(integral, low << 8, high << 8)
+    held_demand = clamp(demand, low, high)
+
+    # Freeze or hold
+    if invalid or served == 0:
+        return held_integral, held_demand, climb, 0
+
+    # Settle after a snap
+    if settle:
+        return held_integral, held_demand, 0, 0
+
+    # Fully used, boosted by 1, 8 or 64 while the climb lasts
+    if idle_rate == 0:
+        error = min(((saturation_setpoint * served) >> 12) << (3 * climb), ERROR_MAX)
+        new_integral, new_demand = _pi_terms(integral, low, high, error, kp, ki)
+        return new_integral, new_demand, min(climb + 1, CLIMB_MAX), 0
+
+    # Snap on the first idle after a climb, else the plain PI
+    error = signed(((idle_setpoint * served) >> 12) - idle_rate, 24)
+    if climb:
+        new_demand = clamp(served + error, low, high)
+        return new_demand << 8, new_demand, 0, 1
+    new_integral, new_demand = _pi_terms(integral, low, high, error, kp, ki)
+    return new_integral, new_demand, 0, 0
 
 
 def records_needed(grant, split):

@@ -91,6 +91,8 @@ def report_demand(state, reporting, initialized, opens_cycle, stale_limit, seque
         return False
     state.demand = clamp(state.remaining, low, high)
     state.integral = state.demand << 8
+    state.climb = 0
+    state.settle = 0
     return True
 
 

@@ -71,6 +71,8 @@ class StateEntry:
     poll_countdown: int = 0
     remaining: int = 0
     cycle_granted: int = 0
+    climb: int = 0
+    settle: int = 0
 
     LAYOUT = (
         ("last_grant", 0, 16),
@@ -87,9 +89,11 @@ class StateEntry:
         ("poll_countdown", 148, 8),
         ("remaining", 156, 24),
         ("cycle_granted", 180, 20),
+        ("climb", 200, 2),
+        ("settle", 202, 1),
     )
     SIGNED = ("deficit_be", "deficit_na")
-    WIDTH = 200
+    WIDTH = 203
     VALID_BIT = 131
 
     def pack(self):

@@ -834,10 +834,11 @@ class CqModel(ReportModel, StatsModel):
             else:
                 state = state.copy()
             if request.opens_cycle:
-                state.integral, state.demand = pi_update(
+                state.integral, state.demand, state.climb, state.settle = pi_update(
                     state.integral, state.demand, low, high, closed_bank.data[index],
                     closed_bank.idle[index], closed_bank.invalid[index], closed_bank.count,
-                    cfg["idle_setpoint"], cfg["saturation_setpoint"], cfg["kp"], cfg["ki"])
+                    cfg["idle_setpoint"], cfg["saturation_setpoint"], cfg["kp"], cfg["ki"],
+                    state.climb, state.settle)
                 state.cycle_granted = 0
             self._report_demand(port, index, sla, state, initialized, request, low, high)
 

@@ -236,3 +236,58 @@ def test_report_ordered_after_a_pass_not_yet_run():
     bench.sync(0)
     state = model.state_of(0, 0)
     assert (state.dbru_seq, state.dbru_age, state.demand) == (1, 0, 700)
+
+
+def answer(bench, alloc_id, data, idle):
+    """One allocation of `data` data units and `idle` idle units."""
+    model = bench.model
+    model.descriptor(0, bench.tick(), alloc_id, data, burst_start=1, burst_end=not idle)
+    if idle:
+        model.descriptor(0, bench.tick(), alloc_id, idle, idle=1, burst_end=1)
+
+
+def climb_and_settle(bench, index):
+    state = bench.model.state_of(0, index)
+    return state.climb, state.settle, state.demand, state.integral
+
+
+def test_fresh_report_clears_climb_and_settle():
+    bench = make_bench(stale_limit=1)
+    bench.port(0, regs.GAINS, 0x0600_0C00)
+    bench.onu(0, 0)
+    bench.onu(0, 1)
+    provision(bench, 0, entry(0x43, 0, assured=100, maximum=3000, reporting=0))
+    provision(bench, 1, entry(0x44, 1, assured=100, maximum=3000))
+    bench.commit(1)
+    bench.port(0, regs.PORT_CTRL, 1)
+    bench.sync(0)
+    assert climb_and_settle(bench, 0) == (0, 0, 100, 100 << 8)
+
+    # Fully used, no report: e = 100, P = 75, u = 175, integral 25600 + 9600
+    answer(bench, 0x43, 100, 0)
+    answer(bench, 0x44, 100, 0)
+    bench.sync(0)
+    assert climb_and_settle(bench, 0) == (1, 0, 175, 35200)
+    assert climb_and_settle(bench, 1) == (1, 0, 175, 35200)
+
+    # First idle: G = 100, I = 50, e = 3 - 50, the snap gives clamp(53, 100, 3000)
+    # A fresh report of 700 replaces the snap and clears the settle
+    answer(bench, 0x43, 50, 50)
+    answer(bench, 0x44, 50, 50)
+    report(bench, 0x44, 700)
+    bench.sync(0)
+    assert climb_and_settle(bench, 0) == (0, 1, 100, 100 << 8)
+    assert climb_and_settle(bench, 1) == (0, 0, 700, 700 << 8)
+
+    # Fully used again: the settle skips it, and a fresh report clears the new climb
+    answer(bench, 0x43, 100, 0)
+    answer(bench, 0x44, 100, 0)
+    report(bench, 0x44, 500)
+    bench.sync(0)
+    assert climb_and_settle(bench, 0) == (0, 0, 100, 100 << 8)
+    assert climb_and_settle(bench, 1) == (0, 0, 500, 500 << 8)
+
+    # Stale again: the plain update climbs from the reported figure
+    answer(bench, 0x44, 100, 0)
+    bench.sync(0)
+    assert climb_and_settle(bench, 1)[:2] == (1, 0)

@@ -283,7 +283,7 @@ def test_wide_table_data_and_counter_map():
     words = [model.axi_read(address, bench.tick()) for address in regs.TBL_DATA]
     assert all(mask == 0xFFFF_FFFF for _, _, mask in words)
     value = sum(word << (32 * number) for number, (_, word, _) in enumerate(words))
-    assert value >> 200 == 0
+    assert value >> StateEntry.WIDTH == 0
     state = StateEntry.unpack(value)
 
     # demand = 1000 + 4 x 500 = 3000 is above the poll size, so no poll and countdown 0
@@ -295,4 +295,4 @@ def test_wide_table_data_and_counter_map():
     # Bit 131 is the valid bit of an entry read before its first computation
     assert bench.command(regs.TABLE_STATE, regs.OP_READ, 0, 5) == 0
     masks = [model.axi_read(address, bench.tick())[2] for address in regs.TBL_DATA]
-    assert masks == [0, 0, 0, 0, 1 << 3, 0, 0xFFFF_FF00, 0xFFFF_FFFF]
+    assert masks == [0, 0, 0, 0, 1 << 3, 0, 0xFFFF_F800, 0xFFFF_FFFF]
