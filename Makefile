@@ -90,7 +90,7 @@ test:
 model-check:
 	@mkdir -p $(OUT)/model; passed=0; failed=0; \
 	$(call check,pytest,$(OUT)/model,PYTHONPATH=$(CURDIR)/dv/model $(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests) \
-	$(call check,pi_loop,$(OUT)/model,$(PYTHON) dv/model/pi_loop.py) \
+	$(call check,pi_loop,$(OUT)/model,$(PYTHON) dv/model/pi_loop.py --known $(KNOWN_FAILURES)) \
 	$(COUNT_RESULT)
 
 # Synthesis lint of every build

@@ -20,14 +20,14 @@ SETTLE_TARGET = 16
 @dataclass
 class Loop:
     """One non-reporting T-CONT and its PI parameters, all in register units."""
-    kp: int = 0x0400
-    ki: int = 0x0400
+    kp: int = 0x0C00
+    ki: int = 0x0600
     idle_setpoint: int = 0x0080
     saturation_setpoint: int = 0x1000
     maximum: int = 10000
     lo: int = 500
     frames: int = 1
-    buffer_cycles: int = 0
+    buffer_cycles: int = 4
 
 
 def settled_grant(loop, offered):
@@ -60,36 +60,79 @@ def linear_step(loop, cycles):
 
 
 class Plant:
-    """ONU with a finite queue, filling the rest of every grant with idle."""
+    """ONU whose queue keeps its backlog up to a depth of some DBA cycles at the maximum.
+
+    Each frame's arrivals join the queue, which drops what passes its depth, and
+    the frame's grant carries what is queued and idle for the rest. A depth of 0
+    holds one frame's arrivals only, so the ONU drops what a grant leaves.
+    """
 
     def __init__(self, loop, exact):
         self.loop = loop
         self.exact = exact
         self.backlog = 0
-        self.limit = loop.buffer_cycles * loop.frames * loop.maximum
+        self.depth = loop.buffer_cycles * loop.frames * loop.maximum
 
     def cycle(self, grant, offered):
         """Return (received, idle) units of one DBA cycle."""
-        frames = self.loop.frames
-        arriving = offered * frames
-        if self.exact:
-            arriving = int(round(arriving))
-        received = grant * frames
-        data = min(received, self.backlog + arriving)
-        self.backlog = min(self.backlog + arriving - data, self.limit)
-        return received, received - data
+        arriving = int(round(offered)) if self.exact else offered
+        limit = max(self.depth, arriving)
+        idle = 0
+        for _ in range(self.loop.frames):
+            self.backlog = min(self.backlog + arriving, limit)
+            sent = min(grant, self.backlog)
+            self.backlog -= sent
+            idle += grant - sent
+        return grant * self.loop.frames, idle
 
 
-def float_update(loop, integral, received, idle):
-    """The PI update on real numbers, integral in units."""
+@dataclass
+class FloatState:
+    integral: float
+    demand: float
+    climb: int = 0
+    settle: int = 0
+
+
+def float_pi(loop, state, error):
+    """The plain PI on real numbers, integral in units."""
     lo, hi = loop.lo, loop.maximum
-    s = (loop.idle_setpoint if idle > 0 else loop.saturation_setpoint) / SETPOINT_ONE
-    error = s * received - idle
-    control = loop.kp / GAIN_ONE * error + integral
-    demand = min(max(control, lo), hi)
+    control = loop.kp / GAIN_ONE * error + state.integral
+    state.demand = min(max(control, lo), hi)
     if lo <= control <= hi or (control > hi and error < 0) or (control < lo and error > 0):
-        integral += loop.ki / GAIN_ONE * error
-    return min(max(integral, lo), hi), demand
+        state.integral += loop.ki / GAIN_ONE * error
+    state.integral = min(max(state.integral, lo), hi)
+
+
+def float_update(loop, state, received, idle):
+    """One PI update on real numbers with the climb boost, the snap and the settle."""
+    lo, hi = loop.lo, loop.maximum
+    idle_setpoint = loop.idle_setpoint / SETPOINT_ONE
+    saturation_setpoint = loop.saturation_setpoint / SETPOINT_ONE
+
+    # Hold, or skip the observation after a snap
+    if received == 0 or state.settle:
+        state.integral = min(max(state.integral, lo), hi)
+        state.demand = min(max(state.demand, lo), hi)
+        state.climb = state.climb if received == 0 else 0
+        state.settle = 0
+        return
+
+    # Fully used: boost by 1, 8 or 64
+    if idle == 0:
+        float_pi(loop, state, saturation_setpoint * received * 8.0 ** state.climb)
+        state.climb = min(state.climb + 1, pi_ref.CLIMB_MAX)
+        return
+
+    # Snap on the first idle after a climb, else the plain PI
+    error = idle_setpoint * received - idle
+    if state.climb:
+        state.demand = min(max(received + error, lo), hi)
+        state.integral = state.demand
+        state.climb = 0
+        state.settle = 1
+        return
+    float_pi(loop, state, error)
 
 
 def run(loop, offered, exact):
@@ -101,11 +144,12 @@ def run(loop, offered, exact):
     plant = Plant(loop, exact)
     start = settled_grant(loop, offered[0])
     if exact:
-        start = int(start)
-        integral = start << pi_ref.INTEGRAL_FRAC
+        demand = int(start)
+        integral = demand << pi_ref.INTEGRAL_FRAC
+        climb = settle = 0
     else:
-        integral = start
-    demand = start
+        state = FloatState(integral=start, demand=start)
+        demand = start
     pending = [demand] * LOOP_DELAY
     grants = []
     for load in offered:
@@ -113,12 +157,12 @@ def run(loop, offered, exact):
         received, idle = plant.cycle(pending[0], load)
         if exact:
             g, i = pi_ref.averages(received, idle, loop.frames)
-            integral, demand, _ = pi_ref.pi_update(
+            integral, demand, climb, settle, _ = pi_ref.pi_update(
                 integral, demand, loop.lo, loop.maximum, g, i, False,
-                loop.idle_setpoint, loop.saturation_setpoint, loop.kp, loop.ki)
+                loop.idle_setpoint, loop.saturation_setpoint, loop.kp, loop.ki, climb, settle)
         else:
-            integral, demand = float_update(loop, integral, received / loop.frames,
-                                            idle / loop.frames)
+            float_update(loop, state, received / loop.frames, idle / loop.frames)
+            demand = state.demand
         pending = pending[1:] + [demand]
     return np.array(grants, dtype=float)
 
@@ -136,37 +180,59 @@ def describe(settle, length):
 
 
 def scenarios(loop):
-    """Offered-load profiles, with the cycle of the step and the load after it."""
+    """Offered-load profiles by case name: title, loads, the cycle of the step and the last load."""
     m = loop.maximum
     before = 60
     after = 60
     return {
-        "20% -> 80% of maximum": ([0.2 * m] * before + [0.8 * m] * after, before, 0.8 * m),
-        "80% -> 20% of maximum": ([0.8 * m] * before + [0.2 * m] * after, before, 0.2 * m),
-        "pinned 100 cycles, then 20%": ([1.5 * m] * 100 + [0.2 * m] * after, 100, 0.2 * m),
+        "up": ("20% -> 80% of maximum", [0.2 * m] * before + [0.8 * m] * after, before, 0.8 * m),
+        "down": ("80% -> 20% of maximum", [0.8 * m] * before + [0.2 * m] * after, before, 0.2 * m),
+        "pinned": ("pinned 100 cycles at 150%, then 20%", [1.5 * m] * 100 + [0.2 * m] * after,
+                   100, 0.2 * m),
     }
 
 
-def evaluate(loop, verbose, rows):
-    """Return the worst settling of the bit-exact loop over every scenario."""
-    worst = 0
-    for name, (offered, step, load) in scenarios(loop).items():
+@dataclass
+class Result:
+    case: str
+    exact_settle: int
+    float_settle: int
+    largest: float
+    problems: list
+
+
+def evaluate(loop, verbose=False, rows=0):
+    """Run every case on both loops and return their results."""
+    results = []
+    for case, (title, offered, step, load) in scenarios(loop).items():
         final = settled_grant(loop, load)
-        floating = run(loop, offered, exact=False)[step:]
-        exact = run(loop, offered, exact=True)[step:]
-        float_settle = settling_cycles(floating, final)
-        exact_settle = settling_cycles(exact, final)
-        worst = max(worst, exact_settle)
+        floating = run(loop, offered, exact=False)
+        exact = run(loop, offered, exact=True)
+        float_settle = settling_cycles(floating[step:], final)
+        exact_settle = settling_cycles(exact[step:], final)
+        largest = max(float(np.max(floating)), float(np.max(exact)))
+        problems = []
+        for kind, settle in (("bit-exact", exact_settle), ("floating", float_settle)):
+            if settle > SETTLE_TARGET:
+                problems.append(f"{kind} settles after {settle} cycles, target {SETTLE_TARGET}")
+        if largest > loop.maximum:
+            problems.append(f"grant {largest:.1f} above the maximum {loop.maximum}")
+        results.append(Result(case, exact_settle, float_settle, largest, problems))
         if verbose:
-            print(f"\n{name}: final grant {final:.1f} units per frame")
+            print(f"\n{title}: final grant {final:.1f} units per frame")
             print("cycle  offered  floating    exact")
             for cycle in range(rows):
-                print(f"{cycle:5d} {offered[step + cycle]:8.0f} {floating[cycle]:9.1f} "
-                      f"{exact[cycle]:8.0f}")
+                print(f"{cycle:5d} {offered[step + cycle]:8.0f} {floating[step + cycle]:9.1f} "
+                      f"{exact[step + cycle]:8.0f}")
             print(f"settles within {SETTLE_BAND:.0%}: "
-                  f"{describe(float_settle, len(floating))} (floating), "
-                  f"{describe(exact_settle, len(exact))} (bit-exact)")
-    return worst
+                  f"{describe(float_settle, len(floating) - step)} (floating), "
+                  f"{describe(exact_settle, len(exact) - step)} (bit-exact), "
+                  f"largest grant {largest:.0f}")
+    return results
+
+
+def worst_settling(results):
+    return max(max(result.exact_settle, result.float_settle) for result in results)
 
 
 SATURATION_CHOICES = (0x0400, 0x0800, 0x1000, 0x2000, 0x4000)
@@ -181,24 +247,55 @@ def search(base):
                 loop = Loop(**{**base.__dict__, "kp": kp, "ki": ki,
                                "saturation_setpoint": saturation})
                 radius = float(np.max(np.abs(characteristic_roots(loop))))
-                worst = evaluate(loop, verbose=False, rows=0)
+                worst = max(result.exact_settle for result in evaluate(loop))
                 found.append((worst, radius, kp, ki, saturation))
     found.sort()
     return found
 
 
+SWEEP_MAXIMA = (500, 2000, 10000, 65535)
+SWEEP_FRAMES = (1, 2, 4, 8)
+
+
+def sweep(base):
+    """Every case over a few maxima and DBA cycles of several frames, lo at 5% of the maximum."""
+    found = {}
+    for maximum in SWEEP_MAXIMA:
+        for frames in SWEEP_FRAMES:
+            loop = Loop(**{**base.__dict__, "maximum": maximum, "lo": maximum // 20,
+                           "frames": frames})
+            found[(maximum, frames)] = evaluate(loop)
+    return found
+
+
+def read_known(path):
+    """Case names listed in a known-failures file, the first word of each line."""
+    known = set()
+    if path:
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    known.add(line.split()[0])
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--kp", type=lambda v: int(v, 0), default=0x0400)
-    parser.add_argument("--ki", type=lambda v: int(v, 0), default=0x0400)
-    parser.add_argument("--idle-setpoint", type=lambda v: int(v, 0), default=0x0080)
-    parser.add_argument("--saturation-setpoint", type=lambda v: int(v, 0), default=0x1000)
-    parser.add_argument("--maximum", type=int, default=10000)
-    parser.add_argument("--lo", type=int, default=500)
-    parser.add_argument("--frames", type=int, default=1, help="frames per DBA cycle")
-    parser.add_argument("--buffer-cycles", type=int, default=0,
+    base = Loop()
+    parser.add_argument("--kp", type=lambda v: int(v, 0), default=base.kp)
+    parser.add_argument("--ki", type=lambda v: int(v, 0), default=base.ki)
+    parser.add_argument("--idle-setpoint", type=lambda v: int(v, 0), default=base.idle_setpoint)
+    parser.add_argument("--saturation-setpoint", type=lambda v: int(v, 0),
+                        default=base.saturation_setpoint)
+    parser.add_argument("--maximum", type=int, default=base.maximum)
+    parser.add_argument("--lo", type=int, default=base.lo)
+    parser.add_argument("--frames", type=int, default=base.frames, help="frames per DBA cycle")
+    parser.add_argument("--buffer-cycles", type=int, default=base.buffer_cycles,
                         help="ONU queue in DBA cycles at the maximum, 0 drops the excess")
     parser.add_argument("--rows", type=int, default=24)
+    parser.add_argument("--no-sweep", action="store_true", help="run the given loop only")
+    parser.add_argument("--known", help="known-failures file, pi_loop.CASE entries")
     parser.add_argument("--search", action="store_true", help="search the gain grid")
     args = parser.parse_args()
 
@@ -209,24 +306,63 @@ def main():
           f"({loop.ki / GAIN_ONE:.4f}), idle setpoint 0x{loop.idle_setpoint:04x}, "
           f"saturation setpoint 0x{loop.saturation_setpoint:04x}, maximum {loop.maximum}, "
           f"lo {loop.lo}, {loop.frames} frames per DBA cycle, "
-          f"queue {loop.buffer_cycles} DBA cycles")
+          f"ONU queue {loop.buffer_cycles} DBA cycles at the maximum")
     roots = characteristic_roots(loop)
-    print("small-signal poles: " + ", ".join(f"{abs(r):.3f}" for r in roots)
+    print("small-signal poles of the plain PI: " + ", ".join(f"{abs(r):.3f}" for r in roots)
           + f" (magnitude), largest {np.max(np.abs(roots)):.3f}")
     linear = linear_step(loop, 40)
-    final = linear[-1]
-    print(f"small-signal step: final {final:.3f} x offered, settles within "
-          f"{SETTLE_BAND:.0%} after {settling_cycles(linear, final)} cycles")
+    print(f"small-signal step of the plain PI: final {linear[-1]:.3f} x offered, settles within "
+          f"{SETTLE_BAND:.0%} after {settling_cycles(linear, linear[-1])} cycles")
 
-    worst = evaluate(loop, verbose=True, rows=args.rows)
-    print(f"\nworst bit-exact settling {worst} cycles, target {SETTLE_TARGET}")
+    # The given loop in full, then the sweep
+    cases = {f"pi_loop.{result.case}": result for result in evaluate(loop, True, args.rows)}
+    if not args.no_sweep:
+        print(f"\nsweep, ONU queue {loop.buffer_cycles} DBA cycles at the maximum, lo 5% of it; "
+              "settling cycles bit-exact/floating and the largest grant")
+        print("maximum frames " + "".join(f"{case:>22s}" for case in scenarios(loop)))
+        for (maximum, frames), results in sweep(loop).items():
+            print(f"{maximum:7d} {frames:6d} " + "".join(
+                f"{result.exact_settle:9d}/{result.float_settle:<3d}{result.largest:10.0f}"
+                for result in results))
+            for result in results:
+                cases[f"pi_loop.{result.case}_m{maximum}_f{frames}"] = result
+
+    # Count every case, known failures apart
+    known = read_known(args.known)
+    if not args.no_sweep:
+        for case in scenarios(loop):
+            swept = [result for name, result in cases.items() if name.startswith(f"pi_loop.{case}_m")]
+            cases[f"pi_loop.sweep_{case}"] = Result(
+                case, max(result.exact_settle for result in swept),
+                max(result.float_settle for result in swept), max(result.largest for result in swept),
+                [f"{name[len('pi_loop.'):]}: {problem}" for name, result in cases.items()
+                 if name.startswith(f"pi_loop.{case}_m") for problem in result.problems])
+            for name in [name for name in cases if name.startswith(f"pi_loop.{case}_m")]:
+                del cases[name]
+    passed = failed = known_failed = 0
+    for name, result in cases.items():
+        if not result.problems:
+            passed += 1
+            if name in known:
+                print(f"PASS   {name} (listed as a known failure, passes now)")
+        elif name in known:
+            known_failed += 1
+            print(f"KNOWN  {name}: {'; '.join(result.problems)} (known failure)")
+        else:
+            failed += 1
+            print(f"FAIL   {name}: {'; '.join(result.problems)}")
+    print(f"\nworst settling {worst_settling(list(cases.values()))} cycles, target "
+          f"{SETTLE_TARGET}")
+    if known_failed:
+        print(f"{known_failed} known failures, not counted below")
+    print(f"{passed} passed, {failed} failed")
 
     if args.search:
         print("\nbest settings (worst settling, largest pole, Kp, Ki, saturation setpoint):")
         for worst_pair, radius, kp, ki, saturation in search(loop)[:20]:
             print(f"  {worst_pair:3d} cycles  pole {radius:.3f}  Kp 0x{kp:04x}  Ki 0x{ki:04x}"
                   f"  saturation 0x{saturation:04x}")
-    return 0 if worst <= SETTLE_TARGET else 1
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":
