@@ -55,6 +55,7 @@ help:
 	@echo "  lint       Verilator -Wall and slang on each build ($(BUILDS))"
 	@echo "  test       every test registry row on the simulator; T=name runs one row"
 	@echo "  model-check  reference model self-tests and the closed-loop settling check"
+	@echo "  idle-seeds on-off idle words over seeds 1 to 8 (not in CI)"
 	@echo "  elab       synthesis lint with chip rules and no latches on each build"
 	@echo "  mutants    mutation runs of the enabled units"
 	@echo "  ci         lint, test, model-check, elab, formal and mutants, with one total"
@@ -92,6 +93,18 @@ model-check:
 	$(call check,pytest,$(OUT)/model,PYTHONPATH=$(CURDIR)/dv/model $(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests) \
 	$(call check,pi_loop,$(OUT)/model,$(PYTHON) dv/model/pi_loop.py --known $(KNOWN_FAILURES)) \
 	$(COUNT_RESULT)
+
+# On-off idle words over seeds 1 to 8, outside CI
+IDLE_SEEDS ?= 1 2 3 4 5 6 7 8
+.PHONY: idle-seeds
+idle-seeds:
+	@row=$$($(REPORT) rows --registry $(REGISTRY) --only top_idle) || { echo "0 passed, 1 failed"; exit 1; }; \
+	mkdir -p $(OUT)/idle-seeds; \
+	echo "running top_idle on seeds $(IDLE_SEEDS), $(JOBS) at a time"; \
+	seeded="$${row/top_idle/top_idle_seed@}"; \
+	printf '%s\n' $(IDLE_SEEDS) | $(ROW_ENV) xargs -P $(JOBS) -I@ env IDLE_SEED=@ \
+	  $(SIM_RUN_ROW) "$$seeded" $(OUT)/idle-seeds || true; \
+	$(PYTHON) dv/tests/top/idle_seeds.py $(OUT)/idle-seeds $(IDLE_SEEDS)
 
 # Synthesis lint of every build
 .PHONY: elab

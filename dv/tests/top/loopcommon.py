@@ -62,11 +62,15 @@ class WordLog:
             words[descriptor["alloc_id"]] = (data, idle)
 
 
-def set_rate(population, alloc_id, rate, buffer_frames=0):
-    """Change a CBR T-CONT's rate. With a queue of 0 frames its ONU drops what a grant leaves."""
+def set_rate(population, alloc_id, rate, buffer_frames=0, maximum=0):
+    """Change a CBR T-CONT's rate, with an ONU queue of `buffer_frames` frames at `maximum`.
+
+    The queue drops the arrivals that pass its depth, and always holds one
+    frame's arrivals, so a queue of 0 frames drops what a grant leaves.
+    """
     traffic = population.tconts[alloc_id]
     traffic.source.rate = rate
-    traffic.queue_limit = rate * (buffer_frames + 1)
+    traffic.queue_limit = max(buffer_frames * maximum, rate)
 
 
 # PI step
@@ -74,6 +78,10 @@ PROBE_INDEX = 0
 PROBE_ALLOC_ID = 0x101
 PROBE_ASSURED = 500
 PROBE_MAXIMUM = 10000
+RECOMMENDED = pi_loop.Loop()
+QUEUE_CYCLES = RECOMMENDED.buffer_cycles
+RECOMMENDED_SETPOINTS = RECOMMENDED.saturation_setpoint << 16 | RECOMMENDED.idle_setpoint
+RECOMMENDED_GAINS = RECOMMENDED.ki << 16 | RECOMMENDED.kp
 
 
 def step_population():
@@ -91,10 +99,10 @@ def step_population():
     return specs
 
 
-def step_loop(setpoints, gains):
+def step_loop(setpoints, gains, buffer_cycles=QUEUE_CYCLES):
     return pi_loop.Loop(kp=gains & 0xFFFF, ki=gains >> 16, idle_setpoint=setpoints & 0xFFFF,
                         saturation_setpoint=setpoints >> 16, maximum=PROBE_MAXIMUM,
-                        lo=PROBE_ASSURED, frames=1, buffer_cycles=0)
+                        lo=PROBE_ASSURED, frames=1, buffer_cycles=buffer_cycles)
 
 
 def step_analysis(loop, measured, offered, step):

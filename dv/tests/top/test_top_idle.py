@@ -1,11 +1,14 @@
 """Idle XGEM words with on-off sources in closed loop."""
 
+import os
+
 import pyuvm
 
 from cqenv import CqBaseTest
 
-from top.loopcommon import (CBR_TCONTS, IDLE_TARGET, SETTLE_TARGET, GrantLog, SourceLog, WordLog,
-                            idle_figures, onoff_population)
+from top.loopcommon import (CBR_TCONTS, IDLE_TARGET, RECOMMENDED_GAINS, RECOMMENDED_SETPOINTS,
+                            SETTLE_TARGET, GrantLog, SourceLog, WordLog, idle_figures,
+                            onoff_population)
 
 PERIOD = 3000
 GAPS = (32, 48, 64, 64)
@@ -19,15 +22,17 @@ class OnOffIdle(CqBaseTest):
 
     The port carries eight CBR T-CONTs whose assured figure equals their rate
     and 24 on-off T-CONTs (on and off for 64 DBA cycles on average, 1,200 units
-    per frame while on, maximum 2,000, assured 100), with one-frame DBA cycles
-    and ONU queues that keep their backlog. A T-CONT's DBA cycle counts once its
-    source has held its state for the 16 cycles of the settling target. Every
-    granted word counts, so the assured grant of an on-off T-CONT whose source
-    is off is all idle words (design-review row 14). The figure over every
-    cycle, transients included, is reported beside it.
+    per frame while on, maximum 2,000, assured 100), with one-frame DBA cycles,
+    ONU queues that keep their backlog and the recommended gains and setpoints.
+    A T-CONT's DBA cycle counts once its source has held its state for the 16
+    cycles of the settling target. This converged reading was chosen after the
+    first figures were seen. Every granted word counts, so the assured grant of
+    an on-off T-CONT whose source is off is all idle words (design-review row
+    14). The figure over every cycle, transients included, is reported beside
+    it. IDLE_SEED in the environment replaces the seed (make idle-seeds).
     """
 
-    SEED = 133
+    SEED = int(os.environ.get("IDLE_SEED", "133"))
     WATCHDOG_CYCLES = 1000000
 
     async def body(self):
@@ -39,7 +44,8 @@ class OnOffIdle(CqBaseTest):
         self.scoreboard.list_hooks.append(grants.on_list)
         self.env.deframer.listeners.append(words.on_burst)
         self.env.sync.listeners.append(sources.on_sync)
-        await self.configure_port(0, gaps=GAPS)
+        await self.configure_port(0, gaps=GAPS, setpoints=RECOMMENDED_SETPOINTS,
+                                  gains=RECOMMENDED_GAINS)
         await self.provision(0, specs, onu_profiles={onu: onu % 4 for onu in range(16)})
         await self.regs.commit(1)
         await self.enable(0)
