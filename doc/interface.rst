@@ -446,27 +446,103 @@ taken)``.
 PI update
 ~~~~~~~~~
 
+The PI update estimates the demand of a T-CONT from what it did with the
+grants of the last DBA cycle. It keeps two state fields besides the demand
+and the integral: ``climb`` (2 bits), the number of consecutive updates,
+saturating at 2, that saw fully used grants, and ``settle`` (1 bit), set by a
+snap. Both are 0 when the state is initialized.
+
 The closed observation entry gives ``Gsum = data + idle`` and ``Isum =
-idle``, and the closed bank its frame count ``c``.
+idle``, and the closed bank its frame count ``c``:
 
-* ``G = min((Gsum x RECIP[c]) >> 16, 65535)`` and ``I = min((Isum x
-  RECIP[c]) >> 16, 65535)``
-* If the entry is invalid (freeze) or ``G = 0`` (hold): ``demand =
-  clamp(demand, lo, hi)``, ``integral = clamp(integral, lo << 8, hi << 8)``.
-* Otherwise, with ``s`` the idle setpoint if ``I > 0`` and the saturation
-  setpoint if ``I = 0`` (U4.12):
+* ``G = min((Gsum x RECIP[c]) >> 16, 65535)``
+* ``I = min((Isum x RECIP[c]) >> 16, 65535)``
 
-  - ``e = ((s x G) >> 12) - I``, signed 24 bits
-  - ``P = (Kp x e) >> 12``, signed (Kp is U4.12)
+The setpoints and gains are U4.12: ``Ssat`` is the saturation setpoint,
+``Sidle`` the idle setpoint, ``Kp`` and ``Ki`` the gains. The update takes
+the first case of the table that applies. ``climb`` in a formula is the value
+before the update.
+
+.. list-table:: PI update cases
+   :header-rows: 1
+
+   * - Case
+     - Condition
+     - Demand and integral
+     - New ``climb``
+     - New ``settle``
+   * - freeze
+     - the entry is invalid
+     - held
+     - unchanged
+     - 0
+   * - hold
+     - ``G = 0``
+     - held
+     - unchanged
+     - 0
+   * - settle
+     - ``settle = 1``
+     - held
+     - 0
+     - 0
+   * - climb
+     - ``I = 0``
+     - PI with the boosted error
+     - ``min(climb + 1, 2)``
+     - 0
+   * - snap
+     - ``I > 0`` and ``climb > 0``
+     - snapped
+     - 0
+     - 1
+   * - plain
+     - ``I > 0`` and ``climb = 0``
+     - PI with the idle error
+     - 0
+     - 0
+
+The figures of the table are:
+
+* held: ``demand = clamp(demand, lo, hi)``, ``integral = clamp(integral, lo
+  << 8, hi << 8)``
+* boosted error: ``e0 = (Ssat x G) >> 12`` and ``e = min(e0 << (3 x climb),
+  2^23 - 1)``, a shift of 0, 3 or 6 bits saturated to the largest positive
+  24-bit signed value
+* idle error: ``e = ((Sidle x G) >> 12) - I``, signed 24 bits
+* snapped: ``demand = clamp(G + e, lo, hi)`` with the idle error ``e``, and
+  ``integral = demand << 8``
+* PI with an error ``e``:
+
+  - ``P = (Kp x e) >> 12``, signed
   - ``u = P + (integral >> 8)``, signed
   - ``demand = clamp(u, lo, hi)``
   - the update integrates when ``lo <= u <= hi``, or ``u > hi`` and ``e <
     0``, or ``u < lo`` and ``e > 0``. Then ``integral = clamp(integral +
-    ((Ki x e) >> 4), lo << 8, hi << 8)`` (Ki is U4.12, the sum signed).
-    Otherwise ``integral = clamp(integral, lo << 8, hi << 8)``.
+    ((Ki x e) >> 4), lo << 8, hi << 8)`` (the sum signed). Otherwise
+    ``integral = clamp(integral, lo << 8, hi << 8)``.
 
 The integral is U16.8 in 24 bits and the demand is in units per frame. Both
 always lie inside ``[lo, hi]`` (the integral scaled by 256).
+
+The loop has a delay of two DBA cycles: the update at the start of DBA cycle
+``t+1`` reads the observation of cycle ``t``, and its demand is the grant of
+cycle ``t+2``. While a T-CONT uses every unit it is granted, its grant shows
+only that it offers more, and the backlog its queue builds during the climb
+must drain once the grant passes the offered rate. The boost therefore
+multiplies the error by 8 on the second and by 64 on every further fully
+used update in a row, so the grant reaches the offered rate in a few DBA
+cycles. The first update that sees idle units after a climb gives the
+offered rate directly: ``G + e`` is the data units plus ``Sidle x G``, the
+grant that leaves exactly the setpoint's share idle, and the snap sets the
+demand and the integral to it. The observation that the next update reads
+is of a grant decided before the snap, so that update (settle) holds the
+demand and starts the plain loop again.
+
+The recommended settings are ``Kp = 0x0C00`` (0.75), ``Ki = 0x0600``
+(0.375), a saturation setpoint of ``0x1000`` (1.0) and an idle setpoint of
+``0x0080`` (1/32), that is ``SETPOINTS = 0x1000_0080`` and ``GAINS =
+0x0600_0C00``. The reset value of ``GAINS`` is lower, so you program it.
 
 Reported demand
 ~~~~~~~~~~~~~~~
@@ -490,11 +566,13 @@ T-CONT whose SLA entry is status-reporting and whose report is fresh takes
 
 * ``demand = clamp(remaining, lo, hi)``
 * ``integral = demand << 8``
+* ``climb = 0`` and ``settle = 0``
 
 in place of the figures of steps 2 and 3, whether or not the request opens a
 DBA cycle. Every other T-CONT keeps the figures of steps 2 and 3. Because the
 integral follows the reported demand, a T-CONT whose reports go stale starts
-its PI updates from the last reported figure.
+its PI updates from the last reported figure with ``climb`` and ``settle``
+at 0.
 
 The placement pass lowers ``remaining`` by each frame's placed grant (see
 Placement pass), so the demand of the frames after a report is what the
@@ -918,7 +996,7 @@ the next sync of the port, through the request snapshot.
      - 0x1000_0080
    * - 0x08
      - GAINS
-     - [15:0] Kp, [31:16] Ki, U4.12
+     - [15:0] Kp, [31:16] Ki, U4.12 (recommended values under PI update)
      - 0x0400_0400
    * - 0x0C
      - POLL
@@ -1152,6 +1230,10 @@ The SLA entry is the packed record below, bit 0 in ``TBL_DATA0[0]``.
      - remaining reported occupancy, in units
    * - 199:180
      - units granted in the running DBA cycle
+   * - 201:200
+     - PI climb count
+   * - 202
+     - PI settle
 
 The alloc-ID map of a port holds two halves of ``TCONTS_PER_PORT / 4``
 four-way buckets and an 8-entry stash. An insert goes to the emptier of the
