@@ -25,10 +25,14 @@ module cq_dbru_demand
     input logic [    UNIT_W-1:0] i_hi,
     input logic [    UNIT_W-1:0] i_demand,
     input logic [INTEGRAL_W-1:0] i_integral,
+    input logic [   CLIMB_W-1:0] i_climb,
+    input logic                  i_settle,
 
     output logic                   o_valid,
     output logic [     UNIT_W-1:0] o_demand,
     output logic [ INTEGRAL_W-1:0] o_integral,
+    output logic [    CLIMB_W-1:0] o_climb,
+    output logic                   o_settle,
     output logic [      SEQ_W-1:0] o_dbru_seq,
     output logic [      AGE_W-1:0] o_dbru_age,
     output logic [OCCUPANCY_W-1:0] o_remaining
@@ -50,12 +54,16 @@ module cq_dbru_demand
   logic [UNIT_W-1:0] hi_r;
   logic [UNIT_W-1:0] lane_demand_r;
   logic [INTEGRAL_W-1:0] lane_integral_r;
+  logic [CLIMB_W-1:0] lane_climb_r;
+  logic lane_settle_r;
 
   // Second stage
   logic [UNIT_W-1:0] reported_demand;
   logic out_valid_r;
   logic [UNIT_W-1:0] demand_r;
   logic [INTEGRAL_W-1:0] integral_r;
+  logic [CLIMB_W-1:0] climb_r;
+  logic settle_r;
   logic [SEQ_W-1:0] out_seq_r;
   logic [AGE_W-1:0] out_age_r;
   logic [OCCUPANCY_W-1:0] out_remaining_r;
@@ -100,6 +108,8 @@ module cq_dbru_demand
       hi_r <= i_hi;
       lane_demand_r <= i_demand;
       lane_integral_r <= i_integral;
+      lane_climb_r <= i_climb;
+      lane_settle_r <= i_settle;
     end
   end
 
@@ -127,6 +137,8 @@ module cq_dbru_demand
     if (!i_stall) begin
       demand_r <= fresh_r ? reported_demand : lane_demand_r;
       integral_r <= fresh_r ? {reported_demand, INTEGRAL_FRAC'(0)} : lane_integral_r;
+      climb_r <= fresh_r ? '0 : lane_climb_r;
+      settle_r <= fresh_r ? 1'b0 : lane_settle_r;
       out_seq_r <= seq_r;
       out_age_r <= age_r;
       out_remaining_r <= remaining_r;
@@ -136,6 +148,8 @@ module cq_dbru_demand
   assign o_valid = out_valid_r;
   assign o_demand = demand_r;
   assign o_integral = integral_r;
+  assign o_climb = climb_r;
+  assign o_settle = settle_r;
   assign o_dbru_seq = out_seq_r;
   assign o_dbru_age = out_age_r;
   assign o_remaining = out_remaining_r;
@@ -159,6 +173,8 @@ module cq_dbru_demand
       valid_r && fresh_r |-> reported_demand >= lo_r && reported_demand <= hi_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r && fresh_r && !i_stall |=> o_integral == {o_demand, INTEGRAL_FRAC'(0)});
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r && fresh_r && !i_stall |=> o_climb == '0 && !o_settle);
 
   // A new sequence starts the age at zero, an initialized state starts stale
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,9 +7,9 @@ module cq_est_pipe
     parameter int TCONTS_PER_PORT = 1024,
     parameter int ONUS_PER_PORT = 256,
     parameter int READ_STAGE = 5,
-    parameter int DBRU_STAGE = 17,
-    parameter int GUAR_STAGE = 19,
-    parameter int WRITE_STAGE = 21,
+    parameter int DBRU_STAGE = 19,
+    parameter int GUAR_STAGE = 21,
+    parameter int WRITE_STAGE = 23,
     localparam int LIDX_W = $clog2(TCONTS_PER_PORT),
     localparam int OIDX_W = $clog2(ONUS_PER_PORT),
     localparam int CHARGE_W = UNIT_W + 1,
@@ -95,11 +95,13 @@ module cq_est_pipe
     cq_state_t             state;
   } side_t;
 
-  // Report tracking fields, from the demand stage to the write stage
+  // Report tracking and PI climb fields, from the demand stage to the write stage
   typedef struct packed {
     logic [SEQ_W-1:0]       seq;
     logic [AGE_W-1:0]       age;
     logic [OCCUPANCY_W-1:0] remaining;
+    logic [CLIMB_W-1:0]     climb;
+    logic                   settle;
   } tracking_t;
 
   // Pipeline
@@ -133,6 +135,8 @@ module cq_est_pipe
   logic lane_valid;
   logic [INTEGRAL_W-1:0] lane_integral;
   logic [UNIT_W-1:0] lane_demand;
+  logic [CLIMB_W-1:0] lane_climb;
+  logic lane_settle;
   logic [UNIT_W-1:0] lane_assured_scaled;
   logic [UNIT_W-1:0] lane_lo;
   logic [UNIT_W-1:0] lane_hi;
@@ -275,9 +279,13 @@ module cq_est_pipe
       .i_ki                 (i_req.cfg.ki),
       .i_integral           (i_state.integral),
       .i_demand             (i_state.demand),
+      .i_climb              (i_state.climb),
+      .i_settle             (i_state.settle),
       .o_valid              (lane_valid),
       .o_integral           (lane_integral),
       .o_demand             (lane_demand),
+      .o_climb              (lane_climb),
+      .o_settle             (lane_settle),
       .o_assured_scaled     (lane_assured_scaled),
       .o_lo                 (lane_lo),
       .o_hi                 (lane_hi)
@@ -302,9 +310,13 @@ module cq_est_pipe
       .i_hi              (lane_hi),
       .i_demand          (lane_demand),
       .i_integral        (lane_integral),
+      .i_climb           (lane_climb),
+      .i_settle          (lane_settle),
       .o_valid           (dbru_valid),
       .o_demand          (dbru_demand),
       .o_integral        (dbru_integral),
+      .o_climb           (dbru_tracking.climb),
+      .o_settle          (dbru_tracking.settle),
       .o_dbru_seq        (dbru_tracking.seq),
       .o_dbru_age        (dbru_tracking.age),
       .o_remaining       (dbru_tracking.remaining)
@@ -368,6 +380,8 @@ module cq_est_pipe
     o_state.dbru_seq = tracking_r[WRITE_STAGE].seq;
     o_state.dbru_age = tracking_r[WRITE_STAGE].age;
     o_state.remaining = tracking_r[WRITE_STAGE].remaining;
+    o_state.climb = tracking_r[WRITE_STAGE].climb;
+    o_state.settle = tracking_r[WRITE_STAGE].settle;
     if (last.active) begin
       o_state.fixed_countdown = guar_countdown;
       o_state.carry = guar_carry;

@@ -31,9 +31,13 @@ module cq_pi_lane
     input  logic [     GAIN_W-1:0] i_ki,
     input  logic [ INTEGRAL_W-1:0] i_integral,
     input  logic [     UNIT_W-1:0] i_demand,
+    input  logic [    CLIMB_W-1:0] i_climb,
+    input  logic                   i_settle,
     output logic                   o_valid,
     output logic [ INTEGRAL_W-1:0] o_integral,
     output logic [     UNIT_W-1:0] o_demand,
+    output logic [    CLIMB_W-1:0] o_climb,
+    output logic                   o_settle,
     output logic [     UNIT_W-1:0] o_assured_scaled,
     output logic [     UNIT_W-1:0] o_lo,
     output logic [     UNIT_W-1:0] o_hi
@@ -55,12 +59,20 @@ module cq_pi_lane
   localparam int SUM_PRODUCT_W = SUM_W + RECIP_W;
   localparam int AVERAGE_W = SUM_PRODUCT_W - RECIP_FRAC;
   localparam int LO_SUM_W = RATE_W + 1;
-  localparam int TARGET_PART_W = SETPOINT_W + HALF_W;
+  localparam int QUARTER_W = 4;
+  localparam int QUARTERS = UNIT_W / QUARTER_W;
+  localparam int TARGET_PART_W = SETPOINT_W + QUARTER_W;
   localparam int TARGET_PRODUCT_W = SETPOINT_W + UNIT_W;
   localparam int TARGET_W = TARGET_PRODUCT_W - SETPOINT_FRAC;
-  localparam int QUARTER_W = 4;
-  localparam int QUARTERS = GAIN_W / QUARTER_W;
-  localparam int GAIN_PART_W = ERROR_W + QUARTER_W + 1;
+  localparam int EXCESS_W = UNIT_W + 1;
+  localparam int SNAP_W = TARGET_W + 2;
+  localparam int BOOST_STEP = 3;
+  localparam int BOOST_W = TARGET_W + BOOST_STEP * (2 ** CLIMB_W - 1);
+  localparam int DIGIT_W = 2;
+  localparam int DIGITS = GAIN_W / DIGIT_W;
+  localparam int DIGITS_PER_HALF = DIGITS / 2;
+  localparam int GAIN_PART_W = ERROR_W + DIGIT_W + 1;
+  localparam int GAIN_HALF_W = ERROR_W + HALF_W + 1;
   localparam int GAIN_PRODUCT_W = ERROR_W + GAIN_W + 1;
   localparam int PROPORTIONAL_W = GAIN_PRODUCT_W - GAIN_FRAC;
   localparam int INCREMENT_FULL_W = GAIN_PRODUCT_W - (GAIN_FRAC - INTEGRAL_FRAC);
@@ -72,6 +84,10 @@ module cq_pi_lane
   // Increment bounds, past which the clamped integral no longer changes
   localparam logic signed [INCREMENT_W-1:0] INCREMENT_MAX = INCREMENT_W'(1 << INTEGRAL_W);
   localparam logic signed [INCREMENT_W-1:0] INCREMENT_MIN = -INCREMENT_MAX;
+
+  // Largest boosted error, the top of the signed error range
+  localparam logic [BOOST_W-1:0] BOOST_MAX = BOOST_W'((1 << (ERROR_W - 1)) - 1);
+  localparam logic [CLIMB_W-1:0] CLIMB_MAX = CLIMB_W'(2);
 
   if (SUM_PARTS * SUM_PART_W != SUM_W) begin : g_sum_check
     $error("cq_pi_lane needs the sums in whole parts of %0d bits", SUM_PART_W);
@@ -97,14 +113,20 @@ module cq_pi_lane
   typedef logic [FIXED_PART_W-1:0] fixed_part_t;
   typedef logic [ASSURED_PART_W-1:0] assured_part_t;
 
-  // Product of the error and a quarter of a gain
+  // Product of the setpoint and four bits of G
+  typedef logic [TARGET_PART_W-1:0] target_part_t;
+
+  // Products of the error and two bits, and eight bits, of a gain
   typedef logic signed [GAIN_PART_W-1:0] gain_part_t;
+  typedef logic signed [GAIN_HALF_W-1:0] gain_half_t;
 
   // Pipeline payload, grouped by the stage that first sets each field
   typedef struct packed {
     logic                               init;
     logic                               update;
     logic                               freeze;
+    logic [CLIMB_W-1:0]                 climb;
+    logic                               settle;
     logic [UNIT_W-1:0]                  maximum;
     logic [SETPOINT_W-1:0]              idle_setpoint;
     logic [SETPOINT_W-1:0]              saturation_setpoint;
@@ -134,27 +156,37 @@ module cq_pi_lane
     logic [UNIT_W-1:0]                  assured_scaled;
     logic [UNIT_W-1:0]                  received;
     logic [UNIT_W-1:0]                  idle;
-    logic                               hold;
     logic [SETPOINT_W-1:0]              setpoint;
+    logic                               hold;
+    logic                               boost;
+    logic                               snap;
+    logic [CLIMB_W-1:0]                 climb_next;
+    logic                               settle_next;
     // stage 5
     logic [UNIT_W-1:0]                  lo;
-    logic [TARGET_PART_W-1:0]           target_low;
-    logic [TARGET_PART_W-1:0]           target_high;
+    target_part_t [QUARTERS-1:0]        target_part;
+    logic signed [EXCESS_W-1:0]         excess;
     // stage 6
     logic [UNIT_W-1:0]                  hi;
     logic [TARGET_W-1:0]                target;
     // stage 7
     logic signed [ERROR_W-1:0]          error;
+    logic signed [SNAP_W-1:0]           snap_sum;
     // stage 8
-    gain_part_t [QUARTERS-1:0]          kp_part;
-    gain_part_t [QUARTERS-1:0]          ki_part;
+    logic [UNIT_W-1:0]                  snap_demand;
     // stage 9
+    gain_part_t [DIGITS-1:0]            kp_part;
+    gain_part_t [DIGITS-1:0]            ki_part;
+    // stage 10
+    gain_half_t [1:0]                   kp_half;
+    gain_half_t [1:0]                   ki_half;
+    // stage 11
     logic signed [PROPORTIONAL_W-1:0]   proportional;
     logic signed [INCREMENT_FULL_W-1:0] increment_full;
-    // stage 10
+    // stage 12
     logic signed [CONTROL_W-1:0]        control;
     logic signed [INCREMENT_W-1:0]      increment;
-    // stage 11
+    // stage 13
     logic [UNIT_W-1:0]                  demand_control;
     logic [UNIT_W-1:0]                  demand_held;
     logic                               integrate;
@@ -175,16 +207,20 @@ module cq_pi_lane
   logic signed [GAIN_PRODUCT_W-1:0] kp_product;
   logic signed [GAIN_PRODUCT_W-1:0] ki_product;
   // verilator lint_on UNUSEDSIGNAL
+  logic [BOOST_W-1:0] boosted;
   logic signed [INTEGRAL_SUM_W-1:0] candidate;
   logic signed [INTEGRAL_SUM_W-1:0] lo_wide;
   logic signed [INTEGRAL_SUM_W-1:0] hi_wide;
 
   always_comb begin
     // Register the inputs and their reciprocals
+    // A state being initialized starts with no climb and no settle.
     stage_nxt[0] = '0;
     stage_nxt[0].init = i_init;
     stage_nxt[0].update = i_update;
     stage_nxt[0].freeze = i_freeze;
+    stage_nxt[0].climb = i_init ? '0 : i_climb;
+    stage_nxt[0].settle = i_init ? 1'b0 : i_settle;
     stage_nxt[0].maximum = i_maximum;
     stage_nxt[0].idle_setpoint = i_idle_setpoint;
     stage_nxt[0].saturation_setpoint = i_saturation_setpoint;
@@ -256,7 +292,7 @@ module cq_pi_lane
     stage_nxt[2].received_full = received_product[SUM_PRODUCT_W-1:RECIP_FRAC];
     stage_nxt[2].idle_full = idle_product[SUM_PRODUCT_W-1:RECIP_FRAC];
 
-    // Saturate G and I, pick the setpoint
+    // Saturate G and I, pick the setpoint and the update case
     stage_nxt[3] = stage_r[2];
     stage_nxt[3].lo_sum = LO_SUM_W'(stage_r[2].fixed_rate) + LO_SUM_W'(stage_r[2].assured_full);
     stage_nxt[3].assured_scaled = stage_r[2].assured_full[UNIT_W] ? '1
@@ -265,15 +301,42 @@ module cq_pi_lane
         : stage_r[2].received_full[UNIT_W-1:0];
     stage_nxt[3].idle = (|stage_r[2].idle_full[AVERAGE_W-1:UNIT_W]) ? '1
         : stage_r[2].idle_full[UNIT_W-1:0];
-    stage_nxt[3].hold = stage_r[2].freeze | (stage_r[2].received_full == '0);
     stage_nxt[3].setpoint = (stage_r[2].idle_full != '0) ? stage_r[2].idle_setpoint
         : stage_r[2].saturation_setpoint;
+    stage_nxt[3].hold = 1'b0;
+    stage_nxt[3].boost = 1'b0;
+    stage_nxt[3].snap = 1'b0;
+    stage_nxt[3].climb_next = stage_r[2].climb;
+    stage_nxt[3].settle_next = stage_r[2].settle;
+    if (stage_r[2].update) begin
+      stage_nxt[3].settle_next = 1'b0;
+      if (stage_r[2].freeze || stage_r[2].received_full == '0) begin
+        stage_nxt[3].hold = 1'b1;
+      end else if (stage_r[2].settle) begin
+        stage_nxt[3].hold = 1'b1;
+        stage_nxt[3].climb_next = '0;
+      end else if (stage_r[2].idle_full == '0) begin
+        stage_nxt[3].boost = 1'b1;
+        stage_nxt[3].climb_next = (stage_r[2].climb >= CLIMB_MAX) ? CLIMB_MAX
+            : stage_r[2].climb + 1'b1;
+      end else if (stage_r[2].climb != '0) begin
+        stage_nxt[3].snap = 1'b1;
+        stage_nxt[3].climb_next = '0;
+        stage_nxt[3].settle_next = 1'b1;
+      end else begin
+        stage_nxt[3].climb_next = '0;
+      end
+    end
 
-    // Saturate lo, start s x G
+    // Saturate lo, start s x G four bits of G at a time, form G - I
     stage_nxt[4] = stage_r[3];
     stage_nxt[4].lo = (|stage_r[3].lo_sum[LO_SUM_W-1:UNIT_W]) ? '1 : stage_r[3].lo_sum[UNIT_W-1:0];
-    stage_nxt[4].target_low = stage_r[3].setpoint * stage_r[3].received[HALF_W-1:0];
-    stage_nxt[4].target_high = stage_r[3].setpoint * stage_r[3].received[UNIT_W-1:HALF_W];
+    for (int q = 0; q < QUARTERS; q++) begin
+      stage_nxt[4].target_part[q] = stage_r[3].setpoint *
+          stage_r[3].received[q*QUARTER_W+:QUARTER_W];
+    end
+    stage_nxt[4].excess = $signed(EXCESS_W'(stage_r[3].received)) -
+        $signed(EXCESS_W'(stage_r[3].idle));
 
     // Find hi, apply the init values, finish s x G
     stage_nxt[5] = stage_r[4];
@@ -282,88 +345,124 @@ module cq_pi_lane
       stage_nxt[5].integral = {stage_r[4].lo, INTEGRAL_FRAC'(0)};
       stage_nxt[5].demand   = stage_r[4].lo;
     end
-    target_product = TARGET_PRODUCT_W'(stage_r[4].target_low)
-        + (TARGET_PRODUCT_W'(stage_r[4].target_high) << HALF_W);
+    target_product = '0;
+    for (int q = 0; q < QUARTERS; q++) begin
+      target_product = target_product +
+          (TARGET_PRODUCT_W'(stage_r[4].target_part[q]) << (q * QUARTER_W));
+    end
     stage_nxt[5].target = target_product[TARGET_PRODUCT_W-1:SETPOINT_FRAC];
 
-    // Form the error
+    // Form the error and the snap grant G + e
     stage_nxt[6] = stage_r[5];
     stage_nxt[6].error = $signed(ERROR_W'(stage_r[5].target)) - $signed(ERROR_W'(stage_r[5].idle));
+    stage_nxt[6].snap_sum = $signed(SNAP_W'(stage_r[5].target)) + SNAP_W'(stage_r[5].excess);
 
-    // Start Kp x e and Ki x e, four bits of each gain at a time
-    // Quarters rather than halves keep each product short enough for the clock.
+    // Boost the error of a fully used grant, clamp the snap grant
+    // With no idle units the error is s x G alone, so the boost shifts the unsigned target.
     stage_nxt[7] = stage_r[6];
-    for (int q = 0; q < QUARTERS; q++) begin
-      stage_nxt[7].kp_part[q] = stage_r[6].error *
-          $signed({1'b0, stage_r[6].kp[q*QUARTER_W+:QUARTER_W]});
-      stage_nxt[7].ki_part[q] = stage_r[6].error *
-          $signed({1'b0, stage_r[6].ki[q*QUARTER_W+:QUARTER_W]});
+    boosted = BOOST_W'(stage_r[6].target) << (BOOST_STEP * int'(stage_r[6].climb));
+    if (stage_r[6].boost) begin
+      stage_nxt[7].error = (boosted > BOOST_MAX) ? BOOST_MAX[ERROR_W-1:0] : boosted[ERROR_W-1:0];
+    end
+    if (stage_r[6].snap_sum > $signed(SNAP_W'(stage_r[6].hi))) begin
+      stage_nxt[7].snap_demand = stage_r[6].hi;
+    end else if (stage_r[6].snap_sum < $signed(SNAP_W'(stage_r[6].lo))) begin
+      stage_nxt[7].snap_demand = stage_r[6].lo;
+    end else begin
+      stage_nxt[7].snap_demand = stage_r[6].snap_sum[UNIT_W-1:0];
+    end
+
+    // Start Kp x e and Ki x e, two bits of each gain at a time
+    // Two-bit digits keep each product to one add, short enough for the clock.
+    stage_nxt[8] = stage_r[7];
+    for (int d = 0; d < DIGITS; d++) begin
+      stage_nxt[8].kp_part[d] = stage_r[7].error *
+          $signed({1'b0, stage_r[7].kp[d*DIGIT_W+:DIGIT_W]});
+      stage_nxt[8].ki_part[d] = stage_r[7].error *
+          $signed({1'b0, stage_r[7].ki[d*DIGIT_W+:DIGIT_W]});
+    end
+
+    // Sum the digits of each gain half
+    stage_nxt[9] = stage_r[8];
+    for (int half = 0; half < 2; half++) begin
+      stage_nxt[9].kp_half[half] = '0;
+      stage_nxt[9].ki_half[half] = '0;
+      for (int d = 0; d < DIGITS_PER_HALF; d++) begin
+        stage_nxt[9].kp_half[half] = stage_nxt[9].kp_half[half] +
+            (GAIN_HALF_W'(stage_r[8].kp_part[half*DIGITS_PER_HALF+d]) <<< (d * DIGIT_W));
+        stage_nxt[9].ki_half[half] = stage_nxt[9].ki_half[half] +
+            (GAIN_HALF_W'(stage_r[8].ki_part[half*DIGITS_PER_HALF+d]) <<< (d * DIGIT_W));
+      end
     end
 
     // Finish Kp x e and Ki x e
-    stage_nxt[8] = stage_r[7];
-    kp_product   = '0;
-    ki_product   = '0;
-    for (int q = 0; q < QUARTERS; q++) begin
-      kp_product = kp_product + (GAIN_PRODUCT_W'(stage_r[7].kp_part[q]) <<< (q * QUARTER_W));
-      ki_product = ki_product + (GAIN_PRODUCT_W'(stage_r[7].ki_part[q]) <<< (q * QUARTER_W));
-    end
-    stage_nxt[8].proportional = kp_product[GAIN_PRODUCT_W-1:GAIN_FRAC];
-    stage_nxt[8].increment_full = ki_product[GAIN_PRODUCT_W-1:GAIN_FRAC-INTEGRAL_FRAC];
+    stage_nxt[10] = stage_r[9];
+    kp_product = GAIN_PRODUCT_W'(stage_r[9].kp_half[0]) +
+        (GAIN_PRODUCT_W'(stage_r[9].kp_half[1]) <<< HALF_W);
+    ki_product = GAIN_PRODUCT_W'(stage_r[9].ki_half[0]) +
+        (GAIN_PRODUCT_W'(stage_r[9].ki_half[1]) <<< HALF_W);
+    stage_nxt[10].proportional = kp_product[GAIN_PRODUCT_W-1:GAIN_FRAC];
+    stage_nxt[10].increment_full = ki_product[GAIN_PRODUCT_W-1:GAIN_FRAC-INTEGRAL_FRAC];
 
     // Form u, bound the increment
-    stage_nxt[9] = stage_r[8];
-    stage_nxt[9].control = CONTROL_W'(stage_r[8].proportional) +
-        $signed(CONTROL_W'(stage_r[8].integral[INTEGRAL_W-1:INTEGRAL_FRAC]));
-    if (stage_r[8].increment_full > INCREMENT_FULL_W'(INCREMENT_MAX)) begin
-      stage_nxt[9].increment = INCREMENT_MAX;
-    end else if (stage_r[8].increment_full < INCREMENT_FULL_W'(INCREMENT_MIN)) begin
-      stage_nxt[9].increment = INCREMENT_MIN;
+    stage_nxt[11] = stage_r[10];
+    stage_nxt[11].control = CONTROL_W'(stage_r[10].proportional) +
+        $signed(CONTROL_W'(stage_r[10].integral[INTEGRAL_W-1:INTEGRAL_FRAC]));
+    if (stage_r[10].increment_full > INCREMENT_FULL_W'(INCREMENT_MAX)) begin
+      stage_nxt[11].increment = INCREMENT_MAX;
+    end else if (stage_r[10].increment_full < INCREMENT_FULL_W'(INCREMENT_MIN)) begin
+      stage_nxt[11].increment = INCREMENT_MIN;
     end else begin
-      stage_nxt[9].increment = stage_r[8].increment_full[INCREMENT_W-1:0];
+      stage_nxt[11].increment = stage_r[10].increment_full[INCREMENT_W-1:0];
     end
 
     // Clamp u, decide whether to integrate
-    stage_nxt[10] = stage_r[9];
-    if (stage_r[9].control > $signed(CONTROL_W'(stage_r[9].hi))) begin
-      stage_nxt[10].demand_control = stage_r[9].hi;
-      stage_nxt[10].integrate = stage_r[9].error < 0;
-    end else if (stage_r[9].control < $signed(CONTROL_W'(stage_r[9].lo))) begin
-      stage_nxt[10].demand_control = stage_r[9].lo;
-      stage_nxt[10].integrate = stage_r[9].error > 0;
+    stage_nxt[12] = stage_r[11];
+    if (stage_r[11].control > $signed(CONTROL_W'(stage_r[11].hi))) begin
+      stage_nxt[12].demand_control = stage_r[11].hi;
+      stage_nxt[12].integrate = stage_r[11].error < 0;
+    end else if (stage_r[11].control < $signed(CONTROL_W'(stage_r[11].lo))) begin
+      stage_nxt[12].demand_control = stage_r[11].lo;
+      stage_nxt[12].integrate = stage_r[11].error > 0;
     end else begin
-      stage_nxt[10].demand_control = stage_r[9].control[UNIT_W-1:0];
-      stage_nxt[10].integrate = 1'b1;
+      stage_nxt[12].demand_control = stage_r[11].control[UNIT_W-1:0];
+      stage_nxt[12].integrate = 1'b1;
     end
-    if (stage_r[9].demand > stage_r[9].hi) begin
-      stage_nxt[10].demand_held = stage_r[9].hi;
-    end else if (stage_r[9].demand < stage_r[9].lo) begin
-      stage_nxt[10].demand_held = stage_r[9].lo;
+    if (stage_r[11].demand > stage_r[11].hi) begin
+      stage_nxt[12].demand_held = stage_r[11].hi;
+    end else if (stage_r[11].demand < stage_r[11].lo) begin
+      stage_nxt[12].demand_held = stage_r[11].lo;
     end else begin
-      stage_nxt[10].demand_held = stage_r[9].demand;
+      stage_nxt[12].demand_held = stage_r[11].demand;
     end
-    stage_nxt[10].integral_sum = $signed(INTEGRAL_SUM_W'(stage_r[9].integral)) +
-        INTEGRAL_SUM_W'(stage_r[9].increment);
+    stage_nxt[12].integral_sum = $signed(INTEGRAL_SUM_W'(stage_r[11].integral)) +
+        INTEGRAL_SUM_W'(stage_r[11].increment);
 
     // Clamp the integral, select the results
-    stage_nxt[11] = stage_r[10];
-    lo_wide = $signed(INTEGRAL_SUM_W'({stage_r[10].lo, INTEGRAL_FRAC'(0)}));
-    hi_wide = $signed(INTEGRAL_SUM_W'({stage_r[10].hi, INTEGRAL_FRAC'(0)}));
-    if (!stage_r[10].hold && stage_r[10].integrate) begin
-      candidate = stage_r[10].integral_sum;
+    stage_nxt[13] = stage_r[12];
+    lo_wide = $signed(INTEGRAL_SUM_W'({stage_r[12].lo, INTEGRAL_FRAC'(0)}));
+    hi_wide = $signed(INTEGRAL_SUM_W'({stage_r[12].hi, INTEGRAL_FRAC'(0)}));
+    if (!stage_r[12].hold && stage_r[12].integrate) begin
+      candidate = stage_r[12].integral_sum;
     end else begin
-      candidate = $signed(INTEGRAL_SUM_W'(stage_r[10].integral));
+      candidate = $signed(INTEGRAL_SUM_W'(stage_r[12].integral));
     end
-    if (stage_r[10].update) begin
+    stage_nxt[13].climb  = stage_r[12].climb_next;
+    stage_nxt[13].settle = stage_r[12].settle_next;
+    if (stage_r[12].update) begin
       if (candidate < lo_wide) begin
-        stage_nxt[11].integral = {stage_r[10].lo, INTEGRAL_FRAC'(0)};
+        stage_nxt[13].integral = {stage_r[12].lo, INTEGRAL_FRAC'(0)};
       end else if (candidate > hi_wide) begin
-        stage_nxt[11].integral = {stage_r[10].hi, INTEGRAL_FRAC'(0)};
+        stage_nxt[13].integral = {stage_r[12].hi, INTEGRAL_FRAC'(0)};
       end else begin
-        stage_nxt[11].integral = candidate[INTEGRAL_W-1:0];
+        stage_nxt[13].integral = candidate[INTEGRAL_W-1:0];
       end
-      stage_nxt[11].demand = stage_r[10].hold ? stage_r[10].demand_held
-          : stage_r[10].demand_control;
+      stage_nxt[13].demand = stage_r[12].hold ? stage_r[12].demand_held
+          : stage_r[12].demand_control;
+      if (stage_r[12].snap) begin
+        stage_nxt[13].integral = {stage_r[12].snap_demand, INTEGRAL_FRAC'(0)};
+        stage_nxt[13].demand   = stage_r[12].snap_demand;
+      end
     end
   end
 
@@ -388,6 +487,8 @@ module cq_pi_lane
   assign o_valid = valid_r[LAST];
   assign o_integral = stage_r[LAST].integral;
   assign o_demand = stage_r[LAST].demand;
+  assign o_climb = stage_r[LAST].climb;
+  assign o_settle = stage_r[LAST].settle;
   assign o_assured_scaled = stage_r[LAST].assured_scaled;
   assign o_lo = stage_r[LAST].lo;
   assign o_hi = stage_r[LAST].hi;
@@ -398,6 +499,12 @@ module cq_pi_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
       {i_init, i_update, i_freeze}
   ));
+
+  // A state holds a climb of at most two and none while it settles
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !i_init |-> i_climb <= CLIMB_MAX && !(i_settle && i_climb != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> o_climb <= CLIMB_MAX && !(o_settle && o_climb != '0));
 
   // Bounds ordered
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_lo <= o_hi);

@@ -41,6 +41,7 @@ package cq_pkg;
   localparam int SCALE_FRAC = 16;
   localparam int DEFICIT_W = 24;
   localparam int DEFICIT_FRAC = 8;
+  localparam int CLIMB_W = 2;
 
   // Surplus formats
   localparam int WEIGHT_W = 8;
@@ -66,7 +67,7 @@ package cq_pkg;
   localparam int RAM_LATENCY = 2;
   localparam int MAP_LOOKUP_LATENCY = 3;
   localparam int OBS_LATENCY = 4;
-  localparam int PI_LATENCY = 12;
+  localparam int PI_LATENCY = 14;
   localparam int GUAR_LATENCY = 2;
   localparam int DBRU_LATENCY = 2;
   localparam int PLACE_LATENCY = 2;
@@ -122,6 +123,8 @@ package cq_pkg;
 
   // T-CONT state, one per T-CONT
   typedef struct packed {
+    logic                        settle;
+    logic [CLIMB_W-1:0]          climb;
     logic [CYCLE_UNITS_W-1:0]    cycle_granted;
     logic [OCCUPANCY_W-1:0]      remaining;
     logic [POLL_W-1:0]           poll_countdown;

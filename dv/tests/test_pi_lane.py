@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 import pi_ref
 from pi_ref import LaneIn
 
-PI_LATENCY = 12
+PI_LATENCY = 14
 UNIT_MAX = 65535
 MAX_GRANT = 19440
 SEEDS = (11, 23, 47)
@@ -179,6 +179,8 @@ class LaneBench:
     def drive(self, item):
         for field, port in INPUTS.items():
             getattr(self.dut, port).value = int(getattr(item, field))
+        self.dut.i_climb.value = 0
+        self.dut.i_settle.value = 0
 
     def check_outputs(self, advanced):
         dut = self.dut
