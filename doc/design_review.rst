@@ -201,3 +201,37 @@ Second review
        at frames 0, 3, 6 and 1 of the cycle; up to the next report each
        T-CONT gets the report once and its assured figure in the other
        frames)
+
+PI update review
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - An ONU that keeps its backlog in a queue of 4 DBA cycles at the
+       maximum. The plain PI update settles the 20% to 80% step in 30 DBA
+       cycles with the reset gains, because the backlog built while the
+       grants are fully used must drain at the maximum less the offered
+       rate. In the loop model of the plain update the best setting of Kp and
+       Ki (1/16 to 2 in steps of 1/16) and the saturation setpoint (0.25 to
+       4) still took 19 DBA cycles on its slowest step.
+     - high
+     - While the grants are fully used the error is boosted by 8 on the
+       second and by 64 on every further update in a row, the first update
+       that sees idle units snaps the demand to the data units plus the idle
+       setpoint's share, and the update after the snap only holds. The
+       recommended gains are Kp 0.75 and Ki 0.375.
+     - ``top_loop`` (PiStepUp and PiStepDown settle in 13 and 12 DBA cycles,
+       as the floating-point loop does; PiStepDownFromMaximum settles in 17
+       against 16 and is a known issue, because the snap reads a cycle that
+       still drained backlog); ``make model-check`` (the same three steps on
+       both loop models over four maxima and DBA cycles of 1 to 8 frames: the
+       steps up and down settle in at most 13 DBA cycles, the step after the
+       clamp in 12 to 18)

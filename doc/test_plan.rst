@@ -128,9 +128,9 @@ Top-level tests
        32-word gaps; weights 3 and 1 on alternate indices sharing between
        2.5 and 3.5 to 1, no T-CONT starved
    * - ``top_loop``
-     - PI step from 20% to 80% of the maximum, and a step down after 100 DBA
-       cycles on the maximum clamp, in closed loop against the floating-point
-       loop model
+     - PI steps from 20% to 80% and from 80% to 20% of the maximum, and a
+       step down after 100 DBA cycles on the maximum clamp, in closed loop
+       against the floating-point loop model
    * - ``top_idle``
      - idle words with on-off sources once the loop has converged
    * - ``top_fairness``
@@ -196,8 +196,22 @@ queue fed by a CBR or on-off source, and its ONU fills every grant with data
 while the queue lasts and with idle XGEM frames after that. The deframer
 descriptors follow the granted lists, and every list is compared exactly
 with the reference model. The builds are reduced (64 T-CONTs and 16 ONUs a
-port, or 1,024 and 256 for ``top_records_out``), DBA cycles are one frame
-long, and the registers keep their reset gains and setpoints.
+port, or 1,024 and 256 for ``top_records_out``) and DBA cycles are one frame
+long. ``top_loop`` and ``top_idle`` program the recommended gains and
+setpoints of the interface specification (PI update), and the other rows
+keep the reset values.
+
+A queue takes each frame's arrivals first and drops what passes its depth,
+before the frame's grant drains it. The queue of the
+``top_loop`` probe is 4 DBA cycles deep at the T-CONT's maximum (40,000
+units), and every other T-CONT's queue holds 200,000 units. The loop model
+(``dv/model/pi_loop.py``) runs the same queue, 4 DBA cycles deep at the
+maximum, in every case. ``make model-check`` runs it on the three steps of
+``top_loop``, both in real numbers and with the lane's exact arithmetic, for
+the probe's figures and over the maxima 500, 2,000, 10,000 and 65,535 (with
+``lo`` at 5% of the maximum) and DBA cycles of 1, 2, 4 and 8 frames. Each case
+must settle within 5% of its final grant in 16 DBA cycles, and no grant may
+pass the maximum.
 
 .. list-table::
    :header-rows: 1
@@ -209,11 +223,16 @@ long, and the registers keep their reset gains and setpoints.
        exceeds the maximum
      - ``top_loop``: a probe T-CONT (assured 500, maximum 10,000, best-effort
        tier) beside six non-assured T-CONTs with CBR and on-off sources, its
-       load stepped from 2,000 to 8,000 units per frame, and from 15,000 (100
-       DBA cycles on the clamp) to 2,000. Its ONU drops what a grant leaves,
-       as the plant of the floating-point loop model does.
-     - settling against the loop model's final grant, every DBA cycle within
-       the 5% band of the floating-point loop driven by the same load
+       load stepped from 2,000 to 8,000 units per frame, from 8,000 to 2,000,
+       and from 15,000 (100 DBA cycles on the clamp) to 2,000. Its ONU queue
+       is 4 DBA cycles deep at the maximum and keeps its backlog.
+     - settling from the last step to within 5% of the final grant, the
+       offered load over one less the idle setpoint. The RTL follows the
+       floating-point loop when, in every DBA cycle from 4 cycles before the
+       first change of the load to 30 cycles after the last, the probe's
+       grant differs from the grant of the floating-point loop driven by the
+       same offered load by no more than that 5% band. The largest grant
+       over the run must not pass the maximum.
    * - Idle words at or below 10% of granted words with on-off sources once
        the loop has converged
      - ``top_idle``: 8 CBR T-CONTs whose assured figure equals their rate
