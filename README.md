@@ -108,8 +108,9 @@ SymbiYosys proofs) and `make mutants` (the deliberate test bugs of the units
 whose tests pass), and ends with one `N passed, N failed` line. It takes
 about 13 minutes on 8 cores. `make test T=name` runs one row of `dv/tests/tests.tsv`.
 `make coverage` runs the same tests under Verilator for line and branch
-coverage and is not part of CI. The tools behind each step are listed in
-`tools/README.rst`.
+coverage and is not part of CI, nor is `make idle-seeds`, which runs the
+on-off idle test on seeds 1 to 8 and gives the worst and median idle shares.
+The tools behind each step are listed in `tools/README.rst`.
 
 ## Verification
 
@@ -149,11 +150,11 @@ repeats a proof.
 | Granted share of the capacity, every T-CONT backlogged at full population (two ports) | 95% | at least 98.9% (XGS-PON) and 99.4% (GPON) from the fifth list on | `make test T=top_utilization_xgs`, `T=top_utilization_gpon` |
 | Granted share of the capacity, 1,024 best-effort T-CONTs of at most 50 words on 256 ONUs with 32-word gaps | 95% | 100% | `make test T=top_besteffort` |
 | Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 96.5% (XGS-PON) and 96.7% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
-| PI step 20% to 80% of the maximum on the RTL in closed loop, and a step down after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5%, grant never above the maximum | 13 and 11 DBA cycles, the same as the floating-point loop model; the grant never passes the maximum | `make test T=top_loop` |
+| PI steps on the RTL in closed loop with an ONU queue of 4 DBA cycles at the maximum and the recommended gains: 20% to 80% and 80% to 20% of the maximum, and to 20% after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5%, grant never above the maximum | 13, 12 and 17 DBA cycles (the last misses, see the known issues), the same as the floating-point loop, whose grant the RTL stays within 80 units of (band 103 to 413); the grant never passes the maximum | `make test T=top_loop` |
 | Idle words with on-off sources once the loop has converged | at most 10% of granted words | 8.7% (see the known issues for the reading) | `make test T=top_idle` |
 | Best-effort shares over 256 DBA cycles under oversubscription, weights 1 to 8 | within 2% of the weight ratios, guarantees met in every cycle | largest error 0.85%, every fixed and assured figure met | `make test T=top_fairness` |
 | Best-effort shares with records run out, 1,024 T-CONTs with weights 3 and 1 | within 2% | weight groups within 0.98%; single T-CONTs from -5.0% to +2.1% | `make test T=top_records_out` |
-| PI step in the loop model with the lane's exact arithmetic | 16 DBA cycles | 11 cycles, worst 13 over the swept cases | `make model-check` |
+| The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 500 to 65,535, DBA cycles of 1 to 8 frames | 16 DBA cycles | steps up and down at most 13; the step after the clamp 12 to 18, 17 for the `top_loop` probe | `make model-check` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over every registry row | 90% each | 91.3% of lines, 88.5% of branches (the record-limit row failed in that run, before its frame period was lengthened) | `make coverage` |
 | Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +408 ps (slow), hold +13 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
@@ -169,7 +170,7 @@ microarchitecture, Scheduling engine).
 | Issue | Reason |
 | --- | --- |
 | Idle target met only once each source has held its state for 16 DBA cycles | `top_idle` counts idle words in the DBA cycles in which a T-CONT's source has held its state for 16 cycles (8.7%). Over every cycle, the transients after each switch included, the figure is 12.1%, above the 10% target. The converged reading was chosen after the first figures were seen. Most of the rest is the assured grant of on-off T-CONTs whose source is off (review row 14). On the model alone, seeds 1 to 8 gave 7.6% to 11.7% on the converged reading. |
-| PI step settles in 16 DBA cycles only with an ONU that drops what a grant leaves | `top_loop` uses the plant of the floating-point loop model, whose ONU drops the traffic a grant does not carry. An ONU that keeps its backlog makes the 20% to 80% step settle in 30 DBA cycles (model and `dv/model/pi_loop.py --buffer-cycles 20`). |
+| PI step down after the maximum clamp settles in 17 DBA cycles | After 100 DBA cycles at the maximum, the full ONU queue of 4 DBA cycles drains at the maximum for three DBA cycles, and the fourth, the first with idle units, still carries 0.6 of a cycle of backlog at the maximum. The snap therefore sets the demand to 83% of the maximum, and the plain update undershoots the offered rate on its way down (`top_loop` PiStepDownFromMaximum, 17 DBA cycles, as both loop models give). The loop models give 12 to 18 cycles over the swept maxima and frames per DBA cycle (`make model-check`), and for the probe 9, 16 and 22 cycles with queues of 5, 6 and 8 DBA cycles (`dv/model/pi_loop.py --buffer-cycles N`). The steps up and down settle in 13 and 12 cycles. |
 | Single best-effort T-CONTs off their weight share by up to 5% when records run out | With 1,024 backlogged T-CONTs and records exhausted in every frame, each weight group holds its share within 1%, but single T-CONTs range from -5.0% to +2.1% over 256 DBA cycles (`top_records_out`). |
 | Surplus shares over 256 DBA cycles at full population with non-assured and best-effort T-CONTs on alternate indices | Not run: a row at full population over 256 cycles does not fit the time of a CI row. `top_besteffort` runs the weighted case over 16 lists. |
 | Netlist slack before repair negative in the full builds | Two passes of repairs closed every other failing path, but the XGS-PON build misses by 5.6 ps in the PI lane's stage 4 (setpoint times received words) and the GPON build by 24.7 ps in its stage 7 (error times gain quarters), timed before any repair (`make synth BUILD=xgs`, `BUILD=gpon`). The synthesis estimate meets the clock in every build and the small build meets after layout; the full builds are not laid out (`syn/README.rst`). |
