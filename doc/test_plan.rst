@@ -238,11 +238,14 @@ pass the maximum.
      - ``top_idle``: 8 CBR T-CONTs whose assured figure equals their rate
        (800 units per frame) and 24 on-off T-CONTs (1,200 units per frame
        while on, on and off for 64 DBA cycles on average, maximum 2,000,
-       assured 100), with ONU queues that keep their backlog
+       assured 100), with ONU queues that keep their backlog. One seed runs
+       in CI, and ``make idle-seeds`` runs seeds 1 to 8.
      - idle over granted words of every T-CONT in the DBA cycles in which its
        source has held its state for 16 cycles, over 256 cycles after 32 of
-       convergence. Every granted word counts, so the assured grant of an
-       on-off T-CONT whose source is off enters the figure as idle words.
+       convergence. This reading of convergence was chosen after the first
+       figures were seen, so the figure over every cycle is given beside it.
+       Every granted word counts, so the assured grant of an on-off T-CONT
+       whose source is off enters the figure as idle words.
    * - Best-effort shares within 2% of their weights over 256 DBA cycles
      - ``top_fairness``: 8 guaranteed T-CONTs (fixed intervals 1 to 4 and
        assured figures) and 8 backlogged best-effort T-CONTs with weights 1,
@@ -258,7 +261,7 @@ pass the maximum.
        that the free records need to go round the T-CONTs without a
        guaranteed record.
 
-Measured with ``make test`` on these rows:
+Measured with ``make test`` on these rows, and with ``make model-check``:
 
 .. list-table::
    :header-rows: 1
@@ -266,13 +269,24 @@ Measured with ``make test`` on these rows:
    * - Row
      - Result
    * - ``top_loop``
-     - settles after 13 DBA cycles for the step up and 11 for the step down,
-       as the floating-point loop does; the grant reaches the maximum and
-       never passes it
+     - settles after 13 DBA cycles for the step up, 12 for the step down and
+       17 for the step after the maximum clamp (a known issue), each as the
+       floating-point loop does; the grant stays within 80 units of the
+       floating-point loop's (bands of 103 and 413 units), reaches the
+       maximum and never passes it
+   * - ``make model-check``
+     - over the swept maxima and frames per DBA cycle, the steps up and down
+       settle in at most 13 DBA cycles on both loop models, and the step
+       after the maximum clamp in 12 to 18 (a known issue)
    * - ``top_idle``
-     - 8.7% idle words in converged cycles; 12.1% over every cycle, where
-       the transients after each switch of a source count too; 11.4% and
-       15.6% for the on-off T-CONTs alone
+     - 9.23% idle words in converged cycles on seed 133; 12.91% over every
+       cycle, where the transients after each switch of a source count too;
+       12.57% and 17.01% for the on-off T-CONTs alone
+   * - ``make idle-seeds``
+     - ``top_idle`` on seeds 1 to 8, worst and median: 9.52% and 8.81% in
+       converged cycles, 13.60% and 13.27% over every cycle; for the on-off
+       T-CONTs alone 13.23% and 11.90% converged, 17.87% and 17.41% over
+       every cycle
    * - ``top_fairness``
      - largest share error 0.85%; every guarantee met in every DBA cycle
    * - ``top_records_out``
