@@ -522,11 +522,11 @@ pass copies each active entry into the other bank.
 The engine pops a request and pulses ``o_list_start`` two clock cycles
 later. The pass lengths for ``T`` T-CONTs are in the table below. From
 ``o_list_start`` to ``o_list_done`` a computation takes ``2T +
-ONUS_PER_PORT + 42 + R x (T + 35)`` clock cycles for ``R`` running rounds
+ONUS_PER_PORT + 44 + R x (T + 35)`` clock cycles for ``R`` running rounds
 (0 to 4), plus one per extra record and one per software slot granted in the
 estimate or placement pass, and the next request starts three clock cycles
 after ``o_list_done``. With every round running this is ``6T +
-ONUS_PER_PORT + 182``: 6,582 clock cycles for an XGS-PON port and 3,382 for
+ONUS_PER_PORT + 184``: 6,584 clock cycles for an XGS-PON port and 3,384 for
 a GPON port. An engine serves ``PPE`` ports one after the other, so at full
 population with every round running, 512 extra records per list and the
 slot rate at its bound (one in 16 clock cycles of the two passes), the last
@@ -544,8 +544,8 @@ deadline itself.
      - Clock cycles
      - Made of
    * - estimate pass
-     - ``T + 21``
-     - four for the observations and reports, one, twelve in the PI lane,
+     - ``T + 23``
+     - four for the observations and reports, one, fourteen in the PI lane,
        two in the reported-demand stage, two in the allocator
    * - capacity
      - 3
@@ -576,10 +576,56 @@ takes one T-CONT per clock cycle and stalls with ``i_stall``. Inputs:
 ``i_valid``, ``i_init`` (state invalid), ``i_update`` (run the PI update),
 ``i_freeze`` (observation invalid), ``i_gsum`` and ``i_isum`` (21 bits),
 ``i_count``, the SLA figures (fixed size and interval, assured, maximum),
-``i_scale``, the setpoints and gains, ``i_integral`` and ``i_demand``.
-Outputs: ``o_valid``, ``o_integral``, ``o_demand``, ``o_assured_scaled``,
-``o_lo`` and ``o_hi``. With ``i_update`` low the integral and demand pass
+``i_scale``, the setpoints and gains, ``i_integral``, ``i_demand``,
+``i_climb`` and ``i_settle``. Outputs: ``o_valid``, ``o_integral``,
+``o_demand``, ``o_climb``, ``o_settle``, ``o_assured_scaled``, ``o_lo`` and
+``o_hi``. With ``i_update`` low the integral, demand, climb and settle pass
 through (after initialization).
+
+Stage ``n`` below is the register ``stage_r[n]``, written ``n + 1`` clock
+cycles after the input. The update case is decided once, in stage 3, and
+rides along to the selection in stage 13. The multiplies are split so that
+each stage holds at most one short product or one multi-operand sum.
+
+.. list-table:: PI lane stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - inputs, reciprocals of the frame count and the fixed interval
+   * - 1
+     - partial products of ``F`` and ``As`` (halves by halves) and of ``G``
+       and ``I`` (7-bit parts of the sums by halves of the reciprocal)
+   * - 2
+     - sums of the partial products
+   * - 3
+     - saturated ``G``, ``I`` and ``As``, the sum for ``lo``, the setpoint,
+       the update case (held, climb, snap or plain) and the new climb and
+       settle
+   * - 4
+     - saturated ``lo``, the setpoint times each 4 bits of ``G``, and ``G -
+       I``
+   * - 5
+     - ``hi``, the init values, ``(s x G) >> 12``
+   * - 6
+     - the error ``((s x G) >> 12) - I`` and the snap grant ``G + e``
+   * - 7
+     - the boosted error (shift by ``3 x climb`` and saturation), the snap
+       grant clamped to ``[lo, hi]``
+   * - 8
+     - the error times each 2-bit digit of ``Kp`` and of ``Ki``
+   * - 9
+     - the sums of the digits of each gain byte
+   * - 10
+     - ``P`` and the unbounded increment
+   * - 11
+     - ``u`` and the bounded increment
+   * - 12
+     - ``u`` clamped, the integrate decision, the held demand and the
+       integral sum
+   * - 13
+     - the integral clamped and the held, snapped or PI results selected
 
 Guaranteed allocator
 ~~~~~~~~~~~~~~~~~~~~
@@ -725,7 +771,7 @@ report heads:
      - ANDed into ``o_init_done``
 
 The statistics write-back falls at ``EST_READ_STAGE + STATS_LATENCY`` (8),
-before ``EST_WRITE_STAGE`` (21), so the pass control's slot hold already keeps
+before ``EST_WRITE_STAGE`` (23), so the pass control's slot hold already keeps
 slots off every entry in flight in ``cq_stats``. A slot freezes the pass, so
 ``est_hold`` stalls ``cq_stats`` in the slot's clock cycle, and outside the
 estimate pass its pipeline is empty. The engine keeps its own slot done timing
@@ -764,9 +810,10 @@ named in capitals come from ``cq_pkg``; ``LIDX_W = $clog2(TCONTS_PER_PORT)``,
 ``i_fixed_interval`` [3]; ``i_assured``, ``i_maximum`` [``UNIT_W``];
 ``i_scale`` [``SCALE_W``]; ``i_idle_setpoint``, ``i_saturation_setpoint``
 [``SETPOINT_W``]; ``i_kp``, ``i_ki`` [``GAIN_W``]; ``i_integral``
-[``INTEGRAL_W``], ``i_demand`` [``UNIT_W``]. Outputs after exactly
-``PI_LATENCY`` unstalled clock cycles: ``o_valid``, ``o_integral``,
-``o_demand``, ``o_assured_scaled``, ``o_lo``, ``o_hi``. ``i_stall`` holds
+[``INTEGRAL_W``], ``i_demand`` [``UNIT_W``], ``i_climb`` [``CLIMB_W``],
+``i_settle``. Outputs after exactly ``PI_LATENCY`` (14) unstalled clock
+cycles: ``o_valid``, ``o_integral``, ``o_demand``, ``o_climb``,
+``o_settle``, ``o_assured_scaled``, ``o_lo``, ``o_hi``. ``i_stall`` holds
 every stage, valid included.
 
 ``cq_guar_alloc #(VARIANT)``: ``i_stall``; ``i_pass_start`` loads the
@@ -791,11 +838,12 @@ SLA entry), ``i_init`` (state initialized in this pass), ``i_reporting``
 [``AGE_W``]; the report entry ``i_report_seq`` [``SEQ_W``] and
 ``i_report_occupancy`` [``OCCUPANCY_W``]; the state's ``i_dbru_seq``,
 ``i_dbru_age`` and ``i_remaining``; the lane's ``i_lo``, ``i_hi``,
-``i_demand`` [``UNIT_W``] and ``i_integral`` [``INTEGRAL_W``]. Outputs:
-``o_valid``, ``o_demand``, ``o_integral``, ``o_dbru_seq``, ``o_dbru_age``,
-``o_remaining``. The rule is the interface specification's reported demand.
-An inactive T-CONT passes its demand, integral and state fields through
-unchanged. The first stage settles sequence, age, remaining occupancy and
+``i_demand`` [``UNIT_W``], ``i_integral`` [``INTEGRAL_W``], ``i_climb``
+[``CLIMB_W``] and ``i_settle``. Outputs: ``o_valid``, ``o_demand``,
+``o_integral``, ``o_climb``, ``o_settle``, ``o_dbru_seq``, ``o_dbru_age``,
+``o_remaining``. The rule is the interface specification's reported demand,
+which also clears climb and settle. An inactive T-CONT passes its demand,
+integral and state fields through unchanged. The first stage settles sequence, age, remaining occupancy and
 freshness, and the second clamps and picks the demand.
 
 ``cq_burst_packer #(VARIANT, PPE, ONUS_PER_PORT)``: ONU config port
@@ -1023,13 +1071,13 @@ guaranteed allocator, so the estimate stages are:
      - 5
      - ``OBS_LATENCY + 1``
    * - ``EST_DBRU_STAGE``
-     - 17
+     - 19
      - ``EST_READ_STAGE + PI_LATENCY``
    * - ``EST_GUAR_STAGE``
-     - 19
+     - 21
      - ``EST_DBRU_STAGE + DBRU_LATENCY``
    * - ``EST_WRITE_STAGE``
-     - 21
+     - 23
      - ``EST_GUAR_STAGE + GUAR_LATENCY``, odd as every write-back distance
 
 The side figures of ``cq_est_pipe`` carry the init flag and the report to
@@ -1040,8 +1088,8 @@ lane's ``lo``, ``hi``, demand and integral. It stalls with ``est_hold``. The
 allocator takes its demand from ``o_demand``, and the lane's scaled assured
 figure and ``lo`` are delayed by ``DBRU_LATENCY`` registers that also hold on
 ``est_hold``. The written state takes its integral and demand from the
-unit, and its ``dbru_seq``, ``dbru_age`` and ``remaining`` from the unit's
-outputs carried to ``EST_WRITE_STAGE``.
+unit, and its ``dbru_seq``, ``dbru_age``, ``remaining``, ``climb`` and
+``settle`` from the unit's outputs carried to ``EST_WRITE_STAGE``.
 
 The placement pass writes back every T-CONT, and its answer stage lowers
 ``remaining`` by the placed grant ``p``, saturating at zero.

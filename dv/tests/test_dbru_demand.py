@@ -6,6 +6,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
+from cqmodel.dbru import report_demand
+from cqmodel.entries import StateEntry
+
 CLOCK_NS = 10
 SEQ_MAX = 15
 AGE_MAX = 15
@@ -16,17 +19,41 @@ INTEGRAL_FRAC = 8
 
 INPUTS = ("i_valid", "i_active", "i_init", "i_reporting", "i_opens_cycle", "i_stale_limit",
           "i_report_seq", "i_report_occupancy", "i_dbru_seq", "i_dbru_age", "i_remaining", "i_lo",
-          "i_hi", "i_demand", "i_integral")
-OUTPUTS = ("o_demand", "o_integral", "o_dbru_seq", "o_dbru_age", "o_remaining")
+          "i_hi", "i_demand", "i_integral", "i_climb", "i_settle")
+OUTPUTS = ("o_demand", "o_integral", "o_dbru_seq", "o_dbru_age", "o_remaining", "o_climb",
+           "o_settle")
+
+
+def model_demand(item):
+    """The same fields from the reference model's reported-demand step, for an active T-CONT."""
+    state = StateEntry(dbru_seq=item["i_dbru_seq"], dbru_age=item["i_dbru_age"],
+                       remaining=item["i_remaining"], demand=item["i_demand"],
+                       integral=item["i_integral"], climb=item["i_climb"],
+                       settle=item["i_settle"], valid=1)
+    report_demand(state, item["i_reporting"], item["i_init"], item["i_opens_cycle"],
+                  item["i_stale_limit"], item["i_report_seq"], item["i_report_occupancy"],
+                  item["i_lo"], item["i_hi"])
+    return (state.demand, state.integral, state.dbru_seq, state.dbru_age, state.remaining,
+            state.climb, state.settle)
 
 
 def reported_demand(item, counts):
     """Reported demand of the estimate pass for one T-CONT; returns the output fields."""
+    fields = rule_demand(item, counts)
+    if item["i_active"]:
+        assert fields == model_demand(item), \
+            f"rule {fields} and reference model {model_demand(item)} disagree for {item}"
+    return fields
+
+
+def rule_demand(item, counts):
+    """The reported-demand rule written out, with its branches counted."""
     seq, age, remaining = item["i_dbru_seq"], item["i_dbru_age"], item["i_remaining"]
     demand, integral = item["i_demand"], item["i_integral"]
+    climb, settle = item["i_climb"], item["i_settle"]
     if not item["i_active"]:
         counts["inactive"] += 1
-        return demand, integral, seq, age, remaining
+        return demand, integral, seq, age, remaining, climb, settle
     if item["i_init"]:
         seq, age, remaining = item["i_report_seq"], AGE_MAX, 0
         counts["init"] += 1
@@ -41,9 +68,9 @@ def reported_demand(item, counts):
         demand = min(max(remaining, item["i_lo"]), item["i_hi"])
         counts["clamp_lo" if remaining < item["i_lo"] else
                "clamp_hi" if remaining > item["i_hi"] else "reported"] += 1
-        return demand, demand << INTEGRAL_FRAC, seq, age, remaining
+        return demand, demand << INTEGRAL_FRAC, seq, age, remaining, 0, 0
     counts["stale" if item["i_reporting"] else "estimated"] += 1
-    return demand, integral, seq, age, remaining
+    return demand, integral, seq, age, remaining, climb, settle
 
 
 def random_item(rng):
@@ -51,6 +78,7 @@ def random_item(rng):
     hi = max(lo, rng.choice((UNIT_MAX, rng.randrange(UNIT_MAX + 1), lo + rng.randrange(3000))))
     hi = min(hi, UNIT_MAX)
     seq = rng.randrange(SEQ_MAX + 1)
+    climb = rng.choice((0, 0, 1, 2))
     return {
         "i_valid": 1,
         "i_active": int(rng.random() < 0.92),
@@ -69,6 +97,8 @@ def random_item(rng):
         "i_hi": hi,
         "i_demand": rng.randrange(lo, hi + 1),
         "i_integral": rng.randrange(INTEGRAL_MAX + 1),
+        "i_climb": climb,
+        "i_settle": int(climb == 0 and rng.random() < 0.5),
     }
 
 
@@ -154,7 +184,8 @@ async def test_report_lifetime(dut):
                 "i_opens_cycle": opens, "i_stale_limit": limit, "i_report_seq": store_seq,
                 "i_report_occupancy": store_occupancy, "i_dbru_seq": state["seq"],
                 "i_dbru_age": state["age"], "i_remaining": state["remaining"], "i_lo": lo,
-                "i_hi": hi, "i_demand": state["demand"], "i_integral": state["integral"]}
+                "i_hi": hi, "i_demand": state["demand"], "i_integral": state["integral"],
+                "i_climb": len(log) % 3, "i_settle": int(len(log) % 3 == 0)}
         expected = reported_demand(item, counts)
         for name in INPUTS:
             getattr(dut, name).value = item[name]
@@ -164,7 +195,9 @@ async def test_report_lifetime(dut):
         got = tuple(int(getattr(dut, name).value) for name in OUTPUTS)
         assert int(dut.o_valid.value) == 1
         assert got == expected, f"frame {len(log)}: got {got}, expected {expected}"
-        demand, integral, seq, age, remaining = got
+        demand, integral, seq, age, remaining, climb, settle = got
+        if item["i_reporting"] and age < limit:
+            assert (climb, settle) == (0, 0), f"frame {len(log)}: climb and settle not cleared"
         state = {"seq": seq, "age": age, "remaining": max(remaining - 1000, 0),
                  "demand": demand, "integral": integral}
         log.append((demand, age))

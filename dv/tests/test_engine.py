@@ -6,6 +6,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
+import pi_ref
+
 # Fixed latencies of the surrounding units
 RAM_LATENCY = 2
 OBS_LATENCY = 4
@@ -30,7 +32,7 @@ SLA_FIELDS = (("weight", 8), ("maximum", 16), ("nonassured", 16), ("assured", 16
 STATE_FIELDS = (("last_grant", 16), ("dbru_age", 4), ("dbru_seq", 4), ("deficit_be", 24),
                 ("deficit_na", 24), ("carry", 16), ("countdown", 3), ("demand", 16),
                 ("integral", 24), ("valid", 1), ("unserved", 16), ("poll_countdown", 8),
-                ("remaining", 24), ("cycle_granted", 20))
+                ("remaining", 24), ("cycle_granted", 20), ("climb", 2), ("settle", 1))
 DEFICIT_W = 24
 DEFICIT_MAX = (1 << (DEFICIT_W - 1)) - 1
 DEFICIT_MIN = -(1 << (DEFICIT_W - 1))
@@ -132,23 +134,12 @@ class EngineModel:
         self.new_reports = 0
 
     def pi_update(self, st, low, high, obs, frames, cfg):
-        served = min(((obs["data"] + obs["idle"]) * recip(frames)) >> 16, UNIT_MAX)
-        idle = min((obs["idle"] * recip(frames)) >> 16, UNIT_MAX)
-        if obs["invalid"] or served == 0:
-            st["demand"] = clamp(st["demand"], low, high)
-            st["integral"] = clamp(st["integral"], low << 8, high << 8)
-            return
-        setpoint = cfg["idle_setpoint"] if idle > 0 else cfg["saturation_setpoint"]
-        error = ((setpoint * served) >> 12) - idle
-        control = ((cfg["kp"] * error) >> 12) + (st["integral"] >> 8)
-        st["demand"] = clamp(control, low, high)
-        integrates = (low <= control <= high or (control > high and error < 0)
-                      or (control < low and error > 0))
-        if integrates:
-            st["integral"] = clamp(st["integral"] + ((cfg["ki"] * error) >> 4), low << 8,
-                                   high << 8)
-        else:
-            st["integral"] = clamp(st["integral"], low << 8, high << 8)
+        """The PI update of the bit-exact PI reference."""
+        served, idle = pi_ref.averages(obs["data"] + obs["idle"], obs["idle"], frames)
+        st["integral"], st["demand"], st["climb"], st["settle"], _ = pi_ref.pi_update(
+            st["integral"], st["demand"], low, high, served, idle, obs["invalid"],
+            cfg["idle_setpoint"], cfg["saturation_setpoint"], cfg["kp"], cfg["ki"],
+            st["climb"], st["settle"])
 
     def reported_demand(self, st, entry, report, initialized, low, high, req):
         """Follow the report entry and take a fresh report's demand."""
@@ -163,6 +154,7 @@ class EngineModel:
         if entry["reporting"] and st["dbru_age"] < req["cfg"]["stale_limit"]:
             st["demand"] = clamp(st["remaining"], low, high)
             st["integral"] = st["demand"] << 8
+            st.update(climb=0, settle=0)
             self.fresh += 1
 
     def add_stats(self, req, obs):
@@ -684,9 +676,9 @@ class Bench:
             frame, result["count"], result["granted"], result["capacity"], result["deferred"],
             expected["rounds"], cycles)
 
-        # Pass lengths: 2T + ONUS_PER_PORT + 42 + R(T + 35) plus one per extra record
+        # Pass lengths: 2T + ONUS_PER_PORT + 44 + R(T + 35) plus one per extra record
         if not result.get("slots"):
-            length = (2 * self.tconts + self.onus + 42 + expected["rounds"] * (self.tconts + 35)
+            length = (2 * self.tconts + self.onus + 44 + expected["rounds"] * (self.tconts + 35)
                       + expected["extra"])
             assert cycles == length, f"frame {frame}: {cycles} cycles, expected {length}"
             self.lengths_checked += 1

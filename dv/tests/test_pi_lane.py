@@ -12,11 +12,12 @@ from pi_ref import LaneIn
 
 PI_LATENCY = 14
 UNIT_MAX = 65535
+CLIMB_MAX = pi_ref.CLIMB_MAX
 MAX_GRANT = 19440
 SEEDS = (11, 23, 47)
 RANDOM_ITEMS = 3000
 
-FIELDS = ("integral", "demand", "assured_scaled", "lo", "hi")
+FIELDS = ("integral", "demand", "assured_scaled", "lo", "hi", "climb", "settle")
 INPUTS = {
     "init": "i_init", "update": "i_update", "freeze": "i_freeze",
     "gsum": "i_gsum", "isum": "i_isum", "count": "i_count",
@@ -25,6 +26,7 @@ INPUTS = {
     "idle_setpoint": "i_idle_setpoint",
     "saturation_setpoint": "i_saturation_setpoint",
     "kp": "i_kp", "ki": "i_ki", "integral": "i_integral", "demand": "i_demand",
+    "climb": "i_climb", "settle": "i_settle",
 }
 
 
@@ -41,6 +43,16 @@ def wide_value(rng, width):
     return rng.randint(0, top)
 
 
+def climb_state(rng):
+    """A climb count and settle flag that a state can hold: settle only with no climb."""
+    pick = rng.random()
+    if pick < 0.4:
+        return 0, 0
+    if pick < 0.55:
+        return 0, 1
+    return rng.randint(1, CLIMB_MAX), 0
+
+
 def random_item(rng):
     """Any operands at all."""
     scale_pick = rng.random()
@@ -51,6 +63,7 @@ def random_item(rng):
     else:
         scale = rng.randint(0, (1 << 17) - 1)
     gsum = wide_value(rng, 21)
+    climb, settle = climb_state(rng)
     return LaneIn(
         init=rng.random() < 0.2, update=rng.random() < 0.7,
         freeze=rng.random() < 0.1, gsum=gsum,
@@ -60,7 +73,7 @@ def random_item(rng):
         maximum=wide_value(rng, 16), scale=scale,
         idle_setpoint=wide_value(rng, 16), saturation_setpoint=wide_value(rng, 16),
         kp=wide_value(rng, 16), ki=wide_value(rng, 16),
-        integral=wide_value(rng, 24), demand=wide_value(rng, 16))
+        integral=wide_value(rng, 24), demand=wide_value(rng, 16), climb=climb, settle=settle)
 
 
 def operating_item(rng):
@@ -71,6 +84,7 @@ def operating_item(rng):
     received = rng.randint(1, hi + 2000)
     idle = rng.choice((0, rng.randint(0, max(1, received // 8))))
     integral = rng.randint(max(0, lo - 200) << 8, (hi + 200) << 8)
+    climb, settle = climb_state(rng)
     return LaneIn(
         init=False, update=True, freeze=rng.random() < 0.05,
         gsum=received * count, isum=idle * count, count=count,
@@ -78,7 +92,7 @@ def operating_item(rng):
         idle_setpoint=rng.choice((0x0080, rng.randint(0, 0x0400))),
         saturation_setpoint=rng.choice((0x4000, rng.randint(0x1000, 0x8000))),
         kp=rng.randint(0, 0x2000), ki=rng.randint(0, 0x2000),
-        integral=integral, demand=rng.randint(0, UNIT_MAX))
+        integral=integral, demand=rng.randint(0, UNIT_MAX), climb=climb, settle=settle)
 
 
 def directed_items():
@@ -155,6 +169,112 @@ def directed_items():
     return items
 
 
+# Recommended settings of the interface specification
+RECOMMENDED = dict(idle_setpoint=0x0080, saturation_setpoint=0x1000, kp=0x0C00, ki=0x0600)
+
+
+def follow(item, **observation):
+    """The next update of the T-CONT of `item`, its state taken from the reference's output."""
+    out = pi_ref.lane(item)
+    fields = dict(vars(item))
+    fields.update(init=False, update=True, freeze=False, integral=out.integral,
+                  demand=out.demand, climb=out.climb, settle=out.settle)
+    fields.update(observation)
+    return LaneIn(**fields)
+
+
+def chain(first, observations):
+    """Items of one T-CONT over consecutive updates, each starting from the last one's state."""
+    items = [first]
+    for observation in observations:
+        items.append(follow(items[-1], **observation))
+    return items
+
+
+def boost_saturates(item):
+    """True when the boosted error of a fully used update hits the 24-bit limit."""
+    received, idle = pi_ref.averages(item.gsum, item.isum, item.count)
+    if not item.update or item.freeze or received == 0 or item.settle or idle > 0:
+        return False
+    target = (item.saturation_setpoint * received) >> pi_ref.SETPOINT_FRAC
+    return (target << (pi_ref.BOOST_SHIFT * item.climb)) > pi_ref.ERROR_MAX
+
+
+def estimator_items():
+    """Climb runs, boost saturation, snap, settle, and freeze or hold around them."""
+    base = dict(init=False, update=True, freeze=False, gsum=2000, isum=0, count=1,
+                fixed_size=0, fixed_interval=0, assured=500, maximum=20000, scale=65536,
+                integral=500 << 8, demand=500, climb=0, settle=0, **RECOMMENDED)
+    items = []
+
+    def item(**changes):
+        fields = dict(base)
+        fields.update(changes)
+        return LaneIn(**fields)
+
+    # Fully used runs of 1, 2, 3 and 5 updates, each grant used in full, then idle, then plain
+    for run, count in ((1, 1), (2, 1), (3, 2), (5, 8)):
+        start = item(count=count, gsum=600 * count)
+        observations = []
+        grant = 600
+        for step in range(run - 1):
+            grant = min(grant * 2 + step * 100, 20000)
+            observations.append(dict(gsum=grant * count, isum=0))
+        observations += [dict(gsum=9000 * count, isum=1500 * count),
+                         dict(gsum=12000 * count, isum=3000 * count),
+                         dict(gsum=8000 * count, isum=400 * count),
+                         dict(gsum=8000 * count, isum=0)]
+        items += chain(start, observations)
+
+    # Each shift at small and large received rates, and at the largest gains
+    for climb in range(CLIMB_MAX + 1):
+        for received in (1, 37, 1000, 16383, 65535):
+            items.append(item(climb=climb, gsum=received, maximum=65535))
+        items.append(item(climb=climb, gsum=(1 << 21) - 1, count=1, maximum=65535,
+                          saturation_setpoint=0xFFFF, kp=0xFFFF, ki=0xFFFF, integral=0))
+        items.append(item(climb=climb, gsum=30000, maximum=65535, integral=0xFFFFFF,
+                          kp=0x0001, ki=0xFFFF))
+
+    # The 24-bit limit of the boosted error, below, at and past it
+    for setpoint, received in ((0x8000, 16383), (0x8000, 16384), (0x4000, 40000),
+                               (0xFFFF, 65535), (0x1000, 65535), (0x2000, 65535)):
+        for climb in (1, 2):
+            items.append(item(climb=climb, gsum=received, saturation_setpoint=setpoint,
+                              maximum=65535, integral=1000 << 8))
+
+    # Snap inside, above and below the bounds, from each climb
+    for climb in (1, 2):
+        items.append(item(climb=climb, gsum=8000, isum=800))
+        items.append(item(climb=climb, gsum=8000, isum=800, maximum=3000))
+        items.append(item(climb=climb, gsum=8000, isum=7990, assured=6000))
+        items.append(item(climb=climb, gsum=100, isum=5000))
+        items.append(item(climb=climb, gsum=65535, isum=1, idle_setpoint=0xFFFF, maximum=65535))
+        items.append(item(climb=climb, gsum=(1 << 21) - 1, isum=(1 << 20), count=3,
+                          maximum=65535))
+
+    # Settle after each kind of observation
+    for observation in (dict(gsum=8000, isum=0), dict(gsum=8000, isum=800),
+                        dict(gsum=0, isum=0), dict(freeze=True), dict(update=False),
+                        dict(init=True)):
+        items.append(item(settle=1, demand=7000, integral=7000 << 8, **observation))
+
+    # Freeze and hold in the middle of a climb and right after a snap
+    for climb in (1, 2):
+        for observation in (dict(freeze=True), dict(gsum=0, isum=0), dict(gsum=0, isum=5)):
+            items += chain(item(climb=climb - 1, gsum=3000),
+                           [observation, dict(gsum=6000, isum=0)])
+    for observation in (dict(freeze=True), dict(gsum=0, isum=0)):
+        items += chain(item(climb=2, gsum=8000, isum=900),
+                       [observation, dict(gsum=5000, isum=300), dict(gsum=5000, isum=0)])
+
+    # Pass-through and init with a climb or settle held
+    for climb, settle in ((1, 0), (2, 0), (0, 1)):
+        items.append(item(update=False, climb=climb, settle=settle))
+        items.append(item(init=True, update=False, climb=climb, settle=settle))
+        items.append(item(init=True, climb=climb, settle=settle))
+    return items
+
+
 class LaneBench:
     """Drives the lane and checks it cycle by cycle against a model pipeline."""
 
@@ -179,8 +299,6 @@ class LaneBench:
     def drive(self, item):
         for field, port in INPUTS.items():
             getattr(self.dut, port).value = int(getattr(item, field))
-        self.dut.i_climb.value = 0
-        self.dut.i_settle.value = 0
 
     def check_outputs(self, advanced):
         dut = self.dut
@@ -242,6 +360,27 @@ async def test_directed(dut):
 
 
 @cocotb.test()
+async def test_estimator(dut):
+    """Climb runs, boost saturation, snap, settle, freeze and hold, back to back."""
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    bench = LaneBench(dut, random.Random(2))
+    await bench.reset()
+    items = estimator_items()
+    await bench.run(items)
+    dut._log.info("estimator: %d items checked, branches %s",
+                  bench.checked, dict(bench.branches))
+    assert bench.checked == len(items)
+    saturated = sum(boost_saturates(item) for item in items)
+    dut._log.info("estimator: %d items with the boosted error saturated", saturated)
+    assert saturated >= 4, "too few saturated boosts"
+    for branch in ("freeze", "hold", "settle", "snap", "pass"):
+        assert bench.branches[branch] > 0, f"no {branch} case"
+    for climb in range(1, CLIMB_MAX + 1):
+        assert any(branch.endswith(f"_boost{climb}") for branch in bench.branches), \
+            f"no update with a climb of {climb}"
+
+
+@cocotb.test()
 async def test_random_full_rate(dut):
     """Random operands at one T-CONT per clock cycle."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -256,7 +395,7 @@ async def test_random_full_rate(dut):
                       seed, bench.checked, dict(bench.branches))
         assert bench.checked == len(items)
         for branch in ("hold", "freeze", "pass", "inside_integrate", "above",
-                       "above_integrate", "below", "below_integrate"):
+                       "above_integrate", "below", "below_integrate", "settle", "snap"):
             assert bench.branches[branch] > 0, f"seed {seed}: no {branch} case"
 
 
@@ -270,7 +409,7 @@ async def test_random_stalls(dut):
         await bench.reset()
         items = [random_item(rng) if rng.random() < 0.5 else operating_item(rng)
                  for _ in range(RANDOM_ITEMS)]
-        items += directed_items()
+        items += directed_items() + estimator_items()
         await bench.run(items, stall_rate=0.25, bubble_rate=0.2)
         dut._log.info("seed %d with stalls: %d items checked", seed, bench.checked)
         assert bench.checked == len(items)
