@@ -96,6 +96,8 @@ module cq_burst_packer
   logic [PIE_W-1:0] cfg_access_port;
   logic [OIDX_W-1:0] cfg_access_onu;
   cq_onu_cfg_t cfg_access_read;
+  cq_onu_cfg_t layout_read;
+  cq_onu_cfg_t layout_cfg_r;
   cq_onu_cfg_t layout_cfg;
   cq_onu_cfg_t charge_cfg;
   logic [CHARGE_W-1:0] charge_r;
@@ -112,6 +114,8 @@ module cq_burst_packer
   cq_work_entry_t work_r[ONUS_PER_PORT];
   logic [ONUS_PER_PORT-1:0] holds_r;
   logic [OIDX_W-1:0] work_read_onu;
+  logic [OIDX_W-1:0] read_onu_nxt;
+  logic [OIDX_W-1:0] read_onu_r;
   cq_work_entry_t work_read;
   logic work_read_holds;
   logic work_write;
@@ -142,6 +146,7 @@ module cq_burst_packer
   logic walk_r;
   logic [OIDX_W-1:0] walk_index_r;
   logic [OIDX_W-1:0] walk_onu_r;
+  logic [OIDX_W-1:0] walk_onu_nxt;
 
   // Layout burst figures
   logic fig_valid_r;
@@ -240,15 +245,15 @@ module cq_burst_packer
 
   always_comb begin
     cfg_access_read = '0;
-    layout_cfg = '0;
+    layout_read = '0;
     charge_cfg = '0;
     for (int port = 0; port < PPE; port++) begin
       if (cfg_access_port == PIE_W'(port)) begin
         cfg_access_read = onu_cfg_r[port][cfg_access_onu];
       end
       if (port_r == PIE_W'(port)) begin
-        layout_cfg = onu_cfg_r[port][walk_onu_r];
-        charge_cfg = onu_cfg_r[port][i_charge_onu];
+        layout_read = onu_cfg_r[port][walk_onu_nxt];
+        charge_cfg  = onu_cfg_r[port][i_charge_onu];
       end
     end
   end
@@ -262,6 +267,19 @@ module cq_burst_packer
   end
 
   assign o_onu_rdata = onu_rdata_r;
+
+  // Read the walk's ONU config a clock cycle ahead
+  // A write of that entry in the same clock cycle is taken over, so the walk sees the config as
+  // a read in its own clock cycle would.
+  always_ff @(posedge i_clk) begin
+    if (i_onu_we && (cfg_access_port == port_r) && (cfg_access_onu == walk_onu_nxt)) begin
+      layout_cfg_r <= i_onu_wdata;
+    end else begin
+      layout_cfg_r <= layout_read;
+    end
+  end
+
+  assign layout_cfg = layout_cfg_r;
 
   // Sample the computation parameters
   always_ff @(posedge i_clk) begin
@@ -295,14 +313,25 @@ module cq_burst_packer
   assign o_charge = charge_r;
 
   // Share one work table read port between the phases
+  // The address is formed a clock cycle early from the inputs of the placement, walk and
+  // accumulate registers, so the table's read mux starts at a register. The phases never
+  // overlap, and the accumulate ONU holds the port whenever no placement or walk runs.
   always_comb begin
-    work_read_onu = walk_onu_r;
-    if (acc_valid_r) begin
-      work_read_onu = acc_onu_r;
-    end else if (place_read) begin
-      work_read_onu = place_onu;
+    read_onu_nxt = i_acc_valid ? i_acc_onu : acc_onu_r;
+    if (i_place_valid) begin
+      read_onu_nxt = i_place_onu;
+    end else if (i_layout_start) begin
+      read_onu_nxt = onu_start_r;
+    end else if (walk_r && (walk_index_r != LAST_ONU)) begin
+      read_onu_nxt = walk_onu_nxt;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    read_onu_r <= read_onu_nxt;
+  end
+
+  assign work_read_onu = read_onu_r;
 
   assign work_read = work_r[work_read_onu];
   assign work_read_holds = holds_r[work_read_onu];
@@ -367,6 +396,15 @@ module cq_burst_packer
   end
 
   // Walk the ONUs of the port
+  always_comb begin
+    walk_onu_nxt = walk_onu_r;
+    if (i_layout_start) begin
+      walk_onu_nxt = onu_start_r;
+    end else if (walk_r) begin
+      walk_onu_nxt = walk_onu_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       walk_r <= 1'b0;
@@ -637,6 +675,25 @@ module cq_burst_packer
       check_slot_end[lim_onu_r] <= used_sum;
     end
   end
+
+  // The early read address is the ONU of the phase that reads
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (acc_valid_r | place_read | walk_r) |-> work_read_onu == (place_read ? place_onu
+      : (walk_r ? walk_onu_r : acc_onu_r)));
+
+  // The config read ahead is the walked ONU's config
+  cq_onu_cfg_t layout_live;
+
+  always_comb begin
+    layout_live = '0;
+    for (int port = 0; port < PPE; port++) begin
+      if (port_r == PIE_W'(port)) begin
+        layout_live = onu_cfg_r[port][walk_onu_r];
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_r |-> layout_cfg == layout_live);
 
   // One phase uses the work table at a time
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -71,6 +71,7 @@ module cq_burst_place
   logic place_valid_r;
   logic [OIDX_W-1:0] place_onu_r;
   logic [UNIT_W-1:0] place_units_r;
+  logic [SUM_W-1:0] place_units_ploam_r;
   logic [1:0] place_records_r;
   logic [ALLOC_ID_W-1:0] place_alloc_id_r;
   logic place_dbru_r;
@@ -115,8 +116,12 @@ module cq_burst_place
   cq_record_t rec_nxt;
   logic [1:0] extra_r;
   logic [1:0] extra_nxt;
-  logic [UNIT_W-1:0] last_size_r;
-  logic [UNIT_W-1:0] last_size_nxt;
+  logic last_whole_r;
+  logic [UNIT_W-1:0] last_whole_size_r;
+  logic [UNIT_W-1:0] last_cursor_r;
+  logic last_ploam_r;
+  logic last_three_r;
+  logic [UNIT_W-1:0] last_size;
   logic [TOTAL_W-1:0] granted_r;
 
   // Register placement inputs
@@ -141,6 +146,7 @@ module cq_burst_place
     if (i_place_valid) begin
       place_onu_r <= i_place_onu;
       place_units_r <= i_place_units;
+      place_units_ploam_r <= SUM_W'(i_place_units) + SUM_W'(PLOAM_UNITS);
       place_records_r <= i_place_records;
       place_alloc_id_r <= i_place_alloc_id;
       place_dbru_r <= i_place_dbru;
@@ -157,7 +163,8 @@ module cq_burst_place
     place_burst = i_work_holds && !i_work_read.deferred && (place_records_r != '0);
     place_ploam_units = i_work_read.ploam_owed ? PLOAM_UNITS : '0;
     place_first_size = i_work_read.ploam_owed ? place_first_ploam_r : place_first_r;
-    place_whole_end = i_work_read.units_cursor + SUM_W'(place_ploam_units) + SUM_W'(place_units_r);
+    place_whole_end = i_work_read.units_cursor
+        + (i_work_read.ploam_owed ? place_units_ploam_r : SUM_W'(place_units_r));
     place_room = i_work_read.ploam_owed ? place_room_ploam_r : place_room_r;
     place_whole = !place_room[WHOLE_W-1] && (WHOLE_W'(i_work_read.units_cursor) <= place_room);
   end
@@ -184,21 +191,24 @@ module cq_burst_place
     trim_units = room_one_limit[UNIT_W-1:0] - i_work_read.units_cursor[UNIT_W-1:0];
     trim_first_size = room_two ? SPLIT_UNITS + place_ploam_units
         : FRAME_UNITS - i_work_read.units_cursor[UNIT_W-1:0];
-    if (i_work_read.ploam_owed) begin
-      trim_last_size = UNIT_W'(ROOM_END_PLOAM - split_units(VARIANT)) -
-          i_work_read.units_cursor[UNIT_W-1:0];
-      if (room_three) begin
-        trim_last_size = UNIT_W'(ROOM_END_PLOAM - 2 * split_units(VARIANT)) -
-            i_work_read.units_cursor[UNIT_W-1:0];
+  end
+
+  // Size the last record of a split grant from the figures kept at its placement
+  // The last record leaves a clock cycle or more after the table read, so its size is formed
+  // then and stays off the read path.
+  always_comb begin
+    if (last_ploam_r) begin
+      trim_last_size = UNIT_W'(ROOM_END_PLOAM - split_units(VARIANT)) - last_cursor_r;
+      if (last_three_r) begin
+        trim_last_size = UNIT_W'(ROOM_END_PLOAM - 2 * split_units(VARIANT)) - last_cursor_r;
       end
     end else begin
-      trim_last_size = UNIT_W'(ROOM_END - split_units(VARIANT)) -
-          i_work_read.units_cursor[UNIT_W-1:0];
-      if (room_three) begin
-        trim_last_size = UNIT_W'(ROOM_END - 2 * split_units(VARIANT)) -
-            i_work_read.units_cursor[UNIT_W-1:0];
+      trim_last_size = UNIT_W'(ROOM_END - split_units(VARIANT)) - last_cursor_r;
+      if (last_three_r) begin
+        trim_last_size = UNIT_W'(ROOM_END - 2 * split_units(VARIANT)) - last_cursor_r;
       end
     end
+    last_size = last_whole_r ? last_whole_size_r : trim_last_size;
   end
 
   // Place the whole grant or what fits of it
@@ -232,7 +242,6 @@ module cq_burst_place
     rec_slot_nxt = rec_slot_r;
     rec_nxt = rec_r;
     extra_nxt = '0;
-    last_size_nxt = last_size_r;
     if (place_valid_r && place_open) begin
       rec_valid_nxt = 1'b1;
       rec_slot_nxt = i_work_read.records_slot[SLOT_W-1:0];
@@ -244,12 +253,11 @@ module cq_burst_place
       rec_nxt.ploam = i_work_read.ploam_owed;
       rec_nxt.profile = i_work_read.profile;
       extra_nxt = place_records - 2'd1;
-      last_size_nxt = place_whole ? place_last_r : trim_last_size;
     end else if (extra_r != '0) begin
       rec_valid_nxt = 1'b1;
       rec_slot_nxt = rec_slot_r + 1'b1;
       rec_nxt.start = rec_r.start + rec_r.size;
-      rec_nxt.size = (extra_r > 2'd1) ? SPLIT_UNITS : last_size_r;
+      rec_nxt.size = (extra_r > 2'd1) ? SPLIT_UNITS : last_size;
       rec_nxt.dbru = 1'b0;
       rec_nxt.ploam = 1'b0;
       extra_nxt = extra_r - 2'd1;
@@ -275,7 +283,17 @@ module cq_burst_place
   always_ff @(posedge i_clk) begin
     rec_slot_r <= rec_slot_nxt;
     rec_r <= rec_nxt;
-    last_size_r <= last_size_nxt;
+  end
+
+  // Keep the figures of the last record
+  always_ff @(posedge i_clk) begin
+    if (place_valid_r && place_open) begin
+      last_whole_r <= place_whole;
+      last_whole_size_r <= place_last_r;
+      last_cursor_r <= i_work_read.units_cursor[UNIT_W-1:0];
+      last_ploam_r <= i_work_read.ploam_owed;
+      last_three_r <= room_three;
+    end
   end
 
   // Sum the sizes of the records sent
