@@ -448,20 +448,24 @@ PI update
 
 The PI update estimates the demand of a T-CONT from what it did with the
 grants of the last DBA cycle. It keeps two state fields besides the demand
-and the integral: ``climb`` (2 bits), the number of consecutive updates,
-saturating at 2, that saw fully used grants, and ``settle`` (1 bit), set by a
-snap. Both are 0 when the state is initialized.
+and the integral, both 2 bits wide and both 0 when the state is initialized:
+
+* ``climb``, the number of consecutive updates, saturating at 2, that saw
+  fully used grants
+* ``settle``, the snap sequence: 0 none, 1 second snap due, 2 hold after a
+  first snap, 3 hold after a second snap
 
 The closed observation entry gives ``Gsum = data + idle`` and ``Isum =
 idle``, and the closed bank its frame count ``c``:
 
 * ``G = min((Gsum x RECIP[c]) >> 16, 65535)``
 * ``I = min((Isum x RECIP[c]) >> 16, 65535)``
+* the data rate ``D = G - I``
 
 The setpoints and gains are U4.12: ``Ssat`` is the saturation setpoint,
 ``Sidle`` the idle setpoint, ``Kp`` and ``Ki`` the gains. The update takes
-the first case of the table that applies. ``climb`` in a formula is the value
-before the update.
+the first case of the table that applies. ``climb`` and ``settle`` in a
+condition or formula are the values before the update.
 
 .. list-table:: PI update cases
    :header-rows: 1
@@ -475,29 +479,29 @@ before the update.
      - the entry is invalid
      - held
      - unchanged
-     - 0
+     - stepped
    * - hold
      - ``G = 0``
      - held
      - unchanged
-     - 0
+     - stepped
    * - settle
-     - ``settle = 1``
+     - ``settle`` is 2 or 3
      - held
      - 0
-     - 0
+     - stepped
    * - climb
      - ``I = 0``
      - PI with the boosted error
      - ``min(climb + 1, 2)``
      - 0
    * - snap
-     - ``I > 0`` and ``climb > 0``
+     - ``I > 0``, and ``climb > 0`` or ``settle = 1``
      - snapped
      - 0
-     - 1
+     - 2 if ``climb > 0``, else 3
    * - plain
-     - ``I > 0`` and ``climb = 0``
+     - ``I > 0``, ``climb = 0`` and ``settle = 0``
      - PI with the idle error
      - 0
      - 0
@@ -506,11 +510,13 @@ The figures of the table are:
 
 * held: ``demand = clamp(demand, lo, hi)``, ``integral = clamp(integral, lo
   << 8, hi << 8)``
-* boosted error: ``e0 = (Ssat x G) >> 12`` and ``e = min(e0 << (3 x climb),
-  2^23 - 1)``, a shift of 0, 3 or 6 bits saturated to the largest positive
-  24-bit signed value
-* idle error: ``e = ((Sidle x G) >> 12) - I``, signed 24 bits
-* snapped: ``demand = clamp(G + e, lo, hi)`` with the idle error ``e``, and
+* stepped: ``settle`` 2 becomes 1 and 3 becomes 0, while 0 and 1 keep their
+  value
+* boosted error: ``e0 = (Ssat x G) >> 12`` and ``e = min(e0 << min(3 x
+  climb, 6), 2^23 - 1)``, a shift of 0, 3 or 6 bits saturated to the largest
+  positive 24-bit signed value
+* idle error: ``e = ((Sidle x G) >> 12) + 1 - I``, signed 24 bits
+* snapped: ``demand = clamp(D + ((Sidle x D) >> 12) + 1, lo, hi)`` and
   ``integral = demand << 8``
 * PI with an error ``e``:
 
@@ -532,12 +538,28 @@ only that it offers more, and the backlog its queue builds during the climb
 must drain once the grant passes the offered rate. The boost therefore
 multiplies the error by 8 on the second and by 64 on every further fully
 used update in a row, so the grant reaches the offered rate in a few DBA
-cycles. The first update that sees idle units after a climb gives the
-offered rate directly: ``G + e`` is the data units plus ``Sidle x G``, the
-grant that leaves exactly the setpoint's share idle, and the snap sets the
-demand and the integral to it. The observation that the next update reads
-is of a grant decided before the snap, so that update (settle) holds the
-demand and starts the plain loop again.
+cycles.
+
+The first update that sees idle units after a climb snaps the demand and the
+integral to the grant that carries the data rate with the setpoint's share
+idle plus one unit. The snap takes the data rate rather than the grant,
+because the grant in force after a climb is often far above the offered
+rate. Its data can still hold backlog that the queue built during the climb,
+so the snap is taken twice. The observation that the update after a snap
+reads is of a grant decided before the snap, so that update holds the
+demand, and the update after it snaps again on a reading that carries no
+backlog. After the second snap one more update holds, and the plain loop
+then takes over. The settled grant is about ``D / (1 - Sidle) + 1``.
+
+The one unit above the setpoint's share keeps a T-CONT at a low rate from
+reading fully used at its settled grant and keeps every snap at 1 unit or
+more. A freeze or a hold skips the observation that a settle hold would have
+skipped, so it steps ``settle`` the same way. A freeze in the middle of a
+climb keeps the climb, as for a lost burst, so a lost burst during a climb
+lengthens the settling. A T-CONT whose demand falls to 0, which ``lo = 0``
+allows, is granted nothing for its demand and holds until a grant gives it an
+observation again. That is a poll grant when its port polls (see Estimate
+pass), a fixed grant, or the grant of a fresh report.
 
 The recommended settings are ``Kp = 0x0C00`` (0.75), ``Ki = 0x0600``
 (0.375), a saturation setpoint of ``0x1000`` (1.0) and an idle setpoint of
@@ -1232,7 +1254,7 @@ The SLA entry is the packed record below, bit 0 in ``TBL_DATA0[0]``.
      - units granted in the running DBA cycle
    * - 201:200
      - PI climb count
-   * - 202
+   * - 203:202
      - PI settle
 
 The alloc-ID map of a port holds two halves of ``TCONTS_PER_PORT / 4``
