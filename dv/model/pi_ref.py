@@ -10,6 +10,10 @@ ERROR_W = 24
 ERROR_MAX = (1 << (ERROR_W - 1)) - 1
 CLIMB_MAX = 2
 BOOST_SHIFT = 3
+SETTLE_NONE = 0
+SETTLE_DUE = 1
+SETTLE_FIRST = 2
+SETTLE_SECOND = 3
 
 
 def recip(n):
@@ -102,6 +106,11 @@ def pi_step(integral, lo, hi, error, kp, ki):
     return new_integral, new_demand, branch
 
 
+def settle_step(settle):
+    """Return the settle state after an update that skips its observation."""
+    return {SETTLE_FIRST: SETTLE_DUE, SETTLE_SECOND: SETTLE_NONE}.get(settle, settle)
+
+
 def pi_update(integral, demand, lo, hi, received, idle, freeze,
               idle_setpoint, saturation_setpoint, kp, ki, climb=0, settle=0):
     """Return the new (integral, demand, climb, settle, branch) of one PI update."""
@@ -109,32 +118,36 @@ def pi_update(integral, demand, lo, hi, received, idle, freeze,
     hi_integral = hi << INTEGRAL_FRAC
     held = clamp(integral, lo_integral, hi_integral), clamp(demand, lo, hi)
 
-    # Freeze or hold keeps the climb
+    # Freeze or hold keeps the climb and steps the settle
     if freeze or received == 0:
-        return (*held, climb, 0, "freeze" if freeze else "hold")
+        return (*held, climb, settle_step(settle), "freeze" if freeze else "hold")
 
-    # Skip the observation of a grant decided before the snap
-    if settle:
-        return (*held, 0, 0, "settle")
+    # Skip the observation of a grant decided before a snap
+    if settle in (SETTLE_FIRST, SETTLE_SECOND):
+        return (*held, 0, settle_step(settle), "settle")
 
     # Fully used grants, error boosted by the climb
     if idle == 0:
         error = (saturation_setpoint * received) >> SETPOINT_FRAC
-        error = min(error << (BOOST_SHIFT * climb), ERROR_MAX)
+        shift = min(BOOST_SHIFT * climb, BOOST_SHIFT * CLIMB_MAX)
+        error = min(error << shift, ERROR_MAX)
         new_integral, new_demand, branch = pi_step(integral, lo, hi, error, kp, ki)
         if climb:
-            branch += f"_boost{climb}"
-        return new_integral, new_demand, min(climb + 1, CLIMB_MAX), 0, branch
+            branch += f"_boost{min(climb, CLIMB_MAX)}"
+        return new_integral, new_demand, min(climb + 1, CLIMB_MAX), SETTLE_NONE, branch
 
-    error = wrap_signed(((idle_setpoint * received) >> SETPOINT_FRAC) - idle, ERROR_W)
+    # Snap to the data rate after a climb, and once more after its hold
+    if climb or settle == SETTLE_DUE:
+        rate = received - idle
+        new_demand = clamp(rate + ((idle_setpoint * rate) >> SETPOINT_FRAC) + 1, lo, hi)
+        if climb:
+            return new_demand << INTEGRAL_FRAC, new_demand, 0, SETTLE_FIRST, "snap"
+        return new_demand << INTEGRAL_FRAC, new_demand, 0, SETTLE_SECOND, "snap2"
 
-    # First idle after a climb snaps to the setpoint's grant
-    if climb:
-        new_demand = clamp(received + error, lo, hi)
-        return new_demand << INTEGRAL_FRAC, new_demand, 0, 1, "snap"
-
+    # Plain PI towards one unit above the idle setpoint
+    error = wrap_signed(((idle_setpoint * received) >> SETPOINT_FRAC) + 1 - idle, ERROR_W)
     new_integral, new_demand, branch = pi_step(integral, lo, hi, error, kp, ki)
-    return new_integral, new_demand, 0, 0, branch
+    return new_integral, new_demand, 0, SETTLE_NONE, branch
 
 
 def lane(x: LaneIn) -> LaneOut:

@@ -42,6 +42,11 @@ def _pi_terms(integral, low, high, error, kp, ki):
     return new_integral, new_demand
 
 
+def settle_step(settle):
+    """Return the settle state after an update that skips its observation."""
+    return {2: 1, 3: 0}.get(settle, settle)
+
+
 def pi_update(integral, demand, low, high, data, idle, invalid, frames,
               idle_setpoint, saturation_setpoint, kp, ki, climb=0, settle=0):
     """Return the new (integral, demand, climb, settle) of one T-CONT at a DBA-cycle boundary."""
@@ -52,25 +57,29 @@ def pi_update(integral, demand, low, high, data, idle, invalid, frames,
     held_integral = clamp(integral, low << 8, high << 8)
     held_demand = clamp(demand, low, high)
 
-    # Freeze or hold
+    # Freeze or hold, the skipped reading was the stale one
     if invalid or served == 0:
-        return held_integral, held_demand, climb, 0
+        return held_integral, held_demand, climb, settle_step(settle)
 
-    # Settle after a snap
-    if settle:
-        return held_integral, held_demand, 0, 0
+    # Hold the reading of a grant decided before a snap
+    if settle in (2, 3):
+        return held_integral, held_demand, 0, settle_step(settle)
 
     # Fully used, boosted by 1, 8 or 64 while the climb lasts
     if idle_rate == 0:
-        error = min(((saturation_setpoint * served) >> 12) << (3 * climb), ERROR_MAX)
+        shift = min(3 * climb, 3 * CLIMB_MAX)
+        error = min(((saturation_setpoint * served) >> 12) << shift, ERROR_MAX)
         new_integral, new_demand = _pi_terms(integral, low, high, error, kp, ki)
         return new_integral, new_demand, min(climb + 1, CLIMB_MAX), 0
 
-    # Snap on the first idle after a climb, else the plain PI
-    error = signed(((idle_setpoint * served) >> 12) - idle_rate, 24)
-    if climb:
-        new_demand = clamp(served + error, low, high)
-        return new_demand << 8, new_demand, 0, 1
+    # Snap to the data rate after a climb, and once more after the hold
+    if climb or settle == 1:
+        rate = served - idle_rate
+        new_demand = clamp(rate + ((idle_setpoint * rate) >> 12) + 1, low, high)
+        return new_demand << 8, new_demand, 0, 2 if climb else 3
+
+    # Plain PI towards one unit above the idle setpoint
+    error = signed(((idle_setpoint * served) >> 12) + 1 - idle_rate, 24)
     new_integral, new_demand = _pi_terms(integral, low, high, error, kp, ki)
     return new_integral, new_demand, 0, 0
 

@@ -90,10 +90,10 @@ class StateEntry:
         ("remaining", 156, 24),
         ("cycle_granted", 180, 20),
         ("climb", 200, 2),
-        ("settle", 202, 1),
+        ("settle", 202, 2),
     )
     SIGNED = ("deficit_be", "deficit_na")
-    WIDTH = 203
+    WIDTH = 204
     VALID_BIT = 131
 
     def pack(self):

@@ -35,34 +35,51 @@ def test_saturated_output_above_high_does_not_integrate():
 
 
 def test_idle_setpoint_inside_range_integrates():
-    # G = 600, I = 200, e = (128 x 600 >> 12) - 200 = 18 - 200 = -182
-    # P = 2048 x -182 >> 12 = -91, u = -91 + 300 = 209
-    # integral = 76800 + (1024 x -182 >> 4) = 76800 - 11648 = 65152
+    # G = 600, I = 200, e = (128 x 600 >> 12) + 1 - 200 = 18 + 1 - 200 = -181
+    # P = 2048 x -181 >> 12 = -91 (floor of -90.5), u = -91 + 300 = 209
+    # integral = 76800 + (1024 x -181 >> 4) = 76800 - 11584 = 65216
     integral, demand, climb, settle = pi_update(300 << 8, 300, 100, 1000, 400, 200, 0, 1,
                                                 IDLE_SETPOINT, SATURATION_SETPOINT, KP, KI)
     assert demand == 209
-    assert integral == 65152
+    assert integral == 65216
     assert (climb, settle) == (0, 0)
 
 
 def test_negative_shift_floors():
-    # G = 1, I = 1, e = 0 - 1 = -1, P = floor(-0.5) = -1, Ki term floor(-64) = -64
-    integral, demand, _, _ = pi_update(300 << 8, 300, 100, 1000, 0, 1, 0, 1,
+    # G = 2, I = 2, e = 0 + 1 - 2 = -1, P = floor(-0.5) = -1, Ki term floor(-64) = -64
+    integral, demand, _, _ = pi_update(300 << 8, 300, 100, 1000, 0, 2, 0, 1,
                                        IDLE_SETPOINT, SATURATION_SETPOINT, KP, KI)
     assert demand == 299
     assert integral == (300 << 8) - 64
 
 
 def test_freeze_and_hold_clamp_only():
-    # invalid entry freezes, zero frame count holds; both keep the climb and clear the settle
+    # invalid entry freezes, zero frame count holds; both clamp and keep the climb
     assert pi_update(50 << 8, 50, 100, 1000, 400, 200, 1, 1,
                      IDLE_SETPOINT, SATURATION_SETPOINT, KP, KI) == (100 << 8, 100, 0, 0)
     assert pi_update(2000 << 8, 2000, 100, 1000, 400, 200, 0, 0,
                      IDLE_SETPOINT, SATURATION_SETPOINT, KP, KI) == (1000 << 8, 1000, 0, 0)
     assert pi_update(50 << 8, 50, 100, 1000, 400, 200, 1, 1, IDLE_SETPOINT,
-                     SATURATION_SETPOINT, KP, KI, climb=2, settle=1) == (100 << 8, 100, 2, 0)
+                     SATURATION_SETPOINT, KP, KI, climb=2) == (100 << 8, 100, 2, 0)
     assert pi_update(2000 << 8, 2000, 100, 1000, 0, 0, 0, 1, IDLE_SETPOINT,
-                     SATURATION_SETPOINT, KP, KI, climb=1, settle=1) == (1000 << 8, 1000, 1, 0)
+                     SATURATION_SETPOINT, KP, KI, climb=1) == (1000 << 8, 1000, 1, 0)
+
+
+def test_freeze_and_hold_step_the_settle():
+    # settle 0 and 1 keep their value, 2 becomes 1 and 3 becomes 0, the climb is kept
+    for settle, stepped in ((0, 0), (1, 1), (2, 1), (3, 0)):
+        for climb in (0, 2):
+            # freeze: the entry is invalid, whatever it holds
+            assert pi_update(700 << 8, 700, 100, 1000, 400, 0, 1, 1, IDLE_SETPOINT,
+                             SATURATION_SETPOINT, KP, KI, climb, settle) \
+                == (700 << 8, 700, climb, stepped)
+            # hold: G = 0, here with a frame count of 0 and with no units at all
+            assert pi_update(700 << 8, 700, 100, 1000, 400, 200, 0, 0, IDLE_SETPOINT,
+                             SATURATION_SETPOINT, KP, KI, climb, settle) \
+                == (700 << 8, 700, climb, stepped)
+            assert pi_update(700 << 8, 700, 100, 1000, 0, 0, 0, 1, IDLE_SETPOINT,
+                             SATURATION_SETPOINT, KP, KI, climb, settle) \
+                == (700 << 8, 700, climb, stepped)
 
 
 def test_below_low_with_positive_error_integrates():
@@ -105,27 +122,110 @@ def test_boosted_error_saturates_at_24_bits():
     assert climb == 2
 
 
-def test_first_idle_after_climb_snaps():
-    # 7400 data and 600 idle units: G = 8000, I = 600, e = (128 x 8000 >> 12) - 600 = -350
-    # demand = G + e = 7650, integral = demand << 8, settle set, climb cleared
+def test_climb_of_three_shifts_as_two():
+    assert pi_update(2000 << 8, 2000, 100, 60000, 2000, 0, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, climb=3) == (2000 << 8, 60000, 2, 0)
+
+
+def test_fully_used_clears_a_due_second_snap():
+    # settle 1 with I = 0: the climb case, e = 2000 as for climb 0, settle cleared
+    assert pi_update(2000 << 8, 2000, 100, 60000, 2000, 0, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, climb=0, settle=1) == (704000, 3500, 1, 0)
+
+
+def test_first_idle_after_climb_snaps_to_the_data_rate():
+    # 7400 data and 600 idle units: G = 8000, I = 600, D = 7400
+    # demand = D + (128 x 7400 >> 12) + 1 = 7400 + 231 + 1 = 7632, settle 2, climb cleared
+    for climb in (1, 2, 3):
+        assert pi_update(9000 << 8, 9000, 500, 10000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
+                         REC_KP, REC_KI, climb=climb) == (7632 << 8, 7632, 0, 2)
+    # a climb makes it a first snap even with a second snap due
     assert pi_update(9000 << 8, 9000, 500, 10000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=2) == (7650 << 8, 7650, 0, 1)
-    # the snap clamps into [lo, hi]
+                     REC_KP, REC_KI, climb=1, settle=1) == (7632 << 8, 7632, 0, 2)
+    # over 4 frames: G = 32000 x 16384 >> 16 = 8000, I = 600, the same snap
+    assert pi_update(9000 << 8, 9000, 500, 10000, 29600, 2400, 0, 4, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, climb=1) == (7632 << 8, 7632, 0, 2)
+
+
+def test_snap_ignores_the_grant_in_force():
+    # pinned at 1000 with 200 offered: G = 1000, I = 800, D = 200
+    # demand = 200 + (128 x 200 >> 12) + 1 = 200 + 6 + 1 = 207, not G + e = 231
+    assert pi_update(1000 << 8, 1000, 0, 1000, 200, 800, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, climb=2) == (207 << 8, 207, 0, 2)
+
+
+def test_snap_clamps_into_lo_and_hi():
+    # lo 7800 above the snap of 7632
     assert pi_update(9000 << 8, 9000, 7800, 10000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=1) == (7800 << 8, 7800, 0, 1)
+                     REC_KP, REC_KI, climb=1) == (7800 << 8, 7800, 0, 2)
+    # hi 7000 below it
+    assert pi_update(6000 << 8, 6000, 500, 7000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, climb=1) == (7000 << 8, 7000, 0, 2)
+    # the second snap clamps the same way
+    assert pi_update(7000 << 8, 7000, 500, 7000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, climb=0, settle=1) == (7000 << 8, 7000, 0, 3)
 
 
-def test_settle_skips_one_observation():
-    # the observation after a snap only clamps, then the plain PI resumes
+def test_snap_of_a_low_rate_is_one_unit_up():
+    # maximum 1000, lo 0, 30 data and 1 idle: D = 30, (128 x 30) >> 12 = 0, demand 31
+    assert pi_update(1000 << 8, 1000, 0, 1000, 30, 1, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, climb=2) == (31 << 8, 31, 0, 2)
+    # no data at all still snaps to 1
+    assert pi_update(1000 << 8, 1000, 0, 1000, 0, 1000, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, climb=1) == (1 << 8, 1, 0, 2)
+
+
+def test_settle_holds_after_each_snap():
+    # settle 2 holds the reading of a grant decided before the first snap and makes the
+    # second snap due; settle 3 holds once more and ends the sequence
+    for observation in ((9000, 0), (7400, 600), (0, 10)):
+        assert pi_update(7632 << 8, 7632, 500, 10000, *observation, 0, 1, REC_IDLE,
+                         REC_SATURATION, REC_KP, REC_KI, climb=0, settle=2) \
+            == (7632 << 8, 7632, 0, 1)
+        assert pi_update(7632 << 8, 7632, 500, 10000, *observation, 0, 1, REC_IDLE,
+                         REC_SATURATION, REC_KP, REC_KI, climb=0, settle=3) \
+            == (7632 << 8, 7632, 0, 0)
+    # the hold clamps and clears a climb that the state holds
     assert pi_update(7650 << 8, 7650, 500, 7000, 9000, 0, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=0, settle=1) == (7000 << 8, 7000, 0, 0)
-    assert pi_update(7650 << 8, 7650, 500, 10000, 9000, 10, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=0, settle=1) == (7650 << 8, 7650, 0, 0)
+                     REC_KP, REC_KI, climb=2, settle=2) == (7000 << 8, 7000, 0, 1)
+    assert pi_update(400 << 8, 400, 500, 7000, 9000, 0, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, climb=1, settle=3) == (500 << 8, 500, 0, 0)
 
 
-def test_plain_update_with_idle_clears_nothing_else():
-    # climb 0 with idle: the plain PI, G = 8000, I = 600, e = -350
-    # P = 3072 x -350 >> 12 = -263 (floor of -262.5), u = 7237
-    # integral = 1920000 + (1536 x -350 >> 4) = 1920000 - 33600
+def test_second_snap_takes_the_data_rate_again():
+    # settle 1, climb 0: G = 2100, I = 100, D = 2000, demand = 2000 + 62 + 1 = 2063, settle 3
+    assert pi_update(8300 << 8, 8300, 500, 10000, 2000, 100, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, climb=0, settle=1) == (2063 << 8, 2063, 0, 3)
+
+
+def test_snap_sequence_then_plain():
+    # climb 2 -> first snap -> hold -> second snap -> hold -> plain PI
+    step = dict(low=500, high=10000, invalid=0, frames=1, idle_setpoint=REC_IDLE,
+                saturation_setpoint=REC_SATURATION, kp=REC_KP, ki=REC_KI)
+    # D = 3000 with backlog in it: 3000 + 93 + 1 = 3094
+    state = pi_update(9000 << 8, 9000, data=3000, idle=6000, climb=2, **step)
+    assert state == (3094 << 8, 3094, 0, 2)
+    state = pi_update(*state[:2], data=2500, idle=6500, climb=state[2], settle=state[3], **step)
+    assert state == (3094 << 8, 3094, 0, 1)
+    # D = 2000 read from the grant of the first snap: 2000 + 62 + 1 = 2063
+    state = pi_update(*state[:2], data=2000, idle=1094, climb=state[2], settle=state[3], **step)
+    assert state == (2063 << 8, 2063, 0, 3)
+    state = pi_update(*state[:2], data=2000, idle=1094, climb=state[2], settle=state[3], **step)
+    assert state == (2063 << 8, 2063, 0, 0)
+    # plain: G = 2063, I = 63, e = 64 + 1 - 63 = 2, P = 1, u = 2064, integral += 192
+    state = pi_update(*state[:2], data=2000, idle=63, climb=state[2], settle=state[3], **step)
+    assert state == ((2063 << 8) + 192, 2064, 0, 0)
+
+
+def test_plain_update_aims_one_unit_above_the_idle_setpoint():
+    # climb 0 with idle: G = 8000, I = 600, e = 250 + 1 - 600 = -349
+    # P = 3072 x -349 >> 12 = -262 (floor of -261.75), u = 7238
+    # integral = 1920000 + (1536 x -349 >> 4) = 1920000 - 33504
     assert pi_update(7500 << 8, 7500, 500, 10000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI) == (1920000 - 33600, 7237, 0, 0)
+                     REC_KP, REC_KI) == (1920000 - 33504, 7238, 0, 0)
+    # 30 units on a maximum of 1000 settled at 31: G = 31, I = 1, e = 0 + 1 - 1 = 0
+    assert pi_update(31 << 8, 31, 0, 1000, 30, 1, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI) == (31 << 8, 31, 0, 0)
+    # one data unit less pulls it down: G = 31, I = 2, e = -1, P = -1, integral - 96
+    assert pi_update(31 << 8, 31, 0, 1000, 29, 2, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI) == ((31 << 8) - 96, 30, 0, 0)

@@ -252,42 +252,49 @@ def climb_and_settle(bench, index):
 
 
 def test_fresh_report_clears_climb_and_settle():
+    # T-CONT 0 never reports; T-CONT k reports once, at step k, whatever its climb and settle
     bench = make_bench(stale_limit=1)
     bench.port(0, regs.GAINS, 0x0600_0C00)
-    bench.onu(0, 0)
-    bench.onu(0, 1)
-    provision(bench, 0, entry(0x43, 0, assured=100, maximum=3000, reporting=0))
-    provision(bench, 1, entry(0x44, 1, assured=100, maximum=3000))
+    ids = (0x43, 0x44, 0x45, 0x46, 0x47)
+    for index, alloc_id in enumerate(ids):
+        bench.onu(0, index)
+        provision(bench, index, entry(alloc_id, index, assured=100, maximum=3000,
+                                      reporting=int(index > 0)))
     bench.commit(1)
     bench.port(0, regs.PORT_CTRL, 1)
     bench.sync(0)
     assert climb_and_settle(bench, 0) == (0, 0, 100, 100 << 8)
 
-    # Fully used, no report: e = 100, P = 75, u = 175, integral 25600 + 9600
-    answer(bench, 0x43, 100, 0)
-    answer(bench, 0x44, 100, 0)
-    bench.sync(0)
-    assert climb_and_settle(bench, 0) == (1, 0, 175, 35200)
-    assert climb_and_settle(bench, 1) == (1, 0, 175, 35200)
+    def step(data, idle, reporter, occupancy):
+        for alloc_id in ids:
+            answer(bench, alloc_id, data, idle)
+        report(bench, ids[reporter], occupancy)
+        bench.sync(0)
 
-    # First idle: G = 100, I = 50, e = 3 - 50, the snap gives clamp(53, 100, 3000)
-    # A fresh report of 700 replaces the snap and clears the settle
-    answer(bench, 0x43, 50, 50)
-    answer(bench, 0x44, 50, 50)
-    report(bench, 0x44, 700)
-    bench.sync(0)
-    assert climb_and_settle(bench, 0) == (0, 1, 100, 100 << 8)
+    # Fully used: e = 100, P = 75, u = 175, integral 25600 + 9600; a report clears the climb
+    step(100, 0, 1, 700)
+    assert climb_and_settle(bench, 0) == (1, 0, 175, 35200)
+    assert climb_and_settle(bench, 2) == (1, 0, 175, 35200)
     assert climb_and_settle(bench, 1) == (0, 0, 700, 700 << 8)
 
-    # Fully used again: the settle skips it, and a fresh report clears the new climb
-    answer(bench, 0x43, 100, 0)
-    answer(bench, 0x44, 100, 0)
-    report(bench, 0x44, 500)
-    bench.sync(0)
-    assert climb_and_settle(bench, 0) == (0, 0, 100, 100 << 8)
-    assert climb_and_settle(bench, 1) == (0, 0, 500, 500 << 8)
+    # First idle: G = 100, I = 50, D = 50, the snap gives clamp(50 + 1 + 1, 100, 3000)
+    step(50, 50, 2, 600)
+    assert climb_and_settle(bench, 0) == (0, 2, 100, 100 << 8)
+    assert climb_and_settle(bench, 3) == (0, 2, 100, 100 << 8)
+    assert climb_and_settle(bench, 2) == (0, 0, 600, 600 << 8)
+
+    # Fully used: the hold after the first snap makes the second snap due
+    step(100, 0, 3, 500)
+    assert climb_and_settle(bench, 0) == (0, 1, 100, 100 << 8)
+    assert climb_and_settle(bench, 4) == (0, 1, 100, 100 << 8)
+    assert climb_and_settle(bench, 3) == (0, 0, 500, 500 << 8)
+
+    # Idle again: the second snap, and a report clears the due snap of T-CONT 4
+    step(50, 50, 4, 400)
+    assert climb_and_settle(bench, 0) == (0, 3, 100, 100 << 8)
+    assert climb_and_settle(bench, 4) == (0, 0, 400, 400 << 8)
 
     # Stale again: the plain update climbs from the reported figure
-    answer(bench, 0x44, 100, 0)
-    bench.sync(0)
-    assert climb_and_settle(bench, 1)[:2] == (1, 0)
+    step(100, 0, 0, 0)
+    assert climb_and_settle(bench, 0) == (0, 0, 100, 100 << 8)
+    assert climb_and_settle(bench, 4)[:2] == (1, 0)
