@@ -31,9 +31,9 @@ class Loop:
 
 
 def settled_grant(loop, offered):
-    """Grant at rest, G = M / (1 - s), inside [lo, maximum]."""
+    """Grant at rest, G = (M + 1) / (1 - s), one unit idle above the setpoint's share."""
     s = loop.idle_setpoint / SETPOINT_ONE
-    return min(max(offered / (1.0 - s), loop.lo), loop.maximum)
+    return min(max((offered + 1.0) / (1.0 - s), loop.lo), loop.maximum)
 
 
 def characteristic_roots(loop):
@@ -105,34 +105,38 @@ def float_pi(loop, state, error):
 
 
 def float_update(loop, state, received, idle):
-    """One PI update on real numbers with the climb boost, the snap and the settle."""
+    """One PI update on real numbers with the climb boost, the two snaps and their holds."""
     lo, hi = loop.lo, loop.maximum
     idle_setpoint = loop.idle_setpoint / SETPOINT_ONE
     saturation_setpoint = loop.saturation_setpoint / SETPOINT_ONE
+    stepped = {2: 1, 3: 0}.get(state.settle, state.settle)
 
-    # Hold, or skip the observation after a snap
-    if received == 0 or state.settle:
+    # Hold, or skip the reading of a grant decided before a snap
+    if received == 0 or state.settle >= 2:
         state.integral = min(max(state.integral, lo), hi)
         state.demand = min(max(state.demand, lo), hi)
         state.climb = state.climb if received == 0 else 0
-        state.settle = 0
+        state.settle = stepped
         return
 
     # Fully used: boost by 1, 8 or 64
     if idle == 0:
-        float_pi(loop, state, saturation_setpoint * received * 8.0 ** state.climb)
+        float_pi(loop, state, saturation_setpoint * received * 8.0 ** min(state.climb, 2))
         state.climb = min(state.climb + 1, pi_ref.CLIMB_MAX)
+        state.settle = 0
         return
 
-    # Snap on the first idle after a climb, else the plain PI
-    error = idle_setpoint * received - idle
-    if state.climb:
-        state.demand = min(max(received + error, lo), hi)
+    # Snap to the data rate after a climb and once more after its hold
+    if state.climb or state.settle == 1:
+        rate = received - idle
+        state.demand = min(max(rate * (1.0 + idle_setpoint) + 1.0, lo), hi)
         state.integral = state.demand
+        state.settle = 2 if state.climb else 3
         state.climb = 0
-        state.settle = 1
         return
-    float_pi(loop, state, error)
+
+    # Plain PI towards one unit above the idle setpoint
+    float_pi(loop, state, idle_setpoint * received + 1.0 - idle)
 
 
 def run(loop, offered, exact):
@@ -253,19 +257,33 @@ def search(base):
     return found
 
 
-SWEEP_MAXIMA = (500, 2000, 10000, 65535)
+SWEEP_MAXIMA = (300, 2000, 10000, 65535)
 SWEEP_FRAMES = (1, 2, 4, 8)
+SWEEP_LOW = (0.0, 0.05)
+INFO_BUFFER_CYCLES = 8
 
 
-def sweep(base):
-    """Every case over a few maxima and DBA cycles of several frames, lo at 5% of the maximum."""
+def sweep(base, buffer_cycles=None):
+    """Every case over a few maxima, DBA cycles of several frames, and lo at 0 and 5% of the maximum."""
     found = {}
     for maximum in SWEEP_MAXIMA:
         for frames in SWEEP_FRAMES:
-            loop = Loop(**{**base.__dict__, "maximum": maximum, "lo": maximum // 20,
-                           "frames": frames})
-            found[(maximum, frames)] = evaluate(loop)
+            for low in SWEEP_LOW:
+                loop = Loop(**{**base.__dict__, "maximum": maximum, "lo": int(maximum * low),
+                               "frames": frames,
+                               "buffer_cycles": buffer_cycles or base.buffer_cycles})
+                found[(maximum, frames, loop.lo)] = evaluate(loop)
     return found
+
+
+def print_sweep(loop, found, note):
+    print(f"\nsweep{note}, ONU queue {loop.buffer_cycles} DBA cycles at the maximum; "
+          "settling cycles bit-exact/floating and the largest grant")
+    print("maximum frames     lo" + "".join(f"{case:>22s}" for case in scenarios(loop)))
+    for (maximum, frames, low), results in found.items():
+        print(f"{maximum:7d} {frames:6d} {low:6d} " + "".join(
+            f"{result.exact_settle:9d}/{result.float_settle:<3d}{result.largest:10.0f}"
+            for result in results))
 
 
 def read_known(path):
@@ -317,15 +335,21 @@ def main():
     # The given loop in full, then the sweep
     cases = {f"pi_loop.{result.case}": result for result in evaluate(loop, True, args.rows)}
     if not args.no_sweep:
-        print(f"\nsweep, ONU queue {loop.buffer_cycles} DBA cycles at the maximum, lo 5% of it; "
-              "settling cycles bit-exact/floating and the largest grant")
-        print("maximum frames " + "".join(f"{case:>22s}" for case in scenarios(loop)))
-        for (maximum, frames), results in sweep(loop).items():
-            print(f"{maximum:7d} {frames:6d} " + "".join(
-                f"{result.exact_settle:9d}/{result.float_settle:<3d}{result.largest:10.0f}"
-                for result in results))
+        found = sweep(loop)
+        print_sweep(loop, found, "")
+        for (maximum, frames, low), results in found.items():
             for result in results:
-                cases[f"pi_loop.{result.case}_m{maximum}_f{frames}"] = result
+                cases[f"pi_loop.{result.case}_m{maximum}_f{frames}_lo{low}"] = result
+
+        # A deeper ONU queue, for information only
+        deeper = Loop(**{**loop.__dict__, "buffer_cycles": INFO_BUFFER_CYCLES})
+        found = sweep(deeper)
+        print_sweep(deeper, found, " for information, not counted")
+        for case in scenarios(deeper):
+            worst = max(max(result.exact_settle, result.float_settle)
+                        for results in found.values() for result in results if result.case == case)
+            print(f"  {case}: worst settling {worst} DBA cycles with a queue of "
+                  f"{INFO_BUFFER_CYCLES} DBA cycles")
 
     # Count every case, known failures apart
     known = read_known(args.known)
