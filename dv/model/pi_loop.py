@@ -203,10 +203,15 @@ class Result:
     float_settle: int
     largest: float
     problems: list
+    offered_settle: int = 0
 
 
 def evaluate(loop, verbose=False, rows=0):
-    """Run every case on both loops and return their results."""
+    """Run every case on both loops and return their results.
+
+    Settling is counted into the band around the final grant and, as the
+    requirement words it, into the band around the offered rate.
+    """
     results = []
     for case, (title, offered, step, load) in scenarios(loop).items():
         final = settled_grant(loop, load)
@@ -214,29 +219,35 @@ def evaluate(loop, verbose=False, rows=0):
         exact = run(loop, offered, exact=True)
         float_settle = settling_cycles(floating[step:], final)
         exact_settle = settling_cycles(exact[step:], final)
+        offered_settle = max(settling_cycles(floating[step:], load),
+                             settling_cycles(exact[step:], load))
         largest = max(float(np.max(floating)), float(np.max(exact)))
         problems = []
-        for kind, settle in (("bit-exact", exact_settle), ("floating", float_settle)):
+        for kind, settle in (("bit-exact", exact_settle), ("floating", float_settle),
+                             ("around the offered rate", offered_settle)):
             if settle > SETTLE_TARGET:
                 problems.append(f"{kind} settles after {settle} cycles, target {SETTLE_TARGET}")
         if largest > loop.maximum:
             problems.append(f"grant {largest:.1f} above the maximum {loop.maximum}")
-        results.append(Result(case, exact_settle, float_settle, largest, problems))
+        results.append(Result(case, exact_settle, float_settle, largest, problems, offered_settle))
         if verbose:
             print(f"\n{title}: final grant {final:.1f} units per frame")
             print("cycle  offered  floating    exact")
             for cycle in range(rows):
                 print(f"{cycle:5d} {offered[step + cycle]:8.0f} {floating[step + cycle]:9.1f} "
                       f"{exact[step + cycle]:8.0f}")
-            print(f"settles within {SETTLE_BAND:.0%}: "
+            print(f"settles within {SETTLE_BAND:.0%} of the final grant: "
                   f"{describe(float_settle, len(floating) - step)} (floating), "
-                  f"{describe(exact_settle, len(exact) - step)} (bit-exact), "
+                  f"{describe(exact_settle, len(exact) - step)} (bit-exact); "
+                  f"within {SETTLE_BAND:.0%} of the offered rate "
+                  f"{describe(offered_settle, len(exact) - step)} (both); "
                   f"largest grant {largest:.0f}")
     return results
 
 
 def worst_settling(results):
-    return max(max(result.exact_settle, result.float_settle) for result in results)
+    return max(max(result.exact_settle, result.float_settle, result.offered_settle)
+               for result in results)
 
 
 SATURATION_CHOICES = (0x0400, 0x0800, 0x1000, 0x2000, 0x4000)
@@ -278,12 +289,45 @@ def sweep(base, buffer_cycles=None):
 
 def print_sweep(loop, found, note):
     print(f"\nsweep{note}, ONU queue {loop.buffer_cycles} DBA cycles at the maximum; "
-          "settling cycles bit-exact/floating and the largest grant")
-    print("maximum frames     lo" + "".join(f"{case:>22s}" for case in scenarios(loop)))
+          "settling cycles bit-exact/floating around the final grant, "
+          "both around the offered rate, and the largest grant")
+    print("maximum frames     lo" + "".join(f"{case:>24s}" for case in scenarios(loop)))
     for (maximum, frames, low), results in found.items():
         print(f"{maximum:7d} {frames:6d} {low:6d} " + "".join(
-            f"{result.exact_settle:9d}/{result.float_settle:<3d}{result.largest:10.0f}"
-            for result in results))
+            f"{result.exact_settle:8d}/{result.float_settle:<2d}/{result.offered_settle:<2d}"
+            f"{result.largest:9.0f}" for result in results))
+
+
+OTHER_LEVELS = (0.01, 0.03, 0.05, 0.2, 0.5, 0.8, 0.95)
+
+
+def other_steps(loop):
+    """Worst settling into the final grant's band, both loops, for steps between other levels.
+
+    Row "pinned" is 100 DBA cycles at 150% of the maximum. A zero marks a step
+    whose grant falls to 0 on the way, which leaves a T-CONT with lo = 0 to its
+    poll grants.
+    """
+    m = loop.maximum
+    print(f"\nsteps between other levels for information, not counted, lo {loop.lo}; "
+          "settling cycles into the final grant's band, * where a grant falls to 0")
+    print(" from \\ to" + "".join(f"{level:>7.0%}" for level in OTHER_LEVELS))
+    for start in OTHER_LEVELS + (None,):
+        offered_before = [1.5 * m] * 100 if start is None else [start * m] * 40
+        cells = []
+        for level in OTHER_LEVELS:
+            if level == start:
+                cells.append(f"{'-':>7s}")
+                continue
+            offered = offered_before + [level * m] * 60
+            step = len(offered_before)
+            final = settled_grant(loop, level * m)
+            grants = [run(loop, offered, exact) for exact in (False, True)]
+            settle = max(settling_cycles(grant[step:], final) for grant in grants)
+            zero = any(np.min(grant[step:]) <= 0.0 for grant in grants)
+            cells.append(f"{settle:6d}{'*' if zero else ' '}")
+        name = "pinned" if start is None else f"{start:.0%}"
+        print(f"{name:>10s}" + "".join(cells))
 
 
 def read_known(path):
@@ -346,10 +390,14 @@ def main():
         found = sweep(deeper)
         print_sweep(deeper, found, " for information, not counted")
         for case in scenarios(deeper):
-            worst = max(max(result.exact_settle, result.float_settle)
+            worst = max(max(result.exact_settle, result.float_settle, result.offered_settle)
                         for results in found.values() for result in results if result.case == case)
             print(f"  {case}: worst settling {worst} DBA cycles with a queue of "
                   f"{INFO_BUFFER_CYCLES} DBA cycles")
+
+        # Other steps, for information only
+        other_steps(loop)
+        other_steps(Loop(**{**loop.__dict__, "lo": 0}))
 
     # Count every case, known failures apart
     known = read_known(args.known)
@@ -359,8 +407,9 @@ def main():
             cases[f"pi_loop.sweep_{case}"] = Result(
                 case, max(result.exact_settle for result in swept),
                 max(result.float_settle for result in swept), max(result.largest for result in swept),
-                [f"{name[len('pi_loop.'):]}: {problem}" for name, result in cases.items()
-                 if name.startswith(f"pi_loop.{case}_m") for problem in result.problems])
+                problems=[f"{name[len('pi_loop.'):]}: {problem}" for name, result in cases.items()
+                          if name.startswith(f"pi_loop.{case}_m") for problem in result.problems],
+                offered_settle=max(result.offered_settle for result in swept))
             for name in [name for name in cases if name.startswith(f"pi_loop.{case}_m")]:
                 del cases[name]
     passed = failed = known_failed = 0
