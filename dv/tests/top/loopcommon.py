@@ -84,14 +84,14 @@ RECOMMENDED_SETPOINTS = RECOMMENDED.saturation_setpoint << 16 | RECOMMENDED.idle
 RECOMMENDED_GAINS = RECOMMENDED.ki << 16 | RECOMMENDED.kp
 
 
-def step_population():
+def step_population(maximum=PROBE_MAXIMUM, assured=PROBE_ASSURED):
     """The probe in the best-effort tier and six non-assured T-CONTs with CBR and on-off traffic.
 
-    The maxima sum to 28,000 units, below the frame less its gaps, so the surplus
-    rounds can give the probe its whole demand in every frame.
+    The maxima sum to at most 28,000 units, below the frame less its gaps, so
+    the surplus rounds can give the probe its whole demand in every frame.
     """
-    specs = [TcontSpec(PROBE_INDEX, PROBE_ALLOC_ID, 0, assured=PROBE_ASSURED,
-                       maximum=PROBE_MAXIMUM, weight=1, source=CbrSource(0))]
+    specs = [TcontSpec(PROBE_INDEX, PROBE_ALLOC_ID, 0, assured=assured,
+                       maximum=maximum, weight=1, source=CbrSource(0))]
     for number in range(1, 7):
         source = CbrSource(1500) if number % 2 else OnOffSource(2500, 6, 4)
         specs.append(TcontSpec(number, 0x110 + number, number, assured=200, maximum=3000,
@@ -99,10 +99,11 @@ def step_population():
     return specs
 
 
-def step_loop(setpoints, gains, buffer_cycles=QUEUE_CYCLES):
+def step_loop(setpoints, gains, buffer_cycles=QUEUE_CYCLES, maximum=PROBE_MAXIMUM,
+              lo=PROBE_ASSURED):
     return pi_loop.Loop(kp=gains & 0xFFFF, ki=gains >> 16, idle_setpoint=setpoints & 0xFFFF,
-                        saturation_setpoint=setpoints >> 16, maximum=PROBE_MAXIMUM,
-                        lo=PROBE_ASSURED, frames=1, buffer_cycles=buffer_cycles)
+                        saturation_setpoint=setpoints >> 16, maximum=maximum,
+                        lo=lo, frames=1, buffer_cycles=buffer_cycles)
 
 
 def step_analysis(loop, measured, offered, step):
@@ -116,6 +117,7 @@ def step_analysis(loop, measured, offered, step):
     final = pi_loop.settled_grant(loop, offered[-1])
     band = SETTLE_BAND * final
     settle = pi_loop.settling_cycles(np.array(measured[step:], dtype=float), final)
+    offered_settle = pi_loop.settling_cycles(np.array(measured[step:], dtype=float), offered[-1])
     float_settle = pi_loop.settling_cycles(floating[step:], final)
     levels = []
     for load in offered:
@@ -133,12 +135,15 @@ def step_analysis(loop, measured, offered, step):
         if abs(seen - expected) > band:
             problems.append(f"cycle {cycle - step}: grant {seen}, floating loop {expected:.1f} "
                             f"(band {band:.1f})")
-    if settle >= len(measured) - step:
-        problems.append(f"not settled within the {len(measured) - step} cycles run")
-    elif settle > SETTLE_TARGET:
-        problems.append(f"settled after {settle} cycles, target {SETTLE_TARGET}")
-    lines.append(f"settled within {SETTLE_BAND:.0%} after {settle} DBA cycles measured, "
-                 f"{float_settle} in the floating-point loop, target {SETTLE_TARGET}")
+    for kind, cycles in (("", settle), (" around the offered rate", offered_settle)):
+        if cycles >= len(measured) - step:
+            problems.append(f"not settled{kind} within the {len(measured) - step} cycles run")
+        elif cycles > SETTLE_TARGET:
+            problems.append(f"settled{kind} after {cycles} cycles, target {SETTLE_TARGET}")
+    lines.append(f"settled within {SETTLE_BAND:.0%} of the final grant after {settle} DBA cycles "
+                 f"measured, {float_settle} in the floating-point loop, and within "
+                 f"{SETTLE_BAND:.0%} of the offered rate after {offered_settle}, target "
+                 f"{SETTLE_TARGET}")
     return lines, problems, settle, float_settle
 
 
