@@ -208,10 +208,13 @@ units), and every other T-CONT's queue holds 200,000 units. The loop model
 (``dv/model/pi_loop.py``) runs the same queue, 4 DBA cycles deep at the
 maximum, in every case. ``make model-check`` runs it on the three steps of
 ``top_loop``, both in real numbers and with the lane's exact arithmetic, for
-the probe's figures and over the maxima 500, 2,000, 10,000 and 65,535 (with
-``lo`` at 5% of the maximum) and DBA cycles of 1, 2, 4 and 8 frames. Each case
-must settle within 5% of its final grant in 16 DBA cycles, and no grant may
-pass the maximum.
+the probe's figures and over the maxima 300, 2,000, 10,000 and 65,535 (with
+``lo`` at 0 and at 5% of the maximum) and DBA cycles of 1, 2, 4 and 8 frames.
+Each case must settle within 5% of its final grant and within 5% of the
+offered rate in 16 DBA cycles, and no grant may pass the maximum. The same
+sweep with a queue of 8 DBA cycles, and a table of steps between other loads
+(1% to 95% of the maximum, and down after the clamp), are printed for
+information and not counted.
 
 .. list-table::
    :header-rows: 1
@@ -225,14 +228,19 @@ pass the maximum.
        tier) beside six non-assured T-CONTs with CBR and on-off sources, its
        load stepped from 2,000 to 8,000 units per frame, from 8,000 to 2,000,
        and from 15,000 (100 DBA cycles on the clamp) to 2,000. Its ONU queue
-       is 4 DBA cycles deep at the maximum and keeps its backlog.
+       is 4 DBA cycles deep at the maximum and keeps its backlog. PiLowRate
+       steps a probe with ``lo`` 0 and a maximum of 1,000 from 200 to 30
+       units per frame, with the port polling 8 units every 4 frames.
      - settling from the last step to within 5% of the final grant, the
-       offered load over one less the idle setpoint. The RTL follows the
+       offered load plus one over one less the idle setpoint, and to within
+       5% of the offered rate. The RTL follows the
        floating-point loop when, in every DBA cycle from 4 cycles before the
        first change of the load to 30 cycles after the last, the probe's
        grant differs from the grant of the floating-point loop driven by the
        same offered load by no more than that 5% band. The largest grant
-       over the run must not pass the maximum.
+       over the run must not pass the maximum. PiLowRate must hold every
+       grant of its last 20 DBA cycles inside the band around its final
+       grant and grant more than 0 after the step.
    * - Idle words at or below 10% of granted words with on-off sources once
        the loop has converged
      - ``top_idle``: 8 CBR T-CONTs whose assured figure equals their rate
