@@ -682,7 +682,9 @@ valid vector that clears in one clock cycle at ``i_comp_start``).
   leaves ``r - 1`` idle clock cycles after a T-CONT with ``r`` records. The
   packer writes the records (``o_rec_valid``, ``o_rec_slot``, ``o_rec``) and
   answers ``o_place_deferred`` a fixed number of clock cycles after the
-  input, stated in the module.
+  input, stated in the module. A placement writes its ONU's work entry one
+  clock cycle after the read, and a read of the same ONU in that clock cycle
+  takes the held entry.
 * ``o_granted_units`` is the sum of the placed record sizes.
 
 Statistics

@@ -117,6 +117,11 @@ module cq_burst_packer
   logic [OIDX_W-1:0] read_onu_nxt;
   logic [OIDX_W-1:0] read_onu_r;
   cq_work_entry_t work_read;
+  cq_work_entry_t table_read;
+  logic place_write_r;
+  logic [OIDX_W-1:0] place_write_onu_r;
+  cq_work_entry_t place_write_entry_r;
+  logic place_forward;
   logic work_read_holds;
   logic work_write;
   logic [OIDX_W-1:0] work_write_onu;
@@ -333,7 +338,12 @@ module cq_burst_packer
 
   assign work_read_onu = read_onu_r;
 
-  assign work_read = work_r[work_read_onu];
+  // Read the table, or the placement write that has not landed yet
+  // A placement writes its entry a clock cycle after its read, which keeps the table's write
+  // fan-out off the read path. The next placement may read the same ONU in that clock cycle.
+  assign table_read = work_r[work_read_onu];
+  assign place_forward = place_write_r && (place_write_onu_r == work_read_onu);
+  assign work_read = place_forward ? place_write_entry_r : table_read;
   assign work_read_holds = holds_r[work_read_onu];
 
   // Register accumulate inputs
@@ -603,6 +613,22 @@ module cq_burst_packer
       .o_granted_units (o_granted_units)
   );
 
+  // Hold the placement's write for a clock cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      place_write_r <= 1'b0;
+    end else begin
+      place_write_r <= place_read & place_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (place_read) begin
+      place_write_onu_r   <= place_onu;
+      place_write_entry_r <= place_entry;
+    end
+  end
+
   // Pick the one work table writer of this clock cycle
   always_comb begin
     work_write = 1'b0;
@@ -612,10 +638,10 @@ module cq_burst_packer
       work_write = 1'b1;
       work_write_onu = add_onu_r;
       work_write_data = acc_entry;
-    end else if (place_read) begin
-      work_write = place_write;
-      work_write_onu = place_onu;
-      work_write_data = place_entry;
+    end else if (place_write_r) begin
+      work_write = 1'b1;
+      work_write_onu = place_write_onu_r;
+      work_write_data = place_write_entry_r;
     end else if (put_valid_r) begin
       work_write = put_holds_r;
     end
@@ -694,6 +720,10 @@ module cq_burst_packer
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_r |-> layout_cfg == layout_live);
+
+  // A held placement write meets no other writer
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_write_r |-> !add_valid_r && !put_valid_r);
 
   // One phase uses the work table at a time
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -88,11 +88,8 @@ module cq_burst_place
   logic [UNIT_W-1:0] place_ploam_units;
   logic [UNIT_W-1:0] place_first_size;
   logic [SUM_W-1:0] place_whole_end;
-  logic [WHOLE_W-1:0] place_room;
   logic place_whole;
-  logic [SUM_W-1:0] room_one_limit;
-  logic [SUM_W-1:0] room_two_limit;
-  logic [SUM_W-1:0] room_three_limit;
+  logic [UNIT_W-1:0] room_one_limit;
   logic room_one;
   logic room_two;
   logic room_three;
@@ -102,6 +99,8 @@ module cq_burst_place
   logic [UNIT_W-1:0] trim_last_size;
   logic [1:0] place_records;
   logic [UNIT_W-1:0] place_units;
+  logic [COUNT_W-1:0] place_slot_whole;
+  logic [COUNT_W-1:0] place_slot_trim;
   cq_work_entry_t place_entry;
 
   // Record output
@@ -165,30 +164,28 @@ module cq_burst_place
     place_first_size = i_work_read.ploam_owed ? place_first_ploam_r : place_first_r;
     place_whole_end = i_work_read.units_cursor
         + (i_work_read.ploam_owed ? place_units_ploam_r : SUM_W'(place_units_r));
-    place_room = i_work_read.ploam_owed ? place_room_ploam_r : place_room_r;
-    place_whole = !place_room[WHOLE_W-1] && (WHOLE_W'(i_work_read.units_cursor) <= place_room);
+    // Compare with both rooms, then pick by the PLOAMu owed, which arrives with the cursor
+    place_whole = i_work_read.ploam_owed
+        ? !place_room_ploam_r[WHOLE_W-1]
+          && (WHOLE_W'(i_work_read.units_cursor) <= place_room_ploam_r)
+        : !place_room_r[WHOLE_W-1] && (WHOLE_W'(i_work_read.units_cursor) <= place_room_r);
   end
 
   // Compare the cursor with the room left before the frame end
   always_comb begin
-    if (i_work_read.ploam_owed) begin
-      room_one_limit   = SUM_W'(ROOM_END_PLOAM);
-      room_two_limit   = room_limit(ROOM_END_PLOAM, 1);
-      room_three_limit = room_limit(ROOM_END_PLOAM, 2);
-    end else begin
-      room_one_limit   = SUM_W'(ROOM_END);
-      room_two_limit   = room_limit(ROOM_END, 1);
-      room_three_limit = room_limit(ROOM_END, 2);
-    end
-    room_one   = i_work_read.units_cursor < room_one_limit;
-    room_two   = i_work_read.units_cursor < room_two_limit;
-    room_three = i_work_read.units_cursor < room_three_limit;
+    room_one_limit = i_work_read.ploam_owed ? UNIT_W'(ROOM_END_PLOAM) : UNIT_W'(ROOM_END);
+    room_one = i_work_read.ploam_owed ? (i_work_read.units_cursor < SUM_W'(ROOM_END_PLOAM))
+        : (i_work_read.units_cursor < SUM_W'(ROOM_END));
+    room_two = i_work_read.ploam_owed ? (i_work_read.units_cursor < room_limit(ROOM_END_PLOAM, 1)) :
+        (i_work_read.units_cursor < room_limit(ROOM_END, 1));
+    room_three = i_work_read.ploam_owed ? (i_work_read.units_cursor < room_limit(ROOM_END_PLOAM, 2))
+        : (i_work_read.units_cursor < room_limit(ROOM_END, 2));
   end
 
   // Size the records of a trimmed grant
   always_comb begin
     trim_records = room_three ? 2'd3 : (room_two ? 2'd2 : 2'd1);
-    trim_units = room_one_limit[UNIT_W-1:0] - i_work_read.units_cursor[UNIT_W-1:0];
+    trim_units = room_one_limit - i_work_read.units_cursor[UNIT_W-1:0];
     trim_first_size = room_two ? SPLIT_UNITS + place_ploam_units
         : FRAME_UNITS - i_work_read.units_cursor[UNIT_W-1:0];
   end
@@ -220,10 +217,13 @@ module cq_burst_place
       place_records = place_whole ? place_records_r : trim_records;
       place_units   = place_whole ? place_units_r : trim_units;
     end
+    // Both slot sums are formed before the room compares pick one
+    place_slot_whole = i_work_read.records_slot + COUNT_W'(place_records_r);
+    place_slot_trim = i_work_read.records_slot + COUNT_W'(trim_records);
     place_entry = i_work_read;
     place_entry.units_cursor = place_whole ? place_whole_end : SUM_W'(FRAME_UNITS);
-    place_entry.records_slot = place_whole ? i_work_read.records_slot + COUNT_W'(place_records_r)
-        : i_work_read.records_slot + COUNT_W'(room_one ? trim_records : 2'd0);
+    place_entry.records_slot = place_whole ? place_slot_whole
+        : (room_one ? place_slot_trim : i_work_read.records_slot);
     place_entry.ploam_owed = 1'b0;
   end
 

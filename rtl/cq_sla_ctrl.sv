@@ -102,6 +102,8 @@ module cq_sla_ctrl
   logic [PORT_W-1:0] sum_port_r;
   logic signed [DELTA_W-1:0] fixed_delta_r;
   logic signed [DELTA_W-1:0] assured_delta_r;
+  logic [SUM_W-1:0] fixed_read;
+  logic [SUM_W-1:0] assured_read;
   logic [SUM_W-1:0] fixed_selected;
   logic [SUM_W-1:0] assured_selected;
   logic [SUM_W+1:0] fixed_total;
@@ -231,15 +233,28 @@ module cq_sla_ctrl
     end
   end
 
-  // Select the updated port's sums
+  // Select the updated port's sums a clock cycle ahead
+  // A change of the same port in that clock cycle is taken from the adder, so the sums are the
+  // ones a read in the update's own clock cycle would give.
   always_comb begin
-    fixed_selected   = '0;
-    assured_selected = '0;
+    fixed_read   = '0;
+    assured_read = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (sum_port_r == PORT_W'(p)) begin
-        fixed_selected   = fixed_sum_r[p];
-        assured_selected = assured_sum_r[p];
+      if (i_sum_port == PORT_W'(p)) begin
+        fixed_read   = fixed_sum_r[p];
+        assured_read = assured_sum_r[p];
       end
+    end
+    if (sum_valid_r && (sum_port_r == i_sum_port)) begin
+      fixed_read   = fixed_sum_nxt;
+      assured_read = assured_sum_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_sum_valid) begin
+      fixed_selected   <= fixed_read;
+      assured_selected <= assured_read;
     end
   end
 
