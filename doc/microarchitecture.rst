@@ -522,11 +522,11 @@ pass copies each active entry into the other bank.
 The engine pops a request and pulses ``o_list_start`` two clock cycles
 later. The pass lengths for ``T`` T-CONTs are in the table below. From
 ``o_list_start`` to ``o_list_done`` a computation takes ``2T +
-ONUS_PER_PORT + 44 + R x (T + 35)`` clock cycles for ``R`` running rounds
+ONUS_PER_PORT + 46 + R x (T + 35)`` clock cycles for ``R`` running rounds
 (0 to 4), plus one per extra record and one per software slot granted in the
 estimate or placement pass, and the next request starts three clock cycles
 after ``o_list_done``. With every round running this is ``6T +
-ONUS_PER_PORT + 184``: 6,584 clock cycles for an XGS-PON port and 3,384 for
+ONUS_PER_PORT + 186``: 6,586 clock cycles for an XGS-PON port and 3,386 for
 a GPON port. An engine serves ``PPE`` ports one after the other, so at full
 population with every round running, 512 extra records per list and the
 slot rate at its bound (one in 16 clock cycles of the two passes), the last
@@ -544,8 +544,8 @@ deadline itself.
      - Clock cycles
      - Made of
    * - estimate pass
-     - ``T + 23``
-     - four for the observations and reports, one, fourteen in the PI lane,
+     - ``T + 25``
+     - four for the observations and reports, one, sixteen in the PI lane,
        two in the reported-demand stage, two in the allocator
    * - capacity
      - 3
@@ -584,8 +584,11 @@ through (after initialization).
 
 Stage ``n`` below is the register ``stage_r[n]``, written ``n + 1`` clock
 cycles after the input. The update case is decided once, in stage 3, and
-rides along to the selection in stage 13. The multiplies are split so that
-each stage holds at most one short product or one multi-operand sum.
+rides along to the selection in stage 15. The multiplies are split so that
+each stage holds at most one short product or one multi-operand sum. One
+multiplier forms ``Ssat x G``, ``Sidle x G`` and ``Sidle x D``, because its
+factor (``D`` for a snap, ``G`` otherwise) is selected in stage 4, a stage
+ahead of the first partial products.
 
 .. list-table:: PI lane stages
    :header-rows: 1
@@ -604,27 +607,34 @@ each stage holds at most one short product or one multi-operand sum.
        the update case (held, climb, snap or plain) and the new climb and
        settle
    * - 4
-     - saturated ``lo``, the setpoint times each 4 bits of ``G``, and ``G -
-       I``
+     - saturated ``lo``, ``D = G - I``, ``I - 1`` and the multiplier's
+       factor (``D`` or ``G``)
    * - 5
-     - ``hi``, the init values, ``(s x G) >> 12``
+     - ``hi``, the init values, the setpoint times each 2-bit digit of the
+       factor
    * - 6
-     - the error ``((s x G) >> 12) - I`` and the snap grant ``G + e``
+     - the sums of the digits of each factor byte
    * - 7
-     - the boosted error (shift by ``3 x climb`` and saturation), the snap
-       grant clamped to ``[lo, hi]``
+     - the product shifted right by 12
    * - 8
-     - the error times each 2-bit digit of ``Kp`` and of ``Ki``
+     - the boosted error (shift by 0, 3 or 6 bits and saturation) or the
+       idle error ``((Sidle x G) >> 12) - (I - 1)``, and the snap grant
+       ``D + ((Sidle x D) >> 12) + 1``
    * - 9
-     - the sums of the digits of each gain byte
+     - the snap grant clamped to ``[lo, hi]``, three times the error
    * - 10
-     - ``P`` and the unbounded increment
+     - the error times each 2-bit digit of ``Kp`` and of ``Ki``, selected
+       from the error, twice it and three times it
    * - 11
-     - ``u`` and the bounded increment
+     - the sums of the digits of each gain byte
    * - 12
+     - ``P`` and the unbounded increment
+   * - 13
+     - ``u`` and the bounded increment
+   * - 14
      - ``u`` clamped, the integrate decision, the held demand and the
        integral sum
-   * - 13
+   * - 15
      - the integral clamped and the held, snapped or PI results selected
 
 Guaranteed allocator
@@ -773,7 +783,7 @@ report heads:
      - ANDed into ``o_init_done``
 
 The statistics write-back falls at ``EST_READ_STAGE + STATS_LATENCY`` (8),
-before ``EST_WRITE_STAGE`` (23), so the pass control's slot hold already keeps
+before ``EST_WRITE_STAGE`` (25), so the pass control's slot hold already keeps
 slots off every entry in flight in ``cq_stats``. A slot freezes the pass, so
 ``est_hold`` stalls ``cq_stats`` in the slot's clock cycle, and outside the
 estimate pass its pipeline is empty. The engine keeps its own slot done timing
@@ -813,10 +823,10 @@ named in capitals come from ``cq_pkg``; ``LIDX_W = $clog2(TCONTS_PER_PORT)``,
 ``i_scale`` [``SCALE_W``]; ``i_idle_setpoint``, ``i_saturation_setpoint``
 [``SETPOINT_W``]; ``i_kp``, ``i_ki`` [``GAIN_W``]; ``i_integral``
 [``INTEGRAL_W``], ``i_demand`` [``UNIT_W``], ``i_climb`` [``CLIMB_W``],
-``i_settle``. Outputs after exactly ``PI_LATENCY`` (14) unstalled clock
-cycles: ``o_valid``, ``o_integral``, ``o_demand``, ``o_climb``,
-``o_settle``, ``o_assured_scaled``, ``o_lo``, ``o_hi``. ``i_stall`` holds
-every stage, valid included.
+``i_settle`` [``SETTLE_W``]. Outputs after exactly ``PI_LATENCY`` (16)
+unstalled clock cycles: ``o_valid``, ``o_integral``, ``o_demand``,
+``o_climb``, ``o_settle``, ``o_assured_scaled``, ``o_lo``, ``o_hi``.
+``i_stall`` holds every stage, valid included.
 
 ``cq_guar_alloc #(VARIANT)``: ``i_stall``; ``i_pass_start`` loads the
 budget from ``i_budget`` [``COUNT_W``] and clears the first-refused record;
@@ -1073,13 +1083,13 @@ guaranteed allocator, so the estimate stages are:
      - 5
      - ``OBS_LATENCY + 1``
    * - ``EST_DBRU_STAGE``
-     - 19
+     - 21
      - ``EST_READ_STAGE + PI_LATENCY``
    * - ``EST_GUAR_STAGE``
-     - 21
+     - 23
      - ``EST_DBRU_STAGE + DBRU_LATENCY``
    * - ``EST_WRITE_STAGE``
-     - 23
+     - 25
      - ``EST_GUAR_STAGE + GUAR_LATENCY``, odd as every write-back distance
 
 The side figures of ``cq_est_pipe`` carry the init flag and the report to

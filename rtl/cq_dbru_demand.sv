@@ -21,21 +21,21 @@ module cq_dbru_demand
     input logic [OCCUPANCY_W-1:0] i_remaining,
 
     // PI lane results
-    input logic [    UNIT_W-1:0] i_lo,
-    input logic [    UNIT_W-1:0] i_hi,
-    input logic [    UNIT_W-1:0] i_demand,
-    input logic [INTEGRAL_W-1:0] i_integral,
-    input logic [   CLIMB_W-1:0] i_climb,
-    input logic                  i_settle,
+    input logic       [    UNIT_W-1:0] i_lo,
+    input logic       [    UNIT_W-1:0] i_hi,
+    input logic       [    UNIT_W-1:0] i_demand,
+    input logic       [INTEGRAL_W-1:0] i_integral,
+    input logic       [   CLIMB_W-1:0] i_climb,
+    input cq_settle_t                  i_settle,
 
-    output logic                   o_valid,
-    output logic [     UNIT_W-1:0] o_demand,
-    output logic [ INTEGRAL_W-1:0] o_integral,
-    output logic [    CLIMB_W-1:0] o_climb,
-    output logic                   o_settle,
-    output logic [      SEQ_W-1:0] o_dbru_seq,
-    output logic [      AGE_W-1:0] o_dbru_age,
-    output logic [OCCUPANCY_W-1:0] o_remaining
+    output logic                         o_valid,
+    output logic       [     UNIT_W-1:0] o_demand,
+    output logic       [ INTEGRAL_W-1:0] o_integral,
+    output logic       [    CLIMB_W-1:0] o_climb,
+    output cq_settle_t                   o_settle,
+    output logic       [      SEQ_W-1:0] o_dbru_seq,
+    output logic       [      AGE_W-1:0] o_dbru_age,
+    output logic       [OCCUPANCY_W-1:0] o_remaining
 );
 
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
@@ -55,7 +55,7 @@ module cq_dbru_demand
   logic [UNIT_W-1:0] lane_demand_r;
   logic [INTEGRAL_W-1:0] lane_integral_r;
   logic [CLIMB_W-1:0] lane_climb_r;
-  logic lane_settle_r;
+  cq_settle_t lane_settle_r;
 
   // Second stage
   logic [UNIT_W-1:0] reported_demand;
@@ -63,7 +63,7 @@ module cq_dbru_demand
   logic [UNIT_W-1:0] demand_r;
   logic [INTEGRAL_W-1:0] integral_r;
   logic [CLIMB_W-1:0] climb_r;
-  logic settle_r;
+  cq_settle_t settle_r;
   logic [SEQ_W-1:0] out_seq_r;
   logic [AGE_W-1:0] out_age_r;
   logic [OCCUPANCY_W-1:0] out_remaining_r;
@@ -138,7 +138,7 @@ module cq_dbru_demand
       demand_r <= fresh_r ? reported_demand : lane_demand_r;
       integral_r <= fresh_r ? {reported_demand, INTEGRAL_FRAC'(0)} : lane_integral_r;
       climb_r <= fresh_r ? '0 : lane_climb_r;
-      settle_r <= fresh_r ? 1'b0 : lane_settle_r;
+      settle_r <= fresh_r ? SETTLE_NONE : lane_settle_r;
       out_seq_r <= seq_r;
       out_age_r <= age_r;
       out_remaining_r <= remaining_r;
@@ -174,7 +174,7 @@ module cq_dbru_demand
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r && fresh_r && !i_stall |=> o_integral == {o_demand, INTEGRAL_FRAC'(0)});
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r && fresh_r && !i_stall |=> o_climb == '0 && !o_settle);
+      valid_r && fresh_r && !i_stall |=> o_climb == '0 && o_settle == SETTLE_NONE);
 
   // A new sequence starts the age at zero, an initialized state starts stale
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

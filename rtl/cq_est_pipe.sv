@@ -7,9 +7,9 @@ module cq_est_pipe
     parameter int TCONTS_PER_PORT = 1024,
     parameter int ONUS_PER_PORT = 256,
     parameter int READ_STAGE = 5,
-    parameter int DBRU_STAGE = 19,
-    parameter int GUAR_STAGE = 21,
-    parameter int WRITE_STAGE = 23,
+    parameter int DBRU_STAGE = 21,
+    parameter int GUAR_STAGE = 23,
+    parameter int WRITE_STAGE = 25,
     localparam int LIDX_W = $clog2(TCONTS_PER_PORT),
     localparam int OIDX_W = $clog2(ONUS_PER_PORT),
     localparam int CHARGE_W = UNIT_W + 1,
@@ -101,7 +101,7 @@ module cq_est_pipe
     logic [AGE_W-1:0]       age;
     logic [OCCUPANCY_W-1:0] remaining;
     logic [CLIMB_W-1:0]     climb;
-    logic                   settle;
+    cq_settle_t             settle;
   } tracking_t;
 
   // Pipeline
@@ -136,7 +136,7 @@ module cq_est_pipe
   logic [INTEGRAL_W-1:0] lane_integral;
   logic [UNIT_W-1:0] lane_demand;
   logic [CLIMB_W-1:0] lane_climb;
-  logic lane_settle;
+  cq_settle_t lane_settle;
   logic [UNIT_W-1:0] lane_assured_scaled;
   logic [UNIT_W-1:0] lane_lo;
   logic [UNIT_W-1:0] lane_hi;

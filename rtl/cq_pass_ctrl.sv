@@ -8,7 +8,7 @@ module cq_pass_ctrl
     parameter int NUM_PORTS = 8,
     parameter int TCONTS_PER_PORT = 1024,
     parameter int ONUS_PER_PORT = 256,
-    parameter int EST_WRITE_STAGE = 23,
+    parameter int EST_WRITE_STAGE = 25,
     parameter int PLACE_WRITE_STAGE = 7,
     parameter int ROUND_WRITE_STAGE = 9,
     localparam int PPE = NUM_PORTS / 2,

@@ -10,37 +10,37 @@ module cq_pi_lane
     // verilator lint_on UNUSEDPARAM
     localparam int INTERVAL_W = 3
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_stall,
-    input  logic                   i_valid,
-    input  logic                   i_init,
-    input  logic                   i_update,
-    input  logic                   i_freeze,
-    input  logic [        OBS_W:0] i_gsum,
-    input  logic [        OBS_W:0] i_isum,
-    input  logic [FRAME_CNT_W-1:0] i_count,
-    input  logic [     UNIT_W-1:0] i_fixed_size,
-    input  logic [ INTERVAL_W-1:0] i_fixed_interval,
-    input  logic [     UNIT_W-1:0] i_assured,
-    input  logic [     UNIT_W-1:0] i_maximum,
-    input  logic [    SCALE_W-1:0] i_scale,
-    input  logic [ SETPOINT_W-1:0] i_idle_setpoint,
-    input  logic [ SETPOINT_W-1:0] i_saturation_setpoint,
-    input  logic [     GAIN_W-1:0] i_kp,
-    input  logic [     GAIN_W-1:0] i_ki,
-    input  logic [ INTEGRAL_W-1:0] i_integral,
-    input  logic [     UNIT_W-1:0] i_demand,
-    input  logic [    CLIMB_W-1:0] i_climb,
-    input  logic                   i_settle,
-    output logic                   o_valid,
-    output logic [ INTEGRAL_W-1:0] o_integral,
-    output logic [     UNIT_W-1:0] o_demand,
-    output logic [    CLIMB_W-1:0] o_climb,
-    output logic                   o_settle,
-    output logic [     UNIT_W-1:0] o_assured_scaled,
-    output logic [     UNIT_W-1:0] o_lo,
-    output logic [     UNIT_W-1:0] o_hi
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_stall,
+    input  logic                         i_valid,
+    input  logic                         i_init,
+    input  logic                         i_update,
+    input  logic                         i_freeze,
+    input  logic       [        OBS_W:0] i_gsum,
+    input  logic       [        OBS_W:0] i_isum,
+    input  logic       [FRAME_CNT_W-1:0] i_count,
+    input  logic       [     UNIT_W-1:0] i_fixed_size,
+    input  logic       [ INTERVAL_W-1:0] i_fixed_interval,
+    input  logic       [     UNIT_W-1:0] i_assured,
+    input  logic       [     UNIT_W-1:0] i_maximum,
+    input  logic       [    SCALE_W-1:0] i_scale,
+    input  logic       [ SETPOINT_W-1:0] i_idle_setpoint,
+    input  logic       [ SETPOINT_W-1:0] i_saturation_setpoint,
+    input  logic       [     GAIN_W-1:0] i_kp,
+    input  logic       [     GAIN_W-1:0] i_ki,
+    input  logic       [ INTEGRAL_W-1:0] i_integral,
+    input  logic       [     UNIT_W-1:0] i_demand,
+    input  logic       [    CLIMB_W-1:0] i_climb,
+    input  cq_settle_t                   i_settle,
+    output logic                         o_valid,
+    output logic       [ INTEGRAL_W-1:0] o_integral,
+    output logic       [     UNIT_W-1:0] o_demand,
+    output logic       [    CLIMB_W-1:0] o_climb,
+    output cq_settle_t                   o_settle,
+    output logic       [     UNIT_W-1:0] o_assured_scaled,
+    output logic       [     UNIT_W-1:0] o_lo,
+    output logic       [     UNIT_W-1:0] o_hi
 );
 
   // Operand widths
@@ -59,16 +59,18 @@ module cq_pi_lane
   localparam int SUM_PRODUCT_W = SUM_W + RECIP_W;
   localparam int AVERAGE_W = SUM_PRODUCT_W - RECIP_FRAC;
   localparam int LO_SUM_W = RATE_W + 1;
-  localparam int QUARTER_W = 4;
-  localparam int QUARTERS = UNIT_W / QUARTER_W;
-  localparam int TARGET_PART_W = SETPOINT_W + QUARTER_W;
+  localparam int DIGIT_W = 2;
+  localparam int FACTOR_DIGITS = UNIT_W / DIGIT_W;
+  localparam int FACTOR_DIGITS_PER_HALF = FACTOR_DIGITS / 2;
+  localparam int TARGET_PART_W = SETPOINT_W + DIGIT_W;
+  localparam int TARGET_HALF_W = SETPOINT_W + HALF_W;
   localparam int TARGET_PRODUCT_W = SETPOINT_W + UNIT_W;
   localparam int TARGET_W = TARGET_PRODUCT_W - SETPOINT_FRAC;
-  localparam int EXCESS_W = UNIT_W + 1;
-  localparam int SNAP_W = TARGET_W + 2;
+  localparam int IDLE_LESS_W = UNIT_W + 1;
+  localparam int SNAP_W = TARGET_W + 1;
   localparam int BOOST_STEP = 3;
-  localparam int BOOST_W = TARGET_W + BOOST_STEP * (2 ** CLIMB_W - 1);
-  localparam int DIGIT_W = 2;
+  localparam int BOOST_W = TARGET_W + 2 * BOOST_STEP;
+  localparam int TRIPLE_W = ERROR_W + 2;
   localparam int DIGITS = GAIN_W / DIGIT_W;
   localparam int DIGITS_PER_HALF = DIGITS / 2;
   localparam int GAIN_PART_W = ERROR_W + DIGIT_W + 1;
@@ -88,6 +90,15 @@ module cq_pi_lane
   // Largest boosted error, the top of the signed error range
   localparam logic [BOOST_W-1:0] BOOST_MAX = BOOST_W'((1 << (ERROR_W - 1)) - 1);
   localparam logic [CLIMB_W-1:0] CLIMB_MAX = CLIMB_W'(2);
+
+  // Settle after an update that skips its observation
+  function automatic cq_settle_t settle_stepped(input cq_settle_t settle);
+    case (settle)
+      SETTLE_FIRST: return SETTLE_DUE;
+      SETTLE_SECOND: return SETTLE_NONE;
+      default: return settle;
+    endcase
+  endfunction
 
   if (SUM_PARTS * SUM_PART_W != SUM_W) begin : g_sum_check
     $error("cq_pi_lane needs the sums in whole parts of %0d bits", SUM_PART_W);
@@ -113,12 +124,25 @@ module cq_pi_lane
   typedef logic [FIXED_PART_W-1:0] fixed_part_t;
   typedef logic [ASSURED_PART_W-1:0] assured_part_t;
 
-  // Product of the setpoint and four bits of G
+  // Products of the setpoint and two bits, and eight bits, of G or D
   typedef logic [TARGET_PART_W-1:0] target_part_t;
+  typedef logic [TARGET_HALF_W-1:0] target_half_t;
 
   // Products of the error and two bits, and eight bits, of a gain
   typedef logic signed [GAIN_PART_W-1:0] gain_part_t;
   typedef logic signed [GAIN_HALF_W-1:0] gain_half_t;
+
+  // Error times one digit of a gain, from the error and its triple
+  function automatic gain_part_t digit_product(input logic signed [ERROR_W-1:0] error,
+                                               input logic signed [TRIPLE_W-1:0] triple,
+                                               input logic [DIGIT_W-1:0] digit);
+    case (digit)
+      2'd0: return '0;
+      2'd1: return GAIN_PART_W'(error);
+      2'd2: return GAIN_PART_W'(error) <<< 1;
+      default: return GAIN_PART_W'(triple);
+    endcase
+  endfunction
 
   // Pipeline payload, grouped by the stage that first sets each field
   typedef struct packed {
@@ -126,7 +150,7 @@ module cq_pi_lane
     logic                               update;
     logic                               freeze;
     logic [CLIMB_W-1:0]                 climb;
-    logic                               settle;
+    cq_settle_t                         settle;
     logic [UNIT_W-1:0]                  maximum;
     logic [SETPOINT_W-1:0]              idle_setpoint;
     logic [SETPOINT_W-1:0]              saturation_setpoint;
@@ -141,17 +165,17 @@ module cq_pi_lane
     logic [RECIP_W-1:0]                 recip_interval;
     logic [UNIT_W-1:0]                  assured;
     logic [SCALE_W-1:0]                 scale;
-    // stage 2
+    // stage 1
     fixed_part_t [3:0]                  fixed_part;
     assured_part_t [3:0]                assured_part;
     sum_part_t [2*SUM_PARTS-1:0]        gsum_part;
     sum_part_t [2*SUM_PARTS-1:0]        isum_part;
-    // stage 3
+    // stage 2
     logic [RATE_W-1:0]                  fixed_rate;
     logic [RATE_W-1:0]                  assured_full;
     logic [AVERAGE_W-1:0]               received_full;
     logic [AVERAGE_W-1:0]               idle_full;
-    // stage 4
+    // stage 3
     logic [LO_SUM_W-1:0]                lo_sum;
     logic [UNIT_W-1:0]                  assured_scaled;
     logic [UNIT_W-1:0]                  received;
@@ -161,32 +185,38 @@ module cq_pi_lane
     logic                               boost;
     logic                               snap;
     logic [CLIMB_W-1:0]                 climb_next;
-    logic                               settle_next;
-    // stage 5
+    cq_settle_t                         settle_next;
+    // stage 4
     logic [UNIT_W-1:0]                  lo;
-    target_part_t [QUARTERS-1:0]        target_part;
-    logic signed [EXCESS_W-1:0]         excess;
-    // stage 6
+    logic [UNIT_W-1:0]                  rate;
+    logic [UNIT_W-1:0]                  factor;
+    logic signed [IDLE_LESS_W-1:0]      idle_less;
+    // stage 5
     logic [UNIT_W-1:0]                  hi;
-    logic [TARGET_W-1:0]                target;
+    target_part_t [FACTOR_DIGITS-1:0]   target_part;
+    // stage 6
+    target_half_t [1:0]                 target_half;
     // stage 7
-    logic signed [ERROR_W-1:0]          error;
-    logic signed [SNAP_W-1:0]           snap_sum;
+    logic [TARGET_W-1:0]                target;
     // stage 8
-    logic [UNIT_W-1:0]                  snap_demand;
+    logic signed [ERROR_W-1:0]          error;
+    logic [SNAP_W-1:0]                  snap_sum;
     // stage 9
+    logic [UNIT_W-1:0]                  snap_demand;
+    logic signed [TRIPLE_W-1:0]         error_triple;
+    // stage 10
     gain_part_t [DIGITS-1:0]            kp_part;
     gain_part_t [DIGITS-1:0]            ki_part;
-    // stage 10
+    // stage 11
     gain_half_t [1:0]                   kp_half;
     gain_half_t [1:0]                   ki_half;
-    // stage 11
+    // stage 12
     logic signed [PROPORTIONAL_W-1:0]   proportional;
     logic signed [INCREMENT_FULL_W-1:0] increment_full;
-    // stage 12
+    // stage 13
     logic signed [CONTROL_W-1:0]        control;
     logic signed [INCREMENT_W-1:0]      increment;
-    // stage 13
+    // stage 14
     logic [UNIT_W-1:0]                  demand_control;
     logic [UNIT_W-1:0]                  demand_held;
     logic                               integrate;
@@ -208,6 +238,7 @@ module cq_pi_lane
   logic signed [GAIN_PRODUCT_W-1:0] ki_product;
   // verilator lint_on UNUSEDSIGNAL
   logic [BOOST_W-1:0] boosted;
+  logic signed [ERROR_W-1:0] idle_error;
   logic signed [INTEGRAL_SUM_W-1:0] candidate;
   logic signed [INTEGRAL_SUM_W-1:0] lo_wide;
   logic signed [INTEGRAL_SUM_W-1:0] hi_wide;
@@ -220,7 +251,7 @@ module cq_pi_lane
     stage_nxt[0].update = i_update;
     stage_nxt[0].freeze = i_freeze;
     stage_nxt[0].climb = i_init ? '0 : i_climb;
-    stage_nxt[0].settle = i_init ? 1'b0 : i_settle;
+    stage_nxt[0].settle = i_init ? SETTLE_NONE : i_settle;
     stage_nxt[0].maximum = i_maximum;
     stage_nxt[0].idle_setpoint = i_idle_setpoint;
     stage_nxt[0].saturation_setpoint = i_saturation_setpoint;
@@ -309,159 +340,183 @@ module cq_pi_lane
     stage_nxt[3].climb_next = stage_r[2].climb;
     stage_nxt[3].settle_next = stage_r[2].settle;
     if (stage_r[2].update) begin
-      stage_nxt[3].settle_next = 1'b0;
       if (stage_r[2].freeze || stage_r[2].received_full == '0) begin
         stage_nxt[3].hold = 1'b1;
-      end else if (stage_r[2].settle) begin
+        stage_nxt[3].settle_next = settle_stepped(stage_r[2].settle);
+      end else if (stage_r[2].settle == SETTLE_FIRST || stage_r[2].settle == SETTLE_SECOND) begin
         stage_nxt[3].hold = 1'b1;
         stage_nxt[3].climb_next = '0;
+        stage_nxt[3].settle_next = settle_stepped(stage_r[2].settle);
       end else if (stage_r[2].idle_full == '0) begin
         stage_nxt[3].boost = 1'b1;
         stage_nxt[3].climb_next = (stage_r[2].climb >= CLIMB_MAX) ? CLIMB_MAX
             : stage_r[2].climb + 1'b1;
-      end else if (stage_r[2].climb != '0) begin
+        stage_nxt[3].settle_next = SETTLE_NONE;
+      end else if (stage_r[2].climb != '0 || stage_r[2].settle == SETTLE_DUE) begin
         stage_nxt[3].snap = 1'b1;
         stage_nxt[3].climb_next = '0;
-        stage_nxt[3].settle_next = 1'b1;
+        stage_nxt[3].settle_next = (stage_r[2].climb != '0) ? SETTLE_FIRST : SETTLE_SECOND;
       end else begin
-        stage_nxt[3].climb_next = '0;
+        stage_nxt[3].climb_next  = '0;
+        stage_nxt[3].settle_next = SETTLE_NONE;
       end
     end
 
-    // Saturate lo, start s x G four bits of G at a time, form G - I
+    // Saturate lo, form D = G - I and I - 1, pick the setpoint's factor
+    // The snap multiplies the idle setpoint by D and every other case by G, so one multiplier
+    // serves both once its factor is chosen here, a stage ahead.
     stage_nxt[4] = stage_r[3];
     stage_nxt[4].lo = (|stage_r[3].lo_sum[LO_SUM_W-1:UNIT_W]) ? '1 : stage_r[3].lo_sum[UNIT_W-1:0];
-    for (int q = 0; q < QUARTERS; q++) begin
-      stage_nxt[4].target_part[q] = stage_r[3].setpoint *
-          stage_r[3].received[q*QUARTER_W+:QUARTER_W];
-    end
-    stage_nxt[4].excess = $signed(EXCESS_W'(stage_r[3].received)) -
-        $signed(EXCESS_W'(stage_r[3].idle));
+    stage_nxt[4].rate = stage_r[3].received - stage_r[3].idle;
+    stage_nxt[4].factor = stage_r[3].snap ? stage_nxt[4].rate : stage_r[3].received;
+    stage_nxt[4].idle_less = $signed({1'b0, stage_r[3].idle}) - IDLE_LESS_W'(1);
 
-    // Find hi, apply the init values, finish s x G
+    // Find hi, apply the init values, start s x G or s x D two bits of the factor at a time
     stage_nxt[5] = stage_r[4];
     stage_nxt[5].hi = (stage_r[4].maximum > stage_r[4].lo) ? stage_r[4].maximum : stage_r[4].lo;
     if (stage_r[4].init) begin
       stage_nxt[5].integral = {stage_r[4].lo, INTEGRAL_FRAC'(0)};
       stage_nxt[5].demand   = stage_r[4].lo;
     end
-    target_product = '0;
-    for (int q = 0; q < QUARTERS; q++) begin
-      target_product = target_product +
-          (TARGET_PRODUCT_W'(stage_r[4].target_part[q]) << (q * QUARTER_W));
+    for (int d = 0; d < FACTOR_DIGITS; d++) begin
+      stage_nxt[5].target_part[d] = stage_r[4].setpoint * stage_r[4].factor[d*DIGIT_W+:DIGIT_W];
     end
-    stage_nxt[5].target = target_product[TARGET_PRODUCT_W-1:SETPOINT_FRAC];
 
-    // Form the error and the snap grant G + e
+    // Sum the digits of each factor half
     stage_nxt[6] = stage_r[5];
-    stage_nxt[6].error = $signed(ERROR_W'(stage_r[5].target)) - $signed(ERROR_W'(stage_r[5].idle));
-    stage_nxt[6].snap_sum = $signed(SNAP_W'(stage_r[5].target)) + SNAP_W'(stage_r[5].excess);
+    for (int half = 0; half < 2; half++) begin
+      stage_nxt[6].target_half[half] = '0;
+      for (int d = 0; d < FACTOR_DIGITS_PER_HALF; d++) begin
+        stage_nxt[6].target_half[half] = stage_nxt[6].target_half[half] +
+            (TARGET_HALF_W'(stage_r[5].target_part[half*FACTOR_DIGITS_PER_HALF+d]) << (d * DIGIT_W));
+      end
+    end
 
-    // Boost the error of a fully used grant, clamp the snap grant
-    // With no idle units the error is s x G alone, so the boost shifts the unsigned target.
+    // Finish s x G or s x D
     stage_nxt[7] = stage_r[6];
-    boosted = BOOST_W'(stage_r[6].target) << (BOOST_STEP * int'(stage_r[6].climb));
-    if (stage_r[6].boost) begin
-      stage_nxt[7].error = (boosted > BOOST_MAX) ? BOOST_MAX[ERROR_W-1:0] : boosted[ERROR_W-1:0];
-    end
-    if (stage_r[6].snap_sum > $signed(SNAP_W'(stage_r[6].hi))) begin
-      stage_nxt[7].snap_demand = stage_r[6].hi;
-    end else if (stage_r[6].snap_sum < $signed(SNAP_W'(stage_r[6].lo))) begin
-      stage_nxt[7].snap_demand = stage_r[6].lo;
+    target_product = TARGET_PRODUCT_W'(stage_r[6].target_half[0]) +
+        (TARGET_PRODUCT_W'(stage_r[6].target_half[1]) << HALF_W);
+    stage_nxt[7].target = target_product[TARGET_PRODUCT_W-1:SETPOINT_FRAC];
+
+    // Form the boosted or the idle error and the snap grant D + ((s x D) >> 12) + 1
+    // With no idle units the error is s x G alone, so the boost shifts the unsigned target.
+    stage_nxt[8] = stage_r[7];
+    if (stage_r[7].climb[1]) begin
+      boosted = BOOST_W'(stage_r[7].target) << (2 * BOOST_STEP);
+    end else if (stage_r[7].climb[0]) begin
+      boosted = BOOST_W'(stage_r[7].target) << BOOST_STEP;
     end else begin
-      stage_nxt[7].snap_demand = stage_r[6].snap_sum[UNIT_W-1:0];
+      boosted = BOOST_W'(stage_r[7].target);
     end
+    idle_error = $signed(ERROR_W'(stage_r[7].target)) - ERROR_W'(stage_r[7].idle_less);
+    if (stage_r[7].boost) begin
+      stage_nxt[8].error = (boosted > BOOST_MAX) ? BOOST_MAX[ERROR_W-1:0] : boosted[ERROR_W-1:0];
+    end else begin
+      stage_nxt[8].error = idle_error;
+    end
+    stage_nxt[8].snap_sum = SNAP_W'(stage_r[7].rate) + SNAP_W'(stage_r[7].target) + SNAP_W'(1);
+
+    // Clamp the snap grant, triple the error
+    stage_nxt[9] = stage_r[8];
+    if (stage_r[8].snap_sum > SNAP_W'(stage_r[8].hi)) begin
+      stage_nxt[9].snap_demand = stage_r[8].hi;
+    end else if (stage_r[8].snap_sum < SNAP_W'(stage_r[8].lo)) begin
+      stage_nxt[9].snap_demand = stage_r[8].lo;
+    end else begin
+      stage_nxt[9].snap_demand = stage_r[8].snap_sum[UNIT_W-1:0];
+    end
+    stage_nxt[9].error_triple = TRIPLE_W'(stage_r[8].error) + (TRIPLE_W'(stage_r[8].error) <<< 1);
 
     // Start Kp x e and Ki x e, two bits of each gain at a time
-    // Two-bit digits keep each product to one add, short enough for the clock.
-    stage_nxt[8] = stage_r[7];
+    // The error's multiples by a digit are selected, so no add remains in this stage.
+    stage_nxt[10] = stage_r[9];
     for (int d = 0; d < DIGITS; d++) begin
-      stage_nxt[8].kp_part[d] = stage_r[7].error *
-          $signed({1'b0, stage_r[7].kp[d*DIGIT_W+:DIGIT_W]});
-      stage_nxt[8].ki_part[d] = stage_r[7].error *
-          $signed({1'b0, stage_r[7].ki[d*DIGIT_W+:DIGIT_W]});
+      stage_nxt[10].kp_part[d] = digit_product(stage_r[9].error, stage_r[9].error_triple,
+                                               stage_r[9].kp[d*DIGIT_W+:DIGIT_W]);
+      stage_nxt[10].ki_part[d] = digit_product(stage_r[9].error, stage_r[9].error_triple,
+                                               stage_r[9].ki[d*DIGIT_W+:DIGIT_W]);
     end
 
     // Sum the digits of each gain half
-    stage_nxt[9] = stage_r[8];
+    stage_nxt[11] = stage_r[10];
     for (int half = 0; half < 2; half++) begin
-      stage_nxt[9].kp_half[half] = '0;
-      stage_nxt[9].ki_half[half] = '0;
+      stage_nxt[11].kp_half[half] = '0;
+      stage_nxt[11].ki_half[half] = '0;
       for (int d = 0; d < DIGITS_PER_HALF; d++) begin
-        stage_nxt[9].kp_half[half] = stage_nxt[9].kp_half[half] +
-            (GAIN_HALF_W'(stage_r[8].kp_part[half*DIGITS_PER_HALF+d]) <<< (d * DIGIT_W));
-        stage_nxt[9].ki_half[half] = stage_nxt[9].ki_half[half] +
-            (GAIN_HALF_W'(stage_r[8].ki_part[half*DIGITS_PER_HALF+d]) <<< (d * DIGIT_W));
+        stage_nxt[11].kp_half[half] = stage_nxt[11].kp_half[half] +
+            (GAIN_HALF_W'(stage_r[10].kp_part[half*DIGITS_PER_HALF+d]) <<< (d * DIGIT_W));
+        stage_nxt[11].ki_half[half] = stage_nxt[11].ki_half[half] +
+            (GAIN_HALF_W'(stage_r[10].ki_part[half*DIGITS_PER_HALF+d]) <<< (d * DIGIT_W));
       end
     end
 
     // Finish Kp x e and Ki x e
-    stage_nxt[10] = stage_r[9];
-    kp_product = GAIN_PRODUCT_W'(stage_r[9].kp_half[0]) +
-        (GAIN_PRODUCT_W'(stage_r[9].kp_half[1]) <<< HALF_W);
-    ki_product = GAIN_PRODUCT_W'(stage_r[9].ki_half[0]) +
-        (GAIN_PRODUCT_W'(stage_r[9].ki_half[1]) <<< HALF_W);
-    stage_nxt[10].proportional = kp_product[GAIN_PRODUCT_W-1:GAIN_FRAC];
-    stage_nxt[10].increment_full = ki_product[GAIN_PRODUCT_W-1:GAIN_FRAC-INTEGRAL_FRAC];
+    stage_nxt[12] = stage_r[11];
+    kp_product = GAIN_PRODUCT_W'(stage_r[11].kp_half[0]) +
+        (GAIN_PRODUCT_W'(stage_r[11].kp_half[1]) <<< HALF_W);
+    ki_product = GAIN_PRODUCT_W'(stage_r[11].ki_half[0]) +
+        (GAIN_PRODUCT_W'(stage_r[11].ki_half[1]) <<< HALF_W);
+    stage_nxt[12].proportional = kp_product[GAIN_PRODUCT_W-1:GAIN_FRAC];
+    stage_nxt[12].increment_full = ki_product[GAIN_PRODUCT_W-1:GAIN_FRAC-INTEGRAL_FRAC];
 
     // Form u, bound the increment
-    stage_nxt[11] = stage_r[10];
-    stage_nxt[11].control = CONTROL_W'(stage_r[10].proportional) +
-        $signed(CONTROL_W'(stage_r[10].integral[INTEGRAL_W-1:INTEGRAL_FRAC]));
-    if (stage_r[10].increment_full > INCREMENT_FULL_W'(INCREMENT_MAX)) begin
-      stage_nxt[11].increment = INCREMENT_MAX;
-    end else if (stage_r[10].increment_full < INCREMENT_FULL_W'(INCREMENT_MIN)) begin
-      stage_nxt[11].increment = INCREMENT_MIN;
+    stage_nxt[13] = stage_r[12];
+    stage_nxt[13].control = CONTROL_W'(stage_r[12].proportional) +
+        $signed(CONTROL_W'(stage_r[12].integral[INTEGRAL_W-1:INTEGRAL_FRAC]));
+    if (stage_r[12].increment_full > INCREMENT_FULL_W'(INCREMENT_MAX)) begin
+      stage_nxt[13].increment = INCREMENT_MAX;
+    end else if (stage_r[12].increment_full < INCREMENT_FULL_W'(INCREMENT_MIN)) begin
+      stage_nxt[13].increment = INCREMENT_MIN;
     end else begin
-      stage_nxt[11].increment = stage_r[10].increment_full[INCREMENT_W-1:0];
+      stage_nxt[13].increment = stage_r[12].increment_full[INCREMENT_W-1:0];
     end
 
     // Clamp u, decide whether to integrate
-    stage_nxt[12] = stage_r[11];
-    if (stage_r[11].control > $signed(CONTROL_W'(stage_r[11].hi))) begin
-      stage_nxt[12].demand_control = stage_r[11].hi;
-      stage_nxt[12].integrate = stage_r[11].error < 0;
-    end else if (stage_r[11].control < $signed(CONTROL_W'(stage_r[11].lo))) begin
-      stage_nxt[12].demand_control = stage_r[11].lo;
-      stage_nxt[12].integrate = stage_r[11].error > 0;
+    stage_nxt[14] = stage_r[13];
+    if (stage_r[13].control > $signed(CONTROL_W'(stage_r[13].hi))) begin
+      stage_nxt[14].demand_control = stage_r[13].hi;
+      stage_nxt[14].integrate = stage_r[13].error < 0;
+    end else if (stage_r[13].control < $signed(CONTROL_W'(stage_r[13].lo))) begin
+      stage_nxt[14].demand_control = stage_r[13].lo;
+      stage_nxt[14].integrate = stage_r[13].error > 0;
     end else begin
-      stage_nxt[12].demand_control = stage_r[11].control[UNIT_W-1:0];
-      stage_nxt[12].integrate = 1'b1;
+      stage_nxt[14].demand_control = stage_r[13].control[UNIT_W-1:0];
+      stage_nxt[14].integrate = 1'b1;
     end
-    if (stage_r[11].demand > stage_r[11].hi) begin
-      stage_nxt[12].demand_held = stage_r[11].hi;
-    end else if (stage_r[11].demand < stage_r[11].lo) begin
-      stage_nxt[12].demand_held = stage_r[11].lo;
+    if (stage_r[13].demand > stage_r[13].hi) begin
+      stage_nxt[14].demand_held = stage_r[13].hi;
+    end else if (stage_r[13].demand < stage_r[13].lo) begin
+      stage_nxt[14].demand_held = stage_r[13].lo;
     end else begin
-      stage_nxt[12].demand_held = stage_r[11].demand;
+      stage_nxt[14].demand_held = stage_r[13].demand;
     end
-    stage_nxt[12].integral_sum = $signed(INTEGRAL_SUM_W'(stage_r[11].integral)) +
-        INTEGRAL_SUM_W'(stage_r[11].increment);
+    stage_nxt[14].integral_sum = $signed(INTEGRAL_SUM_W'(stage_r[13].integral)) +
+        INTEGRAL_SUM_W'(stage_r[13].increment);
 
     // Clamp the integral, select the results
-    stage_nxt[13] = stage_r[12];
-    lo_wide = $signed(INTEGRAL_SUM_W'({stage_r[12].lo, INTEGRAL_FRAC'(0)}));
-    hi_wide = $signed(INTEGRAL_SUM_W'({stage_r[12].hi, INTEGRAL_FRAC'(0)}));
-    if (!stage_r[12].hold && stage_r[12].integrate) begin
-      candidate = stage_r[12].integral_sum;
+    stage_nxt[15] = stage_r[14];
+    lo_wide = $signed(INTEGRAL_SUM_W'({stage_r[14].lo, INTEGRAL_FRAC'(0)}));
+    hi_wide = $signed(INTEGRAL_SUM_W'({stage_r[14].hi, INTEGRAL_FRAC'(0)}));
+    if (!stage_r[14].hold && stage_r[14].integrate) begin
+      candidate = stage_r[14].integral_sum;
     end else begin
-      candidate = $signed(INTEGRAL_SUM_W'(stage_r[12].integral));
+      candidate = $signed(INTEGRAL_SUM_W'(stage_r[14].integral));
     end
-    stage_nxt[13].climb  = stage_r[12].climb_next;
-    stage_nxt[13].settle = stage_r[12].settle_next;
-    if (stage_r[12].update) begin
+    stage_nxt[15].climb  = stage_r[14].climb_next;
+    stage_nxt[15].settle = stage_r[14].settle_next;
+    if (stage_r[14].update) begin
       if (candidate < lo_wide) begin
-        stage_nxt[13].integral = {stage_r[12].lo, INTEGRAL_FRAC'(0)};
+        stage_nxt[15].integral = {stage_r[14].lo, INTEGRAL_FRAC'(0)};
       end else if (candidate > hi_wide) begin
-        stage_nxt[13].integral = {stage_r[12].hi, INTEGRAL_FRAC'(0)};
+        stage_nxt[15].integral = {stage_r[14].hi, INTEGRAL_FRAC'(0)};
       end else begin
-        stage_nxt[13].integral = candidate[INTEGRAL_W-1:0];
+        stage_nxt[15].integral = candidate[INTEGRAL_W-1:0];
       end
-      stage_nxt[13].demand = stage_r[12].hold ? stage_r[12].demand_held
-          : stage_r[12].demand_control;
-      if (stage_r[12].snap) begin
-        stage_nxt[13].integral = {stage_r[12].snap_demand, INTEGRAL_FRAC'(0)};
-        stage_nxt[13].demand   = stage_r[12].snap_demand;
+      stage_nxt[15].demand = stage_r[14].hold ? stage_r[14].demand_held
+          : stage_r[14].demand_control;
+      if (stage_r[14].snap) begin
+        stage_nxt[15].integral = {stage_r[14].snap_demand, INTEGRAL_FRAC'(0)};
+        stage_nxt[15].demand   = stage_r[14].snap_demand;
       end
     end
   end
@@ -502,9 +557,12 @@ module cq_pi_lane
 
   // A state holds a climb of at most two and none while it settles
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && !i_init |-> i_climb <= CLIMB_MAX && !(i_settle && i_climb != '0));
+      i_valid && !i_init |-> i_climb <= CLIMB_MAX && (i_settle == SETTLE_NONE || i_climb == '0));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid |-> o_climb <= CLIMB_MAX && !(o_settle && o_climb != '0));
+      o_valid |-> o_climb <= CLIMB_MAX && (o_settle == SETTLE_NONE || o_climb == '0));
+
+  // The idle units are part of the received units, so D = G - I never wraps
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_isum <= i_gsum);
 
   // Bounds ordered
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_lo <= o_hi);

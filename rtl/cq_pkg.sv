@@ -42,6 +42,15 @@ package cq_pkg;
   localparam int DEFICIT_W = 24;
   localparam int DEFICIT_FRAC = 8;
   localparam int CLIMB_W = 2;
+  localparam int SETTLE_W = 2;
+
+  // PI snap sequence
+  typedef enum logic [SETTLE_W-1:0] {
+    SETTLE_NONE   = 2'd0,
+    SETTLE_DUE    = 2'd1,
+    SETTLE_FIRST  = 2'd2,
+    SETTLE_SECOND = 2'd3
+  } cq_settle_t;
 
   // Surplus formats
   localparam int WEIGHT_W = 8;
@@ -67,7 +76,7 @@ package cq_pkg;
   localparam int RAM_LATENCY = 2;
   localparam int MAP_LOOKUP_LATENCY = 3;
   localparam int OBS_LATENCY = 4;
-  localparam int PI_LATENCY = 14;
+  localparam int PI_LATENCY = 16;
   localparam int GUAR_LATENCY = 2;
   localparam int DBRU_LATENCY = 2;
   localparam int PLACE_LATENCY = 2;
@@ -123,7 +132,7 @@ package cq_pkg;
 
   // T-CONT state, one per T-CONT
   typedef struct packed {
-    logic                        settle;
+    cq_settle_t                  settle;
     logic [CLIMB_W-1:0]          climb;
     logic [CYCLE_UNITS_W-1:0]    cycle_granted;
     logic [OCCUPANCY_W-1:0]      remaining;

@@ -98,7 +98,7 @@ def random_item(rng):
         "i_demand": rng.randrange(lo, hi + 1),
         "i_integral": rng.randrange(INTEGRAL_MAX + 1),
         "i_climb": climb,
-        "i_settle": int(climb == 0 and rng.random() < 0.5),
+        "i_settle": rng.choice((1, 2, 3)) if climb == 0 and rng.random() < 0.6 else 0,
     }
 
 
@@ -185,7 +185,8 @@ async def test_report_lifetime(dut):
                 "i_report_occupancy": store_occupancy, "i_dbru_seq": state["seq"],
                 "i_dbru_age": state["age"], "i_remaining": state["remaining"], "i_lo": lo,
                 "i_hi": hi, "i_demand": state["demand"], "i_integral": state["integral"],
-                "i_climb": len(log) % 3, "i_settle": int(len(log) % 3 == 0)}
+                "i_climb": len(log) % 3,
+                "i_settle": 1 + (len(log) // 3) % 3 if len(log) % 3 == 0 else 0}
         expected = reported_demand(item, counts)
         for name in INPUTS:
             getattr(dut, name).value = item[name]

@@ -32,7 +32,7 @@ SLA_FIELDS = (("weight", 8), ("maximum", 16), ("nonassured", 16), ("assured", 16
 STATE_FIELDS = (("last_grant", 16), ("dbru_age", 4), ("dbru_seq", 4), ("deficit_be", 24),
                 ("deficit_na", 24), ("carry", 16), ("countdown", 3), ("demand", 16),
                 ("integral", 24), ("valid", 1), ("unserved", 16), ("poll_countdown", 8),
-                ("remaining", 24), ("cycle_granted", 20), ("climb", 2), ("settle", 1))
+                ("remaining", 24), ("cycle_granted", 20), ("climb", 2), ("settle", 2))
 DEFICIT_W = 24
 DEFICIT_MAX = (1 << (DEFICIT_W - 1)) - 1
 DEFICIT_MIN = -(1 << (DEFICIT_W - 1))
@@ -676,9 +676,9 @@ class Bench:
             frame, result["count"], result["granted"], result["capacity"], result["deferred"],
             expected["rounds"], cycles)
 
-        # Pass lengths: 2T + ONUS_PER_PORT + 44 + R(T + 35) plus one per extra record
+        # Pass lengths: 2T + ONUS_PER_PORT + 46 + R(T + 35) plus one per extra record
         if not result.get("slots"):
-            length = (2 * self.tconts + self.onus + 44 + expected["rounds"] * (self.tconts + 35)
+            length = (2 * self.tconts + self.onus + 46 + expected["rounds"] * (self.tconts + 35)
                       + expected["extra"])
             assert cycles == length, f"frame {frame}: {cycles} cycles, expected {length}"
             self.lengths_checked += 1

@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 import pi_ref
 from pi_ref import LaneIn
 
-PI_LATENCY = 14
+PI_LATENCY = 16
 UNIT_MAX = 65535
 CLIMB_MAX = pi_ref.CLIMB_MAX
 MAX_GRANT = 19440
@@ -44,13 +44,23 @@ def wide_value(rng, width):
 
 
 def climb_state(rng):
-    """A climb count and settle flag that a state can hold: settle only with no climb."""
+    """A climb count and settle state that a state can hold: settle only with no climb."""
     pick = rng.random()
     if pick < 0.4:
-        return 0, 0
-    if pick < 0.55:
-        return 0, 1
-    return rng.randint(1, CLIMB_MAX), 0
+        return 0, pi_ref.SETTLE_NONE
+    if pick < 0.6:
+        return 0, rng.choice((pi_ref.SETTLE_DUE, pi_ref.SETTLE_FIRST, pi_ref.SETTLE_SECOND))
+    return rng.randint(1, CLIMB_MAX), pi_ref.SETTLE_NONE
+
+
+def idle_sum(rng, gsum):
+    """An idle sum that the received sum holds, edges weighted up."""
+    pick = rng.random()
+    if pick < 0.1:
+        return gsum
+    if pick < 0.2:
+        return 0
+    return rng.randint(0, gsum)
 
 
 def random_item(rng):
@@ -67,7 +77,7 @@ def random_item(rng):
     return LaneIn(
         init=rng.random() < 0.2, update=rng.random() < 0.7,
         freeze=rng.random() < 0.1, gsum=gsum,
-        isum=rng.randint(0, gsum) if rng.random() < 0.8 else wide_value(rng, 21),
+        isum=idle_sum(rng, gsum),
         count=rng.randint(0, 31), fixed_size=rng.choice((0, wide_value(rng, 16))),
         fixed_interval=rng.randint(0, 7), assured=wide_value(rng, 16),
         maximum=wide_value(rng, 16), scale=scale,
@@ -119,6 +129,7 @@ def directed_items():
     add(gsum=60000, isum=0, integral=0, kp=0, saturation_setpoint=0x1000)
     add(gsum=60000, isum=0, integral=0, kp=0x0001, saturation_setpoint=0xFFFF)
     add(gsum=100, isum=100, integral=0, kp=0, idle_setpoint=0)
+    add(gsum=100, isum=99, integral=0, kp=0, idle_setpoint=0)
 
     # integral at the bounds
     for integral in (1000 << 8, 5000 << 8, (1000 << 8) - 1, (5000 << 8) + 1):
@@ -194,10 +205,12 @@ def chain(first, observations):
 def boost_saturates(item):
     """True when the boosted error of a fully used update hits the 24-bit limit."""
     received, idle = pi_ref.averages(item.gsum, item.isum, item.count)
-    if not item.update or item.freeze or received == 0 or item.settle or idle > 0:
+    holding = item.settle in (pi_ref.SETTLE_FIRST, pi_ref.SETTLE_SECOND)
+    if not item.update or item.freeze or received == 0 or holding or idle > 0:
         return False
     target = (item.saturation_setpoint * received) >> pi_ref.SETPOINT_FRAC
-    return (target << (pi_ref.BOOST_SHIFT * item.climb)) > pi_ref.ERROR_MAX
+    shift = pi_ref.BOOST_SHIFT * min(item.climb, CLIMB_MAX)
+    return (target << shift) > pi_ref.ERROR_MAX
 
 
 def estimator_items():
@@ -242,25 +255,59 @@ def estimator_items():
             items.append(item(climb=climb, gsum=received, saturation_setpoint=setpoint,
                               maximum=65535, integral=1000 << 8))
 
-    # Snap inside, above and below the bounds, from each climb
-    for climb in (1, 2):
-        items.append(item(climb=climb, gsum=8000, isum=800))
-        items.append(item(climb=climb, gsum=8000, isum=800, maximum=3000))
-        items.append(item(climb=climb, gsum=8000, isum=7990, assured=6000))
-        items.append(item(climb=climb, gsum=100, isum=5000))
-        items.append(item(climb=climb, gsum=65535, isum=1, idle_setpoint=0xFFFF, maximum=65535))
-        items.append(item(climb=climb, gsum=(1 << 21) - 1, isum=(1 << 20), count=3,
-                          maximum=65535))
+    # First snap (after a climb) and second snap (settle 1): inside, at hi, at lo, D = 0
+    for climb, settle in ((1, 0), (2, 0), (0, 1)):
+        state = dict(climb=climb, settle=settle)
+        items.append(item(gsum=8000, isum=800, **state))
+        items.append(item(gsum=8000, isum=800, maximum=3000, **state))
+        items.append(item(gsum=8000, isum=7990, assured=6000, **state))
+        items.append(item(gsum=100, isum=100, **state))
+        items.append(item(gsum=100, isum=100, assured=0, **state))
+        items.append(item(gsum=30, isum=1, assured=0, **state))
+        items.append(item(gsum=65535, isum=1, idle_setpoint=0xFFFF, maximum=65535, **state))
+        items.append(item(gsum=65535, isum=1, idle_setpoint=0xFFFF, maximum=0, assured=0,
+                          **state))
+        items.append(item(gsum=(1 << 21) - 1, isum=(1 << 20), count=3, maximum=65535,
+                          **state))
 
-    # Settle after each kind of observation
-    for observation in (dict(gsum=8000, isum=0), dict(gsum=8000, isum=800),
-                        dict(gsum=0, isum=0), dict(freeze=True), dict(update=False),
-                        dict(init=True)):
-        items.append(item(settle=1, demand=7000, integral=7000 << 8, **observation))
+    # Settle states 1, 2 and 3 under each kind of observation
+    for settle in (pi_ref.SETTLE_DUE, pi_ref.SETTLE_FIRST, pi_ref.SETTLE_SECOND):
+        for observation in (dict(gsum=8000, isum=0), dict(gsum=8000, isum=800),
+                            dict(gsum=0, isum=0), dict(gsum=0, isum=0, count=0),
+                            dict(freeze=True), dict(freeze=True, gsum=8000, isum=0),
+                            dict(update=False), dict(init=True)):
+            items.append(item(settle=settle, demand=7000, integral=7000 << 8, **observation))
+            items.append(item(settle=settle, demand=9, integral=30000 << 8, **observation))
+
+    # The whole snap sequence, with a freeze or a hold at each settle state
+    climb_run = [dict(gsum=4000, isum=0), dict(gsum=9000, isum=0)]
+    sequence = [dict(gsum=20000, isum=6000), dict(gsum=9000, isum=1000),
+                dict(gsum=7000, isum=400), dict(gsum=7300, isum=300),
+                dict(gsum=7400, isum=250), dict(gsum=7400, isum=230)]
+    items += chain(item(gsum=2000), climb_run + sequence)
+    for position in range(1, 5):
+        for skip in (dict(freeze=True), dict(gsum=0, isum=0),
+                     dict(freeze=True, gsum=0, isum=0)):
+            observations = climb_run + sequence[:position] + [skip] + sequence[position:]
+            items += chain(item(gsum=2000), observations)
+
+    # Plain updates around one unit above the idle setpoint's share, at low and high rates
+    for received in (30, 31, 300, 1000, 8000, 65535):
+        share = (RECOMMENDED["idle_setpoint"] * received) >> pi_ref.SETPOINT_FRAC
+        for idle in (share, share + 1, share + 2):
+            if 0 < idle <= received:
+                items.append(item(gsum=received, isum=idle, assured=0, maximum=65535,
+                                  integral=received << 8, demand=received))
+
+    # A low rate that the first rule drove to a limit cycle settles one unit above it
+    items += chain(item(gsum=30, isum=0, assured=0, maximum=1000, integral=30 << 8, demand=30),
+                   [dict(gsum=30, isum=0), dict(gsum=60, isum=30), dict(gsum=31, isum=1),
+                    dict(gsum=31, isum=1), dict(gsum=31, isum=1), dict(gsum=31, isum=1)])
 
     # Freeze and hold in the middle of a climb and right after a snap
     for climb in (1, 2):
-        for observation in (dict(freeze=True), dict(gsum=0, isum=0), dict(gsum=0, isum=5)):
+        for observation in (dict(freeze=True), dict(gsum=0, isum=0), dict(gsum=0, isum=0),
+                            dict(gsum=5, isum=5)):
             items += chain(item(climb=climb - 1, gsum=3000),
                            [observation, dict(gsum=6000, isum=0)])
     for observation in (dict(freeze=True), dict(gsum=0, isum=0)):
@@ -268,11 +315,31 @@ def estimator_items():
                        [observation, dict(gsum=5000, isum=300), dict(gsum=5000, isum=0)])
 
     # Pass-through and init with a climb or settle held
-    for climb, settle in ((1, 0), (2, 0), (0, 1)):
+    for climb, settle in ((1, 0), (2, 0), (0, 1), (0, 2), (0, 3)):
         items.append(item(update=False, climb=climb, settle=settle))
         items.append(item(init=True, update=False, climb=climb, settle=settle))
         items.append(item(init=True, climb=climb, settle=settle))
     return items
+
+
+def snap_clamps(items):
+    """Count the snaps of `items` by branch and by the bound that clamped them, if any."""
+    counts = Counter()
+    for x in items:
+        out = pi_ref.lane(x)
+        if out.branch not in ("snap", "snap2"):
+            continue
+        received, idle = pi_ref.averages(x.gsum, x.isum, x.count)
+        rate = received - idle
+        raw = rate + ((x.idle_setpoint * rate) >> pi_ref.SETPOINT_FRAC) + 1
+        side = "lo" if raw < out.lo else "hi" if raw > out.hi else "inside"
+        counts[(out.branch, side)] += 1
+    return counts
+
+
+def branch_states(items):
+    """Count the (branch, settle before) pairs that the reference gives for `items`."""
+    return Counter((pi_ref.lane(x).branch, x.settle if not x.init else 0) for x in items)
 
 
 class LaneBench:
@@ -373,8 +440,20 @@ async def test_estimator(dut):
     saturated = sum(boost_saturates(item) for item in items)
     dut._log.info("estimator: %d items with the boosted error saturated", saturated)
     assert saturated >= 4, "too few saturated boosts"
-    for branch in ("freeze", "hold", "settle", "snap", "pass"):
+    for branch in ("freeze", "hold", "settle", "snap", "snap2", "pass"):
         assert bench.branches[branch] > 0, f"no {branch} case"
+    states = branch_states(items)
+    for settle in (pi_ref.SETTLE_DUE, pi_ref.SETTLE_FIRST, pi_ref.SETTLE_SECOND):
+        for branch in ("freeze", "hold"):
+            assert states[(branch, settle)] > 0, f"no {branch} with settle {settle}"
+    for settle in (pi_ref.SETTLE_FIRST, pi_ref.SETTLE_SECOND):
+        assert states[("settle", settle)] > 0, f"no settle hold from settle {settle}"
+    assert states[("snap2", pi_ref.SETTLE_DUE)] > 0, "no second snap"
+    clamps = snap_clamps(items)
+    dut._log.info("estimator: snaps by bound %s", dict(clamps))
+    for branch in ("snap", "snap2"):
+        for side in ("lo", "hi", "inside"):
+            assert clamps[(branch, side)] > 0, f"no {branch} {side}"
     for climb in range(1, CLIMB_MAX + 1):
         assert any(branch.endswith(f"_boost{climb}") for branch in bench.branches), \
             f"no update with a climb of {climb}"
