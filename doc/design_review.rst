@@ -228,11 +228,55 @@ PI update review
        second and by 64 on every further update in a row, the first update
        that sees idle units snaps the demand to the data units plus the idle
        setpoint's share, and the update after the snap only holds. The
-       recommended gains are Kp 0.75 and Ki 0.375.
-     - ``top_loop`` (PiStepUp and PiStepDown settle in 13 and 12 DBA cycles,
-       as the floating-point loop does; PiStepDownFromMaximum settles in 17
-       against 16 and is a known issue, because the snap reads a cycle that
-       still drained backlog); ``make model-check`` (the same three steps on
-       both loop models over four maxima and DBA cycles of 1 to 8 frames: the
-       steps up and down settle in at most 13 DBA cycles, the step after the
-       clamp in 12 to 18)
+       recommended gains are Kp 0.75 and Ki 0.375. Rows P2 to P4 changed the
+       snap and the hold.
+     - ``top_loop`` (PiStepUp, PiStepDown and PiStepDownFromMaximum settle
+       in 13, 8 and 7 DBA cycles, as the floating-point loop does, and in 15,
+       8 and 7 around the offered rate); ``make model-check`` (the same three
+       steps on both loop models over four maxima, ``lo`` at 0 and 5% and DBA
+       cycles of 1 to 8 frames: at most 13, 8 and 8 DBA cycles, 15 for the
+       step up around the offered rate)
+   * - P2
+     - Maximum 1,000, ``lo`` 0, 30 units per frame offered. The idle target
+       ``(Sidle x G) >> 12`` rounds to 0, so the plain update drives the idle
+       units to 0, a fully used reading boosts, and the snap lands back at 30.
+       The grants run 30, 30, 30, 52, 221 and so on, with about 50% idle
+       words. With ``lo`` 0 a snap to 0 leaves the T-CONT without grants
+       until a poll grant arrives.
+     - high
+     - The plain update and the snap aim one unit above the idle setpoint's
+       share, so every snap is 1 unit or more. A T-CONT whose demand falls
+       to 0 is restarted by its port's poll grants, as the specification
+       states.
+     - model self-tests (the snap of 30 data units and 1 idle unit gives 31,
+       and the plain update holds at 31); ``make model-check`` (the step of
+       PiLowRate on both loop models settles in 7 and 8 DBA cycles and holds
+       at 31 and 32 with no grant of 0). Not met at
+       the top level: ``top_loop`` PiLowRate (200 to 30 units per frame,
+       ``lo`` 0) still cycles between 34 and 350 units, because the XGEM
+       headers of the testbench's ONU make a grant of 34 to 38 units read
+       fully used; a known issue
+   * - P3
+     - Pinned at 1,000 for 100 DBA cycles, then 200 units per frame offered.
+       The snap ``G + e`` is the data plus ``Sidle x G`` of the grant in
+       force, not of the data rate, and gives 231 (15.6% high).
+     - medium
+     - The snap takes the data rate ``D = G - I`` and sets the demand to
+       ``D + ((Sidle x D) >> 12) + 1``, 207 in this case.
+     - model self-tests (the same case gives 207); ``top_loop``
+       PiStepDownFromMaximum (every list matches the reference model)
+   * - P4
+     - Maximum 10,000, ``lo`` 500, ONU queue 4 DBA cycles deep at the
+       maximum, 100 DBA cycles pinned at the maximum, then 2,000 units per
+       frame. The queue drains for three DBA cycles and the fourth, the first
+       idle reading, still carries 0.6 of a cycle of backlog, so the snap
+       sets the demand to 83% of the maximum and the plain update undershoots
+       on the way down: 17 DBA cycles to settle (22 with a queue of 6).
+     - high
+     - ``settle`` becomes 2 bits. The reading after the first snap is held,
+       the next one, which carries no backlog, snaps again, and the one after
+       that is held. A freeze or a hold steps ``settle`` as a hold does.
+     - ``top_loop`` PiStepDownFromMaximum (7 DBA cycles, as the floating-point
+       loop); ``make model-check`` (7 to 8 DBA cycles over the sweep, 12 to
+       13 with a queue of 8 DBA cycles, printed for information); model
+       self-tests of every ``settle`` transition

@@ -298,6 +298,35 @@ def print_sweep(loop, found, note):
             f"{result.largest:9.0f}" for result in results))
 
 
+LOW_MAXIMUM = 1000
+LOW_LEVELS = (200, 30)
+LOW_STEADY = 20
+
+
+def low_rate(base):
+    """The low-rate step of top_loop: lo 0, maximum 1,000, 200 then 30 units per frame."""
+    loop = Loop(**{**base.__dict__, "maximum": LOW_MAXIMUM, "lo": 0, "frames": 1})
+    before, after = LOW_LEVELS
+    offered = [before] * 60 + [after] * 60
+    final = settled_grant(loop, after)
+    runs = {"floating": run(loop, offered, exact=False), "bit-exact": run(loop, offered, exact=True)}
+    settles = {kind: settling_cycles(grants[60:], final) for kind, grants in runs.items()}
+    problems = []
+    for kind, grants in runs.items():
+        steady = grants[-LOW_STEADY:]
+        if np.any(np.abs(steady - final) > SETTLE_BAND * final):
+            problems.append(f"{kind} leaves the band around {final:.1f} in the last "
+                            f"{LOW_STEADY} cycles: {sorted(set(steady.round(1)))[:6]}")
+        if np.min(grants[60:]) <= 0.0:
+            problems.append(f"{kind} grants nothing after the step")
+    print(f"\nlow rate, maximum {LOW_MAXIMUM}, lo 0, {before} then {after} units per frame: "
+          f"final grant {final:.1f}, settles after {settles['floating']} cycles (floating) and "
+          f"{settles['bit-exact']} (bit-exact), last grants "
+          f"{runs['bit-exact'][-4:].astype(int).tolist()} (bit-exact)")
+    return Result("low_rate", settles["bit-exact"], settles["floating"],
+                  max(float(np.max(grants)) for grants in runs.values()), problems)
+
+
 OTHER_LEVELS = (0.01, 0.03, 0.05, 0.2, 0.5, 0.8, 0.95)
 
 
@@ -378,6 +407,7 @@ def main():
 
     # The given loop in full, then the sweep
     cases = {f"pi_loop.{result.case}": result for result in evaluate(loop, True, args.rows)}
+    cases["pi_loop.low_rate"] = low_rate(loop)
     if not args.no_sweep:
         found = sweep(loop)
         print_sweep(loop, found, "")
