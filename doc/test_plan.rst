@@ -277,15 +277,20 @@ Measured with ``make test`` on these rows, and with ``make model-check``:
    * - Row
      - Result
    * - ``top_loop``
-     - settles after 13 DBA cycles for the step up, 12 for the step down and
-       17 for the step after the maximum clamp (a known issue), each as the
-       floating-point loop does; the grant stays within 80 units of the
+     - settles within 5% of the final grant after 13 DBA cycles for the step
+       up, 8 for the step down and 7 for the step after the maximum clamp,
+       each as the floating-point loop does, and within 5% of the offered
+       rate after 15, 8 and 7; the grant stays within 64 units of the
        floating-point loop's (bands of 103 and 413 units), reaches the
-       maximum and never passes it
+       maximum and never passes it. PiLowRate does not settle: its grant
+       cycles between 34 and 350 units (a known issue)
    * - ``make model-check``
-     - over the swept maxima and frames per DBA cycle, the steps up and down
-       settle in at most 13 DBA cycles on both loop models, and the step
-       after the maximum clamp in 12 to 18 (a known issue)
+     - over the swept maxima, ``lo`` and frames per DBA cycle, the steps up,
+       down and after the maximum clamp settle in at most 13, 8 and 8 DBA
+       cycles on both loop models, and the step up in 15 within 5% of the
+       offered rate; 13, 8 and 13 with a queue of 8 DBA cycles, for
+       information; the low-rate step of PiLowRate in 7 (bit-exact) and 8
+       (floating point)
    * - ``top_idle``
      - 9.23% idle words in converged cycles on seed 133; 12.91% over every
        cycle, where the transients after each switch of a source count too;
