@@ -551,9 +551,12 @@ demand, and the update after it snaps again on a reading that carries no
 backlog. After the second snap one more update holds, and the plain loop
 then takes over. The settled grant is about ``D / (1 - Sidle) + 1``.
 
-The one unit above the setpoint's share keeps a T-CONT at a low rate from
-reading fully used at its settled grant and keeps every snap at 1 unit or
-more. A freeze or a hold skips the observation that a settle hold would have
+The one unit above the setpoint's share keeps a T-CONT at a low rate with
+steady data units from reading fully used at its settled grant, and keeps
+every snap at 1 unit or more. Note that the data units include the XGEM
+headers, so a low-rate T-CONT whose traffic is split into a varying number
+of XGEM frames can still read fully used at its settled grant, and the boost
+that follows lifts its grant for a few DBA cycles. A freeze or a hold skips the observation that a settle hold would have
 skipped, so it steps ``settle`` the same way. A freeze in the middle of a
 climb keeps the climb, as for a lost burst, so a lost burst during a climb
 lengthens the settling. A T-CONT whose demand falls to 0, which ``lo = 0``
