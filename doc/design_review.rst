@@ -142,8 +142,8 @@ First review
        T-CONT mix.
      - ``top_idle`` (OnOffIdle: 8 CBR T-CONTs with assured figures and 24
        on-off T-CONTs with an assured figure of 100; the assured grant of an
-       on-off T-CONT whose source is off counts as idle words, 9.23% idle in
-       converged DBA cycles against the 10% target; at most 9.52% over seeds
+       on-off T-CONT whose source is off counts as idle words, 7.08% idle in
+       converged DBA cycles against the 10% target; at most 9.02% over seeds
        1 to 8 with ``make idle-seeds``)
 
 Second review

@@ -292,13 +292,13 @@ Measured with ``make test`` on these rows, and with ``make model-check``:
        information; the low-rate step of PiLowRate in 7 (bit-exact) and 8
        (floating point)
    * - ``top_idle``
-     - 9.23% idle words in converged cycles on seed 133; 12.91% over every
+     - 7.08% idle words in converged cycles on seed 133; 11.55% over every
        cycle, where the transients after each switch of a source count too;
-       12.57% and 17.01% for the on-off T-CONTs alone
+       8.96% and 14.54% for the on-off T-CONTs alone
    * - ``make idle-seeds``
-     - ``top_idle`` on seeds 1 to 8, worst and median: 9.52% and 8.81% in
-       converged cycles, 13.60% and 13.27% over every cycle; for the on-off
-       T-CONTs alone 13.23% and 11.90% converged, 17.87% and 17.41% over
+     - ``top_idle`` on seeds 1 to 8, worst and median: 9.02% and 8.31% in
+       converged cycles, 13.51% and 12.38% over every cycle; for the on-off
+       T-CONTs alone 12.50% and 11.04% converged, 17.86% and 16.04% over
        every cycle
    * - ``top_fairness``
      - largest share error 0.85%; every guarantee met in every DBA cycle

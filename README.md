@@ -151,7 +151,7 @@ repeats a proof.
 | Granted share of the capacity, 1,024 best-effort T-CONTs of at most 50 words on 256 ONUs with 32-word gaps | 95% | 100% | `make test T=top_besteffort` |
 | Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 96.5% (XGS-PON) and 96.7% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
 | PI steps on the RTL in closed loop with an ONU queue of 4 DBA cycles at the maximum and the recommended gains: 20% to 80% and 80% to 20% of the maximum, and to 20% after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 13, 8 and 7 DBA cycles to within 5% of the final grant, the same as the floating-point loop, whose grant the RTL stays within 64 units of (bands 103 and 413); 15, 8 and 7 to within 5% of the offered rate; the grant never passes the maximum. A low-rate step with `lo` 0 (PiLowRate) does not settle, see the known issues | `make test T=top_loop` |
-| Idle words with on-off sources and ONU queues that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | port: worst 9.52%, median 8.81% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen); worst 13.60%, median 13.27% over every DBA cycle. On-off T-CONTs alone: worst 13.23% and 17.87% (see the known issues) | `make idle-seeds`; `make test T=top_idle` runs seed 133 (9.23% and 12.91%) |
+| Idle words with on-off sources and ONU queues that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | port: worst 9.02%, median 8.31% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen); worst 13.51%, median 12.38% over every DBA cycle. On-off T-CONTs alone: worst 12.50% and 17.86% (see the known issues) | `make idle-seeds`; `make test T=top_idle` runs seed 133 (7.08% and 11.55%) |
 | Best-effort shares over 256 DBA cycles under oversubscription, weights 1 to 8 | within 2% of the weight ratios, guarantees met in every cycle | largest error 0.85%, every fixed and assured figure met | `make test T=top_fairness` |
 | Best-effort shares with records run out, 1,024 T-CONTs with weights 3 and 1 | within 2% | weight groups within 0.98%; single T-CONTs from -5.0% to +2.1% | `make test T=top_records_out` |
 | The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 300 to 65,535, `lo` at 0 and 5% of the maximum, DBA cycles of 1 to 8 frames | 16 DBA cycles | to within 5% of the final grant at most 13, 8 and 8 DBA cycles, 13, 8 and 7 for the `top_loop` probe; the step up 15 to within 5% of the offered rate. With a queue of 8 DBA cycles (information) 13, 8 and 13 | `make model-check` |
@@ -169,7 +169,7 @@ microarchitecture, Scheduling engine).
 
 | Issue | Reason |
 | --- | --- |
-| Idle target met only once each source has held its state for 16 DBA cycles, and not for the on-off T-CONTs alone | Over seeds 1 to 8 (`make idle-seeds`) the port's idle share is at most 9.52% in the DBA cycles in which a T-CONT's source has held its state for 16 cycles, but 13.60% over every cycle, the transients after each switch included. The converged reading was chosen after the first figures were seen. The on-off T-CONTs alone reach 13.23% on the converged reading and 17.87% over every cycle. Most of the rest is the assured grant of on-off T-CONTs whose source is off (review row 14). |
+| Idle target met only once each source has held its state for 16 DBA cycles, and not for the on-off T-CONTs alone | Over seeds 1 to 8 (`make idle-seeds`) the port's idle share is at most 9.02% in the DBA cycles in which a T-CONT's source has held its state for 16 cycles, but 13.51% over every cycle, the transients after each switch included. The converged reading was chosen after the first figures were seen. The on-off T-CONTs alone reach 12.50% on the converged reading and 17.86% over every cycle. Most of the rest is the assured grant of on-off T-CONTs whose source is off (review row 14). |
 | PI loop cycles at low rates on the top level | A probe with `lo` 0 and a maximum of 1,000 stepped from 200 to 30 units per frame (`top_loop` PiLowRate) does not settle. Its ONU splits the queued units into XGEM frames whose 2-unit headers count as data, so at a grant of 34 to 38 units a reading can show no idle unit, because the one unit of margin above the idle setpoint's share is smaller than one header. That reading boosts, and the grant jumps to 250 to 350 units every 4 to 5 DBA cycles (last 20 grants 34 to 265 against a band of 30.4 to 33.6). Every list matches the reference model, and the loop models, whose ONU sends no headers, settle in 7 and 8 DBA cycles (`make model-check`). |
 | Steps other than those of the requirements can take longer than 16 DBA cycles | The loop models print the settling of steps between 1% and 95% of the maximum for information, with the `top_loop` probe's maximum of 10,000 and `lo` at 500 and 0 (`make model-check`). After 100 DBA cycles at the clamp, a step down to 80% settles in 17 DBA cycles, because the full queue of 4 DBA cycles drains at only the maximum less the offered rate. Steps up from 5% or less to 80% take 19 to 23 cycles, steps down from 80% or more to 3% with `lo` at 5% take up to 25, and with `lo` 0 a step down to 1% to 5% of the maximum passes through a grant of 0 and takes up to 25 cycles. |
 | Single best-effort T-CONTs off their weight share by up to 5% when records run out | With 1,024 backlogged T-CONTs and records exhausted in every frame, each weight group holds its share within 1%, but single T-CONTs range from -5.0% to +2.1% over 256 DBA cycles (`top_records_out`). |
