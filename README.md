@@ -158,8 +158,8 @@ repeats a proof.
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over every registry row | 90% each | 91.3% of lines, 88.5% of branches (the record-limit row failed in that run, before its frame period was lengthened) | `make coverage` |
 | Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +408 ps (slow), hold +13 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
-| Full XGS-PON build synthesized at 2,353 ps | timed | 480,598 cells, 348 macros, +83 ps by the synthesis estimate, -5.6 ps netlist slack before repair | `make synth BUILD=xgs` |
-| Full GPON build synthesized at 2,353 ps | timed | 568,807 cells, 424 macros, +54 ps by the synthesis estimate, -24.7 ps netlist slack before repair | `make synth BUILD=gpon` |
+| Full XGS-PON build synthesized at 2,353 ps | timed | 496,121 cells, 348 macros, +72 ps by the synthesis estimate, +40.6 ps netlist slack before repair | `make synth BUILD=xgs` |
+| Full GPON build synthesized at 2,353 ps | timed | 585,890 cells, 424 macros, +97 ps by the synthesis estimate, +41.6 ps netlist slack before repair | `make synth BUILD=gpon` |
 
 The deadline loads split no grant and grant no software slot, so the latency
 figures stay below the worst case of the budget (Casiquiare-DBA
@@ -173,7 +173,7 @@ microarchitecture, Scheduling engine).
 | PI step down after the maximum clamp settles in 17 DBA cycles | After 100 DBA cycles at the maximum, the full ONU queue of 4 DBA cycles drains at the maximum for three DBA cycles, and the fourth, the first with idle units, still carries 0.6 of a cycle of backlog at the maximum. The snap therefore sets the demand to 83% of the maximum, and the plain update undershoots the offered rate on its way down (`top_loop` PiStepDownFromMaximum, 17 DBA cycles, as both loop models give). The loop models give 12 to 18 cycles over the swept maxima and frames per DBA cycle (`make model-check`), and for the probe 9, 16 and 22 cycles with queues of 5, 6 and 8 DBA cycles (`dv/model/pi_loop.py --buffer-cycles N`). The steps up and down settle in 13 and 12 cycles. |
 | Single best-effort T-CONTs off their weight share by up to 5% when records run out | With 1,024 backlogged T-CONTs and records exhausted in every frame, each weight group holds its share within 1%, but single T-CONTs range from -5.0% to +2.1% over 256 DBA cycles (`top_records_out`). |
 | Surplus shares over 256 DBA cycles at full population with non-assured and best-effort T-CONTs on alternate indices | Not run: a row at full population over 256 cycles does not fit the time of a CI row. `top_besteffort` runs the weighted case over 16 lists. |
-| Netlist slack before repair negative in the full builds | Two passes of repairs closed every other failing path, but the XGS-PON build misses by 5.6 ps in the PI lane's stage 4 (setpoint times received words) and the GPON build by 24.7 ps in its stage 7 (error times gain quarters), timed before any repair (`make synth BUILD=xgs`, `BUILD=gpon`). The synthesis estimate meets the clock in every build and the small build meets after layout; the full builds are not laid out (`syn/README.rst`). |
+| Netlist slack before repair negative in some unit runs | Every build meets the clock at the netlist before repair (XGS-PON +40.6 ps, GPON +41.6 ps, small +7.7 ps; `make synth BUILD=xgs`, `BUILD=gpon`, `make synth`), but three paths that pass in the builds miss in unit runs: the guarantee allocator's `out_dropped_r` by 36.9 ps and the PI lane's stage 1 by 12.6 ps in `cq_est_pipe` (`make synth TOP=cq_est_pipe`), and the statistics write by 12.9 ps in `cq_engine` (`make synth TOP=cq_engine`). The full builds are not laid out (Synthesis and layout, Known issues). |
 | Guarantees in frames that the commit check cannot see | The check charges every guaranteed ONU its overhead, so a commit that passes holds in every plain frame, but it cannot see quiet windows, spill, carry, poll grants or the guaranteed record budget (interface specification, SLA tables and commit). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | Branch coverage below 90% | `make coverage` measured 91.3% of lines and 88.5% of branches over every registry row, counted per instance; the record-limit row failed in that run and was fixed after it. No exclusion is taken beyond the elaboration-time functions. |
