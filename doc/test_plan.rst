@@ -43,7 +43,9 @@ Unit tests
    * - PI lane, guaranteed allocator
      - ``pi_lane``, ``guar_alloc_*``
      - random operands and every clamp against the arithmetic reference, with
-       stalls; record budget and splits
+       stalls; fully used runs of one to five updates with each boost shift,
+       the 24-bit limit of the boosted error, snap, settle, and freeze and
+       hold in a climb and after a snap; record budget and splits
    * - Surplus allocator
      - ``surplus_alloc_*``
      - first and later rounds against the round function of the reference

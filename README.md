@@ -80,7 +80,7 @@ Only what works today is listed here.
 - Frame sequencer with per-port request snapshots, replaced requests, quiet
   windows with spill and late detection, and computation latency.
 - Two scheduling engines. The estimate pass runs the PI lane (bit-exact to the
-  specification's formats) and the guaranteed allocator with poll grants, the
+  specification's formats, with its climb boost, snap and settle step) and the guaranteed allocator with poll grants, the
   record budget, carry and rotating start pointer. Four surplus rounds share
   the capacity left over between the non-assured and best-effort tiers with
   deficits, debt and their own start pointers, and carry a refused
@@ -156,9 +156,9 @@ repeats a proof.
 | PI step in the loop model with the lane's exact arithmetic | 16 DBA cycles | 11 cycles, worst 13 over the swept cases | `make model-check` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over every registry row | 90% each | 91.3% of lines, 88.5% of branches (the record-limit row failed in that run, before its frame period was lengthened) | `make coverage` |
-| Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +408 ps (slow), hold +13 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
-| Full XGS-PON build synthesized at 2,353 ps | timed | 480,598 cells, 348 macros, +83 ps by the synthesis estimate, -5.6 ps netlist slack before repair | `make synth BUILD=xgs` |
-| Full GPON build synthesized at 2,353 ps | timed | 568,807 cells, 424 macros, +54 ps by the synthesis estimate, -24.7 ps netlist slack before repair | `make synth BUILD=gpon` |
+| Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +408 ps (slow), hold +13 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal, measured before the T-CONT state grew to 203 bits and not repeated since | `make pnr` |
+| Full XGS-PON build synthesized at 2,353 ps | timed | 493,508 cells, 348 macros, +5 ps by the synthesis estimate, +76.0 ps netlist slack before repair | `make synth BUILD=xgs` |
+| Full GPON build synthesized at 2,353 ps | timed | 581,910 cells, 424 macros, +80 ps by the synthesis estimate, +65.9 ps netlist slack before repair | `make synth BUILD=gpon` |
 
 The deadline loads split no grant and grant no software slot, so the latency
 figures stay below the worst case of the budget (Casiquiare-DBA
@@ -172,7 +172,7 @@ microarchitecture, Scheduling engine).
 | PI step settles in 16 DBA cycles only with an ONU that drops what a grant leaves | `top_loop` uses the plant of the floating-point loop model, whose ONU drops the traffic a grant does not carry. An ONU that keeps its backlog makes the 20% to 80% step settle in 30 DBA cycles (model and `dv/model/pi_loop.py --buffer-cycles 20`). |
 | Single best-effort T-CONTs off their weight share by up to 5% when records run out | With 1,024 backlogged T-CONTs and records exhausted in every frame, each weight group holds its share within 1%, but single T-CONTs range from -5.0% to +2.1% over 256 DBA cycles (`top_records_out`). |
 | Surplus shares over 256 DBA cycles at full population with non-assured and best-effort T-CONTs on alternate indices | Not run: a row at full population over 256 cycles does not fit the time of a CI row. `top_besteffort` runs the weighted case over 16 lists. |
-| Netlist slack before repair negative in the full builds | Two passes of repairs closed every other failing path, but the XGS-PON build misses by 5.6 ps in the PI lane's stage 4 (setpoint times received words) and the GPON build by 24.7 ps in its stage 7 (error times gain quarters), timed before any repair (`make synth BUILD=xgs`, `BUILD=gpon`). The synthesis estimate meets the clock in every build and the small build meets after layout; the full builds are not laid out (`syn/README.rst`). |
+| Thin timing margins in the full builds | Both full builds meet 2,353 ps by the synthesis estimate and at the netlist before repair, but the XGS-PON estimate has 5 ps to spare (`make synth BUILD=xgs`, surplus need of the estimate pass) and the worst netlist paths of both builds run through the burst packer's work table read (+76.0 ps XGS-PON, +65.9 ps GPON, `make synth BUILD=xgs`, `BUILD=gpon`). Synthesis spends spare time on area, so a change in one unit can move these figures by more than 100 ps. The full builds are not laid out, and the small build was not laid out again after its state RAM moved to 64x21 macros (`syn/README.rst`). |
 | Guarantees in frames that the commit check cannot see | The check charges every guaranteed ONU its overhead, so a commit that passes holds in every plain frame, but it cannot see quiet windows, spill, carry, poll grants or the guaranteed record budget (interface specification, SLA tables and commit). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | Branch coverage below 90% | `make coverage` measured 91.3% of lines and 88.5% of branches over every registry row, counted per instance; the record-limit row failed in that run and was fixed after it. No exclusion is taken beyond the elaboration-time functions. |
