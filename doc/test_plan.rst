@@ -43,7 +43,11 @@ Unit tests
    * - PI lane, guaranteed allocator
      - ``pi_lane``, ``guar_alloc_*``
      - random operands and every clamp against the arithmetic reference, with
-       stalls; record budget and splits
+       stalls; fully used runs of one to five updates with each boost shift,
+       the 24-bit limit of the boosted error, the first and the second snap
+       inside the bounds and at each bound, settle states 1 to 3 with a freeze
+       and a hold in each, the idle target one unit above the setpoint's
+       share, and freeze and hold in a climb; record budget and splits
    * - Surplus allocator
      - ``surplus_alloc_*``
      - first and later rounds against the round function of the reference
