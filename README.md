@@ -157,7 +157,7 @@ repeats a proof.
 | The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 300 to 65,535, `lo` at 0 and 5% of the maximum, DBA cycles of 1 to 8 frames | 16 DBA cycles | to within 5% of the final grant at most 13, 8 and 8 DBA cycles, 13, 8 and 7 for the `top_loop` probe; the step up 15 to within 5% of the offered rate. With a queue of 8 DBA cycles (information) 13, 8 and 13 | `make model-check` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over every registry row | 90% each | 91.3% of lines, 88.5% of branches (the record-limit row failed in that run, before its frame period was lengthened) | `make coverage` |
-| Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +408 ps (slow), hold +13 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal, measured before the T-CONT state grew to 203 bits and not repeated since | `make pnr` |
+| Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +416 ps (slow), hold +15 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
 | Full XGS-PON build synthesized at 2,353 ps | timed | 496,121 cells, 348 macros, +72 ps by the synthesis estimate, +40.6 ps netlist slack before repair | `make synth BUILD=xgs` |
 | Full GPON build synthesized at 2,353 ps | timed | 585,890 cells, 424 macros, +97 ps by the synthesis estimate, +41.6 ps netlist slack before repair | `make synth BUILD=gpon` |
 
@@ -174,7 +174,7 @@ microarchitecture, Scheduling engine).
 | Steps other than those of the requirements can take longer than 16 DBA cycles | The loop models print the settling of steps between 1% and 95% of the maximum for information, with the `top_loop` probe's maximum of 10,000 and `lo` at 500 and 0 (`make model-check`). After 100 DBA cycles at the clamp, a step down to 80% settles in 17 DBA cycles, because the full queue of 4 DBA cycles drains at only the maximum less the offered rate. Steps up from 5% or less to 80% take 19 to 23 cycles, steps down from 80% or more to 3% with `lo` at 5% take up to 25, and with `lo` 0 a step down to 1% to 5% of the maximum passes through a grant of 0 and takes up to 25 cycles. |
 | Single best-effort T-CONTs off their weight share by up to 5% when records run out | With 1,024 backlogged T-CONTs and records exhausted in every frame, each weight group holds its share within 1%, but single T-CONTs range from -5.0% to +2.1% over 256 DBA cycles (`top_records_out`). |
 | Surplus shares over 256 DBA cycles at full population with non-assured and best-effort T-CONTs on alternate indices | Not run: a row at full population over 256 cycles does not fit the time of a CI row. `top_besteffort` runs the weighted case over 16 lists. |
-| Thin timing margins in the full builds, negative slack in unit runs | Both full builds meet 2,353 ps by the synthesis estimate and at the netlist before repair, with +40.6 ps (XGS-PON, PI lane stage 12, the sum of the two bytes of each gain product) and +41.6 ps (GPON, DBRu intake into the register file's miss counters) to spare (`make synth BUILD=xgs`, `BUILD=gpon`). Synthesis spends spare time on area, so a change in one unit can move these figures by more than 100 ps. Paths that pass in the builds miss in unit runs: the guarantee allocator's `out_dropped_r` by 36.9 ps and the PI lane's stage 1 by 12.6 ps in `cq_est_pipe` (`make synth TOP=cq_est_pipe`), and the statistics write by 12.9 ps in `cq_engine` (`make synth TOP=cq_engine`). The full builds are not laid out, and the small build was not laid out again after its state RAM moved to 64x21 macros (Synthesis and layout, Known issues). |
+| Thin timing margins in the full builds, negative slack in unit runs | Both full builds meet 2,353 ps by the synthesis estimate and at the netlist before repair, with +40.6 ps (XGS-PON, PI lane stage 12, the sum of the two bytes of each gain product) and +41.6 ps (GPON, DBRu intake into the register file's miss counters) to spare (`make synth BUILD=xgs`, `BUILD=gpon`). Synthesis spends spare time on area, so a change in one unit can move these figures by more than 100 ps. Paths that pass in the builds miss in unit runs: the guarantee allocator's `out_dropped_r` by 36.9 ps and the PI lane's stage 1 by 12.6 ps in `cq_est_pipe` (`make synth TOP=cq_est_pipe`), and the statistics write by 12.9 ps in `cq_engine` (`make synth TOP=cq_engine`). The full builds are not laid out (Synthesis and layout, Known issues). |
 | Guarantees in frames that the commit check cannot see | The check charges every guaranteed ONU its overhead, so a commit that passes holds in every plain frame, but it cannot see quiet windows, spill, carry, poll grants or the guaranteed record budget (interface specification, SLA tables and commit). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | Branch coverage below 90% | `make coverage` measured 91.3% of lines and 88.5% of branches over every registry row, counted per instance; the record-limit row failed in that run and was fixed after it. No exclusion is taken beyond the elaboration-time functions. |
