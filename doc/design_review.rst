@@ -142,8 +142,9 @@ First review
        T-CONT mix.
      - ``top_idle`` (OnOffIdle: 8 CBR T-CONTs with assured figures and 24
        on-off T-CONTs with an assured figure of 100; the assured grant of an
-       on-off T-CONT whose source is off counts as idle words, 8.7% idle in
-       converged DBA cycles against the 10% target)
+       on-off T-CONT whose source is off counts as idle words, 7.08% idle in
+       converged DBA cycles against the 10% target; at most 9.02% over seeds
+       1 to 8 with ``make idle-seeds``)
 
 Second review
 -------------
@@ -241,3 +242,81 @@ Second review
        ``surplus_alloc_*`` (the charges of a first round and the later
        round's remainder); ``engine`` (the rounds against the compact
        reference over whole computations)
+
+PI update review
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - An ONU that keeps its backlog in a queue of 4 DBA cycles at the
+       maximum. The plain PI update settles the 20% to 80% step in 30 DBA
+       cycles with the reset gains, because the backlog built while the
+       grants are fully used must drain at the maximum less the offered
+       rate. In the loop model of the plain update the best setting of Kp and
+       Ki (1/16 to 2 in steps of 1/16) and the saturation setpoint (0.25 to
+       4) still took 19 DBA cycles on its slowest step.
+     - high
+     - While the grants are fully used the error is boosted by 8 on the
+       second and by 64 on every further update in a row, the first update
+       that sees idle units snaps the demand to the data units plus the idle
+       setpoint's share, and the update after the snap only holds. The
+       recommended gains are Kp 0.75 and Ki 0.375. Rows P2 to P4 changed the
+       snap and the hold.
+     - ``top_loop`` (PiStepUp, PiStepDown and PiStepDownFromMaximum settle
+       in 13, 8 and 7 DBA cycles, as the floating-point loop does, and in 15,
+       8 and 7 around the offered rate); ``make model-check`` (the same three
+       steps on both loop models over four maxima, ``lo`` at 0 and 5% and DBA
+       cycles of 1 to 8 frames: at most 13, 8 and 8 DBA cycles, 15 for the
+       step up around the offered rate)
+   * - P2
+     - Maximum 1,000, ``lo`` 0, 30 units per frame offered. The idle target
+       ``(Sidle x G) >> 12`` rounds to 0, so the plain update drives the idle
+       units to 0, a fully used reading boosts, and the snap lands back at 30.
+       The grants run 30, 30, 30, 52, 221 and so on, with about 50% idle
+       words. With ``lo`` 0 a snap to 0 leaves the T-CONT without grants
+       until a poll grant arrives.
+     - high
+     - The plain update and the snap aim one unit above the idle setpoint's
+       share, so every snap is 1 unit or more. A T-CONT whose demand falls
+       to 0 is restarted by its port's poll grants, as the specification
+       states.
+     - model self-tests (the snap of 30 data units and 1 idle unit gives 31,
+       and the plain update holds at 31); ``make model-check`` (the step of
+       PiLowRate on both loop models settles in 7 and 8 DBA cycles and holds
+       at 31 and 32 with no grant of 0). Not met at
+       the top level: ``top_loop`` PiLowRate (200 to 30 units per frame,
+       ``lo`` 0) still cycles between 34 and 350 units, because the XGEM
+       headers of the testbench's ONU make a grant of 34 to 38 units read
+       fully used; a known issue
+   * - P3
+     - Pinned at 1,000 for 100 DBA cycles, then 200 units per frame offered.
+       The snap ``G + e`` is the data plus ``Sidle x G`` of the grant in
+       force, not of the data rate, and gives 231 (15.6% high).
+     - medium
+     - The snap takes the data rate ``D = G - I`` and sets the demand to
+       ``D + ((Sidle x D) >> 12) + 1``, 207 in this case.
+     - model self-tests (the same case gives 207); ``top_loop``
+       PiStepDownFromMaximum (every list matches the reference model)
+   * - P4
+     - Maximum 10,000, ``lo`` 500, ONU queue 4 DBA cycles deep at the
+       maximum, 100 DBA cycles pinned at the maximum, then 2,000 units per
+       frame. The queue drains for three DBA cycles and the fourth, the first
+       idle reading, still carries 0.6 of a cycle of backlog, so the snap
+       sets the demand to 83% of the maximum and the plain update undershoots
+       on the way down: 17 DBA cycles to settle (22 with a queue of 6).
+     - high
+     - ``settle`` becomes 2 bits. The reading after the first snap is held,
+       the next one, which carries no backlog, snaps again, and the one after
+       that is held. A freeze or a hold steps ``settle`` as a hold does.
+     - ``top_loop`` PiStepDownFromMaximum (7 DBA cycles, as the floating-point
+       loop); ``make model-check`` (7 to 8 DBA cycles over the sweep, 12 to
+       13 with a queue of 8 DBA cycles, printed for information); model
+       self-tests of every ``settle`` transition

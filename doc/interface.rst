@@ -446,27 +446,128 @@ taken)``.
 PI update
 ~~~~~~~~~
 
+The PI update estimates the demand of a T-CONT from what it did with the
+grants of the last DBA cycle. It keeps two state fields besides the demand
+and the integral, both 2 bits wide and both 0 when the state is initialized:
+
+* ``climb``, the number of consecutive updates, saturating at 2, that saw
+  fully used grants
+* ``settle``, the snap sequence: 0 none, 1 second snap due, 2 hold after a
+  first snap, 3 hold after a second snap
+
 The closed observation entry gives ``Gsum = data + idle`` and ``Isum =
-idle``, and the closed bank its frame count ``c``.
+idle``, and the closed bank its frame count ``c``:
 
-* ``G = min((Gsum x RECIP[c]) >> 16, 65535)`` and ``I = min((Isum x
-  RECIP[c]) >> 16, 65535)``
-* If the entry is invalid (freeze) or ``G = 0`` (hold): ``demand =
-  clamp(demand, lo, hi)``, ``integral = clamp(integral, lo << 8, hi << 8)``.
-* Otherwise, with ``s`` the idle setpoint if ``I > 0`` and the saturation
-  setpoint if ``I = 0`` (U4.12):
+* ``G = min((Gsum x RECIP[c]) >> 16, 65535)``
+* ``I = min((Isum x RECIP[c]) >> 16, 65535)``
+* the data rate ``D = G - I``
 
-  - ``e = ((s x G) >> 12) - I``, signed 24 bits
-  - ``P = (Kp x e) >> 12``, signed (Kp is U4.12)
+The setpoints and gains are U4.12: ``Ssat`` is the saturation setpoint,
+``Sidle`` the idle setpoint, ``Kp`` and ``Ki`` the gains. The update takes
+the first case of the table that applies. ``climb`` and ``settle`` in a
+condition or formula are the values before the update.
+
+.. list-table:: PI update cases
+   :header-rows: 1
+
+   * - Case
+     - Condition
+     - Demand and integral
+     - New ``climb``
+     - New ``settle``
+   * - freeze
+     - the entry is invalid
+     - held
+     - unchanged
+     - stepped
+   * - hold
+     - ``G = 0``
+     - held
+     - unchanged
+     - stepped
+   * - settle
+     - ``settle`` is 2 or 3
+     - held
+     - 0
+     - stepped
+   * - climb
+     - ``I = 0``
+     - PI with the boosted error
+     - ``min(climb + 1, 2)``
+     - 0
+   * - snap
+     - ``I > 0``, and ``climb > 0`` or ``settle = 1``
+     - snapped
+     - 0
+     - 2 if ``climb > 0``, else 3
+   * - plain
+     - ``I > 0``, ``climb = 0`` and ``settle = 0``
+     - PI with the idle error
+     - 0
+     - 0
+
+The figures of the table are:
+
+* held: ``demand = clamp(demand, lo, hi)``, ``integral = clamp(integral, lo
+  << 8, hi << 8)``
+* stepped: ``settle`` 2 becomes 1 and 3 becomes 0, while 0 and 1 keep their
+  value
+* boosted error: ``e0 = (Ssat x G) >> 12`` and ``e = min(e0 << min(3 x
+  climb, 6), 2^23 - 1)``, a shift of 0, 3 or 6 bits saturated to the largest
+  positive 24-bit signed value
+* idle error: ``e = ((Sidle x G) >> 12) + 1 - I``, signed 24 bits
+* snapped: ``demand = clamp(D + ((Sidle x D) >> 12) + 1, lo, hi)`` and
+  ``integral = demand << 8``
+* PI with an error ``e``:
+
+  - ``P = (Kp x e) >> 12``, signed
   - ``u = P + (integral >> 8)``, signed
   - ``demand = clamp(u, lo, hi)``
   - the update integrates when ``lo <= u <= hi``, or ``u > hi`` and ``e <
     0``, or ``u < lo`` and ``e > 0``. Then ``integral = clamp(integral +
-    ((Ki x e) >> 4), lo << 8, hi << 8)`` (Ki is U4.12, the sum signed).
-    Otherwise ``integral = clamp(integral, lo << 8, hi << 8)``.
+    ((Ki x e) >> 4), lo << 8, hi << 8)`` (the sum signed). Otherwise
+    ``integral = clamp(integral, lo << 8, hi << 8)``.
 
 The integral is U16.8 in 24 bits and the demand is in units per frame. Both
 always lie inside ``[lo, hi]`` (the integral scaled by 256).
+
+The loop has a delay of two DBA cycles: the update at the start of DBA cycle
+``t+1`` reads the observation of cycle ``t``, and its demand is the grant of
+cycle ``t+2``. While a T-CONT uses every unit it is granted, its grant shows
+only that it offers more, and the backlog its queue builds during the climb
+must drain once the grant passes the offered rate. The boost therefore
+multiplies the error by 8 on the second and by 64 on every further fully
+used update in a row, so the grant reaches the offered rate in a few DBA
+cycles.
+
+The first update that sees idle units after a climb snaps the demand and the
+integral to the grant that carries the data rate with the setpoint's share
+idle plus one unit. The snap takes the data rate rather than the grant,
+because the grant in force after a climb is often far above the offered
+rate. Its data can still hold backlog that the queue built during the climb,
+so the snap is taken twice. The observation that the update after a snap
+reads is of a grant decided before the snap, so that update holds the
+demand, and the update after it snaps again on a reading that carries no
+backlog. After the second snap one more update holds, and the plain loop
+then takes over. The settled grant is about ``D / (1 - Sidle) + 1``.
+
+The one unit above the setpoint's share keeps a T-CONT at a low rate with
+steady data units from reading fully used at its settled grant, and keeps
+every snap at 1 unit or more. Note that the data units include the XGEM
+headers, so a low-rate T-CONT whose traffic is split into a varying number
+of XGEM frames can still read fully used at its settled grant, and the boost
+that follows lifts its grant for a few DBA cycles. A freeze or a hold skips the observation that a settle hold would have
+skipped, so it steps ``settle`` the same way. A freeze in the middle of a
+climb keeps the climb, as for a lost burst, so a lost burst during a climb
+lengthens the settling. A T-CONT whose demand falls to 0, which ``lo = 0``
+allows, is granted nothing for its demand and holds until a grant gives it an
+observation again. That is a poll grant when its port polls (see Estimate
+pass), a fixed grant, or the grant of a fresh report.
+
+The recommended settings are ``Kp = 0x0C00`` (0.75), ``Ki = 0x0600``
+(0.375), a saturation setpoint of ``0x1000`` (1.0) and an idle setpoint of
+``0x0080`` (1/32), that is ``SETPOINTS = 0x1000_0080`` and ``GAINS =
+0x0600_0C00``. The reset value of ``GAINS`` is lower, so you program it.
 
 Reported demand
 ~~~~~~~~~~~~~~~
@@ -490,11 +591,13 @@ T-CONT whose SLA entry is status-reporting and whose report is fresh takes
 
 * ``demand = clamp(remaining, lo, hi)``
 * ``integral = demand << 8``
+* ``climb = 0`` and ``settle = 0``
 
 in place of the figures of steps 2 and 3, whether or not the request opens a
 DBA cycle. Every other T-CONT keeps the figures of steps 2 and 3. Because the
 integral follows the reported demand, a T-CONT whose reports go stale starts
-its PI updates from the last reported figure.
+its PI updates from the last reported figure with ``climb`` and ``settle``
+at 0.
 
 The placement pass lowers ``remaining`` by each frame's placed grant (see
 Placement pass), so the demand of the frames after a report is what the
@@ -984,7 +1087,7 @@ the next sync of the port, through the request snapshot.
      - 0x1000_0080
    * - 0x08
      - GAINS
-     - [15:0] Kp, [31:16] Ki, U4.12
+     - [15:0] Kp, [31:16] Ki, U4.12 (recommended values under PI update)
      - 0x0400_0400
    * - 0x0C
      - POLL
@@ -1218,6 +1321,10 @@ The SLA entry is the packed record below, bit 0 in ``TBL_DATA0[0]``.
      - remaining reported occupancy, in units
    * - 199:180
      - units granted in the running DBA cycle
+   * - 201:200
+     - PI climb count
+   * - 203:202
+     - PI settle
 
 The alloc-ID map of a port holds two halves of ``TCONTS_PER_PORT / 4``
 four-way buckets and an 8-entry stash. An insert goes to the emptier of the

@@ -43,7 +43,11 @@ Unit tests
    * - PI lane, guaranteed allocator
      - ``pi_lane``, ``guar_alloc_*``
      - random operands and every clamp against the arithmetic reference, with
-       stalls; record budget and splits
+       stalls; fully used runs of one to five updates with each boost shift,
+       the 24-bit limit of the boosted error, the first and the second snap
+       inside the bounds and at each bound, settle states 1 to 3 with a freeze
+       and a hold in each, the idle target one unit above the setpoint's
+       share, and freeze and hold in a climb; record budget and splits
    * - Surplus allocator
      - ``surplus_alloc_*``
      - first and later rounds against the round function of the reference
@@ -138,9 +142,9 @@ checks the part it streams.
        32-word gaps; weights 3 and 1 on alternate indices sharing between
        2.5 and 3.5 to 1, no T-CONT starved
    * - ``top_loop``
-     - PI step from 20% to 80% of the maximum, and a step down after 100 DBA
-       cycles on the maximum clamp, in closed loop against the floating-point
-       loop model
+     - PI steps from 20% to 80% and from 80% to 20% of the maximum, and a
+       step down after 100 DBA cycles on the maximum clamp, in closed loop
+       against the floating-point loop model
    * - ``top_idle``
      - idle words with on-off sources once the loop has converged
    * - ``top_fairness``
@@ -223,8 +227,25 @@ queue fed by a CBR or on-off source, and its ONU fills every grant with data
 while the queue lasts and with idle XGEM frames after that. The deframer
 descriptors follow the granted lists, and every list is compared exactly
 with the reference model. The builds are reduced (64 T-CONTs and 16 ONUs a
-port, or 1,024 and 256 for ``top_records_out``), DBA cycles are one frame
-long, and the registers keep their reset gains and setpoints.
+port, or 1,024 and 256 for ``top_records_out``) and DBA cycles are one frame
+long. ``top_loop`` and ``top_idle`` program the recommended gains and
+setpoints of the interface specification (PI update), and the other rows
+keep the reset values.
+
+A queue takes each frame's arrivals first and drops what passes its depth,
+before the frame's grant drains it. The queue of the
+``top_loop`` probe is 4 DBA cycles deep at the T-CONT's maximum (40,000
+units), and every other T-CONT's queue holds 200,000 units. The loop model
+(``dv/model/pi_loop.py``) runs the same queue, 4 DBA cycles deep at the
+maximum, in every case. ``make model-check`` runs it on the three steps of
+``top_loop``, both in real numbers and with the lane's exact arithmetic, for
+the probe's figures and over the maxima 300, 2,000, 10,000 and 65,535 (with
+``lo`` at 0 and at 5% of the maximum) and DBA cycles of 1, 2, 4 and 8 frames.
+Each case must settle within 5% of its final grant and within 5% of the
+offered rate in 16 DBA cycles, and no grant may pass the maximum. The same
+sweep with a queue of 8 DBA cycles, and a table of steps between other loads
+(1% to 95% of the maximum, and down after the clamp), are printed for
+information and not counted.
 
 .. list-table::
    :header-rows: 1
@@ -236,21 +257,34 @@ long, and the registers keep their reset gains and setpoints.
        exceeds the maximum
      - ``top_loop``: a probe T-CONT (assured 500, maximum 10,000, best-effort
        tier) beside six non-assured T-CONTs with CBR and on-off sources, its
-       load stepped from 2,000 to 8,000 units per frame, and from 15,000 (100
-       DBA cycles on the clamp) to 2,000. Its ONU drops what a grant leaves,
-       as the plant of the floating-point loop model does.
-     - settling against the loop model's final grant, every DBA cycle within
-       the 5% band of the floating-point loop driven by the same load
+       load stepped from 2,000 to 8,000 units per frame, from 8,000 to 2,000,
+       and from 15,000 (100 DBA cycles on the clamp) to 2,000. Its ONU queue
+       is 4 DBA cycles deep at the maximum and keeps its backlog. PiLowRate
+       steps a probe with ``lo`` 0 and a maximum of 1,000 from 200 to 30
+       units per frame, with the port polling 8 units every 4 frames.
+     - settling from the last step to within 5% of the final grant, the
+       offered load plus one over one less the idle setpoint, and to within
+       5% of the offered rate. The RTL follows the
+       floating-point loop when, in every DBA cycle from 4 cycles before the
+       first change of the load to 30 cycles after the last, the probe's
+       grant differs from the grant of the floating-point loop driven by the
+       same offered load by no more than that 5% band. The largest grant
+       over the run must not pass the maximum. PiLowRate must hold every
+       grant of its last 20 DBA cycles inside the band around its final
+       grant and grant more than 0 after the step.
    * - Idle words at or below 10% of granted words with on-off sources once
        the loop has converged
      - ``top_idle``: 8 CBR T-CONTs whose assured figure equals their rate
        (800 units per frame) and 24 on-off T-CONTs (1,200 units per frame
        while on, on and off for 64 DBA cycles on average, maximum 2,000,
-       assured 100), with ONU queues that keep their backlog
+       assured 100), with ONU queues that keep their backlog. One seed runs
+       in CI, and ``make idle-seeds`` runs seeds 1 to 8.
      - idle over granted words of every T-CONT in the DBA cycles in which its
        source has held its state for 16 cycles, over 256 cycles after 32 of
-       convergence. Every granted word counts, so the assured grant of an
-       on-off T-CONT whose source is off enters the figure as idle words.
+       convergence. This reading of convergence was chosen after the first
+       figures were seen, so the figure over every cycle is given beside it.
+       Every granted word counts, so the assured grant of an on-off T-CONT
+       whose source is off enters the figure as idle words.
    * - Best-effort shares within 2% of their weights over 256 DBA cycles
      - ``top_fairness``: 8 guaranteed T-CONTs (fixed intervals 1 to 4 and
        assured figures) and 8 backlogged best-effort T-CONTs with weights 1,
@@ -278,7 +312,7 @@ long, and the registers keep their reset gains and setpoints.
        from the last batch; every fixed and assured figure in every list
        from the first
 
-Measured with ``make test`` on these rows:
+Measured with ``make test`` on these rows, and with ``make model-check``:
 
 .. list-table::
    :header-rows: 1
@@ -286,13 +320,29 @@ Measured with ``make test`` on these rows:
    * - Row
      - Result
    * - ``top_loop``
-     - settles after 13 DBA cycles for the step up and 11 for the step down,
-       as the floating-point loop does; the grant reaches the maximum and
-       never passes it
+     - settles within 5% of the final grant after 13 DBA cycles for the step
+       up, 8 for the step down and 7 for the step after the maximum clamp,
+       each as the floating-point loop does, and within 5% of the offered
+       rate after 15, 8 and 7; the grant stays within 64 units of the
+       floating-point loop's (bands of 103 and 413 units), reaches the
+       maximum and never passes it. PiLowRate does not settle: its grant
+       cycles between 34 and 350 units (a known issue)
+   * - ``make model-check``
+     - over the swept maxima, ``lo`` and frames per DBA cycle, the steps up,
+       down and after the maximum clamp settle in at most 13, 8 and 8 DBA
+       cycles on both loop models, and the step up in 15 within 5% of the
+       offered rate; 13, 8 and 13 with a queue of 8 DBA cycles, for
+       information; the low-rate step of PiLowRate in 7 (bit-exact) and 8
+       (floating point)
    * - ``top_idle``
-     - 8.7% idle words in converged cycles; 12.1% over every cycle, where
-       the transients after each switch of a source count too; 11.4% and
-       15.6% for the on-off T-CONTs alone
+     - 7.08% idle words in converged cycles on seed 133; 11.55% over every
+       cycle, where the transients after each switch of a source count too;
+       8.96% and 14.54% for the on-off T-CONTs alone
+   * - ``make idle-seeds``
+     - ``top_idle`` on seeds 1 to 8, worst and median: 9.02% and 8.31% in
+       converged cycles, 13.51% and 12.38% over every cycle; for the on-off
+       T-CONTs alone 12.50% and 11.04% converged, 17.86% and 16.04% over
+       every cycle
    * - ``top_fairness``
      - every T-CONT and every weight group within 0.01% of its weight share;
        every guarantee met in every DBA cycle

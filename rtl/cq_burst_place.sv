@@ -71,6 +71,7 @@ module cq_burst_place
   logic place_valid_r;
   logic [OIDX_W-1:0] place_onu_r;
   logic [UNIT_W-1:0] place_units_r;
+  logic [SUM_W-1:0] place_units_ploam_r;
   logic [1:0] place_records_r;
   logic [ALLOC_ID_W-1:0] place_alloc_id_r;
   logic place_dbru_r;
@@ -87,11 +88,8 @@ module cq_burst_place
   logic [UNIT_W-1:0] place_ploam_units;
   logic [UNIT_W-1:0] place_first_size;
   logic [SUM_W-1:0] place_whole_end;
-  logic [WHOLE_W-1:0] place_room;
   logic place_whole;
-  logic [SUM_W-1:0] room_one_limit;
-  logic [SUM_W-1:0] room_two_limit;
-  logic [SUM_W-1:0] room_three_limit;
+  logic [UNIT_W-1:0] room_one_limit;
   logic room_one;
   logic room_two;
   logic room_three;
@@ -101,6 +99,8 @@ module cq_burst_place
   logic [UNIT_W-1:0] trim_last_size;
   logic [1:0] place_records;
   logic [UNIT_W-1:0] place_units;
+  logic [COUNT_W-1:0] place_slot_whole;
+  logic [COUNT_W-1:0] place_slot_trim;
   cq_work_entry_t place_entry;
 
   // Record output
@@ -115,8 +115,12 @@ module cq_burst_place
   cq_record_t rec_nxt;
   logic [1:0] extra_r;
   logic [1:0] extra_nxt;
-  logic [UNIT_W-1:0] last_size_r;
-  logic [UNIT_W-1:0] last_size_nxt;
+  logic last_whole_r;
+  logic [UNIT_W-1:0] last_whole_size_r;
+  logic [UNIT_W-1:0] last_cursor_r;
+  logic last_ploam_r;
+  logic last_three_r;
+  logic [UNIT_W-1:0] last_size;
   logic [TOTAL_W-1:0] granted_r;
 
   // Register placement inputs
@@ -141,6 +145,7 @@ module cq_burst_place
     if (i_place_valid) begin
       place_onu_r <= i_place_onu;
       place_units_r <= i_place_units;
+      place_units_ploam_r <= SUM_W'(i_place_units) + SUM_W'(PLOAM_UNITS);
       place_records_r <= i_place_records;
       place_alloc_id_r <= i_place_alloc_id;
       place_dbru_r <= i_place_dbru;
@@ -157,48 +162,50 @@ module cq_burst_place
     place_burst = i_work_holds && !i_work_read.deferred && (place_records_r != '0);
     place_ploam_units = i_work_read.ploam_owed ? PLOAM_UNITS : '0;
     place_first_size = i_work_read.ploam_owed ? place_first_ploam_r : place_first_r;
-    place_whole_end = i_work_read.units_cursor + SUM_W'(place_ploam_units) + SUM_W'(place_units_r);
-    place_room = i_work_read.ploam_owed ? place_room_ploam_r : place_room_r;
-    place_whole = !place_room[WHOLE_W-1] && (WHOLE_W'(i_work_read.units_cursor) <= place_room);
+    place_whole_end = i_work_read.units_cursor
+        + (i_work_read.ploam_owed ? place_units_ploam_r : SUM_W'(place_units_r));
+    // Compare with both rooms, then pick by the PLOAMu owed, which arrives with the cursor
+    place_whole = i_work_read.ploam_owed
+        ? !place_room_ploam_r[WHOLE_W-1]
+          && (WHOLE_W'(i_work_read.units_cursor) <= place_room_ploam_r)
+        : !place_room_r[WHOLE_W-1] && (WHOLE_W'(i_work_read.units_cursor) <= place_room_r);
   end
 
   // Compare the cursor with the room left before the frame end
   always_comb begin
-    if (i_work_read.ploam_owed) begin
-      room_one_limit   = SUM_W'(ROOM_END_PLOAM);
-      room_two_limit   = room_limit(ROOM_END_PLOAM, 1);
-      room_three_limit = room_limit(ROOM_END_PLOAM, 2);
-    end else begin
-      room_one_limit   = SUM_W'(ROOM_END);
-      room_two_limit   = room_limit(ROOM_END, 1);
-      room_three_limit = room_limit(ROOM_END, 2);
-    end
-    room_one   = i_work_read.units_cursor < room_one_limit;
-    room_two   = i_work_read.units_cursor < room_two_limit;
-    room_three = i_work_read.units_cursor < room_three_limit;
+    room_one_limit = i_work_read.ploam_owed ? UNIT_W'(ROOM_END_PLOAM) : UNIT_W'(ROOM_END);
+    room_one = i_work_read.ploam_owed ? (i_work_read.units_cursor < SUM_W'(ROOM_END_PLOAM))
+        : (i_work_read.units_cursor < SUM_W'(ROOM_END));
+    room_two = i_work_read.ploam_owed ? (i_work_read.units_cursor < room_limit(ROOM_END_PLOAM, 1)) :
+        (i_work_read.units_cursor < room_limit(ROOM_END, 1));
+    room_three = i_work_read.ploam_owed ? (i_work_read.units_cursor < room_limit(ROOM_END_PLOAM, 2))
+        : (i_work_read.units_cursor < room_limit(ROOM_END, 2));
   end
 
   // Size the records of a trimmed grant
   always_comb begin
     trim_records = room_three ? 2'd3 : (room_two ? 2'd2 : 2'd1);
-    trim_units = room_one_limit[UNIT_W-1:0] - i_work_read.units_cursor[UNIT_W-1:0];
+    trim_units = room_one_limit - i_work_read.units_cursor[UNIT_W-1:0];
     trim_first_size = room_two ? SPLIT_UNITS + place_ploam_units
         : FRAME_UNITS - i_work_read.units_cursor[UNIT_W-1:0];
-    if (i_work_read.ploam_owed) begin
-      trim_last_size = UNIT_W'(ROOM_END_PLOAM - split_units(VARIANT)) -
-          i_work_read.units_cursor[UNIT_W-1:0];
-      if (room_three) begin
-        trim_last_size = UNIT_W'(ROOM_END_PLOAM - 2 * split_units(VARIANT)) -
-            i_work_read.units_cursor[UNIT_W-1:0];
+  end
+
+  // Size the last record of a split grant from the figures kept at its placement
+  // The last record leaves a clock cycle or more after the table read, so its size is formed
+  // then and stays off the read path.
+  always_comb begin
+    if (last_ploam_r) begin
+      trim_last_size = UNIT_W'(ROOM_END_PLOAM - split_units(VARIANT)) - last_cursor_r;
+      if (last_three_r) begin
+        trim_last_size = UNIT_W'(ROOM_END_PLOAM - 2 * split_units(VARIANT)) - last_cursor_r;
       end
     end else begin
-      trim_last_size = UNIT_W'(ROOM_END - split_units(VARIANT)) -
-          i_work_read.units_cursor[UNIT_W-1:0];
-      if (room_three) begin
-        trim_last_size = UNIT_W'(ROOM_END - 2 * split_units(VARIANT)) -
-            i_work_read.units_cursor[UNIT_W-1:0];
+      trim_last_size = UNIT_W'(ROOM_END - split_units(VARIANT)) - last_cursor_r;
+      if (last_three_r) begin
+        trim_last_size = UNIT_W'(ROOM_END - 2 * split_units(VARIANT)) - last_cursor_r;
       end
     end
+    last_size = last_whole_r ? last_whole_size_r : trim_last_size;
   end
 
   // Place the whole grant or what fits of it
@@ -210,10 +217,13 @@ module cq_burst_place
       place_records = place_whole ? place_records_r : trim_records;
       place_units   = place_whole ? place_units_r : trim_units;
     end
+    // Both slot sums are formed before the room compares pick one
+    place_slot_whole = i_work_read.records_slot + COUNT_W'(place_records_r);
+    place_slot_trim = i_work_read.records_slot + COUNT_W'(trim_records);
     place_entry = i_work_read;
     place_entry.units_cursor = place_whole ? place_whole_end : SUM_W'(FRAME_UNITS);
-    place_entry.records_slot = place_whole ? i_work_read.records_slot + COUNT_W'(place_records_r)
-        : i_work_read.records_slot + COUNT_W'(room_one ? trim_records : 2'd0);
+    place_entry.records_slot = place_whole ? place_slot_whole
+        : (room_one ? place_slot_trim : i_work_read.records_slot);
     place_entry.ploam_owed = 1'b0;
   end
 
@@ -232,7 +242,6 @@ module cq_burst_place
     rec_slot_nxt = rec_slot_r;
     rec_nxt = rec_r;
     extra_nxt = '0;
-    last_size_nxt = last_size_r;
     if (place_valid_r && place_open) begin
       rec_valid_nxt = 1'b1;
       rec_slot_nxt = i_work_read.records_slot[SLOT_W-1:0];
@@ -244,12 +253,11 @@ module cq_burst_place
       rec_nxt.ploam = i_work_read.ploam_owed;
       rec_nxt.profile = i_work_read.profile;
       extra_nxt = place_records - 2'd1;
-      last_size_nxt = place_whole ? place_last_r : trim_last_size;
     end else if (extra_r != '0) begin
       rec_valid_nxt = 1'b1;
       rec_slot_nxt = rec_slot_r + 1'b1;
       rec_nxt.start = rec_r.start + rec_r.size;
-      rec_nxt.size = (extra_r > 2'd1) ? SPLIT_UNITS : last_size_r;
+      rec_nxt.size = (extra_r > 2'd1) ? SPLIT_UNITS : last_size;
       rec_nxt.dbru = 1'b0;
       rec_nxt.ploam = 1'b0;
       extra_nxt = extra_r - 2'd1;
@@ -275,7 +283,17 @@ module cq_burst_place
   always_ff @(posedge i_clk) begin
     rec_slot_r <= rec_slot_nxt;
     rec_r <= rec_nxt;
-    last_size_r <= last_size_nxt;
+  end
+
+  // Keep the figures of the last record
+  always_ff @(posedge i_clk) begin
+    if (place_valid_r && place_open) begin
+      last_whole_r <= place_whole;
+      last_whole_size_r <= place_last_r;
+      last_cursor_r <= i_work_read.units_cursor[UNIT_W-1:0];
+      last_ploam_r <= i_work_read.ploam_owed;
+      last_three_r <= room_three;
+    end
   end
 
   // Sum the sizes of the records sent

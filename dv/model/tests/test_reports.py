@@ -236,3 +236,65 @@ def test_report_ordered_after_a_pass_not_yet_run():
     bench.sync(0)
     state = model.state_of(0, 0)
     assert (state.dbru_seq, state.dbru_age, state.demand) == (1, 0, 700)
+
+
+def answer(bench, alloc_id, data, idle):
+    """One allocation of `data` data units and `idle` idle units."""
+    model = bench.model
+    model.descriptor(0, bench.tick(), alloc_id, data, burst_start=1, burst_end=not idle)
+    if idle:
+        model.descriptor(0, bench.tick(), alloc_id, idle, idle=1, burst_end=1)
+
+
+def climb_and_settle(bench, index):
+    state = bench.model.state_of(0, index)
+    return state.climb, state.settle, state.demand, state.integral
+
+
+def test_fresh_report_clears_climb_and_settle():
+    # T-CONT 0 never reports; T-CONT k reports once, at step k, whatever its climb and settle
+    bench = make_bench(stale_limit=1)
+    bench.port(0, regs.GAINS, 0x0600_0C00)
+    ids = (0x43, 0x44, 0x45, 0x46, 0x47)
+    for index, alloc_id in enumerate(ids):
+        bench.onu(0, index)
+        provision(bench, index, entry(alloc_id, index, assured=100, maximum=3000,
+                                      reporting=int(index > 0)))
+    bench.commit(1)
+    bench.port(0, regs.PORT_CTRL, 1)
+    bench.sync(0)
+    assert climb_and_settle(bench, 0) == (0, 0, 100, 100 << 8)
+
+    def step(data, idle, reporter, occupancy):
+        for alloc_id in ids:
+            answer(bench, alloc_id, data, idle)
+        report(bench, ids[reporter], occupancy)
+        bench.sync(0)
+
+    # Fully used: e = 100, P = 75, u = 175, integral 25600 + 9600; a report clears the climb
+    step(100, 0, 1, 700)
+    assert climb_and_settle(bench, 0) == (1, 0, 175, 35200)
+    assert climb_and_settle(bench, 2) == (1, 0, 175, 35200)
+    assert climb_and_settle(bench, 1) == (0, 0, 700, 700 << 8)
+
+    # First idle: G = 100, I = 50, D = 50, the snap gives clamp(50 + 1 + 1, 100, 3000)
+    step(50, 50, 2, 600)
+    assert climb_and_settle(bench, 0) == (0, 2, 100, 100 << 8)
+    assert climb_and_settle(bench, 3) == (0, 2, 100, 100 << 8)
+    assert climb_and_settle(bench, 2) == (0, 0, 600, 600 << 8)
+
+    # Fully used: the hold after the first snap makes the second snap due
+    step(100, 0, 3, 500)
+    assert climb_and_settle(bench, 0) == (0, 1, 100, 100 << 8)
+    assert climb_and_settle(bench, 4) == (0, 1, 100, 100 << 8)
+    assert climb_and_settle(bench, 3) == (0, 0, 500, 500 << 8)
+
+    # Idle again: the second snap, and a report clears the due snap of T-CONT 4
+    step(50, 50, 4, 400)
+    assert climb_and_settle(bench, 0) == (0, 3, 100, 100 << 8)
+    assert climb_and_settle(bench, 4) == (0, 0, 400, 400 << 8)
+
+    # Stale again: the plain update climbs from the reported figure
+    step(100, 0, 0, 0)
+    assert climb_and_settle(bench, 0) == (0, 0, 100, 100 << 8)
+    assert climb_and_settle(bench, 4)[:2] == (1, 0)

@@ -80,7 +80,7 @@ Only what works today is listed here.
 - Frame sequencer with per-port request snapshots, replaced requests, quiet
   windows with spill and late detection, and computation latency.
 - Two scheduling engines. The estimate pass runs the PI lane (bit-exact to the
-  specification's formats) and the guaranteed allocator with poll grants, the
+  specification's formats, with its climb boost, snap and settle step) and the guaranteed allocator with poll grants, the
   record budget, carry and rotating start pointer. Four surplus rounds share
   the capacity left over between the non-assured and best-effort tiers with
   deficits, debt and their own start pointers, and carry a refused
@@ -109,8 +109,9 @@ whose tests pass), and ends with one `N passed, N failed` line. It takes
 about 13 minutes on 8 cores. `make test T=name` runs one row of `dv/tests/tests.tsv`.
 `make coverage` runs the same tests under Verilator for line and branch
 coverage and is not part of CI. `make fairness-full` runs the mixed-tier fairness row of
-`dv/tests/long.tsv` at full population, which is too long for CI. The tools behind each step are listed in
-`tools/README.rst`.
+`dv/tests/long.tsv` at full population, which is too long for CI, and `make idle-seeds` runs the
+on-off idle test on seeds 1 to 8 and gives the worst and median idle shares. The tools behind each
+step are listed in `tools/README.rst`.
 
 `make pnr` runs outside CI. It synthesizes the small build, lays it out,
 times it at both corners and proves the routed netlist equal to the RTL.
@@ -162,19 +163,19 @@ repeats a proof.
 | Granted share of the capacity, every T-CONT backlogged at full population (two ports) | 95% | at least 99.5% (XGS-PON) and 99.4% (GPON) from the fifth list on | `make test T=top_utilization_xgs`, `T=top_utilization_gpon` |
 | Granted share of the capacity, 1,024 best-effort T-CONTs of at most 50 words on 256 ONUs with 32-word gaps | 95% | 100% | `make test T=top_besteffort` |
 | Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 96.5% (XGS-PON) and 96.7% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
-| PI step 20% to 80% of the maximum on the RTL in closed loop, and a step down after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5%, grant never above the maximum | 13 and 11 DBA cycles, the same as the floating-point loop model; the grant never passes the maximum | `make test T=top_loop` |
-| Idle words with on-off sources once the loop has converged | at most 10% of granted words | 8.7% (see the known issues for the reading) | `make test T=top_idle` |
+| PI steps on the RTL in closed loop with an ONU queue of 4 DBA cycles at the maximum and the recommended gains: 20% to 80% and 80% to 20% of the maximum, and to 20% after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 13, 8 and 7 DBA cycles to within 5% of the final grant, the same as the floating-point loop, whose grant the RTL stays within 64 units of (bands 103 and 413); 15, 8 and 7 to within 5% of the offered rate; the grant never passes the maximum. A low-rate step with `lo` 0 (PiLowRate) does not settle, see the known issues | `make test T=top_loop` |
+| Idle words with on-off sources and ONU queues that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | port: worst 9.02%, median 8.31% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen); worst 13.51%, median 12.38% over every DBA cycle. On-off T-CONTs alone: worst 12.50% and 17.86% (see the known issues) | `make idle-seeds`; `make test T=top_idle` runs seed 133 (7.08% and 11.55%) |
 | Best-effort shares over 256 DBA cycles under oversubscription, weights 1 to 8 | within 2% of the weight ratios, guarantees met in every cycle | every T-CONT and every weight group within 0.01%, every fixed and assured figure met | `make test T=top_fairness` |
 | Best-effort shares with records run out, 1,024 T-CONTs with weights 3 and 1, 256 DBA cycles after 48 of start-up | within 2% for each T-CONT | single T-CONTs from -1.03% to +0.50%, weight groups within 0.15%, longest wait for surplus 15 DBA cycles | `make test T=top_records_out` |
 | Shares inside each tier at full population: 1,024 T-CONTs, non-assured and best-effort on alternate indices, 256 with guarantees, records run out, 256 DBA cycles | each T-CONT within 2% of its weight share inside its tier, guarantees met in every cycle | busy non-assured T-CONTs from -1.85% to +0.28%, best-effort T-CONTs from -1.14% to +0.81%, no fixed or assured shortfall in 344 lists | `make fairness-full` |
-| PI step in the loop model with the lane's exact arithmetic | 16 DBA cycles | 11 cycles, worst 13 over the swept cases | `make model-check` |
+| The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 300 to 65,535, `lo` at 0 and 5% of the maximum, DBA cycles of 1 to 8 frames | 16 DBA cycles | to within 5% of the final grant at most 13, 8 and 8 DBA cycles, 13, 8 and 7 for the `top_loop` probe; the step up 15 to within 5% of the offered rate. With a queue of 8 DBA cycles (information) 13, 8 and 13 | `make model-check` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over every registry row | 90% each | 91.3% of lines, 88.5% of branches (the record-limit row failed in that run, before its frame period was lengthened) | `make coverage` |
-| Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +408 ps (slow), hold +13 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
+| Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +416 ps (slow), hold +15 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
 | Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs and 32 ONUs | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity) | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,070 clock cycles after it; `init_done` read 66 cycles after reset (bound 128) | `make netlist-reset` (run by `make pnr`) |
-| Full XGS-PON build synthesized at 2,353 ps | timed | 480,598 cells, 348 macros, +83 ps by the synthesis estimate, -5.6 ps netlist slack before repair | `make synth BUILD=xgs` |
-| Full GPON build synthesized at 2,353 ps | timed | 568,807 cells, 424 macros, +54 ps by the synthesis estimate, -24.7 ps netlist slack before repair | `make synth BUILD=gpon` |
+| Full XGS-PON build synthesized at 2,353 ps | timed | 496,121 cells, 348 macros, +72 ps by the synthesis estimate, +40.6 ps netlist slack before repair | `make synth BUILD=xgs` |
+| Full GPON build synthesized at 2,353 ps | timed | 585,890 cells, 424 macros, +97 ps by the synthesis estimate, +41.6 ps netlist slack before repair | `make synth BUILD=gpon` |
 
 The deadline loads split no grant and grant no software slot, so the latency
 figures stay below the worst case of the budget (Casiquiare-DBA
@@ -184,14 +185,15 @@ microarchitecture, Scheduling engine).
 
 | Issue | Reason |
 | --- | --- |
-| Idle target met only once each source has held its state for 16 DBA cycles | `top_idle` counts idle words in the DBA cycles in which a T-CONT's source has held its state for 16 cycles (8.7%). Over every cycle, the transients after each switch included, the figure is 12.1%, above the 10% target. The converged reading was chosen after the first figures were seen. Most of the rest is the assured grant of on-off T-CONTs whose source is off (review row 14). On the model alone, seeds 1 to 8 gave 7.6% to 11.7% on the converged reading. |
-| PI step settles in 16 DBA cycles only with an ONU that drops what a grant leaves | `top_loop` uses the plant of the floating-point loop model, whose ONU drops the traffic a grant does not carry. An ONU that keeps its backlog makes the 20% to 80% step settle in 30 DBA cycles (model and `dv/model/pi_loop.py --buffer-cycles 20`). |
+| Idle target met only once each source has held its state for 16 DBA cycles, and not for the on-off T-CONTs alone | Over seeds 1 to 8 (`make idle-seeds`) the port's idle share is at most 9.02% in the DBA cycles in which a T-CONT's source has held its state for 16 cycles, but 13.51% over every cycle, the transients after each switch included. The converged reading was chosen after the first figures were seen. The on-off T-CONTs alone reach 12.50% on the converged reading and 17.86% over every cycle. Most of the rest is the assured grant of on-off T-CONTs whose source is off (review row 14). |
+| PI loop cycles at low rates on the top level | A probe with `lo` 0 and a maximum of 1,000 stepped from 200 to 30 units per frame (`top_loop` PiLowRate) does not settle. Its ONU splits the queued units into XGEM frames whose 2-unit headers count as data, so at a grant of 34 to 38 units a reading can show no idle unit, because the one unit of margin above the idle setpoint's share is smaller than one header. That reading boosts, and the grant jumps to 250 to 350 units every 4 to 5 DBA cycles (last 20 grants 34 to 265 against a band of 30.4 to 33.6). Every list matches the reference model, and the loop models, whose ONU sends no headers, settle in 7 and 8 DBA cycles (`make model-check`). |
+| Steps other than those of the requirements can take longer than 16 DBA cycles | The loop models print the settling of steps between 1% and 95% of the maximum for information, with the `top_loop` probe's maximum of 10,000 and `lo` at 500 and 0 (`make model-check`). After 100 DBA cycles at the clamp, a step down to 80% settles in 17 DBA cycles, because the full queue of 4 DBA cycles drains at only the maximum less the offered rate. Steps up from 5% or less to 80% take 19 to 23 cycles, steps down from 80% or more to 3% with `lo` at 5% take up to 25, and with `lo` 0 a step down to 1% to 5% of the maximum passes through a grant of 0 and takes up to 25 cycles. |
 | Single T-CONT shares with records run out depend on the turn of the free records | A T-CONT without a guaranteed record gets its surplus in one taking every `P` frames, `P` being the T-CONTs that take turns over the free records of a frame, so over 256 DBA cycles its share can be off by up to about `P / 512` of it when 256 is not a multiple of `P` (interface specification, Known limits). `top_records_out` has `P = 16`. Found by reasoning and by the reference model alone with other record reserves, not by a registry row. |
 | Records-out and mixed-tier windows start after 48 lists | Every T-CONT starts from a poll at the same time, and the takings of free records settle into their turn after about 40 lists. The 48 lists were chosen after a first `top_records_out` run that measured from list 32 gave one T-CONT -2.27%. |
 | Mixed-tier row outside CI | `make fairness-full` runs `top_mixed_full` from `dv/tests/long.tsv`, which CI does not run. It took 1,485 s on a machine loaded by other simulations. The T-CONTs without a guarantee are brought up in batches of 224, because polling all 768 at once takes more records than the guaranteed budget leaves, and the reference model alone then refused some guarantees in the first lists. |
 | Synthesis and layout figures predate the surplus round change | The first-round charges and the later round's remainder added a 16-bit register per port and tier to `cq_pass_ctrl` and a remainder loop and a charge sum to `cq_surplus_alloc`. Lint and synthesis lint pass; `make synth` and `make pnr` were not run again. |
 | Non-assured shares in the mixed-tier row close to the target | The busy non-assured T-CONTs get their whole need, so their shares follow their PI demand, which dips below the maximum when the ONU model pads a grant's last XGEM frame with idle words. `make fairness-full` measured -1.85% for the lowest; runs of the reference model alone with other seeds of the ONU model came closer to 2%. |
-| Netlist slack before repair negative in the full builds | Two passes of repairs closed every other failing path, but the XGS-PON build misses by 5.6 ps in the PI lane's stage 4 (setpoint times received words) and the GPON build by 24.7 ps in its stage 7 (error times gain quarters), timed before any repair (`make synth BUILD=xgs`, `BUILD=gpon`). The synthesis estimate meets the clock in every build and the small build meets after layout; the full builds are not laid out (`syn/README.rst`). |
+| Thin timing margins in the full builds, negative slack in unit runs | Both full builds meet 2,353 ps by the synthesis estimate and at the netlist before repair, with +40.6 ps (XGS-PON, PI lane stage 12, the sum of the two bytes of each gain product) and +41.6 ps (GPON, DBRu intake into the register file's miss counters) to spare (`make synth BUILD=xgs`, `BUILD=gpon`). Synthesis spends spare time on area, so a change in one unit can move these figures by more than 100 ps. Paths that pass in the builds miss in unit runs: the guarantee allocator's `out_dropped_r` by 36.9 ps and the PI lane's stage 1 by 12.6 ps in `cq_est_pipe` (`make synth TOP=cq_est_pipe`), and the statistics write by 12.9 ps in `cq_engine` (`make synth TOP=cq_engine`). The full builds are not laid out (Synthesis and layout, Known issues). |
 | Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants, the guaranteed record budget and a gap change after the check can leave guaranteed units in the carry, and the averaging window counts them as owed, not missed. The carry is granted ahead of any surplus, but nothing bounds how long it waits for room, so while a port's frames stay full a T-CONT can stay up to one frame of units behind its guarantee with nothing counted; only what the carry cap removes is counted in `GUARANTEE_DROPS` (interface specification, Averaging window). `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame, and every unit past the cap counted when quiet windows leave no room for five frames. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | Branch coverage below 90% | `make coverage` measured 91.3% of lines and 88.5% of branches over every registry row, counted per instance; the record-limit row failed in that run and was fixed after it. No exclusion is taken beyond the elaboration-time functions. |
