@@ -35,11 +35,19 @@ class SyncAgent(uvm_component):
         self.ticker = ticker
         self.ports = ports
         self.history = {port: [] for port in range(ports)}
-        ticker.drivers.append(self._drive)
+        ticker.schedule(self._due, drivers=[self._drive])
+
+    def _due(self, cycle):
+        if self.last_value or self.fire_now:
+            return cycle
+        cycles = [when for when in self.next_sync.values() if when >= cycle]
+        cycles += [when for extra in self.extra.values() for when in extra if when >= cycle]
+        return min(cycles) if cycles else None
 
     def start(self, port, period, first_cycle):
         self.periods[port] = period
         self.next_sync[port] = first_cycle
+        self.ticker.kick()
 
     def stop(self, port):
         self.next_sync.pop(port, None)
@@ -49,6 +57,7 @@ class SyncAgent(uvm_component):
         self.extra.setdefault(port, set()).add(cycle)
         if rebase and port in self.next_sync:
             self.next_sync[port] = cycle + self.periods[port]
+        self.ticker.kick()
 
     def upcoming(self, port):
         return self.next_sync.get(port)
@@ -113,7 +122,10 @@ class FramerAgent(uvm_component):
         self.start_cycle = {}
         self.held = {}
         self.ready_value = 0
+        self.last_ready = None
         self.in_reset = False
+        self.busy = True
+        self.drawn = 0
 
     def attach(self, dut, ticker, ports, seed, scoreboard):
         self.dut = dut
@@ -124,28 +136,49 @@ class FramerAgent(uvm_component):
         for port in range(ports):
             self.ready_policy[port] = ("random", 0.6)
             self.beats[port] = []
-        ticker.drivers.append(self._drive)
-        ticker.monitors.append(self._monitor)
+        self.drawn = ticker.cycle
+        ticker.schedule(self._due, drivers=[self._drive], monitors=[self._monitor],
+                        wake=[dut.o_list_valid, dut.i_rst_n])
         dut.i_list_ready.value = 0
 
     def set_ready(self, port, policy, level=0.6):
         """Policy "random" (probability `level` of ready high), "high" or "low"."""
+        self._catch_up(self.ticker.cycle)
         self.ready_policy[port] = (policy, level)
+        self.ticker.kick()
+
+    def _due(self, cycle):
+        return cycle if self.busy else None
+
+    def _catch_up(self, cycle):
+        # Draw the ready values of the cycles the ticker slept through, so that every cycle
+        # takes the same draws whether it ran or not
+        skipped = cycle - self.drawn
+        if skipped > 0:
+            draws = sum(1 for policy, _ in self.ready_policy.values() if policy == "random")
+            for _ in range(skipped * draws):
+                self.rng.random()
+            self.drawn = cycle
 
     def streaming(self, port):
         return bool(self.beats[port])
 
     def _drive(self, cycle):
+        self._catch_up(cycle - 1)
         value = 0
         for port in range(self.ports):
             policy, level = self.ready_policy[port]
             if policy == "high" or (policy == "random" and self.rng.random() < level):
                 value |= 1 << port
+        self.drawn = cycle
         self.ready_value = value
-        self.dut.i_list_ready.value = value
+        if value != self.last_ready:
+            self.dut.i_list_ready.value = value
+            self.last_ready = value
 
     def _monitor(self, cycle):
         # Drop partial lists in reset; outputs must be idle from the first reset edge on
+        self.busy = True
         if self.dut.i_rst_n.value == 0:
             if self.in_reset:
                 self.scoreboard.check(int(self.dut.o_list_valid.value) == 0,
@@ -159,6 +192,8 @@ class FramerAgent(uvm_component):
         valid = int(self.dut.o_list_valid.value)
         ready = self.ready_value
         if not valid and not self.held:
+            # Nothing to take until a valid rises
+            self.busy = False
             return
         data = str(self.dut.o_list_data.value) if valid else ""
         last = str(self.dut.o_list_last.value) if valid else ""
@@ -222,7 +257,7 @@ class DeframerAgent(uvm_component):
             self.start_delay[port] = 200
             self.sent[port] = 0
         self.next_free = {port: 0 for port in range(params.num_ports)}
-        ticker.drivers.append(self._drive)
+        ticker.schedule(self._due, drivers=[self._drive])
         for name in ("valid", "alloc_id", "length", "idle", "header_error", "burst_start",
                      "burst_end", "lost"):
             getattr(dut, "i_desc_" + name).value = 0
@@ -254,6 +289,7 @@ class DeframerAgent(uvm_component):
         for number, descriptor in enumerate(descriptors):
             descriptor["cycle"] = first_cycle + DESCRIPTOR_SPACING * number
         self.schedule[port].extend(descriptors)
+        self.ticker.kick()
 
     def flood(self, port, alloc_id, count, first_cycle, length=40):
         """Send one unmapped burst of `count` descriptors on consecutive cycles, above the stated rate."""
@@ -261,6 +297,7 @@ class DeframerAgent(uvm_component):
             self.schedule[port].append(dict(alloc_id=alloc_id, length=length, cycle=first_cycle + number,
                                             spacing=1, burst_start=int(number == 0),
                                             burst_end=int(number == count - 1)))
+        self.ticker.kick()
 
     def on_sync(self, port, cycle):
         population = self.populations.get(port)
@@ -340,6 +377,13 @@ class DeframerAgent(uvm_component):
 
     def idle(self):
         return all(not queue for queue in self.schedule.values())
+
+    def _due(self, cycle):
+        if self.last_valid:
+            return cycle
+        cycles = [max(queue[0]["cycle"], self.next_free[port])
+                  for port, queue in self.schedule.items() if queue]
+        return min(cycles) if cycles else None
 
     def _drive(self, cycle):
         active = []

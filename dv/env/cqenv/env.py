@@ -4,6 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.triggers import Event
 from pyuvm import uvm_env, uvm_test
 
 from cqmodel import Params, SlaEntry
@@ -119,7 +120,8 @@ class CqBaseTest(uvm_test):
                               f"{self.scoreboard.deferred[:1]}")
         self.logger.info(f"checked lists per port {self.scoreboard.lists_checked}, "
                          f"{self.scoreboard.records_checked} records, descriptors sent "
-                         f"{self.env.deframer.sent}, at cycle {self.ticker.cycle}")
+                         f"{self.env.deframer.sent}, at cycle {self.ticker.cycle}, testbench woken in "
+                         f"{self.ticker.cycles_run} cycles")
         self.drop_objection()
 
     async def body(self):
@@ -197,15 +199,33 @@ class CqBaseTest(uvm_test):
 
     async def frames(self, port, count):
         """Wait until `count` more lists of `port` were checked."""
-        target = self.scoreboard.lists_checked[port] + count
-        while self.scoreboard.lists_checked[port] < target:
-            await self.ticker.wait(64)
+        await self.frames_all([port], count)
 
     async def frames_all(self, ports, count):
-        """Wait until every port in `ports` has `count` more lists checked."""
-        targets = {port: self.scoreboard.lists_checked[port] + count for port in ports}
-        while any(self.scoreboard.lists_checked[port] < target for port, target in targets.items()):
-            await self.ticker.wait(64)
+        """Wait until every port in `ports` has `count` more lists checked; return in the cycle
+        after the last of them."""
+        checked = self.scoreboard.lists_checked
+        targets = {port: checked[port] + count for port in ports}
+
+        def reached():
+            return all(checked[port] >= target for port, target in targets.items())
+
+        if reached():
+            return
+        done = Event()
+
+        def on_list(*_):
+            if reached():
+                done.set()
+
+        self.scoreboard.list_hooks.append(on_list)
+        try:
+            await done.wait()
+        finally:
+            self.scoreboard.list_hooks.remove(on_list)
+
+        # Lists are taken in the read-only phase, so step to the next cycle's callbacks
+        await self.ticker.wait(1)
 
     async def wait_sync(self, port, offset=0):
         """Return in the cycle `offset` after the next sync of `port`."""

@@ -64,8 +64,8 @@ class RegisterAgent(uvm_component):
         logging.getLogger(f"cocotb.{dut._name}.axi").setLevel(logging.WARNING)
         self.signals = {name: getattr(self.ports, "axi_" + name) for name in OUTPUTS + INPUTS}
         self.pending = []
-        ticker.monitors.append(self._monitor)
-        ticker.late.append(self._flush)
+        ticker.schedule(lambda cycle: cycle if self.in_flight or self.pending else None,
+                        monitors=[self._monitor], late=[self._flush])
 
     # Monitor of the address and data handshakes
     def _monitor(self, cycle):
@@ -103,6 +103,7 @@ class RegisterAgent(uvm_component):
         first, count = _contiguous_bytes(strobe)
         payload = ((data >> (8 * first)) & ((1 << (8 * count)) - 1)).to_bytes(count, "little")
         self.in_flight += 1
+        self.ticker.kick()
         try:
             result = await self.master.write(address + first, payload)
         finally:
@@ -119,6 +120,7 @@ class RegisterAgent(uvm_component):
     async def read(self, address, check=True):
         """Read and compare with the model under its mask; return the value."""
         self.in_flight += 1
+        self.ticker.kick()
         try:
             result = await self.master.read(address, 4)
         finally:

@@ -33,12 +33,13 @@ class ReportAgent(uvm_component):
             self.schedule[port] = deque()
             self.next_free[port] = 0
             self.sent[port] = 0
-        ticker.drivers.append(self._drive)
+        ticker.schedule(self._due, drivers=[self._drive])
 
     def send(self, port, alloc_id, occupancy, cycle, crc_error=0, tag=None):
         """Queue one report for `cycle` or the first free slot after it."""
         self.schedule[port].append(dict(alloc_id=alloc_id, occupancy=occupancy, crc_error=crc_error,
                                         cycle=cycle, tag=tag))
+        self.ticker.kick()
 
     def send_many(self, port, reports, first_cycle, spacing=None):
         """Queue [(alloc_id, occupancy, crc_error)] back to back at `spacing` clock cycles."""
@@ -49,6 +50,13 @@ class ReportAgent(uvm_component):
     def idle(self, port=None):
         ports = [port] if port is not None else list(self.schedule)
         return all(not self.schedule[number] for number in ports)
+
+    def _due(self, cycle):
+        if self.last_valid:
+            return cycle
+        cycles = [max(queue[0]["cycle"], self.next_free[port])
+                  for port, queue in self.schedule.items() if queue]
+        return min(cycles) if cycles else None
 
     def clear(self):
         for queue in self.schedule.values():
