@@ -773,7 +773,7 @@ def report_surplus(bench):
     bench.dut._log.info("pass lengths checked on %d lists", bench.lengths_checked)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_lists(dut):
     """Lists of several frames, with DBA cycles, quiet windows, refusals and deferrals."""
     bench, rng = await setup(dut, 5)
@@ -819,7 +819,7 @@ async def test_lists(dut):
     bench.dut._log.info("surplus: %d rounds", bench.model.rounds)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_surplus_rounds(dut):
     """Demand above the guarantees shared out in both tiers, with debts, returns and unserved."""
     bench, rng = await setup(dut, 41)
@@ -856,7 +856,7 @@ async def test_surplus_rounds(dut):
     report_surplus(bench)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_commit_copy(dut):
     """A commit swaps the banks and the estimate pass copies the new active bank."""
     bench, rng = await setup(dut, 11)
@@ -880,7 +880,7 @@ async def test_commit_copy(dut):
     await bench.check_state()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_slots_racing(dut):
     """Slot reads and writes while passes run leave the lists exact."""
     bench, rng = await setup(dut, 23)
@@ -962,7 +962,7 @@ def assured_only(onu, grant, alloc_id, reporting=0):
             "active": 1}
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_trimmed_bursts(dut):
     """Bursts trimmed at the frame end: partial and empty grants, PLOAM and split grants."""
     bench, _ = await setup(dut, 31)
@@ -1012,7 +1012,7 @@ async def test_trimmed_bursts(dut):
                   bench.model.trimmed, bench.model.partial, bench.model.starved, bench.model.fewer)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_reports_and_stats(dut):
     """Reported demand of status-reporting T-CONTs, statistics and their slot operations."""
     bench, rng = await setup(dut, 53)

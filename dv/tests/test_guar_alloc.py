@@ -256,7 +256,7 @@ async def start(dut, seed):
     return bench
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_passes(dut):
     """Random passes with budget exhaustion and split grants."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -274,7 +274,7 @@ async def test_passes(dut):
         check_split_cases(bench.counts)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_passes_with_stalls(dut):
     """Random passes with stalls and bubbles."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -292,7 +292,7 @@ async def test_passes_with_stalls(dut):
         check_split_cases(bench.counts)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_exhaustion(dut):
     """Budget runs out exactly, then every grant is refused and the first is held."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())

@@ -226,7 +226,7 @@ class LaneBench:
         dut.i_valid.value = 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_directed(dut):
     """Clamp, table and init cases, back to back."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -239,7 +239,7 @@ async def test_directed(dut):
     assert bench.checked == len(items)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_random_full_rate(dut):
     """Random operands at one T-CONT per clock cycle."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -258,7 +258,7 @@ async def test_random_full_rate(dut):
             assert bench.branches[branch] > 0, f"seed {seed}: no {branch} case"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_random_stalls(dut):
     """Random operands with stalls and bubbles, order and latency kept."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -274,7 +274,7 @@ async def test_random_stalls(dut):
         assert bench.checked == len(items)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_latency(dut):
     """One T-CONT appears exactly PI_LATENCY clock cycles after it is taken."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())

@@ -319,7 +319,7 @@ def slot_index(port, index):
     return ((port % PPE) << LIDX_W | index) if PPE > 1 else index
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_identity_and_reset_values(dut):
     """Identity, configuration and per-port reset values."""
     bench = Bench(dut)
@@ -342,7 +342,7 @@ async def test_identity_and_reset_values(dut):
     assert int(dut.o_guar_cap.value) == FRAME | FRAME << 16
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_read_write_strobes_and_errors(dut):
     """Read-write registers honour strobes, read-only ignore writes, unmapped answer SLVERR."""
     bench = Bench(dut)
@@ -390,7 +390,7 @@ async def test_read_write_strobes_and_errors(dut):
     assert await bench.read_ok(param(1, 0x04)) == 0x12345678
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_write_channel_orders(dut):
     """Address and data in either order or together, with a slow response taker."""
     bench = Bench(dut)
@@ -462,7 +462,7 @@ async def test_write_channel_orders(dut):
     assert await raw_write(0x500, 0, 0xF, "w") == 2
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_back_to_back(dut):
     """Queued writes and reads complete at the rate of the slave's handshakes."""
     bench = Bench(dut)
@@ -505,7 +505,7 @@ async def test_back_to_back(dut):
                 f"{request} not taken in the clock cycle after the {response} handshake"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_interrupts_and_counters(dut):
     """Interrupt status, enable and W1C, sticky overflow clear, counters."""
     bench = Bench(dut)
@@ -634,7 +634,7 @@ async def test_interrupts_and_counters(dut):
     assert await bench.read_ok(counter(0, GUARANTEE_DROPS)) == 123, "GUARANTEE_DROPS cleared"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_quiet_and_commit(dut):
     """Quiet window arming and status, commit pulse and status registers."""
     bench = Bench(dut)
@@ -673,7 +673,7 @@ async def test_quiet_and_commit(dut):
     assert await bench.read_ok(0x04C) == 0b10
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_table_commands(dut):
     """Table commands against Python slot, map and ONU responders."""
     bench = Bench(dut)
@@ -807,7 +807,7 @@ async def test_table_commands(dut):
     assert bench.sum_log == [(port, 0, 0, None, 0, 0, 0, None, 0)]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_command_timing_and_busy(dut):
     """Busy during init, a command written while busy, and the 64-cycle bound with slow slots."""
     bench = Bench(dut)
@@ -877,7 +877,7 @@ async def raw_read(dut, address):
     return int(dut.o_axi_rdata.value)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_latency_max_clear(dut):
     """LATENCY_MAX clears on a write, keeps a latency of the write's clock cycle and later ones."""
     bench = Bench(dut)
@@ -909,7 +909,7 @@ async def test_latency_max_clear(dut):
     assert await raw_read(dut, counter(0, 0x20)) == 150
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_table_data_words(dut):
     """TBL_DATA0..7 read and write with strobes, a read command zero-extends into all eight."""
     bench = Bench(dut)

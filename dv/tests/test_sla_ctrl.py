@@ -235,7 +235,7 @@ def reference_self_check():
     assert expected_check(38000, 557, 2, [0, 0, 0, 150], 38880, 12)["scaled"] == 1
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")
 async def test_commit_timing_and_results(dut):
     """A check arms exactly CHECK_CYCLES_PER_PORT x NUM_PORTS clock cycles after the pulse."""
     reference_self_check()
@@ -284,7 +284,7 @@ async def test_commit_timing_and_results(dut):
     assert int(dut.o_armed.value) & 1 == 0, "ignored commit armed port 0"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")
 async def test_overhead_rule(dut):
     """Guaranteed ONUs counted across moves, deactivations and entries without a guarantee."""
     bench = Bench(dut)
@@ -357,7 +357,7 @@ async def test_overhead_rule(dut):
     assert result[port]["scale"] == SCALE_ONE
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")
 async def test_sum_update_in_commit_cycle(dut):
     """Sum updates in the clock cycle of the commit pulse and the next one count in the check."""
     bench = Bench(dut)
@@ -394,7 +394,7 @@ async def test_sum_update_in_commit_cycle(dut):
     check_trace(bench, before, {0: expected_after}, trace, [0])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")
 async def test_random_checks(dut):
     """Random entries, gaps and capacities against the rule of the specification."""
     bench = Bench(dut)

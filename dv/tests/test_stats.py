@@ -271,7 +271,7 @@ class Bench:
         await self.idle_slot(SLOT_STATS_CLEAR, index)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_init_clears(dut):
     """Every entry reads zero after the init sweep, whatever the RAM held."""
     bench = Bench(dut, random.Random(1))
@@ -280,7 +280,7 @@ async def test_init_clears(dut):
     dut._log.info("%d entries read zero after reset", bench.slots_checked)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_full_rate(dut):
     """Back-to-back computations of every port without stalls, read back between them."""
     rng = random.Random(3)
@@ -296,7 +296,7 @@ async def test_full_rate(dut):
     dut._log.info("%d items added, %d slots checked", bench.items, bench.slots_checked)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_stalls_and_slots(dut):
     """Random stalls, reads and read-and-clears racing the pass, then a full read-back."""
     for seed in SEEDS:
@@ -318,7 +318,7 @@ async def test_stalls_and_slots(dut):
                       bench.slots_checked)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_read_and_clear(dut):
     """A read and clear returns the entry once, then counts start from zero."""
     rng = random.Random(7)
@@ -354,7 +354,7 @@ async def test_read_and_clear(dut):
     dut._log.info("read and clear checked, %d slots", bench.slots_checked)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_wrap(dut):
     """Counters wrap at 2^48, started near the top through the RAM arrays."""
     rng = random.Random(9)

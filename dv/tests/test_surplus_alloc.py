@@ -348,7 +348,7 @@ def check_cases(counts):
     assert not missing, f"cases never reached: {missing} ({dict(counts)})"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_rounds(dut):
     """Random computations of up to four rounds, no stalls."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -363,7 +363,7 @@ async def test_rounds(dut):
     check_cases(total)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_rounds_with_stalls(dut):
     """Random computations with stalls and bubbles between T-CONTs."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -378,7 +378,7 @@ async def test_rounds_with_stalls(dut):
     check_cases(total)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_one_onu_back_to_back(dut):
     """T-CONTs of one ONU back to back: the first taking drops the charge of every later one."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
