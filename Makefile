@@ -23,6 +23,7 @@ TEST_PYTHONPATH ?= $(CURDIR)/dv/model:$(CURDIR)/dv/env:$(CURDIR)/dv/tests:$(CURD
 BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
 T ?=
+SIM ?=
 
 # Shipped builds
 BUILDS := xgs gpon small
@@ -35,6 +36,10 @@ OUT := $(abspath $(BUILD_DIR))
 ROW_ENV = SRC_ROOT=$(abspath $(SRC_ROOT)) FILE_LISTS="$(FILE_LISTS)" \
 	PYTHONPATH=$(TEST_PYTHONPATH)$${PYTHONPATH:+:$$PYTHONPATH}
 REPORT = $(PYTHON) dv/registry_report.py
+
+# Registry rows of T and SIM, the longest time limit first
+ROWS = $(REPORT) rows --registry $(REGISTRY) --only '$(T)' --simulator '$(SIM)' --tagged \
+	| sort -s -t $$'\t' -k 6,6nr
 
 # Run one named check and count it
 # $(1): label, $(2): log folder, $(3): command
@@ -53,18 +58,19 @@ COUNT_RESULT = echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 help:
 	@echo "Targets:"
 	@echo "  lint       Verilator -Wall and slang on each build ($(BUILDS))"
-	@echo "  test       every test registry row on the simulator; T=name runs one row"
+	@echo "  test       every test registry row on its simulator; T=name runs one row, SIM=simulator"
+	@echo "             or SIM=verilator the rows of one"
 	@echo "  model-check  reference model self-tests and the closed-loop settling check"
 	@echo "  elab       synthesis lint with chip rules and no latches on each build"
 	@echo "  mutants    mutation runs of the enabled units"
-	@echo "  ci         lint, test, model-check, elab, formal and mutants, with one total"
+	@echo "  ci         lint, test, coverage, model-check, elab, formal and mutants, with one total"
 	@echo "  coverage   the tests under Verilator with line, branch and user coverage"
 	@echo "  format     Verible formatting of rtl/*.sv in place"
 	@echo "  formal     SymbiYosys proofs and their planted-fault runs"
 	@echo "  synth      synthesis of BUILD (xgs, gpon, small) or of one unit (TOP=name); synth-units for all"
 	@echo "  pnr        layout of the small build, timing at both corners, equivalence of the routed netlist"
 	@echo "  clean      remove $(BUILD_DIR)/"
-	@echo "Variables: T=name JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR) REGISTRY=$(REGISTRY) RTL_F=$(RTL_F)"
+	@echo "Variables: T=name SIM=$(SIM) JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR) REGISTRY=$(REGISTRY) RTL_F=$(RTL_F)"
 
 # Lint every build with both tools
 .PHONY: lint
@@ -76,14 +82,16 @@ lint:
 	  slang -Werror --top $(TOP) $(BUILD_$(b)_PARAMS) $(addprefix -f ,$(FILE_LISTS)))) \
 	$(COUNT_RESULT)
 
-# Run registry rows in parallel, then summarize
+# Run registry rows in parallel, each on its simulator, then summarize
 .PHONY: test
 test:
-	@rows=$$($(REPORT) rows --registry $(REGISTRY) --only '$(T)') || { echo "0 passed, 1 failed"; exit 1; }; \
+	@set -o pipefail; rows=$$($(ROWS)) || { echo "0 passed, 1 failed"; exit 1; }; \
 	mkdir -p $(OUT)/test; \
-	echo "running $$(echo "$$rows" | wc -l) registry rows, $(JOBS) at a time"; \
-	echo "$$rows" | $(ROW_ENV) xargs -d '\n' -P $(JOBS) -I{} $(SIM_RUN_ROW) {} $(OUT)/test || true; \
-	$(REPORT) report --registry $(REGISTRY) --only '$(T)' --out $(OUT)/test --known $(KNOWN_FAILURES)
+	echo "running $$(echo "$$rows" | grep -c .) registry rows, $(JOBS) at a time"; \
+	echo "$$rows" | $(ROW_ENV) SIM_RUN_ROW=$(SIM_RUN_ROW) WAIVERS=$(WAIVERS) \
+	  xargs -r -d '\n' -P $(JOBS) -I{} dv/run_row.sh {} $(OUT)/test || true; \
+	$(REPORT) report --registry $(REGISTRY) --only '$(T)' --simulator '$(SIM)' --out $(OUT)/test \
+	  --known $(KNOWN_FAILURES)
 
 # Reference model self-tests and the closed-loop settling check
 .PHONY: model-check
@@ -107,13 +115,15 @@ mutants:
 	@$(ROW_ENV) BUILD_DIR=$(OUT) JOBS=$(JOBS) REGISTRY=$(abspath $(REGISTRY)) \
 	  MUTANTS_TABLE=$(abspath $(MUTANTS_TABLE)) dv/mutants/run.sh --enabled $(UNITS_ENABLED)
 
-# Every CI step, then one total
+# Every CI step, then one total. The coverage step runs every row under Verilator and judges it,
+# so the test step runs only the rows of the simulator.
 .PHONY: ci
 ci:
 	@mkdir -p $(OUT)/ci; passed=0; failed=0; \
-	for step in lint test model-check elab formal mutants; do \
+	for step in lint test coverage model-check elab formal mutants; do \
 	  echo "=== $$step"; \
-	  $(MAKE) --no-print-directory $$step 2>&1 | tee $(OUT)/ci/$$step.log; status=$${PIPESTATUS[0]}; \
+	  args=; if [ $$step = test ]; then args=SIM=simulator; fi; \
+	  $(MAKE) --no-print-directory $$step $$args 2>&1 | tee $(OUT)/ci/$$step.log; status=$${PIPESTATUS[0]}; \
 	  counts=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(OUT)/ci/$$step.log | tail -n 1); \
 	  step_passed=$$(echo "$$counts" | sed -n 's/^\([0-9]*\) passed.*/\1/p'); \
 	  step_failed=$$(echo "$$counts" | sed -n 's/^[0-9]* passed, \([0-9]*\) failed.*/\1/p'); \
@@ -127,7 +137,7 @@ ci:
 # Registry rows under Verilator with coverage, merged
 .PHONY: coverage
 coverage:
-	@rows=$$($(REPORT) rows --registry $(REGISTRY) --only '$(T)') || { echo "0 passed, 1 failed"; exit 1; }; \
+	@set -o pipefail; rows=$$($(ROWS) | cut -f 2-) || { echo "0 passed, 1 failed"; exit 1; }; \
 	rm -rf $(OUT)/coverage; mkdir -p $(OUT)/coverage; \
 	echo "$$rows" | $(ROW_ENV) WAIVERS=$(WAIVERS) xargs -d '\n' -P $(JOBS) -I{} \
 	  dv/run_coverage.sh {} $(OUT)/coverage || true; \

@@ -9,6 +9,7 @@ from pathlib import Path
 
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.-]+$")
 PARAMETER_PATTERN = re.compile(r"^[A-Z][A-Z0-9_]*=\S+$")
+SIMULATORS = ("simulator", "verilator")
 
 # Exit codes of the report
 ALL_PASSED = 0
@@ -20,7 +21,8 @@ class RegistryError(Exception):
     pass
 
 
-def read_registry(path, only=None):
+def read_registry(path, only=None, simulator=None):
+    """Return [(name, toplevel, module, parameters, timeout, simulator)]."""
     rows = []
     names = set()
     for number, line in enumerate(Path(path).read_text().splitlines(), start=1):
@@ -28,9 +30,13 @@ def read_registry(path, only=None):
             continue
         fields = line.split("\t")
         where = f"{path}:{number}"
-        if len(fields) != 5:
-            raise RegistryError(f"{where}: expected 5 tab-separated columns, found {len(fields)}")
-        name, toplevel, module, parameters, timeout = (field.strip() for field in fields)
+        if len(fields) == 5:
+            fields.append("simulator")
+        if len(fields) != 6:
+            raise RegistryError(f"{where}: expected 5 or 6 tab-separated columns, found {len(fields)}")
+        name, toplevel, module, parameters, timeout, runs_on = (field.strip() for field in fields)
+        if runs_on not in SIMULATORS:
+            raise RegistryError(f"{where}: bad simulator {runs_on!r} (want one of {', '.join(SIMULATORS)})")
         if not NAME_PATTERN.match(name):
             raise RegistryError(f"{where}: bad test name {name!r}")
         if name in names:
@@ -45,11 +51,15 @@ def read_registry(path, only=None):
         if not timeout.isdigit() or int(timeout) == 0:
             raise RegistryError(f"{where}: bad timeout {timeout!r} (want whole seconds)")
         names.add(name)
-        rows.append((name, toplevel, module, parameters, timeout))
+        rows.append((name, toplevel, module, parameters, timeout, runs_on))
     if only:
         rows = [row for row in rows if row[0] == only]
         if not rows:
             raise RegistryError(f"{path}: no row named {only!r}")
+    if simulator:
+        rows = [row for row in rows if row[5] == simulator]
+        if not rows:
+            return rows
     if not rows:
         raise RegistryError(f"{path}: no test rows")
     return rows
@@ -177,12 +187,16 @@ def main():
     parser.add_argument("command", choices=["rows", "report"])
     parser.add_argument("--registry", required=True)
     parser.add_argument("--only", default="", help="one row by name")
+    parser.add_argument("--simulator", default="", choices=("",) + SIMULATORS,
+                        help="only the rows that run on this simulator")
+    parser.add_argument("--tagged", action="store_true",
+                        help="rows: start each row with the simulator it runs on")
     parser.add_argument("--out", help="folder that holds one folder per row")
     parser.add_argument("--known", help="known failures list")
     args = parser.parse_args()
 
     try:
-        rows = read_registry(args.registry, args.only or None)
+        rows = read_registry(args.registry, args.only or None, args.simulator or None)
     except (OSError, RegistryError) as error:
         print(f"test registry: {error}", file=sys.stderr)
         if args.command == "report":
@@ -190,8 +204,9 @@ def main():
         return NOT_RUN
 
     if args.command == "rows":
-        for name, toplevel, module, parameters, timeout in rows:
-            print("\t".join((name, toplevel, module, parameters or "-", timeout)))
+        for name, toplevel, module, parameters, timeout, runs_on in rows:
+            fields = (name, toplevel, module, parameters or "-", timeout)
+            print("\t".join(((runs_on,) if args.tagged else ()) + fields))
         return ALL_PASSED
 
     if not args.out:
