@@ -65,12 +65,12 @@ main_cpp=$(cocotb-config --share)/lib/verilator/verilator.cpp
     echo "build $toplevel-$key for $name"
     if (cd "$src_root" &&
       verilator -cc --exe -Mdir "$model" --top-module "$toplevel" \
-        --vpi --public-flat-rw --prefix Vtop -o Vtop \
+        --vpi --public-depth 1 --public-params --prefix Vtop -o Vtop \
         -LDFLAGS "-Wl,-rpath,$libs_dir -L$libs_dir -lcocotbvpi_verilator" \
         --timescale 1ns/1ps --assert -Wno-fatal \
         --coverage-line --coverage-user \
         "${gparams[@]}" "$main_cpp" "$waivers" "${lists[@]}" &&
-      make -j "$build_jobs" -C "$model" -f Vtop.mk) >"$model.log" 2>&1; then
+      make -j "$build_jobs" -C "$model" -f Vtop.mk OPT_FAST=-O1) >"$model.log" 2>&1; then
       touch "$model/built"
     else
       touch "$model.failed"
