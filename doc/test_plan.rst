@@ -4,8 +4,9 @@ Test plan
 Every test is a row of ``dv/tests/tests.tsv`` and runs on a fixed seed with a
 cycle watchdog. Expected values come from the reference model
 (``dv/model/cqmodel``) or, in unit tests, from a Python reference written
-from the interface specification. ``make test`` runs them all, and ``make
-coverage`` runs the same rows under Verilator for line and branch coverage.
+from the interface specification. ``make test`` runs each row once, on the
+simulator or, where its last column says ``verilator``, under Verilator, and
+``make coverage`` runs every row under Verilator for line and branch coverage.
 
 Unit tests
 ----------
