@@ -44,6 +44,7 @@ fi
 # Share one model between rows with the same toplevel and parameters
 key=$(echo "$toplevel ${gparams[*]}" | sha256sum | cut -c1-16)
 model=$out_base/models/$toplevel-$key
+runtime=$out_base/models/runtime
 mkdir -p "$out_base/models"
 out=$out_base/$name
 rm -rf "$out"
@@ -70,7 +71,15 @@ main_cpp=$(cocotb-config --share)/lib/verilator/verilator.cpp
         --timescale 1ns/1ps --assert -Wno-fatal \
         --coverage-line --coverage-user \
         "${gparams[@]}" "$main_cpp" "$waivers" "${lists[@]}" &&
+      { [ ! -d "$runtime" ] || cp "$runtime"/* "$model"/; } &&
       make -j "$build_jobs" -C "$model" -f Vtop.mk OPT_FAST=-O1) >"$model.log" 2>&1; then
+      # Keep Verilator's runtime objects for the next models, which take the same options. A
+      # copy is newer than the model's make file, so make takes it as built.
+      if [ ! -d "$runtime" ] && mkdir "$runtime.$$" &&
+        cp -p "$model"/verilated*.o "$model"/verilated*.d "$runtime.$$"/; then
+        mv -T "$runtime.$$" "$runtime" 2>/dev/null
+      fi
+      rm -rf "$runtime.$$"
       touch "$model/built"
     else
       touch "$model.failed"
