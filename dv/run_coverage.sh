@@ -8,6 +8,7 @@ file_lists=${FILE_LISTS:-rtl/cq_dba.f rtl/macros.f}
 waivers=${WAIVERS:-$repo_root/rtl/lint_waivers.vlt}
 seed=${SEED:-1}
 build_jobs=${COVERAGE_BUILD_JOBS:-2}
+ports_only=${COVERAGE_PORTS_ONLY:-cq_dba_top}
 
 if [ $# -ne 2 ]; then
   echo "usage: $0 ROW OUT_DIR (ROW: name, toplevel, module, parameters, timeout; tab separated)" >&2
@@ -56,6 +57,13 @@ python_bin=$(python3 -c 'import sys; print(sys.executable)')
 libs_dir=$(cocotb-config --lib-dir)
 main_cpp=$(cocotb-config --share)/lib/verilator/verilator.cpp
 
+# Open every signal to the tests, but only the ports and parameters of the tops in ports_only:
+# their tests look at nothing inside, and the model runs several times faster
+public=(--public-flat-rw)
+if [[ " $ports_only " == *" $toplevel "* ]]; then
+  public=(--public-depth 1 --public-params)
+fi
+
 # Build the model once
 (
   flock 9
@@ -66,7 +74,7 @@ main_cpp=$(cocotb-config --share)/lib/verilator/verilator.cpp
     echo "build $toplevel-$key for $name"
     if (cd "$src_root" &&
       verilator -cc --exe -Mdir "$model" --top-module "$toplevel" \
-        --vpi --public-depth 1 --public-params --prefix Vtop -o Vtop \
+        --vpi "${public[@]}" --prefix Vtop -o Vtop \
         -LDFLAGS "-Wl,-rpath,$libs_dir -L$libs_dir -lcocotbvpi_verilator" \
         --timescale 1ns/1ps --assert -Wno-fatal \
         --coverage-line --coverage-user \
