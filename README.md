@@ -100,16 +100,35 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs `make lint` (Verilator and slang on every build), `make test` (every
-row of the test registry on the simulator), `make model-check` (the reference
-model's self-tests and the closed-loop settling check), `make elab`
-(synthesis lint with chip rules and no latches), `make formal` (the
-SymbiYosys proofs) and `make mutants` (the deliberate test bugs of the units
-whose tests pass), and ends with one `N passed, N failed` line. It takes
-about 13 minutes on 8 cores. `make test T=name` runs one row of `dv/tests/tests.tsv`.
-`make coverage` runs the same tests under Verilator for line and branch
-coverage and is not part of CI. The tools behind each step are listed in
-`tools/README.rst`.
+It runs `make lint` (Verilator and slang on every build), `make test
+SIM=simulator` (the rows of the test registry that run on the simulator),
+`make coverage` (every row under Verilator with line, branch and user
+coverage), `make model-check` (the reference model's self-tests and the
+closed-loop settling check), `make elab` (synthesis lint with chip rules and
+no latches), `make formal` (the SymbiYosys proofs) and `make mutants` (the
+deliberate test bugs of the units whose tests pass), and ends with one `N
+passed, N failed` line. The coverage run judges every row, and it is the test
+result of the rows marked `verilator`, so those rows run once.
+
+`make test` runs every row of `dv/tests/tests.tsv` once on its own simulator:
+the top-level rows under Verilator, whose model is built once per parameter
+set and runs them faster, and the unit rows on the simulator, which needs no
+model build. `make test T=name` runs one row, and `SIM=simulator` or
+`SIM=verilator` the rows of one. Each row has a wall-clock limit (its fifth
+column) besides the cycle watchdog of its test. The tools behind each step
+are listed in `tools/README.rst`.
+
+CI was timed while other jobs loaded the machine (load average 25 to 30 on 8
+cores), so every figure below is slower than on an idle machine. On 8 cores
+`make ci` took 87 minutes: lint 0.6, test 4.5, coverage 76, model-check and
+elab 0.1, formal 4.6 and mutants 1.1 minutes. Its processes used 100 CPU
+minutes in all, which puts the run restricted to two cores (`taskset -c 0,1
+make ci JOBS=2`) at about 50 to 55 minutes on an otherwise idle machine. That
+figure is an estimate: the two-core run, made at the same time as the 8-core
+one, took 0.6 minutes for lint and 22.5 for test and was stopped in the
+coverage step after 59 minutes. The longest row, `top_records_out`, took 64
+minutes of the coverage step by itself. Each row's limit is twice its time in
+these runs.
 
 ## Verification
 
@@ -175,4 +194,5 @@ microarchitecture, Scheduling engine).
 | Netlist slack before repair negative in the full builds | Two passes of repairs closed every other failing path, but the XGS-PON build misses by 5.6 ps in the PI lane's stage 4 (setpoint times received words) and the GPON build by 24.7 ps in its stage 7 (error times gain quarters), timed before any repair (`make synth BUILD=xgs`, `BUILD=gpon`). The synthesis estimate meets the clock in every build and the small build meets after layout; the full builds are not laid out (`syn/README.rst`). |
 | Guarantees in frames that the commit check cannot see | The check charges every guaranteed ONU its overhead, so a commit that passes holds in every plain frame, but it cannot see quiet windows, spill, carry, poll grants or the guaranteed record budget (interface specification, SLA tables and commit). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
+| CI time measured only on a loaded machine | `make ci` took 87 minutes on 8 cores with the machine loaded about three times over by other jobs, against an aim of half an hour; the two-core run did not finish, and its 50 to 55 minutes are estimated from the CPU time of the 8-core run. |
 | Branch coverage below 90% | `make coverage` measured 91.3% of lines and 88.5% of branches over every registry row, counted per instance; the record-limit row failed in that run and was fixed after it. No exclusion is taken beyond the elaboration-time functions. |
