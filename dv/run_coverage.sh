@@ -8,6 +8,7 @@ file_lists=${FILE_LISTS:-rtl/cq_dba.f rtl/macros.f}
 waivers=${WAIVERS:-$repo_root/rtl/lint_waivers.vlt}
 seed=${SEED:-1}
 build_jobs=${COVERAGE_BUILD_JOBS:-2}
+ports_only=${COVERAGE_PORTS_ONLY:-cq_dba_top}
 
 if [ $# -ne 2 ]; then
   echo "usage: $0 ROW OUT_DIR (ROW: name, toplevel, module, parameters, timeout; tab separated)" >&2
@@ -44,6 +45,7 @@ fi
 # Share one model between rows with the same toplevel and parameters
 key=$(echo "$toplevel ${gparams[*]}" | sha256sum | cut -c1-16)
 model=$out_base/models/$toplevel-$key
+runtime=$out_base/models/runtime
 mkdir -p "$out_base/models"
 out=$out_base/$name
 rm -rf "$out"
@@ -55,6 +57,13 @@ python_bin=$(python3 -c 'import sys; print(sys.executable)')
 libs_dir=$(cocotb-config --lib-dir)
 main_cpp=$(cocotb-config --share)/lib/verilator/verilator.cpp
 
+# Open every signal to the tests, but only the ports and parameters of the tops in ports_only:
+# their tests look at nothing inside, and the model runs several times faster
+public=(--public-flat-rw)
+if [[ " $ports_only " == *" $toplevel "* ]]; then
+  public=(--public-depth 1 --public-params)
+fi
+
 # Build the model once
 (
   flock 9
@@ -65,12 +74,20 @@ main_cpp=$(cocotb-config --share)/lib/verilator/verilator.cpp
     echo "build $toplevel-$key for $name"
     if (cd "$src_root" &&
       verilator -cc --exe -Mdir "$model" --top-module "$toplevel" \
-        --vpi --public-flat-rw --prefix Vtop -o Vtop \
+        --vpi "${public[@]}" --prefix Vtop -o Vtop \
         -LDFLAGS "-Wl,-rpath,$libs_dir -L$libs_dir -lcocotbvpi_verilator" \
         --timescale 1ns/1ps --assert -Wno-fatal \
         --coverage-line --coverage-user \
         "${gparams[@]}" "$main_cpp" "$waivers" "${lists[@]}" &&
-      make -j "$build_jobs" -C "$model" -f Vtop.mk) >"$model.log" 2>&1; then
+      { [ ! -d "$runtime" ] || cp "$runtime"/* "$model"/; } &&
+      make -j "$build_jobs" -C "$model" -f Vtop.mk OPT_FAST=-O1) >"$model.log" 2>&1; then
+      # Keep Verilator's runtime objects for the next models, which take the same options. A
+      # copy is newer than the model's make file, so make takes it as built.
+      if [ ! -d "$runtime" ] && mkdir "$runtime.$$" &&
+        cp -p "$model"/verilated*.o "$model"/verilated*.d "$runtime.$$"/; then
+        mv -T "$runtime.$$" "$runtime" 2>/dev/null
+      fi
+      rm -rf "$runtime.$$"
       touch "$model/built"
     else
       touch "$model.failed"

@@ -413,7 +413,7 @@ class LaneBench:
         dut.i_valid.value = 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_directed(dut):
     """Clamp, table and init cases, back to back."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -426,7 +426,7 @@ async def test_directed(dut):
     assert bench.checked == len(items)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_estimator(dut):
     """Climb runs, boost saturation, snap, settle, freeze and hold, back to back."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -459,7 +459,7 @@ async def test_estimator(dut):
             f"no update with a climb of {climb}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_random_full_rate(dut):
     """Random operands at one T-CONT per clock cycle."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -478,7 +478,7 @@ async def test_random_full_rate(dut):
             assert bench.branches[branch] > 0, f"seed {seed}: no {branch} case"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_random_stalls(dut):
     """Random operands with stalls and bubbles, order and latency kept."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -494,7 +494,7 @@ async def test_random_stalls(dut):
         assert bench.checked == len(items)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_latency(dut):
     """One T-CONT appears exactly PI_LATENCY clock cycles after it is taken."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())

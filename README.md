@@ -100,18 +100,38 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs `make lint` (Verilator and slang on every build), `make test` (every
-row of the test registry on the simulator), `make model-check` (the reference
-model's self-tests and the closed-loop settling check), `make elab`
-(synthesis lint with chip rules and no latches), `make formal` (the
-SymbiYosys proofs) and `make mutants` (the deliberate test bugs of the units
-whose tests pass), and ends with one `N passed, N failed` line. It takes
-about 13 minutes on 8 cores. `make test T=name` runs one row of `dv/tests/tests.tsv`.
-`make coverage` runs the same tests under Verilator for line and branch
-coverage and is not part of CI. `make fairness-full` runs the mixed-tier fairness row of
-`dv/tests/long.tsv` at full population, which is too long for CI, and `make idle-seeds` runs the
-on-off idle test on seeds 1 to 8 and gives the worst and median idle shares. The tools behind each
-step are listed in `tools/README.rst`.
+It runs `make lint` (Verilator and slang on every build), `make test
+SIM=simulator` (the rows of the test registry that run on the simulator),
+`make coverage` (every row under Verilator with line, branch and user
+coverage), `make model-check` (the reference model's self-tests and the
+closed-loop settling check), `make elab` (synthesis lint with chip rules and
+no latches), `make formal` (the SymbiYosys proofs) and `make mutants` (the
+deliberate test bugs of the units whose tests pass), and ends with one `N
+passed, N failed` line. The coverage run judges every row, and it is the test
+result of the rows marked `verilator`, so those rows run once.
+
+`make test` runs every row of `dv/tests/tests.tsv` once on its own simulator:
+the top-level rows under Verilator, whose model is built once per parameter
+set and runs them faster, and the unit rows on the simulator, which needs no
+model build. `make test T=name` runs one row, and `SIM=simulator` or
+`SIM=verilator` the rows of one. Each row has a wall-clock limit (its fifth
+column) besides the cycle watchdog of its test. `make fairness-full` runs the
+mixed-tier fairness row of `dv/tests/long.tsv` at full population, which is
+too long for CI, and `make idle-seeds` runs the on-off idle test on seeds 1
+to 8 and gives the worst and median idle shares. The tools behind each step
+are listed in `tools/README.rst`.
+
+CI was timed while other jobs loaded the machine (load average 25 to 30 on 8
+cores), so every figure below is slower than on an idle machine. On 8 cores
+`make ci` took 87 minutes: lint 0.6, test 4.5, coverage 76, model-check and
+elab 0.1, formal 4.6 and mutants 1.1 minutes. Its processes used 100 CPU
+minutes in all, which puts the run restricted to two cores (`taskset -c 0,1
+make ci JOBS=2`) at about 50 to 55 minutes on an otherwise idle machine. That
+figure is an estimate: the two-core run, made at the same time as the 8-core
+one, took 0.6 minutes for lint and 22.5 for test and was stopped in the
+coverage step after 59 minutes. The longest row, `top_records_out`, took 64
+minutes of the coverage step by itself. Each row's limit is twice its time in
+these runs.
 
 `make pnr` runs outside CI. It synthesizes the small build, lays it out,
 times it at both corners and proves the routed netlist equal to the RTL.
@@ -196,5 +216,6 @@ microarchitecture, Scheduling engine).
 | Thin timing margins in the full builds, negative slack in unit runs | Both full builds meet 2,353 ps by the synthesis estimate and at the netlist before repair, with +40.6 ps (XGS-PON, PI lane stage 12, the sum of the two bytes of each gain product) and +41.6 ps (GPON, DBRu intake into the register file's miss counters) to spare (`make synth BUILD=xgs`, `BUILD=gpon`). Synthesis spends spare time on area, so a change in one unit can move these figures by more than 100 ps. Paths that pass in the builds miss in unit runs: the guarantee allocator's `out_dropped_r` by 36.9 ps and the PI lane's stage 1 by 12.6 ps in `cq_est_pipe` (`make synth TOP=cq_est_pipe`), and the statistics write by 12.9 ps in `cq_engine` (`make synth TOP=cq_engine`). The full builds are not laid out (Synthesis and layout, Known issues). |
 | Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants, the guaranteed record budget and a gap change after the check can leave guaranteed units in the carry, and the averaging window counts them as owed, not missed. The carry is granted ahead of any surplus, but nothing bounds how long it waits for room, so while a port's frames stay full a T-CONT can stay up to one frame of units behind its guarantee with nothing counted; only what the carry cap removes is counted in `GUARANTEE_DROPS` (interface specification, Averaging window). `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame, and every unit past the cap counted when quiet windows leave no room for five frames. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
+| CI time measured only on a loaded machine | `make ci` took 87 minutes on 8 cores with the machine loaded about three times over by other jobs, against an aim of half an hour; the two-core run did not finish, and its 50 to 55 minutes are estimated from the CPU time of the 8-core run. |
 | Branch coverage below 90% | `make coverage` measured 91.3% of lines and 88.5% of branches over every registry row, counted per instance; the record-limit row failed in that run and was fixed after it. No exclusion is taken beyond the elaboration-time functions. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
