@@ -124,22 +124,25 @@ ci:
 	done; \
 	$(COUNT_RESULT)
 
-# Registry rows under Verilator with coverage, merged
+# Registry rows under Verilator with coverage, merged and checked against the targets
+COVERAGE_REPORT = $(PYTHON) dv/coverage_report.py --src-root $(SRC_ROOT) \
+	--exclusions dv/coverage_exclusions.tsv --cover-sources dv/cover/cq_cover_bind.sv \
+	--readme README.md --min-line 90 --min-branch 90
+
 .PHONY: coverage
 coverage:
 	@rows=$$($(REPORT) rows --registry $(REGISTRY) --only '$(T)') || { echo "0 passed, 1 failed"; exit 1; }; \
 	rm -rf $(OUT)/coverage; mkdir -p $(OUT)/coverage; \
+	echo "running $$(echo "$$rows" | wc -l) registry rows under Verilator with coverage, $(JOBS) at a time"; \
 	echo "$$rows" | $(ROW_ENV) WAIVERS=$(WAIVERS) xargs -d '\n' -P $(JOBS) -I{} \
 	  dv/run_coverage.sh {} $(OUT)/coverage || true; \
 	$(REPORT) report --registry $(REGISTRY) --only '$(T)' --out $(OUT)/coverage \
-	  --known $(KNOWN_FAILURES); status=$$?; \
+	  --known $(KNOWN_FAILURES) | tee $(OUT)/coverage/tests.txt; \
 	shopt -s nullglob; data=($(OUT)/coverage/*/coverage.dat); \
-	if [ $${#data[@]} -eq 0 ]; then echo "coverage: no coverage data"; exit 1; fi; \
-	verilator_coverage --write $(OUT)/coverage/merged.dat "$${data[@]}" && \
-	verilator_coverage --write-info $(OUT)/coverage/merged.info $(OUT)/coverage/merged.dat && \
-	(cd $(SRC_ROOT) && verilator_coverage --annotate $(OUT)/coverage/annotated $(OUT)/coverage/merged.dat) || exit 1; \
-	echo "coverage: merged data of $${#data[@]} rows in $(OUT)/coverage (annotated/, merged.info)"; \
-	exit $$status
+	echo "merging the coverage data of $${#data[@]} rows"; \
+	[ $${#data[@]} -eq 0 ] || verilator_coverage --write $(OUT)/coverage/merged.dat "$${data[@]}"; \
+	$(COVERAGE_REPORT) --data $(OUT)/coverage/merged.dat --tests $(OUT)/coverage/tests.txt \
+	  --out $(OUT)/coverage/report
 
 .PHONY: format
 format:

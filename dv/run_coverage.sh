@@ -52,8 +52,17 @@ shown_params=${params#-}
 echo "start $name ($module on $toplevel${shown_params:+ $shown_params})"
 
 python_bin=$(python3 -c 'import sys; print(sys.executable)')
-libs_dir=$(cocotb-config --lib-dir)
-main_cpp=$(cocotb-config --share)/lib/verilator/verilator.cpp
+libs_dir=$(cocotb-config --lib-dir) && main_cpp=$(cocotb-config --share)/lib/verilator/verilator.cpp || {
+  echo "build-error 1" >"$out/status"
+  echo "done  $name: cocotb-config failed"
+  exit 1
+}
+
+# Bind the cover points into the top-level builds
+cover_files=()
+if [ "$toplevel" = cq_dba_top ]; then
+  cover_files+=("$repo_root/dv/cover/cq_cover_bind.sv")
+fi
 
 # Build the model once
 (
@@ -69,7 +78,7 @@ main_cpp=$(cocotb-config --share)/lib/verilator/verilator.cpp
         -LDFLAGS "-Wl,-rpath,$libs_dir -L$libs_dir -lcocotbvpi_verilator" \
         --timescale 1ns/1ps --assert -Wno-fatal \
         --coverage-line --coverage-user \
-        "${gparams[@]}" "$main_cpp" "$waivers" "${lists[@]}" &&
+        "${gparams[@]}" "$main_cpp" "$waivers" "${lists[@]}" "${cover_files[@]}" &&
       make -j "$build_jobs" -C "$model" -f Vtop.mk) >"$model.log" 2>&1; then
       touch "$model/built"
     else
