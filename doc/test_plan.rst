@@ -261,6 +261,93 @@ Measured with ``make test`` on these rows:
        and the others 0.9% to 1.0% above their weight share; single T-CONTs
        from -5.0% to +2.1%; longest wait for surplus 16 DBA cycles (limit 34)
 
+Coverage
+--------
+
+``make coverage`` runs every row of the registry under Verilator with line,
+branch and user coverage, sharing one model between the rows of one
+toplevel and parameter set, and merges the data. The report counts the line
+and branch points of ``rtl/*.sv`` once per instance of each module and
+parameter set, as ``verilator_coverage`` does. The macro simulation models in
+``rtl/macros/`` and the bind file are not counted. Each figure is parsed
+from the summary that ``verilator_coverage --annotate`` prints for the kept
+points and is checked against the report's own count of the same points.
+Below 90% of lines or of branches, ``make coverage`` fails.
+
+Every exclusion is a row of ``dv/coverage_exclusions.tsv`` with its reason.
+A row either names a ``coverage_off`` region of a source file by its first
+statement or removes the points on the source lines that match a pattern.
+The rows match code rather than line numbers, so they hold when lines move.
+A ``coverage_off`` region that has no row, or a row that matches nothing,
+fails the report. Exclusions are taken only for code that no build can
+reach, such as functions evaluated at elaboration.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the top-level tests are cover properties in
+``dv/cover/cq_cover_bind.sv``. ``make coverage`` binds them into the top-level
+builds only, on the ports of ``cq_dba_top`` and the nets between its units,
+on the ports of the table access engine and on the ports of the observation
+store, so the RTL files carry none of them. Verilator counts each cover
+property in the coverage data of every row, and the coverage report sums the
+counts over the rows and prints every cover point as hit or not hit. A cover
+point that no row hits fails ``make coverage`` unless the README lists it
+under the known issues with its reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Cover properties
+   * - ``top_smoke*``
+     - ``c_slverr_read``, ``c_slverr_write``, ``c_read_first_cycle``,
+       ``c_write_first_cycle``, ``c_table_done``, ``c_map_full``
+   * - ``top_main*``, ``top_ports_*``
+     - ``c_list_every_port``, ``c_fixed_interval_8``, ``c_assured_scaled``
+   * - ``top_commit``
+     - ``c_commit_before_boundary``, ``c_commit_at_boundary``,
+       ``c_commit_after_boundary``, ``c_commit_taken``, ``c_shadow_write_busy``
+   * - ``top_deactivate``
+     - ``c_deactivate``, ``c_map_delete_in_computation``,
+       ``c_map_insert_after_delete``
+   * - ``top_quiet``
+     - ``c_quiet_applied``, ``c_quiet_across_frame_end``, ``c_quiet_late``
+   * - ``top_lost``
+     - ``c_lost_burst``, ``c_lost_two_frame_cycle``, ``c_desc_peak_rate``
+   * - ``top_guaranteed``, ``top_split``, ``top_rules``
+     - ``c_records_full``, ``c_split_grant``, ``c_deferred``,
+       ``c_record_at_frame_end``
+   * - ``top_replace``, ``top_saturation``
+     - ``c_replaced``, ``c_overrun``, ``c_miss``, ``c_irq``,
+       ``c_obs_saturated``, ``c_obs_count_saturated``
+   * - ``top_reset*``
+     - ``c_reset_mid_traffic``, ``c_reset_in_computation``
+   * - ``top_deadline_*``
+     - ``c_all_syncs_aligned_full``, ``c_latency``, ``c_records_full``
+   * - ``top_surplus``
+     - ``c_poll_grant``, ``c_ploam_record``, ``c_deferred``,
+       ``c_guarantee_drop``
+   * - ``top_idle``
+     - ``c_desc_idle``
+   * - ``top_guarantee_*``
+     - ``c_commit_refused``, ``c_assured_scaled``
+   * - ``top_reports_*``
+     - ``c_report_peak_rate``, ``c_report_with_desc``, ``c_report_at_sync``,
+       ``c_report_crc_error``, ``c_report_unmapped``
+   * - ``top_reset_reports*``
+     - ``c_report_first_cycle``, ``c_desc_first_cycle``,
+       ``c_write_first_cycle``
+   * - ``top_stats_*``
+     - ``c_stats_read``, ``c_stats_read_clear``, ``c_stats_in_computation``,
+       ``c_header_error``, ``c_desc_unmapped``, ``c_lost_two_frame_cycle``
+
+The start pointer, the grant cap, the carry, the PI clamp and the shares of
+``top_loop``, ``top_tiers``, ``top_utilization_*``, ``top_fairness`` and
+``top_records_out`` are measured figures or engine state that the rows check
+against the reference model. They have no cover property, because the
+engine's internal names are not stable enough to bind to.
+
 Not covered yet
 ---------------
 
