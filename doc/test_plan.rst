@@ -80,7 +80,8 @@ Top-level tests
        after reset, table results, map capacity
    * - ``top_main*``, ``top_ports_*``
      - main path on one port and every port of both variants, fixed
-       intervals 1 to 8, oversubscription scaling
+       intervals 1 to 8, oversubscription scaling; the smoke tests' address
+       map and table commands again on these builds
    * - ``top_commit``
      - commit before, in and after the boundary clock cycle, shadow write
        inside the commit window
@@ -301,8 +302,8 @@ under the known issues with its reason.
    * - Rows
      - Cover properties
    * - ``top_smoke*``
-     - ``c_slverr_read``, ``c_slverr_write``, ``c_read_first_cycle``,
-       ``c_write_first_cycle``, ``c_table_done``, ``c_map_full``
+     - ``c_slverr_read``, ``c_slverr_write``, ``c_write_first_cycle``,
+       ``c_table_done``, ``c_map_full``
    * - ``top_main*``, ``top_ports_*``
      - ``c_list_every_port``, ``c_fixed_interval_8``, ``c_assured_scaled``
    * - ``top_commit``

@@ -8,6 +8,8 @@ file_lists=${FILE_LISTS:-rtl/cq_dba.f rtl/macros.f}
 waivers=${WAIVERS:-$repo_root/rtl/lint_waivers.vlt}
 seed=${SEED:-1}
 build_jobs=${COVERAGE_BUILD_JOBS:-2}
+# The coverage build runs slower than the simulator the registry's timeouts are set for
+timeout_scale=${COVERAGE_TIMEOUT_SCALE:-3}
 
 if [ $# -ne 2 ]; then
   echo "usage: $0 ROW OUT_DIR (ROW: name, toplevel, module, parameters, timeout; tab separated)" >&2
@@ -104,6 +106,7 @@ export PYGPI_PYTHON_BIN=$python_bin
 GPI_USERS="$(cocotb-config --libpython);$("$python_bin" -m cocotb_tools.config --pygpi-entry-point)"
 export GPI_USERS
 start=$SECONDS
+timeout_s=$((timeout_s * timeout_scale))
 timeout --kill-after=10 "$timeout_s" "$model/Vtop" "${run_args[@]}" >sim.log 2>&1
 rc=$?
 if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then

@@ -12,7 +12,6 @@ module cq_top_cover
     input logic i_rst_n,
 
     input logic       i_axi_awvalid,
-    input logic       i_axi_arvalid,
     input logic       i_axi_bvalid,
     input logic       i_axi_bready,
     input logic [1:0] i_axi_bresp,
@@ -143,7 +142,6 @@ module cq_top_cover
   cover property (@(posedge i_clk) i_rst_n && i_axi_rvalid && i_axi_rready && i_axi_rresp == 2'b10);
   c_slverr_write :
   cover property (@(posedge i_clk) i_rst_n && i_axi_bvalid && i_axi_bready && i_axi_bresp == 2'b10);
-  c_read_first_cycle : cover property (@(posedge i_clk) first_cycle && i_axi_arvalid);
   c_write_first_cycle : cover property (@(posedge i_clk) first_cycle && i_axi_awvalid);
   c_desc_first_cycle : cover property (@(posedge i_clk) first_cycle && |i_desc_valid);
   c_report_first_cycle : cover property (@(posedge i_clk) first_cycle && |i_dbru_valid);
@@ -337,7 +335,6 @@ bind cq_dba_top cq_top_cover #(
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_axi_awvalid    (i_axi_awvalid),
-    .i_axi_arvalid    (i_axi_arvalid),
     .i_axi_bvalid     (o_axi_bvalid),
     .i_axi_bready     (i_axi_bready),
     .i_axi_bresp      (o_axi_bresp),

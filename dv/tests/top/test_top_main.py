@@ -5,6 +5,7 @@ import pyuvm
 from cqenv import CqBaseTest
 from cqmodel import regs
 
+from top.test_top_smoke import SmokeAddressMap, SmokeTables
 from top.topcommon import check_states, random_population, standard_port
 
 PERIOD = 5000
@@ -68,3 +69,15 @@ class Oversubscribed(CqBaseTest):
         await check_states(self, 0, range(0, count, 23))
         await self.check_counters(0)
         self.logger.info("oversubscribed lists match the model")
+
+
+# Run the smoke address map and table commands on this build too, because its register file and
+# table engine are built with their own parameters
+@pyuvm.test()
+class MainAddressMap(SmokeAddressMap):
+    """SLVERR, read-only and strobed writes and back-to-back accesses on this build."""
+
+
+@pyuvm.test()
+class MainTables(SmokeTables):
+    """Bad commands, map, ONU configuration and SLA table commands on this build."""

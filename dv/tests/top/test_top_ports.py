@@ -5,6 +5,7 @@ import pyuvm
 from cqenv import CqBaseTest
 from cqmodel import regs
 
+from top.test_top_smoke import SmokeAddressMap, SmokeTables
 from top.topcommon import check_states, random_population, standard_port
 
 PERIOD = 4000
@@ -50,3 +51,15 @@ class AllPortsAligned(AllPorts):
 
     SEED = 22
     ALIGNED = True
+
+
+# Run the smoke address map and table commands on this build too, because its register file and
+# table engine are built with their own parameters
+@pyuvm.test()
+class PortsAddressMap(SmokeAddressMap):
+    """SLVERR, read-only and strobed writes and back-to-back accesses on this build."""
+
+
+@pyuvm.test()
+class PortsTables(SmokeTables):
+    """Bad commands, map, ONU configuration and SLA table commands on this build."""
