@@ -13,7 +13,7 @@ COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
 PRAGMA_OFF = re.compile(r"/\*\s*verilator\s+coverage_off\s*\*/|//\s*verilator\s+coverage_off\b")
 SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*([0-9.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)")
 COUNTS = re.compile(r"^(\d+) passed, (\d+) failed")
-KINDS = ("pragma", "pattern")
+KINDS = ("pragma", "pattern", "region")
 
 
 class ReportError(Exception):
@@ -49,7 +49,7 @@ def read_exclusions(path):
             raise ReportError(f"{path}:{number}: want file, kind, match and reason, tab separated")
         file_name, kind, pattern, reason = (field.strip() for field in fields)
         if kind not in KINDS:
-            raise ReportError(f"{path}:{number}: kind {kind!r} is neither pragma nor pattern")
+            raise ReportError(f"{path}:{number}: kind {kind!r} is not one of {', '.join(KINDS)}")
         try:
             regex = re.compile(pattern)
         except re.error as error:
@@ -71,6 +71,24 @@ def point_lines(fields):
             lines.add(int(part))
     if not lines and fields.get("l", "").isdigit():
         lines.add(int(fields["l"]))
+    return lines
+
+
+def region_lines(text, regex):
+    """Lines from each line that matches regex and opens a `if block to its own `endif."""
+    lines = set()
+    for index, line in enumerate(text):
+        if not regex.search(line) or not re.match(r"\s*`if", line):
+            continue
+        depth = 0
+        for number in range(index, len(text)):
+            if re.match(r"\s*`if", text[number]):
+                depth += 1
+            elif re.match(r"\s*`endif", text[number]):
+                depth -= 1
+            lines.add(number + 1)
+            if depth == 0:
+                break
     return lines
 
 
@@ -155,11 +173,17 @@ def main():
         rows = []
         if text is not None:
             for row in exclusions:
-                if row["kind"] != "pattern" or row["file"] != relative:
+                if row["file"] != relative:
                     continue
-                if any(0 < line <= len(text) and row["regex"].search(text[line - 1])
-                       for line in point_lines(fields)):
+                if row["kind"] == "pattern" and any(
+                        0 < line <= len(text) and row["regex"].search(text[line - 1])
+                        for line in point_lines(fields)):
                     rows.append(row)
+                elif row["kind"] == "region":
+                    if "lines" not in row:
+                        row["lines"] = region_lines(text, row["regex"])
+                    if int(fields.get("l", 0)) in row["lines"]:
+                        rows.append(row)
         for row in rows:
             row["used"] += 1
         (excluded if rows else kept).append((relative, fields, count, raw))
