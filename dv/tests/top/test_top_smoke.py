@@ -53,7 +53,8 @@ class SmokeReset(CqBaseTest):
 
 @pyuvm.test()
 class SmokeAddressMap(CqBaseTest):
-    """SLVERR on unmapped addresses, read-only and strobed writes, back-to-back accesses."""
+    """SLVERR on unmapped addresses, read-only and strobed writes, every read-write port register,
+    back-to-back accesses."""
 
     WATCHDOG_CYCLES = 40000
 
@@ -83,6 +84,13 @@ class SmokeAddressMap(CqBaseTest):
         await self.regs.write_port(0, regs.SETPOINTS, 0x12345678, )
         await self.regs.write(regs.port_register(0, regs.SETPOINTS), 0x0000AB00, strobe=0b0010)
         await self.regs.read_port(0, regs.SETPOINTS)
+
+        # Write and read back every read-write port register on the first and the last port
+        for port in sorted({0, ports - 1}):
+            for offset in (regs.SETPOINTS, regs.GAINS, regs.POLL, regs.GAPS01, regs.GAPS23,
+                           regs.GUARANTEE, regs.QUIET_FRAME, regs.QUIET_WINDOW):
+                await self.regs.write_port(port, offset, self.rng.getrandbits(32))
+                await self.regs.read_port(port, offset)
 
         # Back-to-back writes, then back-to-back reads
         values = [self.rng.getrandbits(32) for _ in range(4)]
