@@ -281,7 +281,13 @@ statement or removes the points on the source lines that match a pattern.
 The rows match code rather than line numbers, so they hold when lines move.
 A ``coverage_off`` region that has no row, or a row that matches nothing,
 fails the report. Exclusions are taken only for code that no build can
-reach, such as functions evaluated at elaboration.
+reach: functions evaluated at elaboration and the assertion-only code at
+the end of a module.
+
+Verilator 5.052 never counts a line point whose statement is a ``return``
+inside a ``case`` item or an ``if`` branch of a function, so such points
+read 0 however often they run (``split_total`` in the placement and
+``records_for`` in the surplus allocator). They stay in the count.
 
 Cover points
 ~~~~~~~~~~~~

@@ -60,11 +60,13 @@ class SmokeAddressMap(CqBaseTest):
 
     async def body(self):
         ports = self.params.num_ports
-        unmapped = [0x01C, 0x028, 0x02C, 0x060, 0x0FC, 0x100 + 0x40 * ports, 0x100 + 0x28,
-                    0x100 + 0x3C, 0x800 + 0x3C, 0x800 + 0x40 * ports, 0x500, 0x7FC, 0xC08,
-                    0xC00 + 0x40 * ports, 0xFFC]
+        unmapped = [0x01C, 0x028, 0x02C, 0x060, 0x0FC, 0x100 + 0x28, 0x100 + 0x3C, 0x800 + 0x3C,
+                    0x500, 0x7FC, 0xC08, 0xFFC]
+
+        # Blocks of the ports that the build does not have
         if ports < 16:
-            unmapped.append(0x800 + 0x40 * 15)
+            unmapped += [0x100 + 0x40 * ports, 0x800 + 0x40 * ports, 0xC00 + 0x40 * ports,
+                         0x800 + 0x40 * 15]
         for address in unmapped:
             await self.regs.read(address)
             await self.regs.write(address, 0xFFFFFFFF)
@@ -123,8 +125,9 @@ class SmokeTables(CqBaseTest):
 
         params = self.params
         bad = [(7, 0, 0, 0), (1, 1, 0, 0), (2, 1, 0, 0), (5, 0, 0, 0), (3, 3, 0, 0),
-               (0, 0, params.num_ports, 0), (0, 0, 0, params.tconts),
-               (4, 0, 0, params.onus)]
+               (0, 0, 0, params.tconts), (4, 0, 0, params.onus)]
+        if params.num_ports < 16:
+            bad.append((0, 0, params.num_ports, 0))
         for table, operation, port, index in bad:
             await self.regs.command(table, operation, port, index, [0, 0, 0, 0])
             self.scoreboard.check(self.model.tbl_result == 6, "model expects bad command")
