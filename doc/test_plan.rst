@@ -313,8 +313,9 @@ under the known issues with its reason.
    * - ``top_main*``, ``top_ports_*``
      - ``c_list_every_port``, ``c_fixed_interval_8``, ``c_assured_scaled``
    * - ``top_commit``
-     - ``c_commit_before_boundary``, ``c_commit_at_boundary``,
-       ``c_commit_after_boundary``, ``c_commit_taken``, ``c_shadow_write_busy``
+     - ``c_commit_taken``, ``c_commit_at_boundary``,
+       ``c_boundary_before_arming``, ``c_boundary_with_arming``,
+       ``c_shadow_write_busy``
    * - ``top_deactivate``
      - ``c_deactivate``, ``c_map_delete_in_computation``,
        ``c_map_insert_after_delete``

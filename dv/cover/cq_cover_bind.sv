@@ -41,6 +41,7 @@ module cq_top_cover
     input logic            [NUM_PORTS-1:0] i_obs_opens_cycle,
 
     input logic                 i_commit_valid,
+    input logic [NUM_PORTS-1:0] i_commit_armed,
     input logic [NUM_PORTS-1:0] i_commit_taken,
     input logic [NUM_PORTS-1:0] i_commit_refused,
     input logic [NUM_PORTS-1:0] i_commit_scaled,
@@ -72,8 +73,10 @@ module cq_top_cover
   logic [2:0][NUM_PORTS-1:0] dbru_history_r;
   logic [NUM_PORTS-1:0] boundary;
   logic boundary_r;
-  logic commit_r;
   logic deleted_r;
+  logic [NUM_PORTS-1:0] armed_r;
+  logic arming;
+  logic arming_r;
   logic [NUM_PORTS-1:0] beat;
   cq_record_t [NUM_PORTS-1:0] record;
   cq_sla_t [1:0] slot_sla;
@@ -87,6 +90,7 @@ module cq_top_cover
 
   // Track reset release, computations and list streams
   assign first_cycle = i_rst_n && !rst_r;
+  assign arming = |(i_commit_armed & ~armed_r);
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -117,14 +121,16 @@ module cq_top_cover
       desc_history_r <= '0;
       dbru_history_r <= '0;
       boundary_r <= 1'b0;
-      commit_r <= 1'b0;
       deleted_r <= 1'b0;
+      armed_r <= '0;
+      arming_r <= 1'b0;
     end else begin
       computing_r <= (computing_r | i_req_pop) & ~i_list_done;
       desc_history_r <= {desc_history_r[1:0], i_desc_valid};
       dbru_history_r <= {dbru_history_r[1:0], i_dbru_valid};
       boundary_r <= |boundary;
-      commit_r <= i_commit_valid;
+      armed_r <= i_commit_armed;
+      arming_r <= arming;
       if (|i_map_req && i_map_op == MAP_DELETE) deleted_r <= 1'b1;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (beat[p]) begin
@@ -190,8 +196,9 @@ module cq_top_cover
 
   // Commit timing and results
   c_commit_at_boundary : cover property (@(posedge i_clk) i_rst_n && i_commit_valid && |boundary);
-  c_commit_before_boundary : cover property (@(posedge i_clk) i_rst_n && commit_r && |boundary);
-  c_commit_after_boundary : cover property (@(posedge i_clk) i_rst_n && i_commit_valid && boundary_r);
+  c_boundary_before_arming : cover property (@(posedge i_clk) i_rst_n && arming && boundary_r);
+  c_boundary_with_arming :
+  cover property (@(posedge i_clk) i_rst_n && |boundary && (arming || arming_r));
   c_commit_taken : cover property (@(posedge i_clk) i_rst_n && |i_commit_taken);
   c_commit_refused : cover property (@(posedge i_clk) i_rst_n && |i_commit_refused);
   c_assured_scaled : cover property (@(posedge i_clk) i_rst_n && |i_commit_scaled);
@@ -360,6 +367,7 @@ bind cq_dba_top cq_top_cover #(
     .i_obs_sync       (obs_sync),
     .i_obs_opens_cycle(obs_opens_cycle),
     .i_commit_valid   (commit_valid),
+    .i_commit_armed   (commit_armed),
     .i_commit_taken   (commit_taken),
     .i_commit_refused (commit_refused),
     .i_commit_scaled  (commit_scaled),

@@ -29,10 +29,12 @@ class ObservationSaturation(CqBaseTest):
         self.start_syncs({0: PERIOD}, {})
         await self.frames(0, 1)
 
-        # Extra allocations of the mapped alloc-IDs, 3 x 40,000 units each, every frame
+        # Extra allocations of the mapped alloc-IDs every frame. Three of 0x51 saturate at 65,535
+        # units each, so eight frames of them pass the 20-bit entry.
         for _ in range(18):
             frame = self.model.ports[0].frame_counter
-            self.env.deframer.unmapped_allocation(0, frame, 0x51, 120000)
+            for _ in range(3):
+                self.env.deframer.unmapped_allocation(0, frame, 0x51, 120000)
             self.env.deframer.unmapped_allocation(0, frame, 0x52, 90000)
             await self.frames(0, 1)
             if frame % 8 == 1:
