@@ -328,7 +328,7 @@ under the known issues with its reason.
        ``c_record_at_frame_end``
    * - ``top_replace``, ``top_saturation``
      - ``c_replaced``, ``c_overrun``, ``c_miss``, ``c_irq``,
-       ``c_obs_saturated``, ``c_obs_count_saturated``
+       ``c_obs_entry_saturated``, ``c_obs_count_saturated``
    * - ``top_reset*``
      - ``c_reset_mid_traffic``, ``c_reset_in_computation``
    * - ``top_deadline_*``

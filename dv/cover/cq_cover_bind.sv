@@ -326,10 +326,12 @@ module cq_obs_cover
     input logic                   i_clk,
     input logic                   i_rst_n,
     input logic [OBS_W-1:0]       i_rd_data_units,
+    input logic [OBS_W-1:0]       i_rd_idle_units,
     input logic [FRAME_CNT_W-1:0] i_closed_count
 );
 
-  c_obs_saturated : cover property (@(posedge i_clk) i_rst_n && &i_rd_data_units);
+  c_obs_entry_saturated :
+  cover property (@(posedge i_clk) i_rst_n && (&i_rd_data_units || &i_rd_idle_units));
   c_obs_count_saturated : cover property (@(posedge i_clk) i_rst_n && &i_closed_count);
 
 endmodule
@@ -398,5 +400,6 @@ bind cq_obs_store cq_obs_cover u_obs_cover (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_rd_data_units(o_eng_rd_data.data_units),
+    .i_rd_idle_units(o_eng_rd_data.idle_units),
     .i_closed_count (o_closed_count)
 );
