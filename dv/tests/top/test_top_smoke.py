@@ -116,7 +116,8 @@ class SmokeAddressMap(CqBaseTest):
 
 @pyuvm.test()
 class SmokeTables(CqBaseTest):
-    """Table commands: bad commands, map insert/lookup/duplicate/delete, ONU config, SLA read back."""
+    """Table commands: bad commands, map insert/lookup/duplicate/delete, ONU config, SLA read back,
+    statistics and deactivation."""
 
     WATCHDOG_CYCLES = 40000
 
@@ -155,6 +156,12 @@ class SmokeTables(CqBaseTest):
         spec.entry.fixed_size = params.max_grant + 1
         await self.regs.shadow_write(1, 8, spec.entry)
         await self.regs.read_sla(1, 8)
+
+        # Statistics read, read and clear, and a deactivation of the entry written above
+        await self.regs.command(6, 0, 1, 7)
+        await self.regs.command(6, 1, 1, 7)
+        await self.regs.deactivate(1, 7, 0x123)
+        await self.regs.read_sla(1, 7)
         self.logger.info("table commands match the model")
 
 
