@@ -187,10 +187,19 @@ def main():
         for row in rows:
             row["used"] += 1
         (excluded if rows else kept).append((relative, fields, count, raw))
+    # A row that matches nothing in its source file is stale
     for row in exclusions:
-        if row["used"] == 0:
-            problems.append(f"{row['where']}: exclusion matches nothing ({row['file']}: "
-                            f"{row['pattern']!r}); remove or update it")
+        path = src_root / row["file"]
+        text = path.read_text().splitlines() if path.is_file() else []
+        if row["kind"] == "region":
+            found = bool(region_lines(text, row["regex"]))
+        elif row["kind"] == "pattern":
+            found = any(row["regex"].search(line) for line in text)
+        else:
+            found = row["used"] > 0
+        if not found:
+            problems.append(f"{row['where']}: exclusion matches nothing in {row['file']} "
+                            f"({row['pattern']!r}); remove or update it")
     if not kept:
         problems.append("no line or branch point of rtl/*.sv in the data")
 
