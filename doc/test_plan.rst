@@ -273,7 +273,12 @@ parameter set, as ``verilator_coverage`` does. The macro simulation models in
 ``rtl/macros/`` and the bind file are not counted. Each figure is parsed
 from the summary that ``verilator_coverage --annotate`` prints for the kept
 points and is checked against the report's own count of the same points.
-Below 90% of lines or of branches, ``make coverage`` fails.
+Below 90% of lines or of branches, ``make coverage`` fails. The report
+prints the figures of every file and writes the unreached points to
+``build/coverage/report/unreached.txt`` and the annotated sources to
+``build/coverage/report/annotated/``. A row runs under Verilator with three
+times its registry timeout (``COVERAGE_TIMEOUT_SCALE``), because the
+instrumented model is slower than the simulator.
 
 Every exclusion is a row of ``dv/coverage_exclusions.tsv`` with its reason.
 A row either names a ``coverage_off`` region of a source file by its first
