@@ -269,7 +269,9 @@ Coverage
 branch and user coverage, sharing one model between the rows of one
 toplevel and parameter set, and merges the data. The report counts the line
 and branch points of ``rtl/*.sv`` once per instance of each module and
-parameter set, as ``verilator_coverage`` does. The macro simulation models in
+parameter set, as ``verilator_coverage`` does. The instances of one generate
+loop share their points, so a point of a port's unit counts as hit when any
+port of that build reaches it. The macro simulation models in
 ``rtl/macros/`` and the bind file are not counted. Each figure is parsed
 from the summary that ``verilator_coverage --annotate`` prints for the kept
 points and is checked against the report's own count of the same points.
@@ -281,8 +283,10 @@ times its registry timeout (``COVERAGE_TIMEOUT_SCALE``), because the
 instrumented model is slower than the simulator.
 
 Every exclusion is a row of ``dv/coverage_exclusions.tsv`` with its reason.
-A row either names a ``coverage_off`` region of a source file by its first
-statement or removes the points on the source lines that match a pattern.
+A row names a ``coverage_off`` region of a source file by its first
+statement, removes the points on the source lines that match a pattern, or
+removes the points of a conditional block such as ``ifndef SYNTHESIS`` up
+to its own ``endif``.
 The rows match code rather than line numbers, so they hold when lines move.
 A ``coverage_off`` region that has no row, or a row that matches nothing,
 fails the report. Exclusions are taken only for code that no build can

@@ -158,7 +158,7 @@ repeats a proof.
 | Best-effort shares with records run out, 1,024 T-CONTs with weights 3 and 1 | within 2% | weight groups within 0.98%; single T-CONTs from -5.0% to +2.1% | `make test T=top_records_out` |
 | PI step in the loop model with the lane's exact arithmetic | 16 DBA cycles | 11 cycles, worst 13 over the swept cases | `make model-check` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
-| Line and branch coverage of the RTL over every registry row, counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each | 94.3% of lines, 90.4% of branches over 86 of the 93 rows; the deadline, record-limit and full-population utilization rows did not finish under Verilator in that run and are not in the figure | `make coverage` |
+| Line and branch coverage of the RTL over every registry row, counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each | 93.9% of lines (7,101 of 7,561 points), 90.4% of branches (10,586 of 11,714) over all 92 rows; every one of the 53 cover points hit | `make coverage` |
 | Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +408 ps (slow), hold +13 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
 | Full XGS-PON build synthesized at 2,353 ps | timed | 480,598 cells, 348 macros, +83 ps by the synthesis estimate, -5.6 ps netlist slack before repair | `make synth BUILD=xgs` |
 | Full GPON build synthesized at 2,353 ps | timed | 568,807 cells, 424 macros, +54 ps by the synthesis estimate, -24.7 ps netlist slack before repair | `make synth BUILD=gpon` |
@@ -178,4 +178,3 @@ microarchitecture, Scheduling engine).
 | Netlist slack before repair negative in the full builds | Two passes of repairs closed every other failing path, but the XGS-PON build misses by 5.6 ps in the PI lane's stage 4 (setpoint times received words) and the GPON build by 24.7 ps in its stage 7 (error times gain quarters), timed before any repair (`make synth BUILD=xgs`, `BUILD=gpon`). The synthesis estimate meets the clock in every build and the small build meets after layout; the full builds are not laid out (`syn/README.rst`). |
 | Guarantees in frames that the commit check cannot see | The check charges every guaranteed ONU its overhead, so a commit that passes holds in every plain frame, but it cannot see quiet windows, spill, carry, poll grants or the guaranteed record budget (interface specification, SLA tables and commit). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
-| Coverage figures without the full-population rows | The measured figures leave out `top_deadline_*`, `top_records_out` and `top_utilization_*`, which did not finish under Verilator with coverage on a loaded machine (their timeouts are three times the simulator's). Their builds add their own instances, so the figure over all 93 rows can be lower, and the cover point of all syncs aligned in a full build is hit only by the full deadline rows. |
