@@ -9,6 +9,8 @@ waivers=${WAIVERS:-$repo_root/rtl/lint_waivers.vlt}
 seed=${SEED:-1}
 build_jobs=${COVERAGE_BUILD_JOBS:-2}
 ports_only=${COVERAGE_PORTS_ONLY:-cq_dba_top}
+# The coverage build runs slower than the simulator the registry's timeouts are set for
+timeout_scale=${COVERAGE_TIMEOUT_SCALE:-3}
 
 if [ $# -ne 2 ]; then
   echo "usage: $0 ROW OUT_DIR (ROW: name, toplevel, module, parameters, timeout; tab separated)" >&2
@@ -54,8 +56,17 @@ shown_params=${params#-}
 echo "start $name ($module on $toplevel${shown_params:+ $shown_params})"
 
 python_bin=$(python3 -c 'import sys; print(sys.executable)')
-libs_dir=$(cocotb-config --lib-dir)
-main_cpp=$(cocotb-config --share)/lib/verilator/verilator.cpp
+libs_dir=$(cocotb-config --lib-dir) && main_cpp=$(cocotb-config --share)/lib/verilator/verilator.cpp || {
+  echo "build-error 1" >"$out/status"
+  echo "done  $name: cocotb-config failed"
+  exit 1
+}
+
+# Bind the cover points into the top-level builds
+cover_files=()
+if [ "$toplevel" = cq_dba_top ]; then
+  cover_files+=("$repo_root/dv/cover/cq_cover_bind.sv")
+fi
 
 # Open every signal to the tests, but only the ports and parameters of the tops in ports_only:
 # their tests look at nothing inside, and the model runs several times faster
@@ -78,7 +89,7 @@ fi
         -LDFLAGS "-Wl,-rpath,$libs_dir -L$libs_dir -lcocotbvpi_verilator" \
         --timescale 1ns/1ps --assert -Wno-fatal \
         --coverage-line --coverage-user \
-        "${gparams[@]}" "$main_cpp" "$waivers" "${lists[@]}" &&
+        "${gparams[@]}" "$main_cpp" "$waivers" "${lists[@]}" "${cover_files[@]}" &&
       { [ ! -d "$runtime" ] || cp "$runtime"/* "$model"/; } &&
       make -j "$build_jobs" -C "$model" -f Vtop.mk OPT_FAST=-O1) >"$model.log" 2>&1; then
       # Keep Verilator's runtime objects for the next models, which take the same options. A
@@ -112,6 +123,7 @@ export PYGPI_PYTHON_BIN=$python_bin
 GPI_USERS="$(cocotb-config --libpython);$("$python_bin" -m cocotb_tools.config --pygpi-entry-point)"
 export GPI_USERS
 start=$SECONDS
+timeout_s=$((timeout_s * timeout_scale))
 timeout --kill-after=10 "$timeout_s" "$model/Vtop" "${run_args[@]}" >sim.log 2>&1
 rc=$?
 if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then

@@ -53,17 +53,20 @@ class SmokeReset(CqBaseTest):
 
 @pyuvm.test()
 class SmokeAddressMap(CqBaseTest):
-    """SLVERR on unmapped addresses, read-only and strobed writes, back-to-back accesses."""
+    """SLVERR on unmapped addresses, read-only and strobed writes, every read-write port register,
+    back-to-back accesses."""
 
     WATCHDOG_CYCLES = 40000
 
     async def body(self):
         ports = self.params.num_ports
-        unmapped = [0x01C, 0x028, 0x02C, 0x060, 0x0FC, 0x100 + 0x40 * ports, 0x100 + 0x28,
-                    0x100 + 0x3C, 0x800 + 0x3C, 0x800 + 0x40 * ports, 0x500, 0x7FC, 0xC08,
-                    0xC00 + 0x40 * ports, 0xFFC]
+        unmapped = [0x01C, 0x028, 0x02C, 0x060, 0x0FC, 0x100 + 0x28, 0x100 + 0x3C, 0x800 + 0x3C,
+                    0x500, 0x7FC, 0xC08, 0xFFC]
+
+        # Blocks of the ports that the build does not have
         if ports < 16:
-            unmapped.append(0x800 + 0x40 * 15)
+            unmapped += [0x100 + 0x40 * ports, 0x800 + 0x40 * ports, 0xC00 + 0x40 * ports,
+                         0x800 + 0x40 * 15]
         for address in unmapped:
             await self.regs.read(address)
             await self.regs.write(address, 0xFFFFFFFF)
@@ -83,6 +86,13 @@ class SmokeAddressMap(CqBaseTest):
         await self.regs.write_port(0, regs.SETPOINTS, 0x12345678, )
         await self.regs.write(regs.port_register(0, regs.SETPOINTS), 0x0000AB00, strobe=0b0010)
         await self.regs.read_port(0, regs.SETPOINTS)
+
+        # Write and read back every read-write port register on the first and the last port
+        for port in sorted({0, ports - 1}):
+            for offset in (regs.SETPOINTS, regs.GAINS, regs.POLL, regs.GAPS01, regs.GAPS23,
+                           regs.GUARANTEE, regs.QUIET_FRAME, regs.QUIET_WINDOW):
+                await self.regs.write_port(port, offset, self.rng.getrandbits(32))
+                await self.regs.read_port(port, offset)
 
         # Back-to-back writes, then back-to-back reads
         values = [self.rng.getrandbits(32) for _ in range(4)]
@@ -106,7 +116,8 @@ class SmokeAddressMap(CqBaseTest):
 
 @pyuvm.test()
 class SmokeTables(CqBaseTest):
-    """Table commands: bad commands, map insert/lookup/duplicate/delete, ONU config, SLA read back."""
+    """Table commands: bad commands, map insert/lookup/duplicate/delete, ONU config, SLA read back,
+    statistics and deactivation."""
 
     WATCHDOG_CYCLES = 40000
 
@@ -115,8 +126,9 @@ class SmokeTables(CqBaseTest):
 
         params = self.params
         bad = [(7, 0, 0, 0), (1, 1, 0, 0), (2, 1, 0, 0), (5, 0, 0, 0), (3, 3, 0, 0),
-               (0, 0, params.num_ports, 0), (0, 0, 0, params.tconts),
-               (4, 0, 0, params.onus)]
+               (0, 0, 0, params.tconts), (4, 0, 0, params.onus)]
+        if params.num_ports < 16:
+            bad.append((0, 0, params.num_ports, 0))
         for table, operation, port, index in bad:
             await self.regs.command(table, operation, port, index, [0, 0, 0, 0])
             self.scoreboard.check(self.model.tbl_result == 6, "model expects bad command")
@@ -144,6 +156,12 @@ class SmokeTables(CqBaseTest):
         spec.entry.fixed_size = params.max_grant + 1
         await self.regs.shadow_write(1, 8, spec.entry)
         await self.regs.read_sla(1, 8)
+
+        # Statistics read, read and clear, and a deactivation of the entry written above
+        await self.regs.command(6, 0, 1, 7)
+        await self.regs.command(6, 1, 1, 7)
+        await self.regs.deactivate(1, 7, 0x123)
+        await self.regs.read_sla(1, 7)
         self.logger.info("table commands match the model")
 
 

@@ -118,7 +118,11 @@ model build. `make test T=name` runs one row, and `SIM=simulator` or
 column) besides the cycle watchdog of its test. `make fairness-full` runs the
 mixed-tier fairness row of `dv/tests/long.tsv` at full population, which is
 too long for CI, and `make idle-seeds` runs the on-off idle test on seeds 1
-to 8 and gives the worst and median idle shares. The tools behind each step
+to 8 and gives the worst and median idle shares. `make coverage JOBS=N` runs the same rows under Verilator with line, branch
+and user coverage, prints every cover point of the test plan as hit or not,
+and fails below 90% of the RTL's lines or branches, on a cover point that no
+row hits and is not listed below, or on a failing row. It ends with the same
+`N passed, N failed` line (Test plan, Coverage). The tools behind each step
 are listed in `tools/README.rst`.
 
 CI was timed while other jobs loaded the machine (load average 25 to 30 on 8
@@ -190,7 +194,7 @@ repeats a proof.
 | Shares inside each tier at full population: 1,024 T-CONTs, non-assured and best-effort on alternate indices, 256 with guarantees, records run out, 256 DBA cycles | each T-CONT within 2% of its weight share inside its tier, guarantees met in every cycle | busy non-assured T-CONTs from -1.85% to +0.28%, best-effort T-CONTs from -1.14% to +0.81%, no fixed or assured shortfall in 344 lists | `make fairness-full` |
 | The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 300 to 65,535, `lo` at 0 and 5% of the maximum, DBA cycles of 1 to 8 frames | 16 DBA cycles | to within 5% of the final grant at most 13, 8 and 8 DBA cycles, 13, 8 and 7 for the `top_loop` probe; the step up 15 to within 5% of the offered rate. With a queue of 8 DBA cycles (information) 13, 8 and 13 | `make model-check` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
-| Line and branch coverage of the RTL over every registry row | 90% each | 91.3% of lines, 88.5% of branches (the record-limit row failed in that run, before its frame period was lengthened) | `make coverage` |
+| Line and branch coverage of the RTL over every registry row, counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each | 93.9% of lines (7,101 of 7,561 points), 90.4% of branches (10,586 of 11,714) over all 92 rows; every one of the 53 cover points hit | `make coverage` |
 | Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +416 ps (slow), hold +15 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
 | Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs and 32 ONUs | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity) | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,070 clock cycles after it; `init_done` read 66 cycles after reset (bound 128) | `make netlist-reset` (run by `make pnr`) |
@@ -217,5 +221,4 @@ microarchitecture, Scheduling engine).
 | Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants, the guaranteed record budget and a gap change after the check can leave guaranteed units in the carry, and the averaging window counts them as owed, not missed. The carry is granted ahead of any surplus, but nothing bounds how long it waits for room, so while a port's frames stay full a T-CONT can stay up to one frame of units behind its guarantee with nothing counted; only what the carry cap removes is counted in `GUARANTEE_DROPS` (interface specification, Averaging window). `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame, and every unit past the cap counted when quiet windows leave no room for five frames. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | CI time measured only on a loaded machine | `make ci` took 87 minutes on 8 cores with the machine loaded about three times over by other jobs, against an aim of half an hour; the two-core run did not finish, and its 50 to 55 minutes are estimated from the CPU time of the 8-core run. |
-| Branch coverage below 90% | `make coverage` measured 91.3% of lines and 88.5% of branches over every registry row, counted per instance; the record-limit row failed in that run and was fixed after it. No exclusion is taken beyond the elaboration-time functions. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
