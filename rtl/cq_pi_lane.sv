@@ -3,11 +3,7 @@
 module cq_pi_lane
   import cq_pkg::*;
 #(
-    // verilator lint_off UNUSEDPARAM
-    // Kept so every engine unit takes the same variant parameter, the lane
-    // arithmetic is the same for both variants.
     parameter int VARIANT = VARIANT_XGS,
-    // verilator lint_on UNUSEDPARAM
     localparam int INTERVAL_W = 3
 ) (
     input  logic                         i_clk,
@@ -82,6 +78,9 @@ module cq_pi_lane
   localparam int INCREMENT_W = INTEGRAL_W + 2;
   localparam int INTEGRAL_SUM_W = INTEGRAL_W + 3;
   localparam int LAST = PI_LATENCY - 1;
+
+  // Idle allowance of one XGEM header, in units
+  localparam int IDLE_ALLOWANCE = (VARIANT == VARIANT_GPON) ? 5 : 2;
 
   // Increment bounds, past which the clamped integral no longer changes
   localparam logic signed [INCREMENT_W-1:0] INCREMENT_MAX = INCREMENT_W'(1 << INTEGRAL_W);
@@ -352,6 +351,10 @@ module cq_pi_lane
         stage_nxt[3].climb_next = (stage_r[2].climb >= CLIMB_MAX) ? CLIMB_MAX
             : stage_r[2].climb + 1'b1;
         stage_nxt[3].settle_next = SETTLE_NONE;
+      end else if (stage_r[2].idle_full <= AVERAGE_W'(IDLE_ALLOWANCE)) begin
+        // Take idle of at most one header as end-of-allocation padding, so never snap on it
+        stage_nxt[3].climb_next  = '0;
+        stage_nxt[3].settle_next = SETTLE_NONE;
       end else if (stage_r[2].climb != '0 || stage_r[2].settle == SETTLE_DUE) begin
         stage_nxt[3].snap = 1'b1;
         stage_nxt[3].climb_next = '0;
@@ -362,14 +365,14 @@ module cq_pi_lane
       end
     end
 
-    // Saturate lo, form D = G - I and I - 1, pick the setpoint's factor
+    // Saturate lo, form D = G - I and I - H, pick the setpoint's factor
     // The snap multiplies the idle setpoint by D and every other case by G, so one multiplier
     // serves both once its factor is chosen here, a stage ahead.
     stage_nxt[4] = stage_r[3];
     stage_nxt[4].lo = (|stage_r[3].lo_sum[LO_SUM_W-1:UNIT_W]) ? '1 : stage_r[3].lo_sum[UNIT_W-1:0];
     stage_nxt[4].rate = stage_r[3].received - stage_r[3].idle;
     stage_nxt[4].factor = stage_r[3].snap ? stage_nxt[4].rate : stage_r[3].received;
-    stage_nxt[4].idle_less = $signed({1'b0, stage_r[3].idle}) - IDLE_LESS_W'(1);
+    stage_nxt[4].idle_less = $signed({1'b0, stage_r[3].idle}) - IDLE_LESS_W'(IDLE_ALLOWANCE);
 
     // Find hi, apply the init values, start s x G or s x D two bits of the factor at a time
     stage_nxt[5] = stage_r[4];
@@ -398,7 +401,7 @@ module cq_pi_lane
         (TARGET_PRODUCT_W'(stage_r[6].target_half[1]) << HALF_W);
     stage_nxt[7].target = target_product[TARGET_PRODUCT_W-1:SETPOINT_FRAC];
 
-    // Form the boosted or the idle error and the snap grant D + ((s x D) >> 12) + 1
+    // Form the boosted or the idle error and the snap grant D + ((s x D) >> 12) + H
     // With no idle units the error is s x G alone, so the boost shifts the unsigned target.
     stage_nxt[8] = stage_r[7];
     if (stage_r[7].climb[1]) begin
@@ -414,7 +417,8 @@ module cq_pi_lane
     end else begin
       stage_nxt[8].error = idle_error;
     end
-    stage_nxt[8].snap_sum = SNAP_W'(stage_r[7].rate) + SNAP_W'(stage_r[7].target) + SNAP_W'(1);
+    stage_nxt[8].snap_sum = SNAP_W'(stage_r[7].rate) + SNAP_W'(stage_r[7].target) +
+        SNAP_W'(IDLE_ALLOWANCE);
 
     // Clamp the snap grant, triple the error
     stage_nxt[9] = stage_r[8];
