@@ -463,7 +463,9 @@ idle``, and the closed bank its frame count ``c``:
 * the data rate ``D = G - I``
 
 The setpoints and gains are U4.12: ``Ssat`` is the saturation setpoint,
-``Sidle`` the idle setpoint, ``Kp`` and ``Ki`` the gains. The update takes
+``Sidle`` the idle setpoint, ``Kp`` and ``Ki`` the gains. The idle allowance
+``H`` is the size of one XGEM header in grant units, 2 for XGS-PON (4-byte
+words) and 5 for GPON (bytes). The update takes
 the first case of the table that applies. ``climb`` and ``settle`` in a
 condition or formula are the values before the update.
 
@@ -496,12 +498,12 @@ condition or formula are the values before the update.
      - ``min(climb + 1, 2)``
      - 0
    * - snap
-     - ``I > 0``, and ``climb > 0`` or ``settle = 1``
+     - ``I > H``, and ``climb > 0`` or ``settle = 1``
      - snapped
      - 0
      - 2 if ``climb > 0``, else 3
    * - plain
-     - ``I > 0``, ``climb = 0`` and ``settle = 0``
+     - ``0 < I <= H``, or ``I > H`` with ``climb = 0`` and ``settle = 0``
      - PI with the idle error
      - 0
      - 0
@@ -515,8 +517,8 @@ The figures of the table are:
 * boosted error: ``e0 = (Ssat x G) >> 12`` and ``e = min(e0 << min(3 x
   climb, 6), 2^23 - 1)``, a shift of 0, 3 or 6 bits saturated to the largest
   positive 24-bit signed value
-* idle error: ``e = ((Sidle x G) >> 12) + 1 - I``, signed 24 bits
-* snapped: ``demand = clamp(D + ((Sidle x D) >> 12) + 1, lo, hi)`` and
+* idle error: ``e = ((Sidle x G) >> 12) + H - I``, signed 24 bits
+* snapped: ``demand = clamp(D + ((Sidle x D) >> 12) + H, lo, hi)`` and
   ``integral = demand << 8``
 * PI with an error ``e``:
 
@@ -540,29 +542,35 @@ multiplies the error by 8 on the second and by 64 on every further fully
 used update in a row, so the grant reaches the offered rate in a few DBA
 cycles.
 
-The first update that sees idle units after a climb snaps the demand and the
-integral to the grant that carries the data rate with the setpoint's share
-idle plus one unit. The snap takes the data rate rather than the grant,
-because the grant in force after a climb is often far above the offered
-rate. Its data can still hold backlog that the queue built during the climb,
-so the snap is taken twice. The observation that the update after a snap
-reads is of a grant decided before the snap, so that update holds the
-demand, and the update after it snaps again on a reading that carries no
-backlog. After the second snap one more update holds, and the plain loop
-then takes over. The settled grant is about ``D / (1 - Sidle) + 1``.
+The first update that sees more idle than one header after a climb snaps the
+demand and the integral to the grant that carries the data rate with the
+setpoint's share idle plus the allowance. The snap takes the data rate
+rather than the grant, because the grant in force after a climb is often far
+above the offered rate. Its data can still hold backlog that the queue built
+during the climb, so the snap is taken twice. The observation that the
+update after a snap reads is of a grant decided before the snap, so that
+update holds the demand, and the update after it snaps again on a reading
+that carries no backlog. After the second snap one more update holds, and
+the plain loop then takes over. The settled grant is about
+``D / (1 - Sidle) + H``.
 
-The one unit above the setpoint's share keeps a T-CONT at a low rate with
-steady data units from reading fully used at its settled grant, and keeps
-every snap at 1 unit or more. Note that the data units include the XGEM
-headers, so a low-rate T-CONT whose traffic is split into a varying number
-of XGEM frames can still read fully used at its settled grant, and the boost
-that follows lifts its grant for a few DBA cycles. A freeze or a hold skips the observation that a settle hold would have
-skipped, so it steps ``settle`` the same way. A freeze in the middle of a
-climb keeps the climb, as for a lost burst, so a lost burst during a climb
-lengthens the settling. A T-CONT whose demand falls to 0, which ``lo = 0``
-allows, is granted nothing for its demand and holds until a grant gives it an
-observation again. That is a poll grant when its port polls (see Estimate
-pass), a fixed grant, or the grant of a fresh report.
+The allowance is there because an ONU with a backlog pads the end of an
+allocation that is too short for another XGEM frame with idle, which is at
+most one header, so idle up to ``H`` says nothing about the offered rate. A
+reading with ``0 < I <= H`` therefore takes the plain case even after a
+climb or with a second snap due. The allowance above the setpoint's share
+also keeps a T-CONT at a low rate with steady data units from reading fully
+used at its settled grant, and keeps every snap at ``H`` units or more. Note
+that the data units include the XGEM headers, so a low-rate T-CONT whose
+traffic is split into a varying number of XGEM frames can still read fully
+used at its settled grant, and the boost that follows lifts its grant for a
+few DBA cycles. A freeze or a hold skips the observation that a settle hold
+would have skipped, so it steps ``settle`` the same way. A freeze in the
+middle of a climb keeps the climb, as for a lost burst, so a lost burst
+during a climb lengthens the settling. A T-CONT whose demand falls to 0,
+which ``lo = 0`` allows, is granted nothing for its demand and holds until a
+grant gives it an observation again. That is a poll grant when its port
+polls (see Estimate pass), a fixed grant, or the grant of a fresh report.
 
 The recommended settings are ``Kp = 0x0C00`` (0.75), ``Ki = 0x0600``
 (0.375), a saturation setpoint of ``0x1000`` (1.0) and an idle setpoint of

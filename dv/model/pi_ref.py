@@ -14,6 +14,8 @@ SETTLE_NONE = 0
 SETTLE_DUE = 1
 SETTLE_FIRST = 2
 SETTLE_SECOND = 3
+# Idle allowance, one XGEM header in grant units: XGS-PON words, GPON bytes
+HEADER_UNITS = (2, 5)
 
 
 def recip(n):
@@ -51,6 +53,7 @@ class LaneIn:
     demand: int
     climb: int = 0
     settle: int = 0
+    allowance: int = HEADER_UNITS[0]
 
 
 @dataclass
@@ -112,8 +115,13 @@ def settle_step(settle):
 
 
 def pi_update(integral, demand, lo, hi, received, idle, freeze,
-              idle_setpoint, saturation_setpoint, kp, ki, climb=0, settle=0):
-    """Return the new (integral, demand, climb, settle, branch) of one PI update."""
+              idle_setpoint, saturation_setpoint, kp, ki, climb=0, settle=0,
+              allowance=HEADER_UNITS[0]):
+    """Return the new (integral, demand, climb, settle, branch) of one PI update.
+
+    `allowance` is the idle that a backlogged ONU can leave at the end of an
+    allocation, one XGEM header of the variant (HEADER_UNITS).
+    """
     lo_integral = lo << INTEGRAL_FRAC
     hi_integral = hi << INTEGRAL_FRAC
     held = clamp(integral, lo_integral, hi_integral), clamp(demand, lo, hi)
@@ -137,15 +145,16 @@ def pi_update(integral, demand, lo, hi, received, idle, freeze,
         return new_integral, new_demand, min(climb + 1, CLIMB_MAX), SETTLE_NONE, branch
 
     # Snap to the data rate after a climb, and once more after its hold
-    if climb or settle == SETTLE_DUE:
+    if idle > allowance and (climb or settle == SETTLE_DUE):
         rate = received - idle
-        new_demand = clamp(rate + ((idle_setpoint * rate) >> SETPOINT_FRAC) + 1, lo, hi)
+        new_demand = clamp(rate + ((idle_setpoint * rate) >> SETPOINT_FRAC) + allowance, lo, hi)
         if climb:
             return new_demand << INTEGRAL_FRAC, new_demand, 0, SETTLE_FIRST, "snap"
         return new_demand << INTEGRAL_FRAC, new_demand, 0, SETTLE_SECOND, "snap2"
 
-    # Plain PI towards one unit above the idle setpoint
-    error = wrap_signed(((idle_setpoint * received) >> SETPOINT_FRAC) + 1 - idle, ERROR_W)
+    # Plain PI towards the idle setpoint plus the allowance
+    error = wrap_signed(((idle_setpoint * received) >> SETPOINT_FRAC) + allowance - idle,
+                        ERROR_W)
     new_integral, new_demand, branch = pi_step(integral, lo, hi, error, kp, ki)
     return new_integral, new_demand, 0, SETTLE_NONE, branch
 
@@ -162,7 +171,7 @@ def lane(x: LaneIn) -> LaneOut:
         received, idle = averages(x.gsum, x.isum, x.count)
         integral, demand, climb, settle, branch = pi_update(
             integral, demand, lo, hi, received, idle, x.freeze, x.idle_setpoint,
-            x.saturation_setpoint, x.kp, x.ki, climb, settle)
+            x.saturation_setpoint, x.kp, x.ki, climb, settle, x.allowance)
     # The lane's As output is a unit field, saturated like every other figure
     return LaneOut(integral=integral, demand=demand,
                    assured_scaled=min(assured_scaled, UNIT_MAX), lo=lo, hi=hi,

@@ -5,6 +5,7 @@ OBS_MAX = (1 << 20) - 1
 FRAME_COUNT_MAX = 31
 ERROR_MAX = (1 << 23) - 1
 CLIMB_MAX = 2
+XGS_HEADER = 2
 
 
 def recip(n):
@@ -48,8 +49,11 @@ def settle_step(settle):
 
 
 def pi_update(integral, demand, low, high, data, idle, invalid, frames,
-              idle_setpoint, saturation_setpoint, kp, ki, climb=0, settle=0):
-    """Return the new (integral, demand, climb, settle) of one T-CONT at a DBA-cycle boundary."""
+              idle_setpoint, saturation_setpoint, kp, ki, climb=0, settle=0, allowance=XGS_HEADER):
+    """Return the new (integral, demand, climb, settle) of one T-CONT at a DBA-cycle boundary.
+
+    `allowance` is the idle allowance, one XGEM header in the variant's units.
+    """
     g_sum = data + idle
     i_sum = idle
     served = min((g_sum * recip(frames)) >> 16, UNIT_MAX)
@@ -73,13 +77,13 @@ def pi_update(integral, demand, low, high, data, idle, invalid, frames,
         return new_integral, new_demand, min(climb + 1, CLIMB_MAX), 0
 
     # Snap to the data rate after a climb, and once more after the hold
-    if climb or settle == 1:
+    if idle_rate > allowance and (climb or settle == 1):
         rate = served - idle_rate
-        new_demand = clamp(rate + ((idle_setpoint * rate) >> 12) + 1, low, high)
+        new_demand = clamp(rate + ((idle_setpoint * rate) >> 12) + allowance, low, high)
         return new_demand << 8, new_demand, 0, 2 if climb else 3
 
-    # Plain PI towards one unit above the idle setpoint
-    error = signed(((idle_setpoint * served) >> 12) + 1 - idle_rate, 24)
+    # Plain PI towards the idle setpoint plus the allowance
+    error = signed(((idle_setpoint * served) >> 12) + allowance - idle_rate, 24)
     new_integral, new_demand = _pi_terms(integral, low, high, error, kp, ki)
     return new_integral, new_demand, 0, 0
 

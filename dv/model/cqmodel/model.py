@@ -840,7 +840,7 @@ class CqModel(ReportModel, StatsModel):
                     state.integral, state.demand, low, high, closed_bank.data[index],
                     closed_bank.idle[index], closed_bank.invalid[index], closed_bank.count,
                     cfg["idle_setpoint"], cfg["saturation_setpoint"], cfg["kp"], cfg["ki"],
-                    state.climb, state.settle)
+                    state.climb, state.settle, self.params.header)
                 state.cycle_granted = 0
             self._report_demand(port, index, sla, state, initialized, request, low, high)
 

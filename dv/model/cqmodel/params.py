@@ -14,6 +14,7 @@ class Params:
         self.frame = 19440 if variant else 38880
         self.max_grant = 19440 if variant else 16383
         self.ploamu = 13 if variant else 12
+        self.header = 5 if variant else 2
         self.split = self.max_grant - self.ploamu
         self.records = RECORDS_PER_FRAME
         self.check_cycles = CHECK_CYCLES_PER_PORT * self.num_ports

@@ -35,19 +35,19 @@ def test_saturated_output_above_high_does_not_integrate():
 
 
 def test_idle_setpoint_inside_range_integrates():
-    # G = 600, I = 200, e = (128 x 600 >> 12) + 1 - 200 = 18 + 1 - 200 = -181
-    # P = 2048 x -181 >> 12 = -91 (floor of -90.5), u = -91 + 300 = 209
-    # integral = 76800 + (1024 x -181 >> 4) = 76800 - 11584 = 65216
+    # G = 600, I = 200, e = (128 x 600 >> 12) + 2 - 200 = 18 + 2 - 200 = -180
+    # P = 2048 x -180 >> 12 = -90, u = -90 + 300 = 210
+    # integral = 76800 + (1024 x -180 >> 4) = 76800 - 11520 = 65280
     integral, demand, climb, settle = pi_update(300 << 8, 300, 100, 1000, 400, 200, 0, 1,
                                                 IDLE_SETPOINT, SATURATION_SETPOINT, KP, KI)
-    assert demand == 209
-    assert integral == 65216
+    assert demand == 210
+    assert integral == 65280
     assert (climb, settle) == (0, 0)
 
 
 def test_negative_shift_floors():
-    # G = 2, I = 2, e = 0 + 1 - 2 = -1, P = floor(-0.5) = -1, Ki term floor(-64) = -64
-    integral, demand, _, _ = pi_update(300 << 8, 300, 100, 1000, 0, 2, 0, 1,
+    # G = 3, I = 3, e = 0 + 2 - 3 = -1, P = floor(-0.5) = -1, Ki term floor(-64) = -64
+    integral, demand, _, _ = pi_update(300 << 8, 300, 100, 1000, 0, 3, 0, 1,
                                        IDLE_SETPOINT, SATURATION_SETPOINT, KP, KI)
     assert demand == 299
     assert integral == (300 << 8) - 64
@@ -135,23 +135,26 @@ def test_fully_used_clears_a_due_second_snap():
 
 def test_first_idle_after_climb_snaps_to_the_data_rate():
     # 7400 data and 600 idle units: G = 8000, I = 600, D = 7400
-    # demand = D + (128 x 7400 >> 12) + 1 = 7400 + 231 + 1 = 7632, settle 2, climb cleared
+    # demand = D + (128 x 7400 >> 12) + 2 = 7400 + 231 + 2 = 7633, settle 2, climb cleared
     for climb in (1, 2, 3):
         assert pi_update(9000 << 8, 9000, 500, 10000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
-                         REC_KP, REC_KI, climb=climb) == (7632 << 8, 7632, 0, 2)
+                         REC_KP, REC_KI, climb=climb) == (7633 << 8, 7633, 0, 2)
     # a climb makes it a first snap even with a second snap due
     assert pi_update(9000 << 8, 9000, 500, 10000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=1, settle=1) == (7632 << 8, 7632, 0, 2)
+                     REC_KP, REC_KI, climb=1, settle=1) == (7633 << 8, 7633, 0, 2)
     # over 4 frames: G = 32000 x 16384 >> 16 = 8000, I = 600, the same snap
     assert pi_update(9000 << 8, 9000, 500, 10000, 29600, 2400, 0, 4, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=1) == (7632 << 8, 7632, 0, 2)
+                     REC_KP, REC_KI, climb=1) == (7633 << 8, 7633, 0, 2)
+    # GPON allowance of 5: 7400 + 231 + 5 = 7636
+    assert pi_update(9000 << 8, 9000, 500, 10000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, climb=1, allowance=5) == (7636 << 8, 7636, 0, 2)
 
 
 def test_snap_ignores_the_grant_in_force():
     # pinned at 1000 with 200 offered: G = 1000, I = 800, D = 200
-    # demand = 200 + (128 x 200 >> 12) + 1 = 200 + 6 + 1 = 207, not G + e = 231
+    # demand = 200 + (128 x 200 >> 12) + 2 = 200 + 6 + 2 = 208, not G + e = 232
     assert pi_update(1000 << 8, 1000, 0, 1000, 200, 800, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=2) == (207 << 8, 207, 0, 2)
+                     REC_KP, REC_KI, climb=2) == (208 << 8, 208, 0, 2)
 
 
 def test_snap_clamps_into_lo_and_hi():
@@ -166,13 +169,18 @@ def test_snap_clamps_into_lo_and_hi():
                      REC_KP, REC_KI, climb=0, settle=1) == (7000 << 8, 7000, 0, 3)
 
 
-def test_snap_of_a_low_rate_is_one_unit_up():
-    # maximum 1000, lo 0, 30 data and 1 idle: D = 30, (128 x 30) >> 12 = 0, demand 31
-    assert pi_update(1000 << 8, 1000, 0, 1000, 30, 1, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=2) == (31 << 8, 31, 0, 2)
-    # no data at all still snaps to 1
+def test_snap_of_a_low_rate_is_one_header_up():
+    # maximum 1000, lo 0, 30 data and 3 idle: D = 30, (128 x 30) >> 12 = 0, demand 32
+    assert pi_update(1000 << 8, 1000, 0, 1000, 30, 3, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, climb=2) == (32 << 8, 32, 0, 2)
+    # GPON: 30 data and 6 idle, demand 35
+    assert pi_update(1000 << 8, 1000, 0, 1000, 30, 6, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, climb=2, allowance=5) == (35 << 8, 35, 0, 2)
+    # no data at all still snaps to one header
     assert pi_update(1000 << 8, 1000, 0, 1000, 0, 1000, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=1) == (1 << 8, 1, 0, 2)
+                     REC_KP, REC_KI, climb=1) == (2 << 8, 2, 0, 2)
+    assert pi_update(1000 << 8, 1000, 0, 1000, 0, 1000, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, climb=1, allowance=5) == (5 << 8, 5, 0, 2)
 
 
 def test_settle_holds_after_each_snap():
@@ -193,39 +201,72 @@ def test_settle_holds_after_each_snap():
 
 
 def test_second_snap_takes_the_data_rate_again():
-    # settle 1, climb 0: G = 2100, I = 100, D = 2000, demand = 2000 + 62 + 1 = 2063, settle 3
+    # settle 1, climb 0: G = 2100, I = 100, D = 2000, demand = 2000 + 62 + 2 = 2064, settle 3
     assert pi_update(8300 << 8, 8300, 500, 10000, 2000, 100, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=0, settle=1) == (2063 << 8, 2063, 0, 3)
+                     REC_KP, REC_KI, climb=0, settle=1) == (2064 << 8, 2064, 0, 3)
+    # GPON: 2000 + 62 + 5 = 2067
+    assert pi_update(8300 << 8, 8300, 500, 10000, 2000, 100, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, climb=0, settle=1, allowance=5) == (2067 << 8, 2067, 0, 3)
 
 
 def test_snap_sequence_then_plain():
     # climb 2 -> first snap -> hold -> second snap -> hold -> plain PI
     step = dict(low=500, high=10000, invalid=0, frames=1, idle_setpoint=REC_IDLE,
                 saturation_setpoint=REC_SATURATION, kp=REC_KP, ki=REC_KI)
-    # D = 3000 with backlog in it: 3000 + 93 + 1 = 3094
+    # D = 3000 with backlog in it: 3000 + 93 + 2 = 3095
     state = pi_update(9000 << 8, 9000, data=3000, idle=6000, climb=2, **step)
-    assert state == (3094 << 8, 3094, 0, 2)
+    assert state == (3095 << 8, 3095, 0, 2)
     state = pi_update(*state[:2], data=2500, idle=6500, climb=state[2], settle=state[3], **step)
-    assert state == (3094 << 8, 3094, 0, 1)
-    # D = 2000 read from the grant of the first snap: 2000 + 62 + 1 = 2063
-    state = pi_update(*state[:2], data=2000, idle=1094, climb=state[2], settle=state[3], **step)
-    assert state == (2063 << 8, 2063, 0, 3)
-    state = pi_update(*state[:2], data=2000, idle=1094, climb=state[2], settle=state[3], **step)
-    assert state == (2063 << 8, 2063, 0, 0)
-    # plain: G = 2063, I = 63, e = 64 + 1 - 63 = 2, P = 1, u = 2064, integral += 192
-    state = pi_update(*state[:2], data=2000, idle=63, climb=state[2], settle=state[3], **step)
-    assert state == ((2063 << 8) + 192, 2064, 0, 0)
+    assert state == (3095 << 8, 3095, 0, 1)
+    # D = 2000 read from the grant of the first snap: 2000 + 62 + 2 = 2064
+    state = pi_update(*state[:2], data=2000, idle=1095, climb=state[2], settle=state[3], **step)
+    assert state == (2064 << 8, 2064, 0, 3)
+    state = pi_update(*state[:2], data=2000, idle=1095, climb=state[2], settle=state[3], **step)
+    assert state == (2064 << 8, 2064, 0, 0)
+    # plain: G = 2064, I = 64, e = 64 + 2 - 64 = 2, P = 1, u = 2065, integral += 192
+    state = pi_update(*state[:2], data=2000, idle=64, climb=state[2], settle=state[3], **step)
+    assert state == ((2064 << 8) + 192, 2065, 0, 0)
 
 
-def test_plain_update_aims_one_unit_above_the_idle_setpoint():
-    # climb 0 with idle: G = 8000, I = 600, e = 250 + 1 - 600 = -349
-    # P = 3072 x -349 >> 12 = -262 (floor of -261.75), u = 7238
-    # integral = 1920000 + (1536 x -349 >> 4) = 1920000 - 33504
+def test_plain_update_aims_one_header_above_the_idle_setpoint():
+    # climb 0 with idle: G = 8000, I = 600, e = 250 + 2 - 600 = -348
+    # P = 3072 x -348 >> 12 = -261, u = 7239
+    # integral = 1920000 + (1536 x -348 >> 4) = 1920000 - 33408
     assert pi_update(7500 << 8, 7500, 500, 10000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI) == (1920000 - 33504, 7238, 0, 0)
-    # 30 units on a maximum of 1000 settled at 31: G = 31, I = 1, e = 0 + 1 - 1 = 0
-    assert pi_update(31 << 8, 31, 0, 1000, 30, 1, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI) == (31 << 8, 31, 0, 0)
-    # one data unit less pulls it down: G = 31, I = 2, e = -1, P = -1, integral - 96
+                     REC_KP, REC_KI) == (1920000 - 33408, 7239, 0, 0)
+    # GPON: e = 250 + 5 - 600 = -345, P = -259 (floor of -258.75), u = 7241
+    # integral = 1920000 + (1536 x -345 >> 4) = 1920000 - 33120
+    assert pi_update(7500 << 8, 7500, 500, 10000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, allowance=5) == (1920000 - 33120, 7241, 0, 0)
+    # 29 units on a maximum of 1000 settled at 31: G = 31, I = 2, e = 0 + 2 - 2 = 0
     assert pi_update(31 << 8, 31, 0, 1000, 29, 2, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI) == (31 << 8, 31, 0, 0)
+    # one data unit less pulls it down: G = 31, I = 3, e = -1, P = -1, integral - 96
+    assert pi_update(31 << 8, 31, 0, 1000, 28, 3, 0, 1, REC_IDLE, REC_SATURATION,
                      REC_KP, REC_KI) == ((31 << 8) - 96, 30, 0, 0)
+    # GPON settled at 34 with 29 data: G = 34, I = 5, e = 1 + 5 - 5 = 1, P = 0, integral + 96
+    assert pi_update(34 << 8, 34, 0, 1000, 29, 5, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, allowance=5) == ((34 << 8) + 96, 34, 0, 0)
+
+
+def test_idle_of_one_header_after_a_climb_is_plain():
+    # 7400 data and I = H idle after a climb or with a second snap due: no snap, the plain
+    # path clears climb and settle. G = 7400 + H, (128 x G) >> 12 = 231, e = 231 + H - H = 231
+    # P = 3072 x 231 >> 12 = 173 (floor of 173.25), u = 7500 + 173 = 7673
+    # integral = 1920000 + (1536 x 231 >> 4) = 1920000 + 22176
+    for header in (2, 5):
+        for climb, settle in ((1, 0), (2, 0), (0, 1), (1, 1)):
+            assert pi_update(7500 << 8, 7500, 500, 10000, 7400, header, 0, 1, REC_IDLE,
+                             REC_SATURATION, REC_KP, REC_KI, climb=climb, settle=settle,
+                             allowance=header) == (1920000 + 22176, 7673, 0, 0), \
+                (header, climb, settle)
+
+
+def test_idle_of_one_header_and_one_unit_after_a_climb_snaps():
+    # I = H + 1: D = 7400, demand = 7400 + 231 + H, 7633 for XGS-PON and 7636 for GPON
+    for header, snapped in ((2, 7633), (5, 7636)):
+        for climb, settle, new_settle in ((1, 0, 2), (2, 0, 2), (0, 1, 3), (1, 1, 2)):
+            assert pi_update(7500 << 8, 7500, 500, 10000, 7400, header + 1, 0, 1, REC_IDLE,
+                             REC_SATURATION, REC_KP, REC_KI, climb=climb, settle=settle,
+                             allowance=header) == (snapped << 8, snapped, 0, new_settle), \
+                (header, climb, settle)

@@ -8,8 +8,8 @@ from cqmodel import regs
 from helpers import Bench, fixed_entry
 
 
-def make_bench(tconts=64, onus=16, latency=(1, 5)):
-    bench = Bench(Params(0, 2, tconts, onus))
+def make_bench(tconts=64, onus=16, latency=(1, 5), variant=0):
+    bench = Bench(Params(variant, 2, tconts, onus))
     bench.model.latency_min, bench.model.latency_max = latency
     return bench
 
@@ -292,8 +292,8 @@ def test_ambiguous_finish_is_reported():
         bench.model.sync(0, bench.cycle + 55)
 
 
-def test_descriptors_feed_pi_update():
-    bench = make_bench()
+def feed_one_allocation(bench, data, idle):
+    """Map T-CONT 0 of port 0 to Alloc-ID 900 and close one DBA cycle on one allocation."""
     bench.onu(0, 0)
     bench.shadow(0, 0, fixed_entry(900, 0, 0, assured=100, maximum=1000))
     bench.write(regs.TBL_DATA[0], 900)
@@ -303,13 +303,26 @@ def test_descriptors_feed_pi_update():
     bench.port(0, regs.PORT_CTRL, 1)
     bench.sync(0)
     model = bench.model
-    # one allocation of 400 data and 200 idle units in frame 1, one unmapped
-    model.descriptor(0, bench.tick(), 900, 400, burst_start=1)
-    model.descriptor(0, bench.tick(), 900, 200, idle=1, burst_end=1)
+    # Send one allocation in frame 1 and one unmapped
+    model.descriptor(0, bench.tick(), 900, data, burst_start=1)
+    model.descriptor(0, bench.tick(), 900, idle, idle=1, burst_end=1)
     model.descriptor(0, bench.tick(), 901, 50, burst_start=1, burst_end=1)
     assert model.ports[0].counters["UNMAPPED"] == 1
     bench.sync(0)
-    # Default gains Kp = Ki = 0.25: G = 600, I = 200, e = 18 - 200 = -182
-    # P = 1024 x -182 >> 12 = -46, u = 54 below lo = 100 with a negative error: no integration
-    state = model.state_of(0, 0)
+    return model.state_of(0, 0)
+
+
+def test_descriptors_feed_pi_update():
+    # one allocation of 400 data and 200 idle units in frame 1, one unmapped
+    # Default gains Kp = Ki = 0.25: G = 600, I = 200, e = 18 + 2 - 200 = -180
+    # P = 1024 x -180 >> 12 = -45, u = 55 below lo = 100 with a negative error: no integration
+    state = feed_one_allocation(make_bench(), 400, 200)
     assert state.demand == 100 and state.integral == 100 << 8
+
+
+@pytest.mark.parametrize("variant, integral", [(0, 100 << 8), (1, (100 << 8) + 192)])
+def test_pi_update_takes_the_variant_header(variant, integral):
+    # G = 600, I = 20, e = 18 + H - 20: 0 for XGS-PON, 3 for GPON
+    # P = 1024 x e >> 12 = 0, u = 100 inside [lo, hi], integral += 1024 x e >> 4
+    state = feed_one_allocation(make_bench(variant=variant), 580, 20)
+    assert state.demand == 100 and state.integral == integral

@@ -9,11 +9,11 @@ REC = dict(idle_setpoint=0x0080, saturation_setpoint=0x1000, kp=0x0C00, ki=0x060
 
 
 def lane_update(integral, demand, low, high, data, idle, frames, freeze, climb, settle,
-                setpoints):
+                setpoints, allowance=pi_ref.HEADER_UNITS[0]):
     received, idle_rate = pi_ref.averages(data + idle, idle, frames)
     return pi_ref.pi_update(integral, demand, low, high, received, idle_rate, freeze,
                             setpoints["idle_setpoint"], setpoints["saturation_setpoint"],
-                            setpoints["kp"], setpoints["ki"], climb, settle)
+                            setpoints["kp"], setpoints["ki"], climb, settle, allowance)
 
 
 def test_branch_of_each_case():
@@ -27,6 +27,10 @@ def test_branch_of_each_case():
         ((7400, 600, 0, 2, 0), "snap", 0, 2),
         ((7400, 600, 0, 0, 1), "snap2", 0, 3),
         ((7400, 600, 0, 0, 0), "inside_integrate", 0, 0),
+        ((7400, 2, 0, 2, 0), "inside_integrate", 0, 0),
+        ((7400, 2, 0, 0, 1), "inside_integrate", 0, 0),
+        ((7400, 3, 0, 2, 0), "snap", 0, 2),
+        ((7400, 3, 0, 0, 1), "snap2", 0, 3),
     )
     for (data, idle, freeze, climb, settle), branch, new_climb, new_settle in cases:
         out = lane_update(8000 << 8, 8000, 500, 10000, data, idle, 1, freeze, climb, settle, REC)
@@ -34,11 +38,26 @@ def test_branch_of_each_case():
 
 
 def test_snap_values():
-    # D = 7400: 7400 + 231 + 1 = 7632, and the second snap alike
-    assert lane_update(9000 << 8, 9000, 500, 10000, 7400, 600, 1, 0, 1, 0, REC)[:2] \
-        == (7632 << 8, 7632)
-    assert lane_update(9000 << 8, 9000, 500, 10000, 7400, 600, 1, 0, 0, 1, REC)[:2] \
-        == (7632 << 8, 7632)
+    # D = 7400: 7400 + 231 + H, 7633 for XGS-PON and 7636 for GPON, the second snap alike
+    for variant, snapped in ((0, 7633), (1, 7636)):
+        header = pi_ref.HEADER_UNITS[variant]
+        for climb, settle in ((1, 0), (0, 1)):
+            assert lane_update(9000 << 8, 9000, 500, 10000, 7400, 600, 1, 0, climb, settle, REC,
+                               header)[:2] == (snapped << 8, snapped)
+
+
+def test_lane_takes_the_allowance():
+    # GPON lane with I = 5 after a climb: plain path, I = 6: snap to 7636
+    fields = dict(init=False, update=True, freeze=False, gsum=7405, isum=5, count=1,
+                  fixed_size=0, fixed_interval=0, assured=500, maximum=10000, scale=65536,
+                  integral=7500 << 8, demand=7500, climb=2, settle=0,
+                  allowance=pi_ref.HEADER_UNITS[1], **REC)
+    out = pi_ref.lane(pi_ref.LaneIn(**fields))
+    assert (out.integral, out.demand, out.climb, out.settle, out.branch) \
+        == (1920000 + 22176, 7673, 0, 0, "inside_integrate")
+    out = pi_ref.lane(pi_ref.LaneIn(**{**fields, "gsum": 7406, "isum": 6}))
+    assert (out.integral, out.demand, out.climb, out.settle, out.branch) \
+        == (7636 << 8, 7636, 0, 2, "snap")
 
 
 def test_lane_initializes_climb_and_settle():
@@ -58,19 +77,20 @@ def test_matches_the_model_arithmetic():
         high = max(high, low)
         frames = rng.choice((0, 1, 2, 8, rng.randint(0, 31)))
         data = rng.choice((0, rng.randint(0, 40), rng.randint(0, (1 << 20) - 1)))
-        idle = rng.choice((0, 1, rng.randint(0, 40), rng.randint(0, (1 << 20) - 1 - data)))
+        idle = rng.choice((0, 1, rng.randint(0, 7), rng.randint(0, 40), rng.randint(0, (1 << 20) - 1 - data)))
         integral = rng.randint(0, (1 << 24) - 1)
         demand = rng.randint(0, 65535)
         freeze = int(rng.random() < 0.1)
         climb, settle = rng.randint(0, 3), rng.randint(0, 3)
+        allowance = rng.choice(pi_ref.HEADER_UNITS)
         setpoints = REC if rng.random() < 0.5 else dict(
             idle_setpoint=rng.randint(0, 0xFFFF), saturation_setpoint=rng.randint(0, 0xFFFF),
             kp=rng.randint(0, 0xFFFF), ki=rng.randint(0, 0xFFFF))
         lane = lane_update(integral, demand, low, high, data, idle, frames, freeze, climb,
-                           settle, setpoints)
+                           settle, setpoints, allowance)
         model = arith.pi_update(integral, demand, low, high, data, idle, freeze, frames,
                                 setpoints["idle_setpoint"], setpoints["saturation_setpoint"],
-                                setpoints["kp"], setpoints["ki"], climb, settle)
+                                setpoints["kp"], setpoints["ki"], climb, settle, allowance)
         assert lane[:4] == model, (integral, demand, low, high, data, idle, frames, freeze,
                                    climb, settle, setpoints)
         assert low << 8 <= lane[0] <= high << 8 and low <= lane[1] <= high
