@@ -42,13 +42,15 @@ Unit tests
      - same-entry bursts through the forwarding path, swaps under traffic,
        skipped swaps, frame counts
    * - PI lane, guaranteed allocator
-     - ``pi_lane``, ``guar_alloc_*``
+     - ``pi_lane*``, ``guar_alloc_*``
      - random operands and every clamp against the arithmetic reference, with
-       stalls; fully used runs of one to five updates with each boost shift,
-       the 24-bit limit of the boosted error, the first and the second snap
-       inside the bounds and at each bound, settle states 1 to 3 with a freeze
-       and a hold in each, the idle target one unit above the setpoint's
-       share, and freeze and hold in a climb; record budget and splits
+       stalls, in both variants; fully used runs of one to five updates with
+       each boost shift, the 24-bit limit of the boosted error, the first and
+       the second snap inside the bounds and at each bound, settle states 1 to
+       3 with a freeze and a hold in each, the idle allowance of one header in
+       the plain error and the snap, idle of one header and of one unit more
+       after a climb and with settle 1, and freeze and hold in a climb; record
+       budget and splits
    * - Surplus allocator
      - ``surplus_alloc_*``
      - first and later rounds against the round function of the reference

@@ -1,5 +1,6 @@
 """PI lane against the PI reference."""
 
+import dataclasses
 import random
 from collections import Counter
 
@@ -17,6 +18,9 @@ MAX_GRANT = 19440
 SEEDS = (11, 23, 47)
 RANDOM_ITEMS = 3000
 
+# Variant of the lane under test, read from its parameter at the start of each test
+variant = 0
+
 FIELDS = ("integral", "demand", "assured_scaled", "lo", "hi", "climb", "settle")
 INPUTS = {
     "init": "i_init", "update": "i_update", "freeze": "i_freeze",
@@ -28,6 +32,23 @@ INPUTS = {
     "kp": "i_kp", "ki": "i_ki", "integral": "i_integral", "demand": "i_demand",
     "climb": "i_climb", "settle": "i_settle",
 }
+
+
+def bind_variant(dut):
+    """Take the variant from the lane's parameter."""
+    global variant
+    variant = int(dut.VARIANT.value)
+    dut._log.info("variant %d, idle allowance %d units", variant, header())
+
+
+def header():
+    """Idle allowance of the variant under test, one XGEM header in units."""
+    return pi_ref.HEADER_UNITS[variant]
+
+
+def reference(item):
+    """Expected lane output of `item` for the variant under test."""
+    return pi_ref.lane(dataclasses.replace(item, allowance=header()))
 
 
 def wide_value(rng, width):
@@ -186,7 +207,7 @@ RECOMMENDED = dict(idle_setpoint=0x0080, saturation_setpoint=0x1000, kp=0x0C00, 
 
 def follow(item, **observation):
     """The next update of the T-CONT of `item`, its state taken from the reference's output."""
-    out = pi_ref.lane(item)
+    out = reference(item)
     fields = dict(vars(item))
     fields.update(init=False, update=True, freeze=False, integral=out.integral,
                   demand=out.demand, climb=out.climb, settle=out.settle)
@@ -263,10 +284,11 @@ def estimator_items():
         items.append(item(gsum=8000, isum=7990, assured=6000, **state))
         items.append(item(gsum=100, isum=100, **state))
         items.append(item(gsum=100, isum=100, assured=0, **state))
-        items.append(item(gsum=30, isum=1, assured=0, **state))
-        items.append(item(gsum=65535, isum=1, idle_setpoint=0xFFFF, maximum=65535, **state))
-        items.append(item(gsum=65535, isum=1, idle_setpoint=0xFFFF, maximum=0, assured=0,
+        items.append(item(gsum=30, isum=header() + 1, assured=0, **state))
+        items.append(item(gsum=65535, isum=header() + 1, idle_setpoint=0xFFFF, maximum=65535,
                           **state))
+        items.append(item(gsum=65535, isum=header() + 1, idle_setpoint=0xFFFF, maximum=0,
+                          assured=0, **state))
         items.append(item(gsum=(1 << 21) - 1, isum=(1 << 20), count=3, maximum=65535,
                           **state))
 
@@ -291,18 +313,41 @@ def estimator_items():
             observations = climb_run + sequence[:position] + [skip] + sequence[position:]
             items += chain(item(gsum=2000), observations)
 
-    # Plain updates around one unit above the idle setpoint's share, at low and high rates
+    # Plain updates around the idle setpoint's share plus the allowance, at low and high rates
     for received in (30, 31, 300, 1000, 8000, 65535):
         share = (RECOMMENDED["idle_setpoint"] * received) >> pi_ref.SETPOINT_FRAC
-        for idle in (share, share + 1, share + 2):
+        for idle in range(share, share + header() + 2):
             if 0 < idle <= received:
                 items.append(item(gsum=received, isum=idle, assured=0, maximum=65535,
                                   integral=received << 8, demand=received))
 
-    # A low rate that the first rule drove to a limit cycle settles one unit above it
+    # A low rate that the first rule drove to a limit cycle, with idle of one header and one more
     items += chain(item(gsum=30, isum=0, assured=0, maximum=1000, integral=30 << 8, demand=30),
                    [dict(gsum=30, isum=0), dict(gsum=60, isum=30), dict(gsum=31, isum=1),
                     dict(gsum=31, isum=1), dict(gsum=31, isum=1), dict(gsum=31, isum=1)])
+    padded = 31 + header()
+    items += chain(item(gsum=30, isum=0, assured=0, maximum=1000, integral=30 << 8, demand=30),
+                   [dict(gsum=30, isum=0), dict(gsum=padded, isum=header()),
+                    dict(gsum=padded, isum=header()), dict(gsum=padded + 1, isum=header() + 1),
+                    dict(gsum=padded, isum=header())])
+
+    # Idle of exactly one header and of one unit more, after a climb and with settle 1,
+    # as one frame and as an average over four
+    for climb, settle in ((1, 0), (2, 0), (0, 1)):
+        state = dict(climb=climb, settle=settle)
+        for idle in (1, header(), header() + 1):
+            items.append(item(gsum=8000, isum=idle, **state))
+            items.append(item(gsum=90, isum=idle, assured=0, **state))
+            items.append(item(gsum=8000, isum=idle, maximum=3000, assured=3000, **state))
+        items.append(item(gsum=32000, count=4, isum=4 * header() + 3, **state))
+        items.append(item(gsum=32000, count=4, isum=4 * header() + 4, **state))
+
+    # A backlogged climb padded by one header, then by one unit more
+    for padding in (header(), header() + 1):
+        items += chain(item(gsum=2000), [dict(gsum=4000, isum=0), dict(gsum=9000, isum=0),
+                                         dict(gsum=9000, isum=padding),
+                                         dict(gsum=9000, isum=padding),
+                                         dict(gsum=9000, isum=0)])
 
     # Freeze and hold in the middle of a climb and right after a snap
     for climb in (1, 2):
@@ -326,20 +371,33 @@ def snap_clamps(items):
     """Count the snaps of `items` by branch and by the bound that clamped them, if any."""
     counts = Counter()
     for x in items:
-        out = pi_ref.lane(x)
+        out = reference(x)
         if out.branch not in ("snap", "snap2"):
             continue
         received, idle = pi_ref.averages(x.gsum, x.isum, x.count)
         rate = received - idle
-        raw = rate + ((x.idle_setpoint * rate) >> pi_ref.SETPOINT_FRAC) + 1
+        raw = rate + ((x.idle_setpoint * rate) >> pi_ref.SETPOINT_FRAC) + header()
         side = "lo" if raw < out.lo else "hi" if raw > out.hi else "inside"
         counts[(out.branch, side)] += 1
     return counts
 
 
+def allowance_cases(items):
+    """Count the updates after a climb or with settle 1 whose idle is one header or one more."""
+    counts = Counter()
+    for x in items:
+        if x.init or not x.update or x.freeze or not (x.climb or x.settle == pi_ref.SETTLE_DUE):
+            continue
+        received, idle = pi_ref.averages(x.gsum, x.isum, x.count)
+        if received and idle - header() in (0, 1):
+            kind = "climb" if x.climb else "settle"
+            counts[(kind, idle - header(), reference(x).branch.startswith("snap"))] += 1
+    return counts
+
+
 def branch_states(items):
     """Count the (branch, settle before) pairs that the reference gives for `items`."""
-    return Counter((pi_ref.lane(x).branch, x.settle if not x.init else 0) for x in items)
+    return Counter((reference(x).branch, x.settle if not x.init else 0) for x in items)
 
 
 class LaneBench:
@@ -401,7 +459,7 @@ class LaneBench:
                 item = pending.pop(0)
                 dut.i_valid.value = 1
                 self.drive(item)
-                want = pi_ref.lane(item)
+                want = reference(item)
                 self.branches[want.branch] += 1
                 entry = (item, want)
             await RisingEdge(dut.i_clk)
@@ -417,6 +475,7 @@ class LaneBench:
 async def test_directed(dut):
     """Clamp, table and init cases, back to back."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    bind_variant(dut)
     bench = LaneBench(dut, random.Random(1))
     await bench.reset()
     items = directed_items()
@@ -430,6 +489,7 @@ async def test_directed(dut):
 async def test_estimator(dut):
     """Climb runs, boost saturation, snap, settle, freeze and hold, back to back."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    bind_variant(dut)
     bench = LaneBench(dut, random.Random(2))
     await bench.reset()
     items = estimator_items()
@@ -457,12 +517,19 @@ async def test_estimator(dut):
     for climb in range(1, CLIMB_MAX + 1):
         assert any(branch.endswith(f"_boost{climb}") for branch in bench.branches), \
             f"no update with a climb of {climb}"
+    allowance = allowance_cases(items)
+    dut._log.info("estimator: idle of one header (0) or one more (1) by kind and snap %s",
+                  dict(allowance))
+    for kind in ("climb", "settle"):
+        assert allowance[(kind, 0, False)] > 0, f"no plain update after {kind} at idle H"
+        assert allowance[(kind, 1, True)] > 0, f"no snap after {kind} at idle H + 1"
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_random_full_rate(dut):
     """Random operands at one T-CONT per clock cycle."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    bind_variant(dut)
     for seed in SEEDS:
         rng = random.Random(seed)
         bench = LaneBench(dut, rng)
@@ -482,6 +549,7 @@ async def test_random_full_rate(dut):
 async def test_random_stalls(dut):
     """Random operands with stalls and bubbles, order and latency kept."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    bind_variant(dut)
     for seed in SEEDS:
         rng = random.Random(seed + 1000)
         bench = LaneBench(dut, rng)
@@ -498,6 +566,7 @@ async def test_random_stalls(dut):
 async def test_latency(dut):
     """One T-CONT appears exactly PI_LATENCY clock cycles after it is taken."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    bind_variant(dut)
     bench = LaneBench(dut, random.Random(5))
     await bench.reset()
     item = directed_items()[0]
@@ -514,7 +583,7 @@ async def test_latency(dut):
         cycles += 1
     dut._log.info("output after %d clock cycles", cycles)
     assert cycles == PI_LATENCY
-    want = pi_ref.lane(item)
+    want = reference(item)
     assert int(dut.o_demand.value) == want.demand
     await RisingEdge(dut.i_clk)
     await FallingEdge(dut.i_clk)
