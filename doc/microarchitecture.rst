@@ -717,7 +717,8 @@ rides along to the selection in stage 15. The multiplies are split so that
 each stage holds at most one short product or one multi-operand sum. One
 multiplier forms ``Ssat x G``, ``Sidle x G`` and ``Sidle x D``, because its
 factor (``D`` for a snap, ``G`` otherwise) is selected in stage 4, a stage
-ahead of the first partial products.
+ahead of the first partial products. The idle allowance ``H`` (one XGEM
+header, 2 units for XGS-PON and 5 for GPON) is a constant of ``VARIANT``.
 
 .. list-table:: PI lane stages
    :header-rows: 1
@@ -733,10 +734,10 @@ ahead of the first partial products.
      - sums of the partial products
    * - 3
      - saturated ``G``, ``I`` and ``As``, the sum for ``lo``, the setpoint,
-       the update case (held, climb, snap or plain) and the new climb and
-       settle
+       the update case (held, climb, snap or plain, with ``I > H`` compared
+       on the unsaturated idle average) and the new climb and settle
    * - 4
-     - saturated ``lo``, ``D = G - I``, ``I - 1`` and the multiplier's
+     - saturated ``lo``, ``D = G - I``, ``I - H`` and the multiplier's
        factor (``D`` or ``G``)
    * - 5
      - ``hi``, the init values, the setpoint times each 2-bit digit of the
@@ -747,8 +748,8 @@ ahead of the first partial products.
      - the product shifted right by 12
    * - 8
      - the boosted error (shift by 0, 3 or 6 bits and saturation) or the
-       idle error ``((Sidle x G) >> 12) - (I - 1)``, and the snap grant
-       ``D + ((Sidle x D) >> 12) + 1``
+       idle error ``((Sidle x G) >> 12) - (I - H)``, and the snap grant
+       ``D + ((Sidle x D) >> 12) + H``
    * - 9
      - the snap grant clamped to ``[lo, hi]``, three times the error
    * - 10
