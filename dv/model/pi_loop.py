@@ -28,12 +28,13 @@ class Loop:
     lo: int = 500
     frames: int = 1
     buffer_cycles: int = 4
+    header: int = pi_ref.HEADER_UNITS[0]
 
 
 def settled_grant(loop, offered):
-    """Grant at rest, G = (M + 1) / (1 - s), one unit idle above the setpoint's share."""
+    """Grant at rest, G = (M + H) / (1 - s), one header idle above the setpoint's share."""
     s = loop.idle_setpoint / SETPOINT_ONE
-    return min(max((offered + 1.0) / (1.0 - s), loop.lo), loop.maximum)
+    return min(max((offered + loop.header) / (1.0 - s), loop.lo), loop.maximum)
 
 
 def characteristic_roots(loop):
@@ -127,16 +128,18 @@ def float_update(loop, state, received, idle):
         return
 
     # Snap to the data rate after a climb and once more after its hold
-    if state.climb or state.settle == 1:
+    if idle > loop.header and (state.climb or state.settle == 1):
         rate = received - idle
-        state.demand = min(max(rate * (1.0 + idle_setpoint) + 1.0, lo), hi)
+        state.demand = min(max(rate * (1.0 + idle_setpoint) + loop.header, lo), hi)
         state.integral = state.demand
         state.settle = 2 if state.climb else 3
         state.climb = 0
         return
 
-    # Plain PI towards one unit above the idle setpoint
-    float_pi(loop, state, idle_setpoint * received + 1.0 - idle)
+    # Plain PI towards one header above the idle setpoint
+    float_pi(loop, state, idle_setpoint * received + loop.header - idle)
+    state.climb = 0
+    state.settle = 0
 
 
 def run(loop, offered, exact):
@@ -163,7 +166,8 @@ def run(loop, offered, exact):
             g, i = pi_ref.averages(received, idle, loop.frames)
             integral, demand, climb, settle, _ = pi_ref.pi_update(
                 integral, demand, loop.lo, loop.maximum, g, i, False,
-                loop.idle_setpoint, loop.saturation_setpoint, loop.kp, loop.ki, climb, settle)
+                loop.idle_setpoint, loop.saturation_setpoint, loop.kp, loop.ki, climb, settle,
+                loop.header)
         else:
             float_update(loop, state, received / loop.frames, idle / loop.frames)
             demand = state.demand
@@ -384,6 +388,8 @@ def main():
     parser.add_argument("--frames", type=int, default=base.frames, help="frames per DBA cycle")
     parser.add_argument("--buffer-cycles", type=int, default=base.buffer_cycles,
                         help="ONU queue in DBA cycles at the maximum, 0 drops the excess")
+    parser.add_argument("--header", type=int, default=base.header,
+                        help="idle allowance, one XGEM header: 2 XGS-PON, 5 GPON")
     parser.add_argument("--rows", type=int, default=24)
     parser.add_argument("--no-sweep", action="store_true", help="run the given loop only")
     parser.add_argument("--known", help="known-failures file, pi_loop.CASE entries")
@@ -392,12 +398,14 @@ def main():
 
     loop = Loop(kp=args.kp, ki=args.ki, idle_setpoint=args.idle_setpoint,
                 saturation_setpoint=args.saturation_setpoint, maximum=args.maximum,
-                lo=args.lo, frames=args.frames, buffer_cycles=args.buffer_cycles)
+                lo=args.lo, frames=args.frames, buffer_cycles=args.buffer_cycles,
+                header=args.header)
     print(f"Kp 0x{loop.kp:04x} ({loop.kp / GAIN_ONE:.4f}), Ki 0x{loop.ki:04x} "
           f"({loop.ki / GAIN_ONE:.4f}), idle setpoint 0x{loop.idle_setpoint:04x}, "
           f"saturation setpoint 0x{loop.saturation_setpoint:04x}, maximum {loop.maximum}, "
           f"lo {loop.lo}, {loop.frames} frames per DBA cycle, "
-          f"ONU queue {loop.buffer_cycles} DBA cycles at the maximum")
+          f"ONU queue {loop.buffer_cycles} DBA cycles at the maximum, "
+          f"idle allowance {loop.header}")
     roots = characteristic_roots(loop)
     print("small-signal poles of the plain PI: " + ", ".join(f"{abs(r):.3f}" for r in roots)
           + f" (magnitude), largest {np.max(np.abs(roots)):.3f}")
