@@ -285,13 +285,14 @@ PI update review
        until a poll grant arrives.
      - high
      - The plain update and the snap aim one unit above the idle setpoint's
-       share, so every snap is 1 unit or more. A T-CONT whose demand falls
-       to 0 is restarted by its port's poll grants, as the specification
-       states.
-     - model self-tests (the snap of 30 data units and 1 idle unit gives 31,
-       and the plain update holds at 31); ``make model-check`` (the step of
-       PiLowRate on both loop models settles in 7 and 8 DBA cycles and holds
-       at 31 and 32 with no grant of 0). Not met at
+       share, so every snap is 1 unit or more. Row P5 raised the unit to one
+       XGEM header. A T-CONT whose demand falls to 0 is restarted by its
+       port's poll grants, as the specification states.
+     - model self-tests (with the allowance of row P5 the snap of 30 data
+       units and 3 idle units gives 32, and the plain update holds at 31 on
+       29 data units); ``make model-check`` (the step of PiLowRate on both
+       loop models settles in 8 and 13 DBA cycles and holds at 33 with no
+       grant of 0). Not met at
        the top level: ``top_loop`` PiLowRate (200 to 30 units per frame,
        ``lo`` 0) still cycles between 34 and 350 units, because the XGEM
        headers of the testbench's ONU make a grant of 34 to 38 units read
@@ -303,7 +304,8 @@ PI update review
      - medium
      - The snap takes the data rate ``D = G - I`` and sets the demand to
        ``D + ((Sidle x D) >> 12) + 1``, 207 in this case.
-     - model self-tests (the same case gives 207); ``top_loop``
+     - model self-tests (the same case gives 208 with the allowance of row
+       P5); ``top_loop``
        PiStepDownFromMaximum (every list matches the reference model)
    * - P4
      - Maximum 10,000, ``lo`` 500, ONU queue 4 DBA cycles deep at the
@@ -320,3 +322,30 @@ PI update review
        loop); ``make model-check`` (7 to 8 DBA cycles over the sweep, 12 to
        13 with a queue of 8 DBA cycles, printed for information); model
        self-tests of every ``settle`` transition
+   * - P5
+     - An ONU with a backlog pads the end of an allocation that is too short
+       for another XGEM frame with idle, at most one header (2 units for
+       XGS-PON, 5 for GPON). After any fully used reading a padded reading
+       snaps the demand to the data rate, which for a backlogged T-CONT is
+       its own grant, so its surplus need collapses and its deficit is
+       cleared, and a plain update reads 2 units of padding on a grant below
+       64 units as a negative error. In ``top_besteffort`` (port 1, 1,024
+       backlogged best-effort T-CONTs, maximum 3,000, weights 3 and 1, grants
+       of about 38 units a frame) the weight-3 to weight-1 share is 2.31
+       (2.5 to 3.5 expected). In ``top_records_out`` single T-CONTs get
+       -9.29% to +32.68% of their weight share (2% expected) and the
+       weight-1 slot holders +17.65%. Every list matched the reference model.
+     - high
+     - The idle allowance ``H``, one XGEM header in grant units (2 for
+       XGS-PON, 5 for GPON), replaces the one unit in the idle error and in
+       the snap, and a snap is taken only when ``I > H``. A reading with
+       ``0 < I <= H`` takes the plain update. The settled grant becomes about
+       ``D / (1 - Sidle) + H``, so with a maximum of 300 the step down to 60
+       units per frame settles at 64, 6.7% above the offered rate, outside
+       its 5% band, which is listed as a known issue.
+     - ``top_besteffort``; ``top_records_out``; ``top_loop``; model
+       self-tests (``I = H`` after a climb and with ``settle`` 1 takes the
+       plain update and ``I = H + 1`` snaps, the idle error and the snap with
+       ``H`` of both variants, and the model passes its variant's ``H``);
+       ``make model-check`` (at most 13, 8 and 8 DBA cycles around the final
+       grant over the sweep)
