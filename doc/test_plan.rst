@@ -265,8 +265,8 @@ information and not counted.
        steps a probe with ``lo`` 0 and a maximum of 1,000 from 200 to 30
        units per frame, with the port polling 8 units every 4 frames.
      - settling from the last step to within 5% of the final grant, the
-       offered load plus one over one less the idle setpoint, and to within
-       5% of the offered rate. The RTL follows the
+       offered load plus one XGEM header over one less the idle setpoint,
+       and to within 5% of the offered rate. The RTL follows the
        floating-point loop when, in every DBA cycle from 4 cycles before the
        first change of the load to 30 cycles after the last, the probe's
        grant differs from the grant of the floating-point loop driven by the
