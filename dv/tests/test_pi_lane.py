@@ -270,6 +270,14 @@ def estimator_items():
         items.append(item(gsum=(1 << 21) - 1, isum=(1 << 20), count=3, maximum=65535,
                           **state))
 
+    # Idle of one XGEM header after a climb or with a second snap due, and one unit either side
+    header = pi_ref.HEADER_UNITS[0]
+    for climb, settle in ((1, 0), (2, 0), (0, 1)):
+        for idle in (header - 1, header, header + 1):
+            items.append(item(gsum=7400 + idle, isum=idle, climb=climb, settle=settle))
+            items.append(item(gsum=2 * (30 + idle), isum=2 * idle, count=2, assured=0,
+                              climb=climb, settle=settle))
+
     # Settle states 1, 2 and 3 under each kind of observation
     for settle in (pi_ref.SETTLE_DUE, pi_ref.SETTLE_FIRST, pi_ref.SETTLE_SECOND):
         for observation in (dict(gsum=8000, isum=0), dict(gsum=8000, isum=800),
@@ -291,10 +299,10 @@ def estimator_items():
             observations = climb_run + sequence[:position] + [skip] + sequence[position:]
             items += chain(item(gsum=2000), observations)
 
-    # Plain updates around one unit above the idle setpoint's share, at low and high rates
+    # Plain updates around one header above the idle setpoint's share, at low and high rates
     for received in (30, 31, 300, 1000, 8000, 65535):
         share = (RECOMMENDED["idle_setpoint"] * received) >> pi_ref.SETPOINT_FRAC
-        for idle in (share, share + 1, share + 2):
+        for idle in range(share, share + pi_ref.HEADER_UNITS[0] + 2):
             if 0 < idle <= received:
                 items.append(item(gsum=received, isum=idle, assured=0, maximum=65535,
                                   integral=received << 8, demand=received))
