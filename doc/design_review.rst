@@ -344,13 +344,13 @@ PI update review
        units per frame settles at 64, 6.7% above the offered rate, outside
        its 5% band, which is listed as a known issue.
      - ``top_besteffort`` (weight-3 to weight-1 share 2.99);
-       ``top_records_out`` (single T-CONTs from -1.23% to +0.52% of their weight share, weight
-       groups within 0.12%); ``top_loop`` (PiStepUp, PiStepDown and
-       PiStepDownFromMaximum settle in 13, 8 and 7 DBA cycles, 15, 8 and 7
-       around the offered rate, while PiLowRate still cycles, the known issue
-       of row P2); ``top_idle`` (8.33% idle words once converged, 12.17% over
-       every DBA cycle, seed 133); model self-tests (``I = H`` after a climb
-       and with ``settle`` 1 takes the plain update and ``I = H + 1`` snaps, the idle error and the snap with
-       ``H`` of both variants, and the model passes its variant's ``H``);
-       ``make model-check`` (at most 13, 8 and 8 DBA cycles around the final
-       grant over the sweep)
+       ``top_records_out`` (single T-CONTs from -1.23% to +0.52% of their
+       weight share, weight groups within 0.12%); ``top_loop`` (PiStepUp,
+       PiStepDown and PiStepDownFromMaximum settle in 13, 8 and 7 DBA cycles,
+       15, 8 and 7 around the offered rate, while PiLowRate still cycles, the
+       known issue of row P2); ``top_idle`` (8.33% idle words once converged,
+       12.17% over every DBA cycle, seed 133); model self-tests (``I = H``
+       after a climb and with ``settle`` 1 takes the plain update and
+       ``I = H + 1`` snaps, the idle error and the snap with ``H`` of both variants, and
+       the model passes its variant's ``H``); ``make model-check`` (at most 13,
+       8 and 8 DBA cycles around the final grant over the sweep)
