@@ -178,13 +178,12 @@ inside the frame, outside the quiet region and apart, and that the frame
 sequencer serves requests oldest first (`make formal`, `formal/README.rst`).
 The mutants in `dv/mutants/mutants.tsv` are deliberate test bugs, applied to a
 copy of `rtl/` only. Two survivors are waived by reasoning, because they change
-only reset values that are never observed (`regs-02`, `sla_ctrl-02`). Two more
-are proved equivalent with the Yosys equivalence passes, as their rows state:
-`surplus_alloc-02` in under a minute and `pi_lane-01` (31,038 paired cells) in
-about 15 minutes on six processes, because eqy's partitioning of the lane's
-multipliers did not finish. `make mutants` counts a row marked equivalent
-without proving it again, and `JOBS=6 formal/equiv/prove_mutant.sh ID DIR`
-repeats a proof.
+only reset values that are never observed (`regs-02`, `sla_ctrl-02`). `surplus_alloc-02` is
+proved equivalent with the Yosys equivalence passes, as its row states, in
+under a minute. `pi_lane-01` was proved equivalent the same way on an earlier
+PI lane, but the proof on the lane of this revision did not finish, so its
+row is now a third waiver (see the known issues). `make mutants` counts a row marked equivalent without proving
+it again, and `JOBS=6 formal/equiv/prove_mutant.sh ID DIR` repeats a proof.
 
 ## Measured results
 
@@ -193,21 +192,21 @@ repeats a proof.
 | Largest computation latency, 8 ports of 1,024, one-frame DBA cycle, all syncs aligned, all four surplus rounds running | 75% of the frame | 26,341 clock cycles (49.6%), no missed list over nine frames at a 75% sync period | `make test T=top_deadline_xgs` |
 | Largest computation latency, 16 GPON ports of 512, all four surplus rounds running | 75% of the frame | 27,081 clock cycles (51.0%), no missed list | `make test T=top_deadline_gpon` |
 | Granted share of the capacity, every T-CONT backlogged at full population (two ports) | 95% | at least 99.5% (XGS-PON) and 99.4% (GPON) from the fifth list on | `make test T=top_utilization_xgs`, `T=top_utilization_gpon` |
-| Granted share of the capacity, 1,024 best-effort T-CONTs of at most 50 words on 256 ONUs with 32-word gaps | 95% | 100% | `make test T=top_besteffort` |
-| Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 96.5% (XGS-PON) and 96.7% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
+| Granted share of the capacity, 1,024 best-effort T-CONTs of at most 50 words on 256 ONUs with 32-word gaps, and weights 3 and 1 on a second port | 95%, and a weight-3 to weight-1 share between 2.5 and 3.5 | 100%, share 2.99 | `make test T=top_besteffort` |
+| Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 98.0% (XGS-PON) and 100.0% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
 | PI steps on the RTL in closed loop with an ONU queue of 4 DBA cycles at the maximum and the recommended gains: 20% to 80% and 80% to 20% of the maximum, and to 20% after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 13, 8 and 7 DBA cycles to within 5% of the final grant, the same as the floating-point loop, whose grant the RTL stays within 64 units of (bands 103 and 413); 15, 8 and 7 to within 5% of the offered rate; the grant never passes the maximum. A low-rate step with `lo` 0 (PiLowRate) does not settle, see the known issues | `make test T=top_loop` |
-| Idle words with on-off sources and ONU queues that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | port: worst 9.02%, median 8.31% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen); worst 13.51%, median 12.38% over every DBA cycle. On-off T-CONTs alone: worst 12.50% and 17.86% (see the known issues) | `make idle-seeds`; `make test T=top_idle` runs seed 133 (7.08% and 11.55%) |
+| Idle words with on-off sources and ONU queues that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | port: worst 8.76% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen); worst 13.12% over every DBA cycle. Seed 133: 8.33% and 12.17%, the on-off T-CONTs alone 10.91% and 15.76% (see the known issues) | `make idle-seeds`; `make test T=top_idle` runs seed 133 |
 | Best-effort shares over 256 DBA cycles under oversubscription, weights 1 to 8 | within 2% of the weight ratios, guarantees met in every cycle | every T-CONT and every weight group within 0.01%, every fixed and assured figure met | `make test T=top_fairness` |
-| Best-effort shares with records run out, 1,024 T-CONTs with weights 3 and 1, 256 DBA cycles after 48 of start-up | within 2% for each T-CONT | single T-CONTs from -1.03% to +0.50%, weight groups within 0.15%, longest wait for surplus 15 DBA cycles | `make test T=top_records_out` |
+| Best-effort shares with records run out, 1,024 T-CONTs with weights 3 and 1, 256 DBA cycles after 48 of start-up | within 2% for each T-CONT | single T-CONTs from -1.23% to +0.52%, weight groups within 0.12%, longest wait for surplus 15 DBA cycles | `make test T=top_records_out` |
 | Shares inside each tier at full population: 1,024 T-CONTs, non-assured and best-effort on alternate indices, 256 with guarantees, records run out, 256 DBA cycles | each T-CONT within 2% of its weight share inside its tier, guarantees met in every cycle | busy non-assured T-CONTs from -1.85% to +0.28%, best-effort T-CONTs from -1.14% to +0.81%, no fixed or assured shortfall in 344 lists | `make fairness-full` |
 | The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 300 to 65,535, `lo` at 0 and 5% of the maximum, DBA cycles of 1 to 8 frames | 16 DBA cycles | to within 5% of the final grant at most 13, 8 and 8 DBA cycles, 13, 8 and 7 for the `top_loop` probe; the step up 15 to within 5% of the offered rate. With a queue of 8 DBA cycles (information) 13, 8 and 13 | `make model-check` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over every registry row, counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each | 93.9% of lines (7,101 of 7,561 points), 90.4% of branches (10,586 of 11,714) over all 92 rows; every one of the 53 cover points hit | `make coverage` |
-| Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +400.7 ps (slow), hold +12.0 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
+| Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +369.3 ps (slow), hold +4.4 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
 | Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs and 32 ONUs | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity) | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,070 clock cycles after it; `init_done` read 66 cycles after reset (bound 128) | `make netlist-reset` (run by `make pnr`) |
-| Full XGS-PON build synthesized at 2,353 ps | timed | 496,121 cells, 348 macros, +72 ps by the synthesis estimate, +40.6 ps netlist slack before repair | `make synth BUILD=xgs` |
-| Full GPON build synthesized at 2,353 ps | timed | 585,890 cells, 424 macros, +97 ps by the synthesis estimate, +41.6 ps netlist slack before repair | `make synth BUILD=gpon` |
+| Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack | 498,172 cells, 348 macros, +12 ps by the synthesis estimate, -53.9 ps netlist slack before repair (total -208.4 ps), a miss (see the known issues) | `make synth BUILD=xgs` |
+| Full GPON build synthesized at 2,353 ps | timed, no negative slack | 588,604 cells, 424 macros, -9 ps by the synthesis estimate, +58.9 ps netlist slack before repair | `make synth BUILD=gpon` |
 
 The deadline loads split no grant and grant no software slot, so the latency
 figures stay below the worst case of the budget (Casiquiare-DBA
@@ -218,15 +217,16 @@ microarchitecture, Scheduling engine).
 | Issue | Reason |
 | --- | --- |
 | Idle target met only once each source has held its state for 16 DBA cycles, and not for the on-off T-CONTs alone | Over seeds 1 to 8 (`make idle-seeds`) the port's idle share is at most 9.02% in the DBA cycles in which a T-CONT's source has held its state for 16 cycles, but 13.51% over every cycle, the transients after each switch included. The converged reading was chosen after the first figures were seen. The on-off T-CONTs alone reach 12.50% on the converged reading and 17.86% over every cycle. Most of the rest is the assured grant of on-off T-CONTs whose source is off (review row 14). |
-| PI loop cycles at low rates on the top level | A probe with `lo` 0 and a maximum of 1,000 stepped from 200 to 30 units per frame (`top_loop` PiLowRate) does not settle. Its ONU splits the queued units into XGEM frames whose 2-unit headers count as data, so at a grant of 34 to 38 units a reading can show no idle unit, because the one unit of margin above the idle setpoint's share is smaller than one header. That reading boosts, and the grant jumps to 250 to 350 units every 4 to 5 DBA cycles (last 20 grants 34 to 265 against a band of 30.4 to 33.6). Every list matches the reference model, and the loop models, whose ONU sends no headers, settle in 7 and 8 DBA cycles (`make model-check`). |
+| PI loop cycles at low rates on the top level | A probe with `lo` 0 and a maximum of 1,000 stepped from 200 to 30 units per frame (`top_loop` PiLowRate) does not settle. Its ONU splits the queued units into XGEM frames whose 2-unit headers count as data, so a grant a few units above the offered rate can still read fully used, and the boost that follows lifts the grant: the last 20 grants run from 35 to 287 against a band of 31.4 to 34.7, with every list matching the reference model. The loop models, whose ONU sends no headers, settle (`make model-check`). |
+| Settled grant more than 5% above small offered rates | The idle allowance of one XGEM header (2 units for XGS-PON, 5 for GPON) puts the settled grant at (offered + H) / (1 - Sidle), which lies within 5% of the offered rate only from about 117 units per frame for XGS-PON and 291 for GPON. With a maximum of 300 the steps down to 20% (60 units per frame) settle on a grant of 64, 6.7% above the offered rate (`make model-check`, listed known failures `pi_loop.sweep_down` and `pi_loop.sweep_pinned`). The allowance keeps a backlogged T-CONT whose grant ends in header padding from reading as over-served, which the best-effort shares need (design review P5). |
 | Steps other than those of the requirements can take longer than 16 DBA cycles | The loop models print the settling of steps between 1% and 95% of the maximum for information, with the `top_loop` probe's maximum of 10,000 and `lo` at 500 and 0 (`make model-check`). After 100 DBA cycles at the clamp, a step down to 80% settles in 17 DBA cycles, because the full queue of 4 DBA cycles drains at only the maximum less the offered rate. Steps up from 5% or less to 80% take 19 to 23 cycles, steps down from 80% or more to 3% with `lo` at 5% take up to 25, and with `lo` 0 a step down to 1% to 5% of the maximum passes through a grant of 0 and takes up to 25 cycles. |
 | Single T-CONT shares with records run out depend on the turn of the free records | A T-CONT without a guaranteed record gets its surplus in one taking every `P` frames, `P` being the T-CONTs that take turns over the free records of a frame, so over 256 DBA cycles its share can be off by up to about `P / 512` of it when 256 is not a multiple of `P` (interface specification, Known limits). `top_records_out` has `P = 16`. Found by reasoning and by the reference model alone with other record reserves, not by a registry row. |
 | Records-out and mixed-tier windows start after 48 lists | Every T-CONT starts from a poll at the same time, and the takings of free records settle into their turn after about 40 lists. The 48 lists were chosen after a first `top_records_out` run that measured from list 32 gave one T-CONT -2.27%. |
 | Mixed-tier row outside CI | `make fairness-full` runs `top_mixed_full` from `dv/tests/long.tsv`, which CI does not run. It took 1,485 s on a machine loaded by other simulations. The T-CONTs without a guarantee are brought up in batches of 224, because polling all 768 at once takes more records than the guaranteed budget leaves, and the reference model alone then refused some guarantees in the first lists. |
-| Synthesis and layout figures predate the surplus round change | The first-round charges and the later round's remainder added a 16-bit register per port and tier to `cq_pass_ctrl` and a remainder loop and a charge sum to `cq_surplus_alloc`. Lint and synthesis lint pass; `make synth` and `make pnr` were not run again. |
 | Non-assured shares in the mixed-tier row close to the target | The busy non-assured T-CONTs get their whole need, so their shares follow their PI demand, which dips below the maximum when the ONU model pads a grant's last XGEM frame with idle words. `make fairness-full` measured -1.85% for the lowest; runs of the reference model alone with other seeds of the ONU model came closer to 2%. |
-| Thin timing margins in the full builds, negative slack in unit runs | Both full builds meet 2,353 ps by the synthesis estimate and at the netlist before repair, with +40.6 ps (XGS-PON, PI lane stage 12, the sum of the two bytes of each gain product) and +41.6 ps (GPON, DBRu intake into the register file's miss counters) to spare (`make synth BUILD=xgs`, `BUILD=gpon`). Synthesis spends spare time on area, so a change in one unit can move these figures by more than 100 ps. Paths that pass in the builds miss in unit runs: the guarantee allocator's `out_dropped_r` by 36.9 ps and the PI lane's stage 1 by 12.6 ps in `cq_est_pipe` (`make synth TOP=cq_est_pipe`), and the statistics write by 12.9 ps in `cq_engine` (`make synth TOP=cq_engine`). The full builds are not laid out (Synthesis and layout, Known issues). |
+| Full builds miss the clock in synthesis by up to 54 ps | On this revision the XGS-PON netlist misses 2,353 ps by 53.9 ps (frame sequencer's latency subtract into `o_latency`, and the burst packer's placement read into `place_write_entry_r`), and the GPON estimate by 9 ps while its netlist meets with +58.9 ps (`make synth BUILD=xgs`, `BUILD=gpon`). One RTL revision earlier, with the packer's work table read split by quarter and the PI lane before its idle allowance, XGS-PON met at +39.2 ps (estimate +79 ps) and GPON at +67.9 ps (estimate -4 ps). Synthesis spends the time its estimate leaves on area, so a change in one unit moves the worst path of another by 100 ps or more. After the repairs of this revision (PI lane stages, packer address and placement write, SLA sums, packer read by quarter) this is listed as a miss rather than chased again. Unit runs carry a 30% port budget and miss where the builds meet (`make synth-units`). The full builds are not laid out. |
 | Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants, the guaranteed record budget and a gap change after the check can leave guaranteed units in the carry, and the averaging window counts them as owed, not missed. The carry is granted ahead of any surplus, but nothing bounds how long it waits for room, so while a port's frames stay full a T-CONT can stay up to one frame of units behind its guarantee with nothing counted; only what the carry cap removes is counted in `GUARANTEE_DROPS` (interface specification, Averaging window). `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame, and every unit past the cap counted when quiet windows leave no room for five frames. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
+| Mutant `pi_lane-01` is a third survivor without a finished proof | It turns the upper clamp's `>` into `>=` in the PI lane's integral, which gives the same integral on either branch when the candidate equals the clamp. It was proved equivalent with the Yosys equivalence passes on an earlier PI lane (31,038 paired cells); on the 16-stage lane of this revision the proof (`formal/equiv/prove_mutant.sh`) did not finish in the time it was given, so the row rests on that reasoning, a third such row beside the two reset-value waivers, one over the limit of two. |
 | CI time measured only on a loaded machine | `make ci` took 87 minutes on 8 cores with the machine loaded about three times over by other jobs, against an aim of half an hour; the two-core run did not finish, and its 50 to 55 minutes are estimated from the CPU time of the 8-core run. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
