@@ -218,7 +218,7 @@ microarchitecture, Scheduling engine).
 | Single T-CONT shares with records run out depend on the turn of the free records | A T-CONT without a guaranteed record gets its surplus in one taking every `P` frames, `P` being the T-CONTs that take turns over the free records of a frame, so over 256 DBA cycles its share can be off by up to about `P / 512` of it when 256 is not a multiple of `P` (interface specification, Known limits). `top_records_out` has `P = 16`. Found by reasoning and by the reference model alone with other record reserves, not by a registry row. |
 | Records-out and mixed-tier windows start after 48 lists | Every T-CONT starts from a poll at the same time, and the takings of free records settle into their turn after about 40 lists. The 48 lists were chosen after a first `top_records_out` run that measured from list 32 gave one T-CONT -2.27%. |
 | Mixed-tier row outside CI | `make fairness-full` runs `top_mixed_full` from `dv/tests/long.tsv`, which CI does not run. It took 1,485 s on a machine loaded by other simulations. The T-CONTs without a guarantee are brought up in batches of 224, because polling all 768 at once takes more records than the guaranteed budget leaves, and the reference model alone then refused some guarantees in the first lists. |
-| Non-assured shares in the mixed-tier row close to the target | The busy non-assured T-CONTs get their whole need, so their shares follow their PI demand, which dips below the maximum when the ONU model pads a grant's last XGEM frame with idle words. `make fairness-full` measured -1.85% for the lowest; runs of the reference model alone with other seeds of the ONU model came closer to 2%. |
+| Non-assured shares in the mixed-tier row close to the target | The busy non-assured T-CONTs get their whole need, so their shares follow their PI demand, which dipped below the maximum when the ONU model padded a grant's last XGEM frame with idle words. `make fairness-full` measured -1.85% for the lowest before the PI update's idle allowance, which is meant to stop such dips, and was not run to its end on this revision. |
 | Full builds miss the clock in synthesis by up to 54 ps | On this revision the XGS-PON netlist misses 2,353 ps by 53.9 ps (frame sequencer's latency subtract into `o_latency`, and the burst packer's placement read into `place_write_entry_r`), and the GPON estimate by 9 ps while its netlist meets with +58.9 ps (`make synth BUILD=xgs`, `BUILD=gpon`). One RTL revision earlier, with the packer's work table read split by quarter and the PI lane before its idle allowance, XGS-PON met at +39.2 ps (estimate +79 ps) and GPON at +67.9 ps (estimate -4 ps). Synthesis spends the time its estimate leaves on area, so a change in one unit moves the worst path of another by 100 ps or more. After the repairs of this revision (PI lane stages, packer address and placement write, SLA sums, packer read by quarter) this is listed as a miss rather than chased again. Unit runs carry a 30% port budget and miss where the builds meet (`make synth-units`). The full builds are not laid out. |
 | Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants, the guaranteed record budget and a gap change after the check can leave guaranteed units in the carry, and the averaging window counts them as owed, not missed. The carry is granted ahead of any surplus, but nothing bounds how long it waits for room, so while a port's frames stay full a T-CONT can stay up to one frame of units behind its guarantee with nothing counted; only what the carry cap removes is counted in `GUARANTEE_DROPS` (interface specification, Averaging window). `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame, and every unit past the cap counted when quiet windows leave no room for five frames. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
