@@ -211,7 +211,7 @@ microarchitecture, Scheduling engine).
 
 | Issue | Reason |
 | --- | --- |
-| Idle target met only once each source has held its state for 16 DBA cycles, and not for the on-off T-CONTs alone | Over seeds 1 to 8 (`make idle-seeds`) the port's idle share is at most 9.02% in the DBA cycles in which a T-CONT's source has held its state for 16 cycles, but 13.51% over every cycle, the transients after each switch included. The converged reading was chosen after the first figures were seen. The on-off T-CONTs alone reach 12.50% on the converged reading and 17.86% over every cycle. Most of the rest is the assured grant of on-off T-CONTs whose source is off (review row 14). |
+| Idle target met only once each source has held its state for 16 DBA cycles, and not for the on-off T-CONTs alone | Over seeds 1 to 8 (`make idle-seeds`) the port's idle share is at most 8.76% in the DBA cycles in which a T-CONT's source has held its state for 16 cycles, but 13.12% over every cycle, the transients after each switch included. The converged reading was chosen after the first figures were seen. The on-off T-CONTs alone reach 10.91% on the converged reading and 15.76% over every cycle on seed 133 (`make test T=top_idle`); their worst over the eight seeds was not measured on this revision (12.50% and 17.86% before the idle allowance). Most of the rest is the assured grant of on-off T-CONTs whose source is off (review row 14). |
 | PI loop cycles at low rates on the top level | A probe with `lo` 0 and a maximum of 1,000 stepped from 200 to 30 units per frame (`top_loop` PiLowRate) does not settle. Its ONU splits the queued units into XGEM frames whose 2-unit headers count as data, so a grant a few units above the offered rate can still read fully used, and the boost that follows lifts the grant: the last 20 grants run from 35 to 287 against a band of 31.4 to 34.7, with every list matching the reference model. The loop models, whose ONU sends no headers, settle (`make model-check`). |
 | Settled grant more than 5% above small offered rates | The idle allowance of one XGEM header (2 units for XGS-PON, 5 for GPON) puts the settled grant at (offered + H) / (1 - Sidle), which lies within 5% of the offered rate only from about 117 units per frame for XGS-PON and 291 for GPON. With a maximum of 300 the steps down to 20% (60 units per frame) settle on a grant of 64, 6.7% above the offered rate (`make model-check`, listed known failures `pi_loop.sweep_down` and `pi_loop.sweep_pinned`). The allowance keeps a backlogged T-CONT whose grant ends in header padding from reading as over-served, which the best-effort shares need (design review P5). |
 | Steps other than those of the requirements can take longer than 16 DBA cycles | The loop models print the settling of steps between 1% and 95% of the maximum for information, with the `top_loop` probe's maximum of 10,000 and `lo` at 500 and 0 (`make model-check`). After 100 DBA cycles at the clamp, a step down to 80% settles in 17 DBA cycles, because the full queue of 4 DBA cycles drains at only the maximum less the offered rate. Steps up from 5% or less to 80% take 19 to 23 cycles, steps down from 80% or more to 3% with `lo` at 5% take up to 25, and with `lo` 0 a step down to 1% to 5% of the maximum passes through a grant of 0 and takes up to 25 cycles. |
