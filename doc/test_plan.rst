@@ -214,14 +214,14 @@ placed bursts where that is smaller, of any list after the fourth:
      - Largest latency
      - Lowest utilization
    * - ``top_deadline_xgs``
-     - 26,341 clock cycles (49.6% of the frame)
+     - 26,357 clock cycles (49.6% of the frame)
      - 96.5%
    * - ``top_deadline_gpon``
-     - 27,081 clock cycles (51.0% of the frame)
-     - 96.7%
+     - 27,113 clock cycles (51.0% of the frame)
+     - 97.3%
    * - ``top_deadline_p2``
-     - 6,586 clock cycles (12.4% of the frame)
-     - 97.1%
+     - 6,590 clock cycles (12.4% of the frame)
+     - 97.3%
 
 Closed-loop targets
 -------------------

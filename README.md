@@ -184,11 +184,11 @@ it again, and `JOBS=6 formal/equiv/prove_mutant.sh ID DIR` repeats a proof.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Largest computation latency, 8 ports of 1,024, one-frame DBA cycle, all syncs aligned, all four surplus rounds running | 75% of the frame | 26,341 clock cycles (49.6%), no missed list over nine frames at a 75% sync period | `make test T=top_deadline_xgs` |
-| Largest computation latency, 16 GPON ports of 512, all four surplus rounds running | 75% of the frame | 27,081 clock cycles (51.0%), no missed list | `make test T=top_deadline_gpon` |
-| Granted share of the capacity, every T-CONT backlogged at full population (two ports) | 95% | at least 99.5% (XGS-PON) and 99.4% (GPON) from the fifth list on | `make test T=top_utilization_xgs`, `T=top_utilization_gpon` |
+| Largest computation latency, 8 ports of 1,024, one-frame DBA cycle, all syncs aligned, all four surplus rounds running | 75% of the frame | 26,357 clock cycles (49.6%), no missed list over nine frames at a 75% sync period | `make test T=top_deadline_xgs` |
+| Largest computation latency, 16 GPON ports of 512, all four surplus rounds running | 75% of the frame | 27,113 clock cycles (51.0%), no missed list | `make test T=top_deadline_gpon` |
+| Granted share of the capacity, every T-CONT backlogged at full population (two ports) | 95% | at least 99.4% (XGS-PON) and 98.9% (GPON) from the fifth list on | `make test T=top_utilization_xgs`, `T=top_utilization_gpon` |
 | Granted share of the capacity, 1,024 best-effort T-CONTs of at most 50 words on 256 ONUs with 32-word gaps, and weights 3 and 1 on a second port | 95%, and a weight-3 to weight-1 share between 2.5 and 3.5 | 100%, share 2.99 | `make test T=top_besteffort` |
-| Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 98.0% (XGS-PON) and 100.0% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
+| Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 96.5% (XGS-PON) and 97.3% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
 | PI steps on the RTL in closed loop with an ONU queue of 4 DBA cycles at the maximum and the recommended gains: 20% to 80% and 80% to 20% of the maximum, and to 20% after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 13, 8 and 7 DBA cycles to within 5% of the final grant, the same as the floating-point loop, whose grant the RTL stays within 64 units of (bands 103 and 413); 15, 8 and 7 to within 5% of the offered rate; the grant never passes the maximum. A low-rate step with `lo` 0 (PiLowRate) does not settle, see the known issues | `make test T=top_loop` |
 | Idle words with on-off sources and ONU queues that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | port: worst 8.76% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen); worst 13.12% over every DBA cycle. Seed 133: 8.33% and 12.17%, the on-off T-CONTs alone 10.91% and 15.76% (see the known issues) | `make idle-seeds`; `make test T=top_idle` runs seed 133 |
 | Best-effort shares over 256 DBA cycles under oversubscription, weights 1 to 8 | within 2% of the weight ratios, guarantees met in every cycle | every T-CONT and every weight group within 0.01%, every fixed and assured figure met | `make test T=top_fairness` |
