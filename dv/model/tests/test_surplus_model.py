@@ -39,7 +39,8 @@ def quiet(bench, start, length):
     bench.port(0, regs.QUIET_WINDOW, length << 16 | start)
 
 
-def test_first_round_takes_and_charges_a_new_onu():
+def fixed_and_best_effort_bench():
+    """A fixed T-CONT on ONU 0 and a backlogged best-effort one on ONU 1, past two syncs."""
     bench = make_bench()
     bench.port(0, regs.GAPS01, 100)
     bench.onu(0, 0)
@@ -51,6 +52,11 @@ def test_first_round_takes_and_charges_a_new_onu():
     bench.sync(0)
     pump(bench, 0x21, 1000)
     bench.sync(0)
+    return bench
+
+
+def test_first_round_takes_and_charges_a_new_onu():
+    bench = fixed_and_best_effort_bench()
 
     # demand = min(4 x 1000, 3000): need 3000, all best-effort
     # C = 38880 - 100 - 1000 = 37780, BE1 alone: want 3000, charge 100 for ONU 1
@@ -67,17 +73,7 @@ def test_first_round_takes_and_charges_a_new_onu():
 
 
 def test_first_round_charges_lower_the_next_quantum():
-    bench = make_bench()
-    bench.port(0, regs.GAPS01, 100)
-    bench.onu(0, 0)
-    bench.onu(0, 1)
-    provision(bench, 0, entry(0x20, 0, fixed=1000))
-    provision(bench, 1, entry(0x21, 1, weight=1, maximum=3000))
-    bench.commit(1)
-    bench.port(0, regs.PORT_CTRL, 1)
-    bench.sync(0)
-    pump(bench, 0x21, 1000)
-    bench.sync(0)
+    bench = fixed_and_best_effort_bench()
     bench.read(regs.counter_register(0, regs.GRANTED_UNITS))
 
     # BE1 pays the charge 100 of ONU 1; NA1 does not run, so its charges are 0
