@@ -155,6 +155,17 @@ def share_errors(totals, weights):
     return {key: (totals[key] / units) / (weights[key] / weight_sum) - 1.0 for key in totals}
 
 
+def group_share_errors(totals, weights, group_of):
+    """Group T-CONTs by group_of(index); return the members, units and share error of each group."""
+    groups = {}
+    for index in totals:
+        groups.setdefault(group_of(index), []).append(index)
+    units = {key: sum(totals[index] for index in members) for key, members in groups.items()}
+    group_weights = {key: sum(weights[index] for index in members)
+                     for key, members in groups.items()}
+    return groups, units, share_errors(units, group_weights)
+
+
 # On-off idle words
 CBR_TCONTS = 8
 ONOFF_TCONTS = 24

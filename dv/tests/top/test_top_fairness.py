@@ -5,8 +5,8 @@ import pyuvm
 from cqenv import CqBaseTest
 from cqmodel import regs
 
-from top.loopcommon import (SHARE_TARGET, GrantLog, guarantee_shortfalls, share_errors,
-                            share_population)
+from top.loopcommon import (SHARE_TARGET, GrantLog, group_share_errors, guarantee_shortfalls,
+                            share_errors, share_population)
 
 PERIOD = 2500
 GAPS = (32, 48, 64, 64)
@@ -65,13 +65,7 @@ class WeightedShares(CqBaseTest):
                               f"{SHARE_TARGET:.0%}")
 
         # Weight groups
-        groups = {}
-        for spec in best_effort:
-            groups.setdefault(spec.entry.weight, []).append(spec.index)
-        group_units = {weight: sum(totals[index] for index in members)
-                       for weight, members in groups.items()}
-        group_weights = {weight: weight * len(members) for weight, members in groups.items()}
-        group_errors = share_errors(group_units, group_weights)
+        groups, _, group_errors = group_share_errors(totals, weights, weights.get)
         for weight, error in sorted(group_errors.items()):
             self.logger.info(f"weight {weight}, {len(groups[weight])} T-CONTs: share {error:+.2%} "
                              f"off the weights")

@@ -5,7 +5,8 @@ import pyuvm
 from cqenv import CbrSource, CqBaseTest, TcontSpec
 from cqmodel import regs
 
-from top.loopcommon import SHARE_TARGET, GrantLog, guarantee_shortfalls, share_errors
+from top.loopcommon import (SHARE_TARGET, GrantLog, group_share_errors, guarantee_shortfalls,
+                            share_errors)
 
 # Keep the period above the longest computation of 1,024 T-CONTs with every round running
 PERIOD = 7500
@@ -141,13 +142,10 @@ class MixedTiersFull(CqBaseTest):
                                 f"target {SHARE_TARGET:.0%}")
 
             # Weight groups, guaranteed and not apart
-            groups = {}
-            for spec in members:
-                groups.setdefault((spec.entry.weight, guaranteed(spec)), []).append(spec.index)
-            units = {key: sum(surplus[index] for index in group) for key, group in groups.items()}
-            group_weights = {key: sum(weights[index] for index in group)
-                             for key, group in groups.items()}
-            group_errors = share_errors(units, group_weights)
+            by_index = {spec.index: spec for spec in members}
+            _, _, group_errors = group_share_errors(
+                surplus, weights,
+                lambda index: (by_index[index].entry.weight, guaranteed(by_index[index])))
             for (weight, holder), error in sorted(group_errors.items()):
                 self.logger.info(f"{tier} weight {weight}, {'guaranteed' if holder else 'others'}: "
                                  f"{error:+.2%} off the weights")

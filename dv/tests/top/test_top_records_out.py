@@ -5,8 +5,8 @@ import pyuvm
 from cqenv import CqBaseTest
 from cqmodel import regs
 
-from top.loopcommon import (SHARE_TARGET, GrantLog, records_out_population, share_errors,
-                            slot_holder)
+from top.loopcommon import (SHARE_TARGET, GrantLog, group_share_errors, records_out_population,
+                            share_errors, slot_holder)
 
 # Keep the period above the longest computation of 1,024 T-CONTs (7,236 clock cycles with every
 # round, extra record and slot). The model cannot tell whether a list that may finish around
@@ -67,13 +67,10 @@ class RecordsRunOut(CqBaseTest):
                          f"{worst_single} (weight {weights[worst_single]})")
 
         # Weight groups, and slot holders against the others
-        groups = {}
-        for spec in specs:
-            groups.setdefault((spec.entry.weight, slot_holder(spec)), []).append(spec.index)
-        units = {key: sum(surplus[index] for index in members) for key, members in groups.items()}
-        group_weights = {key: sum(weights[index] for index in members)
-                         for key, members in groups.items()}
-        group_errors = share_errors(units, group_weights)
+        by_index = {spec.index: spec for spec in specs}
+        groups, units, group_errors = group_share_errors(
+            surplus, weights,
+            lambda index: (by_index[index].entry.weight, slot_holder(by_index[index])))
         for (weight, holder), error in sorted(group_errors.items()):
             self.logger.info(f"weight {weight}, {'slot holders' if holder else 'others'}: "
                              f"{units[(weight, holder)] / MEASURED / len(groups[(weight, holder)]):.1f}"
