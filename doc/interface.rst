@@ -46,6 +46,11 @@ variant's full size and can be lowered for reduced builds.
      - 128
      - 32
      - ONUs per port, a power of two from 4 to 256, at most ``TCONTS_PER_PORT``
+   * - ``FORECAST_CHANNELS``
+     - 64
+     - 32
+     - 8
+     - forecast channels per port, a power of two from 2 to 64
    * - ``ID_W`` (derived)
      - 14
      - 12
@@ -176,6 +181,10 @@ the low bits.
      - in
      - P
      - framer takes the beat
+   * - ``i_fc_valid``, ``o_fc_ready``, ``i_fc_port``, ``i_fc_channel``, ``i_fc_slot``, ``i_fc_bytes``
+     - 
+     - 
+     - forecast record stream (see Forecasts)
 
 Descriptor stream
 ~~~~~~~~~~~~~~~~~
@@ -307,8 +316,11 @@ whose counter holds ``n`` is sync ``n``. In its clock cycle:
    port's engine. The request is a snapshot taken in this clock cycle: frame
    number ``n+1``, whether frame ``n+1`` opens a DBA cycle, whether an armed
    SLA commit applies, every per-port parameter, the quiet window of frame
-   ``n+1`` and the spill of the window of frame ``n``. Nothing that happens
-   later changes it.
+   ``n+1``, the spill of the window of frame ``n``, and ``late``. Nothing
+   that happens later changes it. ``late`` is set when the port's last
+   computation that ran had not finished at the sync that should have
+   streamed its list, so that list was discarded, and no computation since
+   has run with ``late`` set.
 3. The observation store of ``p`` counts one more frame in its open bank and,
    if frame ``n+1`` opens a DBA cycle and the closed bank has been read, swaps
    banks.
@@ -323,8 +335,8 @@ opens a DBA cycle when ``m mod L = 0``, using the ``L`` of the snapshot.
 
 Each engine serves its requests in sync order, one port at a time. A request
 whose port already has one waiting replaces the waiting one in its queue
-position, counts a miss, and takes the replaced request's DBA-cycle and
-commit flags ORed into its own. A computation that is not finished at its
+position, counts a miss, and takes the replaced request's DBA-cycle,
+commit and ``late`` flags ORed into its own. A computation that is not finished at its
 port's next sync runs to the end, so the T-CONT state stays consistent, but
 its list is discarded.
 
@@ -394,7 +406,8 @@ For each T-CONT in visiting order:
    ``integral = lo << 8``, ``demand = lo``, every other field zero, valid
    set.
 3. If the request opens a DBA cycle, the PI update below runs and the units
-   granted in the running DBA cycle are cleared.
+   granted in the running DBA cycle are cleared. The update takes the freeze
+   case when the PI hold of Forecasts applies.
 4. Reported demand: see below. It can replace the demand and integral of
    steps 2 and 3.
 5. Fixed grant: if ``fixed_size = 0`` the countdown is set to 0 and the
@@ -428,6 +441,8 @@ For each T-CONT in visiting order:
    each tier.
 10. The closed observation entry is cleared when the request opens a DBA
     cycle.
+
+In a forecast frame steps 6, 7 and 9 change as Forecast need gives.
 
 At the end of the pass the guaranteed start pointer moves to the first
 refused T-CONT in visiting order and stays where it was if none was refused.
@@ -905,6 +920,300 @@ reset.
      - IDLE_UNITS
      - idle units of the port's last DBA cycle
 
+Forecasts
+---------
+
+A mobile scheduler knows some slots ahead how many bytes each of its links
+will send upstream. It sends one forecast record per link and slot, and the
+block grants those bytes in the frames in which they reach the ONU, instead
+of waiting for the estimator or a DBRu report to see them. A link is a
+forecast channel of a port, and a channel is bound to at most one T-CONT of
+its port through the T-CONT's SLA entry.
+
+Each port has ``FORECAST_CHANNELS`` channels (64 for XGS-PON, 32 for GPON, 8
+in the small build). A port's forecasts are enabled when both
+``PORT_CTRL.enable`` and ``FORECAST.enable`` are set.
+
+Forecast stream
+~~~~~~~~~~~~~~~
+
+A record moves when ``i_fc_valid`` and ``o_fc_ready`` are both high.
+``o_fc_ready`` is low while ``i_rst_n`` is low and until the init sweep ends.
+The block takes at least one record every 32 clock cycles with every port at
+a slot length of 8 frames, and the stream never holds up a computation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_fc_valid``
+     - in
+     - 1
+     - record present
+   * - ``o_fc_ready``
+     - out
+     - 1
+     - the block takes the record
+   * - ``i_fc_port``
+     - in
+     - 4
+     - port
+   * - ``i_fc_channel``
+     - in
+     - 6
+     - forecast channel of the port
+   * - ``i_fc_slot``
+     - in
+     - 16
+     - slot number, a free-running count that wraps at 2^16
+   * - ``i_fc_bytes``
+     - in
+     - 24
+     - bytes the channel's link sends upstream in the slot
+
+The source extends the mobile network's own slot numbering into the 16-bit
+count, so it keeps counting across that numbering's wrap. A record for a
+port at or above ``NUM_PORTS`` is taken and dropped, and nothing counts it.
+
+Slots and shares
+~~~~~~~~~~~~~~~~
+
+A port's slot length is ``2^SLOT_LOG2`` frames (1, 2, 4 or 8, for the 120,
+60, 30 and 15 kHz numerologies), and its slot epoch ``E`` is the frame number
+at which slot 0 starts, processing delay included. Slot ``s`` covers the
+``2^SLOT_LOG2`` frames from ``F0 = (E + s x 2^SLOT_LOG2) mod 2^16``. Because
+the slot count wraps at 2^16 and the length is a power of two, the mapping
+stays continuous across the slot wrap.
+
+A record's bytes become units ``u`` (``ceil(bytes / 4)`` for XGS-PON,
+``bytes`` for GPON). Frame ``F0 + i`` of the slot gets the share
+
+* ``(u >> SLOT_LOG2) + (u mod 2^SLOT_LOG2) + OH`` for ``i = 0``,
+* ``(u >> SLOT_LOG2) + OH`` for the other frames,
+
+where ``OH`` is the port's forecast overhead in units (``FORECAST[31:16]``),
+meant for the XGEM headers that the share needs. Every share gets ``OH``,
+including the shares of a record of zero bytes.
+
+Forecast counters
+~~~~~~~~~~~~~~~~~
+
+Each port has seven forecast counters in its utilization block at ``0xC00 +
+0x40 x p``. They are 32 bits, read-only, wrap, and are 0 after reset. A late
+share or a refused record sets ``IRQ.FORECAST_LATE``.
+
+.. list-table:: Forecast counters (offset from the utilization block)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x08
+     - FC_RECORDS
+     - records taken and not refused
+   * - 0x0C
+     - FC_LATE_SHARES
+     - shares moved to frame ``c + 1``
+   * - 0x10
+     - FC_REFUSED_OLD
+     - records refused, first frame too old
+   * - 0x14
+     - FC_REFUSED_HORIZON
+     - records refused, last frame beyond the horizon
+   * - 0x18
+     - FC_REFUSED_UNBOUND
+     - records refused, channel not bound
+   * - 0x1C
+     - FC_REFUSED_DISABLED
+     - records refused, forecasts disabled
+   * - 0x20
+     - FC_DROPPED_UNITS
+     - forecast backlog units dropped (see Forecast need)
+
+Calendar
+~~~~~~~~
+
+Each port has a calendar with one entry per channel and frame column, 32
+columns deep. An entry holds a valid bit, the 16-bit frame number it was
+written for, and units (16 bits). A share for frame ``F`` of channel ``ch``
+uses the entry of column ``F mod 32``. If that entry is valid and holds frame
+``F``, the share is added and the units saturate at 65,535. Otherwise the
+entry becomes valid with frame ``F`` and the share, saturated at 65,535.
+
+Frame distance
+~~~~~~~~~~~~~~
+
+A frame ``F`` is compared with the port's frame counter ``c`` as the signed
+16-bit distance ``d = (F - c) mod 2^16``, read in ``-32768 .. 32767``. After
+sync ``n`` the counter holds ``c = n + 1``, the request for frame ``c`` is
+queued and frames ``c+1`` to ``c+31`` are open.
+
+* ``1 <= d <= 31``: open.
+* ``-4 <= d <= 0``: late. The share is added to frame ``c + 1`` instead, and
+  ``FC_LATE_SHARES`` counts it.
+* ``d < -4``: too old.
+* ``d > 31``: beyond the horizon.
+
+Taking a record
+~~~~~~~~~~~~~~~
+
+Records wait in a queue of 8 in arrival order. A record leaves the queue
+when the previous one has been written, and it is checked then against the
+first reason that applies:
+
+1. The port's forecasts are disabled: refused, ``FC_REFUSED_DISABLED``.
+2. The channel is not bound (see Bindings), or the channel number is at or
+   above ``FORECAST_CHANNELS``: refused, ``FC_REFUSED_UNBOUND``.
+3. The first frame of the slot is too old: refused, ``FC_REFUSED_OLD``.
+4. The last frame of the slot is beyond the horizon: refused,
+   ``FC_REFUSED_HORIZON``.
+
+A refused record writes nothing. Any other record counts in ``FC_RECORDS``
+and its shares are written in frame order. A record waits at the head of the
+queue, without a check, while its channel is bound and the channel's entries
+are being cleared.
+
+Each share is placed against the frame counter in the clock cycle its
+calendar write takes effect, where a sync of the port in that clock cycle
+counts as already taken. A share that is open then is written to its own
+frame, and any other share is late and goes to frame ``c + 1``. The sync and
+the calendar write are therefore atomic with respect to each other, so a
+share never lands in a frame whose computation has been requested. A record
+that leaves the queue in clock cycle ``t`` has all its shares written by
+``t + 64``, unless the port's calendar is being cleared (see Clears).
+Records are checked and written one at a time, in arrival order, so two
+records for the same channel and frame add up in the order they arrived.
+
+The parameters ``FORECAST``, ``SLOT_EPOCH`` and the enables are read when a
+record is checked and its shares are formed, so a write to them applies to
+records checked after it.
+
+Bindings
+~~~~~~~~
+
+The SLA entry has a channel valid bit and a channel number. A shadow write
+that makes an entry active with a channel that another active shadow entry
+of the port holds is refused with result 7 (channel held). A channel number at
+or above ``FORECAST_CHANNELS`` with the channel valid bit set answers bad
+command.
+
+The calendar learns the active bindings from the estimate passes. Every
+estimate pass reads the calendar for each active T-CONT whose active SLA
+entry has its channel valid bit set, whether or not the port's forecasts are
+enabled. At the end of the pass, the port's binding table becomes exactly
+the set of channel and T-CONT pairs that the pass read. A channel whose
+binding ended there, or passed to another T-CONT, has all 32 of its entries
+cleared. So a binding takes effect for records at the end of the first
+estimate pass of the port that reads it, which is the first computation
+after the commit that made it, and it ends at the end of the first estimate
+pass after the deactivation or commit that ends it. Until then, records for
+a deactivated T-CONT's channel are still written, and the clear removes
+them. The init sweep empties every binding table.
+
+Forecast frames
+~~~~~~~~~~~~~~~
+
+A frame is a forecast frame of a T-CONT when, in the estimate pass of the
+frame's computation, the port's forecasts are enabled, the binding table
+held the T-CONT's channel for that T-CONT before the pass, no clear of the
+channel is pending, and the channel's entry in the frame's column is valid
+and holds the frame's number. Its units ``U`` are the entry's units, and an
+entry of 0 units still makes a forecast frame. In the first computation of a
+new binding, the frame is therefore never a forecast frame.
+
+Clears
+~~~~~~
+
+Entries are cleared (made invalid) in clock cycles that the engines leave
+free:
+
+* At sync ``n`` of a port, the column of frame ``n`` is cleared. If the
+  estimate pass of frame ``n`` started and has not ended at that sync, the
+  column is cleared at the end of that pass instead.
+* At the end of an estimate pass, the entries of every channel whose binding
+  ended or changed.
+* When a port's forecasts become disabled, every entry of the port.
+* The init sweep clears every entry.
+
+A share for a column that is being cleared, and a record for a bound channel
+whose entries are being cleared, wait until the clear ends. Frame ``n + 32``
+opens at sync ``n``, so a column always holds a single frame's shares, and
+an old entry never reads as a forecast, however many frames pass without a
+write.
+
+Forecast need
+~~~~~~~~~~~~~
+
+Every T-CONT state has a forecast backlog ``B`` (16 bits) and three flags:
+``fc_last`` (the T-CONT's last computation was a forecast frame),
+``fc_cycle`` (a forecast frame since the last DBA-cycle boundary) and
+``fc_edge`` (``fc_last`` as it stood at that boundary). All are zero when the
+state is initialized.
+
+In the estimate pass of a forecast frame with units ``U``, for an active
+T-CONT with ``lo``, ``hi`` and ``As`` as in Per-T-CONT figures:
+
+1. If the request carries ``late`` (see Frame timeline) and ``fc_last`` is
+   set, ``B = B + last_grant``.
+2. The need is ``N = min(U + B, hi)``. The excess ``U + B - N`` is kept as
+   ``K = min(U + B - N, hi)`` and the rest is dropped.
+3. No poll is due and ``poll_countdown`` becomes 0.
+4. The fixed grant is given as in step 5 of the Estimate pass. The need
+   still lacks ``lack = max(N - fixed grant, 0)``, the assured part is ``a =
+   min(As, lack)``, and step 7 takes ``T = fixed grant + a + carry``.
+5. The surplus need in step 9 is ``lack - a``, and ``unserved`` is not
+   added.
+6. ``B = K``.
+
+The stored demand and integral are used in no other way in a forecast frame.
+In any other computation ``B`` becomes 0 and the T-CONT takes its demand
+from its estimator or its reports as before.
+
+In the placement pass of a forecast frame, the shortfall ``Ls`` of a T-CONT
+with ``Rt > 0`` is not returned to the deficits. The surplus the T-CONT
+placed is ``Sp = Sna + Sbe - Ls`` (0 when ``Rt = 0``), ``unserved`` is 0,
+and ``B = min(B + (lack - a) - Sp, hi)``, the rest being dropped. The
+guaranteed part of the shortfall goes to the carry as before. So the part of
+the need that the surplus tiers could not give, that the packer deferred or
+trimmed, or that the ``min`` with ``hi`` cut, is asked for again in the next
+forecast frame, up to one ``hi``.
+
+The units dropped in a computation, in the estimate and the placement
+passes, are summed. When the sum is above 0 at the end of the computation,
+``FC_DROPPED_UNITS`` adds it and ``IRQ.FORECAST_DROP`` is set.
+
+The flags are updated in every estimate pass of an active T-CONT with valid
+state. In a computation that opens a DBA cycle, ``fc_edge`` becomes
+``fc_last`` and ``fc_cycle`` becomes 0, after the PI update has read them.
+Then, in every computation, ``fc_last`` becomes 1 in a forecast frame and 0
+otherwise, and ``fc_cycle`` is ORed with it.
+
+PI hold
+~~~~~~~
+
+The PI update of a computation holds when ``fc_cycle`` or ``fc_edge`` is set
+as it reads them, that is, when one of the T-CONT's computations from the
+last one before the previous DBA-cycle boundary to the last one before this
+computation was a forecast frame. Those computations include every list
+whose allocations the observations can hold. A hold takes the frozen case of
+the PI update: demand and integral keep their values, put inside the current
+``[lo, hi]``, so a commit that changes the clamps during a run of forecasts
+takes effect in the first frame without one.
+
+Guarantees with forecasts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The commit check is unchanged and counts ``As`` in full. What a forecast
+frame leaves of ``As`` goes to the surplus tiers. In the averaging window, a
+forecast frame owes the T-CONT its fixed grant when due plus ``a`` in place
+of ``As``, and its allowance under the maximum limit is ``max(hi, fixed
+grant)`` in place of that computation's ``hi - lo``, ``max(As, Pk)`` and
+fixed service, with ``B`` as it stood before the first computation added to
+``c0 + u0``.
+
 SLA tables and commit
 ---------------------
 
@@ -1014,8 +1323,8 @@ and ``late`` bits.
    * - 0x000
      - ID
      - RO
-     - [31:16] 0x4351, [15:8] release major, [7:0] release minor. Release 1.0
-       reads 0x4351_0100.
+     - [31:16] 0x4351, [15:8] release major, [7:0] release minor. Release 1.1
+       reads 0x4351_0101.
    * - 0x004
      - CONFIG0
      - RO
@@ -1032,7 +1341,8 @@ and ``late`` bits.
      - IRQ_STATUS
      - W1C
      - [0] MISS, [1] OVERRUN, [2] FIFO_OVERFLOW, [3] COMMIT_REFUSED,
-       [4] ASSURED_SCALED, [5] QUIET_LATE, [6] GUARANTEE_DROP
+       [4] ASSURED_SCALED, [5] QUIET_LATE, [6] GUARANTEE_DROP,
+       [7] FORECAST_LATE, [8] FORECAST_DROP
    * - 0x014
      - IRQ_ENABLE
      - RW
@@ -1125,9 +1435,20 @@ the next sync of the port, through the request snapshot.
      - QUIET_STATUS
      - RO: [0] armed, [1] applied, [2] late (cleared by the next arming)
      - 0
+   * - 0x28
+     - FORECAST
+     - [0] forecast enable, [5:4] SLOT_LOG2, [31:16] forecast overhead
+       ``OH`` in units
+     - 0
+   * - 0x2C
+     - SLOT_EPOCH
+     - [15:0] frame number at which slot 0 starts
+     - 0
 
 The guarantee capacity bounds a port's guaranteed units per frame, burst
 overhead included, and resets to the whole frame (see SLA tables and commit).
+``FORECAST`` and ``SLOT_EPOCH`` do not go through the snapshot. The
+forecast intake reads them when it checks a record (see Forecasts).
 
 Per-port counters lie at ``0x800 + 0x40 x p``. They are 32 bits, wrap, and
 are read-only except ``LATENCY_MAX``, which a write clears.
@@ -1199,7 +1520,8 @@ has finished, then the result code tells the outcome and a read leaves the
 entry in ``TBL_DATA0..7``, zero-extended. Writes to ``TBL_DATA0..7`` while a
 command runs are ignored. When several results apply, the first of init
 busy, bad command, fixed size above the limit and commit window busy is
-given. A command takes at most 128 clock cycles.
+given, and channel held comes after fixed size above the limit. A command
+takes at most 128 clock cycles.
 
 .. list-table:: Tables and operations
    :header-rows: 1
@@ -1266,7 +1588,12 @@ given. A command takes at most 128 clock cycles.
    * - 5
      - fixed size above ``MAX_GRANT``; nothing was written
    * - 6
-     - bad command: unknown table or operation, port or index out of range
+     - bad command: unknown table or operation, port or index out of range,
+       or a channel at or above ``FORECAST_CHANNELS`` with its valid bit set
+   * - 7
+     - channel held: the shadow write would make the entry active with a
+       channel that another active shadow entry of the port holds; nothing
+       was written
 
 The SLA entry is the packed record below, bit 0 in ``TBL_DATA0[0]``.
 
@@ -1295,6 +1622,10 @@ The SLA entry is the packed record below, bit 0 in ``TBL_DATA0[0]``.
      - alloc-ID
    * - 98
      - active
+   * - 99
+     - channel valid
+   * - 105:100
+     - forecast channel
 
 .. list-table:: T-CONT state entry
    :header-rows: 1
@@ -1397,6 +1728,31 @@ Where requests meet
    * - DBRu report and descriptor lookups of one port in one clock cycle
      - both are served, the report first and the descriptor's one clock cycle
        later; neither is lost
+   * - Forecast share and a sync of its port around its calendar write
+     - the share is placed against the counter in the clock cycle of its
+       write, the sync counting first; a record taken within 64 clock cycles
+       before a sync can land on either side of it
+   * - Forecast record for a channel whose binding ends (deactivation or
+       commit) before the next estimate pass of the port
+     - written while the binding table still holds the channel, and cleared
+       with the channel's entries at the end of that pass
+   * - Commit that binds a channel
+     - records are refused as unbound until the end of the first estimate
+       pass of the commit's computation; that computation reads no forecast
+       for the new binding
+   * - Commit that changes ``As`` or ``hi`` of a T-CONT with forecasts
+     - the forecast frames of the commit's computation on use the new
+       figures; a PI hold applies the new clamps
+   * - Forecasts disabled while a computation of the port runs
+     - T-CONTs read before the change may see their forecasts, later ones
+       do not; every entry of the port is then cleared
+   * - Forecast record while the port's entries are being cleared after a
+       disable
+     - refused while the port stays disabled; after it is enabled again, the
+       record waits until the clear ends
+   * - Reset during forecast traffic
+     - the queue, every calendar entry, every binding and every backlog are
+       emptied; records are not taken until the init sweep ends
 
 Reset and init
 --------------
@@ -1404,7 +1760,8 @@ Reset and init
 While ``i_rst_n`` is low every register returns to its reset value, every
 stream is idle (``o_list_valid`` low) and no AXI channel accepts a transfer.
 After reset the init sweep clears every valid bit, counter and accumulator in
-RAM. It ends within ``TCONTS_PER_PORT x NUM_PORTS / 4 + 64`` clock cycles,
+RAM. It ends within ``max(TCONTS_PER_PORT x NUM_PORTS / 4, 32 x
+FORECAST_CHANNELS) + 64`` clock cycles,
 and ``STATUS.init_done`` goes high. Until then syncs, descriptors and reports
 are ignored and table commands answer busy. Register reads and writes work
 from the first clock cycle after reset.

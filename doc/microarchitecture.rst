@@ -87,6 +87,9 @@ between units; the behaviour seen outside is in the interface specification.
    * - ``cq_list_buf``
      - per port
      - double-buffered list and record stream
+   * - ``cq_forecast``
+     - 1
+     - forecast intake, per-port calendars, bindings and clears, engine reads
    * - ``cq_ram_1rw``, ``cq_ram_1r1w``
      - 
      - RAM wrappers, two-cycle registered read
@@ -941,6 +944,89 @@ with ``i_wr_frame`` picks the bank that is not streaming for the new list,
 ``i_wr_count`` marks it complete. At ``i_sync`` it streams as the interface
 specification says and raises ``o_miss`` or ``o_overrun``. A list completed
 for a frame other than the one expected at the next sync is discarded.
+
+Forecast unit
+-------------
+
+``cq_forecast #(VARIANT, NUM_PORTS, TCONTS_PER_PORT, FORECAST_CHANNELS)``
+(one instance) takes the forecast stream, keeps each port's calendar in a
+``cq_ram_1rw`` of ``FORECAST_CHANNELS x 32`` entries of ``cq_fc_entry_t``
+(address ``{channel, frame[4:0]}``), and answers the engines' calendar
+reads. Each port's RAM serves, in this order of priority, the engine read,
+the clear walker and the intake's read-modify-write, so the engine is never
+held. The intake has one share pipeline shared by all ports, with
+forwarding between shares of one entry, and replays a share whose port syncs
+between its read and its write. Per port it keeps the binding table (a valid
+bit and an owner index per channel, in flops), a pending-clear bit per
+column and per channel, and the frame of a running estimate pass. The init
+sweep writes every entry of every port in parallel, ``FORECAST_CHANNELS x
+32`` clock cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``o_init_done``
+     - out
+     - the init sweep has ended
+   * - ``i_fc_valid``, ``o_fc_ready``, ``i_fc_port`` [``PORT_W``],
+       ``i_fc_channel`` [``FC_CHANNEL_W``], ``i_fc_slot`` [``FC_SLOT_W``],
+       ``i_fc_bytes`` [``FC_BYTES_W``]
+     - in, out
+     - the forecast stream of the interface specification
+   * - ``i_cfg[P]``
+     - in
+     - ``cq_fc_cfg_t`` per port from the register file; ``enable`` is
+       ``PORT_CTRL.enable & FORECAST.enable``
+   * - ``i_sync[P]``, ``i_frame_number[P]``
+     - in
+     - the frame sequencer's accepted syncs (``o_obs_sync``) and counters
+       (``o_frame_number``, which takes the new value in the clock cycle
+       after the sync)
+   * - ``i_rd_valid[2]``, ``i_rd_port[2]`` [``PORT_W``],
+       ``i_rd_channel[2]`` [``FC_CHANNEL_W``], ``i_rd_index[2]``
+       [``LOCAL_W``], ``i_rd_frame[2]`` [``FRAME_NUM_W``]
+     - in
+     - calendar read of engine ``e`` for one T-CONT, global port number
+   * - ``o_rd_hit[2]``, ``o_rd_units[2]`` [``UNIT_W``]
+     - out
+     - forecast frame and its units, exactly ``FC_READ_LATENCY`` clock
+       cycles after ``i_rd_valid``; ``o_rd_units`` is 0 without a hit
+   * - ``i_pass_start[2]``, ``i_pass_end[2]``, ``i_pass_port[2]``
+       [``PORT_W``], ``i_pass_frame[2]`` [``FRAME_NUM_W``]
+     - in
+     - estimate pass start and end of engine ``e``, pulses; the end comes
+       after the pass's last ``i_rd_valid``
+   * - ``o_events[P]``
+     - out
+     - ``cq_fc_events_t`` pulses to the forecast counters and
+       ``IRQ.FORECAST_LATE``
+
+An engine reads only ports it owns, so the two read ports never meet on one
+RAM. The unit takes the binding table update and the clears of a pass end in
+the clock cycle after ``i_pass_end``.
+
+Engine hookup of the calendar
+-----------------------------
+
+The estimate pass sends a calendar read when it consumes an SLA head whose
+entry is active with ``channel_valid`` set, in the consuming clock cycle,
+with ``req.frame``, and never in a frozen clock cycle. The answer lands
+``FC_READ_LATENCY`` clock cycles later in a queue of ``FC_READ_LATENCY +
+1`` entries that the pipeline pops at ``EST_READ_STAGE + FC_READ_LATENCY``,
+and it is carried with the T-CONT to the PI lane's freeze input (the hold)
+and to ``EST_DBRU_STAGE`` and ``EST_GUAR_STAGE``, where the need replaces
+the demand. ``o_fc_pass_start`` pulses with the pass's first issue and
+``o_fc_pass_end`` after its last consume. The placement pass updates the
+forecast backlog in its answer stage, with the deficit returns. The dropped
+forecast units of a computation are summed like the guarantee drops and
+leave on ``o_list_fc_dropped`` [32] with ``o_list_done``.
+
+The frame sequencer sets ``late`` in a request from a per-port flag that is
+set at a sync whose port's running computation has not finished, ORed into a
+replacing request and cleared when the engine pops a request carrying it.
 
 Engine unit ports
 -----------------

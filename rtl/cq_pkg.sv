@@ -63,6 +63,16 @@ package cq_pkg;
   localparam int OCCUPANCY_W = 24;
   localparam int CYCLE_UNITS_W = 20;
 
+  // Forecasts
+  localparam int FC_CHANNEL_W = 6;
+  localparam int FC_COLUMNS = 32;
+  localparam int FC_COLUMN_W = 5;
+  localparam int FC_SLOT_W = 16;
+  localparam int FC_BYTES_W = 24;
+  localparam int FC_SLOT_LOG2_W = 2;
+  localparam int FC_QUEUE_DEPTH = 8;
+  localparam int FC_READ_LATENCY = 4;
+
   // Indirect table entry, TBL_DATA0 to TBL_DATA7
   localparam int TABLE_DATA_W = 256;
 
@@ -127,6 +137,10 @@ package cq_pkg;
     return (variant == VARIANT_GPON) ? 12 : 14;
   endfunction
 
+  function automatic int forecast_channels(input int variant);
+    return (variant == VARIANT_GPON) ? 32 : 64;
+  endfunction
+
   // Reciprocal of a frame count or service interval, 2^16 / n truncated
   function automatic logic [RECIP_W-1:0] recip(input int n);
     return (n == 0) ? '0 : RECIP_W'((1 << RECIP_FRAC) / n);
@@ -135,6 +149,8 @@ package cq_pkg;
 
   // SLA entry, one per T-CONT and bank
   typedef struct packed {
+    logic [FC_CHANNEL_W-1:0] channel;
+    logic                  channel_valid;
     logic                  active;
     logic [ALLOC_ID_W-1:0] alloc_id;
     logic [ONU_W-1:0]      onu;
@@ -268,6 +284,7 @@ package cq_pkg;
 
   // Computation request, a snapshot taken at the sync
   typedef struct packed {
+    logic                   late;
     logic [PORT_W-1:0]      port;
     logic [FRAME_NUM_W-1:0] frame;
     logic                   opens_cycle;
@@ -323,6 +340,33 @@ package cq_pkg;
     MAP_DUPLICATE = 2'd2,
     MAP_NOT_FOUND = 2'd3
   } cq_map_status_e;
+
+  // Forecast calendar entry, one per channel and column
+  typedef struct packed {
+    logic                   valid;
+    logic [FRAME_NUM_W-1:0] frame;
+    logic [UNIT_W-1:0]      units;
+  } cq_fc_entry_t;
+
+  localparam int FC_ENTRY_W = $bits(cq_fc_entry_t);
+
+  // Per-port forecast parameters; enable is the port and forecast enables ANDed
+  typedef struct packed {
+    logic                      enable;
+    logic [FC_SLOT_LOG2_W-1:0] slot_log2;
+    logic [FRAME_NUM_W-1:0]    epoch;
+    logic [UNIT_W-1:0]         overhead;
+  } cq_fc_cfg_t;
+
+  // Per-port forecast event pulses towards the counters
+  typedef struct packed {
+    logic record;
+    logic late_share;
+    logic refused_old;
+    logic refused_horizon;
+    logic refused_unbound;
+    logic refused_disabled;
+  } cq_fc_events_t;
 
   // Per-port event pulses towards the counters
   typedef struct packed {
