@@ -407,11 +407,16 @@ For each T-CONT in visiting order:
    due when ``poll_countdown = 0``, which then becomes ``Pi - 1``; otherwise
    ``poll_countdown`` drops by one and no poll is due. If polling is off or
    ``demand >= Ps``, ``poll_countdown = 0`` and no poll is due.
-7. Guaranteed total ``T = fixed grant + min(As, demand) + carry``, and
+7. Carry age: if ``carry = 0``, ``carry_age = 0``. Otherwise ``carry_age``
+   goes up by one. If that makes it 8, the carry has held units at the end of
+   each of the port's last 8 computations, a whole averaging window, so its
+   units are dropped guaranteed units (see Guarantee drops), ``carry = 0``
+   and ``carry_age = 0``.
+8. Guaranteed total ``T = fixed grant + min(As, demand) + carry``, and
    ``T = max(T, Ps)`` when a poll is due. The grant is ``g = min(T, FRAME -
    GMAX - PLOAMU)``, where ``GMAX`` is the largest of the port's four profile
    gaps (the cap is 0 if the gap exceeds ``FRAME - PLOAMU``).
-8. If ``g > 0`` it needs ``r = ceil(g / SPLIT)`` records (1 to 3). If at
+9. If ``g > 0`` it needs ``r = ceil(g / SPLIT)`` records (1 to 3). If at
    least ``r`` of the guaranteed record budget are left, it takes them, its
    ONU is marked as holding records, ``carry = min(T - g, FRAME)``, and
    ``last_grant = g``. If not, it takes none, ``carry = min(T, FRAME)``,
@@ -419,14 +424,14 @@ For each T-CONT in visiting order:
    SURPLUS_RESERVE, 0)`` and each taking lowers it by ``r``. The units that
    the ``min`` with ``FRAME`` removes from the carry are dropped guaranteed
    units (see Guarantee drops).
-9. Surplus need: ``need = min(max(demand - lo, 0) + unserved, 65535)``, split
-   into the non-assured residual ``Lna = min(nonassured, need)`` and the
-   best-effort residual ``Lbe = need - Lna``. The T-CONT is hungry in a tier
-   when that residual and its weight are both above 0. A T-CONT that is not
-   hungry in a tier has that tier's deficit cleared. The hungry weights
-   ``Wna`` and ``Wbe`` are the sums of the weights of the T-CONTs hungry in
-   each tier.
-10. The closed observation entry is cleared when the request opens a DBA
+10. Surplus need: ``need = min(max(demand - lo, 0) + unserved, 65535)``,
+    split into the non-assured residual ``Lna = min(nonassured, need)`` and
+    the best-effort residual ``Lbe = need - Lna``. The T-CONT is hungry in a
+    tier when that residual and its weight are both above 0. A T-CONT that is
+    not hungry in a tier has that tier's deficit cleared. The hungry weights
+    ``Wna`` and ``Wbe`` are the sums of the weights of the T-CONTs hungry in
+    each tier.
+11. The closed observation entry is cleared when the request opens a DBA
     cycle.
 
 At the end of the pass the guaranteed start pointer moves to the first
@@ -754,10 +759,18 @@ Guarantee drops
 ~~~~~~~~~~~~~~~
 
 A guaranteed grant that cannot be placed waits in the carry, which is capped
-at ``FRAME``. The units that the cap removes, in the estimate pass and in the
-placement pass, are summed per computation. When the sum is above 0 at the
+at ``FRAME`` and aged in whole computations. The units that the cap removes,
+in the estimate pass and in the placement pass, and the carry that the
+estimate pass drops at a carry age of 8 (step 7) are summed per computation. When the sum is above 0 at the
 end of the computation, ``GUARANTEE_DROPS`` adds it and
 ``IRQ.GUARANTEE_DROP`` is set, whether or not the list is sent in time.
+
+The carry has one age for all its units. It restarts only at a computation
+that finds the carry empty, and units that join an aging carry are dropped
+with it, even if they joined in its last frame. A guaranteed unit is
+therefore granted within the 8 computations that start with its own, or
+dropped and counted. The age counts the computations of the port, not its
+frames, so a frame without a computation does not age the carry.
 
 Averaging window
 ~~~~~~~~~~~~~~~~
@@ -785,7 +798,7 @@ taken from its active SLA entry and the assured scale of those computations:
   below ``lo``, which is at least ``As``, so every active T-CONT is owed
   ``As`` in every frame, and a status-reporting one whatever it reported.
 
-The two limits are:
+The three limits are:
 
 * Guarantee. The shortfall ``max(O + c0 - c1 - R, 0)`` is the part of the
   guarantee that was neither granted nor left waiting in the carry. The
@@ -795,19 +808,26 @@ The two limits are:
   plus, for each of the computations, ``max(As, Pk)``, where ``Pk`` is the
   poll size ``Ps`` of that computation if polling is on and ``lo < Ps``, and
   0 otherwise.
+* Carry age. A T-CONT whose state is valid with a carry above 0 at the end
+  of each of 8 consecutive computations of its port has that carry dropped
+  by the next computation, so ``GUARANTEE_DROPS`` adds at least the sum of
+  such carries for it. This limit runs over consecutive computations
+  whatever windows they lie in.
 
 Units in the carry at the end of a window are owed, not lost. The carry is
-part of the next guaranteed total and is granted ahead of any surplus, but
-nothing bounds how long it waits for room, so while a port's frames stay full
-a T-CONT can stay up to ``FRAME`` units behind its guarantee with nothing
-counted (see SLA tables and commit).
+part of the next guaranteed total and is granted ahead of any surplus. It
+waits for room at most 8 computations, so a T-CONT whose frames stay full
+falls behind its guarantee by at most ``FRAME`` units, and only for that long
+before the units are counted (see SLA tables and commit).
 
 Nothing is checked over a window, or part of one, in which a frame has no
 list computed and sent in time (a missed list, an overrun, a replaced request,
 a disabled port or a reset), or in which a commit takes effect after its
 first computation. A T-CONT is not checked over one after whose last
 computation its active SLA entry is not active or its state is not valid,
-which covers a deactivation in it. Both limits hold in every other case.
+which covers a deactivation in it. The guarantee and maximum limits hold in
+every other case. The carry age limit holds in every case but a write of the
+T-CONT's state entry through the table, which sets the age itself.
 
 Quiet windows
 ~~~~~~~~~~~~~
@@ -956,8 +976,8 @@ only the frame shows:
 * a change of the profile gaps after the check.
 
 Guaranteed units that do not fit for these reasons wait in the carry, and
-those that the carry cap removes are counted (see Guarantee drops and
-Averaging window). Lower
+those that the carry cap removes or that wait in it for a whole averaging
+window are counted (see Guarantee drops and Averaging window). Lower
 the capacity by the length of the quiet windows you plan if their frames
 must hold every guarantee as well.
 
@@ -1333,6 +1353,8 @@ The SLA entry is the packed record below, bit 0 in ``TBL_DATA0[0]``.
      - PI climb count
    * - 203:202
      - PI settle
+   * - 206:204
+     - carry age
 
 The alloc-ID map of a port holds two halves of ``TCONTS_PER_PORT / 4``
 four-way buckets and an 8-entry stash. An insert goes to the emptier of the
