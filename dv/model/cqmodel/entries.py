@@ -73,6 +73,7 @@ class StateEntry:
     cycle_granted: int = 0
     climb: int = 0
     settle: int = 0
+    carry_age: int = 0
 
     LAYOUT = (
         ("last_grant", 0, 16),
@@ -91,9 +92,10 @@ class StateEntry:
         ("cycle_granted", 180, 20),
         ("climb", 200, 2),
         ("settle", 202, 2),
+        ("carry_age", 204, 3),
     )
     SIGNED = ("deficit_be", "deficit_na")
-    WIDTH = 204
+    WIDTH = 207
     VALID_BIT = 131
 
     def pack(self):

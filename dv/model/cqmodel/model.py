@@ -20,6 +20,7 @@ MASK32 = 0xFFFFFFFF
 ALLOCATION_MAX = 0xFFFF
 UNIT_SCALE_ONE = 65536
 CYCLE_UNITS_MAX = (1 << 20) - 1
+CARRY_WINDOW = 8
 TABLE_WORDS = 8
 
 # Table result codes
@@ -865,6 +866,16 @@ class CqModel(ReportModel, StatsModel):
                     state.poll_countdown -= 1
             else:
                 state.poll_countdown = 0
+
+            # Carry age: a carry held at the end of a whole window of computations is dropped
+            if state.carry == 0:
+                state.carry_age = 0
+            elif state.carry_age + 1 == CARRY_WINDOW:
+                work.dropped += state.carry
+                state.carry = 0
+                state.carry_age = 0
+            else:
+                state.carry_age += 1
 
             # Guaranteed total and record budget
             total = fixed + min(assured_scaled, state.demand) + state.carry

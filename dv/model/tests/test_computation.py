@@ -117,6 +117,53 @@ def test_cap_and_carry():
     assert bench.model.state_of(0, 0).carry == 38880
 
 
+def test_carry_dropped_after_a_window():
+    bench = make_bench()
+    bench.onu(0, 0)
+    bench.shadow(0, 0, fixed_entry(500, 0, 0, assured=65535))
+    bench.port(0, regs.GUARANTEE, 32 << 16 | 0xFFFF)
+    bench.commit(1)
+    bench.port(0, regs.PORT_CTRL, 1)
+    counters = bench.model.ports[0].counters
+    # As = 65522 and g = 38868 every frame: the cap drops 14428 in the second computation and
+    # 26654 in each of the next six
+    for computation in range(1, 9):
+        bench.sync(0)
+        state = bench.model.state_of(0, 0)
+        assert state.carry_age == computation - 1
+        assert state.carry == (26654 if computation == 1 else 38880)
+    assert counters["GUARANTEE_DROPS"] == 14428 + 6 * 26654
+    # The ninth finds the carry held at the end of eight: all 38880 go, T = 65522
+    bench.sync(0)
+    state = bench.model.state_of(0, 0)
+    assert (state.carry, state.carry_age, state.last_grant) == (26654, 0, 38868)
+    assert counters["GUARANTEE_DROPS"] == 14428 + 6 * 26654 + 38880
+    assert bench.model.irq_status & (1 << 6)
+    bench.sync(0)
+    state = bench.model.state_of(0, 0)
+    assert (state.carry, state.carry_age) == (38880, 1)
+    assert counters["GUARANTEE_DROPS"] == 2 * 14428 + 6 * 26654 + 38880
+
+
+def test_carry_age_restarts_when_empty():
+    bench = make_bench()
+    bench.port(0, regs.GAPS01, 100)
+    bench.onu(0, 0)
+    bench.shadow(0, 0, fixed_entry(600, 0, 0, assured=20000))
+    bench.commit(1)
+    bench.port(0, regs.QUIET_FRAME, 1)
+    bench.port(0, regs.QUIET_WINDOW, 10000 << 16 | 20000)
+    bench.port(0, regs.PORT_CTRL, 1)
+    ages = []
+    for _ in range(3):
+        bench.sync(0)
+        state = bench.model.state_of(0, 0)
+        ages.append((state.carry, state.carry_age))
+    # The trimmed burst leaves 11220, which the second computation finds and grants
+    assert ages == [(11220, 0), (0, 1), (0, 0)]
+    assert bench.model.ports[0].counters["GUARANTEE_DROPS"] == 0
+
+
 def test_window_trims_burst_and_carries():
     bench = make_bench()
     bench.port(0, regs.GAPS01, 100)
