@@ -771,11 +771,17 @@ Guaranteed allocator
 ~~~~~~~~~~~~~~~~~~~~
 
 ``cq_guar_alloc`` takes the lane's outputs with the fixed size, interval,
-countdown, poll countdown and carry, and gives the fixed grant, the new
-countdowns, ``g``, ``r``, the new carry, ``last_grant``, the units the
-carry cap dropped and whether records were taken. The
+countdown, poll countdown, carry and carry age, and gives the fixed grant,
+the new countdowns, ``g``, ``r``, the new carry and carry age,
+``last_grant``, the units dropped and whether records were taken. The
 record budget is its one loop-carried value and is loaded at the start of
 each estimate pass. It also reports the first refused index of the pass.
+
+The carry age is decided in the first stage from the age alone: an age of 7
+clears the carry ahead of the guaranteed total's adder and registers the
+carry as dropped units, which the second stage adds to the units that the
+carry cap drops. The zero test of the carry only selects the new age, so it
+stays off the adder's path.
 
 Surplus allocator
 ~~~~~~~~~~~~~~~~~
@@ -968,11 +974,12 @@ budget from ``i_budget`` [``COUNT_W``] and clears the first-refused record;
 ``i_fixed_interval``, ``i_countdown`` [3], ``i_assured_scaled``,
 ``i_demand``, ``i_carry``, ``i_grant_cap`` [``UNIT_W``] (``FRAME - GMAX -
 PLOAMU``), ``i_poll_size`` [``UNIT_W``], ``i_poll_interval``,
-``i_poll_countdown`` [``POLL_W``]. Outputs after exactly ``GUAR_LATENCY``
-unstalled clock cycles: ``o_valid``, ``o_index``, ``o_countdown``,
-``o_grant`` (``g``), ``o_records`` [2], ``o_took``, ``o_carry``,
-``o_last_grant``, ``o_poll_countdown`` [``POLL_W``], ``o_dropped``
-[``UNIT_W + 2``]. Held outputs:
+``i_poll_countdown`` [``POLL_W``], ``i_carry_age`` [``CARRY_AGE_W``].
+Outputs after exactly ``GUAR_LATENCY`` unstalled clock cycles: ``o_valid``,
+``o_index``, ``o_countdown``, ``o_grant`` (``g``), ``o_records`` [2],
+``o_took``, ``o_carry``, ``o_last_grant``, ``o_poll_countdown``
+[``POLL_W``], ``o_carry_age`` [``CARRY_AGE_W``], ``o_dropped`` [``UNIT_W +
+2``, cap and age drops together]. Held outputs:
 ``o_refused_any`` and ``o_first_refused`` [``LOCAL_W``]. An inactive T-CONT
 passes with zero grant and is never refused.
 

@@ -153,6 +153,7 @@ module cq_est_pipe
   logic [UNIT_W-1:0] guar_carry;
   logic [UNIT_W-1:0] guar_last_grant;
   logic [POLL_W-1:0] guar_poll_countdown;
+  logic [CARRY_AGE_W-1:0] guar_carry_age;
   logic [DROP_W-1:0] guar_dropped;
   // Local indices of a reduced build use the low bits only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -343,6 +344,7 @@ module cq_est_pipe
       .i_poll_size     (i_req.cfg.poll_size),
       .i_poll_interval (i_req.cfg.poll_interval),
       .i_poll_countdown(side_r[GUAR_STAGE].state.poll_countdown),
+      .i_carry_age     (side_r[GUAR_STAGE].state.carry_age),
       .o_valid         (guar_valid),
       .o_index         (guar_index),
       .o_countdown     (guar_countdown),
@@ -352,6 +354,7 @@ module cq_est_pipe
       .o_carry         (guar_carry),
       .o_last_grant    (guar_last_grant),
       .o_poll_countdown(guar_poll_countdown),
+      .o_carry_age     (guar_carry_age),
       .o_dropped       (guar_dropped),
       .o_refused_any   (o_refused_any),
       .o_first_refused (first_refused)
@@ -387,6 +390,7 @@ module cq_est_pipe
       o_state.carry = guar_carry;
       o_state.last_grant = guar_last_grant;
       o_state.poll_countdown = guar_poll_countdown;
+      o_state.carry_age = guar_carry_age;
       if (i_req.opens_cycle) begin
         o_state.cycle_granted = '0;
       end

@@ -26,6 +26,7 @@ module cq_guar_alloc
     input  logic [    UNIT_W-1:0] i_poll_size,
     input  logic [    POLL_W-1:0] i_poll_interval,
     input  logic [    POLL_W-1:0] i_poll_countdown,
+    input  logic [CARRY_AGE_W-1:0] i_carry_age,
     output logic                  o_valid,
     output logic [   LOCAL_W-1:0] o_index,
     output logic [INTERVAL_W-1:0] o_countdown,
@@ -35,6 +36,7 @@ module cq_guar_alloc
     output logic [    UNIT_W-1:0] o_carry,
     output logic [    UNIT_W-1:0] o_last_grant,
     output logic [    POLL_W-1:0] o_poll_countdown,
+    output logic [CARRY_AGE_W-1:0] o_carry_age,
     output logic [   TOTAL_W-1:0] o_dropped,
     output logic                  o_refused_any,
     output logic [   LOCAL_W-1:0] o_first_refused
@@ -44,6 +46,7 @@ module cq_guar_alloc
   localparam logic [TOTAL_W-1:0] SPLIT_TWICE = TOTAL_W'(2 * split_units(VARIANT));
   localparam logic [TOTAL_W-1:0] SPLIT_THRICE = TOTAL_W'(3 * split_units(VARIANT));
   localparam logic [TOTAL_W-1:0] FRAME = TOTAL_W'(frame_units(VARIANT));
+  localparam logic [CARRY_AGE_W-1:0] CARRY_AGE_LAST = CARRY_AGE_W'(CARRY_WINDOW - 1);
 
   // First stage
   logic valid_r;
@@ -62,6 +65,11 @@ module cq_guar_alloc
   logic poll_due;
   logic [POLL_W-1:0] poll_countdown_nxt;
   logic [POLL_W-1:0] poll_countdown_r;
+  logic carry_expired;
+  logic [UNIT_W-1:0] carry_kept;
+  logic [CARRY_AGE_W-1:0] carry_age_nxt;
+  logic [CARRY_AGE_W-1:0] carry_age_r;
+  logic [UNIT_W-1:0] aged_dropped_r;
 
   // Second stage
   logic [TOTAL_W-1:0] cap_wide;
@@ -72,6 +80,7 @@ module cq_guar_alloc
   logic [UNIT_W-1:0] excess_capped;
   logic [TOTAL_W-1:0] total_dropped;
   logic [TOTAL_W-1:0] excess_dropped;
+  logic [TOTAL_W-1:0] capped_dropped;
   logic wants;
   logic fits;
   logic took;
@@ -95,6 +104,7 @@ module cq_guar_alloc
   logic [UNIT_W-1:0] out_carry_r;
   logic [UNIT_W-1:0] out_last_grant_r;
   logic [POLL_W-1:0] out_poll_countdown_r;
+  logic [CARRY_AGE_W-1:0] out_carry_age_r;
   logic [TOTAL_W-1:0] out_dropped_r;
 
   // Fixed grant and countdown
@@ -131,9 +141,23 @@ module cq_guar_alloc
     end
   end
 
+  // Drop a carry that has aged through a whole window
+  assign carry_expired = i_active & (i_carry_age == CARRY_AGE_LAST);
+  assign carry_kept = carry_expired ? '0 : i_carry;
+
+  always_comb begin
+    if (!i_active) begin
+      carry_age_nxt = i_carry_age;
+    end else if (carry_expired || (i_carry == '0)) begin
+      carry_age_nxt = '0;
+    end else begin
+      carry_age_nxt = i_carry_age + 1'b1;
+    end
+  end
+
   // Sum the guaranteed total, raised to the poll size when a poll is due
   assign assured_grant = (i_assured_scaled < i_demand) ? i_assured_scaled : i_demand;
-  assign total_sum = TOTAL_W'(fixed_grant) + TOTAL_W'(assured_grant) + TOTAL_W'(i_carry);
+  assign total_sum = TOTAL_W'(fixed_grant) + TOTAL_W'(assured_grant) + TOTAL_W'(carry_kept);
   assign total_nxt = (poll_due && (total_sum < TOTAL_W'(i_poll_size))) ? TOTAL_W'(i_poll_size)
       : total_sum;
 
@@ -154,6 +178,8 @@ module cq_guar_alloc
       total_r <= total_nxt;
       carry_in_r <= i_carry;
       grant_cap_r <= i_grant_cap;
+      carry_age_r <= carry_age_nxt;
+      aged_dropped_r <= carry_expired ? i_carry : '0;
     end
   end
 
@@ -167,6 +193,7 @@ module cq_guar_alloc
   // Units the carry cap drops
   assign total_dropped = (total_r > FRAME) ? total_r - FRAME : '0;
   assign excess_dropped = (excess > FRAME) ? excess - FRAME : '0;
+  assign capped_dropped = fits ? excess_dropped : total_dropped;
 
   always_comb begin
     if (grant == '0) begin
@@ -232,6 +259,7 @@ module cq_guar_alloc
       out_index_r <= index_r;
       out_countdown_r <= countdown_r;
       out_poll_countdown_r <= poll_countdown_r;
+      out_carry_age_r <= carry_age_r;
       out_took_r <= took;
       if (!active_r) begin
         out_grant_r <= '0;
@@ -244,7 +272,7 @@ module cq_guar_alloc
         out_records_r <= records;
         out_carry_r <= fits ? excess_capped : total_capped;
         out_last_grant_r <= fits ? grant : '0;
-        out_dropped_r <= fits ? excess_dropped : total_dropped;
+        out_dropped_r <= capped_dropped + TOTAL_W'(aged_dropped_r);
       end
     end
   end
@@ -258,6 +286,7 @@ module cq_guar_alloc
   assign o_carry = out_carry_r;
   assign o_last_grant = out_last_grant_r;
   assign o_poll_countdown = out_poll_countdown_r;
+  assign o_carry_age = out_carry_age_r;
   assign o_dropped = out_dropped_r;
   assign o_refused_any = refused_any_r;
   assign o_first_refused = first_refused_r;
@@ -284,9 +313,14 @@ module cq_guar_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && !o_took |-> o_last_grant == '0);
 
-  // Dropped units only past a full carry
+  // Cap drops only past a full carry
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && o_dropped != '0 |-> o_carry == FRAME[UNIT_W-1:0]);
+      valid_r && active_r && capped_dropped != '0 |-> (fits ? excess_capped : total_capped)
+      == FRAME[UNIT_W-1:0]);
+
+  // An aged carry restarts its age
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r && aged_dropped_r != '0 |-> carry_age_r == '0);
 `endif
 
 endmodule

@@ -44,6 +44,10 @@ package cq_pkg;
   localparam int CLIMB_W = 2;
   localparam int SETTLE_W = 2;
 
+  // Carry aging, in computations of an averaging window
+  localparam int CARRY_WINDOW = 8;
+  localparam int CARRY_AGE_W = $clog2(CARRY_WINDOW);
+
   // PI snap sequence
   typedef enum logic [SETTLE_W-1:0] {
     SETTLE_NONE   = 2'd0,
@@ -151,6 +155,7 @@ package cq_pkg;
 
   // T-CONT state, one per T-CONT
   typedef struct packed {
+    logic [CARRY_AGE_W-1:0]      carry_age;
     cq_settle_t                  settle;
     logic [CLIMB_W-1:0]          climb;
     logic [CYCLE_UNITS_W-1:0]    cycle_granted;

@@ -32,12 +32,14 @@ SLA_FIELDS = (("weight", 8), ("maximum", 16), ("nonassured", 16), ("assured", 16
 STATE_FIELDS = (("last_grant", 16), ("dbru_age", 4), ("dbru_seq", 4), ("deficit_be", 24),
                 ("deficit_na", 24), ("carry", 16), ("countdown", 3), ("demand", 16),
                 ("integral", 24), ("valid", 1), ("unserved", 16), ("poll_countdown", 8),
-                ("remaining", 24), ("cycle_granted", 20), ("climb", 2), ("settle", 2))
+                ("remaining", 24), ("cycle_granted", 20), ("climb", 2), ("settle", 2),
+                ("carry_age", 3))
 DEFICIT_W = 24
 DEFICIT_MAX = (1 << (DEFICIT_W - 1)) - 1
 DEFICIT_MIN = -(1 << (DEFICIT_W - 1))
 CYCLE_MAX = (1 << 20) - 1
 AGE_MAX = 15
+CARRY_WINDOW = 8
 SEQ_MOD = 16
 OCCUPANCY_W = 24
 STATS_MASK = (1 << 48) - 1
@@ -230,6 +232,13 @@ class EngineModel:
                     st["poll_countdown"] -= 1
             else:
                 st["poll_countdown"] = 0
+            if st["carry"] == 0:
+                st["carry_age"] = 0
+            elif st["carry_age"] + 1 == CARRY_WINDOW:
+                dropped += st["carry"]
+                st["carry"], st["carry_age"] = 0, 0
+            else:
+                st["carry_age"] += 1
             total = fixed + min(assured, st["demand"]) + st["carry"]
             if poll_due:
                 total = max(total, poll_size)

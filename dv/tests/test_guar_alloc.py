@@ -10,6 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 GUAR_LATENCY = 2
+CARRY_WINDOW = 8
 UNIT_MAX = 65535
 BUDGET_MAX = 1023
 SEEDS = (3, 19, 71)
@@ -18,7 +19,7 @@ SEEDS = (3, 19, 71)
 VARIANTS = {0: (38880, 16383, 12), 1: (19440, 19440, 13)}
 
 OUTPUTS = ("countdown", "grant", "records", "took", "carry", "last_grant", "poll_countdown",
-           "dropped")
+           "carry_age", "dropped")
 
 
 @dataclass
@@ -35,6 +36,7 @@ class Tcont:
     poll_size: int = 0
     poll_interval: int = 0
     poll_countdown: int = 0
+    carry_age: int = 0
 
 
 class GuarRef:
@@ -56,7 +58,16 @@ class GuarRef:
         if not x.active:
             return dict(countdown=x.countdown, grant=0, records=0, took=0,
                         carry=x.carry, last_grant=0, poll_countdown=x.poll_countdown,
-                        dropped=0)
+                        carry_age=x.carry_age, dropped=0)
+
+        # Carry age
+        carry, aged = x.carry, 0
+        if carry == 0:
+            carry_age = 0
+        elif x.carry_age + 1 == CARRY_WINDOW:
+            carry, aged, carry_age = 0, carry, 0
+        else:
+            carry_age = x.carry_age + 1
 
         # Fixed grant
         if x.fixed_size == 0:
@@ -77,7 +88,7 @@ class GuarRef:
             poll_countdown = 0
 
         # Grant and records
-        total = fixed + min(x.assured_scaled, x.demand) + x.carry
+        total = fixed + min(x.assured_scaled, x.demand) + carry
         if poll_due:
             total = max(total, x.poll_size)
         grant = min(total, x.grant_cap)
@@ -89,14 +100,14 @@ class GuarRef:
             self.budget -= records
             return dict(countdown=countdown, grant=grant, records=records, took=1,
                         carry=min(total - grant, self.frame), last_grant=grant,
-                        poll_countdown=poll_countdown,
-                        dropped=max(total - grant - self.frame, 0))
+                        poll_countdown=poll_countdown, carry_age=carry_age,
+                        dropped=max(total - grant - self.frame, 0) + aged)
         if grant > 0 and not self.refused_any:
             self.refused_any = True
             self.first_refused = x.index
         return dict(countdown=countdown, grant=grant, records=records, took=0,
                     carry=min(total, self.frame), last_grant=0, poll_countdown=poll_countdown,
-                    dropped=max(total - self.frame, 0))
+                    carry_age=carry_age, dropped=max(total - self.frame, 0) + aged)
 
 
 def random_tcont(rng, index, variant):
@@ -120,11 +131,13 @@ def random_tcont(rng, index, variant):
         grant_cap=frame - gap - ploamu,
         poll_size=rng.choice((0, rng.randint(1, 400), rng.randint(0, UNIT_MAX))),
         poll_interval=rng.choice((0, 1, rng.randint(1, 8), rng.randint(0, 255))),
-        poll_countdown=rng.choice((0, rng.randint(0, 3), rng.randint(0, 255))))
+        poll_countdown=rng.choice((0, rng.randint(0, 3), rng.randint(0, 255))),
+        carry_age=rng.choice((0, rng.randint(0, CARRY_WINDOW - 1), CARRY_WINDOW - 1)))
 
 
 def check_split_cases(counts):
-    for name in ("r0", "r1", "r2", "r3", "took", "refused", "dropped", "poll"):
+    for name in ("r0", "r1", "r2", "r3", "took", "refused", "dropped", "poll", "aged",
+                 "aged_with_cap"):
         assert counts[name] > 0, f"no {name} case"
 
 
@@ -140,6 +153,7 @@ class GuarBench:
         self.stage = [None] * (GUAR_LATENCY - 1)
         self.result = None
         self.checked = 0
+        self.last_checked = None
         self.counts = Counter()
 
     async def reset(self):
@@ -170,6 +184,7 @@ class GuarBench:
         dut.i_poll_size.value = x.poll_size
         dut.i_poll_interval.value = x.poll_interval
         dut.i_poll_countdown.value = x.poll_countdown
+        dut.i_carry_age.value = x.carry_age
 
     def check(self, advanced):
         dut = self.dut
@@ -183,6 +198,7 @@ class GuarBench:
             assert int(dut.o_index.value) == x.index
             if advanced:
                 self.checked += 1
+                self.last_checked = want
         refused_any = int(dut.o_refused_any.value)
         assert refused_any == int(self.ref.refused_any), \
             f"o_refused_any {refused_any}, expected {int(self.ref.refused_any)}"
@@ -206,6 +222,11 @@ class GuarBench:
                     self.counts["refused"] += 1
                 if want["dropped"]:
                     self.counts["dropped"] += 1
+                aged = leaving.active and leaving.carry and leaving.carry_age == CARRY_WINDOW - 1
+                if aged:
+                    self.counts["aged"] += 1
+                    if want["dropped"] > leaving.carry:
+                        self.counts["aged_with_cap"] += 1
                 if leaving.active and leaving.poll_size and leaving.poll_interval \
                         and leaving.demand < leaving.poll_size and leaving.poll_countdown == 0:
                     self.counts["poll"] += 1
@@ -312,3 +333,29 @@ async def test_exhaustion(dut):
         dut._log.info("budget %d: refused %d, first refused %d", budget,
                       int(dut.o_refused_any.value), int(dut.o_first_refused.value))
     assert bench.checked == 8 * len(tconts)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_carry_ages_out(dut):
+    """A carry fed back pass after pass is dropped whole when it has aged through a window."""
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    bench = await start(dut, 11)
+    frame, max_grant, ploamu = VARIANTS[bench.variant]
+    tcont = Tcont(index=5, active=True, fixed_size=0, fixed_interval=0, countdown=0,
+                  assured_scaled=3000, demand=3000, carry=0, grant_cap=1000)
+    drops = []
+    for number in range(2 * CARRY_WINDOW + 2):
+        await bench.run_pass([tcont], 1023, stall_rate=0.0, bubble_rate=0.0)
+        seen = bench.last_checked
+        carry, carry_age = seen["carry"], seen["carry_age"]
+        drops.append(seen["dropped"])
+        dut._log.info("pass %d: carry %d, age %d, dropped %d", number, carry, carry_age,
+                      drops[-1])
+        tcont = Tcont(**{**tcont.__dict__, "carry": carry, "carry_age": carry_age})
+    # Each pass grants 1000 of 3000 more, so the carry grows by 2000 until it is dropped at the
+    # ninth pass, which finds it held by the eight before
+    carried = [2000 * number for number in range(1, CARRY_WINDOW + 1)]
+    assert drops[CARRY_WINDOW] == carried[-1], f"drops {drops}"
+    assert drops[2 * CARRY_WINDOW] == carried[-1], f"drops {drops}"
+    assert sum(drops) == 2 * carried[-1], f"drops {drops}"
+    assert bench.checked == len(drops)
