@@ -779,9 +779,10 @@ each estimate pass. It also reports the first refused index of the pass.
 
 The carry age is decided in the first stage from the age alone: an age of 7
 clears the carry ahead of the guaranteed total's adder and registers the
-carry as dropped units, which the second stage adds to the units that the
-carry cap drops. The zero test of the carry only selects the new age, so it
-stays off the adder's path.
+carry as dropped units. The zero test of the carry only selects the new age,
+so it stays off the adder's path. The aged units are added to the units that
+the carry cap drops after the output register, because the cap's compare
+chain already fills the second stage.
 
 Surplus allocator
 ~~~~~~~~~~~~~~~~~

@@ -105,6 +105,7 @@ module cq_guar_alloc
   logic [UNIT_W-1:0] out_last_grant_r;
   logic [POLL_W-1:0] out_poll_countdown_r;
   logic [CARRY_AGE_W-1:0] out_carry_age_r;
+  logic [UNIT_W-1:0] out_aged_dropped_r;
   logic [TOTAL_W-1:0] out_dropped_r;
 
   // Fixed grant and countdown
@@ -260,6 +261,7 @@ module cq_guar_alloc
       out_countdown_r <= countdown_r;
       out_poll_countdown_r <= poll_countdown_r;
       out_carry_age_r <= carry_age_r;
+      out_aged_dropped_r <= aged_dropped_r;
       out_took_r <= took;
       if (!active_r) begin
         out_grant_r <= '0;
@@ -272,7 +274,7 @@ module cq_guar_alloc
         out_records_r <= records;
         out_carry_r <= fits ? excess_capped : total_capped;
         out_last_grant_r <= fits ? grant : '0;
-        out_dropped_r <= capped_dropped + TOTAL_W'(aged_dropped_r);
+        out_dropped_r <= capped_dropped;
       end
     end
   end
@@ -287,7 +289,9 @@ module cq_guar_alloc
   assign o_last_grant = out_last_grant_r;
   assign o_poll_countdown = out_poll_countdown_r;
   assign o_carry_age = out_carry_age_r;
-  assign o_dropped = out_dropped_r;
+
+  // Add the aged carry after the register, off the cap's compare chain
+  assign o_dropped = out_dropped_r + TOTAL_W'(out_aged_dropped_r);
   assign o_refused_any = refused_any_r;
   assign o_first_refused = first_refused_r;
 
