@@ -125,6 +125,7 @@ class EngineModel:
         self.partial = 0
         self.starved = 0
         self.fewer = 0
+        self.aged = 0
         self.tier_start = {"na": 0, "be": 0}
         self.tier_charges = {"na": 0, "be": 0}
         self.rounds = 0
@@ -236,6 +237,7 @@ class EngineModel:
                 st["carry_age"] = 0
             elif st["carry_age"] + 1 == CARRY_WINDOW:
                 dropped += st["carry"]
+                self.aged += 1
                 st["carry"], st["carry_age"] = 0, 0
             else:
                 st["carry_age"] += 1
@@ -1019,6 +1021,21 @@ async def test_trimmed_bursts(dut):
         frame += 3
     dut._log.info("%d trimmed bursts, %d partial and %d empty grants, %d split grants cut",
                   bench.model.trimmed, bench.model.partial, bench.model.starved, bench.model.fewer)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_carry_ages_out(dut):
+    """A guarantee above the grant cap keeps a carry until it has aged through a window."""
+    bench, _ = await setup(dut, 57)
+    gaps = (40, 64, 96, 128)
+    idle = unpack(SLA_FIELDS, 0)
+    await bench.write_onu(0, 3, 1)
+    bench.banks[0] = [assured_only(0, 60000, 400)] + [dict(idle) for _ in range(bench.tconts - 1)]
+    for frame in range(1, 2 * CARRY_WINDOW + 3):
+        await bench.run(bench.request(frame, gaps=gaps))
+    await bench.check_state()
+    dut._log.info("%d carries dropped after a window", bench.model.aged)
+    assert bench.model.aged == 2, "case built wrong"
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
