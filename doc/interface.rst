@@ -826,8 +826,10 @@ a disabled port or a reset), or in which a commit takes effect after its
 first computation. A T-CONT is not checked over one after whose last
 computation its active SLA entry is not active or its state is not valid,
 which covers a deactivation in it. The guarantee and maximum limits hold in
-every other case. The carry age limit holds in every case but a write of the
-T-CONT's state entry through the table, which sets the age itself.
+every other case. The carry age limit holds in every case but two: a
+deactivation before the next computation, whose state initialization clears
+the carry, and a write of the T-CONT's state entry through the table, which
+sets the age itself.
 
 Quiet windows
 ~~~~~~~~~~~~~
