@@ -84,7 +84,8 @@ window in which a row starts or ends, is checked for every T-CONT against its
 committed SLA entry and against the states and dropped units of the model
 branch that predicted the lists. The windows that the specification leaves
 unchecked are skipped, and each row logs per port how many windows and
-T-CONT windows it checked. A row shorter than its first whole window still
+T-CONT windows it checked. The carry age limit is checked on every list, from
+the carries of that branch's states, over runs of consecutive computations. A row shorter than its first whole window still
 checks the part it streams.
 
 .. list-table::
@@ -178,10 +179,11 @@ checks the part it streams.
        owed and not granted, counted from the lists alone, equals the model's
        carry after every list and is back to 0 at the end of each window that
        no quiet window reaches past; on a second port with scaled guarantees
-       and eight-frame DBA cycles and five frames of 30,000-word quiet
-       windows, the units owed and neither granted nor carried equal
-       ``GUARANTEE_DROPS`` after every list, and ``IRQ.GUARANTEE_DROP``
-       drives ``o_irq``
+       and eight-frame DBA cycles and ten frames of 30,000-word quiet
+       windows, longer than a window, the carries held through a whole
+       window are dropped, the units owed and neither granted nor carried
+       equal ``GUARANTEE_DROPS`` after every list, no carry is left at the
+       end, and ``IRQ.GUARANTEE_DROP`` drives ``o_irq``
    * - ``top_reports_*``
      - reports at one every three clock cycles on both ports with descriptors
        at their own peak rate, CRC errors, unknown alloc-IDs and mapped

@@ -6,6 +6,7 @@ from cqmodel import CqModel
 from cqmodel.arith import figures
 
 WINDOW_FRAMES = 8
+CARRY_WINDOW = 8
 
 
 class OpenWindow:
@@ -34,16 +35,20 @@ class OpenWindow:
 
 
 class WindowFacts:
-    """One computation's run, states after it, active SLA bank and GUARANTEE_DROPS. Nothing
-    changes it later, so model branches share it instead of copying it."""
+    """One computation's run, states after it, active SLA bank, GUARANTEE_DROPS, its own number
+    among the port's computations, the units it dropped and the T-CONTs whose state it found
+    not valid. Nothing changes it later, so model branches share it instead of copying it."""
 
-    __slots__ = ("window", "states", "active", "drops")
+    __slots__ = ("window", "states", "active", "drops", "sequence", "dropped", "fresh")
 
-    def __init__(self, window, states, active, drops):
+    def __init__(self, window, states, active, drops, sequence=0, dropped=0, fresh=()):
         self.window = window
         self.states = states
         self.active = active
         self.drops = drops
+        self.sequence = sequence
+        self.dropped = dropped
+        self.fresh = fresh
 
     def __deepcopy__(self, memo):
         return self
@@ -70,8 +75,12 @@ class WindowModel(CqModel):
         if window is not None:
             window = window.extended(poll, port.last_computation.dropped)
         port.window = window
+        port.window_sequence = getattr(port, "window_sequence", 0) + 1
+        fresh = frozenset(index for index, state in enumerate(before)
+                          if state is None or not state.valid)
         result.window = WindowFacts(window, list(port.state), list(port.active),
-                                    port.counters["GUARANTEE_DROPS"])
+                                    port.counters["GUARANTEE_DROPS"], port.window_sequence,
+                                    port.last_computation.dropped, fresh)
         return result
 
 
@@ -86,6 +95,8 @@ class AveragingWindow:
 
     def reset(self):
         self.runs = {}
+        self.carry_runs = {}
+        self.aged = Counter()
         self.last_facts = {}
         self.windows = Counter()
         self.tcont_windows = Counter()
@@ -93,10 +104,56 @@ class AveragingWindow:
         self.dropped = Counter()
 
     def on_list(self, port, expected, actual):
-        """Add one streamed list; return the broken limits of a window that it closes."""
-        frame = actual.frame
+        """Add one streamed list; return the broken carry age limit of its computation and the
+        broken limits of a window that it closes."""
         facts = getattr(expected, "window", None)
         self.last_facts[port] = facts
+        return self._carry_age(port, facts) + self._window(port, facts, actual)
+
+    def _carry_age(self, port, facts):
+        """Follow, per T-CONT, how many consecutive computations ended with its carry above 0.
+        After CARRY_WINDOW of them the next computation must count that carry as dropped. A
+        T-CONT whose run cannot be followed, after a computation that was not seen, is checked
+        again from a computation that leaves its carry at 0, and one whose state the computation
+        found not valid, after a deactivation, starts a new run."""
+        track = self.carry_runs.pop(port, None)
+        if facts is None:
+            return []
+        if facts.sequence == 1:
+            track = {"sequence": 0, "runs": {}, "carries": {}}
+        follow = track is not None and facts.sequence == track["sequence"] + 1
+        runs = {}
+        owed = 0
+        aged = []
+        for index, state in enumerate(facts.states):
+            sla = facts.active[index]
+            if state is None or not state.valid or sla is None or not sla.active:
+                runs[index] = 0
+                continue
+            run = track["runs"].get(index, 0) if follow else None
+            if index in facts.fresh:
+                run = 0
+            if run == CARRY_WINDOW:
+                carry = track["carries"][index]
+                owed += carry
+                aged.append(f"index {index} alloc-ID {sla.alloc_id} carry {carry}")
+                run = 0
+            if state.carry == 0:
+                runs[index] = 0
+            else:
+                runs[index] = None if run is None else run + 1
+        self.carry_runs[port] = {
+            "sequence": facts.sequence, "runs": runs,
+            "carries": {index: state.carry for index, state in enumerate(facts.states)
+                        if state is not None}}
+        self.aged[port] += owed
+        if owed > facts.dropped:
+            return [f"carries held at the end of {CARRY_WINDOW} computations hold {owed} units, "
+                    f"the next computation dropped {facts.dropped}: " + "; ".join(aged[:4])]
+        return []
+
+    def _window(self, port, facts, actual):
+        frame = actual.frame
         run = self.runs.get(port)
         window = None if facts is None else facts.window
         if window is not None and window.first == frame:
@@ -191,4 +248,5 @@ class AveragingWindow:
 
     def summary(self):
         return {port: (self.windows[port], self.tcont_windows[port], self.carried[port],
-                       self.dropped[port]) for port in sorted(self.windows)}
+                       self.dropped[port], self.aged[port])
+                for port in sorted(set(self.windows) | set(self.aged))}

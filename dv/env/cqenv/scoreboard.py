@@ -244,7 +244,7 @@ class Scoreboard(uvm_component):
         """Every list expected from a sync older than `grace` cycles must have arrived."""
         problems = self.window.finish()
         self.logger.info(f"averaging windows per port (windows, T-CONT windows, with carry, "
-                         f"dropped units): {self.window.summary()}")
+                         f"dropped units, aged carry units): {self.window.summary()}")
         self.check(not problems, "averaging window at the end: " + "; ".join(problems))
         for port, queue in self.expected.items():
             for sync_cycle, _ in queue:

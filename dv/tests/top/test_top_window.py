@@ -33,7 +33,10 @@ RESTORE_WINDOWS = {
     (4, 1): (10000, 20000),
     (5, 7): (-12000, 20000),
 }
-DROP_WINDOWS = {(1, frame): (3000, 30000) for frame in range(1, 6)}
+# Port 1 loses its room for ten frames, longer than a window, from frame 1 of window 1
+DROP_FRAMES = 10
+DROP_WINDOWS = {divmod(WINDOW + frame, WINDOW): (3000, 30000)
+                for frame in range(1, 1 + DROP_FRAMES)}
 
 # Windows after which port 0 must have restored every guarantee, and the one whose last frame
 # leaves a carry to the next window
@@ -70,8 +73,8 @@ class AveragingWindow(CqBaseTest):
     grants every second frame, best-effort T-CONTs that take what is left, and quiet windows of
     ranging lengths, one spilling into the next frame and one into the next window: the carry
     restores every guarantee within the window. Port 1 has scaled guarantees and quiet windows
-    that leave no room for five frames: every unit the carry cannot hold is counted in
-    GUARANTEE_DROPS and raises IRQ.GUARANTEE_DROP.
+    that leave no room for ten frames: every unit the carry cannot hold, and every carry held
+    through a whole window, is counted in GUARANTEE_DROPS and raises IRQ.GUARANTEE_DROP.
 
     Design-review row on the averaging window.
     """
@@ -236,8 +239,18 @@ class AveragingWindow(CqBaseTest):
         self.scoreboard.check(self.polls >= 2 * WINDOWS,
                               f"stimulus: only {self.polls} poll grants")
         self.logger.info(f"port 0 behind its guarantees in {behind_lists} lists, restored by the "
-                         f"end of windows {RESTORED}, {self.polls} poll grants of {POLL_SIZE} "
+                         f"end of windows {RESTORED}, longest run of lists with a carry "
+                         f"{self.longest_carry(0)}, {self.polls} poll grants of {POLL_SIZE} "
                          f"words")
+
+    def longest_carry(self, port):
+        """The most consecutive lists after which one guaranteed T-CONT had a carry."""
+        longest, runs = 0, {}
+        for _, _, carries, _ in self.history[port]:
+            for alloc_id, carry in carries.items():
+                runs[alloc_id] = runs.get(alloc_id, 0) + 1 if carry else 0
+                longest = max(longest, runs[alloc_id])
+        return longest
 
     def check_counted(self):
         """Port 1: after every list, the units owed and neither granted nor carried are exactly
@@ -252,6 +265,14 @@ class AveragingWindow(CqBaseTest):
                          f"owed units neither granted nor carried; carry {carries}")
         model = self.model
         self.scoreboard.check(drops > 0, "stimulus: port 1 dropped no guaranteed unit")
+
+        # Carries held through a whole window counted, and none left once room returns
+        aged = self.scoreboard.window.aged[1]
+        longest = self.longest_carry(1)
+        self.logger.info(f"port 1: {aged} units dropped from carries held through a window, "
+                         f"longest run of lists with a carry {longest}")
+        self.scoreboard.check(aged > 0, "stimulus: no carry of port 1 was held through a window")
+        self.scoreboard.check(not any(carries.values()), f"port 1 ends with carry {carries}")
         self.scoreboard.check(model.irq_status & IRQ_GUARANTEE_DROP and model.irq_line(),
                               "IRQ.GUARANTEE_DROP not set or o_irq not expected high")
         self.scoreboard.check(not model.ports[0].counters["GUARANTEE_DROPS"],
