@@ -242,6 +242,28 @@ Second review
        ``surplus_alloc_*`` (the charges of a first round and the later
        round's remainder); ``engine`` (the rounds against the compact
        reference over whole computations)
+   * - S7
+     - Guarantees committed with 1,500 words a frame to spare and quiet
+       windows that leave no room for ten frames. The carry filled to
+       ``FRAME`` and was granted ahead of surplus in every later frame, but
+       the frames stayed full, so each T-CONT stayed up to a frame of units
+       behind its guarantee for as long as they did. Only the units past the
+       carry cap were counted, and the averaging window counted the carry as
+       owed, so no check could fail.
+     - medium
+     - A 3-bit carry age in the T-CONT state counts the computations that
+       end with units in the carry, and the estimate pass drops a carry held
+       at the end of 8 of them into ``GUARANTEE_DROPS`` with
+       ``IRQ.GUARANTEE_DROP``. The averaging window gets a carry age limit
+       (Casiquiare-DBA interface specification, Estimate pass and Averaging
+       window).
+     - ``top_window`` (AveragingWindow: on port 1, 131,122 units dropped
+       from carries held through a window and none left at the end; on port
+       0, every cut restored within 2 lists); ``guar_alloc_xgs`` and
+       ``guar_alloc_gpon`` (random carry ages, and a carry fed back until
+       the ninth pass drops it); ``engine`` and ``engine_engine1_t32``
+       (CarryAgesOut: two carries dropped over 18 computations, the state
+       against the compact reference); model self-tests
 
 PI update review
 ----------------
