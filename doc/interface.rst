@@ -761,9 +761,10 @@ Guarantee drops
 A guaranteed grant that cannot be placed waits in the carry, which is capped
 at ``FRAME`` and aged in whole computations. The units that the cap removes,
 in the estimate pass and in the placement pass, and the carry that the
-estimate pass drops at a carry age of 8 (step 7) are summed per computation. When the sum is above 0 at the
-end of the computation, ``GUARANTEE_DROPS`` adds it and
-``IRQ.GUARANTEE_DROP`` is set, whether or not the list is sent in time.
+estimate pass drops at a carry age of 8 (step 7) are summed per computation.
+When the sum is above 0 at the end of the computation, ``GUARANTEE_DROPS``
+adds it and ``IRQ.GUARANTEE_DROP`` is set, whether or not the list is sent in
+time.
 
 The carry has one age for all its units. It restarts only at a computation
 that finds the carry empty, and units that join an aging carry are dropped
@@ -816,9 +817,9 @@ The three limits are:
 
 Units in the carry at the end of a window are owed, not lost. The carry is
 part of the next guaranteed total and is granted ahead of any surplus. It
-waits for room at most 8 computations, so a T-CONT whose frames stay full
-falls behind its guarantee by at most ``FRAME`` units, and only for that long
-before the units are counted (see SLA tables and commit).
+waits for room at most 8 computations, so while a port's frames stay full a
+T-CONT falls behind its guarantee by at most ``FRAME`` units, and the units
+it stays behind by for longer are counted (see SLA tables and commit).
 
 Nothing is checked over a window, or part of one, in which a frame has no
 list computed and sent in time (a missed list, an overrun, a replaced request,
