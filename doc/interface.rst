@@ -447,7 +447,7 @@ For each T-CONT in visiting order:
 11. The closed observation entry is cleared when the request opens a DBA
     cycle.
 
-In a forecast frame steps 6, 7 and 9 change as Forecast need gives.
+In a forecast frame steps 6, 8 and 10 change as Forecast need gives.
 
 At the end of the pass the guaranteed start pointer moves to the first
 refused T-CONT in visiting order and stays where it was if none was refused.
@@ -1186,8 +1186,8 @@ T-CONT with ``lo``, ``hi`` and ``As`` as in Per-T-CONT figures:
 3. No poll is due and ``poll_countdown`` becomes 0.
 4. The fixed grant is given as in step 5 of the Estimate pass. The need
    still lacks ``lack = max(N - fixed grant, 0)``, the assured part is ``a =
-   min(As, lack)``, and step 7 takes ``T = fixed grant + a + carry``.
-5. The surplus need in step 9 is ``lack - a``, and ``unserved`` is not
+   min(As, lack)``, and step 8 takes ``T = fixed grant + a + carry``.
+5. The surplus need in step 10 is ``lack - a``, and ``unserved`` is not
    added.
 6. ``B = K``.
 
