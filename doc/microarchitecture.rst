@@ -1015,10 +1015,13 @@ The estimate pass sends a calendar read when it consumes an SLA head whose
 entry is active with ``channel_valid`` set, in the consuming clock cycle,
 with ``req.frame``, and never in a frozen clock cycle. The answer lands
 ``FC_READ_LATENCY`` clock cycles later in a queue of ``FC_READ_LATENCY +
-1`` entries that the pipeline pops at ``EST_READ_STAGE + FC_READ_LATENCY``,
-and it is carried with the T-CONT to the PI lane's freeze input (the hold)
-and to ``EST_DBRU_STAGE`` and ``EST_GUAR_STAGE``, where the need replaces
-the demand. ``o_fc_pass_start`` pulses with the pass's first issue and
+1`` entries that the pipeline pops at ``EST_READ_STAGE + FC_READ_LATENCY +
+1``, the same landing rule as the observation and report queues, and it is
+carried with the T-CONT to ``EST_DBRU_STAGE`` and ``EST_GUAR_STAGE``, where
+the need replaces the demand. The PI hold does not wait for the answer,
+because it depends only on the stored ``fc_cycle`` and ``fc_edge``: the
+state consumed at ``EST_READ_STAGE`` ORs them into the PI lane's freeze
+input. ``o_fc_pass_start`` pulses with the pass's first issue and
 ``o_fc_pass_end`` after its last consume. The placement pass updates the
 forecast backlog in its answer stage, with the deficit returns. The dropped
 forecast units of a computation are summed like the guarantee drops and
