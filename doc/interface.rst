@@ -1664,6 +1664,14 @@ The SLA entry is the packed record below, bit 0 in ``TBL_DATA0[0]``.
      - PI climb count
    * - 203:202
      - PI settle
+   * - 204
+     - ``fc_edge``
+   * - 205
+     - ``fc_cycle``
+   * - 206
+     - ``fc_last``
+   * - 222:207
+     - forecast backlog ``B``
 
 The alloc-ID map of a port holds two halves of ``TCONTS_PER_PORT / 4``
 four-way buckets and an 8-entry stash. An insert goes to the emptier of the

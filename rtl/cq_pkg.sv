@@ -167,6 +167,10 @@ package cq_pkg;
 
   // T-CONT state, one per T-CONT
   typedef struct packed {
+    logic [UNIT_W-1:0]           fc_backlog;
+    logic                        fc_last;
+    logic                        fc_cycle;
+    logic                        fc_edge;
     cq_settle_t                  settle;
     logic [CLIMB_W-1:0]          climb;
     logic [CYCLE_UNITS_W-1:0]    cycle_granted;
@@ -189,6 +193,8 @@ package cq_pkg;
 
   // Per-frame figures of one T-CONT, from the estimate pass to the placement pass
   typedef struct packed {
+    logic                        forecast;
+    logic [UNIT_W-1:0]           hi;
     logic [ALLOC_ID_W-1:0]       alloc_id;
     logic [ONU_W-1:0]            onu;
     logic                        dbru;
