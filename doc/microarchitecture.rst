@@ -605,7 +605,8 @@ an odd, fixed number of clock cycles earlier, so the read and the write fall
 on different halves. The estimate pass writes the state and one scratch
 entry per T-CONT with its per-frame figures: ``Gt``, ``Rt``, the residuals,
 the deficits (cleared for a tier where it is not hungry), the weight, the
-ONU's charge, the need and the surplus given per tier. The surplus rounds
+ONU's charge, the need, the surplus given per tier, and the forecast flag
+and ``hi`` of a forecast frame. The surplus rounds
 read and write only the scratch RAM, so they never touch the state or SLA
 RAMs, never freeze and hold no software slot. The placement pass reads the
 state and the scratch entry and writes the state of every T-CONT. A slot
@@ -1022,10 +1023,39 @@ the need replaces the demand. The PI hold does not wait for the answer,
 because it depends only on the stored ``fc_cycle`` and ``fc_edge``: the
 state consumed at ``EST_READ_STAGE`` ORs them into the PI lane's freeze
 input. ``o_fc_pass_start`` pulses with the pass's first issue and
-``o_fc_pass_end`` after its last consume. The placement pass updates the
-forecast backlog in its answer stage, with the deficit returns. The dropped
-forecast units of a computation are summed like the guarantee drops and
-leave on ``o_list_fc_dropped`` [32] with ``o_list_done``.
+``o_fc_pass_end`` after its last consume.
+
+The need is formed beside the report stage, so no stage is added:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Step
+   * - ``EST_READ_STAGE``
+     - ``B + last_grant`` when the request is late and ``fc_last`` is set
+   * - ``EST_READ_STAGE + FC_READ_LATENCY + 1``
+     - pop the answer, ``U + B`` (0 units without a hit)
+   * - ``EST_DBRU_STAGE``
+     - ``N = min(U + B, hi)`` and the excess ``U + B - N``, with the lane's ``hi``
+   * - ``EST_DBRU_STAGE + 1``
+     - ``lack`` from the fixed grant that the allocator will give, ``K`` and the
+       dropped units
+   * - ``EST_GUAR_STAGE``
+     - the allocator takes ``lack`` as its demand with ``i_forecast``, and the
+       surplus need is ``lack - min(As, lack)``
+   * - ``EST_WRITE_STAGE``
+     - ``B = K`` (0 outside a forecast frame), the flags, the scratch's
+       forecast flag and ``hi``
+
+The placement pass forms ``B + (lack - a)`` and the value less the surplus
+placed in its prepare and answer stages, where ``Sp = max(p - (Gt - Sna -
+Sbe), 0)`` falls out of the comparison that already splits the shortfall.
+The write-back clamps it to ``hi``, writes no deficit return and no
+``unserved``, and the units above ``hi`` are summed one clock cycle later.
+The dropped forecast units of a computation, from both passes, are summed
+like the guarantee drops and leave on ``o_list_fc_dropped`` [32] with
+``o_list_done``.
 
 The frame sequencer sets ``late`` in a request from a per-port flag that is
 set at a sync whose port's running computation has not finished, ORed into a
@@ -1055,7 +1085,8 @@ unstalled clock cycles: ``o_valid``, ``o_integral``, ``o_demand``,
 budget from ``i_budget`` [``COUNT_W``] and clears the first-refused record;
 ``i_valid``, ``i_index`` [``LOCAL_W``], ``i_active``, ``i_fixed_size``,
 ``i_fixed_interval``, ``i_countdown`` [3], ``i_assured_scaled``,
-``i_demand``, ``i_carry``, ``i_grant_cap`` [``UNIT_W``] (``FRAME - GMAX -
+``i_demand``, ``i_forecast`` (no poll is due and the poll countdown
+becomes 0), ``i_carry``, ``i_grant_cap`` [``UNIT_W``] (``FRAME - GMAX -
 PLOAMU``), ``i_poll_size`` [``UNIT_W``], ``i_poll_interval``,
 ``i_poll_countdown`` [``POLL_W``]. Outputs after exactly ``GUAR_LATENCY``
 unstalled clock cycles: ``o_valid``, ``o_index``, ``o_countdown``,
@@ -1271,7 +1302,13 @@ last T-CONT's ``o_valid``.
 ``o_obs_port`` [``PIE_W``], ``o_obs_rd_en``, ``o_obs_rd_index``
 [``LIDX_W``], ``i_obs_rd_data``, ``o_obs_clr_en``, ``o_obs_clr_index``,
 ``i_obs_count``, ``o_obs_read_done``; ``o_dbru_rd_en``, ``o_dbru_rd_index``
-[``LIDX_W``], ``i_dbru_rd_data`` (``cq_report_t``); ``i_slot_req``, ``i_slot_op``,
+[``LIDX_W``], ``i_dbru_rd_data`` (``cq_report_t``); ``o_fc_rd_valid``,
+``o_fc_rd_port`` [``PORT_W``], ``o_fc_rd_channel`` [``FC_CHANNEL_W``],
+``o_fc_rd_index`` [``LOCAL_W``], ``o_fc_rd_frame`` [``FRAME_NUM_W``],
+``i_fc_rd_hit``, ``i_fc_rd_units`` [``UNIT_W``] (exactly
+``FC_READ_LATENCY`` clock cycles after the read); ``o_fc_pass_start``,
+``o_fc_pass_end``, ``o_fc_pass_port`` [``PORT_W``], ``o_fc_pass_frame``
+[``FRAME_NUM_W``]; ``i_slot_req``, ``i_slot_op``,
 ``i_slot_shadow``, ``i_slot_index`` [``EIDX_W``], ``i_slot_wdata``
 [``TABLE_DATA_W``], ``o_slot_done``, ``o_slot_rdata`` [``TABLE_DATA_W``]; ``i_onu_we``, ``i_onu_re``,
 ``i_onu_addr``, ``i_onu_wdata``, ``o_onu_rdata`` (to the packer);
@@ -1279,8 +1316,9 @@ last T-CONT's ``o_valid``.
 [``PORT_W``], ``o_list_frame``, ``o_list_start``, ``o_list_wr_en``,
 ``o_list_wr_slot``, ``o_list_wr_data``, ``o_list_done``, ``o_list_count``
 [``COUNT_W``], ``o_list_granted`` [32], ``o_list_capacity`` [32],
-``o_list_deferred`` [``COUNT_W``], ``o_list_dropped`` [32], ``o_list_opens``,
-``o_list_used``, ``o_list_idle`` [32]. Ports are global numbers on every
+``o_list_deferred`` [``COUNT_W``], ``o_list_dropped`` [32],
+``o_list_fc_dropped`` [32], ``o_list_opens``, ``o_list_used``,
+``o_list_idle`` [32]. Ports are global numbers on every
 output. ``i_obs_count`` is the closed count of the port on ``o_obs_port``.
 
 ``cq_state_store #(NUM_PORTS, TCONTS_PER_PORT)``: ``o_init_done``;

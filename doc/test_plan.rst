@@ -50,7 +50,7 @@ Unit tests
        3 with a freeze and a hold in each, the idle allowance of one header in
        the plain error and the snap, idle of one header and of one unit more
        after a climb and with settle 1, and freeze and hold in a climb; record
-       budget and splits
+       budget and splits; no poll in a forecast frame
    * - Surplus allocator
      - ``surplus_alloc_*``
      - first and later rounds against the round function of the reference
@@ -66,7 +66,10 @@ Unit tests
      - lists and state against a compact reference, copy-back, slots racing
        the passes, reported demand from a report store stand-in, statistics
        and port sums, statistics reads racing the estimate pass, reads and
-       clears
+       clears; forecast frames from a calendar stand-in that answers every read
+       after exactly the read latency, with the need, the kept and dropped
+       backlog, the late rule, the PI hold, forecasts turned off and on, and a
+       binding moved and ended
    * - Statistics
      - ``stats_*``
      - counters and port sums against a reference, with random stalls, reads

@@ -50,6 +50,19 @@ module cq_engine
     output logic       [LIDX_W-1:0] o_dbru_rd_index,
     input  cq_report_t              i_dbru_rd_data,
 
+    // Forecast calendar reads and estimate pass bounds
+    output logic                    o_fc_rd_valid,
+    output logic [      PORT_W-1:0] o_fc_rd_port,
+    output logic [FC_CHANNEL_W-1:0] o_fc_rd_channel,
+    output logic [     LOCAL_W-1:0] o_fc_rd_index,
+    output logic [ FRAME_NUM_W-1:0] o_fc_rd_frame,
+    input  logic                    i_fc_rd_hit,
+    input  logic [      UNIT_W-1:0] i_fc_rd_units,
+    output logic                    o_fc_pass_start,
+    output logic                    o_fc_pass_end,
+    output logic [      PORT_W-1:0] o_fc_pass_port,
+    output logic [ FRAME_NUM_W-1:0] o_fc_pass_frame,
+
     // Software slot
     input  logic                          i_slot_req,
     input  cq_slot_op_e                   i_slot_op,
@@ -86,6 +99,7 @@ module cq_engine
     output logic       [   FIGURE_W-1:0] o_list_capacity,
     output logic       [    COUNT_W-1:0] o_list_deferred,
     output logic       [   FIGURE_W-1:0] o_list_dropped,
+    output logic       [   FIGURE_W-1:0] o_list_fc_dropped,
     output logic                         o_list_opens,
     output logic       [   FIGURE_W-1:0] o_list_used,
     output logic       [   FIGURE_W-1:0] o_list_idle
@@ -126,6 +140,7 @@ module cq_engine
   logic place_running;
   logic issue;
   logic [LIDX_W-1:0] issue_index;
+  logic est_first;
   logic freeze;
   logic est_hold;
   logic est_done;
@@ -168,6 +183,7 @@ module cq_engine
   logic [WEIGHT_SUM_W-1:0] weight_na;
   logic [WEIGHT_SUM_W-1:0] weight_be;
   logic [FIGURE_W-1:0] est_dropped;
+  logic [FIGURE_W-1:0] est_fc_dropped;
 
   // Surplus rounds
   logic alloc_load;
@@ -229,6 +245,7 @@ module cq_engine
   cq_state_t place_state;
   logic [COUNT_W-1:0] expected;
   logic [FIGURE_W-1:0] place_dropped;
+  logic [FIGURE_W-1:0] place_fc_dropped;
 
   // Packer
   logic layout_done;
@@ -294,6 +311,7 @@ module cq_engine
       .o_place_running   (place_running),
       .o_issue           (issue),
       .o_issue_index     (issue_index),
+      .o_est_first       (est_first),
       .o_freeze          (freeze),
       .i_refused_any     (refused_any),
       .i_first_refused   (first_refused),
@@ -377,6 +395,15 @@ module cq_engine
   assign o_obs_clr_en = est_wb & req.opens_cycle;
   assign o_obs_clr_index = est_wb_index;
   assign o_obs_read_done = est_done & req.opens_cycle;
+
+  // Address the calendar with the T-CONT the estimate pass consumes
+  assign o_fc_rd_port = req.port;
+  assign o_fc_rd_index = LOCAL_W'(est_consume_index);
+  assign o_fc_rd_frame = req.frame;
+  assign o_fc_pass_start = est_first;
+  assign o_fc_pass_end = est_done;
+  assign o_fc_pass_port = req.port;
+  assign o_fc_pass_frame = req.frame;
 
   // Read the report store in every estimate pass
   assign o_dbru_rd_en = est_running & issue;
@@ -472,6 +499,10 @@ module cq_engine
       .i_obs          (obs_head),
       .i_obs_count    (i_obs_count),
       .i_report       (report_head),
+      .o_fc_rd_valid  (o_fc_rd_valid),
+      .o_fc_rd_channel(o_fc_rd_channel),
+      .i_fc_rd_hit    (i_fc_rd_hit),
+      .i_fc_rd_units  (i_fc_rd_units),
       .o_charge_en    (charge_en),
       .o_charge_onu   (charge_onu),
       .i_charge       (charge),
@@ -490,7 +521,8 @@ module cq_engine
       .o_records_taken(records_taken),
       .o_weight_na    (weight_na),
       .o_weight_be    (weight_be),
-      .o_dropped      (est_dropped)
+      .o_dropped      (est_dropped),
+      .o_fc_dropped   (est_fc_dropped)
   );
 
   // Add the closed observations of a pass that opens a DBA cycle to the statistics
@@ -630,7 +662,8 @@ module cq_engine
       .o_wb_index        (place_wb_index),
       .o_state           (place_state),
       .o_records_expected(expected),
-      .o_dropped         (place_dropped)
+      .o_dropped         (place_dropped),
+      .o_fc_dropped      (place_fc_dropped)
   );
 
   // Accumulate guaranteed and surplus takings per ONU
@@ -719,6 +752,7 @@ module cq_engine
   assign o_list_count = written;
   assign o_list_granted = FIGURE_W'(packer_granted);
   assign o_list_dropped = est_dropped + place_dropped;
+  assign o_list_fc_dropped = est_fc_dropped + place_fc_dropped;
 
 `ifndef SYNTHESIS
   // Reports are read only by the estimate pass, which never reads one half twice in a row
@@ -727,6 +761,12 @@ module cq_engine
       o_dbru_rd_en ##1 o_dbru_rd_en |-> o_dbru_rd_index[0] != $past(
       o_dbru_rd_index[0]
   ));
+
+  // Calendar reads only inside the estimate pass and between its bounds
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fc_rd_valid |-> est_running && !freeze);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fc_pass_start |-> est_running);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fc_pass_end |-> !est_running);
 
   // Statistics take input only in a pass that opens a DBA cycle
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -39,6 +39,12 @@ module cq_est_pipe
     input  logic       [FRAME_CNT_W-1:0] i_obs_count,
     input  cq_report_t                   i_report,
 
+    // Calendar read, answered exactly FC_READ_LATENCY clock cycles later
+    output logic                    o_fc_rd_valid,
+    output logic [FC_CHANNEL_W-1:0] o_fc_rd_channel,
+    input  logic                    i_fc_rd_hit,
+    input  logic [      UNIT_W-1:0] i_fc_rd_units,
+
     // ONU charge lookup, answered one clock cycle after an enabled lookup
     output logic                o_charge_en,
     output logic [  OIDX_W-1:0] o_charge_onu,
@@ -64,7 +70,8 @@ module cq_est_pipe
     output logic [     COUNT_W-1:0] o_records_taken,
     output logic [WEIGHT_SUM_W-1:0] o_weight_na,
     output logic [WEIGHT_SUM_W-1:0] o_weight_be,
-    output logic [    FIGURE_W-1:0] o_dropped
+    output logic [    FIGURE_W-1:0] o_dropped,
+    output logic [    FIGURE_W-1:0] o_fc_dropped
 );
 
   localparam int INTERVAL_W = 3;
@@ -73,11 +80,20 @@ module cq_est_pipe
   localparam int NEED_STAGE = GUAR_STAGE + 1;
   localparam int NEED_SUM_W = UNIT_W + 1;
   localparam logic [UNIT_W-1:0] UNIT_MAX = '1;
+  localparam int FC_STAGE = READ_STAGE + FC_READ_LATENCY + 1;
+  localparam int FC_DEPTH = FC_READ_LATENCY + 1;
+  localparam int BACKLOG_W = UNIT_W + 1;
+  localparam int FC_SUM_W = UNIT_W + 2;
 
   if (WRITE_STAGE != GUAR_STAGE + GUAR_LATENCY || GUAR_STAGE != DBRU_STAGE + DBRU_LATENCY
       || DBRU_STAGE != READ_STAGE + PI_LATENCY)
   begin : g_stage_check
     $error("cq_est_pipe stages do not match the unit latencies");
+  end
+
+  // The need takes the two clock cycles of the report stage
+  if (DBRU_LATENCY != 2 || FC_STAGE >= DBRU_STAGE) begin : g_fc_stage_check
+    $error("cq_est_pipe forecast stages do not fit beside the report stage");
   end
 
   // T-CONT figures carried past the PI lane
@@ -91,9 +107,17 @@ module cq_est_pipe
     logic [UNIT_W-1:0]     nonassured;
     logic [WEIGHT_W-1:0]   weight;
     logic                  init;
+    logic                  fc_read;
+    logic [BACKLOG_W-1:0]  fc_backlog;
     cq_report_t            report;
     cq_state_t             state;
   } side_t;
+
+  // Calendar answer
+  typedef struct packed {
+    logic              hit;
+    logic [UNIT_W-1:0] amount;
+  } fc_answer_t;
 
   // Report tracking and PI climb fields, from the demand stage to the write stage
   typedef struct packed {
@@ -119,6 +143,36 @@ module cq_est_pipe
   logic [UNIT_W-1:0] residual_be_r;
   logic hungry_na_r;
   logic hungry_be_r;
+
+  // Forecast need, from the calendar answer to the write stage
+  logic fc_hit_r[FC_STAGE+1:WRITE_STAGE];
+  logic [FC_SUM_W-1:0] fc_sum_r[FC_STAGE+1:DBRU_STAGE];
+  logic [UNIT_W-1:0] fc_hi_r[DBRU_STAGE+1:WRITE_STAGE];
+  logic [UNIT_W-1:0] fc_need_r;
+  logic [FC_SUM_W-1:0] fc_over_r;
+  logic [UNIT_W-1:0] fc_lack_r;
+  logic [UNIT_W-1:0] fc_keep_r[GUAR_STAGE:WRITE_STAGE];
+  logic [FC_SUM_W-1:0] fc_drop_r[GUAR_STAGE:WRITE_STAGE];
+  logic [FC_READ_LATENCY-1:0] fc_land_r;
+  fc_answer_t fc_head;
+  logic fc_pop;
+  logic fc_full;
+  logic fc_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The fill level is only checked through the full flag
+  logic [$clog2(FC_DEPTH+1)-1:0] fc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic fc_hit;
+  logic [FC_SUM_W-1:0] fc_sum;
+  logic [UNIT_W-1:0] fc_need;
+  logic [FC_SUM_W-1:0] fc_over;
+  logic [UNIT_W-1:0] fc_fixed;
+  logic [UNIT_W-1:0] fc_lack;
+  logic [UNIT_W-1:0] fc_keep;
+  logic [FC_SUM_W-1:0] fc_drop;
+  logic [UNIT_W-1:0] fc_surplus_need;
+  logic [UNIT_W-1:0] alloc_demand;
+  logic [FIGURE_W-1:0] fc_dropped_r;
   side_t side;
   // The allocator inputs ride along to the write stage unused
   /* verilator lint_off UNUSEDSIGNAL */
@@ -130,6 +184,7 @@ module cq_est_pipe
   logic [NEED_SUM_W-1:0] need_sum;
   logic [UNIT_W-1:0] need;
   logic [UNIT_W-1:0] residual_na;
+  logic pi_hold;
 
   // PI lane, demand stage and allocator results
   logic lane_valid;
@@ -202,13 +257,34 @@ module cq_est_pipe
       end
       integral_r[GUAR_STAGE+1] <= dbru_integral;
       demand_r[GUAR_STAGE+1] <= dbru_demand;
-      need_r[GUAR_STAGE+1] <= need;
+      need_r[GUAR_STAGE+1] <= fc_hit_r[GUAR_STAGE] ? fc_surplus_need : need;
       tracking_r[GUAR_STAGE+1] <= dbru_tracking;
       for (int stage = GUAR_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
         integral_r[stage] <= integral_r[stage-1];
         demand_r[stage] <= demand_r[stage-1];
         need_r[stage] <= need_r[stage-1];
         tracking_r[stage] <= tracking_r[stage-1];
+      end
+      fc_hit_r[FC_STAGE+1] <= fc_hit;
+      fc_sum_r[FC_STAGE+1] <= fc_sum;
+      for (int stage = FC_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
+        fc_hit_r[stage] <= fc_hit_r[stage-1];
+      end
+      for (int stage = FC_STAGE + 2; stage <= DBRU_STAGE; stage++) begin
+        fc_sum_r[stage] <= fc_sum_r[stage-1];
+      end
+      fc_hi_r[DBRU_STAGE+1] <= lane_hi;
+      for (int stage = DBRU_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
+        fc_hi_r[stage] <= fc_hi_r[stage-1];
+      end
+      fc_need_r <= fc_need;
+      fc_over_r <= fc_over;
+      fc_lack_r <= fc_lack;
+      fc_keep_r[GUAR_STAGE] <= fc_keep;
+      fc_drop_r[GUAR_STAGE] <= fc_drop;
+      for (int stage = GUAR_STAGE + 1; stage <= WRITE_STAGE; stage++) begin
+        fc_keep_r[stage] <= fc_keep_r[stage-1];
+        fc_drop_r[stage] <= fc_drop_r[stage-1];
       end
       residual_na_r <= residual_na;
       residual_be_r <= need_r[NEED_STAGE] - residual_na;
@@ -239,10 +315,70 @@ module cq_est_pipe
     if (init) begin
       side.state = '0;
     end
+
+    // Add the last grant of a discarded list to the backlog
+    side.fc_read = o_fc_rd_valid;
+    side.fc_backlog = BACKLOG_W'(side.state.fc_backlog);
+    if (i_req.late && side.state.fc_last) begin
+      side.fc_backlog = BACKLOG_W'(side.state.fc_backlog) + BACKLOG_W'(side.state.last_grant);
+    end
   end
 
+  // Read the calendar for an active T-CONT with a channel, in the consuming clock cycle
+  assign o_fc_rd_valid   = o_consume & i_sla.active & i_sla.channel_valid;
+  assign o_fc_rd_channel = i_sla.channel;
+
+  // Follow the calendar reads to their answers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fc_land_r <= '0;
+    end else begin
+      fc_land_r <= {fc_land_r[FC_READ_LATENCY-2:0], o_fc_rd_valid};
+    end
+  end
+
+  cq_fifo #(
+      .WIDTH($bits(fc_answer_t)),
+      .DEPTH(FC_DEPTH)
+  ) u_fc_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (fc_land_r[FC_READ_LATENCY-1]),
+      .i_data ({i_fc_rd_hit, i_fc_rd_units}),
+      .o_full (fc_full),
+      .i_pop  (fc_pop),
+      .o_data (fc_head),
+      .o_empty(fc_empty),
+      .o_count(fc_count)
+  );
+
+  // Take the answer and add the backlog to its units
+  assign fc_pop = valid_r[FC_STAGE] & side_r[FC_STAGE].fc_read & ~i_hold;
+  assign fc_hit = side_r[FC_STAGE].fc_read & fc_head.hit;
+  assign fc_sum = (fc_hit ? FC_SUM_W'(fc_head.amount) : '0)
+      + FC_SUM_W'(side_r[FC_STAGE].fc_backlog);
+
+  // Cap the need at hi, in the first clock cycle of the report stage
+  assign fc_need = (fc_sum_r[DBRU_STAGE] > FC_SUM_W'(lane_hi)) ? lane_hi
+      : fc_sum_r[DBRU_STAGE][UNIT_W-1:0];
+  assign fc_over = (fc_sum_r[DBRU_STAGE] > FC_SUM_W'(lane_hi))
+      ? fc_sum_r[DBRU_STAGE] - FC_SUM_W'(lane_hi) : '0;
+
+  // Keep the excess up to hi and find what the fixed grant leaves, in the second
+  assign fc_fixed = (side_r[DBRU_STAGE+1].fixed_size != '0)
+      && (side_r[DBRU_STAGE+1].state.fixed_countdown == '0)
+      ? side_r[DBRU_STAGE+1].fixed_size : '0;
+  assign fc_lack = (fc_need_r > fc_fixed) ? fc_need_r - fc_fixed : '0;
+  assign fc_keep = (fc_over_r > FC_SUM_W'(fc_hi_r[DBRU_STAGE+1])) ? fc_hi_r[DBRU_STAGE+1]
+      : fc_over_r[UNIT_W-1:0];
+  assign fc_drop = (fc_over_r > FC_SUM_W'(fc_hi_r[DBRU_STAGE+1]))
+      ? fc_over_r - FC_SUM_W'(fc_hi_r[DBRU_STAGE+1]) : '0;
+
+  // Hold the PI update after a forecast frame in this or the last DBA cycle
+  assign pi_hold = side.state.fc_cycle | side.state.fc_edge;
+
   // Look up the ONU's charge one stage after the read
-  assign o_charge_en  = ~i_hold;
+  assign o_charge_en = ~i_hold;
   assign o_charge_onu = side_r[READ_STAGE+1].onu;
 
   // Sum the closed observation
@@ -264,7 +400,7 @@ module cq_est_pipe
       .i_valid              (valid_r[READ_STAGE]),
       .i_init               (init),
       .i_update             (i_sla.active & i_req.opens_cycle),
-      .i_freeze             (i_req.opens_cycle & i_obs.invalid),
+      .i_freeze             (i_req.opens_cycle & (i_obs.invalid | pi_hold)),
       .i_gsum               (gsum),
       .i_isum               (isum),
       .i_count              (i_obs_count),
@@ -337,7 +473,8 @@ module cq_est_pipe
       .i_fixed_interval(side_r[GUAR_STAGE].fixed_interval),
       .i_countdown     (side_r[GUAR_STAGE].state.fixed_countdown),
       .i_assured_scaled(assured_scaled_r[GUAR_STAGE]),
-      .i_demand        (dbru_demand),
+      .i_demand        (alloc_demand),
+      .i_forecast      (fc_hit_r[GUAR_STAGE]),
       .i_carry         (side_r[GUAR_STAGE].state.carry),
       .i_grant_cap     (i_grant_cap),
       .i_poll_size     (i_req.cfg.poll_size),
@@ -356,6 +493,11 @@ module cq_est_pipe
       .o_refused_any   (o_refused_any),
       .o_first_refused (first_refused)
   );
+
+  // A forecast frame asks the allocator for what its need lacks after the fixed grant
+  assign alloc_demand = fc_hit_r[GUAR_STAGE] ? fc_lack_r : dbru_demand;
+  assign fc_surplus_need = (fc_lack_r > assured_scaled_r[GUAR_STAGE])
+      ? fc_lack_r - assured_scaled_r[GUAR_STAGE] : '0;
 
   // Surplus need, the demand above lo plus what went unserved
   assign need_sum = (dbru_demand > lo_r[GUAR_STAGE]) ? NEED_SUM_W'(dbru_demand - lo_r[GUAR_STAGE])
@@ -390,9 +532,20 @@ module cq_est_pipe
       if (i_req.opens_cycle) begin
         o_state.cycle_granted = '0;
       end
+
+      // Move the forecast flags past the boundary, then record this frame
+      if (i_req.opens_cycle) begin
+        o_state.fc_edge  = last.state.fc_last;
+        o_state.fc_cycle = 1'b0;
+      end
+      o_state.fc_last = fc_hit_r[WRITE_STAGE];
+      o_state.fc_cycle = o_state.fc_cycle | fc_hit_r[WRITE_STAGE];
+      o_state.fc_backlog = fc_hit_r[WRITE_STAGE] ? fc_keep_r[WRITE_STAGE] : '0;
     end
 
     o_scratch = '0;
+    o_scratch.forecast = last.active & fc_hit_r[WRITE_STAGE];
+    o_scratch.hi = fc_hi_r[WRITE_STAGE];
     o_scratch.alloc_id = last.alloc_id;
     o_scratch.onu = ONU_W'(last.onu);
     o_scratch.dbru = last.reporting;
@@ -424,7 +577,9 @@ module cq_est_pipe
       weight_na_r <= '0;
       weight_be_r <= '0;
       dropped_r <= '0;
+      fc_dropped_r <= '0;
     end else if (i_comp_start) begin
+      fc_dropped_r <= '0;
       granted_sum_r <= '0;
       records_taken_r <= '0;
       weight_na_r <= '0;
@@ -442,6 +597,9 @@ module cq_est_pipe
         weight_be_r <= weight_be_r + WEIGHT_SUM_W'(last.weight);
       end
       dropped_r <= dropped_r + FIGURE_W'(guar_dropped);
+      if (last.active && fc_hit_r[WRITE_STAGE]) begin
+        fc_dropped_r <= fc_dropped_r + FIGURE_W'(fc_drop_r[WRITE_STAGE]);
+      end
     end
   end
 
@@ -451,6 +609,7 @@ module cq_est_pipe
   assign o_weight_na = weight_na_r;
   assign o_weight_be = weight_be_r;
   assign o_dropped = dropped_r;
+  assign o_fc_dropped = fc_dropped_r;
 
 `ifndef SYNTHESIS
   // Units keep the fixed latencies
@@ -470,6 +629,25 @@ module cq_est_pipe
       == NEED_SUM_W'(o_scratch.need));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wb && !last.active |-> !o_scratch.hungry && o_scratch.records == '0);
+
+  // Calendar answers land before their stage and never overflow the queue
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fc_land_r[FC_READ_LATENCY-1] |-> !fc_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fc_pop |-> !fc_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_comp_start |-> fc_empty && fc_land_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fc_rd_valid |-> !i_hold);
+
+  // The need and the excess add up to the units and backlog
+  logic [FC_SUM_W-1:0] check_fc_sum;
+  assign check_fc_sum = fc_sum_r[DBRU_STAGE];
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_hold && valid_r[DBRU_STAGE] && fc_hit_r[DBRU_STAGE] |=>
+      FC_SUM_W'(fc_need_r) + fc_over_r == $past(
+      check_fc_sum
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wb && fc_hit_r[WRITE_STAGE] |-> o_state.fc_backlog <= fc_hi_r[WRITE_STAGE]);
 `endif
 
 endmodule

@@ -21,6 +21,7 @@ module cq_guar_alloc
     input  logic [INTERVAL_W-1:0] i_countdown,
     input  logic [    UNIT_W-1:0] i_assured_scaled,
     input  logic [    UNIT_W-1:0] i_demand,
+    input  logic                  i_forecast,
     input  logic [    UNIT_W-1:0] i_carry,
     input  logic [    UNIT_W-1:0] i_grant_cap,
     input  logic [    UNIT_W-1:0] i_poll_size,
@@ -113,8 +114,9 @@ module cq_guar_alloc
     end
   end
 
-  // Count down to the next poll
-  assign polling = (i_poll_size != '0) & (i_poll_interval != '0) & (i_demand < i_poll_size);
+  // Count down to the next poll, never due in a forecast frame
+  assign polling = (i_poll_size != '0) & (i_poll_interval != '0) & (i_demand < i_poll_size)
+      & ~i_forecast;
 
   always_comb begin
     poll_due = 1'b0;
@@ -267,7 +269,9 @@ module cq_guar_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_stall, i_pass_start, i_valid}
   ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(i_active));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
+      {i_active, i_forecast}
+  ));
 
   // Grant cap within three records
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -283,6 +287,10 @@ module cq_guar_alloc
       o_valid && o_took |-> o_records != '0 && o_last_grant == o_grant);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && !o_took |-> o_last_grant == '0);
+
+  // A forecast frame leaves no poll countdown
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_stall && i_valid && i_active && i_forecast |=> poll_countdown_r == '0);
 
   // Dropped units only past a full carry
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

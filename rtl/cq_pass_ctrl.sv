@@ -42,6 +42,7 @@ module cq_pass_ctrl
     output logic              o_place_running,
     output logic              o_issue,
     output logic [LIDX_W-1:0] o_issue_index,
+    output logic              o_est_first,
     output logic              o_freeze,
     input  logic              i_refused_any,
     input  logic [LIDX_W-1:0] i_first_refused,
@@ -512,6 +513,7 @@ module cq_pass_ctrl
   assign o_grant_cap = grant_cap_r;
   assign o_capacity_base = capacity_base_r;
   assign o_est_running = state_r == ST_EST;
+  assign o_est_first = (state_r == ST_EST) & issue & (tick_r == '0);
   assign o_place_running = state_r == ST_PLACE;
   assign o_issue = issue;
   assign o_issue_index = issue_index_r;
@@ -530,6 +532,10 @@ module cq_pass_ctrl
   assign o_slot_bank = bank_sel_r[slot_pie] ^ i_slot_shadow;
 
 `ifndef SYNTHESIS
+  // The estimate pass issues its first T-CONT once
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_est_first |-> o_issue_index == visit_start_r);
+
   // Pop only a waiting request
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_pop |-> i_req_valid);
 

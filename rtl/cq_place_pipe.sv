@@ -46,13 +46,15 @@ module cq_place_pipe
 
     // Figures of the pass
     output logic [ COUNT_W-1:0] o_records_expected,
-    output logic [FIGURE_W-1:0] o_dropped
+    output logic [FIGURE_W-1:0] o_dropped,
+    output logic [FIGURE_W-1:0] o_fc_dropped
 );
 
   localparam int ANSWER_DEPTH = PLACE_LATENCY + 2;
   localparam int SUM_W = UNIT_W + 1;
   localparam int SPEND_W = DEFICIT_W + 1;
   localparam int DIFF_W = UNIT_W + 3;
+  localparam int BACKLOG_W = UNIT_W + 2;
   localparam int PREP_STAGE = FEED_STAGE + 2;
   localparam logic [SUM_W-1:0] FRAME = SUM_W'(frame_units(VARIANT));
   localparam logic [UNIT_W-1:0] SPLIT = UNIT_W'(split_units(VARIANT));
@@ -65,6 +67,8 @@ module cq_place_pipe
     logic                        active;
     logic                        placed;
     logic                        unserved;
+    logic                        forecast;
+    logic [UNIT_W-1:0]           hi;
     logic [UNIT_W-1:0]           need;
     logic [UNIT_W-1:0]           grant;
     logic [SUM_W-1:0]            surplus;
@@ -82,6 +86,8 @@ module cq_place_pipe
     logic signed [DIFF_W-1:0] drop_base;      // carry + grant - surplus - frame
     logic [SUM_W-1:0]         carry_dropped;  // units the carry alone drops
     logic [UNIT_W-1:0]        given_na;
+    logic signed [DIFF_W-1:0] backlog_base;   // backlog + surplus need
+    logic signed [DIFF_W-1:0] backlog_keep;   // backlog + surplus need + grant - surplus
   } prep_t;
 
   // Pipeline
@@ -99,6 +105,7 @@ module cq_place_pipe
   logic [UNIT_W-1:0] wb_back_be_r;
   logic [SUM_W-1:0] wb_carry_r;
   logic [CYCLE_UNITS_W:0] wb_cycle_r;
+  logic [BACKLOG_W-1:0] wb_backlog_r;
   logic answer_pop;
 
   // Answer queue
@@ -127,6 +134,11 @@ module cq_place_pipe
   logic [SUM_W-1:0] dropped;
   logic drop_valid_r;
   logic [SUM_W-1:0] drop_r;
+  logic [BACKLOG_W-1:0] backlog_sum;
+  logic [BACKLOG_W-1:0] fc_drop;
+  logic fc_drop_valid_r;
+  logic [BACKLOG_W-1:0] fc_drop_r;
+  logic [FIGURE_W-1:0] fc_dropped_r;
 
   // Return units to a deficit with saturation
   function automatic logic signed [DEFICIT_W-1:0] deficit_return(
@@ -170,6 +182,7 @@ module cq_place_pipe
       wb_back_be_r <= returned_be;
       wb_carry_r   <= carry_sum;
       wb_cycle_r   <= cycle_sum;
+      wb_backlog_r <= backlog_sum;
     end
   end
 
@@ -185,7 +198,9 @@ module cq_place_pipe
   always_comb begin
     side.active = i_scratch.active;
     side.placed = i_scratch.records != '0;
-    side.unserved = i_scratch.hungry & (i_scratch.records == '0);
+    side.unserved = i_scratch.hungry & (i_scratch.records == '0) & ~i_scratch.forecast;
+    side.forecast = i_scratch.forecast;
+    side.hi = i_scratch.hi;
     side.need = i_scratch.need;
     side.grant = i_scratch.grant;
     side.surplus = SUM_W'(i_scratch.given_na) + SUM_W'(i_scratch.given_be);
@@ -224,6 +239,9 @@ module cq_place_pipe
     prep.carry_dropped = (SUM_W'(side_r[FEED_STAGE+1].state.carry) > FRAME)
         ? SUM_W'(side_r[FEED_STAGE+1].state.carry) - FRAME : '0;
     prep.given_na = UNIT_W'(side_r[FEED_STAGE+1].surplus - SUM_W'(side_r[FEED_STAGE+1].given_be));
+    prep.backlog_base = $signed(DIFF_W'(side_r[FEED_STAGE+1].state.fc_backlog)) +
+        $signed(DIFF_W'(side_r[FEED_STAGE+1].need));
+    prep.backlog_keep = prep.backlog_base + prep.keep_limit;
   end
 
   // Split the shortfall into surplus returns and carry
@@ -260,18 +278,29 @@ module cq_place_pipe
 
   assign cycle_sum = (CYCLE_UNITS_W + 1)'(answer.state.cycle_granted) + (CYCLE_UNITS_W + 1)'(placed);
 
+  // Take the surplus placed, Sp = p - (grant - surplus) when above 0, off the forecast backlog
+  assign backlog_sum = (placed_wide < answer_prep.keep_limit)
+      ? BACKLOG_W'(answer_prep.backlog_base) : BACKLOG_W'(answer_prep.backlog_keep - placed_wide);
+
   // New state of one T-CONT, from the figures the answer stage does not use
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic cq_state_t next_state(
       input side_t entry, input logic [UNIT_W-1:0] placed_units, input logic [UNIT_W-1:0] back_na,
       input logic [UNIT_W-1:0] back_be, input logic [SUM_W-1:0] carry,
-      input logic [CYCLE_UNITS_W:0] cycle);
+      input logic [CYCLE_UNITS_W:0] cycle, input logic [BACKLOG_W-1:0] backlog);
     cq_state_t next;
     next = entry.state;
     if (entry.active) begin
       next.deficit_na = deficit_return(entry.deficit_na, back_na);
       next.deficit_be = deficit_return(entry.deficit_be, back_be);
       next.unserved   = entry.unserved ? entry.need : '0;
+    end
+
+    // A forecast frame keeps its shortfall in the backlog, not in the deficits
+    if (entry.forecast) begin
+      next.deficit_na = entry.deficit_na;
+      next.deficit_be = entry.deficit_be;
+      next.fc_backlog = (backlog > BACKLOG_W'(entry.hi)) ? entry.hi : backlog[UNIT_W-1:0];
     end
     if (entry.placed) begin
       next.carry = (carry > FRAME) ? FRAME[UNIT_W-1:0] : carry[UNIT_W-1:0];
@@ -337,10 +366,37 @@ module cq_place_pipe
   // The answer stage has no time left for the deficit returns and clamps, so they are taken
   // from the registered answer figures in the write-back clock cycle.
   assign o_state = next_state(
-      wb_entry_r, wb_placed_r, wb_back_na_r, wb_back_be_r, wb_carry_r, wb_cycle_r
+      wb_entry_r, wb_placed_r, wb_back_na_r, wb_back_be_r, wb_carry_r, wb_cycle_r, wb_backlog_r
   );
   assign o_records_expected = expected_r;
   assign o_dropped = dropped_r;
+
+  // Sum the backlog units above hi one clock cycle after the write-back
+  // The list is done at least two clock cycles after the last write-back, so the total is
+  // complete by then.
+  assign fc_drop = (wb_backlog_r > BACKLOG_W'(wb_entry_r.hi)) ? wb_backlog_r - BACKLOG_W'(
+      wb_entry_r.hi
+  ) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fc_drop_valid_r <= 1'b0;
+      fc_drop_r <= '0;
+      fc_dropped_r <= '0;
+    end else if (i_comp_start) begin
+      fc_drop_valid_r <= 1'b0;
+      fc_drop_r <= '0;
+      fc_dropped_r <= '0;
+    end else begin
+      fc_drop_valid_r <= o_wb & wb_entry_r.forecast;
+      fc_drop_r <= fc_drop;
+      if (fc_drop_valid_r) begin
+        fc_dropped_r <= fc_dropped_r + FIGURE_W'(fc_drop_r);
+      end
+    end
+  end
+
+  assign o_fc_dropped = fc_dropped_r;
 
 `ifndef SYNTHESIS
   // Answers never overflow their queue and wait for their stage
@@ -351,6 +407,15 @@ module cq_place_pipe
   // No T-CONT gets more than its grant
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       answer_pop |-> answer_head <= answer.grant);
+
+  // A forecast frame's backlog never goes below zero and ends within hi
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[ANSWER_STAGE] && !i_freeze && answer.forecast |->
+      (answer_prep.backlog_base >= 0) && (answer_prep.backlog_keep - placed_wide >= 0 ||
+      placed_wide < answer_prep.keep_limit));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wb && wb_entry_r.forecast |-> o_state.fc_backlog <= wb_entry_r.hi &&
+      o_state.unserved == '0);
 
   // Direct form of the shortfall split, kept for the checks only
   logic [UNIT_W-1:0] check_returned;

@@ -11,6 +11,8 @@ import pi_ref
 # Fixed latencies of the surrounding units
 RAM_LATENCY = 2
 OBS_LATENCY = 4
+FC_READ_LATENCY = 4
+FC_COLUMNS = 32
 
 # Variant figures: FRAME, MAX_GRANT, PLOAMU
 VARIANTS = {0: (38880, 16383, 12), 1: (19440, 19440, 13)}
@@ -28,11 +30,12 @@ SLOT_HOLD_LIMIT = 24
 # Packed layouts, (name, width) from bit 0 upwards
 SLA_FIELDS = (("weight", 8), ("maximum", 16), ("nonassured", 16), ("assured", 16),
               ("fixed_size", 16), ("fixed_interval", 3), ("reporting", 1), ("onu", 8),
-              ("alloc_id", 14), ("active", 1))
+              ("alloc_id", 14), ("active", 1), ("channel_valid", 1), ("channel", 6))
 STATE_FIELDS = (("last_grant", 16), ("dbru_age", 4), ("dbru_seq", 4), ("deficit_be", 24),
                 ("deficit_na", 24), ("carry", 16), ("countdown", 3), ("demand", 16),
                 ("integral", 24), ("valid", 1), ("unserved", 16), ("poll_countdown", 8),
-                ("remaining", 24), ("cycle_granted", 20), ("climb", 2), ("settle", 2))
+                ("remaining", 24), ("cycle_granted", 20), ("climb", 2), ("settle", 2),
+                ("fc_edge", 1), ("fc_cycle", 1), ("fc_last", 1), ("fc_backlog", 16))
 DEFICIT_W = 24
 DEFICIT_MAX = (1 << (DEFICIT_W - 1)) - 1
 DEFICIT_MIN = -(1 << (DEFICIT_W - 1))
@@ -52,7 +55,7 @@ CFG_FIELDS = (("surplus_reserve", 10), ("gap0", 16), ("gap1", 16), ("gap2", 16),
 CFG_W = sum(width for _, width in CFG_FIELDS)
 REQUEST_FIELDS = (("cfg", CFG_W), ("spill", 16), ("quiet_end", 16), ("quiet_start", 16),
                   ("assured_scale", 17), ("commit", 1), ("opens_cycle", 1), ("frame", 16),
-                  ("port", 4))
+                  ("port", 4), ("late", 1))
 
 
 def pack(fields, values):
@@ -134,6 +137,12 @@ class EngineModel:
         self.sums = (0, 0, 0)
         self.fresh = 0
         self.new_reports = 0
+        self.bindings = {}
+        self.fc_frames = 0
+        self.fc_late = 0
+        self.fc_held = 0
+        self.fc_kept = 0
+        self.fc_short = 0
 
     def pi_update(self, st, low, high, obs, frames, cfg):
         """The PI update of the bit-exact PI reference."""
@@ -176,10 +185,14 @@ class EngineModel:
             idle_sum += idle
         self.sums = (1, used_sum & FIGURE_MASK, idle_sum & FIGURE_MASK)
 
-    def compute(self, req, sla, obs, frames, onu_cfg, reports=None):
+    def compute(self, req, sla, obs, frames, onu_cfg, reports=None, calendar=None):
         """Return the list figures and the records by slot."""
         if reports is None:
             reports = [(0, 0)] * self.tconts
+        fc_enabled, entries = calendar if calendar is not None else (False, {})
+        bound_before = dict(self.bindings)
+        read_pairs = {}
+        fc_dropped = 0
         self.add_stats(req, obs)
         cfg = req["cfg"]
         gaps = [cfg[f"gap{i}"] for i in range(4)]
@@ -211,10 +224,34 @@ class EngineModel:
             if initialized:
                 st.update(new_state())
                 st.update(integral=low << 8, demand=low, valid=1)
+            if entry["channel_valid"]:
+                read_pairs[entry["channel"]] = index
             if req["opens_cycle"]:
-                self.pi_update(st, low, high, obs[index], frames, cfg)
+                # Forecast frames in this or the last DBA cycle hold the update
+                held = st["fc_cycle"] or st["fc_edge"]
+                self.fc_held += held
+                self.pi_update(st, low, high, dict(obs[index], invalid=obs[index]["invalid"]
+                                                   or held), frames, cfg)
                 st["cycle_granted"] = 0
+                st["fc_edge"], st["fc_cycle"] = st["fc_last"], 0
             self.reported_demand(st, entry, reports[index], initialized, low, high, req)
+
+            # Forecast frame: a bound channel whose column holds this frame
+            column = entries.get((entry["channel"], req["frame"] % FC_COLUMNS))
+            forecast = (fc_enabled and entry["channel_valid"]
+                        and bound_before.get(entry["channel"]) == index
+                        and column is not None and column[0] == req["frame"])
+            if forecast:
+                self.fc_frames += 1
+                backlog = st["fc_backlog"]
+                if req["late"] and st["fc_last"]:
+                    backlog += st["last_grant"]
+                    self.fc_late += 1
+                ask = column[1] + backlog
+                need_fc = min(ask, high)
+                keep = min(ask - need_fc, high)
+                fc_dropped += ask - need_fc - keep
+                self.fc_kept += keep > 0
             if entry["fixed_size"] == 0:
                 fixed, st["countdown"] = 0, 0
             elif st["countdown"] == 0:
@@ -223,14 +260,20 @@ class EngineModel:
                 fixed = 0
                 st["countdown"] -= 1
             poll_due = False
-            if poll_size > 0 and poll_interval > 0 and st["demand"] < poll_size:
+            if forecast:
+                st["poll_countdown"] = 0
+            elif poll_size > 0 and poll_interval > 0 and st["demand"] < poll_size:
                 if st["poll_countdown"] == 0:
                     poll_due, st["poll_countdown"] = True, poll_interval - 1
                 else:
                     st["poll_countdown"] -= 1
             else:
                 st["poll_countdown"] = 0
-            total = fixed + min(assured, st["demand"]) + st["carry"]
+            if forecast:
+                lack = max(need_fc - fixed, 0)
+                total = fixed + min(assured, lack) + st["carry"]
+            else:
+                total = fixed + min(assured, st["demand"]) + st["carry"]
             if poll_due:
                 total = max(total, poll_size)
             grant = min(total, grant_cap)
@@ -248,7 +291,14 @@ class EngineModel:
                 dropped += max(total - self.frame, 0)
                 st["carry"] = min(total, self.frame)
                 st["last_grant"] = 0
-            need = min(max(st["demand"] - low, 0) + st["unserved"], UNIT_MAX)
+            if forecast:
+                need = lack - min(assured, lack)
+                st["fc_backlog"] = keep
+            else:
+                need = min(max(st["demand"] - low, 0) + st["unserved"], UNIT_MAX)
+                st["fc_backlog"] = 0
+            st["fc_last"] = int(forecast)
+            st["fc_cycle"] |= st["fc_last"]
             residual_na = min(entry["nonassured"], need)
             residual = {"na": residual_na, "be": need - residual_na}
             hungry = {tier: residual[tier] > 0 and entry["weight"] > 0 for tier in residual}
@@ -258,9 +308,10 @@ class EngineModel:
                 "hungry": hungry,
                 "deficit": {tier: st[f"deficit_{tier}"] if hungry[tier] else 0
                             for tier in residual},
-                "given": {"na": 0, "be": 0}}
+                "given": {"na": 0, "be": 0}, "forecast": forecast, "high": high}
         if first_refused is not None:
             self.start = first_refused
+        self.bindings = read_pairs
         self.estimated = [dict(st) for st in self.state]
 
         # Capacity and records left for surplus
@@ -392,9 +443,11 @@ class EngineModel:
                 short = grant - part
                 back = min(short, s["given"]["na"] + s["given"]["be"])
                 back_be = min(back, s["given"]["be"])
-                s["deficit"]["be"] = sat(s["deficit"]["be"] + back_be * 256)
-                s["deficit"]["na"] = sat(s["deficit"]["na"] + (back - back_be) * 256)
-                self.returned += back > 0
+                if not s["forecast"]:
+                    s["deficit"]["be"] = sat(s["deficit"]["be"] + back_be * 256)
+                    s["deficit"]["na"] = sat(s["deficit"]["na"] + (back - back_be) * 256)
+                    self.returned += back > 0
+                placed_surplus = s["given"]["na"] + s["given"]["be"] - back
                 dropped += max(st["carry"] + short - back - self.frame, 0)
                 st["carry"] = min(st["carry"] + short - back, self.frame)
                 st["last_grant"] = part
@@ -418,6 +471,13 @@ class EngineModel:
             st["deficit_be"] = s["deficit"]["be"]
             hungry = s["hungry"]["na"] or s["hungry"]["be"]
             st["unserved"] = s["need"] if hungry and s["records"] == 0 else 0
+            if s["forecast"]:
+                # What the surplus tiers did not place waits in the backlog, up to hi
+                ask = st["fc_backlog"] + s["need"] - (placed_surplus if index in took else 0)
+                st["fc_backlog"] = min(ask, s["high"])
+                fc_dropped += ask - st["fc_backlog"]
+                self.fc_short += ask > 0
+                st["unserved"] = 0
             self.unserved += st["unserved"] > 0
             st["cycle_granted"] = min(st["cycle_granted"] + part, CYCLE_MAX)
             st["remaining"] = max(st["remaining"] - part, 0)
@@ -428,8 +488,63 @@ class EngineModel:
         return {"records": records, "count": len(records), "granted": granted,
                 "opens": self.sums[0], "used": self.sums[1], "idle": self.sums[2],
                 "capacity": capacity, "deferred": deferred, "visit_start": visit_start,
-                "dropped": dropped, "rounds": self.rounds - rounds_before,
+                "dropped": dropped, "fc_dropped": fc_dropped,
+                "rounds": self.rounds - rounds_before,
                 "extra": sum(needed - 1 for _, needed in took.values())}
+
+
+class CalendarStandIn:
+    """Calendar of one port as the forecast unit keeps it, answering the engine's reads.
+
+    Entries are keyed by channel and column and hold (frame, units). The binding table is
+    learned from the reads of each estimate pass and takes effect at the pass end, where the
+    entries of every channel whose binding ended or moved are cleared.
+    """
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.enabled = False
+        self.entries = {}
+        self.bound = {}
+        self.pass_reads = None
+        self.pass_frame = None
+        self.reads = 0
+        self.hits = 0
+        self.clears = 0
+
+    def write(self, channel, frame, units):
+        self.entries[(channel, frame % FC_COLUMNS)] = (frame, units)
+
+    def snapshot(self):
+        return self.enabled, dict(self.entries)
+
+    def start_pass(self, frame):
+        assert self.pass_reads is None, "estimate pass started twice"
+        self.pass_reads = {}
+        self.pass_frame = frame
+
+    def read(self, channel, index, frame):
+        """Answer (hit, units) of one read."""
+        assert self.pass_reads is not None, "calendar read outside an estimate pass"
+        assert frame == self.pass_frame, f"read of frame {frame} in the pass of {self.pass_frame}"
+        assert channel not in self.pass_reads, f"channel {channel} read twice in one pass"
+        self.pass_reads[channel] = index
+        self.reads += 1
+        entry = self.entries.get((channel, frame % FC_COLUMNS))
+        hit = (self.enabled and self.bound.get(channel) == index and entry is not None
+               and entry[0] == frame)
+        self.hits += hit
+        return int(hit), entry[1] if hit else 0
+
+    def end_pass(self):
+        assert self.pass_reads is not None, "estimate pass ended without a start"
+        for channel, index in self.bound.items():
+            if self.pass_reads.get(channel) != index:
+                self.clears += 1
+                for column in range(FC_COLUMNS):
+                    self.entries.pop((channel, column), None)
+        self.bound = self.pass_reads
+        self.pass_reads = None
 
 
 class Bench:
@@ -460,6 +575,8 @@ class Bench:
         self.lengths_checked = 0
         self.history = [[new_state() for _ in range(self.tconts)]] * 2
         self.stats_history = [list(self.model.stats)]
+        self.calendar = CalendarStandIn(random.Random(7))
+        self.fc_reads = []
 
     def start(self):
         cocotb.start_soon(Clock(self.dut.i_clk, 2, unit="ns").start())
@@ -474,6 +591,8 @@ class Bench:
         dut.i_obs_rd_data.value = 0
         dut.i_obs_count.value = self.obs_count
         dut.i_dbru_rd_data.value = 0
+        dut.i_fc_rd_hit.value = 0
+        dut.i_fc_rd_units.value = 0
         dut.i_slot_req.value = 0
         dut.i_slot_op.value = 0
         dut.i_slot_shadow.value = 0
@@ -499,6 +618,8 @@ class Bench:
         sla_pipe = [None] * RAM_LATENCY
         obs_pipe = [None] * OBS_LATENCY
         report_pipe = [None] * OBS_LATENCY
+        fc_pipe = [None] * FC_READ_LATENCY
+        noise = random.Random(99)
         last_report_half = None
         while True:
             await FallingEdge(dut.i_clk)
@@ -514,6 +635,29 @@ class Bench:
             landed = report_pipe.pop(0)
             if landed is not None:
                 dut.i_dbru_rd_data.value = landed
+
+            # Answer calendar reads after exactly FC_READ_LATENCY cycles, noise in between
+            landed = fc_pipe.pop(0)
+            if landed is None:
+                landed = (noise.randint(0, 1), noise.randint(0, UNIT_MAX))
+            dut.i_fc_rd_hit.value, dut.i_fc_rd_units.value = landed
+
+            # Follow the estimate pass bounds and the calendar reads
+            if int(dut.o_fc_pass_start.value):
+                assert int(dut.o_fc_pass_port.value) == self.port
+                self.calendar.start_pass(int(dut.o_fc_pass_frame.value))
+            if int(dut.o_fc_rd_valid.value):
+                assert int(dut.o_fc_rd_port.value) == self.port, "calendar read of another port"
+                channel = int(dut.o_fc_rd_channel.value)
+                index = int(dut.o_fc_rd_index.value)
+                fc_pipe.append(self.calendar.read(channel, index, int(dut.o_fc_rd_frame.value)))
+                self.fc_reads.append((channel, index))
+            else:
+                fc_pipe.append(None)
+            if int(dut.o_fc_pass_end.value):
+                assert int(dut.o_fc_pass_port.value) == self.port
+                assert int(dut.o_fc_pass_frame.value) == self.calendar.pass_frame
+                self.calendar.end_pass()
 
             # Take this cycle's reads and writes
             rd_en = int(dut.o_sla_rd_en.value)
@@ -583,6 +727,7 @@ class Bench:
                     capacity=int(dut.o_list_capacity.value),
                     deferred=int(dut.o_list_deferred.value),
                     dropped=int(dut.o_list_dropped.value),
+                    fc_dropped=int(dut.o_list_fc_dropped.value),
                     opens=int(dut.o_list_opens.value), used=int(dut.o_list_used.value),
                     idle=int(dut.o_list_idle.value))
                 self.lists.append(self.current)
@@ -599,7 +744,7 @@ class Bench:
 
     def request(self, frame, opens_cycle=0, commit=0, scale=65536, quiet=(0, 0), spill=0,
                 gaps=(0, 0, 0, 0), reserve=32, kp=0x0400, ki=0x0800, idle_sp=0x0080,
-                sat_sp=0x4000):
+                sat_sp=0x4000, late=0):
         cfg = {"enable": 1, "idle_setpoint": idle_sp, "saturation_setpoint": sat_sp, "kp": kp,
                "ki": ki, "poll_size": 0, "poll_interval": 8, "stale_limit": 4,
                "surplus_reserve": reserve}
@@ -607,7 +752,7 @@ class Bench:
             cfg[f"gap{i}"] = gap
         return {"port": self.port, "frame": frame, "opens_cycle": opens_cycle, "commit": commit,
                 "assured_scale": scale, "quiet_start": quiet[0], "quiet_end": quiet[1],
-                "spill": spill, "cfg": cfg}
+                "spill": spill, "late": late, "cfg": cfg}
 
     async def run(self, req, timeout=4000):
         """Queue one request, wait for its list and check it against the model."""
@@ -617,6 +762,8 @@ class Bench:
         active = [dict(entry) for entry in self.banks[expected_bank]]
         obs = [dict(entry) for entry in self.obs]
         reports = list(self.reports)
+        calendar = self.calendar.snapshot()
+        self.fc_reads = []
         reads_before = self.report_reads
         word = pack(REQUEST_FIELDS, {**req, "cfg": pack(CFG_FIELDS, req["cfg"])})
         done_before = len(self.lists)
@@ -635,12 +782,18 @@ class Bench:
         assert len(self.lists) > done_before, f"list of frame {req['frame']} never finished"
         await FallingEdge(dut.i_clk)
         result = self.lists[-1]
-        expected = self.model.compute(req, active, obs, self.obs_count, self.onu_cfg, reports)
+        expected = self.model.compute(req, active, obs, self.obs_count, self.onu_cfg, reports,
+                                      calendar)
         self.history.append([encoded(st) for st in self.model.estimated])
         self.history.append([encoded(st) for st in self.model.state])
         self.stats_history.append(list(self.model.stats))
         reads = self.report_reads - reads_before
         assert reads == self.tconts, f"frame {req['frame']}: {reads} report reads"
+        assert self.calendar.pass_reads is None, "estimate pass never ended"
+        bound = sorted((entry["channel"], index) for index, entry in enumerate(active)
+                       if entry["active"] and entry["channel_valid"])
+        assert sorted(self.fc_reads) == bound, \
+            f"frame {req['frame']}: calendar reads {sorted(self.fc_reads)} != {bound}"
         if not result.get("slots"):
             first_read = next(index for cycle, _, index in self.sla_reads
                               if cycle > result["start"])
@@ -665,8 +818,8 @@ class Bench:
     def check_list(self, req, result, expected):
         frame = req["frame"]
         assert result["frame"] == frame and result["port"] == self.port
-        for name in ("count", "granted", "capacity", "deferred", "dropped", "opens", "used",
-                     "idle"):
+        for name in ("count", "granted", "capacity", "deferred", "dropped", "fc_dropped", "opens",
+                     "used", "idle"):
             assert result[name] == expected[name], \
                 f"frame {frame}: {name} {result[name]} != expected {expected[name]}"
         assert sorted(result["records"]) == sorted(expected["records"]), \
@@ -744,7 +897,8 @@ def random_sla(rng, index, onus, big=False):
     return {"weight": rng.randint(0, 255), "maximum": assured + rng.randint(0, 2000),
             "nonassured": rng.randint(0, 100), "assured": assured, "fixed_size": fixed,
             "fixed_interval": rng.randint(0, 7), "reporting": rng.randint(0, 1),
-            "onu": rng.randrange(onus), "alloc_id": 1000 + index * 7, "active": 1}
+            "onu": rng.randrange(onus), "alloc_id": 1000 + index * 7, "active": 1,
+            "channel_valid": 0, "channel": 0}
 
 
 def fill_bank(bench, bank, rng, inactive=(), big=()):
@@ -832,7 +986,8 @@ async def test_surplus_rounds(dut):
             "nonassured": rng.choice([0, rng.randint(100, 3000), 60000]),
             "assured": assured, "fixed_size": rng.choice([0, 0, 0, rng.randint(1, 3000)]),
             "fixed_interval": rng.randint(0, 3), "reporting": rng.randint(0, 1),
-            "onu": rng.randrange(bench.onus), "alloc_id": 2000 + index, "active": 1}
+            "onu": rng.randrange(bench.onus), "alloc_id": 2000 + index, "active": 1,
+            "channel_valid": 0, "channel": 0}
     bench.banks[0][5]["active"] = 0
     for frame in range(1, 25):
         opens = int(frame % 4 != 3)
@@ -959,7 +1114,7 @@ def assured_only(onu, grant, alloc_id, reporting=0):
     """SLA entry whose first grant after initialization is exactly its assured figure."""
     return {"weight": 0, "maximum": grant, "nonassured": 0, "assured": grant, "fixed_size": 0,
             "fixed_interval": 0, "reporting": reporting, "onu": onu, "alloc_id": alloc_id,
-            "active": 1}
+            "active": 1, "channel_valid": 0, "channel": 0}
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
@@ -1067,3 +1222,72 @@ async def test_reports_and_stats(dut):
     dut._log.info("%d new reports, %d fresh reported demands", model.new_reports, model.fresh)
     assert model.new_reports > 0 and model.fresh > 0, "no report was used"
     assert any(entry[0] for entry in model.stats), "no granted units counted"
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_forecasts(dut):
+    """Forecast need, backlog and drops, the late rule, the PI hold and the bindings."""
+    bench, rng = await setup(dut, 67)
+    fill_bank(bench, 0, rng, inactive={3})
+    channels = rng.sample(range(64), bench.tconts)
+    for index, entry in enumerate(bench.banks[0]):
+        entry.update(channel=channels[index], channel_valid=int(index % 5 != 4),
+                     maximum=entry["maximum"] + rng.choice([0, 3000]),
+                     nonassured=rng.choice([0, 200, 5000]))
+    gaps = (24, 80, 150, 400)
+    calendar = bench.calendar
+    calendar.enabled = True
+    drops = 0
+
+    for frame in range(1, 49):
+        # Shares for this frame, some columns left holding an older frame
+        for entry in bench.banks[0]:
+            pick = rng.random()
+            if pick < 0.65:
+                units = rng.choice([0, rng.randint(1, 300), rng.randint(300, 6000),
+                                    rng.randint(20000, 65535)])
+                calendar.write(entry["channel"], frame, units)
+            elif pick < 0.8:
+                calendar.write(entry["channel"], frame - FC_COLUMNS, rng.randint(1, 5000))
+
+        # Forecasts off for a while, so the flags and the hold run out
+        calendar.enabled = not 20 <= frame < 27
+
+        # Move one binding to another T-CONT and end another
+        if frame == 30:
+            first, second = 1, 2
+            bench.banks[0][first]["channel"], bench.banks[0][second]["channel"] = \
+                bench.banks[0][second]["channel"], bench.banks[0][first]["channel"]
+            bench.banks[0][7]["channel_valid"] = 0
+        if frame == 36:
+            bench.banks[0][7]["channel_valid"] = 1
+
+        opens = int(frame % 3 != 2)
+        if opens:
+            for index in range(bench.tconts):
+                bench.obs[index] = {"data": rng.randint(0, 30000), "idle": rng.randint(0, 3000),
+                                    "invalid": int(rng.random() < 0.05)}
+            bench.obs_count = rng.randint(1, 3)
+            dut.i_obs_count.value = bench.obs_count
+        quiet = rng.choice([(0, 0), (0, 0), (4000, 4000 + rng.randint(0, 32000))])
+        quiet = (quiet[0], min(quiet[1], bench.model.frame))
+        req = bench.request(frame, opens_cycle=opens, gaps=gaps, quiet=quiet,
+                            reserve=rng.choice([32, 32, 480, 505]), kp=0x1000, ki=0x0800,
+                            late=int(rng.random() < 0.3))
+        if frame % 4 == 1:
+            req["cfg"].update(poll_size=rng.randint(100, 3000), poll_interval=rng.randint(1, 3))
+        result = await bench.run(req)
+        drops += result["fc_dropped"] > 0
+        if frame % 8 == 0:
+            await bench.check_state()
+
+    model = bench.model
+    dut._log.info(
+        "%d forecast frames, %d late additions, %d held updates, %d kept excesses, "
+        "%d backlogs after placement, %d lists with dropped forecast units, %d reads, "
+        "%d hits, %d channel clears", model.fc_frames, model.fc_late, model.fc_held,
+        model.fc_kept, model.fc_short, drops, calendar.reads, calendar.hits, calendar.clears)
+    assert calendar.hits == model.fc_frames, "stand-in and model disagree on forecast frames"
+    assert model.fc_frames > 0 and model.fc_late > 0 and model.fc_held > 0, "case built wrong"
+    assert model.fc_kept > 0 and model.fc_short > 0 and drops > 0, "case built wrong"
+    assert calendar.clears > 0, "no binding ended"

@@ -35,6 +35,7 @@ class Tcont:
     poll_size: int = 0
     poll_interval: int = 0
     poll_countdown: int = 0
+    forecast: bool = False
 
 
 class GuarRef:
@@ -66,9 +67,11 @@ class GuarRef:
         else:
             fixed, countdown = 0, x.countdown - 1
 
-        # Poll
+        # Poll, never in a forecast frame, whose demand is what its need lacks
         poll_due = False
-        if x.poll_size > 0 and x.poll_interval > 0 and x.demand < x.poll_size:
+        if x.forecast:
+            poll_countdown = 0
+        elif x.poll_size > 0 and x.poll_interval > 0 and x.demand < x.poll_size:
             if x.poll_countdown == 0:
                 poll_due, poll_countdown = True, x.poll_interval - 1
             else:
@@ -120,11 +123,12 @@ def random_tcont(rng, index, variant):
         grant_cap=frame - gap - ploamu,
         poll_size=rng.choice((0, rng.randint(1, 400), rng.randint(0, UNIT_MAX))),
         poll_interval=rng.choice((0, 1, rng.randint(1, 8), rng.randint(0, 255))),
-        poll_countdown=rng.choice((0, rng.randint(0, 3), rng.randint(0, 255))))
+        poll_countdown=rng.choice((0, rng.randint(0, 3), rng.randint(0, 255))),
+        forecast=rng.random() < 0.25)
 
 
 def check_split_cases(counts):
-    for name in ("r0", "r1", "r2", "r3", "took", "refused", "dropped", "poll"):
+    for name in ("r0", "r1", "r2", "r3", "took", "refused", "dropped", "poll", "forecast_poll"):
         assert counts[name] > 0, f"no {name} case"
 
 
@@ -165,6 +169,7 @@ class GuarBench:
         dut.i_countdown.value = x.countdown
         dut.i_assured_scaled.value = x.assured_scaled
         dut.i_demand.value = x.demand
+        dut.i_forecast.value = int(x.forecast)
         dut.i_carry.value = x.carry
         dut.i_grant_cap.value = x.grant_cap
         dut.i_poll_size.value = x.poll_size
@@ -208,7 +213,7 @@ class GuarBench:
                     self.counts["dropped"] += 1
                 if leaving.active and leaving.poll_size and leaving.poll_interval \
                         and leaving.demand < leaving.poll_size and leaving.poll_countdown == 0:
-                    self.counts["poll"] += 1
+                    self.counts["forecast_poll" if leaving.forecast else "poll"] += 1
             self.stage = [entry] + self.stage[:-1]
         if pass_budget is not None:
             self.ref.pass_start(pass_budget)
