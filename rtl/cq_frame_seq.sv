@@ -71,6 +71,12 @@ module cq_frame_seq
   logic [NUM_PORTS-1:0] applied;
   logic [NUM_PORTS-1:0] late;
 
+  // Computations still running at a sync, so their lists are discarded
+  logic [NUM_PORTS-1:0] running_r;
+  logic [NUM_PORTS-1:0] late_list_r;
+  logic [NUM_PORTS-1:0] finished;
+  logic [NUM_PORTS-1:0] late_set;
+
   assign sync = i_frame_sync & {NUM_PORTS{i_init_done}};
 
   // Take the clock cycles between two times, the upper half picked by the lower half's borrow
@@ -109,6 +115,7 @@ module cq_frame_seq
       snapshot[p].commit = snapshot[p].opens_cycle && i_commit_armed[p] && i_port_cfg[p].enable;
       snapshot[p].assured_scale = snapshot[p].commit ? i_pending_scale[p] : scale_r[p];
       snapshot[p].spill = spill_r[p];
+      snapshot[p].late = late_list_r[p] | late_set[p];
       snapshot[p].cfg = i_port_cfg[p];
       spill_nxt[p] = '0;
 
@@ -169,10 +176,42 @@ module cq_frame_seq
           if (replace[p]) begin
             req_r[p].opens_cycle <= snapshot[p].opens_cycle | req_r[p].opens_cycle;
             req_r[p].commit <= snapshot[p].commit | req_r[p].commit;
+            req_r[p].late <= snapshot[p].late | req_r[p].late;
           end
           pending_r[p] <= 1'b1;
         end else if (pop[p]) begin
           pending_r[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Mark a port whose running computation misses its sync until a request carrying it is popped
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      finished[p] = 1'b0;
+      for (int e = 0; e < 2; e++) begin
+        if (i_done[e] && (int'(i_done_port[e]) == p)) finished[p] = 1'b1;
+      end
+      late_set[p] = sync[p] && running_r[p] && !finished[p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r   <= '0;
+      late_list_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (pop[p]) begin
+          running_r[p] <= 1'b1;
+        end else if (finished[p]) begin
+          running_r[p] <= 1'b0;
+        end
+        if (late_set[p]) begin
+          late_list_r[p] <= 1'b1;
+        end else if (pop[p] && req_r[p].late) begin
+          late_list_r[p] <= 1'b0;
         end
       end
     end
@@ -273,6 +312,9 @@ module cq_frame_seq
     a_head_when_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         |pending_r[e*PPE+:PPE] |-> o_req_valid[e]);
+    a_pop_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_req_pop[e] |-> (running_r[e*PPE+:PPE] & ~finished[e*PPE+:PPE]) == '0);
     a_done_port_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_done[e] |-> (int'(i_done_port[e]) / PPE == e));
