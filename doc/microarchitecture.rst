@@ -1037,13 +1037,13 @@ The need is formed beside the report stage, so no stage is added:
    * - ``EST_READ_STAGE + FC_READ_LATENCY + 1``
      - pop the answer, ``U + B`` (0 units without a hit)
    * - ``EST_DBRU_STAGE``
-     - ``N = min(U + B, hi)`` and the excess ``U + B - N``, with the lane's ``hi``
+     - ``N = min(U + B, hi)`` with the lane's ``hi``, the excess ``U + B - N``,
+       and ``lack`` from the fixed grant that the allocator will give, which
+       ``cq_dbru_demand`` takes as ``i_need``
    * - ``EST_DBRU_STAGE + 1``
-     - ``lack`` from the fixed grant that the allocator will give, ``K`` and the
-       dropped units
+     - ``K``, the dropped units and the surplus need ``lack - min(As, lack)``
    * - ``EST_GUAR_STAGE``
-     - the allocator takes ``lack`` as its demand with ``i_forecast``, and the
-       surplus need is ``lack - min(As, lack)``
+     - the allocator takes ``o_alloc_demand`` with ``i_forecast``
    * - ``EST_WRITE_STAGE``
      - ``B = K`` (0 outside a forecast frame), the flags, the scratch's
        forecast flag and ``hi``
@@ -1105,7 +1105,9 @@ SLA entry), ``i_init`` (state initialized in this pass), ``i_reporting``
 ``i_report_occupancy`` [``OCCUPANCY_W``]; the state's ``i_dbru_seq``,
 ``i_dbru_age`` and ``i_remaining``; the lane's ``i_lo``, ``i_hi``,
 ``i_demand`` [``UNIT_W``], ``i_integral`` [``INTEGRAL_W``], ``i_climb``
-[``CLIMB_W``] and ``i_settle``. Outputs: ``o_valid``, ``o_demand``,
+[``CLIMB_W``] and ``i_settle``; ``i_forecast`` and ``i_need`` [``UNIT_W``],
+the forecast frame and its ``lack``. Outputs: ``o_valid``, ``o_demand``,
+``o_alloc_demand`` (``i_need`` in a forecast frame, else ``o_demand``),
 ``o_integral``, ``o_climb``, ``o_settle``, ``o_dbru_seq``, ``o_dbru_age``,
 ``o_remaining``. The rule is the interface specification's reported demand,
 which also clears climb and settle. An inactive T-CONT passes its demand,
@@ -1414,7 +1416,7 @@ The side figures of ``cq_est_pipe`` carry the init flag and the report to
 ``dbru_seq``, ``dbru_age`` and ``remaining``, the SLA entry's ``active`` and
 ``reporting`` bits, ``req.opens_cycle``, ``req.cfg.stale_limit`` and the
 lane's ``lo``, ``hi``, demand and integral. It stalls with ``est_hold``. The
-allocator takes its demand from ``o_demand``, and the lane's scaled assured
+allocator takes its demand from ``o_alloc_demand``, and the lane's scaled assured
 figure and ``lo`` are delayed by ``DBRU_LATENCY`` registers that also hold on
 ``est_hold``. The written state takes its integral and demand from the
 unit, and its ``dbru_seq``, ``dbru_age``, ``remaining``, ``climb`` and

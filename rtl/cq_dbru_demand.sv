@@ -28,8 +28,13 @@ module cq_dbru_demand
     input logic       [   CLIMB_W-1:0] i_climb,
     input cq_settle_t                  i_settle,
 
+    // Forecast frame and what its need lacks after the fixed grant
+    input logic              i_forecast,
+    input logic [UNIT_W-1:0] i_need,
+
     output logic                         o_valid,
     output logic       [     UNIT_W-1:0] o_demand,
+    output logic       [     UNIT_W-1:0] o_alloc_demand,
     output logic       [ INTEGRAL_W-1:0] o_integral,
     output logic       [    CLIMB_W-1:0] o_climb,
     output cq_settle_t                   o_settle,
@@ -56,11 +61,14 @@ module cq_dbru_demand
   logic [INTEGRAL_W-1:0] lane_integral_r;
   logic [CLIMB_W-1:0] lane_climb_r;
   cq_settle_t lane_settle_r;
+  logic forecast_r;
+  logic [UNIT_W-1:0] need_r;
 
   // Second stage
   logic [UNIT_W-1:0] reported_demand;
   logic out_valid_r;
   logic [UNIT_W-1:0] demand_r;
+  logic [UNIT_W-1:0] alloc_demand_r;
   logic [INTEGRAL_W-1:0] integral_r;
   logic [CLIMB_W-1:0] climb_r;
   cq_settle_t settle_r;
@@ -110,6 +118,8 @@ module cq_dbru_demand
       lane_integral_r <= i_integral;
       lane_climb_r <= i_climb;
       lane_settle_r <= i_settle;
+      forecast_r <= i_forecast;
+      need_r <= i_need;
     end
   end
 
@@ -136,6 +146,7 @@ module cq_dbru_demand
   always_ff @(posedge i_clk) begin
     if (!i_stall) begin
       demand_r <= fresh_r ? reported_demand : lane_demand_r;
+      alloc_demand_r <= forecast_r ? need_r : fresh_r ? reported_demand : lane_demand_r;
       integral_r <= fresh_r ? {reported_demand, INTEGRAL_FRAC'(0)} : lane_integral_r;
       climb_r <= fresh_r ? '0 : lane_climb_r;
       settle_r <= fresh_r ? SETTLE_NONE : lane_settle_r;
@@ -147,6 +158,7 @@ module cq_dbru_demand
 
   assign o_valid = out_valid_r;
   assign o_demand = demand_r;
+  assign o_alloc_demand = alloc_demand_r;
   assign o_integral = integral_r;
   assign o_climb = climb_r;
   assign o_settle = settle_r;
@@ -163,6 +175,10 @@ module cq_dbru_demand
   ) && $stable(
       o_demand
   ));
+
+  // The allocator's demand is the stored demand outside a forecast frame
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r && !i_stall && !forecast_r |=> o_alloc_demand == o_demand);
 
   // Bounds from the lane are ordered
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

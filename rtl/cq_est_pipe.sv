@@ -148,9 +148,9 @@ module cq_est_pipe
   logic fc_hit_r[FC_STAGE+1:WRITE_STAGE];
   logic [FC_SUM_W-1:0] fc_sum_r[FC_STAGE+1:DBRU_STAGE];
   logic [UNIT_W-1:0] fc_hi_r[DBRU_STAGE+1:WRITE_STAGE];
-  logic [UNIT_W-1:0] fc_need_r;
   logic [FC_SUM_W-1:0] fc_over_r;
-  logic [UNIT_W-1:0] fc_lack_r;
+  logic [UNIT_W-1:0] fc_lack_r[DBRU_STAGE+1:GUAR_STAGE];
+  logic [UNIT_W-1:0] fc_surplus_r;
   logic [UNIT_W-1:0] fc_keep_r[GUAR_STAGE:WRITE_STAGE];
   logic [FC_SUM_W-1:0] fc_drop_r[GUAR_STAGE:WRITE_STAGE];
   logic [FC_READ_LATENCY-1:0] fc_land_r;
@@ -257,7 +257,7 @@ module cq_est_pipe
       end
       integral_r[GUAR_STAGE+1] <= dbru_integral;
       demand_r[GUAR_STAGE+1] <= dbru_demand;
-      need_r[GUAR_STAGE+1] <= fc_hit_r[GUAR_STAGE] ? fc_surplus_need : need;
+      need_r[GUAR_STAGE+1] <= fc_hit_r[GUAR_STAGE] ? fc_surplus_r : need;
       tracking_r[GUAR_STAGE+1] <= dbru_tracking;
       for (int stage = GUAR_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
         integral_r[stage] <= integral_r[stage-1];
@@ -277,9 +277,10 @@ module cq_est_pipe
       for (int stage = DBRU_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
         fc_hi_r[stage] <= fc_hi_r[stage-1];
       end
-      fc_need_r <= fc_need;
       fc_over_r <= fc_over;
-      fc_lack_r <= fc_lack;
+      fc_lack_r[DBRU_STAGE+1] <= fc_lack;
+      fc_lack_r[GUAR_STAGE] <= fc_lack_r[DBRU_STAGE+1];
+      fc_surplus_r <= fc_surplus_need;
       fc_keep_r[GUAR_STAGE] <= fc_keep;
       fc_drop_r[GUAR_STAGE] <= fc_drop;
       for (int stage = GUAR_STAGE + 1; stage <= WRITE_STAGE; stage++) begin
@@ -358,17 +359,19 @@ module cq_est_pipe
   assign fc_sum = (fc_hit ? FC_SUM_W'(fc_head.amount) : '0)
       + FC_SUM_W'(side_r[FC_STAGE].fc_backlog);
 
-  // Cap the need at hi, in the first clock cycle of the report stage
+  // Cap the need at hi and find what the fixed grant leaves, beside the report stage's first
+  // clock cycle, which takes the lack to the allocator
   assign fc_need = (fc_sum_r[DBRU_STAGE] > FC_SUM_W'(lane_hi)) ? lane_hi
       : fc_sum_r[DBRU_STAGE][UNIT_W-1:0];
   assign fc_over = (fc_sum_r[DBRU_STAGE] > FC_SUM_W'(lane_hi))
       ? fc_sum_r[DBRU_STAGE] - FC_SUM_W'(lane_hi) : '0;
+  assign fc_fixed = (side_r[DBRU_STAGE].fixed_size != '0)
+      && (side_r[DBRU_STAGE].state.fixed_countdown == '0) ? side_r[DBRU_STAGE].fixed_size : '0;
+  assign fc_lack = (fc_need > fc_fixed) ? fc_need - fc_fixed : '0;
 
-  // Keep the excess up to hi and find what the fixed grant leaves, in the second
-  assign fc_fixed = (side_r[DBRU_STAGE+1].fixed_size != '0)
-      && (side_r[DBRU_STAGE+1].state.fixed_countdown == '0)
-      ? side_r[DBRU_STAGE+1].fixed_size : '0;
-  assign fc_lack = (fc_need_r > fc_fixed) ? fc_need_r - fc_fixed : '0;
+  // Keep the excess up to hi and find the surplus need, lack - min(As, lack), in the second
+  assign fc_surplus_need = (fc_lack_r[DBRU_STAGE+1] > assured_scaled_r[DBRU_STAGE+1])
+      ? fc_lack_r[DBRU_STAGE+1] - assured_scaled_r[DBRU_STAGE+1] : '0;
   assign fc_keep = (fc_over_r > FC_SUM_W'(fc_hi_r[DBRU_STAGE+1])) ? fc_hi_r[DBRU_STAGE+1]
       : fc_over_r[UNIT_W-1:0];
   assign fc_drop = (fc_over_r > FC_SUM_W'(fc_hi_r[DBRU_STAGE+1]))
@@ -448,8 +451,11 @@ module cq_est_pipe
       .i_integral        (lane_integral),
       .i_climb           (lane_climb),
       .i_settle          (lane_settle),
+      .i_forecast        (fc_hit_r[DBRU_STAGE]),
+      .i_need            (fc_lack),
       .o_valid           (dbru_valid),
       .o_demand          (dbru_demand),
+      .o_alloc_demand    (alloc_demand),
       .o_integral        (dbru_integral),
       .o_climb           (dbru_tracking.climb),
       .o_settle          (dbru_tracking.settle),
@@ -493,11 +499,6 @@ module cq_est_pipe
       .o_refused_any   (o_refused_any),
       .o_first_refused (first_refused)
   );
-
-  // A forecast frame asks the allocator for what its need lacks after the fixed grant
-  assign alloc_demand = fc_hit_r[GUAR_STAGE] ? fc_lack_r : dbru_demand;
-  assign fc_surplus_need = (fc_lack_r > assured_scaled_r[GUAR_STAGE])
-      ? fc_lack_r - assured_scaled_r[GUAR_STAGE] : '0;
 
   // Surplus need, the demand above lo plus what went unserved
   assign need_sum = (dbru_demand > lo_r[GUAR_STAGE]) ? NEED_SUM_W'(dbru_demand - lo_r[GUAR_STAGE])
@@ -642,10 +643,10 @@ module cq_est_pipe
   logic [FC_SUM_W-1:0] check_fc_sum;
   assign check_fc_sum = fc_sum_r[DBRU_STAGE];
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_hold && valid_r[DBRU_STAGE] && fc_hit_r[DBRU_STAGE] |=>
-      FC_SUM_W'(fc_need_r) + fc_over_r == $past(
-      check_fc_sum
-  ));
+      valid_r[DBRU_STAGE] && fc_hit_r[DBRU_STAGE] |->
+      FC_SUM_W'(fc_need) + fc_over == check_fc_sum && fc_lack <= fc_need);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dbru_valid && fc_hit_r[GUAR_STAGE] |-> alloc_demand == fc_lack_r[GUAR_STAGE]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wb && fc_hit_r[WRITE_STAGE] |-> o_state.fc_backlog <= fc_hi_r[WRITE_STAGE]);
 `endif

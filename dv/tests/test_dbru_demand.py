@@ -19,9 +19,9 @@ INTEGRAL_FRAC = 8
 
 INPUTS = ("i_valid", "i_active", "i_init", "i_reporting", "i_opens_cycle", "i_stale_limit",
           "i_report_seq", "i_report_occupancy", "i_dbru_seq", "i_dbru_age", "i_remaining", "i_lo",
-          "i_hi", "i_demand", "i_integral", "i_climb", "i_settle")
+          "i_hi", "i_demand", "i_integral", "i_climb", "i_settle", "i_forecast", "i_need")
 OUTPUTS = ("o_demand", "o_integral", "o_dbru_seq", "o_dbru_age", "o_remaining", "o_climb",
-           "o_settle")
+           "o_settle", "o_alloc_demand")
 
 
 def model_demand(item):
@@ -38,12 +38,18 @@ def model_demand(item):
 
 
 def reported_demand(item, counts):
-    """Reported demand of the estimate pass for one T-CONT; returns the output fields."""
+    """Reported demand of the estimate pass for one T-CONT; returns the output fields.
+
+    The allocator's demand is the forecast need's lack in a forecast frame and the demand
+    otherwise.
+    """
     fields = rule_demand(item, counts)
     if item["i_active"]:
         assert fields == model_demand(item), \
             f"rule {fields} and reference model {model_demand(item)} disagree for {item}"
-    return fields
+    if item.get("i_forecast"):
+        counts["forecast"] += 1
+    return (*fields, item["i_need"] if item.get("i_forecast") else fields[0])
 
 
 def rule_demand(item, counts):
@@ -99,6 +105,8 @@ def random_item(rng):
         "i_integral": rng.randrange(INTEGRAL_MAX + 1),
         "i_climb": climb,
         "i_settle": rng.choice((1, 2, 3)) if climb == 0 and rng.random() < 0.6 else 0,
+        "i_forecast": int(rng.random() < 0.25),
+        "i_need": rng.randrange(UNIT_MAX + 1),
     }
 
 
@@ -117,7 +125,7 @@ async def test_random_items(dut, seed):
     dut.i_rst_n.value = 1
 
     counts = {key: 0 for key in ("inactive", "init", "new", "age_saturated", "clamp_lo",
-                                 "clamp_hi", "reported", "stale", "estimated")}
+                                 "clamp_hi", "reported", "stale", "estimated", "forecast")}
     stages = [None, None]
     checked = 0
     errors = []
@@ -186,7 +194,8 @@ async def test_report_lifetime(dut):
                 "i_dbru_age": state["age"], "i_remaining": state["remaining"], "i_lo": lo,
                 "i_hi": hi, "i_demand": state["demand"], "i_integral": state["integral"],
                 "i_climb": len(log) % 3,
-                "i_settle": 1 + (len(log) // 3) % 3 if len(log) % 3 == 0 else 0}
+                "i_settle": 1 + (len(log) // 3) % 3 if len(log) % 3 == 0 else 0,
+                "i_forecast": 0, "i_need": 0}
         expected = reported_demand(item, counts)
         for name in INPUTS:
             getattr(dut, name).value = item[name]
@@ -196,7 +205,7 @@ async def test_report_lifetime(dut):
         got = tuple(int(getattr(dut, name).value) for name in OUTPUTS)
         assert int(dut.o_valid.value) == 1
         assert got == expected, f"frame {len(log)}: got {got}, expected {expected}"
-        demand, integral, seq, age, remaining, climb, settle = got
+        demand, integral, seq, age, remaining, climb, settle, _ = got
         if item["i_reporting"] and age < limit:
             assert (climb, settle) == (0, 0), f"frame {len(log)}: climb and settle not cleared"
         state = {"seq": seq, "age": age, "remaining": max(remaining - 1000, 0),
