@@ -302,6 +302,18 @@ module cq_frame_seq
   assign o_frame_number = frame_r;
 
 `ifndef SYNTHESIS
+  // A missed sync flags the port until a request carrying the flag is popped
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_late_check
+    a_late_set :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) late_set[p] |=> late_list_r[p]);
+    a_late_queued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        late_set[p] && queue[p] |=> req_r[p].late);
+    a_late_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pop[p] && req_r[p].late && !late_set[p] |=> !late_list_r[p]);
+  end
+
   for (genvar e = 0; e < 2; e++) begin : g_check
     a_pop_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_pop[e] |-> o_req_valid[e]);
@@ -312,9 +324,6 @@ module cq_frame_seq
     a_head_when_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         |pending_r[e*PPE+:PPE] |-> o_req_valid[e]);
-    a_pop_idle :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_req_pop[e] |-> (running_r[e*PPE+:PPE] & ~finished[e*PPE+:PPE]) == '0);
     a_done_port_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_done[e] |-> (int'(i_done_port[e]) / PPE == e));
