@@ -1689,6 +1689,14 @@ The SLA entry is the packed record below, bit 0 in ``TBL_DATA0[0]``.
      - PI settle
    * - 206:204
      - carry age
+   * - 222:207
+     - forecast backlog ``B``
+   * - 223
+     - ``fc_last``
+   * - 224
+     - ``fc_cycle``
+   * - 225
+     - ``fc_edge``
 
 The alloc-ID map of a port holds two halves of ``TCONTS_PER_PORT / 4``
 four-way buckets and an 8-entry stash. An insert goes to the emptier of the

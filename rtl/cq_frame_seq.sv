@@ -71,6 +71,12 @@ module cq_frame_seq
   logic [NUM_PORTS-1:0] applied;
   logic [NUM_PORTS-1:0] late;
 
+  // Computations still running at a sync, so their lists are discarded
+  logic [NUM_PORTS-1:0] running_r;
+  logic [NUM_PORTS-1:0] late_list_r;
+  logic [NUM_PORTS-1:0] finished;
+  logic [NUM_PORTS-1:0] late_set;
+
   assign sync = i_frame_sync & {NUM_PORTS{i_init_done}};
 
   // Take the clock cycles between two times, the upper half picked by the lower half's borrow
@@ -109,6 +115,7 @@ module cq_frame_seq
       snapshot[p].commit = snapshot[p].opens_cycle && i_commit_armed[p] && i_port_cfg[p].enable;
       snapshot[p].assured_scale = snapshot[p].commit ? i_pending_scale[p] : scale_r[p];
       snapshot[p].spill = spill_r[p];
+      snapshot[p].late = late_list_r[p] | late_set[p];
       snapshot[p].cfg = i_port_cfg[p];
       spill_nxt[p] = '0;
 
@@ -169,10 +176,42 @@ module cq_frame_seq
           if (replace[p]) begin
             req_r[p].opens_cycle <= snapshot[p].opens_cycle | req_r[p].opens_cycle;
             req_r[p].commit <= snapshot[p].commit | req_r[p].commit;
+            req_r[p].late <= snapshot[p].late | req_r[p].late;
           end
           pending_r[p] <= 1'b1;
         end else if (pop[p]) begin
           pending_r[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Mark a port whose running computation misses its sync until a request carrying it is popped
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      finished[p] = 1'b0;
+      for (int e = 0; e < 2; e++) begin
+        if (i_done[e] && (int'(i_done_port[e]) == p)) finished[p] = 1'b1;
+      end
+      late_set[p] = sync[p] && running_r[p] && !finished[p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r   <= '0;
+      late_list_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (pop[p]) begin
+          running_r[p] <= 1'b1;
+        end else if (finished[p]) begin
+          running_r[p] <= 1'b0;
+        end
+        if (late_set[p]) begin
+          late_list_r[p] <= 1'b1;
+        end else if (pop[p] && req_r[p].late) begin
+          late_list_r[p] <= 1'b0;
         end
       end
     end
@@ -263,6 +302,18 @@ module cq_frame_seq
   assign o_frame_number = frame_r;
 
 `ifndef SYNTHESIS
+  // A missed sync flags the port until a request carrying the flag is popped
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_late_check
+    a_late_set :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) late_set[p] |=> late_list_r[p]);
+    a_late_queued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        late_set[p] && queue[p] |=> req_r[p].late);
+    a_late_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pop[p] && req_r[p].late && !late_set[p] |=> !late_list_r[p]);
+  end
+
   for (genvar e = 0; e < 2; e++) begin : g_check
     a_pop_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_pop[e] |-> o_req_valid[e]);
