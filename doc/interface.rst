@@ -1520,8 +1520,8 @@ has finished, then the result code tells the outcome and a read leaves the
 entry in ``TBL_DATA0..7``, zero-extended. Writes to ``TBL_DATA0..7`` while a
 command runs are ignored. When several results apply, the first of init
 busy, bad command, fixed size above the limit and commit window busy is
-given, and channel held comes after fixed size above the limit. A command
-takes at most 128 clock cycles.
+given, and channel held comes after fixed size above the limit and before
+commit window busy. A command takes at most 128 clock cycles.
 
 .. list-table:: Tables and operations
    :header-rows: 1
@@ -1664,6 +1664,14 @@ The SLA entry is the packed record below, bit 0 in ``TBL_DATA0[0]``.
      - PI climb count
    * - 203:202
      - PI settle
+   * - 222:207
+     - forecast backlog ``B``
+   * - 223
+     - ``fc_last``
+   * - 224
+     - ``fc_cycle``
+   * - 225
+     - ``fc_edge``
 
 The alloc-ID map of a port holds two halves of ``TCONTS_PER_PORT / 4``
 four-way buckets and an 8-entry stash. An insert goes to the emptier of the
