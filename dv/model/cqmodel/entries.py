@@ -24,6 +24,8 @@ class SlaEntry:
     onu: int = 0
     alloc_id: int = 0
     active: int = 0
+    channel_valid: int = 0
+    channel: int = 0
 
     # Field layout, low bit and width
     LAYOUT = (
@@ -37,8 +39,10 @@ class SlaEntry:
         ("onu", 76, 8),
         ("alloc_id", 84, 14),
         ("active", 98, 1),
+        ("channel_valid", 99, 1),
+        ("channel", 100, 6),
     )
-    WIDTH = 99
+    WIDTH = 106
     VALID_BIT = 98
 
     def pack(self):
@@ -73,6 +77,10 @@ class StateEntry:
     cycle_granted: int = 0
     climb: int = 0
     settle: int = 0
+    backlog: int = 0
+    fc_last: int = 0
+    fc_cycle: int = 0
+    fc_edge: int = 0
 
     LAYOUT = (
         ("last_grant", 0, 16),
@@ -91,9 +99,13 @@ class StateEntry:
         ("cycle_granted", 180, 20),
         ("climb", 200, 2),
         ("settle", 202, 2),
+        ("backlog", 207, 16),
+        ("fc_last", 223, 1),
+        ("fc_cycle", 224, 1),
+        ("fc_edge", 225, 1),
     )
     SIGNED = ("deficit_be", "deficit_na")
-    WIDTH = 204
+    WIDTH = 226
     VALID_BIT = 131
 
     def pack(self):

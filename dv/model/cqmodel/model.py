@@ -7,6 +7,8 @@ from .dbru import ReportModel
 from .guarantee import check_port, commit_overhead
 from .stats import UTILIZATION_BASE, StatsModel
 from .entries import FrameList, Record, SlaEntry, StateEntry
+from .forecast import (FC_COUNTERS, IRQ_FORECAST_DROP, IRQ_FORECAST_LATE, FcConfig, ForecastModel,
+                       ForecastPort)
 from .params import Params
 from .regs import ID_VALUE
 from .surplus import BE, DEFICIT_ONE, NA, TIERS, Claim, saturate, surplus_rounds
@@ -30,6 +32,7 @@ MAP_DUPLICATE = 3
 MAP_NOT_FOUND = 4
 FIXED_TOO_LARGE = 5
 BAD_COMMAND = 6
+CHANNEL_HELD = 7
 
 # Interrupt status bits
 IRQ_MISS = 1 << 0
@@ -39,7 +42,7 @@ IRQ_COMMIT_REFUSED = 1 << 3
 IRQ_ASSURED_SCALED = 1 << 4
 IRQ_QUIET_LATE = 1 << 5
 IRQ_GUARANTEE_DROP = 1 << 6
-IRQ_BITS = 0x7F
+IRQ_BITS = 0x1FF
 
 COUNTER_NAMES = (
     "MISSES", "OVERRUNS", "FIFO_OVERFLOWS", "UNMAPPED", "HEADER_ERRORS", "LOST_BURSTS",
@@ -59,7 +62,7 @@ class ModelError(Exception):
 
 class Request:
     def __init__(self, port, frame, opens_cycle, commit, assured_scale, quiet_start, quiet_end,
-                 spill, cfg, sync_cycle):
+                 spill, cfg, sync_cycle, late=False):
         self.port = port
         self.frame = frame
         self.opens_cycle = opens_cycle
@@ -70,11 +73,12 @@ class Request:
         self.spill = spill
         self.cfg = cfg
         self.sync_cycle = sync_cycle
+        self.late = late
 
     def __repr__(self):
         return (f"Request(port={self.port}, frame={self.frame}, opens={self.opens_cycle}, "
                 f"commit={self.commit}, scale={self.assured_scale}, quiet=[{self.quiet_start},"
-                f"{self.quiet_end}), spill={self.spill}, sync={self.sync_cycle})")
+                f"{self.quiet_end}), spill={self.spill}, late={int(self.late)}, sync={self.sync_cycle})")
 
 
 class Computation:
@@ -94,6 +98,8 @@ class Computation:
         self.slots = 0
         self.gap_sum = 0
         self.dropped = 0
+        self.forecast = {}
+        self.fc_dropped = 0
 
 
 class Allocation:
@@ -226,6 +232,9 @@ class PortModel:
         self.open_bank = 0
         self.allocation = None
 
+        # Forecast intake and calendar
+        self.fc = ForecastPort(params.fc_channels)
+
     # Per-port fields
     @property
     def enabled(self):
@@ -252,6 +261,11 @@ class PortModel:
             "stale_limit": (self.poll >> 24) & 0xF,
         }
 
+    def fc_config(self):
+        forecast = self.fc.forecast
+        return FcConfig(self.ctrl & forecast & 1, (forecast >> 4) & 3, self.fc.slot_epoch,
+                        forecast >> 16)
+
     def count(self, name, amount=1):
         self.counters[name] = (self.counters[name] + amount) & MASK32
 
@@ -267,7 +281,7 @@ class Engine:
         self.busy_high = -1
 
 
-class CqModel(ReportModel, StatsModel):
+class CqModel(ReportModel, StatsModel, ForecastModel):
     """Reference model; every call names the clock cycle (rising edge) that samples the event."""
 
     def __init__(self, params=None, latency_min=None, latency_max=None):
@@ -294,6 +308,7 @@ class CqModel(ReportModel, StatsModel):
         self.ports = [PortModel(params, number) for number in range(params.num_ports)]
         self.engines = [Engine(), Engine()]
         self.now = 0
+        self._fc_reset()
 
     def finish_init(self):
         self.init_done = True
@@ -308,6 +323,7 @@ class CqModel(ReportModel, StatsModel):
         self.now = max(self.now, cycle)
         if self.check is not None and cycle >= self.check["end"]:
             self._finish_check()
+        self._fc_settle(cycle)
         for engine in self.engines:
             while engine.queue:
                 head = engine.queue[0]
@@ -316,6 +332,8 @@ class CqModel(ReportModel, StatsModel):
                 if start_high > cycle:
                     break
                 engine.queue.pop(0)
+                if head.late:
+                    self.ports[head.port].fc.late = False
                 engine.busy_low = start_low + self.latency_min
                 engine.busy_high = start_high + self.latency_max
                 self._compute(head, engine.busy_low, engine.busy_high)
@@ -332,9 +350,10 @@ class CqModel(ReportModel, StatsModel):
             return self._write_global(address, data, mask, cycle)
         if 0x100 <= address < 0x500:
             port, offset = divmod(address - 0x100, 0x40)
-            if port >= params.num_ports or offset > 0x24:
+            if port >= params.num_ports or offset > 0x2C:
                 return 2
             self._write_port(self.ports[port], offset, data, mask)
+            self._fc_config_write(self.ports[port], cycle, self.ports[port].fc_config())
             return 0
         if 0x800 <= address < 0xC00:
             port, offset = divmod(address - 0x800, 0x40)
@@ -344,6 +363,9 @@ class CqModel(ReportModel, StatsModel):
                 self.ports[port].counters["LATENCY_MAX"] = 0
             return 0
         if UTILIZATION_BASE <= address:
+            port_number, offset = divmod(address - UTILIZATION_BASE, 0x40)
+            if port_number < params.num_ports and offset in FC_COUNTERS:
+                return 0
             return self.utilization_write(address)
         return 2
 
@@ -351,7 +373,14 @@ class CqModel(ReportModel, StatsModel):
         if address in (0x000, 0x004, 0x008, 0x00C, 0x024, 0x044, 0x048, 0x04C):
             return 0
         if address == 0x010:
-            self.irq_status &= ~(data & mask)
+            cleared = data & mask
+            self.irq_status &= ~cleared
+            if cleared & IRQ_FORECAST_LATE:
+                # A record in flight may set the bit on either side of the clear
+                if self._fc_irq_in_flight(cycle):
+                    self.fc_irq_unknown |= IRQ_FORECAST_LATE
+                else:
+                    self.fc_irq_unknown &= ~IRQ_FORECAST_LATE
             return 0
         if address == 0x014:
             self.irq_enable = _merge(self.irq_enable, data, mask) & IRQ_BITS
@@ -394,6 +423,10 @@ class CqModel(ReportModel, StatsModel):
             port.quiet_armed = 1
             port.quiet_applied = 0
             port.quiet_late = 0
+        elif offset == 0x28:
+            port.fc.forecast = _merge(port.fc.forecast, data, mask) & 0xFFFF0031
+        elif offset == 0x2C:
+            port.fc.slot_epoch = _merge(port.fc.slot_epoch, data, mask) & 0xFFFF
 
     def axi_read(self, address, cycle):
         """Return (response, value, compare mask) expected for a read."""
@@ -401,10 +434,10 @@ class CqModel(ReportModel, StatsModel):
         params = self.params
         address &= 0xFFC
         if address < 0x100:
-            return self._read_global(address)
+            return self._read_global(address, cycle)
         if 0x100 <= address < 0x500:
             port_number, offset = divmod(address - 0x100, 0x40)
-            if port_number >= params.num_ports or offset > 0x24:
+            if port_number >= params.num_ports or offset > 0x2C:
                 return 2, 0, MASK32
             port = self.ports[port_number]
             values = {
@@ -412,6 +445,7 @@ class CqModel(ReportModel, StatsModel):
                 0x10: port.gaps01, 0x14: port.gaps23, 0x18: port.guarantee,
                 0x1C: port.quiet_frame, 0x20: port.quiet_window,
                 0x24: port.quiet_armed | port.quiet_applied << 1 | port.quiet_late << 2,
+                0x28: port.fc.forecast, 0x2C: port.fc.slot_epoch,
             }
             return 0, values[offset], MASK32
         if 0x800 <= address < 0xC00:
@@ -426,10 +460,13 @@ class CqModel(ReportModel, StatsModel):
                 return 0, 0, 0
             return 0, port.counters[name], MASK32
         if UTILIZATION_BASE <= address:
+            port_number, offset = divmod(address - UTILIZATION_BASE, 0x40)
+            if port_number < params.num_ports and offset in FC_COUNTERS:
+                return self._fc_counter_read(self.ports[port_number], offset, cycle)
             return self.utilization_read(address)
         return 2, 0, MASK32
 
-    def _read_global(self, address):
+    def _read_global(self, address, cycle=None):
         params = self.params
         if address == 0x000:
             return 0, ID_VALUE, MASK32
@@ -440,7 +477,10 @@ class CqModel(ReportModel, StatsModel):
         if address == 0x00C:
             return 0, int(self.init_done), MASK32
         if address == 0x010:
-            return 0, self.irq_status, MASK32
+            unknown = self.fc_irq_unknown
+            if cycle is not None and self._fc_irq_in_flight(cycle):
+                unknown |= IRQ_FORECAST_LATE & ~self.irq_status
+            return 0, self.irq_status, MASK32 & ~unknown
         if address == 0x014:
             return 0, self.irq_enable, MASK32
         if address == 0x018:
@@ -496,8 +536,15 @@ class CqModel(ReportModel, StatsModel):
             self._load_entry(port.shadow[index], SlaEntry)
         elif (table, operation) == (0, 1):
             entry = SlaEntry.unpack(self._data_value())
-            if entry.fixed_size > params.max_grant:
+            if entry.channel_valid and entry.channel >= params.fc_channels:
+                result = BAD_COMMAND
+            elif entry.fixed_size > params.max_grant:
                 result = FIXED_TOO_LARGE
+            elif entry.active and entry.channel_valid and any(
+                    other is not None and other.active and other.channel_valid
+                    and other.channel == entry.channel and number != index
+                    for number, other in enumerate(port.shadow)):
+                result = CHANNEL_HELD
             elif port.commit_busy:
                 result = BUSY
             else:
@@ -635,6 +682,9 @@ class CqModel(ReportModel, StatsModel):
                 if frame in port.requested:
                     port.count("MISSES")
                     self.irq_status |= IRQ_MISS
+        if finished is not None and finished[1] > cycle:
+            # The computation ran and its list is discarded
+            port.fc.late = True
         port.requested.discard(frame)
 
         # Queue the request for n+1
@@ -649,6 +699,9 @@ class CqModel(ReportModel, StatsModel):
             port.open_bank = 1 - port.open_bank
             open_bank.unread = 1
             closed_bank.count = 0
+
+        # Records taken before the sync, and the column of frame n
+        self._fc_sync(port, cycle, frame)
 
         port.frame_counter = next_frame
         port.counters["FRAME_NUMBER"] = next_frame
@@ -683,7 +736,7 @@ class CqModel(ReportModel, StatsModel):
                 self.irq_status |= IRQ_QUIET_LATE
 
         request = Request(port.number, frame, opens_cycle, commit, port.counters["ASSURED_SCALE"],
-                          quiet_start, quiet_end, spill, port.snapshot_cfg(), cycle)
+                          quiet_start, quiet_end, spill, port.snapshot_cfg(), cycle, port.fc.late)
         port.requested.add(frame)
 
         # Replace a waiting request of the port
@@ -697,6 +750,7 @@ class CqModel(ReportModel, StatsModel):
                     f"port {port.number} request {waiting.frame} may have started by {cycle}")
             request.opens_cycle = request.opens_cycle or waiting.opens_cycle
             request.commit = request.commit or waiting.commit
+            request.late = request.late or waiting.late
             engine.queue[position] = request
             port.count("MISSES")
             self.irq_status |= IRQ_MISS
@@ -758,8 +812,10 @@ class CqModel(ReportModel, StatsModel):
         order = [(port.start_pointer + step) % params.tconts for step in range(params.tconts)]
         work = Computation(request, order)
         self._report_pass_start(port, finish_low - self.latency_min, finish_high)
+        self._fc_pass_start(port, finish_low - self.latency_min, finish_high)
 
         self._estimate_pass(port, request, work)
+        self._fc_pass_end(port)
         self._surplus(port, request, work)
         self._layout(port, request, work)
         records = self._placement_pass(port, request, work)
@@ -779,6 +835,9 @@ class CqModel(ReportModel, StatsModel):
         if work.dropped > 0:
             port.count("GUARANTEE_DROPS", work.dropped)
             self.irq_status |= IRQ_GUARANTEE_DROP
+        if work.fc_dropped > 0:
+            port.fc.count("FC_DROPPED_UNITS", work.fc_dropped)
+            self.irq_status |= IRQ_FORECAST_DROP
         self.log.append(f"port {port.number} computed list {request.frame}: {len(records)} records, "
                         f"{granted} units, C {work.capacity_left} left, {work.dropped} dropped, "
                         f"{request}")
@@ -835,14 +894,26 @@ class CqModel(ReportModel, StatsModel):
                 state = StateEntry(integral=low << 8, demand=low, valid=1)
             else:
                 state = state.copy()
+            units = self._fc_read(port, request, index, sla)
+            forecast = units is not None
             if request.opens_cycle:
+                # A forecast since the last boundary but one holds the PI loop
+                hold = state.fc_cycle or state.fc_edge
                 state.integral, state.demand, state.climb, state.settle = pi_update(
                     state.integral, state.demand, low, high, closed_bank.data[index],
-                    closed_bank.idle[index], closed_bank.invalid[index], closed_bank.count,
+                    closed_bank.idle[index], closed_bank.invalid[index] or hold, closed_bank.count,
                     cfg["idle_setpoint"], cfg["saturation_setpoint"], cfg["kp"], cfg["ki"],
                     state.climb, state.settle, self.params.header)
                 state.cycle_granted = 0
             self._report_demand(port, index, sla, state, initialized, request, low, high)
+
+            # Forecast flags
+            was_last = state.fc_last
+            if request.opens_cycle:
+                state.fc_edge = state.fc_last
+                state.fc_cycle = 0
+            state.fc_last = int(forecast)
+            state.fc_cycle |= state.fc_last
 
             # Fixed grant
             if sla.fixed_size == 0:
@@ -855,9 +926,27 @@ class CqModel(ReportModel, StatsModel):
                 fixed = 0
                 state.countdown -= 1
 
+            # Forecast need in place of the demand
+            if forecast:
+                backlog = state.backlog + (state.last_grant if request.late and was_last else 0)
+                need = min(units + backlog, high)
+                kept = min(units + backlog - need, high)
+                work.fc_dropped += units + backlog - need - kept
+                lack = max(need - fixed, 0)
+                assured_part = min(assured_scaled, lack)
+                work.forecast[index] = dict(units=units, backlog=state.backlog, need=need,
+                                            fixed=fixed, lack=lack, assured=assured_part,
+                                            high=high, late=request.late and was_last)
+                state.backlog = kept
+                state.poll_countdown = 0
+            else:
+                state.backlog = 0
+
             # Poll
             poll_due = False
-            if polling and state.demand < poll_size:
+            if forecast:
+                pass
+            elif polling and state.demand < poll_size:
                 if state.poll_countdown == 0:
                     poll_due = True
                     state.poll_countdown = poll_interval - 1
@@ -867,7 +956,10 @@ class CqModel(ReportModel, StatsModel):
                 state.poll_countdown = 0
 
             # Guaranteed total and record budget
-            total = fixed + min(assured_scaled, state.demand) + state.carry
+            if forecast:
+                total = fixed + assured_part + state.carry
+            else:
+                total = fixed + min(assured_scaled, state.demand) + state.carry
             if poll_due:
                 total = max(total, poll_size)
             grant = min(total, grant_limit)
@@ -892,7 +984,10 @@ class CqModel(ReportModel, StatsModel):
                 state.last_grant = 0
 
             # Surplus need in two tiers
-            need = min(max(state.demand - low, 0) + state.unserved, UNIT_MAX)
+            if forecast:
+                need = lack - assured_part
+            else:
+                need = min(max(state.demand - low, 0) + state.unserved, UNIT_MAX)
             nonassured = min(sla.nonassured, need)
             claim = Claim(index, sla.onu, sla.weight, grant if records else 0, records,
                           (nonassured, need - nonassured), (state.deficit_na, state.deficit_be))
@@ -968,15 +1063,27 @@ class CqModel(ReportModel, StatsModel):
                 continue
             sla = port.active[index]
             state = port.state[index]
+            forecast = work.forecast.get(index)
+            placed_surplus = 0
             if claim.records:
-                placed = self._place(port, work, claim, sla, state, slots)
+                placed, returned = self._place(port, work, claim, sla, state, slots,
+                                               forecast is None)
                 state.cycle_granted = min(state.cycle_granted + placed, CYCLE_UNITS_MAX)
                 state.remaining = max(state.remaining - placed, 0)
+                placed_surplus = claim.given[NA] + claim.given[BE] - returned
 
             # Deficits after the returns, and demand left unserved
             state.deficit_na, state.deficit_be = claim.deficit
             hungry = claim.hungry[NA] or claim.hungry[BE]
             state.unserved = work.need[index] if hungry and claim.records == 0 else 0
+
+            # Unplaced forecast need back to the backlog, up to hi
+            if forecast is not None:
+                state.unserved = 0
+                wanted = state.backlog + forecast["lack"] - forecast["assured"] - placed_surplus
+                state.backlog = min(wanted, forecast["high"])
+                work.fc_dropped += wanted - state.backlog
+                forecast["placed_surplus"] = placed_surplus
 
         # Drop the unused slots of a trimmed burst
         records = [record for record in slots if record is not None]
@@ -984,8 +1091,9 @@ class CqModel(ReportModel, StatsModel):
             raise ModelError(f"port {port.number} list {request.frame} has unused slots before placed ones")
         return records
 
-    def _place(self, port, work, claim, sla, state, slots):
-        """Place one T-CONT's grant in its burst; return the placed units."""
+    def _place(self, port, work, claim, sla, state, slots, returns=True):
+        """Place one T-CONT's grant in its burst; return the placed units and the shortfall
+        taken out of the surplus, which goes back to the deficits when `returns` is set."""
         params = self.params
         burst = work.bursts.get(claim.onu)
         grant = claim.grant
@@ -1002,12 +1110,13 @@ class CqModel(ReportModel, StatsModel):
         shortfall = grant - placed
         returned = min(shortfall, claim.given[NA] + claim.given[BE])
         returned_be = min(returned, claim.given[BE])
-        claim.deficit[BE] = saturate(claim.deficit[BE] + returned_be * DEFICIT_ONE)
-        claim.deficit[NA] = saturate(claim.deficit[NA] + (returned - returned_be) * DEFICIT_ONE)
+        if returns:
+            claim.deficit[BE] = saturate(claim.deficit[BE] + returned_be * DEFICIT_ONE)
+            claim.deficit[NA] = saturate(claim.deficit[NA] + (returned - returned_be) * DEFICIT_ONE)
         state.carry = self._carry(work, state.carry + shortfall - returned)
         state.last_grant = placed
         if placed == 0:
-            return 0
+            return 0, returned
 
         # Records at the ONU's next slots
         pieces = records_needed(placed, params.split)
@@ -1024,7 +1133,7 @@ class CqModel(ReportModel, StatsModel):
                                           burst["profile"])
             burst["slot"] += 1
             burst["cursor"] += size
-        return placed
+        return placed, returned
 
     # Helpers for tests
     def clone(self):

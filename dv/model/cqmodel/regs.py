@@ -15,10 +15,10 @@ COMMIT_PENDING = 0x044
 COMMIT_REFUSED = 0x048
 COMMIT_SCALED = 0x04C
 
-# Identification, release 1.0
+# Identification, release 1.1
 ID_PREFIX = 0x4351
 RELEASE_MAJOR = 1
-RELEASE_MINOR = 0
+RELEASE_MINOR = 1
 ID_VALUE = ID_PREFIX << 16 | RELEASE_MAJOR << 8 | RELEASE_MINOR
 
 # Per-port parameter block
@@ -34,6 +34,8 @@ GUARANTEE = 0x18
 QUIET_FRAME = 0x1C
 QUIET_WINDOW = 0x20
 QUIET_STATUS = 0x24
+FORECAST = 0x28
+SLOT_EPOCH = 0x2C
 
 # Per-port counter block
 COUNTER_BASE = 0x800
@@ -52,6 +54,18 @@ CAPACITY_UNITS = 0x2C
 ASSURED_SCALE = 0x30
 FRAME_NUMBER = 0x34
 GUARANTEE_DROPS = 0x38
+
+# Per-port utilization block, forecast counters
+UTILIZATION_BASE = 0xC00
+USED_UNITS = 0x00
+IDLE_UNITS = 0x04
+FC_RECORDS = 0x08
+FC_LATE_SHARES = 0x0C
+FC_REFUSED_OLD = 0x10
+FC_REFUSED_HORIZON = 0x14
+FC_REFUSED_UNBOUND = 0x18
+FC_REFUSED_DISABLED = 0x1C
+FC_DROPPED_UNITS = 0x20
 
 # Tables and operations
 TABLE_SHADOW = 0
@@ -74,6 +88,10 @@ def port_register(port, offset):
 
 def counter_register(port, offset):
     return COUNTER_BASE + PORT_STRIDE * port + offset
+
+
+def utilization_register(port, offset):
+    return UTILIZATION_BASE + PORT_STRIDE * port + offset
 
 
 def table_command(table, operation, port, index=0):
