@@ -10,9 +10,10 @@ WINDOW_FRAMES = 8
 
 class OpenWindow:
     """What one model branch knows of a port's running window: the states its first computation
-    read, the assured scale, the poll size of each computation and the dropped units so far."""
+    read, the assured scale, the poll size of each computation, the dropped units so far and, per
+    computation, the fixed grant and assured part ``a`` of each T-CONT in a forecast frame."""
 
-    __slots__ = ("first", "count", "start", "scale", "polls", "dropped")
+    __slots__ = ("first", "count", "start", "scale", "polls", "dropped", "forecasts")
 
     def __init__(self, first, start, scale):
         self.first = first
@@ -21,15 +22,17 @@ class OpenWindow:
         self.scale = scale
         self.polls = ()
         self.dropped = 0
+        self.forecasts = ()
 
     def __deepcopy__(self, memo):
         return self
 
-    def extended(self, poll, dropped):
+    def extended(self, poll, dropped, forecasts):
         window = OpenWindow(self.first, self.start, self.scale)
         window.count = self.count + 1
         window.polls = self.polls + (poll,)
         window.dropped = self.dropped + dropped
+        window.forecasts = self.forecasts + (forecasts,)
         return window
 
 
@@ -68,7 +71,9 @@ class WindowModel(CqModel):
         elif window is None or request.commit or request.frame != window.first + window.count:
             window = None
         if window is not None:
-            window = window.extended(poll, port.last_computation.dropped)
+            forecasts = {index: (facts["fixed"], facts["assured"])
+                         for index, facts in port.last_computation.forecast.items()}
+            window = window.extended(poll, port.last_computation.dropped, forecasts)
         port.window = window
         result.window = WindowFacts(window, list(port.state), list(port.active),
                                     port.counters["GUARANTEE_DROPS"])
@@ -141,23 +146,28 @@ class AveragingWindow:
         problems = []
         shortfalls = []
         short = 0
-        polls = Counter(window.polls)
         checked = 0
         for index, sla in enumerate(active):
             if sla is None or not sla.active or end[index] is None or not end[index].valid:
                 continue
             checked += 1
             start = window.start[index]
-            carry_in, unserved_in, countdown = 0, 0, 0
+            carry_in, unserved_in, countdown, backlog_in = 0, 0, 0, 0
             if start is not None and start.valid:
                 carry_in, unserved_in, countdown = start.carry, start.unserved, start.countdown
+                backlog_in = start.backlog
             carry_out = end[index].carry
             _, assured, low, high = figures(sla, window.scale)
             services = 0
             if sla.fixed_size and countdown < computations:
                 services = 1 + (computations - 1 - countdown) // (sla.fixed_interval + 1)
             fixed = services * sla.fixed_size
-            owed = fixed + computations * assured
+
+            # A forecast frame owes its fixed grant and a in place of As
+            forecast = {position: facts[index] for position, facts in enumerate(window.forecasts)
+                        if index in facts}
+            owed = fixed + computations * assured - sum(assured - part
+                                                        for _, part in forecast.values())
             received = granted.get(sla.alloc_id, 0)
             where = f"index {index} alloc-ID {sla.alloc_id}"
 
@@ -170,10 +180,15 @@ class AveragingWindow:
             if carry_in or carry_out:
                 self.carried[port] += 1
 
-            # Maximum, poll grants and what the window started owing included
-            ceiling = (fixed + computations * (high - low) + carry_in + unserved_in
-                       + sum(times * max(assured, poll if low < poll else 0)
-                             for poll, times in polls.items()))
+            # Maximum, poll grants and what the window started owing included; a forecast frame
+            # allows max(hi, fixed grant) in place of its hi - lo, poll and fixed service
+            ceiling = (fixed + (computations - len(forecast)) * (high - low) + carry_in
+                       + unserved_in + backlog_in
+                       + sum(max(assured, poll if low < poll else 0)
+                             for position, poll in enumerate(window.polls)
+                             if position not in forecast)
+                       + sum(max(high, given) - (sla.fixed_size if given else 0)
+                             for given, _ in forecast.values()))
             if received > ceiling:
                 problems.append(f"{where} granted {received}, above its maximum of {ceiling} "
                                 f"(fixed {fixed}, As {assured}, lo {low}, hi {high}, carry "

@@ -151,7 +151,7 @@ class CqBaseTest(uvm_test):
             await self.wait_init()
 
     async def wait_init(self):
-        bound = self.params.tconts * self.params.num_ports // 4 + 64
+        bound = self.params.init_bound()
         while True:
             status = await self.regs.read(regs.STATUS, check=False)
             if status & 1:

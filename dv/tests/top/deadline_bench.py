@@ -104,7 +104,7 @@ class DeadlineBench:
         release = self.cycle()
 
         # Wait for the init sweep within its bound
-        bound = self.params.tconts * self.params.num_ports // 4 + 64
+        bound = self.params.init_bound()
         await self.wait_cycles(bound // 2)
         while not (await self.read(regs.STATUS)) & 1:
             if not self.check(self.cycle() - release <= bound + 64,
