@@ -66,6 +66,7 @@ class UnitReference:
         self.counters = [0] * ports
         self.passes = {}
         self.delayed = {}
+        self.deferred = {}
         self.pending = []
         self.done = -1
         self.events = [dict.fromkeys(EVENT_NAMES, 0) for _ in range(ports)]
@@ -140,7 +141,12 @@ class UnitReference:
             events[OUTCOME_EVENTS[outcome.counter]] += 1
             events["late_share"] += outcome.late
             for frame, units in outcome.writes:
-                self.calendars[record["port"]].add(record["channel"], frame, units)
+                column = (record["port"], frame % COLUMNS)
+                if column in self.deferred:
+                    # The column waits for the clear at the end of the pass that reads it
+                    self.deferred[column].append((record["channel"], frame, units))
+                else:
+                    self.calendars[record["port"]].add(record["channel"], frame, units)
 
     def _delay(self, cycle, cycles):
         for record in self.pending:
@@ -176,6 +182,7 @@ class UnitReference:
                    if state["port"] == port and state["frame"] == frame]
         if running:
             self.delayed[(port, frame)] = True
+            self.deferred[(port, frame % COLUMNS)] = []
         else:
             self.calendars[port].clear_column(frame % COLUMNS)
         self._apply(plans)
@@ -214,6 +221,8 @@ class UnitReference:
             self._delay(update, CHANNEL_CLEAR_SLACK)
         if self.delayed.pop((port, state["frame"]), False):
             self.calendars[port].clear_column(state["frame"] % COLUMNS)
+            for channel, frame, units in self.deferred.pop((port, state["frame"] % COLUMNS)):
+                self.calendars[port].add(channel, frame, units)
 
 
 class ForecastBench:
@@ -641,6 +650,40 @@ async def test_record_around_a_sync(dut):
         await frame_step(bench, port, table)
         await bench.drain()
     bench.finish("around a sync")
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_pass_across_a_sync_at_the_largest_lead(dut):
+    """A pass of frame n still reading at sync n keeps its column, and the share for frame n + 32,
+    which opens at that sync, waits for the clear at the end of the pass."""
+    bench = ForecastBench(dut, 18, 400000)
+    await bench.start()
+    port = bench.ports - 1
+    engine = port // bench.per_engine
+    table = {2: 9, 4 % bench.channels: 11}
+    bench.set_config(port, 1, 0, 0, 0)
+    await bench.cycles(4)
+    await bind(bench, port, table)
+    frame = (bench.counter(port) + 1) % FRAME_MODULO
+    for channel in table:
+        bench.record(port, channel, frame, 4 * 300)
+    await bench.drain()
+    bench.sync(port)
+    await bench.drain()
+
+    # The pass of the frame reads one channel before its sync and one after
+    bench.engine_ops[engine].extend([("read", port, 2, 9, frame, True)] + [None] * 80
+                                    + [("read", port, 4 % bench.channels, 11, frame, False),
+                                       None, ("end", port, frame)])
+    bench.sync(port, delay=12)
+    bench.gap(14)
+    bench.record(port, 2, frame + 32, 4 * 77)
+    await bench.drain()
+    for _ in range(33):
+        await frame_step(bench, port, table)
+        await bench.drain()
+    bench.finish("largest lead")
+    assert bench.hits >= 3, f"only {bench.hits} hits"
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
