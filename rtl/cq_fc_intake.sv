@@ -1,0 +1,494 @@
+// Forecast record intake and share pipeline
+
+module cq_fc_intake
+  import cq_pkg::*;
+#(
+    parameter int VARIANT = VARIANT_XGS,
+    parameter int NUM_PORTS = 8,
+    parameter int FORECAST_CHANNELS = 64,
+    localparam int CH_W = $clog2(FORECAST_CHANNELS),
+    localparam int ADDR_W = CH_W + FC_COLUMN_W
+) (
+    input  logic                                                    i_clk,
+    input  logic                                                    i_rst_n,
+    input  logic                                                    i_init_done,
+    input  logic                                                    i_fc_valid,
+    output logic                                                    o_fc_ready,
+    input  logic          [      PORT_W-1:0]                        i_fc_port,
+    input  logic          [FC_CHANNEL_W-1:0]                        i_fc_channel,
+    input  logic          [   FC_SLOT_W-1:0]                        i_fc_slot,
+    input  logic          [  FC_BYTES_W-1:0]                        i_fc_bytes,
+    input  cq_fc_cfg_t    [   NUM_PORTS-1:0]                        i_cfg,
+    input  logic          [   NUM_PORTS-1:0]                        i_sync,
+    input  logic          [   NUM_PORTS-1:0][      FRAME_NUM_W-1:0] i_frame_number,
+    input  logic          [   NUM_PORTS-1:0][FORECAST_CHANNELS-1:0] i_bind_valid,
+    input  logic          [   NUM_PORTS-1:0][FORECAST_CHANNELS-1:0] i_chan_pending,
+    input  logic          [   NUM_PORTS-1:0][       FC_COLUMNS-1:0] i_col_pending,
+    input  logic          [   NUM_PORTS-1:0]                        i_updating,
+    input  logic          [   NUM_PORTS-1:0]                        i_free,
+    input  cq_fc_entry_t  [   NUM_PORTS-1:0]                        i_rdata,
+    output logic          [   NUM_PORTS-1:0]                        o_ram_en,
+    output logic                                                    o_ram_we,
+    output logic          [      ADDR_W-1:0]                        o_ram_addr,
+    output cq_fc_entry_t                                            o_ram_wdata,
+    output logic          [   NUM_PORTS-1:0]                        o_block_valid,
+    output logic          [        CH_W-1:0]                        o_block_channel,
+    output cq_fc_events_t [   NUM_PORTS-1:0]                        o_events
+);
+
+  localparam int RECORD_W = PORT_W + FC_CHANNEL_W + FC_SLOT_W + FC_BYTES_W;
+  localparam int SHARE_W = FC_BYTES_W + 2;
+  localparam int K_W = 4;
+  localparam int IN_FLIGHT_MAX = 2;
+  localparam int FIFO_COUNT_W = $clog2(FC_QUEUE_DEPTH + 1);
+  localparam logic [UNIT_W-1:0] UNITS_MAX = '1;
+  localparam logic [FRAME_NUM_W-1:0] OPEN_LAST = FRAME_NUM_W'(FC_COLUMNS - 1);
+  localparam logic [FRAME_NUM_W-1:0] LATE_LIMIT = FRAME_NUM_W'(4);
+
+  // One record as queued
+  typedef struct packed {
+    logic [PORT_W-1:0]       port;
+    logic [FC_CHANNEL_W-1:0] channel;
+    logic [FC_SLOT_W-1:0]    slot;
+    logic [FC_BYTES_W-1:0]   bytes;
+  } record_t;
+
+  // One share between its read and its write
+  typedef struct packed {
+    logic [K_W-1:0]         k;
+    logic [FRAME_NUM_W-1:0] target;
+    cq_fc_entry_t           entry;
+  } share_t;
+
+  // Queue
+  record_t fifo_in;
+  record_t head;
+  logic fifo_full;
+  logic fifo_empty;
+  logic fifo_pop;
+  logic push;
+  logic [FIFO_COUNT_W-1:0] fifo_count;
+
+  // Record under check and in flight
+  record_t rec_r;
+  logic check_a_r;
+  logic check_b_r;
+  logic flight_r;
+  logic idle;
+  logic port_ok;
+  logic [CH_W-1:0] rec_channel;
+
+  // Check stage A: per-port parameters and the shares' figures
+  cq_fc_cfg_t cfg_a;
+  logic bind_a;
+  logic pending_a;
+  logic updating_a;
+  logic [FC_BYTES_W-1:0] units_a;
+  logic [FC_BYTES_W-1:0] units_base_a;
+  logic [2:0] units_rest_a;
+  logic [FRAME_NUM_W-1:0] first_a;
+  logic [3:0] length_a;
+  logic [SHARE_W-1:0] share_first_wide;
+  logic [SHARE_W-1:0] share_other_wide;
+
+  // Check stage B registers
+  logic enable_b_r;
+  logic bound_b_r;
+  logic pending_b_r;
+  logic updating_b_r;
+  logic [FRAME_NUM_W-1:0] first_r;
+  logic [3:0] length_r;
+  logic [UNIT_W-1:0] share_first_r;
+  logic [UNIT_W-1:0] share_other_r;
+  logic [FRAME_NUM_W-1:0] last_b;
+  logic [FRAME_NUM_W-1:0] dist_first;
+  logic [FRAME_NUM_W-1:0] dist_last;
+  logic too_old;
+  logic beyond;
+  logic accept;
+  logic retry;
+
+  // Frame counter of the record's port, a sync in this clock cycle counting first
+  logic sync_p;
+  logic [FRAME_NUM_W-1:0] frame_p;
+  logic [FRAME_NUM_W-1:0] counter;
+  logic [FC_COLUMNS-1:0] col_pending_p;
+  logic free_p;
+  cq_fc_entry_t rdata_p;
+
+  // Share pipeline
+  logic [K_W-1:0] next_k_r;
+  logic [K_W-1:0] written_r;
+  logic [1:0] in_flight;
+  logic [FRAME_NUM_W-1:0] issue_frame;
+  logic [FRAME_NUM_W-1:0] issue_target;
+  logic issue_col_pending;
+  logic issue;
+  logic read_d1_r;
+  logic read_d2_r;
+  share_t read_d1_share_r;
+  share_t read_d2_share_r;
+  logic [IN_FLIGHT_MAX-1:0] wq_valid_r;
+  share_t wq_r[IN_FLIGHT_MAX];
+  logic [FRAME_NUM_W-1:0] write_frame;
+  logic [FRAME_NUM_W-1:0] write_target;
+  logic write_try;
+  logic write_now;
+  logic replay;
+  logic push_wq;
+  logic pop_wq;
+  logic last_write_valid_r;
+  logic [FC_COLUMN_W-1:0] last_write_col_r;
+  cq_fc_entry_t last_write_entry_r;
+  cq_fc_entry_t base_entry;
+  logic [UNIT_W-1:0] base_units;
+  logic [UNIT_W:0] sum_wide;
+  share_t pushed;
+  logic record_done;
+
+  // Events
+  cq_fc_events_t [NUM_PORTS-1:0] events_nxt;
+  cq_fc_events_t [NUM_PORTS-1:0] events_r;
+
+  // Place a share against the counter: open frames keep theirs, others go to c + 1
+  function automatic logic [FRAME_NUM_W-1:0] place(input logic [FRAME_NUM_W-1:0] frame,
+                                                   input logic [FRAME_NUM_W-1:0] count);
+    logic [FRAME_NUM_W-1:0] distance;
+    distance = frame - count;
+    return ((distance != '0) && (distance <= OPEN_LAST)) ? frame : count + 1'b1;
+  endfunction
+
+  // Saturate a wide share to the unit width
+  function automatic logic [UNIT_W-1:0] saturate(input logic [SHARE_W-1:0] value);
+    return (value[SHARE_W-1:UNIT_W] != '0) ? UNITS_MAX : value[UNIT_W-1:0];
+  endfunction
+
+  // Queue records in arrival order
+  assign o_fc_ready = i_init_done & ~fifo_full;
+  assign push = i_fc_valid & o_fc_ready;
+  assign fifo_in = '{
+          port: i_fc_port,
+          channel: i_fc_channel,
+          slot: i_fc_slot,
+          bytes: i_fc_bytes
+      };
+
+  cq_fifo #(
+      .WIDTH(RECORD_W),
+      .DEPTH(FC_QUEUE_DEPTH)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (push),
+      .i_data (fifo_in),
+      .o_full (fifo_full),
+      .i_pop  (fifo_pop),
+      .o_data (head),
+      .o_empty(fifo_empty),
+      .o_count(fifo_count)
+  );
+
+  // Take the head once the previous record is written
+  assign idle = ~check_a_r & ~check_b_r & ~flight_r;
+  assign fifo_pop = idle & ~fifo_empty;
+  assign port_ok = {1'b0, rec_r.port} < (PORT_W + 1)'(NUM_PORTS);
+  assign rec_channel = rec_r.channel[CH_W-1:0];
+
+  // Select the record's port
+  always_comb begin
+    cfg_a = '0;
+    bind_a = 1'b0;
+    pending_a = 1'b0;
+    updating_a = 1'b0;
+    sync_p = 1'b0;
+    frame_p = '0;
+    col_pending_p = '0;
+    free_p = 1'b0;
+    rdata_p = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rec_r.port == PORT_W'(p)) begin
+        cfg_a = i_cfg[p];
+        bind_a = i_bind_valid[p][rec_channel];
+        pending_a = i_chan_pending[p][rec_channel];
+        updating_a = i_updating[p];
+        sync_p = i_sync[p];
+        frame_p = i_frame_number[p];
+        col_pending_p = i_col_pending[p];
+        free_p = i_free[p];
+        rdata_p = i_rdata[p];
+      end
+    end
+    if ({1'b0, rec_r.channel} >= (FC_CHANNEL_W + 1)'(FORECAST_CHANNELS)) begin
+      bind_a = 1'b0;
+    end
+  end
+
+  assign counter = sync_p ? frame_p + 1'b1 : frame_p;
+
+  // Form the slot's first frame and its shares
+  always_comb begin
+    if (VARIANT == VARIANT_GPON) begin
+      units_a = rec_r.bytes;
+    end else begin
+      units_a = FC_BYTES_W'(({2'b00, rec_r.bytes} + (FC_BYTES_W + 2)'(3)) >> 2);
+    end
+    units_base_a = units_a >> cfg_a.slot_log2;
+    units_rest_a = units_a[2:0] & ((3'b001 << cfg_a.slot_log2) - 3'b001);
+    first_a = cfg_a.epoch + (rec_r.slot << cfg_a.slot_log2);
+    length_a = 4'b0001 << cfg_a.slot_log2;
+    share_first_wide = SHARE_W'(units_base_a) + SHARE_W'(units_rest_a) + SHARE_W'(cfg_a.overhead);
+    share_other_wide = SHARE_W'(units_base_a) + SHARE_W'(cfg_a.overhead);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (check_a_r) begin
+      enable_b_r <= cfg_a.enable;
+      bound_b_r <= bind_a;
+      pending_b_r <= pending_a;
+      updating_b_r <= updating_a;
+      first_r <= first_a;
+      length_r <= length_a;
+      share_first_r <= saturate(share_first_wide);
+      share_other_r <= saturate(share_other_wide);
+    end
+  end
+
+  // Check the record in the spec's order; a binding change under the check retries it
+  assign last_b = first_r + FRAME_NUM_W'(length_r) - 1'b1;
+  assign dist_first = first_r - counter;
+  assign dist_last = last_b - counter;
+  assign too_old = dist_first[FRAME_NUM_W-1] & ((-dist_first) > LATE_LIMIT);
+  assign beyond = ~dist_last[FRAME_NUM_W-1] & (dist_last > OPEN_LAST);
+  assign retry = check_b_r & (updating_b_r | (enable_b_r & bound_b_r & pending_b_r));
+  assign accept = check_b_r & ~retry & enable_b_r & bound_b_r & ~too_old & ~beyond;
+
+  always_ff @(posedge i_clk) begin
+    if (fifo_pop) begin
+      rec_r <= head;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_a_r <= 1'b0;
+      check_b_r <= 1'b0;
+      flight_r  <= 1'b0;
+    end else begin
+      check_a_r <= fifo_pop | retry;
+      check_b_r <= check_a_r & port_ok;
+      if (accept) begin
+        flight_r <= 1'b1;
+      end else if (record_done) begin
+        flight_r <= 1'b0;
+      end
+    end
+  end
+
+  // Issue share reads, at most two shares between read and write
+  assign in_flight = 2'(read_d1_r) + 2'(read_d2_r) + 2'(wq_valid_r[0]) + 2'(wq_valid_r[1]);
+  assign issue_frame = first_r + FRAME_NUM_W'(next_k_r);
+  assign issue_target = place(issue_frame, counter);
+  assign issue_col_pending = col_pending_p[issue_target[FC_COLUMN_W-1:0]] |
+      (sync_p & (frame_p[FC_COLUMN_W-1:0] == issue_target[FC_COLUMN_W-1:0]));
+  assign issue = flight_r & (next_k_r < length_r) & (in_flight < 2'(IN_FLIGHT_MAX)) & free_p &
+      ~write_try & ~issue_col_pending;
+
+  // Write the oldest share if its placement still holds, else replay from it
+  assign write_frame = first_r + FRAME_NUM_W'(wq_r[0].k);
+  assign write_target = place(write_frame, counter);
+  assign write_try = wq_valid_r[0] & free_p;
+  assign write_now = write_try & (write_target == wq_r[0].target);
+  assign replay = write_try & ~write_now;
+  assign pop_wq = write_now;
+  assign record_done = pop_wq & (written_r + 1'b1 == length_r);
+
+  // Forward the entry from writes the read did not see
+  always_comb begin
+    base_entry = rdata_p;
+    if (last_write_valid_r && (last_write_col_r == read_d2_share_r.target[FC_COLUMN_W-1:0])) begin
+      base_entry = last_write_entry_r;
+    end
+    if (wq_valid_r[0] && (wq_r[0].target[FC_COLUMN_W-1:0] ==
+        read_d2_share_r.target[FC_COLUMN_W-1:0])) begin
+      base_entry = wq_r[0].entry;
+    end
+    if (wq_valid_r[1] && (wq_r[1].target[FC_COLUMN_W-1:0] ==
+        read_d2_share_r.target[FC_COLUMN_W-1:0])) begin
+      base_entry = wq_r[1].entry;
+    end
+    base_units = (base_entry.valid && (base_entry.frame == read_d2_share_r.target)) ?
+        base_entry.units : '0;
+    sum_wide = {1'b0, base_units} + {1'b0, read_d2_share_r.entry.units};
+    pushed = read_d2_share_r;
+    pushed.entry.valid = 1'b1;
+    pushed.entry.frame = read_d2_share_r.target;
+    pushed.entry.units = sum_wide[UNIT_W] ? UNITS_MAX : sum_wide[UNIT_W-1:0];
+  end
+
+  assign push_wq = read_d2_r & ~replay;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_k_r <= '0;
+      written_r <= '0;
+      read_d1_r <= 1'b0;
+      read_d2_r <= 1'b0;
+      wq_valid_r <= '0;
+      last_write_valid_r <= 1'b0;
+    end else begin
+      last_write_valid_r <= write_now;
+      if (accept) begin
+        next_k_r  <= '0;
+        written_r <= '0;
+      end
+      if (replay) begin
+        next_k_r   <= wq_r[0].k;
+        read_d1_r  <= 1'b0;
+        read_d2_r  <= 1'b0;
+        wq_valid_r <= '0;
+      end else begin
+        if (issue) begin
+          next_k_r <= next_k_r + 1'b1;
+        end
+        read_d1_r <= issue;
+        read_d2_r <= read_d1_r;
+        // Shift the write queue, pushing behind the survivor
+        case ({
+          push_wq, pop_wq
+        })
+          2'b10:   wq_valid_r <= wq_valid_r[0] ? 2'b11 : 2'b01;
+          2'b01:   wq_valid_r <= {1'b0, wq_valid_r[1]};
+          default: ;
+        endcase
+      end
+      if (write_now) begin
+        written_r <= written_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write_now) begin
+      last_write_col_r   <= wq_r[0].target[FC_COLUMN_W-1:0];
+      last_write_entry_r <= wq_r[0].entry;
+    end
+    if (issue) begin
+      read_d1_share_r.k <= next_k_r;
+      read_d1_share_r.target <= issue_target;
+      read_d1_share_r.entry <= '0;
+      read_d1_share_r.entry.units <= (next_k_r == '0) ? share_first_r : share_other_r;
+    end
+    read_d2_share_r <= read_d1_share_r;
+    case ({
+      push_wq, pop_wq
+    })
+      2'b10: begin
+        if (wq_valid_r[0]) begin
+          wq_r[1] <= pushed;
+        end else begin
+          wq_r[0] <= pushed;
+        end
+      end
+      2'b01:   wq_r[0] <= wq_r[1];
+      2'b11: begin
+        if (wq_valid_r[1]) begin
+          wq_r[0] <= wq_r[1];
+          wq_r[1] <= pushed;
+        end else begin
+          wq_r[0] <= pushed;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // Drive the RAM of the record's port
+  always_comb begin
+    o_ram_en = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_ram_en[p] = (rec_r.port == PORT_W'(p)) & (issue | write_now);
+    end
+  end
+  assign o_ram_we = write_now;
+  assign o_ram_addr = write_now ? {rec_channel, wq_r[0].target[FC_COLUMN_W-1:0]} :
+      {rec_channel, issue_target[FC_COLUMN_W-1:0]};
+  assign o_ram_wdata = wq_r[0].entry;
+
+  // Block clears of the channel being written
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_block_valid[p] = flight_r & (rec_r.port == PORT_W'(p));
+    end
+  end
+  assign o_block_channel = rec_channel;
+
+  // Count records, refusals and late shares of the record's port
+  always_comb begin
+    events_nxt = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rec_r.port == PORT_W'(p)) begin
+        events_nxt[p].record = accept;
+        events_nxt[p].refused_disabled = check_b_r & ~retry & ~enable_b_r;
+        events_nxt[p].refused_unbound = check_b_r & ~retry & enable_b_r & ~bound_b_r;
+        events_nxt[p].refused_old = check_b_r & ~retry & enable_b_r & bound_b_r & too_old;
+        events_nxt[p].refused_horizon = check_b_r & ~retry & enable_b_r & bound_b_r &
+            ~too_old & beyond;
+        events_nxt[p].late_share = write_now & (wq_r[0].target != write_frame);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      events_r <= '0;
+    end else begin
+      events_r <= events_nxt;
+    end
+  end
+
+  assign o_events = events_r;
+
+`ifndef SYNTHESIS
+  // Records move only with valid and ready
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !fifo_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> !o_fc_ready);
+
+  // The queue never holds more than its depth
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fifo_count <= FIFO_COUNT_W'(FC_QUEUE_DEPTH));
+
+  // One record at a time
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {check_a_r, check_b_r, flight_r}
+  ));
+
+  // At most two shares between read and write, never a write queue overflow
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_flight <= 2'(IN_FLIGHT_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_wq && !pop_wq |-> !wq_valid_r[1]);
+
+  // Shares leave in order and each is written once
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wq_valid_r[0] |-> wq_r[0].k == written_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flight_r |-> written_r <= next_k_r && next_k_r <= length_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flight_r |-> 3'(in_flight) == 3'(next_k_r - written_r));
+
+  // One RAM access per clock cycle, only on a free port
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && write_now));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue || write_try) |-> free_p);
+
+  // A share is never written to a column that waits for its clear
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_now |-> !col_pending_p[wq_r[0].target[FC_COLUMN_W-1:0]]);
+
+  // A written share lands in an open frame
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_now |-> (wq_r[0].target - counter) != '0 &&
+      (wq_r[0].target - counter) <= OPEN_LAST);
+
+  // No unknown control
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_fc_valid, fifo_pop}));
+`endif
+
+endmodule
