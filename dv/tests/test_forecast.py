@@ -253,6 +253,7 @@ class ForecastBench:
         self.hits = 0
         self.forks = 0
         self.in_reset = True
+        self.reset_cycles = 0
         self.branches = [UnitReference(self.variant, self.ports, self.channels)]
         self.counts_checked = 0
         self.last_done = -1
@@ -263,6 +264,7 @@ class ForecastBench:
         cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
         self.frames = list(frames) if frames else [self.rng.randrange(FRAME_MODULO)
                                                    for _ in range(self.ports)]
+        self.branches[0].counters = list(self.frames)
         self.idle_inputs()
         dut.i_rst_n.value = 0
         await ClockCycles(dut.i_clk, 3)
@@ -342,9 +344,12 @@ class ForecastBench:
                 self.errors.append(f"cycle watchdog: {self.cycle_limit} clock cycles passed")
                 raise AssertionError(self.errors[-1])
             if not int(dut.i_rst_n.value):
-                if int(dut.o_fc_ready.value):
+                # Checked from the first clock edge that samples the reset on
+                self.reset_cycles += 1
+                if self.reset_cycles > 1 and int(dut.o_fc_ready.value):
                     self.errors.append(f"cycle {self.cycle}: o_fc_ready high during reset")
                 continue
+            self.reset_cycles = 0
             self.sample()
             self.drive()
 
