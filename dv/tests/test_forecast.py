@@ -73,10 +73,12 @@ class UnitReference:
         self.expected = {}
         self.choices = {}
         self.taken = 0
+        self.clear_until = -1
 
     # Records
     def take(self, cycle, port, channel, slot, nbytes):
-        self.done = max(cycle, self.done) + WRITE_BOUND
+        # A clear that may still run holds up the intake, as the write bound allows
+        self.done = max(cycle, self.done, self.clear_until) + WRITE_BOUND
         self.taken += 1
         if port < len(self.calendars):
             self.pending.append(dict(id=self.taken, port=port, channel=channel, slot=slot,
@@ -149,6 +151,7 @@ class UnitReference:
                     self.calendars[record["port"]].add(record["channel"], frame, units)
 
     def _delay(self, cycle, cycles):
+        self.clear_until = max(self.clear_until, cycle + cycles)
         for record in self.pending:
             if record["done"] >= cycle:
                 record["done"] += cycles
@@ -499,9 +502,11 @@ class ForecastBench:
 
     async def drain(self, limit=20000):
         waited = 0
+        # A record applied at an event still has its write bound to run
         while (self.offers or self.offer is not None or any(self.engine_ops)
                or self.sync_queue or self.config_queue
-               or any(branch.in_flight() for branch in self.branches)):
+               or any(branch.in_flight() for branch in self.branches)
+               or self.cycle <= max(branch.done for branch in self.branches)):
             await FallingEdge(self.dut.i_clk)
             waited += 1
             assert waited <= limit, "bench did not drain"
@@ -533,13 +538,15 @@ def owner_table(bench, port, count, rng):
 
 
 async def frame_step(bench, port, table, stretch=0):
-    """Sync a port, then run the pass of the frame that sync queued, reading `table`."""
+    """Sync a port, then run the pass of the frame that sync queued, reading `table`. The frame
+    lasts long enough for the column clear of its sync, as a real frame does many times over."""
     bench.sync(port)
     await bench.cycles(3)
     frame = bench.counter(port)
     pairs = sorted(table.items())
     bench.rng.shuffle(pairs)
     bench.engine_pass(port, frame, pairs, gaps=0.3, stretch=stretch)
+    await bench.cycles(COLUMN_CLEAR_SLACK * bench.channels + 16)
 
 
 async def bind(bench, port, table):
