@@ -1543,8 +1543,8 @@ has finished, then the result code tells the outcome and a read leaves the
 entry in ``TBL_DATA0..7``, zero-extended. Writes to ``TBL_DATA0..7`` while a
 command runs are ignored. When several results apply, the first of init
 busy, bad command, fixed size above the limit and commit window busy is
-given, and channel held comes after fixed size above the limit. A command
-takes at most 128 clock cycles.
+given, and channel held comes after fixed size above the limit and before
+commit window busy. A command takes at most 128 clock cycles.
 
 .. list-table:: Tables and operations
    :header-rows: 1

@@ -24,6 +24,8 @@ class SlaEntry:
     onu: int = 0
     alloc_id: int = 0
     active: int = 0
+    channel_valid: int = 0
+    channel: int = 0
 
     # Field layout, low bit and width
     LAYOUT = (
@@ -37,8 +39,10 @@ class SlaEntry:
         ("onu", 76, 8),
         ("alloc_id", 84, 14),
         ("active", 98, 1),
+        ("channel_valid", 99, 1),
+        ("channel", 100, 6),
     )
-    WIDTH = 99
+    WIDTH = 106
     VALID_BIT = 98
 
     def pack(self):
@@ -74,6 +78,10 @@ class StateEntry:
     climb: int = 0
     settle: int = 0
     carry_age: int = 0
+    backlog: int = 0
+    fc_last: int = 0
+    fc_cycle: int = 0
+    fc_edge: int = 0
 
     LAYOUT = (
         ("last_grant", 0, 16),
@@ -93,9 +101,13 @@ class StateEntry:
         ("climb", 200, 2),
         ("settle", 202, 2),
         ("carry_age", 204, 3),
+        ("backlog", 207, 16),
+        ("fc_last", 223, 1),
+        ("fc_cycle", 224, 1),
+        ("fc_edge", 225, 1),
     )
     SIGNED = ("deficit_be", "deficit_na")
-    WIDTH = 207
+    WIDTH = 226
     VALID_BIT = 131
 
     def pack(self):
