@@ -101,17 +101,18 @@ module cq_fc_intake
   logic [UNIT_W-1:0] share_first_r;
   logic [UNIT_W-1:0] share_other_r;
   logic [FRAME_NUM_W-1:0] last_b;
-  logic [FRAME_NUM_W-1:0] dist_first;
-  logic [FRAME_NUM_W-1:0] dist_last;
   logic too_old;
   logic beyond;
   logic accept;
   logic retry;
 
   // Frame counter of the record's port, a sync in this clock cycle counting first
+  logic [NUM_PORTS-1:0][FRAME_NUM_W-1:0] count_r;
   logic sync_p;
   logic [FRAME_NUM_W-1:0] frame_p;
   logic [FRAME_NUM_W-1:0] counter;
+  logic decide_b;
+  logic write_ok;
   logic [FC_COLUMNS-1:0] col_pending_p;
   logic free_p;
   cq_fc_entry_t rdata_p;
@@ -131,7 +132,6 @@ module cq_fc_intake
   logic [IN_FLIGHT_MAX-1:0] wq_valid_r;
   share_t wq_r[IN_FLIGHT_MAX];
   logic [FRAME_NUM_W-1:0] write_frame;
-  logic [FRAME_NUM_W-1:0] write_target;
   logic write_try;
   logic write_now;
   logic replay;
@@ -149,6 +149,22 @@ module cq_fc_intake
   // Events
   cq_fc_events_t [NUM_PORTS-1:0] events_nxt;
   cq_fc_events_t [NUM_PORTS-1:0] events_r;
+
+  // Check the first frame against the counter
+  function automatic logic old_frame(input logic [FRAME_NUM_W-1:0] frame,
+                                     input logic [FRAME_NUM_W-1:0] count);
+    logic [FRAME_NUM_W-1:0] distance;
+    distance = frame - count;
+    return distance[FRAME_NUM_W-1] & ((-distance) > LATE_LIMIT);
+  endfunction
+
+  // Check the last frame against the horizon
+  function automatic logic far_frame(input logic [FRAME_NUM_W-1:0] frame,
+                                     input logic [FRAME_NUM_W-1:0] count);
+    logic [FRAME_NUM_W-1:0] distance;
+    distance = frame - count;
+    return ~distance[FRAME_NUM_W-1] & (distance > OPEN_LAST);
+  endfunction
 
   // Place a share against the counter: open frames keep theirs, others go to c + 1
   function automatic logic [FRAME_NUM_W-1:0] place(input logic [FRAME_NUM_W-1:0] frame,
@@ -212,7 +228,7 @@ module cq_fc_intake
         pending_a = i_chan_pending[p][rec_channel];
         updating_a = i_updating[p];
         sync_p = i_sync[p];
-        frame_p = i_frame_number[p];
+        frame_p = count_r[p];
         col_pending_p = i_col_pending[p];
         free_p = i_free[p];
         rdata_p = i_rdata[p];
@@ -223,7 +239,20 @@ module cq_fc_intake
     end
   end
 
-  assign counter = sync_p ? frame_p + 1'b1 : frame_p;
+  // Follow each port's counter, which moves in the clock cycle after its sync
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        count_r[p] <= i_frame_number[p] + FRAME_NUM_W'(i_sync[p]);
+      end
+    end
+  end
+
+  // Leave the calendar alone in a clock cycle with a sync of the record's port, so that every
+  // placement sees the counter after the sync and the live sync only gates the RAM enable
+  assign counter = frame_p;
 
   // Form the slot's first frame and its shares
   always_comb begin
@@ -255,12 +284,11 @@ module cq_fc_intake
 
   // Check the record in the spec's order; a binding change under the check retries it
   assign last_b = first_r + FRAME_NUM_W'(length_r) - 1'b1;
-  assign dist_first = first_r - counter;
-  assign dist_last = last_b - counter;
-  assign too_old = dist_first[FRAME_NUM_W-1] & ((-dist_first) > LATE_LIMIT);
-  assign beyond = ~dist_last[FRAME_NUM_W-1] & (dist_last > OPEN_LAST);
-  assign retry = check_b_r & (updating_b_r | (enable_b_r & bound_b_r & pending_b_r));
-  assign accept = check_b_r & ~retry & enable_b_r & bound_b_r & ~too_old & ~beyond;
+  assign too_old = old_frame(first_r, counter);
+  assign beyond = far_frame(last_b, counter);
+  assign decide_b = check_b_r & ~sync_p;
+  assign retry = decide_b & (updating_b_r | (enable_b_r & bound_b_r & pending_b_r));
+  assign accept = decide_b & ~retry & enable_b_r & bound_b_r & ~too_old & ~beyond;
 
   always_ff @(posedge i_clk) begin
     if (fifo_pop) begin
@@ -275,7 +303,7 @@ module cq_fc_intake
       flight_r  <= 1'b0;
     end else begin
       check_a_r <= fifo_pop | retry;
-      check_b_r <= check_a_r & port_ok;
+      check_b_r <= (check_a_r & port_ok) | (check_b_r & sync_p);
       if (accept) begin
         flight_r <= 1'b1;
       end else if (record_done) begin
@@ -288,17 +316,16 @@ module cq_fc_intake
   assign in_flight = 2'(read_d1_r) + 2'(read_d2_r) + 2'(wq_valid_r[0]) + 2'(wq_valid_r[1]);
   assign issue_frame = first_r + FRAME_NUM_W'(next_k_r);
   assign issue_target = place(issue_frame, counter);
-  assign issue_col_pending = col_pending_p[issue_target[FC_COLUMN_W-1:0]] |
-      (sync_p & (frame_p[FC_COLUMN_W-1:0] == issue_target[FC_COLUMN_W-1:0]));
+  assign issue_col_pending = col_pending_p[issue_target[FC_COLUMN_W-1:0]];
   assign issue = flight_r & (next_k_r < length_r) & (in_flight < 2'(IN_FLIGHT_MAX)) & free_p &
-      ~write_try & ~issue_col_pending;
+      ~write_try & ~issue_col_pending & ~sync_p;
 
   // Write the oldest share if its placement still holds, else replay from it
   assign write_frame = first_r + FRAME_NUM_W'(wq_r[0].k);
-  assign write_target = place(write_frame, counter);
+  assign write_ok = place(write_frame, counter) == wq_r[0].target;
   assign write_try = wq_valid_r[0] & free_p;
-  assign write_now = write_try & (write_target == wq_r[0].target);
-  assign replay = write_try & ~write_now;
+  assign write_now = write_try & ~sync_p & write_ok;
+  assign replay = write_try & ~sync_p & ~write_ok;
   assign pop_wq = write_now;
   assign record_done = pop_wq & (written_r + 1'b1 == length_r);
 
@@ -409,8 +436,8 @@ module cq_fc_intake
       o_ram_en[p] = (rec_r.port == PORT_W'(p)) & (issue | write_now);
     end
   end
-  assign o_ram_we = write_now;
-  assign o_ram_addr = write_now ? {rec_channel, wq_r[0].target[FC_COLUMN_W-1:0]} :
+  assign o_ram_we = write_try;
+  assign o_ram_addr = write_try ? {rec_channel, wq_r[0].target[FC_COLUMN_W-1:0]} :
       {rec_channel, issue_target[FC_COLUMN_W-1:0]};
   assign o_ram_wdata = wq_r[0].entry;
 
@@ -428,10 +455,10 @@ module cq_fc_intake
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (rec_r.port == PORT_W'(p)) begin
         events_nxt[p].record = accept;
-        events_nxt[p].refused_disabled = check_b_r & ~retry & ~enable_b_r;
-        events_nxt[p].refused_unbound = check_b_r & ~retry & enable_b_r & ~bound_b_r;
-        events_nxt[p].refused_old = check_b_r & ~retry & enable_b_r & bound_b_r & too_old;
-        events_nxt[p].refused_horizon = check_b_r & ~retry & enable_b_r & bound_b_r &
+        events_nxt[p].refused_disabled = decide_b & ~retry & ~enable_b_r;
+        events_nxt[p].refused_unbound = decide_b & ~retry & enable_b_r & ~bound_b_r;
+        events_nxt[p].refused_old = decide_b & ~retry & enable_b_r & bound_b_r & too_old;
+        events_nxt[p].refused_horizon = decide_b & ~retry & enable_b_r & bound_b_r &
             ~too_old & beyond;
         events_nxt[p].late_share = write_now & (wq_r[0].target != write_frame);
       end
@@ -474,6 +501,10 @@ module cq_fc_intake
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       flight_r |-> 3'(in_flight) == 3'(next_k_r - written_r));
 
+  // Nothing is checked, read or written in a clock cycle with a sync of the record's port
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sync_p |-> !accept && !retry && !issue && !write_now && !replay);
+
   // One RAM access per clock cycle, only on a free port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && write_now));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue || write_try) |-> free_p);
@@ -486,6 +517,11 @@ module cq_fc_intake
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       write_now |-> (wq_r[0].target - counter) != '0 &&
       (wq_r[0].target - counter) <= OPEN_LAST);
+
+  // The counter view follows the sequencer's counter
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_count_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[p] == i_frame_number[p]);
+  end
 
   // No unknown control
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_fc_valid, fifo_pop}));

@@ -104,6 +104,7 @@ module cq_forecast
   logic [NUM_PORTS-1:0] block_valid;
   logic [CH_W-1:0] block_channel;
   logic [NUM_PORTS-1:0] sync_taken;
+  cq_fc_cfg_t [NUM_PORTS-1:0] cfg_r;
 
   // Clear every entry of every port in parallel after reset
   cq_init_sweep #(
@@ -119,6 +120,15 @@ module cq_forecast
 
   // Ignore syncs until the sweep ends
   assign sync_taken  = i_sync & {NUM_PORTS{~sweep_busy}};
+
+  // Register the per-port parameters, a change applying one clock cycle later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r <= '0;
+    end else begin
+      cfg_r <= i_cfg;
+    end
+  end
 
   // Register the engine reads and pass marks
   always_ff @(posedge i_clk) begin
@@ -156,7 +166,7 @@ module cq_forecast
       owner   = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (rd1_port_r[e] == PORT_W'(p)) begin
-          enable  = i_cfg[p].enable;
+          enable  = cfg_r[p].enable;
           valid   = bind_valid[p][rd1_channel_r[e][CH_W-1:0]];
           pending = chan_pending[p][rd1_channel_r[e][CH_W-1:0]];
           owner   = table_owner[p][rd1_channel_r[e][CH_W-1:0]];
@@ -288,8 +298,8 @@ module cq_forecast
       .i_fc_channel   (i_fc_channel),
       .i_fc_slot      (i_fc_slot),
       .i_fc_bytes     (i_fc_bytes),
-      .i_cfg          (i_cfg),
-      .i_sync         (sync_taken),
+      .i_cfg          (cfg_r),
+      .i_sync         (i_sync),
       .i_frame_number (i_frame_number),
       .i_bind_valid   (bind_valid),
       .i_chan_pending (chan_pending),
@@ -324,7 +334,7 @@ module cq_forecast
         .i_int_addr     (int_addr),
         .i_int_wdata    (int_wdata),
         .o_rdata        (rdata[p]),
-        .i_enable       (i_cfg[p].enable),
+        .i_enable       (cfg_r[p].enable),
         .i_sync         (sync_taken[p]),
         .i_frame_number (i_frame_number[p]),
         .i_pass_start   (pass_start_p[p]),
