@@ -56,6 +56,7 @@ module cq_fc_intake
   // One share between its read and its write
   typedef struct packed {
     logic [K_W-1:0]         k;
+    logic [FRAME_NUM_W-1:0] frame;
     logic [FRAME_NUM_W-1:0] target;
     cq_fc_entry_t           entry;
   } share_t;
@@ -90,6 +91,9 @@ module cq_fc_intake
   logic [3:0] length_a;
   logic [SHARE_W-1:0] share_first_wide;
   logic [SHARE_W-1:0] share_other_wide;
+  logic [FC_BYTES_W-1:0] units_base_r;
+  logic [2:0] units_rest_r;
+  logic [UNIT_W-1:0] overhead_r;
 
   // Check stage B registers
   logic enable_b_r;
@@ -107,9 +111,10 @@ module cq_fc_intake
   logic retry;
 
   // Frame counter of the record's port, a sync in this clock cycle counting first
-  logic [NUM_PORTS-1:0][FRAME_NUM_W-1:0] count_r;
+  logic [NUM_PORTS-1:0] rec_select_r;
+  logic [FRAME_NUM_W-1:0] rec_count_r;
+  logic [FRAME_NUM_W-1:0] frame_in;
   logic sync_p;
-  logic [FRAME_NUM_W-1:0] frame_p;
   logic [FRAME_NUM_W-1:0] counter;
   logic decide_b;
   logic write_ok;
@@ -121,7 +126,7 @@ module cq_fc_intake
   logic [K_W-1:0] next_k_r;
   logic [K_W-1:0] written_r;
   logic [1:0] in_flight;
-  logic [FRAME_NUM_W-1:0] issue_frame;
+  logic [FRAME_NUM_W-1:0] issue_frame_r;
   logic [FRAME_NUM_W-1:0] issue_target;
   logic issue_col_pending;
   logic issue;
@@ -131,7 +136,6 @@ module cq_fc_intake
   share_t read_d2_share_r;
   logic [IN_FLIGHT_MAX-1:0] wq_valid_r;
   share_t wq_r[IN_FLIGHT_MAX];
-  logic [FRAME_NUM_W-1:0] write_frame;
   logic write_try;
   logic write_now;
   logic replay;
@@ -140,9 +144,10 @@ module cq_fc_intake
   logic last_write_valid_r;
   logic [FC_COLUMN_W-1:0] last_write_col_r;
   cq_fc_entry_t last_write_entry_r;
-  cq_fc_entry_t base_entry;
-  logic [UNIT_W-1:0] base_units;
-  logic [UNIT_W:0] sum_wide;
+  logic [UNIT_W-1:0] sum_ram;
+  logic [UNIT_W-1:0] sum_last;
+  logic [UNIT_W-1:0] sum_first;
+  logic [UNIT_W-1:0] sum_second;
   share_t pushed;
   logic record_done;
 
@@ -172,6 +177,15 @@ module cq_fc_intake
     logic [FRAME_NUM_W-1:0] distance;
     distance = frame - count;
     return ((distance != '0) && (distance <= OPEN_LAST)) ? frame : count + 1'b1;
+  endfunction
+
+  // Add a share to an entry that holds its frame, or start the entry afresh
+  function automatic logic [UNIT_W-1:0] add_share(input cq_fc_entry_t entry,
+                                                  input logic [FRAME_NUM_W-1:0] target,
+                                                  input logic [UNIT_W-1:0] amount);
+    logic [UNIT_W:0] sum;
+    sum = {1'b0, amount} + ((entry.valid && (entry.frame == target)) ? {1'b0, entry.units} : '0);
+    return sum[UNIT_W] ? UNITS_MAX : sum[UNIT_W-1:0];
   endfunction
 
   // Saturate a wide share to the unit width
@@ -217,42 +231,39 @@ module cq_fc_intake
     pending_a = 1'b0;
     updating_a = 1'b0;
     sync_p = 1'b0;
-    frame_p = '0;
+    frame_in = '0;
     col_pending_p = '0;
     free_p = 1'b0;
     rdata_p = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (rec_r.port == PORT_W'(p)) begin
-        cfg_a = i_cfg[p];
-        bind_a = i_bind_valid[p][rec_channel];
-        pending_a = i_chan_pending[p][rec_channel];
-        updating_a = i_updating[p];
-        sync_p = i_sync[p];
-        frame_p = count_r[p];
-        col_pending_p = i_col_pending[p];
-        free_p = i_free[p];
-        rdata_p = i_rdata[p];
-      end
+      cfg_a = cfg_a | (i_cfg[p] & {$bits(cq_fc_cfg_t) {rec_select_r[p]}});
+      bind_a = bind_a | (i_bind_valid[p][rec_channel] & rec_select_r[p]);
+      pending_a = pending_a | (i_chan_pending[p][rec_channel] & rec_select_r[p]);
+      updating_a = updating_a | (i_updating[p] & rec_select_r[p]);
+      sync_p = sync_p | (i_sync[p] & rec_select_r[p]);
+      frame_in = frame_in | (i_frame_number[p] & {FRAME_NUM_W{rec_select_r[p]}});
+      col_pending_p = col_pending_p | (i_col_pending[p] & {FC_COLUMNS{rec_select_r[p]}});
+      free_p = free_p | (i_free[p] & rec_select_r[p]);
+      rdata_p = rdata_p | (i_rdata[p] & {FC_ENTRY_W{rec_select_r[p]}});
     end
     if ({1'b0, rec_r.channel} >= (FC_CHANNEL_W + 1)'(FORECAST_CHANNELS)) begin
       bind_a = 1'b0;
     end
   end
 
-  // Follow each port's counter, which moves in the clock cycle after its sync
+  // Follow the record's port counter, which moves in the clock cycle after its sync; the
+  // view is right from check stage B on
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r <= '0;
+      rec_count_r <= '0;
     end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        count_r[p] <= i_frame_number[p] + FRAME_NUM_W'(i_sync[p]);
-      end
+      rec_count_r <= frame_in + FRAME_NUM_W'(sync_p);
     end
   end
 
   // Leave the calendar alone in a clock cycle with a sync of the record's port, so that every
   // placement sees the counter after the sync and the live sync only gates the RAM enable
-  assign counter = frame_p;
+  assign counter = rec_count_r;
 
   // Form the slot's first frame and its shares
   always_comb begin
@@ -265,8 +276,6 @@ module cq_fc_intake
     units_rest_a = units_a[2:0] & ((3'b001 << cfg_a.slot_log2) - 3'b001);
     first_a = cfg_a.epoch + (rec_r.slot << cfg_a.slot_log2);
     length_a = 4'b0001 << cfg_a.slot_log2;
-    share_first_wide = SHARE_W'(units_base_a) + SHARE_W'(units_rest_a) + SHARE_W'(cfg_a.overhead);
-    share_other_wide = SHARE_W'(units_base_a) + SHARE_W'(cfg_a.overhead);
   end
 
   always_ff @(posedge i_clk) begin
@@ -277,6 +286,18 @@ module cq_fc_intake
       updating_b_r <= updating_a;
       first_r <= first_a;
       length_r <= length_a;
+      units_base_r <= units_base_a;
+      units_rest_r <= units_rest_a;
+      overhead_r <= cfg_a.overhead;
+    end
+  end
+
+  // Add the overhead to the shares while the record is checked
+  assign share_first_wide = SHARE_W'(units_base_r) + SHARE_W'(units_rest_r) + SHARE_W'(overhead_r);
+  assign share_other_wide = SHARE_W'(units_base_r) + SHARE_W'(overhead_r);
+
+  always_ff @(posedge i_clk) begin
+    if (check_b_r) begin
       share_first_r <= saturate(share_first_wide);
       share_other_r <= saturate(share_other_wide);
     end
@@ -293,6 +314,17 @@ module cq_fc_intake
   always_ff @(posedge i_clk) begin
     if (fifo_pop) begin
       rec_r <= head;
+    end
+  end
+
+  // Decode the record's port once
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_select_r <= '0;
+    end else if (fifo_pop) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        rec_select_r[p] <= head.port == PORT_W'(p);
+      end
     end
   end
 
@@ -314,42 +346,44 @@ module cq_fc_intake
 
   // Issue share reads, at most two shares between read and write
   assign in_flight = 2'(read_d1_r) + 2'(read_d2_r) + 2'(wq_valid_r[0]) + 2'(wq_valid_r[1]);
-  assign issue_frame = first_r + FRAME_NUM_W'(next_k_r);
-  assign issue_target = place(issue_frame, counter);
+  assign issue_target = place(issue_frame_r, counter);
   assign issue_col_pending = col_pending_p[issue_target[FC_COLUMN_W-1:0]];
   assign issue = flight_r & (next_k_r < length_r) & (in_flight < 2'(IN_FLIGHT_MAX)) & free_p &
       ~write_try & ~issue_col_pending & ~sync_p;
 
   // Write the oldest share if its placement still holds, else replay from it
-  assign write_frame = first_r + FRAME_NUM_W'(wq_r[0].k);
-  assign write_ok = place(write_frame, counter) == wq_r[0].target;
+  assign write_ok = place(wq_r[0].frame, counter) == wq_r[0].target;
   assign write_try = wq_valid_r[0] & free_p;
   assign write_now = write_try & ~sync_p & write_ok;
   assign replay = write_try & ~sync_p & ~write_ok;
   assign pop_wq = write_now;
   assign record_done = pop_wq & (written_r + 1'b1 == length_r);
 
-  // Forward the entry from writes the read did not see
+  // Add the share to the RAM entry and to each write the read did not see, then pick the
+  // youngest of those writes to the same entry
+  assign sum_ram = add_share(rdata_p, read_d2_share_r.target, read_d2_share_r.entry.units);
+  assign sum_last = add_share(
+      last_write_entry_r, read_d2_share_r.target, read_d2_share_r.entry.units
+  );
+  assign sum_first = add_share(wq_r[0].entry, read_d2_share_r.target, read_d2_share_r.entry.units);
+  assign sum_second = add_share(wq_r[1].entry, read_d2_share_r.target, read_d2_share_r.entry.units);
+
   always_comb begin
-    base_entry = rdata_p;
-    if (last_write_valid_r && (last_write_col_r == read_d2_share_r.target[FC_COLUMN_W-1:0])) begin
-      base_entry = last_write_entry_r;
-    end
-    if (wq_valid_r[0] && (wq_r[0].target[FC_COLUMN_W-1:0] ==
-        read_d2_share_r.target[FC_COLUMN_W-1:0])) begin
-      base_entry = wq_r[0].entry;
-    end
-    if (wq_valid_r[1] && (wq_r[1].target[FC_COLUMN_W-1:0] ==
-        read_d2_share_r.target[FC_COLUMN_W-1:0])) begin
-      base_entry = wq_r[1].entry;
-    end
-    base_units = (base_entry.valid && (base_entry.frame == read_d2_share_r.target)) ?
-        base_entry.units : '0;
-    sum_wide = {1'b0, base_units} + {1'b0, read_d2_share_r.entry.units};
     pushed = read_d2_share_r;
     pushed.entry.valid = 1'b1;
     pushed.entry.frame = read_d2_share_r.target;
-    pushed.entry.units = sum_wide[UNIT_W] ? UNITS_MAX : sum_wide[UNIT_W-1:0];
+    pushed.entry.units = sum_ram;
+    if (last_write_valid_r && (last_write_col_r == read_d2_share_r.target[FC_COLUMN_W-1:0])) begin
+      pushed.entry.units = sum_last;
+    end
+    if (wq_valid_r[0] && (wq_r[0].target[FC_COLUMN_W-1:0] ==
+        read_d2_share_r.target[FC_COLUMN_W-1:0])) begin
+      pushed.entry.units = sum_first;
+    end
+    if (wq_valid_r[1] && (wq_r[1].target[FC_COLUMN_W-1:0] ==
+        read_d2_share_r.target[FC_COLUMN_W-1:0])) begin
+      pushed.entry.units = sum_second;
+    end
   end
 
   assign push_wq = read_d2_r & ~replay;
@@ -365,17 +399,20 @@ module cq_fc_intake
     end else begin
       last_write_valid_r <= write_now;
       if (accept) begin
-        next_k_r  <= '0;
+        next_k_r <= '0;
+        issue_frame_r <= first_r;
         written_r <= '0;
       end
       if (replay) begin
-        next_k_r   <= wq_r[0].k;
-        read_d1_r  <= 1'b0;
-        read_d2_r  <= 1'b0;
+        next_k_r <= wq_r[0].k;
+        issue_frame_r <= wq_r[0].frame;
+        read_d1_r <= 1'b0;
+        read_d2_r <= 1'b0;
         wq_valid_r <= '0;
       end else begin
         if (issue) begin
           next_k_r <= next_k_r + 1'b1;
+          issue_frame_r <= issue_frame_r + 1'b1;
         end
         read_d1_r <= issue;
         read_d2_r <= read_d1_r;
@@ -401,6 +438,7 @@ module cq_fc_intake
     end
     if (issue) begin
       read_d1_share_r.k <= next_k_r;
+      read_d1_share_r.frame <= issue_frame_r;
       read_d1_share_r.target <= issue_target;
       read_d1_share_r.entry <= '0;
       read_d1_share_r.entry.units <= (next_k_r == '0) ? share_first_r : share_other_r;
@@ -433,7 +471,7 @@ module cq_fc_intake
   always_comb begin
     o_ram_en = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      o_ram_en[p] = (rec_r.port == PORT_W'(p)) & (issue | write_now);
+      o_ram_en[p] = rec_select_r[p] & (issue | write_now);
     end
   end
   assign o_ram_we = write_try;
@@ -444,7 +482,7 @@ module cq_fc_intake
   // Block clears of the channel being written
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      o_block_valid[p] = flight_r & (rec_r.port == PORT_W'(p));
+      o_block_valid[p] = flight_r & rec_select_r[p];
     end
   end
   assign o_block_channel = rec_channel;
@@ -453,14 +491,14 @@ module cq_fc_intake
   always_comb begin
     events_nxt = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (rec_r.port == PORT_W'(p)) begin
+      if (rec_select_r[p]) begin
         events_nxt[p].record = accept;
         events_nxt[p].refused_disabled = decide_b & ~retry & ~enable_b_r;
         events_nxt[p].refused_unbound = decide_b & ~retry & enable_b_r & ~bound_b_r;
         events_nxt[p].refused_old = decide_b & ~retry & enable_b_r & bound_b_r & too_old;
         events_nxt[p].refused_horizon = decide_b & ~retry & enable_b_r & bound_b_r &
             ~too_old & beyond;
-        events_nxt[p].late_share = write_now & (wq_r[0].target != write_frame);
+        events_nxt[p].late_share = write_now & (wq_r[0].target != wq_r[0].frame);
       end
     end
   end
@@ -519,9 +557,12 @@ module cq_fc_intake
       (wq_r[0].target - counter) <= OPEN_LAST);
 
   // The counter view follows the sequencer's counter
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_count_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[p] == i_frame_number[p]);
-  end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_b_r || flight_r |-> rec_count_r == frame_in);
+
+  // A share's frame follows from its index
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wq_valid_r[0] |-> wq_r[0].frame == first_r + FRAME_NUM_W'(wq_r[0].k));
 
   // No unknown control
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_fc_valid, fifo_pop}));
