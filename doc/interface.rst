@@ -1083,7 +1083,8 @@ frame, and any other share is late and goes to frame ``c + 1``. The sync and
 the calendar write are therefore atomic with respect to each other, so a
 share never lands in a frame whose computation has been requested. A record
 that leaves the queue in clock cycle ``t`` has all its shares written by
-``t + 64``, unless the port's calendar is being cleared (see Clears).
+``t + 64``, not counting the clock cycles in which an engine reads the port's
+calendar, unless the port's calendar is being cleared (see Clears).
 Records are checked and written one at a time, in arrival order, so two
 records for the same channel and frame add up in the order they arrived.
 
