@@ -1005,8 +1005,19 @@ sweep writes every entry of every port in parallel, ``FORECAST_CHANNELS x
        ``IRQ.FORECAST_LATE``
 
 An engine reads only ports it owns, so the two read ports never meet on one
-RAM. The unit takes the binding table update and the clears of a pass end in
-the clock cycle after ``i_pass_end``.
+RAM. The unit registers ``i_pass_end`` and takes the binding table update and
+the clears of a pass end in the clock cycle after it, so they apply from the
+second clock cycle after ``i_pass_end``. ``i_cfg`` is registered too, so a
+change applies one clock cycle later.
+
+The intake reads and writes one share's entry two clock cycles apart and
+keeps at most two shares between read and write, so it writes one share
+every two or three clock cycles that the engine and the walker leave free
+(24 clock cycles for a record of 8 shares). In a clock cycle with a sync of
+the record's port it neither checks, reads nor writes, so every placement
+uses the counter after the sync. It follows the port's counter as
+``i_frame_number`` plus ``i_sync``, which assumes that ``i_frame_number``
+moves only in the clock cycle after a sync.
 
 Engine hookup of the calendar
 -----------------------------
