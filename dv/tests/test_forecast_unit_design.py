@@ -510,3 +510,70 @@ async def test_forecast_throughput(dut):
                   records, elapsed, per_record, longest)
     assert per_record <= 32, f"{per_record:.1f} cycles per record, above 32"
     assert longest <= 64, f"a record took {longest} cycles to write"
+
+
+@cocotb.test()
+async def test_forecast_reset_in_traffic(dut):
+    """Reset while records are written: ready low through the sweep, every entry and binding
+    gone, and a record taken in the first clock cycle after the sweep."""
+    values = parameters()
+    rng = random.Random(5)
+    bench = Bench(dut, values, rng)
+    model = bench.model
+    await bench.reset()
+    for port in range(bench.ports):
+        model.cfg[port] = dict(enable=1, slot_log2=2, epoch=0, overhead=1)
+    bench.drive_cfg()
+    owners = [(channel, channel + 1) for channel in range(bench.channels)]
+    for port in range(bench.ports):
+        await bench.estimate_pass(port % 2, port, 0, owners)
+    await bench.idle(20)
+    for index in range(6):
+        await bench.send(index % bench.ports, index % bench.channels, 1 + index % 4, 400)
+    await bench.idle(rng.randint(3, 12))
+    # Reset in the middle of the writes
+    dut.i_rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.i_clk)
+        assert int(dut.o_fc_ready.value) == 0, "ready during reset"
+    dut.i_rst_n.value = 1
+    sweep = 0
+    while True:
+        dut.i_fc_valid.value = 1
+        dut.i_fc_port.value = 0
+        dut.i_fc_channel.value = 0
+        dut.i_fc_slot.value = 2
+        dut.i_fc_bytes.value = 40
+        ready = int(dut.o_fc_ready.value)
+        done = int(dut.o_init_done.value)
+        assert ready == done, "ready and the end of the sweep differ"
+        await FallingEdge(dut.i_clk)
+        sweep += 1
+        assert sweep <= 32 * bench.channels + 2, "sweep too long after reset"
+        if ready:
+            break
+    dut.i_fc_valid.value = 0
+    dut._log.info("record taken %d clock cycles after reset", sweep)
+    cfg = model.cfg
+    model = bench.model = CalendarModel(bench.ports, bench.channels, values["VARIANT"])
+    model.cfg = cfg
+    model.counter = list(bench.frames)
+    # The binding table is empty, so the record is refused as unbound
+    unbound = 0
+    for _ in range(20):
+        await FallingEdge(dut.i_clk)
+        unbound += (int(dut.o_events.value) >> 1) & 1
+    assert unbound == 1, "the record after reset was not refused as unbound"
+    # Bind again and read every frame: the calendar is empty
+    bench.answers = []
+    for port in range(bench.ports):
+        await bench.estimate_pass(port % 2, port, 0, [(0, 1)])
+        await bench.idle(4)
+        dut.i_pass_start.value = 1 << (port % 2)
+        dut.i_pass_port.value = port << (4 * (port % 2))
+        answers = await bench.read_frames(port % 2, port, 0, 1,
+                                          [frame for frame in range(COLUMNS)])
+        assert not any(hit for _, hit, _ in answers), "an entry survived the reset"
+        dut.i_pass_end.value = 1 << (port % 2)
+        dut.i_pass_port.value = port << (4 * (port % 2))
+        await bench.tick()
