@@ -79,7 +79,7 @@ package cq_pkg;
   // Word offsets inside a port's parameter, counter and utilization blocks
   localparam int REG_OFFSET_W = 4;
   localparam int REG_BLOCK_WORDS = 16;
-  localparam int UTIL_WORDS = 2;
+  localparam int UTIL_WORDS = 9;
   localparam logic [REG_OFFSET_W-1:0] PARAM_PORT_CTRL = 4'd0;
   localparam logic [REG_OFFSET_W-1:0] PARAM_SETPOINTS = 4'd1;
   localparam logic [REG_OFFSET_W-1:0] PARAM_GAINS = 4'd2;
@@ -90,10 +90,19 @@ package cq_pkg;
   localparam logic [REG_OFFSET_W-1:0] PARAM_QUIET_FRAME = 4'd7;
   localparam logic [REG_OFFSET_W-1:0] PARAM_QUIET_WINDOW = 4'd8;
   localparam logic [REG_OFFSET_W-1:0] PARAM_QUIET_STATUS = 4'd9;
+  localparam logic [REG_OFFSET_W-1:0] PARAM_FORECAST = 4'd10;
+  localparam logic [REG_OFFSET_W-1:0] PARAM_SLOT_EPOCH = 4'd11;
   localparam logic [REG_OFFSET_W-1:0] COUNTER_LATENCY_MAX = 4'd9;
   localparam logic [REG_OFFSET_W-1:0] COUNTER_GUARANTEE_DROPS = 4'd14;
   localparam logic [REG_OFFSET_W-1:0] UTIL_USED_UNITS = 4'd0;
   localparam logic [REG_OFFSET_W-1:0] UTIL_IDLE_UNITS = 4'd1;
+  localparam logic [REG_OFFSET_W-1:0] UTIL_FC_RECORDS = 4'd2;
+  localparam logic [REG_OFFSET_W-1:0] UTIL_FC_LATE_SHARES = 4'd3;
+  localparam logic [REG_OFFSET_W-1:0] UTIL_FC_REFUSED_OLD = 4'd4;
+  localparam logic [REG_OFFSET_W-1:0] UTIL_FC_REFUSED_HORIZON = 4'd5;
+  localparam logic [REG_OFFSET_W-1:0] UTIL_FC_REFUSED_UNBOUND = 4'd6;
+  localparam logic [REG_OFFSET_W-1:0] UTIL_FC_REFUSED_DISABLED = 4'd7;
+  localparam logic [REG_OFFSET_W-1:0] UTIL_FC_DROPPED_UNITS = 4'd8;
 
   // Statistics counters, each in a 64-bit lane of the table entry
   localparam int STATS_W = 48;

@@ -35,8 +35,11 @@ module cq_port_regs
     input logic i_list_opens,
     input logic [PORT_FIGURE_W-1:0] i_list_used,
     input logic [PORT_FIGURE_W-1:0] i_list_idle,
+    input logic [31:0] i_list_fc_dropped,
+    input cq_fc_events_t i_fc_events,
 
     output cq_port_cfg_t o_port_cfg,
+    output cq_fc_cfg_t o_fc_cfg,
     output logic [UNIT_W-1:0] o_guar_cap,
     output cq_quiet_t o_quiet,
 
@@ -67,6 +70,10 @@ module cq_port_regs
   logic quiet_armed_r;
   logic quiet_applied_r;
   logic quiet_late_r;
+  logic fc_enable_r;
+  logic [FC_SLOT_LOG2_W-1:0] slot_log2_r;
+  logic [UNIT_W-1:0] fc_overhead_r;
+  logic [FRAME_NUM_W-1:0] slot_epoch_r;
 
   // Counters
   logic [31:0] misses_r;
@@ -86,6 +93,13 @@ module cq_port_regs
   logic latency_kept_r;
   logic [PORT_FIGURE_W-1:0] used_units_r;
   logic [PORT_FIGURE_W-1:0] idle_units_r;
+  logic [31:0] fc_records_r;
+  logic [31:0] fc_late_shares_r;
+  logic [31:0] fc_refused_old_r;
+  logic [31:0] fc_refused_horizon_r;
+  logic [31:0] fc_refused_unbound_r;
+  logic [31:0] fc_refused_disabled_r;
+  logic [31:0] fc_dropped_units_r;
 
   logic [31:0] param_merged;
   logic arm;
@@ -109,6 +123,10 @@ module cq_port_regs
       guarantee_r <= GUARANTEE_RESET;
       quiet_frame_r <= '0;
       quiet_window_r <= '0;
+      fc_enable_r <= 1'b0;
+      slot_log2_r <= '0;
+      fc_overhead_r <= '0;
+      slot_epoch_r <= '0;
     end else if (i_write_param) begin
       case (i_write_word)
         PARAM_PORT_CTRL: begin
@@ -123,6 +141,12 @@ module cq_port_regs
         PARAM_GUARANTEE: guarantee_r <= param_merged[25:0];
         PARAM_QUIET_FRAME: quiet_frame_r <= param_merged[15:0];
         PARAM_QUIET_WINDOW: quiet_window_r <= param_merged;
+        PARAM_FORECAST: begin
+          fc_enable_r   <= param_merged[0];
+          slot_log2_r   <= param_merged[5:4];
+          fc_overhead_r <= param_merged[31:16];
+        end
+        PARAM_SLOT_EPOCH: slot_epoch_r <= param_merged[15:0];
         default: ;
       endcase
     end
@@ -222,6 +246,29 @@ module cq_port_regs
     end
   end
 
+  // Count forecast records, refusals, late shares and dropped units
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fc_records_r <= '0;
+      fc_late_shares_r <= '0;
+      fc_refused_old_r <= '0;
+      fc_refused_horizon_r <= '0;
+      fc_refused_unbound_r <= '0;
+      fc_refused_disabled_r <= '0;
+      fc_dropped_units_r <= '0;
+    end else begin
+      fc_records_r <= fc_records_r + 32'(i_fc_events.record);
+      fc_late_shares_r <= fc_late_shares_r + 32'(i_fc_events.late_share);
+      fc_refused_old_r <= fc_refused_old_r + 32'(i_fc_events.refused_old);
+      fc_refused_horizon_r <= fc_refused_horizon_r + 32'(i_fc_events.refused_horizon);
+      fc_refused_unbound_r <= fc_refused_unbound_r + 32'(i_fc_events.refused_unbound);
+      fc_refused_disabled_r <= fc_refused_disabled_r + 32'(i_fc_events.refused_disabled);
+      if (i_list_hit) begin
+        fc_dropped_units_r <= fc_dropped_units_r + i_list_fc_dropped;
+      end
+    end
+  end
+
   // Build the read views
   always_comb begin
     o_param_view = '0;
@@ -235,6 +282,8 @@ module cq_port_regs
     o_param_view[PARAM_QUIET_FRAME] = {16'd0, quiet_frame_r};
     o_param_view[PARAM_QUIET_WINDOW] = quiet_window_r;
     o_param_view[PARAM_QUIET_STATUS] = {29'd0, quiet_late_r, quiet_applied_r, quiet_armed_r};
+    o_param_view[PARAM_FORECAST] = {fc_overhead_r, 10'd0, slot_log2_r, 3'd0, fc_enable_r};
+    o_param_view[PARAM_SLOT_EPOCH] = {16'd0, slot_epoch_r};
   end
 
   always_comb begin
@@ -258,8 +307,15 @@ module cq_port_regs
 
   always_comb begin
     o_util_view = '0;
-    o_util_view[UTIL_USED_UNITS[0]] = 32'(used_units_r);
-    o_util_view[UTIL_IDLE_UNITS[0]] = 32'(idle_units_r);
+    o_util_view[UTIL_USED_UNITS] = 32'(used_units_r);
+    o_util_view[UTIL_IDLE_UNITS] = 32'(idle_units_r);
+    o_util_view[UTIL_FC_RECORDS] = fc_records_r;
+    o_util_view[UTIL_FC_LATE_SHARES] = fc_late_shares_r;
+    o_util_view[UTIL_FC_REFUSED_OLD] = fc_refused_old_r;
+    o_util_view[UTIL_FC_REFUSED_HORIZON] = fc_refused_horizon_r;
+    o_util_view[UTIL_FC_REFUSED_UNBOUND] = fc_refused_unbound_r;
+    o_util_view[UTIL_FC_REFUSED_DISABLED] = fc_refused_disabled_r;
+    o_util_view[UTIL_FC_DROPPED_UNITS] = fc_dropped_units_r;
   end
 
   // Drive the parameters
@@ -277,6 +333,14 @@ module cq_port_regs
     o_port_cfg.gap = {gaps23_r, gaps01_r};
     o_port_cfg.surplus_reserve = guarantee_r[25:16];
   end
+
+  // Forecast parameters bypass the snapshot, the port enable included
+  assign o_fc_cfg = '{
+          enable: enable_r & fc_enable_r,
+          slot_log2: slot_log2_r,
+          epoch: slot_epoch_r,
+          overhead: fc_overhead_r
+      };
 
   assign o_guar_cap = guarantee_r[15:0];
   assign o_quiet = '{

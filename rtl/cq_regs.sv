@@ -6,11 +6,13 @@ module cq_regs
     parameter int VARIANT = VARIANT_XGS,
     parameter int NUM_PORTS = 8,
     parameter int TCONTS_PER_PORT = 1024,
-    parameter int ONUS_PER_PORT = 256
+    parameter int ONUS_PER_PORT = 256,
+    parameter int FORECAST_CHANNELS = forecast_channels(VARIANT)
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_init_done,
+    input  logic i_clk,
+    input  logic i_rst_n,
+    input  logic i_init_done,
+    output logic o_init_done,
 
     input  logic [11:0] i_axi_awaddr,
     input  logic        i_axi_awvalid,
@@ -44,6 +46,8 @@ module cq_regs
     input logic [1:0] i_list_opens,
     input logic [1:0][PORT_FIGURE_W-1:0] i_list_used,
     input logic [1:0][PORT_FIGURE_W-1:0] i_list_idle,
+    input logic [1:0][31:0] i_list_fc_dropped,
+    input cq_fc_events_t [NUM_PORTS-1:0] i_fc_events,
     input logic [NUM_PORTS-1:0] i_latency_valid,
     input logic [NUM_PORTS-1:0][31:0] i_latency,
     input logic [NUM_PORTS-1:0][FRAME_NUM_W-1:0] i_frame_number,
@@ -52,6 +56,7 @@ module cq_regs
     output logic [NUM_PORTS-1:0] o_overflow_clear,
 
     output cq_port_cfg_t [NUM_PORTS-1:0] o_port_cfg,
+    output cq_fc_cfg_t [NUM_PORTS-1:0] o_fc_cfg,
     output logic [NUM_PORTS-1:0][UNIT_W-1:0] o_guar_cap,
     output cq_quiet_t [NUM_PORTS-1:0] o_quiet,
     input logic [NUM_PORTS-1:0] i_quiet_applied,
@@ -106,7 +111,7 @@ ONUS_PER_PORT
 );
 
   localparam int PPE = NUM_PORTS / 2;
-  localparam int IRQ_W = 7;
+  localparam int IRQ_W = 9;
   localparam int DATA_WORDS = TABLE_DATA_W / 32;
 
   // Global register words, address bits 7:2
@@ -129,10 +134,10 @@ ONUS_PER_PORT
   localparam logic [5:0] WORD_TBL_DATA4 = 6'd20;
   localparam logic [5:0] WORD_TBL_DATA7 = 6'd23;
 
-  // Identification, release 1.0
+  // Identification, release 1.1
   localparam logic [15:0] ID_PREFIX = 16'h4351;
   localparam logic [7:0] RELEASE_MAJOR = 8'd1;
-  localparam logic [7:0] RELEASE_MINOR = 8'd0;
+  localparam logic [7:0] RELEASE_MINOR = 8'd1;
   localparam logic [31:0] ID_VALUE = {ID_PREFIX, RELEASE_MAJOR, RELEASE_MINOR};
 
   typedef struct packed {
@@ -170,7 +175,7 @@ ONUS_PER_PORT
       result.in_param = 1'b1;
       result.port = param_port[PORT_W-1:0];
       result.word = {2'b00, offset};
-      result.mapped = (param_port < 5'(NUM_PORTS)) && (offset <= PARAM_QUIET_STATUS);
+      result.mapped = (param_port < 5'(NUM_PORTS)) && (offset <= PARAM_SLOT_EPOCH);
     end else if (address[11:10] == 2'b10) begin
       result.in_counter = 1'b1;
       result.port = counter_port[PORT_W-1:0];
@@ -180,7 +185,7 @@ ONUS_PER_PORT
       result.in_util = 1'b1;
       result.port = counter_port[PORT_W-1:0];
       result.word = {2'b00, offset};
-      result.mapped = (counter_port < 5'(NUM_PORTS)) && (offset <= UTIL_IDLE_UNITS);
+      result.mapped = (counter_port < 5'(NUM_PORTS)) && (offset <= UTIL_FC_DROPPED_UNITS);
     end
     return result;
   endfunction
@@ -227,6 +232,7 @@ ONUS_PER_PORT
   logic [NUM_PORTS-1:0] overrun_any;
   logic [NUM_PORTS-1:0] fifo_overflow_any;
   logic [NUM_PORTS-1:0] quiet_late_any;
+  logic [NUM_PORTS-1:0] fc_late_any;
   logic [NUM_PORTS-1:0] overflow_clear_r;
   logic [DATA_WORDS-1:0][31:0] tbl_data_r;
   logic tbl_overlap_r;
@@ -257,7 +263,9 @@ ONUS_PER_PORT
   logic [1:0] list_opens_r;
   logic [1:0][PORT_FIGURE_W-1:0] list_used_r;
   logic [1:0][PORT_FIGURE_W-1:0] list_idle_r;
+  logic [1:0][31:0] list_fc_dropped_r;
   logic [1:0] drop_any;
+  logic [1:0] fc_drop_any;
 
   // Read views, padded to the full port count and block size
   logic [MAX_PORTS-1:0][REG_BLOCK_WORDS-1:0][31:0] param_view;
@@ -370,7 +378,9 @@ ONUS_PER_PORT
     end else if (read_decode.in_counter) begin
       read_value = counter_view[read_decode.port][read_decode.word[3:0]];
     end else if (read_decode.in_util) begin
-      read_value = util_view[read_decode.port][read_decode.word[0]];
+      if (read_decode.word[REG_OFFSET_W-1:0] <= UTIL_FC_DROPPED_UNITS) begin
+        read_value = util_view[read_decode.port][read_decode.word[REG_OFFSET_W-1:0]];
+      end
     end
   end
 
@@ -381,6 +391,9 @@ ONUS_PER_PORT
       overrun_any[p] = i_events[p].overrun;
       fifo_overflow_any[p] = i_events[p].fifo_overflow;
       quiet_late_any[p] = i_events[p].late_quiet | i_quiet_late[p];
+      fc_late_any[p] = i_fc_events[p].late_share | i_fc_events[p].refused_old |
+          i_fc_events[p].refused_horizon | i_fc_events[p].refused_unbound |
+          i_fc_events[p].refused_disabled;
     end
   end
 
@@ -400,22 +413,26 @@ ONUS_PER_PORT
   end
 
   always_ff @(posedge i_clk) begin
-    deferred_count_r <= i_deferred_count;
-    list_granted_r   <= i_list_granted;
-    list_capacity_r  <= i_list_capacity;
-    list_dropped_r   <= i_list_dropped;
-    list_opens_r     <= i_list_opens;
-    list_used_r      <= i_list_used;
-    list_idle_r      <= i_list_idle;
+    deferred_count_r  <= i_deferred_count;
+    list_granted_r    <= i_list_granted;
+    list_capacity_r   <= i_list_capacity;
+    list_dropped_r    <= i_list_dropped;
+    list_opens_r      <= i_list_opens;
+    list_used_r       <= i_list_used;
+    list_idle_r       <= i_list_idle;
+    list_fc_dropped_r <= i_list_fc_dropped;
   end
 
   always_comb begin
     for (int e = 0; e < 2; e++) begin
       drop_any[e] = list_done_r[e] && (list_dropped_r[e] != '0);
+      fc_drop_any[e] = list_done_r[e] && (list_fc_dropped_r[e] != '0);
     end
   end
 
   assign irq_set = {
+    |fc_drop_any,
+    |fc_late_any,
     |drop_any,
     |quiet_late_any,
     i_irq_scaled,
@@ -479,14 +496,16 @@ ONUS_PER_PORT
   end
 
   cq_table_engine #(
-      .VARIANT        (VARIANT),
-      .NUM_PORTS      (NUM_PORTS),
-      .TCONTS_PER_PORT(TCONTS_PER_PORT),
-      .ONUS_PER_PORT  (ONUS_PER_PORT)
+      .VARIANT          (VARIANT),
+      .NUM_PORTS        (NUM_PORTS),
+      .TCONTS_PER_PORT  (TCONTS_PER_PORT),
+      .ONUS_PER_PORT    (ONUS_PER_PORT),
+      .FORECAST_CHANNELS(FORECAST_CHANNELS)
   ) u_table_engine (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_init_done         (i_init_done),
+      .o_init_done         (o_init_done),
       .i_cmd_valid         (cmd_valid),
       .i_cmd_table         (write_bits[2:0]),
       .i_cmd_op            (write_bits[5:4]),
@@ -536,36 +555,39 @@ ONUS_PER_PORT
     cq_port_regs #(
         .VARIANT(VARIANT)
     ) u_port_regs (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_write_param   (write_param[p]),
-        .i_write_counter (write_counter[p]),
-        .i_write_word    (write_decode.word[REG_OFFSET_W-1:0]),
-        .i_write_mask    (write_mask),
-        .i_write_bits    (write_bits),
-        .i_events        (i_events[p]),
-        .i_replaced      (i_replaced[p]),
-        .i_latency_valid (i_latency_valid[p]),
-        .i_latency       (i_latency[p]),
-        .i_frame_number  (i_frame_number[p]),
-        .i_assured_scale (i_assured_scale[p]),
-        .i_quiet_applied (i_quiet_applied[p]),
-        .i_quiet_late    (i_quiet_late[p]),
-        .i_deferred_hit  (deferred_hit_r[p]),
-        .i_deferred_count(deferred_count_r[ENGINE]),
-        .i_list_hit      (list_hit_r[p]),
-        .i_list_granted  (list_granted_r[ENGINE]),
-        .i_list_capacity (list_capacity_r[ENGINE]),
-        .i_list_dropped  (list_dropped_r[ENGINE]),
-        .i_list_opens    (list_opens_r[ENGINE]),
-        .i_list_used     (list_used_r[ENGINE]),
-        .i_list_idle     (list_idle_r[ENGINE]),
-        .o_port_cfg      (o_port_cfg[p]),
-        .o_guar_cap      (o_guar_cap[p]),
-        .o_quiet         (o_quiet[p]),
-        .o_param_view    (param_view[p]),
-        .o_counter_view  (counter_view[p]),
-        .o_util_view     (util_view[p])
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_write_param    (write_param[p]),
+        .i_write_counter  (write_counter[p]),
+        .i_write_word     (write_decode.word[REG_OFFSET_W-1:0]),
+        .i_write_mask     (write_mask),
+        .i_write_bits     (write_bits),
+        .i_events         (i_events[p]),
+        .i_replaced       (i_replaced[p]),
+        .i_latency_valid  (i_latency_valid[p]),
+        .i_latency        (i_latency[p]),
+        .i_frame_number   (i_frame_number[p]),
+        .i_assured_scale  (i_assured_scale[p]),
+        .i_quiet_applied  (i_quiet_applied[p]),
+        .i_quiet_late     (i_quiet_late[p]),
+        .i_deferred_hit   (deferred_hit_r[p]),
+        .i_deferred_count (deferred_count_r[ENGINE]),
+        .i_list_hit       (list_hit_r[p]),
+        .i_list_granted   (list_granted_r[ENGINE]),
+        .i_list_capacity  (list_capacity_r[ENGINE]),
+        .i_list_dropped   (list_dropped_r[ENGINE]),
+        .i_list_opens     (list_opens_r[ENGINE]),
+        .i_list_used      (list_used_r[ENGINE]),
+        .i_list_idle      (list_idle_r[ENGINE]),
+        .i_list_fc_dropped(list_fc_dropped_r[ENGINE]),
+        .i_fc_events      (i_fc_events[p]),
+        .o_port_cfg       (o_port_cfg[p]),
+        .o_fc_cfg         (o_fc_cfg[p]),
+        .o_guar_cap       (o_guar_cap[p]),
+        .o_quiet          (o_quiet[p]),
+        .o_param_view     (param_view[p]),
+        .o_counter_view   (counter_view[p]),
+        .o_util_view      (util_view[p])
     );
   end
 
