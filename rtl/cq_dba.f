@@ -5,6 +5,7 @@ rtl/cq_fifo.sv
 rtl/cq_init_sweep.sv
 rtl/cq_div_serial.sv
 rtl/cq_alloc_hash.sv
+rtl/cq_channel_owners.sv
 rtl/cq_table_engine.sv
 rtl/cq_axil_slave.sv
 rtl/cq_port_regs.sv

@@ -6,11 +6,13 @@ module cq_table_engine
     parameter int VARIANT = VARIANT_XGS,
     parameter int NUM_PORTS = 8,
     parameter int TCONTS_PER_PORT = 1024,
-    parameter int ONUS_PER_PORT = 256
+    parameter int ONUS_PER_PORT = 256,
+    parameter int FORECAST_CHANNELS = 64
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_init_done,
+    input  logic i_clk,
+    input  logic i_rst_n,
+    input  logic i_init_done,
+    output logic o_init_done,
 
     input  logic                    i_cmd_valid,
     input  logic [             2:0] i_cmd_table,
@@ -71,6 +73,7 @@ ONUS_PER_PORT
   localparam int ONU_ADDR_W = PIE_W + OIDX_W;
   localparam int DATA_W = TABLE_DATA_W;
   localparam logic [UNIT_W-1:0] MAX_GRANT = UNIT_W'(max_grant(VARIANT));
+  localparam int CHANNEL_ADDR_W = $clog2(FORECAST_CHANNELS);
 
   // Result codes
   localparam logic [3:0] RESULT_DONE = 4'd0;
@@ -80,6 +83,7 @@ ONUS_PER_PORT
   localparam logic [3:0] RESULT_MAP_NOT_FOUND = 4'd4;
   localparam logic [3:0] RESULT_FIXED_SIZE = 4'd5;
   localparam logic [3:0] RESULT_BAD_COMMAND = 4'd6;
+  localparam logic [3:0] RESULT_CHANNEL_HELD = 4'd7;
 
   // Tables
   localparam logic [2:0] TABLE_SHADOW = 3'd0;
@@ -90,9 +94,11 @@ ONUS_PER_PORT
   localparam logic [2:0] TABLE_DEACTIVATE = 3'd5;
   localparam logic [2:0] TABLE_STATS = 3'd6;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ST_IDLE,
     ST_CHECK,
+    ST_OWNER_WAIT,
+    ST_OWNER_CHECK,
     ST_READ_SHADOW,
     ST_WRITE_SHADOW,
     ST_READ_ACTIVE,
@@ -135,9 +141,21 @@ ONUS_PER_PORT
   logic known;
   logic port_ok;
   logic index_ok;
+  logic channel_ok;
   logic [PORT_W-1:0] port_in_engine;
   cq_sla_t new_entry;
   logic shadow_busy;
+  logic init_ready;
+
+  // Channel owners of the shadow bank
+  logic owners_init_done;
+  logic owner_rd_en;
+  logic owner_bound;
+  logic [LIDX_W-1:0] owner_index;
+  logic channel_held;
+  logic owner_wr_en;
+  logic [CHANNEL_ADDR_W-1:0] owner_wr_channel;
+  logic owner_wr_bound;
 
   // Engine slot
   logic slot_req_r;
@@ -208,6 +226,9 @@ ONUS_PER_PORT
   if (NUM_PORTS < 2 || NUM_PORTS > MAX_PORTS || NUM_PORTS % 2 != 0) begin : g_ports_check
     $error("cq_table_engine needs an even NUM_PORTS from 2 to MAX_PORTS");
   end
+  if (RAM_LATENCY != 2) begin : g_latency_check
+    $error("cq_table_engine waits one clock cycle between the owner read and its check");
+  end
 
   // Decode the command
   assign is_shadow_read = (table_r == TABLE_SHADOW) && (op_r == 2'd0);
@@ -246,7 +267,37 @@ ONUS_PER_PORT
     end
   end
 
-  assign new_entry  = cq_sla_t'(i_data[SLA_W-1:0]);
+  assign new_entry = cq_sla_t'(i_data[SLA_W-1:0]);
+
+  // Check the forecast channel against the build
+  assign channel_ok = ~new_entry.channel_valid |
+      ({1'b0, new_entry.channel} < (FC_CHANNEL_W + 1)'(FORECAST_CHANNELS));
+
+  // Look up the channel's owner while the command is checked
+  assign init_ready = i_init_done & owners_init_done;
+  assign owner_rd_en = (state_r == ST_CHECK) & init_ready & is_shadow_write;
+  assign channel_held = new_entry.active & new_entry.channel_valid & owner_bound &
+      (owner_index != index_r[LIDX_W-1:0]);
+
+  cq_channel_owners #(
+      .NUM_PORTS        (NUM_PORTS),
+      .TCONTS_PER_PORT  (TCONTS_PER_PORT),
+      .FORECAST_CHANNELS(FORECAST_CHANNELS)
+  ) u_owners (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_init_done (owners_init_done),
+      .i_rd_en     (owner_rd_en),
+      .i_rd_port   (port_r),
+      .i_rd_channel(new_entry.channel[CHANNEL_ADDR_W-1:0]),
+      .o_rd_bound  (owner_bound),
+      .o_rd_index  (owner_index),
+      .i_wr_en     (owner_wr_en),
+      .i_wr_port   (port_r),
+      .i_wr_channel(owner_wr_channel),
+      .i_wr_bound  (owner_wr_bound),
+      .i_wr_index  (index_r[LIDX_W-1:0])
+  );
 
   // Take the slot answer of the command's engine
   assign slot_done  = slot_req_r & i_slot_done[engine_r];
@@ -323,6 +374,9 @@ ONUS_PER_PORT
     sum_add_guaranteed_nxt = sum_add_guaranteed_r;
     data_we = 1'b0;
     data_value = i_data;
+    owner_wr_en = 1'b0;
+    owner_wr_channel = entry_r.channel[CHANNEL_ADDR_W-1:0];
+    owner_wr_bound = 1'b0;
 
     case (state_r)
       ST_IDLE: begin
@@ -332,20 +386,17 @@ ONUS_PER_PORT
       // Refuse or dispatch
       ST_CHECK: begin
         slot_index_nxt = EIDX_W'({port_in_engine, index_r[LIDX_W-1:0]});
-        if (!i_init_done) begin
+        if (!init_ready) begin
           finish = 1'b1;
           result_nxt = RESULT_BUSY;
-        end else if (!known || !port_ok || !index_ok) begin
+        end else if (!known || !port_ok || !index_ok || (is_shadow_write && !channel_ok)) begin
           finish = 1'b1;
           result_nxt = RESULT_BAD_COMMAND;
         end else if (is_shadow_write && new_entry.fixed_size > MAX_GRANT) begin
           finish = 1'b1;
           result_nxt = RESULT_FIXED_SIZE;
-        end else if (is_shadow_write && shadow_busy) begin
-          finish = 1'b1;
-          result_nxt = RESULT_BUSY;
         end else if (is_shadow_read || is_shadow_write) begin
-          state_nxt = ST_READ_SHADOW;
+          state_nxt = is_shadow_write ? ST_OWNER_WAIT : ST_READ_SHADOW;
         end else if (is_active_read) begin
           state_nxt = ST_READ_ACTIVE;
         end else if (is_state_read) begin
@@ -365,6 +416,23 @@ ONUS_PER_PORT
         end else begin
           state_nxt = ST_READ_ACTIVE;
           map_start = 1'b1;
+        end
+      end
+
+      // Refuse a channel held by another entry, then a write in the commit window
+      ST_OWNER_WAIT: begin
+        state_nxt = ST_OWNER_CHECK;
+      end
+
+      ST_OWNER_CHECK: begin
+        if (channel_held) begin
+          finish = 1'b1;
+          result_nxt = RESULT_CHANNEL_HELD;
+        end else if (shadow_busy) begin
+          finish = 1'b1;
+          result_nxt = RESULT_BUSY;
+        end else begin
+          state_nxt = ST_READ_SHADOW;
         end
       end
 
@@ -390,12 +458,15 @@ ONUS_PER_PORT
       end
 
       // Recheck the commit window after the read, then send the sums with the write
+      // The old binding is removed with the request and the new one added at done, so the two
+      // owner writes fall in different clock cycles.
       ST_WRITE_SHADOW: begin
         if (!slot_req_r) begin
           if (shadow_busy) begin
             finish = 1'b1;
             result_nxt = RESULT_BUSY;
           end else begin
+            owner_wr_en = entry_r.active & entry_r.channel_valid;
             slot_req_nxt = 1'b1;
             slot_op_nxt = SLOT_SLA_WRITE;
             slot_shadow_nxt = 1'b1;
@@ -414,6 +485,9 @@ ONUS_PER_PORT
           slot_req_nxt = 1'b0;
           finish = 1'b1;
           result_nxt = RESULT_DONE;
+          owner_wr_en = new_entry.active & new_entry.channel_valid;
+          owner_wr_channel = new_entry.channel[CHANNEL_ADDR_W-1:0];
+          owner_wr_bound = 1'b1;
         end
       end
 
@@ -424,6 +498,7 @@ ONUS_PER_PORT
           slot_shadow_nxt = state_r == ST_CLEAR_SHADOW;
           slot_wdata_nxt = DATA_W'(cleared_entry);
           if (state_r == ST_CLEAR_SHADOW) begin
+            owner_wr_en = entry_r.active & entry_r.channel_valid;
             sum_valid_nxt = 1'b1;
             sum_sub_fixed_nxt = entry_r.active ? entry_r.fixed_size : '0;
             sum_sub_assured_nxt = entry_r.active ? entry_r.assured : '0;
@@ -618,6 +693,7 @@ ONUS_PER_PORT
   end
 
   // Outputs
+  assign o_init_done = owners_init_done;
   assign o_busy = state_r != ST_IDLE;
   assign o_result = result_r;
   assign o_data_we = data_we;
