@@ -6,7 +6,6 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiLiteMaster, AxiResp
 from cqenv.registers import axi_lite_bus
-from cqmodel.regs import ID_VALUE
 
 # Build under test
 NUM_PORTS = 2
@@ -20,6 +19,9 @@ FRAME = 38880
 MAX_GRANT = 16383
 DATA_W = 256
 DATA_WORDS = DATA_W // 32
+SLA_W = 106
+# Release 1.1
+ID_VALUE = 0x4351_0101
 
 # Register addresses
 ID, CONFIG0, CONFIG1, STATUS = 0x000, 0x004, 0x008, 0x00C
@@ -28,6 +30,14 @@ TBL_CMD, TBL_STATUS, TBL_DATA0, TBL_DATA4 = 0x020, 0x024, 0x030, 0x050
 COMMIT, COMMIT_PENDING = 0x040, 0x044
 GUARANTEE_DROPS = 0x38
 IRQ_GUARANTEE_DROP = 1 << 6
+IRQ_FORECAST_LATE = 1 << 7
+IRQ_FORECAST_DROP = 1 << 8
+FORECAST, SLOT_EPOCH = 0x28, 0x2C
+FC_RECORDS, FC_DROPPED_UNITS = 0x08, 0x20
+
+# Table results
+RESULT_DONE, RESULT_BUSY, RESULT_FIXED_SIZE, RESULT_BAD_COMMAND = 0, 1, 5, 6
+RESULT_CHANNEL_HELD = 7
 
 
 def tbl_data(word):
@@ -57,11 +67,25 @@ MAP_OK, MAP_FULL, MAP_DUPLICATE, MAP_NOT_FOUND = range(4)
 EVENT_BITS = ["miss", "overrun", "fifo_overflow", "unmapped", "report_unmapped", "header_error",
               "lost_burst", "crc_error", "late_quiet"]
 
+# Forecast event bits of one port, record in the top bit, and the counter of each
+FC_EVENT_BITS = ["record", "late_share", "refused_old", "refused_horizon", "refused_unbound",
+                 "refused_disabled"]
+FC_EVENT_COUNTERS = {"record": 0x08, "late_share": 0x0C, "refused_old": 0x10,
+                     "refused_horizon": 0x14, "refused_unbound": 0x18, "refused_disabled": 0x1C}
+
 
 def sla_entry(active=1, alloc_id=0, onu=0, reporting=0, fixed_interval=0, fixed_size=0,
-              assured=0, nonassured=0, maximum=0, weight=0):
+              assured=0, nonassured=0, maximum=0, weight=0, channel_valid=0, channel=0):
     return (weight | maximum << 8 | nonassured << 24 | assured << 40 | fixed_size << 56
-            | fixed_interval << 72 | reporting << 75 | onu << 76 | alloc_id << 84 | active << 98)
+            | fixed_interval << 72 | reporting << 75 | onu << 76 | alloc_id << 84 | active << 98
+            | channel_valid << 99 | channel << 100)
+
+
+def binding(value):
+    """The forecast channel an active entry holds, or None."""
+    if value >> 98 & 1 and value >> 99 & 1:
+        return value >> 100 & 0x3F
+    return None
 
 
 def guaranteed(value):
@@ -108,7 +132,7 @@ class Bench:
         self.maps = [dict() for _ in range(NUM_PORTS)]
         self.onu_cfg = {}
         self.slot_delay = (1, 16)
-
+        self.channels = int(dut.FORECAST_CHANNELS.value)
 
     async def start(self, init_done=1, master=True):
         dut = self.dut
@@ -123,7 +147,7 @@ class Bench:
                      "i_quiet_late", "i_commit_pending", "i_commit_checking", "i_commit_refused",
                      "i_commit_scaled", "i_irq_refused", "i_irq_scaled", "i_shadow_busy",
                      "i_slot_done", "i_slot_rdata", "i_map_done", "i_map_status", "i_map_index",
-                     "i_onu_rdata"]:
+                     "i_onu_rdata", "i_fc_events", "i_list_fc_dropped"]:
             getattr(dut, name).value = 0
         dut.i_rst_n.value = 0
         await Timer(1, "ns")
@@ -142,6 +166,13 @@ class Bench:
         cocotb.start_soon(self.map_responder())
         cocotb.start_soon(self.onu_responder())
         cocotb.start_soon(self.sum_monitor())
+
+        # The channel owner table is emptied after reset, one word per port and channel
+        waited = 0
+        while not int(dut.o_init_done.value):
+            await RisingEdge(dut.i_clk)
+            waited += 1
+            assert waited <= NUM_PORTS * self.channels + 4, "owner table sweep never ended"
 
     async def count_cycles(self):
         while True:
@@ -332,15 +363,17 @@ async def test_identity_and_reset_values(dut):
     for port in range(NUM_PORTS):
         dut._log.info("checking reset values of port %d", port)
         expected = {0x00: 0, 0x04: 0x10000080, 0x08: 0x04000400, 0x0C: 0x04080000, 0x10: 0,
-                    0x14: 0, 0x18: 32 << 16 | FRAME, 0x1C: 0, 0x20: 0, 0x24: 0}
+                    0x14: 0, 0x18: 32 << 16 | FRAME, 0x1C: 0, 0x20: 0, 0x24: 0, FORECAST: 0,
+                    SLOT_EPOCH: 0}
         for offset, value in expected.items():
             got = await bench.read_ok(param(port, offset))
             assert got == value, f"port {port} offset 0x{offset:02x}: 0x{got:08x} != 0x{value:08x}"
         for offset in range(0, GUARANTEE_DROPS + 4, 4):
             assert await bench.read_ok(counter(port, offset)) == 0
-        for offset in (0x00, 0x04):
+        for offset in range(0x00, FC_DROPPED_UNITS + 4, 4):
             assert await bench.read_ok(utilization(port, offset)) == 0
     assert int(dut.o_guar_cap.value) == FRAME | FRAME << 16
+    assert int(dut.o_fc_cfg.value) == 0, "forecast parameters not zero after reset"
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
@@ -379,11 +412,11 @@ async def test_read_write_strobes_and_errors(dut):
 
     # Unmapped addresses and absent ports
     dut._log.info("checking unmapped addresses")
-    for address in [0x01C, 0x028, 0x02C, 0x060, 0x0FC, param(0, 0x28), param(1, 0x3C),
-                    param(NUM_PORTS, 0), param(15, 0), 0x500, 0x7FC, counter(0, 0x3C),
-                    counter(NUM_PORTS, 0), counter(15, 0x34), utilization(0, 0x08),
-                    utilization(1, 0x3C), utilization(NUM_PORTS, 0), utilization(15, 0x04),
-                    0xFFC]:
+    for address in [0x01C, 0x028, 0x02C, 0x060, 0x0FC, param(0, 0x30), param(1, 0x3C),
+                    param(NUM_PORTS, 0), param(NUM_PORTS, FORECAST), param(15, 0), 0x500, 0x7FC,
+                    counter(0, 0x3C), counter(NUM_PORTS, 0), counter(15, 0x34),
+                    utilization(0, 0x24), utilization(1, 0x3C), utilization(NUM_PORTS, 0),
+                    utilization(NUM_PORTS, FC_RECORDS), utilization(15, 0x04), 0xFFC]:
         value, resp = await bench.read(address)
         assert resp == AxiResp.SLVERR, f"read of 0x{address:03x} answered {resp}"
         assert value == 0
@@ -941,4 +974,283 @@ async def test_table_data_words(dut):
     while (await bench.read_ok(TBL_STATUS)) & 1:
         pass
     assert await bench.data() == written
-    assert bench.sla[(0, 1, slot_index(0, 3))] == written & ((1 << 99) - 1)
+    assert bench.sla[(0, 1, slot_index(0, 3))] == written & ((1 << SLA_W) - 1)
+
+
+def fc_cfg(dut, port):
+    """Forecast parameters of one port: (enable, slot_log2, epoch, overhead)."""
+    width = len(dut.o_fc_cfg) // NUM_PORTS
+    value = int(dut.o_fc_cfg.value) >> (port * width) & ((1 << width) - 1)
+    return value >> 34 & 1, value >> 32 & 3, value >> 16 & 0xFFFF, value & 0xFFFF
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_forecast_registers(dut):
+    """FORECAST and SLOT_EPOCH fields, strobes, and the forecast enable ANDed with the port's."""
+    bench = Bench(dut)
+    await bench.start()
+
+    # Writable fields only
+    await bench.write_ok(param(1, FORECAST), 0xFFFFFFFF)
+    assert await bench.read_ok(param(1, FORECAST)) == 0xFFFF0031
+    await bench.write_ok(param(1, SLOT_EPOCH), 0xFFFFFFFF)
+    assert await bench.read_ok(param(1, SLOT_EPOCH)) == 0xFFFF
+    assert fc_cfg(dut, 1) == (0, 3, 0xFFFF, 0xFFFF), "port disabled, forecast enable must read 0"
+    assert fc_cfg(dut, 0) == (0, 0, 0, 0), "the other port's parameters changed"
+
+    # Strobes on both registers
+    dut._log.info("checking forecast register strobes")
+    await bench.master.write(param(1, FORECAST) + 2, b"\x34\x12")
+    assert await bench.read_ok(param(1, FORECAST)) == 0x12340031
+    await bench.master.write(param(1, SLOT_EPOCH) + 1, b"\x5A")
+    assert await bench.read_ok(param(1, SLOT_EPOCH)) == 0x5AFF
+    await bench.write_ok(param(1, FORECAST), 0x0BCD_0021)
+    assert await bench.read_ok(param(1, FORECAST)) == 0x0BCD0021
+    assert fc_cfg(dut, 1) == (0, 2, 0x5AFF, 0x0BCD)
+
+    # The enable follows both enables in the clock cycle after each write, without a sync
+    dut._log.info("checking the forecast enable")
+    for port_enable, forecast_enable in [(1, 1), (0, 1), (1, 1), (1, 0), (0, 0), (1, 1)]:
+        await bench.write_ok(param(1, 0x00), port_enable)
+        await bench.write_ok(param(1, FORECAST), 0x0BCD_0020 | forecast_enable)
+        await FallingEdge(dut.i_clk)
+        expected = port_enable & forecast_enable
+        assert fc_cfg(dut, 1)[0] == expected, \
+            f"enable {fc_cfg(dut, 1)[0]} with PORT_CTRL {port_enable} FORECAST {forecast_enable}"
+    await bench.write_ok(param(1, 0x00), 0)
+    await FallingEdge(dut.i_clk)
+    assert fc_cfg(dut, 1)[0] == 0, "PORT_CTRL disable did not clear the forecast enable"
+    assert fc_cfg(dut, 0) == (0, 0, 0, 0)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_forecast_counters_and_interrupts(dut):
+    """Forecast counters per port, FORECAST_LATE and FORECAST_DROP, dropped units with the list."""
+    bench = Bench(dut)
+    await bench.start()
+    width = len(FC_EVENT_BITS)
+    expected = [{name: 0 for name in FC_EVENT_BITS} for _ in range(NUM_PORTS)]
+
+    def event(port, names):
+        value = 0
+        for name in names:
+            value |= 1 << (port * width + (width - 1 - FC_EVENT_BITS.index(name)))
+        return value
+
+    async def check_counts():
+        for port in range(NUM_PORTS):
+            for name, offset in FC_EVENT_COUNTERS.items():
+                got = await bench.read_ok(utilization(port, offset))
+                assert got == expected[port][name], \
+                    f"port {port} {name} counter {got}, expected {expected[port][name]}"
+
+    # Records alone count and raise nothing
+    dut._log.info("checking forecast record counts")
+    for _ in range(3):
+        await bench.pulse("i_fc_events", event(1, ["record"]))
+        expected[1]["record"] += 1
+    await bench.pulse("i_fc_events", event(0, ["record"]) | event(1, ["record"]))
+    expected[0]["record"] += 1
+    expected[1]["record"] += 1
+    await check_counts()
+    assert await bench.read_ok(IRQ_STATUS) == 0, "a taken record raised an interrupt"
+
+    # Each late share or refusal counts and raises FORECAST_LATE
+    dut._log.info("checking late shares and refusals")
+    for port in range(NUM_PORTS):
+        for name in FC_EVENT_BITS[1:]:
+            await bench.pulse("i_fc_events", event(port, [name]))
+            expected[port][name] += 1
+            status = await bench.read_ok(IRQ_STATUS)
+            assert status == IRQ_FORECAST_LATE, f"{name} on port {port}: IRQ_STATUS 0x{status:x}"
+            await bench.write_ok(IRQ_STATUS, IRQ_FORECAST_LATE)
+            assert await bench.read_ok(IRQ_STATUS) == 0
+    await bench.pulse("i_fc_events", event(1, FC_EVENT_BITS))
+    for name in FC_EVENT_BITS:
+        expected[1][name] += 1
+    await check_counts()
+    assert await bench.read_ok(IRQ_STATUS) == IRQ_FORECAST_LATE
+
+    # Counters are read-only
+    await bench.write_ok(utilization(1, FC_RECORDS), 0)
+    assert await bench.read_ok(utilization(1, FC_RECORDS)) == expected[1]["record"]
+
+    # Interrupt enable of the new bits
+    await bench.write_ok(IRQ_ENABLE, 0xFFFFFFFF)
+    assert await bench.read_ok(IRQ_ENABLE) == 0x1FF
+    await bench.write_ok(IRQ_ENABLE, IRQ_FORECAST_LATE)
+    await FallingEdge(dut.i_clk)
+    assert int(dut.o_irq.value) == 1
+    await bench.write_ok(IRQ_STATUS, IRQ_FORECAST_LATE)
+    await FallingEdge(dut.i_clk)
+    assert int(dut.o_irq.value) == 0
+
+    # Dropped forecast units add up with the list's done, 0 raises nothing
+    dut._log.info("checking dropped forecast units")
+    dut.i_list_port.value = 1 << 4
+    dut.i_list_fc_dropped.value = 0 << 32 | 0
+    await bench.pulse("i_list_done", 0b11)
+    assert await bench.read_ok(IRQ_STATUS) == 0, "a list with nothing dropped raised FORECAST_DROP"
+    dut.i_list_fc_dropped.value = 0xFFFFFFF0 << 32 | 100
+    await bench.pulse("i_list_done", 0b11)
+    dut.i_list_fc_dropped.value = 0x25 << 32 | 23
+    await bench.pulse("i_list_done", 0b01)
+    await bench.pulse("i_list_done", 0b10)
+    assert await bench.read_ok(utilization(0, FC_DROPPED_UNITS)) == 123
+    assert await bench.read_ok(utilization(1, FC_DROPPED_UNITS)) == \
+        (0xFFFFFFF0 + 0x25) & 0xFFFFFFFF
+    assert await bench.read_ok(counter(0, GUARANTEE_DROPS)) == 0, "forecast drops counted as "\
+        "guarantee drops"
+    assert await bench.read_ok(IRQ_STATUS) == IRQ_FORECAST_DROP
+    await bench.write_ok(IRQ_ENABLE, IRQ_FORECAST_DROP)
+    await FallingEdge(dut.i_clk)
+    assert int(dut.o_irq.value) == 1
+    await bench.write_ok(IRQ_STATUS, IRQ_FORECAST_DROP)
+    assert await bench.read_ok(IRQ_STATUS) == 0
+
+    # A list without done adds nothing
+    dut.i_list_fc_dropped.value = 7 << 32 | 7
+    for _ in range(3):
+        await FallingEdge(dut.i_clk)
+    assert await bench.read_ok(utilization(0, FC_DROPPED_UNITS)) == 123
+    assert await bench.read_ok(IRQ_STATUS) == 0
+    await check_counts()
+
+
+def shadow_key(port, index):
+    return (port // PPE, 1, slot_index(port, index))
+
+
+def expected_shadow_write(bench, port, index, entry, busy=False):
+    """Result of a shadow write from the Python shadow tables, in the specification's order."""
+    channel_valid = entry >> 99 & 1
+    channel = entry >> 100 & 0x3F
+    if channel_valid and channel >= bench.channels:
+        return RESULT_BAD_COMMAND
+    if entry >> 56 & 0xFFFF > MAX_GRANT:
+        return RESULT_FIXED_SIZE
+    wanted = binding(entry)
+    if wanted is not None:
+        for other in range(TCONTS_PER_PORT):
+            if other != index and binding(bench.sla.get(shadow_key(port, other), 0)) == wanted:
+                return RESULT_CHANNEL_HELD
+    return RESULT_BUSY if busy else RESULT_DONE
+
+
+async def shadow_write_checked(bench, port, index, entry, busy=False):
+    """Run a shadow write and check its result and whether it wrote, against the shadow tables."""
+    expected = expected_shadow_write(bench, port, index, entry, busy)
+    before = bench.sla.get(shadow_key(port, index), 0)
+    result, _ = await bench.command(0, 1, port, index, entry)
+    assert result == expected, \
+        f"shadow write port {port} index {index} entry 0x{entry:x}: result {result}, " \
+        f"expected {expected}"
+    if expected == RESULT_DONE:
+        assert [op for _, op, _, _, _ in bench.slot_log] == [SLOT_SLA_READ, SLOT_SLA_WRITE]
+        assert bench.sla[shadow_key(port, index)] == entry
+        assert bench.sum_log == [(port,) + sum_fields(before, entry)]
+    else:
+        assert bench.slot_log == [] and bench.sum_log == [], \
+            f"refused write with result {result} reached the table"
+    return result
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_channel_bindings(dut):
+    """Channel held, bad channel and the order of results; bindings follow writes and deactivations."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.slot_delay = (1, 4)
+    channel = min(3, bench.channels - 1)
+    other_channel = (channel + 1) % bench.channels
+
+    # The channel fields go through the table access path
+    dut._log.info("binding a channel")
+    bound = sla_entry(alloc_id=0x11, onu=1, assured=10, channel_valid=1, channel=channel)
+    await shadow_write_checked(bench, 1, 5, bound)
+    assert bench.slot_log[1][4] == bound
+    result, _ = await bench.command(0, 0, 1, 5)
+    assert result == 0 and await bench.data() == bound
+
+    # A second active entry of the port is refused, others are not
+    dut._log.info("refusing a held channel")
+    second = sla_entry(alloc_id=0x12, onu=2, assured=5, channel_valid=1, channel=channel)
+    assert await shadow_write_checked(bench, 1, 6, second) == RESULT_CHANNEL_HELD
+    assert await shadow_write_checked(bench, 0, 6, second) == RESULT_DONE
+    assert await shadow_write_checked(bench, 1, 6, second & ~(1 << 98)) == RESULT_DONE
+    assert await shadow_write_checked(bench, 1, 6, second & ~(1 << 99)) == RESULT_DONE
+    assert await shadow_write_checked(bench, 1, 5, bound | 7 << 56) == RESULT_DONE
+
+    # Order of results: fixed size, then channel held, then the commit window
+    dut._log.info("checking the order of results")
+    big = second | (MAX_GRANT + 1) << 56
+    assert await shadow_write_checked(bench, 1, 6, big) == RESULT_FIXED_SIZE
+    dut.i_shadow_busy.value = 1 << 1
+    assert await shadow_write_checked(bench, 1, 6, second, busy=True) == RESULT_CHANNEL_HELD
+    free = sla_entry(alloc_id=0x12, onu=2, channel_valid=1, channel=other_channel)
+    assert await shadow_write_checked(bench, 1, 6, free, busy=True) == RESULT_BUSY
+    dut.i_shadow_busy.value = 0
+    assert bench.sla.get(shadow_key(1, 6)) == second & ~(1 << 99), "a busy write changed the entry"
+
+    # Channels beyond the build answer bad command whenever their valid bit is set
+    if bench.channels < 64:
+        dut._log.info("checking channels beyond the build")
+        for value in (bench.channels, 63):
+            wide = sla_entry(onu=3, channel_valid=1, channel=value)
+            assert await shadow_write_checked(bench, 1, 7, wide) == RESULT_BAD_COMMAND
+            assert await shadow_write_checked(bench, 1, 7, wide & ~(1 << 98)) == \
+                RESULT_BAD_COMMAND
+            assert await shadow_write_checked(bench, 1, 7, wide | (MAX_GRANT + 1) << 56) == \
+                RESULT_BAD_COMMAND
+            assert await shadow_write_checked(bench, 1, 7, wide & ~(1 << 99)) == RESULT_DONE
+    else:
+        dut._log.info("every 6-bit channel is in a build of 64 channels, no channel is beyond it")
+
+    # Moving the binding frees the old channel
+    dut._log.info("moving and ending bindings")
+    moved = sla_entry(alloc_id=0x11, onu=1, channel_valid=1, channel=other_channel)
+    assert await shadow_write_checked(bench, 1, 5, moved) == RESULT_DONE
+    assert await shadow_write_checked(bench, 1, 6, second) == RESULT_DONE
+    assert await shadow_write_checked(bench, 1, 7, moved | 1 << 84) == RESULT_CHANNEL_HELD
+
+    # A deactivation ends the binding, a refused write leaves it
+    result, _ = await bench.command(5, 1, 1, 5, 0x11)
+    assert result in (0, 4) and not bench.sla[shadow_key(1, 5)] >> 98 & 1
+    assert await shadow_write_checked(bench, 1, 7, moved | 1 << 84) == RESULT_DONE
+    assert await shadow_write_checked(bench, 1, 5, moved) == RESULT_CHANNEL_HELD
+    assert await shadow_write_checked(bench, 1, 6, second & ~(1 << 98)) == RESULT_DONE
+    assert await shadow_write_checked(bench, 1, 5, bound) == RESULT_DONE
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_channel_bindings_random(dut):
+    """Random shadow writes and deactivations over few channels, checked against the shadow tables."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.slot_delay = (1, 3)
+    random.seed(1101)
+    channels = list(range(min(4, bench.channels)))
+    if bench.channels < 64:
+        channels.append(bench.channels)
+    counts = {}
+    for step in range(160):
+        port = random.randrange(NUM_PORTS)
+        index = random.randrange(6)
+        if random.random() < 0.15:
+            result, _ = await bench.command(5, 1, port, index, random.getrandbits(10))
+            assert result in (0, 4), f"deactivation answered {result}"
+            assert not bench.sla[shadow_key(port, index)] >> 98 & 1
+            counts["deactivate"] = counts.get("deactivate", 0) + 1
+            continue
+        entry = sla_entry(active=int(random.random() < 0.8), onu=random.randrange(4),
+                          assured=random.choice([0, 5]), channel_valid=int(random.random() < 0.8),
+                          channel=random.choice(channels))
+        busy = random.random() < 0.1
+        dut.i_shadow_busy.value = (1 << port) if busy else 0
+        result = await shadow_write_checked(bench, port, index, entry, busy)
+        dut.i_shadow_busy.value = 0
+        counts[result] = counts.get(result, 0) + 1
+        if step % 40 == 39:
+            dut._log.info("step %d, results so far %s", step + 1, counts)
+    assert counts.get(RESULT_CHANNEL_HELD, 0) > 10 and counts.get(RESULT_DONE, 0) > 40, \
+        f"too few held or written cases: {counts}"
