@@ -22,7 +22,7 @@
 #define CQ_COMMIT_REFUSED       0x048u
 #define CQ_COMMIT_SCALED        0x04Cu
 
-#define CQ_ID_VALUE             0x43510100u
+#define CQ_ID_VALUE             0x43510101u
 #define CQ_ID_PREFIX(v)         (((v) >> 16) & 0xFFFFu)
 #define CQ_ID_MAJOR(v)          (((v) >> 8) & 0xFFu)
 #define CQ_ID_MINOR(v)          ((v) & 0xFFu)
@@ -42,6 +42,8 @@
 #define CQ_IRQ_ASSURED_SCALED   (1u << 4)
 #define CQ_IRQ_QUIET_LATE       (1u << 5)
 #define CQ_IRQ_GUARANTEE_DROP   (1u << 6)
+#define CQ_IRQ_FORECAST_LATE    (1u << 7)
+#define CQ_IRQ_FORECAST_DROP    (1u << 8)
 
 /* Table command */
 #define CQ_TBL_SLA_SHADOW       0u
@@ -75,6 +77,7 @@
 #define CQ_RESULT_MAP_NOT_FOUND 4u
 #define CQ_RESULT_FIXED_LIMIT   5u
 #define CQ_RESULT_BAD_COMMAND   6u
+#define CQ_RESULT_CHANNEL_HELD  7u
 
 /* Map lookup result in TBL_DATA0 */
 #define CQ_MAP_INDEX(v)         (((v) >> 16) & 0x3FFu)
@@ -98,6 +101,8 @@
 #define CQ_PORT_QUIET_FRAME(p)  (CQ_PORT_BASE(p) + 0x1Cu)
 #define CQ_PORT_QUIET_WINDOW(p) (CQ_PORT_BASE(p) + 0x20u)
 #define CQ_PORT_QUIET_STATUS(p) (CQ_PORT_BASE(p) + 0x24u)
+#define CQ_PORT_FORECAST(p)     (CQ_PORT_BASE(p) + 0x28u)
+#define CQ_PORT_SLOT_EPOCH(p)   (CQ_PORT_BASE(p) + 0x2Cu)
 
 #define CQ_PORT_CTRL_ENABLE     (1u << 0)
 #define CQ_PORT_CTRL_CYCLE_LOG2(n) (((uint32_t)(n) & 0x3u) << 4)
@@ -105,6 +110,11 @@
 #define CQ_QUIET_ARMED          (1u << 0)
 #define CQ_QUIET_APPLIED        (1u << 1)
 #define CQ_QUIET_LATE           (1u << 2)
+
+#define CQ_FORECAST_ENABLE      (1u << 0)
+#define CQ_FORECAST_SLOT_LOG2(n) (((uint32_t)(n) & 0x3u) << 4)
+#define CQ_FORECAST_OVERHEAD(n) (((uint32_t)(n) & 0xFFFFu) << 16)
+#define CQ_SLOT_EPOCH_FRAME(n)  ((uint32_t)(n) & 0xFFFFu)
 
 /* Per-port counters */
 #define CQ_COUNT_BASE(p)        (0x800u + 0x40u * (p))
@@ -145,6 +155,13 @@ static inline uint32_t cq_commit_overhead(uint32_t guaranteed_onus, const uint16
 #define CQ_UTIL_BASE(p)         (0xC00u + 0x40u * (p))
 #define CQ_USED_UNITS(p)        (CQ_UTIL_BASE(p) + 0x00u)
 #define CQ_IDLE_UNITS(p)        (CQ_UTIL_BASE(p) + 0x04u)
+#define CQ_FC_RECORDS(p)        (CQ_UTIL_BASE(p) + 0x08u)
+#define CQ_FC_LATE_SHARES(p)    (CQ_UTIL_BASE(p) + 0x0Cu)
+#define CQ_FC_REFUSED_OLD(p)    (CQ_UTIL_BASE(p) + 0x10u)
+#define CQ_FC_REFUSED_HORIZON(p) (CQ_UTIL_BASE(p) + 0x14u)
+#define CQ_FC_REFUSED_UNBOUND(p) (CQ_UTIL_BASE(p) + 0x18u)
+#define CQ_FC_REFUSED_DISABLED(p) (CQ_UTIL_BASE(p) + 0x1Cu)
+#define CQ_FC_DROPPED_UNITS(p)  (CQ_UTIL_BASE(p) + 0x20u)
 
 /* Statistics entry: granted, used and idle units, 48 bits each, one pair of table data words each */
 #define CQ_STATS_MASK           0xFFFFFFFFFFFFull
@@ -170,6 +187,15 @@ static inline void cq_sla_pack(uint32_t data[4], uint32_t active, uint32_t alloc
   data[2] = ((fixed_size >> 8) & 0xFFu) | (((fixed_interval - 1u) & 0x7u) << 8) |
             ((reporting & 1u) << 11) | ((onu & 0xFFu) << 12) | ((alloc_id & 0xFFFu) << 20);
   data[3] = ((alloc_id >> 12) & 0x3u) | ((active & 1u) << 2);
+}
+
+/* Forecast channel of an SLA entry: valid at bit 99, channel at bits 105:100 */
+#define CQ_SLA_CHANNEL_VALID    (1u << 3)
+#define CQ_SLA_CHANNEL(v)       (((v) >> 4) & 0x3Fu)
+
+static inline void cq_sla_set_channel(uint32_t data[4], uint32_t channel_valid, uint32_t channel)
+{
+  data[3] = (data[3] & ~0x3F8u) | ((channel_valid & 1u) << 3) | ((channel & 0x3Fu) << 4);
 }
 
 #endif
