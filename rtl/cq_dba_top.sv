@@ -7,7 +7,8 @@ module cq_dba_top
     parameter int NUM_PORTS = (VARIANT == VARIANT_GPON) ? 16 : 8,
     parameter int TCONTS_PER_PORT = (VARIANT == VARIANT_GPON) ? 512 : 1024,
     parameter int ONUS_PER_PORT = (VARIANT == VARIANT_GPON) ? 128 : 256,
-    parameter int ID_W = alloc_id_width(VARIANT)
+    parameter int ID_W = alloc_id_width(VARIANT),
+    parameter int FORECAST_CHANNELS = forecast_channels(VARIANT)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -50,6 +51,14 @@ module cq_dba_top
     input logic [NUM_PORTS-1:0][OCCUPANCY_W-1:0] i_dbru_occupancy,
     input logic [NUM_PORTS-1:0]                  i_dbru_crc_error,
 
+    // Forecast records
+    input  logic                    i_fc_valid,
+    output logic                    o_fc_ready,
+    input  logic [      PORT_W-1:0] i_fc_port,
+    input  logic [FC_CHANNEL_W-1:0] i_fc_channel,
+    input  logic [   FC_SLOT_W-1:0] i_fc_slot,
+    input  logic [  FC_BYTES_W-1:0] i_fc_bytes,
+
     // Allocation lists
     output logic [NUM_PORTS-1:0]             o_list_valid,
     output logic [NUM_PORTS-1:0][BEAT_W-1:0] o_list_data,
@@ -79,6 +88,12 @@ module cq_dba_top
   logic [NUM_PORTS-1:0] overflow_sticky;
   logic [NUM_PORTS-1:0] overflow_clear;
   logic init_done;
+  logic regs_init_done;
+  cq_fc_cfg_t [NUM_PORTS-1:0] fc_cfg;
+  cq_fc_events_t [NUM_PORTS-1:0] fc_events;
+  logic fc_init_done;
+  logic fc_valid;
+  logic fc_ready;
 
   logic commit_valid;
   logic [NUM_PORTS-1:0] commit_ports;
@@ -151,6 +166,20 @@ module cq_dba_top
   logic [1:0] list_opens_cycle;
   logic [1:0][PORT_FIGURE_W-1:0] list_used;
   logic [1:0][PORT_FIGURE_W-1:0] list_idle;
+  logic [1:0][31:0] list_fc_dropped;
+
+  // Calendar reads and estimate passes of the engines
+  logic [1:0] fc_rd_valid;
+  logic [1:0][PORT_W-1:0] fc_rd_port;
+  logic [1:0][FC_CHANNEL_W-1:0] fc_rd_channel;
+  logic [1:0][LOCAL_W-1:0] fc_rd_index;
+  logic [1:0][FRAME_NUM_W-1:0] fc_rd_frame;
+  logic [1:0] fc_rd_hit;
+  logic [1:0][UNIT_W-1:0] fc_rd_units;
+  logic [1:0] fc_pass_start;
+  logic [1:0] fc_pass_end;
+  logic [1:0][PORT_W-1:0] fc_pass_port;
+  logic [1:0][FRAME_NUM_W-1:0] fc_pass_frame;
 
   // Registered list writes towards the list buffers
   logic [1:0][PORT_W-1:0] list_port_r;
@@ -165,6 +194,7 @@ module cq_dba_top
   logic [1:0] list_opens_cycle_r;
   logic [1:0][PORT_FIGURE_W-1:0] list_used_r;
   logic [1:0][PORT_FIGURE_W-1:0] list_idle_r;
+  logic [1:0][31:0] list_fc_dropped_r;
 
   // Per-port upstream wiring
   logic [NUM_PORTS-1:0] lookup_valid;
@@ -232,13 +262,14 @@ module cq_dba_top
   cq_report_t [NUM_PORTS-1:0] port_report_data;
 
   assign init_done = (&map_init_done) && (&obs_init_done) && (&dbru_init_done) &&
-      (&engine_init_done) && sla_init_done;
+      (&engine_init_done) && sla_init_done && regs_init_done && fc_init_done;
 
   cq_regs #(
-      .VARIANT        (VARIANT),
-      .NUM_PORTS      (NUM_PORTS),
-      .TCONTS_PER_PORT(TCONTS_PER_PORT),
-      .ONUS_PER_PORT  (ONUS_PER_PORT)
+      .VARIANT          (VARIANT),
+      .NUM_PORTS        (NUM_PORTS),
+      .TCONTS_PER_PORT  (TCONTS_PER_PORT),
+      .ONUS_PER_PORT    (ONUS_PER_PORT),
+      .FORECAST_CHANNELS(FORECAST_CHANNELS)
   ) u_regs (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -261,7 +292,9 @@ module cq_dba_top
       .i_axi_rready     (i_axi_rready),
       .o_irq            (o_irq),
       .i_init_done      (init_done),
+      .o_init_done      (regs_init_done),
       .o_port_cfg       (port_cfg),
+      .o_fc_cfg         (fc_cfg),
       .o_guar_cap       (guar_cap),
       .o_quiet          (quiet),
       .i_quiet_applied  (quiet_applied),
@@ -279,6 +312,8 @@ module cq_dba_top
       .i_list_opens     (list_opens_cycle_r),
       .i_list_used      (list_used_r),
       .i_list_idle      (list_idle_r),
+      .i_list_fc_dropped(list_fc_dropped_r),
+      .i_fc_events      (fc_events),
       .i_latency_valid  (latency_valid),
       .i_latency        (latency),
       .i_frame_number   (frame_number),
@@ -400,6 +435,42 @@ module cq_dba_top
       .o_latency_valid  (latency_valid),
       .o_latency        (latency),
       .o_frame_number   (frame_number)
+  );
+
+  // Take no record before every init sweep has ended
+  assign fc_valid   = i_fc_valid & init_done;
+  assign o_fc_ready = fc_ready & init_done;
+
+  cq_forecast #(
+      .VARIANT          (VARIANT),
+      .NUM_PORTS        (NUM_PORTS),
+      .TCONTS_PER_PORT  (TCONTS_PER_PORT),
+      .FORECAST_CHANNELS(FORECAST_CHANNELS)
+  ) u_forecast (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_init_done   (fc_init_done),
+      .i_fc_valid    (fc_valid),
+      .o_fc_ready    (fc_ready),
+      .i_fc_port     (i_fc_port),
+      .i_fc_channel  (i_fc_channel),
+      .i_fc_slot     (i_fc_slot),
+      .i_fc_bytes    (i_fc_bytes),
+      .i_cfg         (fc_cfg),
+      .i_sync        (obs_sync),
+      .i_frame_number(frame_number),
+      .i_rd_valid    (fc_rd_valid),
+      .i_rd_port     (fc_rd_port),
+      .i_rd_channel  (fc_rd_channel),
+      .i_rd_index    (fc_rd_index),
+      .i_rd_frame    (fc_rd_frame),
+      .o_rd_hit      (fc_rd_hit),
+      .o_rd_units    (fc_rd_units),
+      .i_pass_start  (fc_pass_start),
+      .i_pass_end    (fc_pass_end),
+      .i_pass_port   (fc_pass_port),
+      .i_pass_frame  (fc_pass_frame),
+      .o_events      (fc_events)
   );
 
   // Upstream path per port
@@ -664,7 +735,19 @@ module cq_dba_top
         .o_list_dropped (list_dropped[e]),
         .o_list_opens   (list_opens_cycle[e]),
         .o_list_used    (list_used[e]),
-        .o_list_idle    (list_idle[e])
+        .o_list_idle    (list_idle[e]),
+        .o_list_fc_dropped(list_fc_dropped[e]),
+        .o_fc_rd_valid  (fc_rd_valid[e]),
+        .o_fc_rd_port   (fc_rd_port[e]),
+        .o_fc_rd_channel(fc_rd_channel[e]),
+        .o_fc_rd_index  (fc_rd_index[e]),
+        .o_fc_rd_frame  (fc_rd_frame[e]),
+        .i_fc_rd_hit    (fc_rd_hit[e]),
+        .i_fc_rd_units  (fc_rd_units[e]),
+        .o_fc_pass_start(fc_pass_start[e]),
+        .o_fc_pass_end  (fc_pass_end[e]),
+        .o_fc_pass_port (fc_pass_port[e]),
+        .o_fc_pass_frame(fc_pass_frame[e])
     );
 
     assign engine_init_done[e] = table_init_done && core_init_done;
@@ -730,6 +813,7 @@ module cq_dba_top
       list_opens_cycle_r <= '0;
       list_used_r <= '0;
       list_idle_r <= '0;
+      list_fc_dropped_r <= '0;
     end else begin
       list_port_r <= list_port;
       list_frame_r <= list_frame;
@@ -743,6 +827,7 @@ module cq_dba_top
       list_opens_cycle_r <= list_opens_cycle;
       list_used_r <= list_used;
       list_idle_r <= list_idle;
+      list_fc_dropped_r <= list_fc_dropped;
     end
   end
 
