@@ -21,6 +21,9 @@ between units; the behaviour seen outside is in the interface specification.
    * - ``cq_port_regs``
      - per port (in ``cq_regs``)
      - per-port parameters, counters, quiet window status
+   * - ``cq_channel_owners``
+     - 1 (in ``cq_regs``)
+     - owner of each port's forecast channels in the shadow bank
    * - ``cq_sla_ctrl``
      - 1
      - shadow sums, commit check, commit window
@@ -115,8 +118,9 @@ clock cycle.
 Every unit that owns RAM runs its own init sweep after reset and raises
 ``o_init_done`` at its end. ``cq_state_store``, ``cq_stats`` and
 ``cq_dbru_intake`` count their sweep with ``cq_init_sweep``. The top level
-ANDs them into ``init_done``, which goes to ``cq_regs``, ``cq_frame_seq``,
-``cq_burst_acct`` and ``cq_dbru_intake``.
+ANDs them, ``cq_regs`` and ``cq_forecast`` included, into ``init_done``,
+which goes to ``cq_regs``, ``cq_frame_seq``, ``cq_burst_acct`` and
+``cq_dbru_intake``.
 
 Register file
 -------------
@@ -126,7 +130,12 @@ counters. It takes per-port event pulses (``cq_port_events_t``) and counts
 them. It drives ``o_port_cfg[P]`` (``cq_port_cfg_t``), ``o_guar_cap[P]`` and
 ``o_quiet[P]`` (``cq_quiet_t``), and takes ``i_quiet_applied[P]`` and
 ``i_quiet_late[P]`` pulses, which disarm the window and set its status. An
-arming write in the same clock cycle as such a pulse wins.
+arming write in the same clock cycle as such a pulse wins. It drives
+``o_fc_cfg[P]`` (``cq_fc_cfg_t``) to ``cq_forecast`` straight from
+``FORECAST``, ``SLOT_EPOCH`` and ``PORT_CTRL.enable``, so a write reaches the
+intake in the next clock cycle, and takes the intake's ``i_fc_events[P]``
+(``cq_fc_events_t``) pulses into the forecast counters. A late share or any
+refusal raises ``IRQ.FORECAST_LATE``.
 
 ``cq_regs`` reaches the bus through ``cq_axil_slave``, which takes write
 address and data in either order, captures them, and hands the register map
@@ -176,7 +185,9 @@ The list figures of both engines (``i_list_done``, ``i_list_port``,
 count) are registered once inside ``cq_regs``, with the port they hit
 already decoded, so the counters take them two clock cycles after the
 engine's done. ``i_list_dropped`` (32 bits) adds to ``GUARANTEE_DROPS`` and
-raises ``IRQ.GUARANTEE_DROP`` when it is above 0. A write to
+raises ``IRQ.GUARANTEE_DROP`` when it is above 0. ``i_list_fc_dropped`` (32
+bits) adds to ``FC_DROPPED_UNITS`` and raises ``IRQ.FORECAST_DROP`` in the
+same way. A write to
 ``LATENCY_MAX`` clears it in the next clock cycle, and a latency that arrives
 in the clock cycle of the write is kept.
 
@@ -224,7 +235,13 @@ word offsets of the three blocks are named in ``cq_pkg``.
    * - ``i_list_opens``, ``i_list_used``, ``i_list_idle``
      - in
      - the list opened a DBA cycle, and its used and idle words
-   * - ``o_port_cfg``, ``o_guar_cap``, ``o_quiet``
+   * - ``i_list_fc_dropped``
+     - in
+     - registered dropped forecast units of the port's engine, 32 bits
+   * - ``i_fc_events``
+     - in
+     - the port's forecast event pulses (``cq_fc_events_t``)
+   * - ``o_port_cfg``, ``o_guar_cap``, ``o_quiet``, ``o_fc_cfg``
      - out
      - the port's parameters, as ``cq_regs`` drives them out
    * - ``o_param_view``, ``o_counter_view``
@@ -232,7 +249,7 @@ word offsets of the three blocks are named in ``cq_pkg``.
      - ``REG_BLOCK_WORDS`` (16) read words of each block, zero where unmapped
    * - ``o_util_view``
      - out
-     - ``UTIL_WORDS`` (2) read words of the utilization block
+     - ``UTIL_WORDS`` (9) read words of the utilization block
 
 The table access engine runs one command at a time and answers busy while
 ``init_done`` is low. It reaches the other units through these ports.
@@ -275,6 +292,20 @@ write with ``active`` clear, shadow SLA read and write with ``active`` clear
 reported and the rest still runs. A statistics read is one read slot. A read
 and clear is a take slot, which reads the entry and holds a clear of it, then a
 clear slot of the same entry.
+
+The table engine keeps the forecast channel bindings of the shadow bank in
+``cq_channel_owners``, a ``cq_ram_1rw`` of ``NUM_PORTS x FORECAST_CHANNELS``
+words at ``{port, channel}``, each a bound bit and the owner's local index.
+Its init sweep of one word per clock cycle gives ``cq_regs``'s
+``o_init_done``, and commands answer busy until it ends. A shadow write
+reads the word of its new channel in the check's clock cycle and decides
+channel held, then commit window busy, two clock cycles later, before it
+reads the old entry. An accepted write clears the old entry's binding in the
+clock cycle of its slot write request and sets the new one at the slot's
+done, so the two writes never meet and a rewrite of the same channel ends
+bound. The shadow clear of a deactivation clears the binding of the entry it
+clears. The commit's copy into the new shadow bank writes the entries that
+the shadow bank already held, so it leaves the table as it is.
 
 .. list-table:: Map update, shared buses with one request line per port
    :header-rows: 1
@@ -1007,6 +1038,10 @@ sweep writes every entry of every port in parallel, ``FORECAST_CHANNELS x
 An engine reads only ports it owns, so the two read ports never meet on one
 RAM. The unit takes the binding table update and the clears of a pass end in
 the clock cycle after ``i_pass_end``.
+
+The top level ANDs ``i_fc_valid`` and the unit's ready with ``init_done``,
+so the stream takes no record before every unit's init sweep has ended, as
+``STATUS.init_done`` shows it.
 
 Engine hookup of the calendar
 -----------------------------

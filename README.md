@@ -48,11 +48,11 @@ Software sees the registers through `sw/cq_regs.h`.
 
 ## Variants and builds
 
-| Build | Parameters | Ports | T-CONTs per port | ONUs per port |
-| --- | --- | --- | --- | --- |
-| xgs | `VARIANT=0` | 8 | 1,024 | 256 |
-| gpon | `VARIANT=1` | 16 | 512 | 128 |
-| small | `NUM_PORTS=2 TCONTS_PER_PORT=128 ONUS_PER_PORT=32` | 2 | 128 | 32 |
+| Build | Parameters | Ports | T-CONTs per port | ONUs per port | Forecast channels |
+| --- | --- | --- | --- | --- | --- |
+| xgs | `VARIANT=0` | 8 | 1,024 | 256 | 64 |
+| gpon | `VARIANT=1` | 16 | 512 | 128 | 32 |
+| small | `NUM_PORTS=2 TCONTS_PER_PORT=128 ONUS_PER_PORT=32 FORECAST_CHANNELS=8` | 2 | 128 | 32 | 8 |
 
 The small build is the reduced size for layout (`make pnr`); the full builds
 are synthesized and timed (`make synth BUILD=xgs`, `BUILD=gpon`). The
@@ -71,6 +71,11 @@ Only what works today is listed here.
   oversubscription check with deterministic assured scaling that charges
   every guaranteed ONU the largest gap and the PLOAMu, and the busy window
   from the commit to the end of the copy-back.
+- Forecast channel binding in the SLA entry: a shadow write that would give
+  a port's channel to a second active entry answers channel held, and a
+  channel beyond the build answers bad command. The forecast parameters
+  (`FORECAST`, `SLOT_EPOCH`), the seven forecast counters and the
+  `FORECAST_LATE` and `FORECAST_DROP` interrupts are in the register file.
 - Two-choice hashed alloc-ID map per port with an 8-entry stash and hitless
   updates.
 - Burst accounting per port at one descriptor every three clock cycles, with
