@@ -9,13 +9,16 @@ module cq_reset_x_tb
     parameter int NUM_PORTS = 2,
     parameter int TCONTS_PER_PORT = 128,
     parameter int ONUS_PER_PORT = 32,
+    parameter int FORECAST_CHANNELS = 8,
     parameter int RESET_CYCLES = 16,
     parameter int SYNCS = 3,
     parameter int SYNC_PERIOD = 3000
 );
 
   localparam int ID_W = alloc_id_width(VARIANT);
-  localparam int INIT_CYCLES = TCONTS_PER_PORT * NUM_PORTS / 4 + 64;
+  localparam int TABLE_SWEEP = TCONTS_PER_PORT * NUM_PORTS / 4;
+  localparam int CALENDAR_SWEEP = 32 * FORECAST_CHANNELS;
+  localparam int INIT_CYCLES = (TABLE_SWEEP > CALENDAR_SWEEP ? TABLE_SWEEP : CALENDAR_SWEEP) + 64;
   localparam int WATCHDOG_CYCLES = RESET_CYCLES + INIT_CYCLES + (SYNCS + 1) * SYNC_PERIOD + 1000;
   localparam realtime PERIOD = 2.353ns;
 
@@ -60,6 +63,12 @@ module cq_reset_x_tb
   logic [NUM_PORTS-1:0][ID_W-1:0] i_dbru_alloc_id = '0;
   logic [NUM_PORTS-1:0][OCCUPANCY_W-1:0] i_dbru_occupancy = '0;
   logic [NUM_PORTS-1:0] i_dbru_crc_error = '0;
+  logic i_fc_valid = 1'b0;
+  logic o_fc_ready;
+  logic [PORT_W-1:0] i_fc_port = '0;
+  logic [FC_CHANNEL_W-1:0] i_fc_channel = '0;
+  logic [FC_SLOT_W-1:0] i_fc_slot = '0;
+  logic [FC_BYTES_W-1:0] i_fc_bytes = '0;
   logic [NUM_PORTS-1:0] o_list_valid;
   logic [NUM_PORTS-1:0][BEAT_W-1:0] o_list_data;
   logic [NUM_PORTS-1:0] o_list_last;
@@ -110,6 +119,12 @@ module cq_reset_x_tb
       .i_dbru_alloc_id    (i_dbru_alloc_id),
       .i_dbru_occupancy   (i_dbru_occupancy),
       .i_dbru_crc_error   (i_dbru_crc_error),
+      .i_fc_valid         (i_fc_valid),
+      .o_fc_ready         (o_fc_ready),
+      .i_fc_port          (i_fc_port),
+      .i_fc_channel       (i_fc_channel),
+      .i_fc_slot          (i_fc_slot),
+      .i_fc_bytes         (i_fc_bytes),
       .o_list_valid       (o_list_valid),
       .o_list_data        (o_list_data),
       .o_list_last        (o_list_last),
@@ -141,11 +156,12 @@ module cq_reset_x_tb
       if ($isunknown(o_axi_rvalid)) unknown("o_axi_rvalid", o_axi_rvalid);
       if ($isunknown(o_axi_rresp)) unknown("o_axi_rresp", o_axi_rresp);
       if ($isunknown(o_irq)) unknown("o_irq", o_irq);
+      if ($isunknown(o_fc_ready)) unknown("o_fc_ready", o_fc_ready);
       if ($isunknown(o_list_valid)) unknown("o_list_valid", o_list_valid);
       if ($isunknown(o_list_last & o_list_valid)) unknown("o_list_last", o_list_last);
       if (in_reset && (o_list_valid !== '0 || o_axi_awready !== 1'b0 || o_axi_wready !== 1'b0
-          || o_axi_arready !== 1'b0)) begin
-        fail("a stream is valid or an AXI channel is ready during reset");
+          || o_axi_arready !== 1'b0 || o_fc_ready !== 1'b0)) begin
+        fail("a stream is valid, or an AXI channel or the forecast stream is ready, during reset");
       end
     end
   end
@@ -243,6 +259,7 @@ module cq_reset_x_tb
     if (data[0] !== 1'b1)
       fail($sformatf("init_done still low %0d cycles after reset", cycle - released));
     $display("reset check: init_done read %0d cycles after reset", cycle - released);
+    if (o_fc_ready !== 1'b1) fail("o_fc_ready low after the init sweep");
 
     // Enable every port and stream a list at each sync
     for (int port = 0; port < NUM_PORTS; port++) begin
