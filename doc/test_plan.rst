@@ -22,10 +22,13 @@ Unit tests
      - exact read latency on flop and macro tilings, FIFO order and limits,
        quotients and saturation, hash spread and full-population capacity
    * - Register file, SLA control
-     - ``regs_smoke``, ``sla_ctrl_smoke*``
+     - ``regs_smoke``, ``regs_fc8``, ``sla_ctrl_smoke*``
      - register map, strobes, SLVERR, table command sequences and their sum
        updates, TBL_DATA0..7, GUARANTEE_DROPS and its interrupt, the
-       LATENCY_MAX clear, commit check timing and scale with the guaranteed
+       forecast parameters, counters and interrupts, channel bindings
+       (channel held, a channel beyond an 8-channel build, the order of
+       results, random writes and deactivations against the shadow entries),
+       the LATENCY_MAX clear, commit check timing and scale with the guaranteed
        ONUs recounted from the shadow entries (moves inside and across count
        words, deactivations, updates in the commit's clock cycle and the
        next), the count sweep from random initial values, on 2, 6 and 16

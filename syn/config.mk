@@ -1,4 +1,4 @@
-# Casiquiare-DBA layout of the small build (2 ports, 128 T-CONTs each)
+# Casiquiare-DBA layout of the small build (2 ports, 128 T-CONTs and 8 forecast channels each)
 
 export PLATFORM = asap7
 export DESIGN_NAME = cq_dba_top
