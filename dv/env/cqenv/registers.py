@@ -14,22 +14,6 @@ INPUTS = ("awaddr", "awvalid", "wdata", "wstrb", "wvalid", "bready", "araddr", "
 RESPONSE_NAMES = {0: "OKAY", 1: "EXOKAY", 2: "SLVERR", 3: "DECERR"}
 COMMAND_CYCLES = 128
 
-# Forecast registers: parameters in the port block, counters in the utilization block
-FORECAST = 0x28
-SLOT_EPOCH = 0x2C
-UTILIZATION_BASE = 0xC00
-FC_RECORDS = 0x08
-FC_LATE_SHARES = 0x0C
-FC_REFUSED_OLD = 0x10
-FC_REFUSED_HORIZON = 0x14
-FC_REFUSED_UNBOUND = 0x18
-FC_REFUSED_DISABLED = 0x1C
-FC_DROPPED_UNITS = 0x20
-
-
-def utilization_register(port, offset):
-    return UTILIZATION_BASE + regs.PORT_STRIDE * port + offset
-
 
 class _AxiPorts:
     """Presents the i_axi_/o_axi_ ports under one axi_ prefix."""
@@ -166,7 +150,7 @@ class RegisterAgent(uvm_component):
         return await self.read(regs.counter_register(port, offset), check=check)
 
     async def read_utilization(self, port, offset, check=True):
-        return await self.read(utilization_register(port, offset), check=check)
+        return await self.read(regs.utilization_register(port, offset), check=check)
 
     # Indirect tables
     async def command(self, table, operation, port, index=0, data=None):
