@@ -34,5 +34,7 @@ rtl/cq_slot_access.sv
 rtl/cq_list_stage.sv
 rtl/cq_engine.sv
 rtl/cq_list_buf.sv
+rtl/cq_fc_calendar.sv
+rtl/cq_fc_intake.sv
 rtl/cq_forecast.sv
 rtl/cq_dba_top.sv
