@@ -12,6 +12,7 @@ from cqmodel import Params, SlaEntry
 from cqmodel import regs
 
 from .agents import DeframerAgent, FramerAgent, SyncAgent
+from .forecasts import ForecastAgent
 from .registers import RegisterAgent
 from .reports import REPORT_SPACING, ReportAgent
 from .scoreboard import Scoreboard
@@ -30,13 +31,14 @@ def build_params(dut):
     if "NUM_PORTS" in row and int(row["NUM_PORTS"]) != ports:
         raise ValueError(f"the test row gives NUM_PORTS={row['NUM_PORTS']}, the design has {ports} ports")
     values = {}
-    for name in ("VARIANT", "TCONTS_PER_PORT", "ONUS_PER_PORT"):
+    for name in ("VARIANT", "TCONTS_PER_PORT", "ONUS_PER_PORT", "FORECAST_CHANNELS"):
         try:
             values[name] = int(getattr(dut, name).value)
         except (AttributeError, TypeError, ValueError):
             values[name] = int(row[name]) if name in row else None
     variant = values["VARIANT"] if values["VARIANT"] is not None else (1 if id_w == 12 else 0)
-    return Params(variant, ports, values["TCONTS_PER_PORT"], values["ONUS_PER_PORT"])
+    return Params(variant, ports, values["TCONTS_PER_PORT"], values["ONUS_PER_PORT"],
+                  values["FORECAST_CHANNELS"])
 
 
 def longest_computation(params):
@@ -69,6 +71,7 @@ class CqEnv(uvm_env):
         self.deframer = DeframerAgent("deframer", self)
         self.reports = ReportAgent("reports", self)
         self.scoreboard = Scoreboard("scoreboard", self)
+        self.forecasts = ForecastAgent("forecasts", self)
 
     def attach(self, dut, ticker, params, seed, latency_min, latency_max):
         self.dut = dut
@@ -79,6 +82,8 @@ class CqEnv(uvm_env):
         self.framer.attach(dut, ticker, params.num_ports, seed + 1, self.scoreboard)
         self.deframer.attach(dut, ticker, params, seed + 2, self.scoreboard, self.sync)
         self.reports.attach(dut, ticker, params, self.scoreboard, REPORT_SPACING)
+        if hasattr(dut, "i_fc_valid"):
+            self.forecasts.attach(dut, ticker, seed + 3, self.scoreboard)
         self.scoreboard.deframer = self.deframer
         self.scoreboard.framer = self.framer
         self.sync.listeners.append(self.scoreboard.on_sync)

@@ -149,6 +149,9 @@ class RegisterAgent(uvm_component):
     async def read_counter(self, port, offset, check=True):
         return await self.read(regs.counter_register(port, offset), check=check)
 
+    async def read_utilization(self, port, offset, check=True):
+        return await self.read(regs.utilization_register(port, offset), check=check)
+
     # Indirect tables
     async def command(self, table, operation, port, index=0, data=None):
         """Run one table command; return (result code, data words) after checking both."""

@@ -143,8 +143,24 @@ class Scoreboard(uvm_component):
         self.logger.info(f"{what} kept model branches {matching}")
 
     def finish_init(self):
+        # A forecast handshake may have ended the init sweep of the model first
         for model in self.models:
-            model.finish_init()
+            if not model.init_done:
+                model.finish_init()
+
+    def forecast(self, record):
+        """Feed a record taken in `record.cycle` to every branch. A record with several `options`
+        (choices of the model's forecast call) gets a twin of every branch per further option."""
+        options = record.options or [record.choice]
+        arguments = (record.port, record.channel, record.slot, record.nbytes, record.cycle)
+        for parent, model in enumerate(list(self.models)):
+            if not model.init_done:
+                model.finish_init()
+            for option in options[1:]:
+                twin = model.clone()
+                twin.forecast(*arguments, **option)
+                self._add_branch(parent, twin)
+            model.forecast(*arguments, **options[0])
 
     def reset(self):
         for model in self.models[1:]:
