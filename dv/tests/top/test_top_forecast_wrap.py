@@ -1,0 +1,145 @@
+"""Forecasts across the frame-number wrap, and a link silent for more than 2^16 frames."""
+
+import pyuvm
+
+from cqenv import CbrSource, CqBaseTest, TcontSpec
+from cqenv.env import longest_computation
+from cqmodel import regs
+
+from top.forecastcommon import ForecastBench, forecast_spec, largest_lead, read_fc_counters
+
+# Only port 0 computes while the frame counters run up to the wrap, so a short frame will do
+SILENT_PERIOD = 1000
+SILENT_CHANNEL = 5
+SILENT_UNITS = 3000
+LINKS = 4
+WRAP_LEAD_IN = 48
+WRAP_FRAMES = 48
+FRAME_MODULO = 1 << 16
+CHUNK = 4096
+
+
+@pyuvm.test()
+class ForecastWrap(CqBaseTest):
+    """A link of port 0 forecasts large grants up to the last open frame and then falls silent
+    for more than 2^16 frames, while every frame counter runs round: its T-CONT is never granted
+    an old entry again. Shortly before the frame-number wrap every port starts forecasts, port p
+    on slots of 2^p frames, with slot numbers that wrap as well: no share is late or refused,
+    every forecast unit is granted in its frame and every list matches the model.
+
+    The frame counter cannot be set, so the test runs all 2^16 frames at a frame period of
+    1,000 clock cycles. Design-review rows C4 (silent link) and C5 (frame-number wrap).
+    """
+
+    SEED = 441
+    WATCHDOG_CYCLES = (FRAME_MODULO + 400) * SILENT_PERIOD + 2_000_000
+
+    async def body(self):
+        params = self.params
+        ports = list(range(params.num_ports))
+        bench = ForecastBench(self)
+        silent = forecast_spec(1, 0x201, 1, channel=SILENT_CHANNEL, assured=100, maximum=6000)
+        filler = TcontSpec(0, 0x200, 0, assured=200, maximum=600, nonassured=400, weight=1,
+                           source=CbrSource(300))
+        specs = {}
+        for port in ports:
+            specs[port] = [forecast_spec(8 + number, 0x210 + number, 2 + number, channel=number,
+                                         assured=200, maximum=5000) for number in range(LINKS)]
+            await self.configure_port(port)
+            await self.provision(port, specs[port] + ([silent, filler] if port == 0 else []))
+        await self.regs.commit((1 << len(ports)) - 1)
+        await self.enable(0)
+        self.start_syncs({port: SILENT_PERIOD for port in ports}, {})
+        await self.frames(0, 3)
+
+        # The silent link's last forecasts, up to the last open frame
+        scheduler = bench.scheduler(0)
+        link = bench.link(0, silent, largest_lead(0), SILENT_UNITS * (1 if params.variant else 4),
+                          spread=0.0)
+        await bench.program(0)
+        await self.frames(0, 6)
+        await bench.stop([0])
+        last_forecast = max(link.forecast)
+        scheduler.links.clear()
+        self.env.deframer.population(0).tconts[silent.alloc_id].source = None
+        self.silent_checked = 0
+        self.silent_after = last_forecast
+        self.scoreboard.list_hooks.append(self.check_silent)
+        self.logger.info(f"channel {SILENT_CHANNEL} silent after frame {last_forecast}")
+
+        # Every frame counter runs up to the wrap
+        while True:
+            counter = bench.counter(0)
+            left = (FRAME_MODULO - WRAP_LEAD_IN - counter) % FRAME_MODULO
+            if left == 0 or left > FRAME_MODULO // 2:
+                break
+            await self.frames(0, min(CHUNK, left))
+            self.logger.info(f"frame counter {bench.counter(0)}, {self.silent_checked} lists of "
+                             f"the silent T-CONT checked, cycle {self.ticker.cycle}")
+
+        # Every port computes from here, two to an engine
+        period = 2 * longest_computation(params) + 800
+        upcoming = self.env.sync.upcoming(0)
+        for port in ports:
+            self.env.sync.start(port, period, upcoming)
+        await self.frames(0, 1)
+        for port in ports[1:]:
+            await self.enable(port)
+        await self.frames_all(ports, 3)
+        for port in ports:
+            scheduler = bench.schedulers.get(port) or bench.scheduler(port)
+            scheduler.slot_log2 = port % 4
+            largest = largest_lead(scheduler.slot_log2)
+            for number, spec in enumerate(specs[port]):
+                lead = (2, largest)[number] if number < 2 else self.rng.randint(2, largest)
+                bench.link(port, spec, lead, 700 * (1 if params.variant else 4)
+                           << scheduler.slot_log2)
+        await self.wait_sync(0, 8)
+        for port in ports:
+            await bench.program(port, first_slot=FRAME_MODULO - 3)
+        while bench.counter(0) > FRAME_MODULO // 2:
+            await self.frames_all(ports, 4)
+        await self.frames_all(ports, WRAP_FRAMES - WRAP_LEAD_IN + 8)
+        await bench.stop(ports)
+        await self.frames_all(ports, 3)
+
+        # Both wraps crossed with nothing late or refused, and the silence longer than 2^16 frames
+        silence = (bench.counter(0) - last_forecast) % FRAME_MODULO + FRAME_MODULO
+        self.logger.info(f"silent for {silence} frames, {self.silent_checked} lists checked")
+        self.scoreboard.check(self.silent_checked > FRAME_MODULO,
+                              f"stimulus: the silent T-CONT was checked in {self.silent_checked} "
+                              f"lists")
+        for port in ports:
+            records = bench.schedulers[port].records
+            slots = {record.slot for record in records}
+            self.scoreboard.check(max(slots) >= 0xFFFD and min(slots) <= 2,
+                                  f"stimulus: port {port} slots {sorted(slots)[:3]} .. "
+                                  f"{sorted(slots)[-3:]} do not cross the slot wrap")
+            values = await read_fc_counters(self, port)
+            expected = len(records)
+            self.scoreboard.check(values["FC_RECORDS"] == expected,
+                                  f"port {port}: FC_RECORDS {values['FC_RECORDS']}, {expected} "
+                                  f"records sent")
+            for name, value in values.items():
+                if name != "FC_RECORDS":
+                    self.scoreboard.check(value == 0, f"port {port}: {name} {value}")
+            self.scoreboard.check(bench.checked.get(port, 0) >= LINKS * WRAP_FRAMES // 2,
+                                  f"stimulus: port {port} has {bench.checked.get(port, 0)} "
+                                  f"forecast frames checked")
+            await self.check_counters(port)
+        status = await self.regs.read(regs.IRQ_STATUS)
+        self.scoreboard.check(not status & 0x180, f"IRQ_STATUS {status:#x} has a forecast bit")
+
+    def check_silent(self, port, frame_list, start_cycle=0, end_cycle=0):
+        """The silent T-CONT's grants stay near its assured figure, far below an old forecast."""
+        if port != 0 or frame_list.missed:
+            return
+        if frame_list.frame == self.silent_after:
+            self.silent_after = None
+        if self.silent_after is not None:
+            return
+        granted = sum(record.size for record in frame_list.records if record.alloc_id == 0x201)
+        self.silent_checked += 1
+        self.scoreboard.defer_check(granted < SILENT_UNITS // 2,
+                                    f"list {frame_list.frame}: the silent T-CONT got {granted} "
+                                    f"units")
