@@ -336,6 +336,90 @@ module cq_obs_cover
 
 endmodule
 
+// Forecast cover points, on the ports of the forecast unit
+module cq_fc_cover
+  import cq_pkg::*;
+#(
+    parameter int NUM_PORTS = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_init_done,
+
+    input logic                    i_fc_valid,
+    input logic                    i_fc_ready,
+    input logic [      PORT_W-1:0] i_fc_port,
+    input logic [   FC_SLOT_W-1:0] i_fc_slot,
+    input logic [  FC_BYTES_W-1:0] i_fc_bytes,
+
+    input cq_fc_cfg_t    [NUM_PORTS-1:0]                  i_cfg,
+    input logic          [NUM_PORTS-1:0]                  i_sync,
+    input logic          [NUM_PORTS-1:0][FRAME_NUM_W-1:0] i_frame_number,
+    input logic          [          1:0]                  i_rd_hit,
+    input logic          [          1:0]                  i_pass_end,
+    input cq_fc_events_t [NUM_PORTS-1:0]                  i_events
+);
+
+  logic rst_r;
+  logic taken;
+  logic taken_r;
+  logic [NUM_PORTS-1:0] taken_port;
+  logic [NUM_PORTS-1:0] late;
+  logic [NUM_PORTS-1:0] old;
+  logic [NUM_PORTS-1:0] horizon;
+  logic [NUM_PORTS-1:0] unbound;
+  logic [NUM_PORTS-1:0] disabled;
+  logic [NUM_PORTS-1:0] wrap;
+  logic [NUM_PORTS-1:0][3:0] slot_length;
+
+  // Record handshakes and events per port
+  assign taken = i_fc_valid && i_fc_ready;
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      taken_port[port] = taken && i_fc_port == PORT_W'(port);
+      late[port] = i_events[port].late_share;
+      old[port] = i_events[port].refused_old;
+      horizon[port] = i_events[port].refused_horizon;
+      unbound[port] = i_events[port].refused_unbound;
+      disabled[port] = i_events[port].refused_disabled;
+      wrap[port] = i_sync[port] && i_cfg[port].enable && &i_frame_number[port];
+      for (int length = 0; length < 4; length++) begin
+        slot_length[port][length] = taken_port[port] && i_cfg[port].enable
+            && i_cfg[port].slot_log2 == FC_SLOT_LOG2_W'(length);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rst_r <= i_rst_n;
+    taken_r <= taken && i_rst_n;
+  end
+
+  c_fc_record : cover property (@(posedge i_clk) i_rst_n && taken);
+  c_fc_back_to_back : cover property (@(posedge i_clk) i_rst_n && taken && taken_r);
+  c_fc_held : cover property (@(posedge i_clk) i_rst_n && i_init_done && i_fc_valid && !i_fc_ready);
+  c_fc_offered_first_cycle : cover property (@(posedge i_clk) i_rst_n && !rst_r && i_fc_valid);
+  c_fc_bytes_max : cover property (@(posedge i_clk) i_rst_n && taken && &i_fc_bytes);
+  c_fc_slot_last : cover property (@(posedge i_clk) i_rst_n && taken && &i_fc_slot);
+  c_fc_slot_first : cover property (@(posedge i_clk) i_rst_n && taken && i_fc_slot == '0);
+  c_fc_port_outside : cover property (@(posedge i_clk)
+      i_rst_n && taken && 32'(i_fc_port) >= NUM_PORTS);
+  c_fc_record_at_sync : cover property (@(posedge i_clk) i_rst_n && |(taken_port & i_sync));
+  c_fc_record_at_pass_end : cover property (@(posedge i_clk) i_rst_n && taken && |i_pass_end);
+  c_fc_slot_1 : cover property (@(posedge i_clk) i_rst_n && |slot_length[0]);
+  c_fc_slot_2 : cover property (@(posedge i_clk) i_rst_n && |slot_length[1]);
+  c_fc_slot_4 : cover property (@(posedge i_clk) i_rst_n && |slot_length[2]);
+  c_fc_slot_8 : cover property (@(posedge i_clk) i_rst_n && |slot_length[3]);
+  c_fc_frame_wrap : cover property (@(posedge i_clk) i_rst_n && |wrap);
+  c_fc_hit : cover property (@(posedge i_clk) i_rst_n && |i_rd_hit);
+  c_fc_late_share : cover property (@(posedge i_clk) i_rst_n && |late);
+  c_fc_refused_old : cover property (@(posedge i_clk) i_rst_n && |old);
+  c_fc_refused_horizon : cover property (@(posedge i_clk) i_rst_n && |horizon);
+  c_fc_refused_unbound : cover property (@(posedge i_clk) i_rst_n && |unbound);
+  c_fc_refused_disabled : cover property (@(posedge i_clk) i_rst_n && |disabled);
+
+endmodule
+
 bind cq_dba_top cq_top_cover #(
     .VARIANT        (VARIANT),
     .NUM_PORTS      (NUM_PORTS),
@@ -402,4 +486,23 @@ bind cq_obs_store cq_obs_cover u_obs_cover (
     .i_rd_data_units(o_eng_rd_data.data_units),
     .i_rd_idle_units(o_eng_rd_data.idle_units),
     .i_closed_count (o_closed_count)
+);
+
+bind cq_forecast cq_fc_cover #(
+    .NUM_PORTS(NUM_PORTS)
+) u_fc_cover (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_init_done   (o_init_done),
+    .i_fc_valid    (i_fc_valid),
+    .i_fc_ready    (o_fc_ready),
+    .i_fc_port     (i_fc_port),
+    .i_fc_slot     (i_fc_slot),
+    .i_fc_bytes    (i_fc_bytes),
+    .i_cfg         (i_cfg),
+    .i_sync        (i_sync),
+    .i_frame_number(i_frame_number),
+    .i_rd_hit      (o_rd_hit),
+    .i_pass_end    (i_pass_end),
+    .i_events      (o_events)
 );
