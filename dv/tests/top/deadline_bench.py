@@ -6,7 +6,7 @@ import time
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteMaster
 from cqenv.registers import axi_lite_bus
@@ -30,7 +30,7 @@ DRIVEN_INPUTS = ("i_frame_sync", "i_desc_valid", "i_desc_alloc_id", "i_desc_leng
 class DeadlineBench:
     """Clock, reset, register access and list capture, with Python woken only when needed."""
 
-    def __init__(self, dut, seed):
+    def __init__(self, dut, seed, forecasts=False):
         self.dut = dut
         self.log = logging.getLogger("cocotb.deadline")
         self.log.setLevel(logging.INFO)
@@ -46,6 +46,13 @@ class DeadlineBench:
         self.command_polls = 0
         self.command_cycles_max = 0
         self.started = time.monotonic()
+
+        # With `forecasts`, every channel of every port forecasts a grant in every frame
+        self.forecasts = forecasts
+        self.forecast_bytes = {port: {} for port in range(self.ports)}
+        self.forecast_task = None
+        self.forecasts_sent = 0
+        self.syncs = 0
 
     # Failures, collected and raised at the end
     def check(self, condition, message):
@@ -91,6 +98,8 @@ class DeadlineBench:
         dut = self.dut
         for name in DRIVEN_INPUTS:
             getattr(dut, name).value = 0
+        if self.forecasts:
+            dut.i_fc_valid.value = 0
         dut.i_list_ready.value = (1 << self.ports) - 1
         dut.i_rst_n.value = 0
         cocotb.start_soon(Clock(dut.i_clk, CLOCK_PERIOD_PS, "ps").start())
@@ -196,6 +205,8 @@ class DeadlineBench:
             for onu, (profile, ploam) in sorted(onu_config[port].items()):
                 await self.onu_write(port, onu, profile, ploam)
             for index, entry in specs[port]:
+                if self.forecasts and index < self.params.fc_channels:
+                    self.bind_channel(port, index, entry)
                 await self.map_insert(port, entry.alloc_id, index)
                 await self.shadow_write(port, index, entry)
             if not specs[port]:
@@ -220,6 +231,9 @@ class DeadlineBench:
 
     async def enable(self, ports, cycle_log2=0):
         for port in ports:
+            if self.forecasts:
+                await self.write(regs.port_register(port, regs.SLOT_EPOCH), 0)
+                await self.write(regs.port_register(port, regs.FORECAST), 1)
             await self.write(regs.port_register(port, regs.PORT_CTRL), 1 | cycle_log2 << 4)
 
     # DBRu reports of every port at the closest spacing
@@ -266,6 +280,14 @@ class DeadlineBench:
         dut.i_frame_sync.value = (1 << ports) - 1
         sync_cycle = self.cycle() + 1
         expected = [self.model.sync(port, sync_cycle) for port in range(ports)]
+
+        # Forecasts for the next frame once the first computation has learned the bindings
+        self.syncs += 1
+        if self.forecasts and self.syncs > 2:
+            if self.forecast_task is not None:
+                await self.forecast_task
+            slot = (self.model.ports[0].frame_counter + 1) % 65536
+            self.forecast_task = cocotb.start_soon(self.send_forecasts(slot))
         beats = {port: [] for port in range(ports)}
         done = set(range(ports)) - set(enabled)
         width = 64 * ports
@@ -335,6 +357,53 @@ class DeadlineBench:
         for problem in self.window.on_list(port, expected, streamed):
             self.check(False, f"{where}: averaging window: {problem}")
         return streamed
+
+    # Forecast records of every channel, one slot of one frame each
+    def bind_channel(self, port, index, entry):
+        """Bind channel `index` to the T-CONT, with a forecast above its fixed and assured figures
+        so it still takes part in both surplus tiers."""
+        entry.channel_valid = 1
+        entry.channel = index
+        units = entry.fixed_size + entry.assured + entry.nonassured + 64
+        self.forecast_bytes[port][index] = units if self.params.variant else 4 * units
+
+    async def send_forecasts(self, slot):
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        for port in range(self.ports):
+            for channel, nbytes in sorted(self.forecast_bytes[port].items()):
+                dut.i_fc_port.value = port
+                dut.i_fc_channel.value = channel
+                dut.i_fc_slot.value = slot
+                dut.i_fc_bytes.value = nbytes
+                dut.i_fc_valid.value = 1
+                while True:
+                    await ReadOnly()
+                    taken = str(dut.o_fc_ready.value) == "1"
+                    cycle = self.cycle() + 1
+                    await FallingEdge(dut.i_clk)
+                    if taken:
+                        self.model.forecast(port, channel, slot, nbytes, cycle)
+                        self.forecasts_sent += 1
+                        break
+        dut.i_fc_valid.value = 0
+
+    async def check_forecasts(self):
+        """Every record taken and counted, none late or refused."""
+        if self.forecast_task is not None:
+            await self.forecast_task
+        await self.wait_cycles(200)
+        records = 0
+        for port in range(self.ports):
+            base = regs.utilization_register(port, 0)
+            records += await self.read_checked(base + regs.FC_RECORDS)
+            for offset in (regs.FC_LATE_SHARES, regs.FC_REFUSED_OLD, regs.FC_REFUSED_HORIZON,
+                           regs.FC_REFUSED_UNBOUND, regs.FC_REFUSED_DISABLED):
+                value = await self.read_checked(base + offset)
+                self.check(value == 0, f"port {port}: forecast counter {offset:#x} reads {value}")
+        self.check(records == self.forecasts_sent,
+                   f"FC_RECORDS sum to {records}, {self.forecasts_sent} records sent")
+        self.log.info(f"{self.forecasts_sent} forecast records taken, every one counted")
 
     async def wait_first_lists(self, ports, limit):
         """Poll LATENCY_LAST until every port in `ports` has finished a computation."""

@@ -44,8 +44,9 @@ async def first_sync(bench, enabled, onu_of):
 
 @cocotb.test()
 async def test_deadline(dut):
-    """Lists of all ports complete within 75% of the frame with every surplus round running."""
-    bench = DeadlineBench(dut, SEED)
+    """Lists of all ports complete within 75% of the frame with every surplus round running and
+    every forecast channel forecasting in every frame."""
+    bench = DeadlineBench(dut, SEED, forecasts=True)
     params = bench.params
     ports = list(range(params.num_ports))
     await bench.start(watchdog_cycles(params, len(ports), CHECKED_LISTS))
@@ -175,6 +176,7 @@ async def test_deadline(dut):
     if lowest:
         bench.log.info(f"lowest utilization after list {UTILIZATION_WARMUP} "
                        f"{100 * min(lowest):.1f}% over {len(lowest)} lists")
+    await bench.check_forecasts()
     bench.log.info(f"{records} records checked, {bench.commands} table commands, "
                    f"{len(bench.failures)} failures, {bench.elapsed():.0f} s")
     bench.finish()
