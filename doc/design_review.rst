@@ -354,3 +354,87 @@ PI update review
        ``I = H + 1`` snaps, the idle error and the snap with ``H`` of both variants, and
        the model passes its variant's ``H``); ``make model-check`` (at most 13,
        8 and 8 DBA cycles around the final grant over the sweep)
+
+Cooperative DBA review
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Slots of 8 frames at the largest lead. At sync 1000 frame 1001 is
+       still to be read while shares for 1002 to 1033 can be written, 33
+       frames in 32 entries, so the share for 1033 overwrote the 1,200 units
+       of frame 1001 and frame 1001 was computed without its forecast.
+     - high
+     - The open frames after sync ``n`` are ``n + 2`` to ``n + 32``. A frame's
+       column is cleared at its sync, or at the end of the estimate pass that
+       reads it, and a share for the frame 32 later waits for that clear.
+     - ``top_forecast`` (ForecastLargestLead: four ports of 64 active
+       T-CONTs syncing in one clock cycle, so the second port of each engine
+       is read last, every link at the largest lead, slots of 1, 2, 4 and 8
+       frames on the ports read last, every forecast unit granted in its
+       frame)
+   * - C2
+     - A non-assured T-CONT forecast at 2,000 units a frame got 1,500 in an
+       oversubscribed frame. The next frame asked only for its own 2,000, so
+       500 words stayed queued at the ONU for good, and more piled up with
+       every congestion, deferral or missed list.
+     - high
+     - A forecast backlog in the T-CONT state takes the unplaced part of the
+       need (surplus refused, deferral, cap, missed list) into the next
+       forecast frame, capped at one maximum with the rest counted in
+       ``FC_DROPPED_UNITS``, and a frame without a forecast clears it.
+     - ``top_forecast_congestion`` (every channel forecasting on an
+       oversubscribed port, a spike above the frame every 32 frames and a
+       quiet window that defers bursts: every forecast queue empty before the
+       next spike, backlogs 0 after the drain, best-effort shares within 2%
+       over 256 DBA cycles); ``top_forecast_errors`` (the backlog cap with
+       ``FC_DROPPED_UNITS`` and ``IRQ.FORECAST_DROP``)
+   * - C3
+     - DBA cycle of one frame, no fixed or assured figure and a held PI
+       demand of 300. A commit raised the assured figure to 3,000 during a
+       run of forecasts, and the first frames without a forecast granted
+       ``min(3000, 300)``, 5,400 words short of the assured figure.
+     - medium
+     - A PI hold keeps demand and integral but puts them inside the current
+       clamps.
+     - ``top_forecast_modes`` (ForecastStopAndCommit: every frame after the
+       forecasts grants the new assured figure, states and averaging window
+       against the model)
+   * - C4
+     - T-CONT 40 on channel 5 had forecasts written up to frame 3033 and was
+       deactivated at frame 3000. T-CONT 77, bound to channel 5 by a later
+       commit, was granted T-CONT 40's forecasts for frames 3003 to 3033. A
+       short frame tag also let a stopped link's old entries read as
+       forecasts again after 64 frames.
+     - medium
+     - Entries carry the whole 16-bit frame number. Ending a binding clears
+       the channel's entries before a new binding takes effect, disabling a
+       port's forecasts clears its calendar, and every read column is
+       cleared.
+     - ``top_forecast_modes`` (ForecastRebind: deactivation and rebinding in
+       one frame with entries up to the last open frame);
+       ``top_forecast_wrap`` (a link silent for more than 2^16 frames, run
+       at a frame period of 1,000 clock cycles because the frame counter
+       cannot be set)
+   * - C5
+     - NR slot numbers wrap every 10.24 s, after 20,480 slots. The slot after
+       20,479 mapped to a frame 81,920 frames in the past, and for 10 s
+       every share was late or refused.
+     - medium
+     - The slot number is a 16-bit count that the source extends, so ``(E +
+       s x 2^SLOT_LOG2) mod 2^16`` is continuous across its wrap. Shares are
+       compared as a signed 16-bit distance, late shares up to 4 frames old
+       move to the first open frame, and older ones are refused.
+     - ``top_forecast`` (ForecastClosedLoop: the slot-number wrap on every
+       slot length); ``top_forecast_wrap`` (the frame-number wrap and the
+       slot-number wrap together, slots of 1, 2, 4 and 8 frames on the four
+       ports); no share late or refused and every list against the model in
+       both

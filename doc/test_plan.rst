@@ -201,6 +201,39 @@ checks the part it streams.
        cycles; one-frame cycles; ``USED_UNITS`` and ``IDLE_UNITS``; table 6
        commands at offsets into the estimate pass, each with all or none of
        the pass's units
+   * - ``top_forecast``
+     - a mobile scheduler's links on eight channels, slots of 1, 2, 4 and 8
+       frames, leads from 2 frames to the largest, back-to-back and gapped
+       records, slot numbers across their wrap; every forecast unit granted
+       in its frame and every forecast ONU queue empty after its frame's
+       grant; queueing delay with and without forecasts; the largest lead on
+       four ports of 64 active T-CONTs syncing in one clock cycle
+   * - ``top_forecast_errors``
+     - late shares at 0 and 4 frames, too old at 5, the horizon at the last
+       open frame and one past it, on slots of one and eight frames; an
+       unbound channel, a channel outside the build, a port outside the
+       build, forecasts and port disabled; result 7 and result 6 at the
+       shadow write; a record one clock cycle before, in and after a sync,
+       both outcomes followed; entry saturation by the largest byte count,
+       the backlog cap with ``FC_DROPPED_UNITS`` and both interrupt bits
+   * - ``top_forecast_modes``
+     - forecasts that stop, a commit raising the assured figure during a run
+       of forecasts, deactivation and rebinding of a channel with entries in
+       the calendar, DBA cycles of 1, 2, 4 and 8 frames with forecasts
+       starting and stopping at every phase, a status-reporting T-CONT with
+       forecasts, reset during forecast traffic with a record offered in the
+       first clock cycle after reset
+   * - ``top_forecast_congestion``
+     - every channel forecasting on an oversubscribed port beside saturated
+       best-effort T-CONTs, spikes above the frame and quiet windows that
+       defer bursts; backlogs and forecast queues drained, best-effort
+       shares within 2% over 256 DBA cycles
+   * - ``top_forecast_wrap``
+     - a link silent for more than 2^16 frames, the frame-number and
+       slot-number wraps on slots of 1, 2, 4 and 8 frames
+   * - ``top_deadline_xgs``, ``top_deadline_gpon``
+     - the deadline case with a forecast on every channel of every port in
+       every frame, every record counted and none late or refused
 
 Measured with ``make test`` on the deadline rows, where the latency is the
 largest ``LATENCY_MAX`` of any port over nine frames and the utilization the
@@ -478,6 +511,18 @@ under the known issues with its reason.
    * - ``top_stats_*``
      - ``c_stats_read``, ``c_stats_read_clear``, ``c_stats_in_computation``,
        ``c_header_error``, ``c_desc_unmapped``, ``c_lost_two_frame_cycle``
+   * - ``top_forecast``
+     - ``c_fc_record``, ``c_fc_back_to_back``, ``c_fc_held``, ``c_fc_hit``,
+       ``c_fc_slot_1``, ``c_fc_slot_2``, ``c_fc_slot_4``, ``c_fc_slot_8``,
+       ``c_fc_slot_first``, ``c_fc_slot_last``
+   * - ``top_forecast_errors``
+     - ``c_fc_late_share``, ``c_fc_refused_old``, ``c_fc_refused_horizon``,
+       ``c_fc_refused_unbound``, ``c_fc_refused_disabled``,
+       ``c_fc_port_outside``, ``c_fc_bytes_max``, ``c_fc_record_at_sync``
+   * - ``top_forecast_modes``
+     - ``c_fc_offered_first_cycle``, ``c_fc_record_at_pass_end``
+   * - ``top_forecast_wrap``
+     - ``c_fc_frame_wrap``, ``c_fc_slot_first``, ``c_fc_slot_last``
 
 The start pointer, the grant cap, the carry, the PI clamp and the shares of
 ``top_loop``, ``top_tiers``, ``top_utilization_*``, ``top_fairness`` and
