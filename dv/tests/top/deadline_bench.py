@@ -392,7 +392,7 @@ class DeadlineBench:
         """Every record taken and counted, none late or refused."""
         if self.forecast_task is not None:
             await self.forecast_task
-        await self.wait_cycles(200)
+        await self.wait_until(self.model.fc_done + 16)
         records = 0
         for port in range(self.ports):
             base = regs.utilization_register(port, 0)

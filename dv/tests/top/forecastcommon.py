@@ -109,8 +109,7 @@ class ForecastBench:
         written."""
         for port in ports:
             self.schedulers[port].stop()
-        await self.agent.drain()
-        await self.test.ticker.wait(settle)
+        await settle_forecasts(self.test, settle)
 
     def _on_sync(self, port, cycle):
         scheduler = self.schedulers.get(port)
@@ -184,7 +183,7 @@ async def read_fc_counters(test, port):
     return values
 
 
-async def settle_forecasts(test, cycles=200):
-    """Wait until every record has been taken and surely written."""
+async def settle_forecasts(test, cycles=16):
+    """Wait until every record has been taken and its write bound has passed."""
     await test.env.forecasts.drain()
-    await test.ticker.wait(cycles)
+    await test.ticker.until(max(model.fc_done for model in test.scoreboard.models) + cycles)

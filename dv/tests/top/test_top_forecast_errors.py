@@ -6,7 +6,8 @@ from cqenv import CqBaseTest, TcontSpec
 from cqmodel import regs
 from cqmodel.forecast import BYTES_MAX
 
-from top.forecastcommon import IRQ_FORECAST_DROP, IRQ_FORECAST_LATE, forecast_spec, read_fc_counters
+from top.forecastcommon import (IRQ_FORECAST_DROP, IRQ_FORECAST_LATE, forecast_spec,
+                                read_fc_counters, settle_forecasts)
 
 PERIOD = 4000
 RECORD_DELAY = 100
@@ -149,8 +150,8 @@ class ForecastErrors(CqBaseTest):
     async def forecast_config(self, slot_log2, epoch, enable=1):
         """Write SLOT_EPOCH and FORECAST once every record is written and no computation of the
         port runs, so the model knows which records and passes see the change."""
+        await settle_forecasts(self)
         await self.settle(0)
-        await self.ticker.wait(80)
         await self.regs.write_port(0, regs.SLOT_EPOCH, epoch)
         await self.regs.write_port(0, regs.FORECAST, enable | slot_log2 << 4 | 16 << 16)
 
@@ -168,7 +169,7 @@ class ForecastErrors(CqBaseTest):
     async def check_fc(self, what):
         """Let every record be written, then compare the counters with the model and the test's
         own count."""
-        await self.ticker.wait(200)
+        await settle_forecasts(self)
         values = await read_fc_counters(self, 0)
         for name, count in self.expected.items():
             self.scoreboard.check(values[name] == count,

@@ -6,7 +6,7 @@ import pyuvm
 from cqenv import CbrSource, CqBaseTest, TcontSpec
 from cqmodel import regs
 
-from top.forecastcommon import ForecastBench, forecast_spec, read_fc_counters
+from top.forecastcommon import ForecastBench, forecast_spec, read_fc_counters, settle_forecasts
 from top.topcommon import check_states, grants_by_frame
 
 PERIOD = 4000
@@ -276,7 +276,7 @@ class ForecastReset(CqBaseTest):
                               and record.cycle <= self.reset_release + bound + 8,
                               f"record offered at reset release {release} taken at {record.cycle}, "
                               f"init bound {bound}")
-        await self.ticker.wait(100)
+        await settle_forecasts(self)
         values = await read_fc_counters(self, 0)
         self.scoreboard.check(values["FC_REFUSED_DISABLED"] == 1 and values["FC_RECORDS"] == 0,
                               f"record after reset: counters {values}")
