@@ -1,7 +1,7 @@
 """Shared forecast scenarios of the top-level tests."""
 
 from cqenv import TcontSpec
-from cqenv.forecasts import ForecastSource, MobileLink, MobileScheduler, QueueDelay
+from cqenv.forecasts import ForecastSource, MobileLink, MobileScheduler, QueueDelay, frame_distance
 from cqmodel import regs
 from cqmodel.forecast import FC_COUNTERS
 
@@ -51,6 +51,7 @@ class ForecastBench:
         self.queue_checks = 0
         self.floor = lambda spec, units: units
         self.checking = True
+        self.queues = True
         test.env.sync.listeners.append(self._on_sync)
         test.scoreboard.list_hooks.append(self._on_list)
         test.env.deframer.listeners.append(self._on_burst)
@@ -146,7 +147,7 @@ class ForecastBench:
             if delay_port == port:
                 delay.on_burst(port, frame, descriptors)
         scheduler = self.schedulers.get(port)
-        if scheduler is None or not self.checking:
+        if scheduler is None or not self.checking or not self.queues:
             return
         population = self.test.env.deframer.population(port)
         for link in scheduler.links.values():
@@ -187,3 +188,21 @@ async def settle_forecasts(test, cycles=16):
     """Wait until every record has been taken and its write bound has passed."""
     await test.env.forecasts.drain()
     await test.ticker.until(max(model.fc_done for model in test.scoreboard.models) + cycles)
+
+
+def frames_since(test, port, frame):
+    """Frames from `frame` to the port's frame counter, negative while `frame` is ahead."""
+    return -frame_distance(frame, test.model.ports[port].frame_counter)
+
+
+async def read_states(test, port, indices, margin=200):
+    """Read T-CONT states between computations of the port against the model; return them."""
+    states = {}
+    await test.settle(port)
+    for index in indices:
+        upcoming = test.env.sync.upcoming(port)
+        if upcoming is not None and upcoming - test.ticker.cycle < margin:
+            await test.ticker.until(upcoming + 1)
+            await test.settle(port)
+        states[index] = await test.regs.read_state(port, index)
+    return states

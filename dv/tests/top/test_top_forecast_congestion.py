@@ -6,12 +6,13 @@ from cqenv import CbrSource, CqBaseTest, TcontSpec
 from cqmodel import regs
 
 from loopcommon import BE_WEIGHTS, SHARE_TARGET, share_errors
-from top.forecastcommon import ForecastBench, forecast_spec, read_fc_counters
+from top.forecastcommon import ForecastBench, forecast_spec, read_fc_counters, read_states
 from top.topcommon import grants_by_frame
 
 PERIOD = 3000
 FRAMES = 256
-WARMUP = 8
+# Every link has started before the first spike, so no spike lands in a frame without a forecast
+WARMUP = 24
 LINK_UNITS = 900
 # Every SPIKE_EVERY frames each link forecasts SPIKE_UNITS for one frame, more than the port holds
 SPIKE_EVERY = 32
@@ -84,8 +85,9 @@ class ForecastCongestion(CqBaseTest):
         last = bench.counter(0) - 2
 
         # Backlogs empty and every forecast T-CONT's queue drained
+        states = await read_states(self, 0, [spec.index for spec in forecast])
         for spec in forecast:
-            state = await self.check_state(0, spec.index)
+            state = states[spec.index]
             self.scoreboard.check(state.backlog == 0,
                                   f"T-CONT {spec.index}: backlog {state.backlog} after the drain")
         deferred = await self.regs.read_counter(0, regs.DEFERRED_BURSTS)

@@ -6,7 +6,8 @@ import pyuvm
 from cqenv import CbrSource, CqBaseTest, TcontSpec
 from cqmodel import regs
 
-from top.forecastcommon import ForecastBench, forecast_spec, read_fc_counters, settle_forecasts
+from top.forecastcommon import (ForecastBench, forecast_spec, frames_since, read_fc_counters,
+                                settle_forecasts)
 from top.topcommon import check_states, grants_by_frame
 
 PERIOD = 4000
@@ -46,8 +47,10 @@ class ForecastStopAndCommit(CqBaseTest):
         await self.frames(0, 16)
         await check_states(self, 0, [0])
 
-        # Forecasts of the estimator's rate
+        # Forecasts of the estimator's rate. The estimator has left units in the queue, which the
+        # forecasts do not ask for, so only the grants are checked.
         bench = ForecastBench(self)
+        bench.queues = False
         bench.scheduler(0)
         link = bench.link(0, spec, 3, units_bytes(params, 300), spread=0.1)
         await bench.program(0)
@@ -64,7 +67,7 @@ class ForecastStopAndCommit(CqBaseTest):
         # Stop: the estimator takes over at once, inside the new clamps
         await bench.stop([0])
         last = max(link.forecast)
-        while (self.model.ports[0].frame_counter - last) % 65536 < 12:
+        while frames_since(self, 0, last) < 12:
             await self.frames(0, 1)
         await check_states(self, 0, [0])
         after = [frame for frame in sorted(grants) if (frame - last) % 65536 in range(1, 11)]
@@ -133,7 +136,7 @@ class ForecastRebind(CqBaseTest):
         result = await self.regs.shadow_write(0, second.index, second.entry)
         self.scoreboard.check(result == 0, f"shadow write binding the freed channel answered {result}")
         await self.regs.commit(1)
-        while (self.model.ports[0].frame_counter - old_frames[-1]) % 65536 < 4:
+        while frames_since(self, 0, old_frames[-1]) < 4:
             await self.frames(0, 1)
 
         # No old entry granted to either T-CONT
@@ -234,7 +237,8 @@ class ForecastReset(CqBaseTest):
     and the forecast enable are gone. Forecasts then run again from a new provisioning."""
 
     SEED = 424
-    WATCHDOG_CYCLES = 700_000
+    WATCHDOG_CYCLES = 900_000
+    FRAMES = 30
 
     async def provision_forecasts(self, bench):
         params = self.params
@@ -250,7 +254,7 @@ class ForecastReset(CqBaseTest):
         self.start_syncs({0: PERIOD}, {})
         await self.frames(0, 3)
         await bench.program(0)
-        await self.frames(0, 10)
+        await self.frames(0, self.FRAMES)
 
     async def body(self):
         bench = ForecastBench(self)
