@@ -18,8 +18,12 @@ LINK_UNITS = 900
 SPIKE_EVERY = 32
 SPIKE_UNITS = 4000
 SPIKE_LEAD = 6
-QUIET_LENGTH = 30000
+# The quiet window leaves less than the assured figures of the forecast T-CONTs
+QUIET_ROOM = 3000
+QUIET_START = 1000
 DRAIN_FRAMES = 12
+# Polls start the best-effort T-CONTs' estimators
+POLL = 64 | 8 << 16
 
 
 @pyuvm.test()
@@ -48,6 +52,7 @@ class ForecastCongestion(CqBaseTest):
                                 (channels + number) % params.onus, maximum=30000, weight=weight,
                                 source=CbrSource(20000)) for number, weight in enumerate(BE_WEIGHTS)]
         await self.configure_port(0)
+        await self.regs.write_port(0, regs.POLL, POLL)
         await self.provision(0, forecast + besteffort)
         await self.regs.commit(1)
         await self.enable(0)
@@ -76,7 +81,8 @@ class ForecastCongestion(CqBaseTest):
                                    nbytes=nbytes)
                 spikes.append(target)
                 await self.regs.write_port(0, regs.QUIET_FRAME, (target + 3) % 65536)
-                await self.regs.write_port(0, regs.QUIET_WINDOW, 2000 | QUIET_LENGTH << 16)
+                length = params.frame - QUIET_ROOM
+                await self.regs.write_port(0, regs.QUIET_WINDOW, QUIET_START | length << 16)
             if frame % SPIKE_EVERY == SPIKE_EVERY - 1:
                 empty_checks += self.check_queues(links, counter)
         await bench.stop([0])

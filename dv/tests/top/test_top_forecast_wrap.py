@@ -69,9 +69,8 @@ class ForecastWrap(CqBaseTest):
 
         # Every frame counter runs up to the wrap
         while True:
-            counter = bench.counter(0)
-            left = (FRAME_MODULO - WRAP_LEAD_IN - counter) % FRAME_MODULO
-            if left == 0 or left > FRAME_MODULO // 2:
+            left = FRAME_MODULO - WRAP_LEAD_IN - bench.counter(0)
+            if left <= 0:
                 break
             await self.frames(0, min(CHUNK, left))
             self.logger.info(f"frame counter {bench.counter(0)}, {self.silent_checked} lists of "
