@@ -163,7 +163,10 @@ contiguity, start-time order and the 512-record limit, and every T-CONT is
 checked against its guarantee and maximum over the averaging window. The
 top-level tests in `dv/tests/top` cover the rows of the design review that
 they name, and the closed-loop rows answer every list with ONU models whose
-queues fill the grants with data or idle XGEM. The hardest units (observation store, alloc-ID
+queues fill the grants with data or idle XGEM. The forecast rows drive the
+forecast stream with a valid-ready agent and a mobile-scheduler model whose
+links send one record per slot ahead of time and put exactly the forecast
+bytes into their ONU queues in each frame of the slot. The hardest units (observation store, alloc-ID
 map, PI lane, guaranteed and surplus allocators, burst packer, DBRu intake,
 statistics, engine) have testbenches of their own.
 
@@ -195,6 +198,7 @@ it again, and `JOBS=6 formal/equiv/prove_mutant.sh ID DIR` repeats a proof.
 | Best-effort shares with records run out, 1,024 T-CONTs with weights 3 and 1, 256 DBA cycles after 48 of start-up | within 2% for each T-CONT | single T-CONTs from -1.23% to +0.52%, weight groups within 0.12%, longest wait for surplus 15 DBA cycles | `make test T=top_records_out` |
 | Shares inside each tier at full population: 1,024 T-CONTs, non-assured and best-effort on alternate indices, 256 with guarantees, records run out, 256 DBA cycles | each T-CONT within 2% of its weight share inside its tier, guarantees met in every cycle | busy non-assured T-CONTs from -1.85% to +0.28%, best-effort T-CONTs from -1.14% to +0.81%, no fixed or assured shortfall in 344 lists, measured before the PI update change and its idle allowance | `make fairness-full` |
 | The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 300 to 65,535, `lo` at 0 and 5% of the maximum, DBA cycles of 1 to 8 frames | 16 DBA cycles | to within 5% of the final grant at most 13, 8 and 8 DBA cycles, 13, 8 and 7 for the `top_loop` probe; the step up 15 to within 5% of the offered rate. With a queue of 8 DBA cycles (information) 13, 8 and 13 | `make model-check` |
+| Queueing delay of forecast traffic: eight links of about 600 words a frame, slots of 1, 2, 4 and 8 frames, leads from 2 frames to the largest, beside the same traffic on a port with forecasts disabled | none set | with forecasts mean 0.00 frames and worst 0 (every unit leaves in the frame in which it reaches the ONU); estimator alone mean 0.38 frames and worst 4 frames | `make test T=top_forecast` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over every registry row, counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | 93.9% of lines (6,922 of 7,371 points), 91.3% of branches (10,338 of 11,328) over all 94 rows; every one of the 53 cover points hit | `make coverage` |
 | Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +369.3 ps (slow), hold +4.4 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
