@@ -423,7 +423,7 @@ Cooperative DBA review
        one frame with entries up to the last open frame);
        ``top_forecast_wrap`` (a link silent for more than 2^16 frames, run
        at a frame period of 1,000 clock cycles because the frame counter
-       cannot be set)
+       cannot be set; in the long registry, not yet run to its end)
    * - C5
      - NR slot numbers wrap every 10.24 s, after 20,480 slots. The slot after
        20,479 mapped to a frame 81,920 frames in the past, and for 10 s
@@ -434,7 +434,7 @@ Cooperative DBA review
        compared as a signed 16-bit distance, late shares up to 4 frames old
        move to the first open frame, and older ones are refused.
      - ``top_forecast`` (ForecastClosedLoop: the slot-number wrap on every
-       slot length); ``top_forecast_wrap`` (the frame-number wrap and the
-       slot-number wrap together, slots of 1, 2, 4 and 8 frames on the four
-       ports); no share late or refused and every list against the model in
-       both
+       slot length, no share late or refused, every list against the
+       model); the frame-number wrap not yet covered: ``top_forecast_wrap``
+       (slots of 1, 2, 4 and 8 frames on four ports across both wraps) is in
+       the long registry and has not been run to its end

@@ -228,9 +228,11 @@ checks the part it streams.
        best-effort T-CONTs, spikes above the frame and quiet windows that
        defer bursts; backlogs and forecast queues drained, best-effort
        shares within 2% over 256 DBA cycles
-   * - ``top_forecast_wrap``
+   * - ``top_forecast_wrap`` (``dv/tests/long.tsv``, not in CI)
      - a link silent for more than 2^16 frames, the frame-number and
-       slot-number wraps on slots of 1, 2, 4 and 8 frames
+       slot-number wraps on slots of 1, 2, 4 and 8 frames; the frame counter
+       cannot be set, so the row runs all 2^16 frames at a frame period of
+       1,000 clock cycles
    * - ``top_deadline_xgs``, ``top_deadline_gpon``
      - the deadline case with a forecast on every channel of every port in
        every frame, every record counted and none late or refused
@@ -513,6 +515,7 @@ under the known issues with its reason.
        ``c_header_error``, ``c_desc_unmapped``, ``c_lost_two_frame_cycle``
    * - ``top_forecast``
      - ``c_fc_record``, ``c_fc_back_to_back``, ``c_fc_held``, ``c_fc_hit``,
+       ``c_fc_record_at_pass_end``,
        ``c_fc_slot_1``, ``c_fc_slot_2``, ``c_fc_slot_4``, ``c_fc_slot_8``,
        ``c_fc_slot_first``, ``c_fc_slot_last``
    * - ``top_forecast_errors``
@@ -520,9 +523,7 @@ under the known issues with its reason.
        ``c_fc_refused_unbound``, ``c_fc_refused_disabled``,
        ``c_fc_port_outside``, ``c_fc_bytes_max``, ``c_fc_record_at_sync``
    * - ``top_forecast_modes``
-     - ``c_fc_offered_first_cycle``, ``c_fc_record_at_pass_end``
-   * - ``top_forecast_wrap``
-     - ``c_fc_frame_wrap``, ``c_fc_slot_first``, ``c_fc_slot_last``
+     - ``c_fc_offered_first_cycle``, ``c_fc_offered_in_reset``
 
 The start pointer, the grant cap, the carry, the PI clamp and the shares of
 ``top_loop``, ``top_tiers``, ``top_utilization_*``, ``top_fairness`` and
@@ -534,4 +535,7 @@ Not covered yet
 ---------------
 
 Every case above has a row. ``top_mixed_full`` runs only through ``make
-fairness-full``, outside CI.
+fairness-full``, outside CI. ``top_forecast_wrap`` runs only through ``make
+test REGISTRY=dv/tests/long.tsv T=top_forecast_wrap``, outside CI, and has
+not been run to its end, so the frame-number wrap with forecasts and a link
+silent for more than 2^16 frames are not covered by a finished run.

@@ -336,6 +336,25 @@ module cq_obs_cover
 
 endmodule
 
+// Forecast stream cover points, on the top-level ports
+module cq_fc_stream_cover (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_fc_valid,
+    input logic i_fc_ready
+);
+
+  logic rst_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_r <= i_rst_n;
+  end
+
+  c_fc_offered_first_cycle : cover property (@(posedge i_clk) i_rst_n && !rst_r && i_fc_valid);
+  c_fc_offered_in_reset : cover property (@(posedge i_clk) !i_rst_n && i_fc_valid && !i_fc_ready);
+
+endmodule
+
 // Forecast cover points, on the ports of the forecast unit
 module cq_fc_cover
   import cq_pkg::*;
@@ -398,7 +417,6 @@ module cq_fc_cover
   c_fc_record : cover property (@(posedge i_clk) i_rst_n && taken);
   c_fc_back_to_back : cover property (@(posedge i_clk) i_rst_n && taken && taken_r);
   c_fc_held : cover property (@(posedge i_clk) i_rst_n && i_init_done && i_fc_valid && !i_fc_ready);
-  c_fc_offered_first_cycle : cover property (@(posedge i_clk) i_rst_n && !rst_r && i_fc_valid);
   c_fc_bytes_max : cover property (@(posedge i_clk) i_rst_n && taken && &i_fc_bytes);
   c_fc_slot_last : cover property (@(posedge i_clk) i_rst_n && taken && &i_fc_slot);
   c_fc_slot_first : cover property (@(posedge i_clk) i_rst_n && taken && i_fc_slot == '0);
@@ -505,4 +523,11 @@ bind cq_forecast cq_fc_cover #(
     .i_rd_hit      (o_rd_hit),
     .i_pass_end    (i_pass_end),
     .i_events      (o_events)
+);
+
+bind cq_dba_top cq_fc_stream_cover u_fc_stream_cover (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_fc_valid(i_fc_valid),
+    .i_fc_ready(o_fc_ready)
 );

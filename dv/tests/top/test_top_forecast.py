@@ -17,6 +17,8 @@ BACKGROUND = 6
 LINK_UNITS = 600
 # Slot numbers start three slots before their wrap in every phase
 FIRST_SLOT = 0x10000 - 3
+# Clock cycles from a sync to the records it sends, per phase
+RECORD_DELAYS = (40, 150, 250, 350)
 
 
 def link_bytes(params, slot_log2, units=LINK_UNITS):
@@ -95,6 +97,8 @@ class ForecastClosedLoop(CqBaseTest):
                 link.lead = (2, largest)[number] if number < 2 else self.rng.randint(2, largest)
                 link.mean_bytes = link_bytes(params, slot_log2)
             self.env.forecasts.set_pattern(*(("burst", 1.0), ("gapped", 0.3))[phase % 2])
+            # Offer the records at points from before the estimate pass to after it
+            scheduler.delay = RECORD_DELAYS[phase]
             await self.wait_sync(0, 8)
             await bench.program(0, first_slot=FIRST_SLOT)
             if first_frame is None:

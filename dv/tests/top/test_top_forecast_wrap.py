@@ -1,8 +1,10 @@
 """Forecasts across the frame-number wrap, and a link silent for more than 2^16 frames."""
 
+import logging
+
 import pyuvm
 
-from cqenv import CbrSource, CqBaseTest, TcontSpec
+from cqenv import CqBaseTest
 from cqenv.env import longest_computation
 from cqmodel import regs
 
@@ -16,7 +18,7 @@ LINKS = 4
 WRAP_LEAD_IN = 48
 WRAP_FRAMES = 48
 FRAME_MODULO = 1 << 16
-CHUNK = 4096
+CHUNK = 1024
 
 
 @pyuvm.test()
@@ -39,14 +41,12 @@ class ForecastWrap(CqBaseTest):
         ports = list(range(params.num_ports))
         bench = ForecastBench(self)
         silent = forecast_spec(1, 0x201, 1, channel=SILENT_CHANNEL, assured=100, maximum=6000)
-        filler = TcontSpec(0, 0x200, 0, assured=200, maximum=600, nonassured=400, weight=1,
-                           source=CbrSource(300))
         specs = {}
         for port in ports:
             specs[port] = [forecast_spec(8 + number, 0x210 + number, 2 + number, channel=number,
                                          assured=200, maximum=5000) for number in range(LINKS)]
             await self.configure_port(port)
-            await self.provision(port, specs[port] + ([silent, filler] if port == 0 else []))
+            await self.provision(port, specs[port] + ([silent] if port == 0 else []))
         await self.regs.commit((1 << len(ports)) - 1)
         await self.enable(0)
         self.start_syncs({port: SILENT_PERIOD for port in ports}, {})
@@ -67,7 +67,11 @@ class ForecastWrap(CqBaseTest):
         self.scoreboard.list_hooks.append(self.check_silent)
         self.logger.info(f"channel {SILENT_CHANNEL} silent after frame {last_forecast}")
 
-        # Every frame counter runs up to the wrap
+        # Every frame counter runs up to the wrap, with the list log quiet
+        loggers = (self.scoreboard.logger, self.scoreboard.window.logger)
+        levels = [logger.level for logger in loggers]
+        for logger in loggers:
+            logger.setLevel(logging.WARNING)
         while True:
             left = FRAME_MODULO - WRAP_LEAD_IN - bench.counter(0)
             if left <= 0:
@@ -75,6 +79,8 @@ class ForecastWrap(CqBaseTest):
             await self.frames(0, min(CHUNK, left))
             self.logger.info(f"frame counter {bench.counter(0)}, {self.silent_checked} lists of "
                              f"the silent T-CONT checked, cycle {self.ticker.cycle}")
+        for logger, level in zip(loggers, levels):
+            logger.setLevel(level)
 
         # Every port computes from here, two to an engine
         period = 2 * longest_computation(params) + 800
