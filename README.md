@@ -225,6 +225,7 @@ microarchitecture, Scheduling engine).
 | Non-assured shares in the mixed-tier row close to the target | The busy non-assured T-CONTs get their whole need, so their shares follow their PI demand, which dipped below the maximum when the ONU model padded a grant's last XGEM frame with idle words. `make fairness-full` measured -1.85% for the lowest before the PI update's idle allowance, which is meant to stop such dips, and was not run to its end on this revision. |
 | Full builds miss the clock in synthesis by up to 54 ps | On this revision the XGS-PON netlist misses 2,353 ps by 53.9 ps (frame sequencer's latency subtract into `o_latency`, and the burst packer's placement read into `place_write_entry_r`), and the GPON estimate by 9 ps while its netlist meets with +58.9 ps (`make synth BUILD=xgs`, `BUILD=gpon`). One RTL revision earlier, with the packer's work table read split by quarter and the PI lane before its idle allowance, XGS-PON met at +39.2 ps (estimate +79 ps) and GPON at +67.9 ps (estimate -4 ps). Synthesis spends the time its estimate leaves on area, so a change in one unit moves the worst path of another by 100 ps or more. After the repairs of this revision (PI lane stages, packer address and placement write, SLA sums, packer read by quarter) this is listed as a miss rather than chased again. Unit runs carry a 30% port budget and miss where the builds meet (`make synth-units`). The full builds are not laid out. |
 | Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants, the guaranteed record budget and a gap change after the check can leave guaranteed units in the carry, and the averaging window counts them as owed, not missed. The carry is granted ahead of any surplus, but nothing bounds how long it waits for room, so while a port's frames stay full a T-CONT can stay up to one frame of units behind its guarantee with nothing counted; only what the carry cap removes is counted in `GUARANTEE_DROPS` (interface specification, Averaging window). `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame, and every unit past the cap counted when quiet windows leave no room for five frames. |
+| Frame-number wrap with forecasts and a forecast link silent for more than 2^16 frames not run to the end | The frame counter cannot be set, so `top_forecast_wrap` runs all 65,536 frames at a frame period of 1,000 clock cycles. It is in the long registry (`make test REGISTRY=dv/tests/long.tsv T=top_forecast_wrap`), outside CI, because it ran at about 4 frames a second (1,033 frames in about 4 minutes on a loaded machine), so a whole run takes about 4.5 hours; its wall-clock limit of 8 hours is that estimate doubled, not a measured time. It has not been run to its end, so the cover point `c_fc_frame_wrap` is hit by no CI row. The slot-number wrap is covered in CI by `top_forecast`, and the rebinding case of design review row C4 by `top_forecast_modes`. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | Mutant `pi_lane-01` is a third survivor without a finished proof | It turns the upper clamp's `>` into `>=` in the PI lane's integral, which gives the same integral on either branch when the candidate equals the clamp. It was proved equivalent with the Yosys equivalence passes on an earlier PI lane (31,038 paired cells); on the 16-stage lane of this revision the proof (`formal/equiv/prove_mutant.sh`) did not finish in the time it was given, so the row rests on that reasoning, a third such row beside the two reset-value waivers, one over the limit of two. |
 | CI time on two cores not measured | `.ci/run` took 26 minutes on 8 cores on a loaded machine. The run restricted to two cores was not finished; its 50 to 55 minutes are estimated from the CPU time of an earlier 8-core run, against the aim of an hour. |
