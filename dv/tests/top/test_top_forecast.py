@@ -18,7 +18,7 @@ LINK_UNITS = 600
 # Slot numbers start three slots before their wrap in every phase
 FIRST_SLOT = 0x10000 - 3
 # Clock cycles from a sync to the records it sends, per phase
-RECORD_DELAYS = (40, 150, 250, 350)
+RECORD_DELAYS = (40, 10, 150, 30)
 
 
 def link_bytes(params, slot_log2, units=LINK_UNITS):
@@ -96,8 +96,9 @@ class ForecastClosedLoop(CqBaseTest):
             for number, link in enumerate(links):
                 link.lead = (2, largest)[number] if number < 2 else self.rng.randint(2, largest)
                 link.mean_bytes = link_bytes(params, slot_log2)
-            self.env.forecasts.set_pattern(*(("burst", 1.0), ("gapped", 0.3))[phase % 2])
-            # Offer the records at points from before the estimate pass to after it
+            # Offer the records at points from before the estimate pass to after it, gapped
+            # records spread over the whole pass
+            self.env.forecasts.set_pattern(*(("burst", 1.0), ("gapped", 0.1))[phase % 2])
             scheduler.delay = RECORD_DELAYS[phase]
             await self.wait_sync(0, 8)
             await bench.program(0, first_slot=FIRST_SLOT)
