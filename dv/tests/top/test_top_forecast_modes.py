@@ -232,9 +232,10 @@ class ForecastDbaCycles(CqBaseTest):
 
 @pyuvm.test()
 class ForecastReset(CqBaseTest):
-    """Reset in the middle of forecast traffic, with a record offered in the first clock cycle
-    after reset: the block takes it only after the init sweep and refuses it, as every binding
-    and the forecast enable are gone. Forecasts then run again from a new provisioning."""
+    """Reset in the middle of forecast traffic, with a record offered from the middle of reset
+    through the first clock cycle after it: the block takes it only after the init sweep and
+    refuses it, as every binding and the forecast enable are gone. Forecasts then run again from
+    a new provisioning."""
 
     SEED = 424
     WATCHDOG_CYCLES = 900_000
@@ -268,8 +269,10 @@ class ForecastReset(CqBaseTest):
         self.stop_agents()
         agent = self.env.forecasts
         agent.clear()
+        # The record is offered from the middle of reset, so it is on the stream in the first
+        # clock cycle after it
         release = self.ticker.cycle + 8
-        record = agent.send(0, 1, 5, 400, at=release)
+        record = agent.send(0, 1, 5, 400, at=release - 4)
         await self.reset(cycles=8, wait_init=False)
         self.scoreboard.check(self.reset_release == release,
                               f"reset released at {self.reset_release}, expected {release}")
@@ -278,7 +281,7 @@ class ForecastReset(CqBaseTest):
         bound = self.params.init_bound()
         self.scoreboard.check(record.cycle is not None
                               and record.cycle <= self.reset_release + bound + 8,
-                              f"record offered at reset release {release} taken at {record.cycle}, "
+                              f"record offered through reset release {release} taken at {record.cycle}, "
                               f"init bound {bound}")
         await settle_forecasts(self)
         values = await read_fc_counters(self, 0)
