@@ -64,7 +64,8 @@ class ForecastBench:
         return self.test.model.ports[port].frame_counter
 
     def frame_of(self, port):
-        """Frame whose list a sync of `port` starts streaming, read after the model took the sync."""
+        """Frame whose list a sync of `port` starts streaming, once the model has taken the
+        sync."""
         return lambda: (self.counter(port) - 1) & 0xFFFF
 
     def scheduler(self, port, slot_log2=0, overhead_units=None):

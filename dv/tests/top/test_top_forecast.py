@@ -77,8 +77,8 @@ class ForecastClosedLoop(CqBaseTest):
                            maximum=4000, nonassured=4000, weight=1) for number in range(channels)]
         for port, specs in ((0, forecast), (2, twins)):
             await self.configure_port(port)
-            await self.provision(port, specs + background(params, port, channels, 0x300 + 0x40 * port,
-                                                          BACKGROUND, channels))
+            others = background(params, port, channels, 0x300 + 0x40 * port, BACKGROUND, channels)
+            await self.provision(port, specs + others)
         await self.regs.commit(0b101)
         await self.enable(0)
         await self.enable(2)

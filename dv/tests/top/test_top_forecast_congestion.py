@@ -50,7 +50,8 @@ class ForecastCongestion(CqBaseTest):
                                   assured=250, maximum=8000) for number in range(channels)]
         besteffort = [TcontSpec(channels + number, 0x280 + number,
                                 (channels + number) % params.onus, maximum=30000, weight=weight,
-                                source=CbrSource(20000)) for number, weight in enumerate(BE_WEIGHTS)]
+                                source=CbrSource(20000))
+                      for number, weight in enumerate(BE_WEIGHTS)]
         await self.configure_port(0)
         await self.regs.write_port(0, regs.POLL, POLL)
         await self.provision(0, forecast + besteffort)

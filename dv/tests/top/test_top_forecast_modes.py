@@ -134,7 +134,8 @@ class ForecastRebind(CqBaseTest):
         second.entry.channel_valid = 1
         second.entry.channel = self.CHANNEL
         result = await self.regs.shadow_write(0, second.index, second.entry)
-        self.scoreboard.check(result == 0, f"shadow write binding the freed channel answered {result}")
+        self.scoreboard.check(result == 0,
+                              f"shadow write binding the freed channel answered {result}")
         await self.regs.commit(1)
         while frames_since(self, 0, old_frames[-1]) < 4:
             await self.frames(0, 1)
@@ -281,13 +282,14 @@ class ForecastReset(CqBaseTest):
         bound = self.params.init_bound()
         self.scoreboard.check(record.cycle is not None
                               and record.cycle <= self.reset_release + bound + 8,
-                              f"record offered through reset release {release} taken at {record.cycle}, "
-                              f"init bound {bound}")
+                              f"record offered through reset release {release} taken at "
+                              f"{record.cycle}, init bound {bound}")
         await settle_forecasts(self)
         values = await read_fc_counters(self, 0)
         self.scoreboard.check(values["FC_REFUSED_DISABLED"] == 1 and values["FC_RECORDS"] == 0,
                               f"record after reset: counters {values}")
-        self.logger.info(f"record offered at {release} taken at {record.cycle}, refused as disabled")
+        self.logger.info(f"record offered through {release} taken at {record.cycle}, refused as "
+                         f"disabled")
 
         # Forecasts again from scratch
         bench = ForecastBench(self)
