@@ -212,7 +212,8 @@ checks the part it streams.
      - late shares at 0 and 4 frames, too old at 5, the horizon at the last
        open frame and one past it, on slots of one and eight frames; an
        unbound channel, a channel outside the build, a port outside the
-       build, forecasts and port disabled; result 7 and result 6 at the
+       build, forecasts and port disabled, a run of records across the
+       estimate pass; result 7 and result 6 at the
        shadow write; a record one clock cycle before, in and after a sync,
        both outcomes followed; entry saturation by the largest byte count,
        the backlog cap with ``FC_DROPPED_UNITS`` and both interrupt bits
@@ -515,13 +516,13 @@ under the known issues with its reason.
        ``c_header_error``, ``c_desc_unmapped``, ``c_lost_two_frame_cycle``
    * - ``top_forecast``
      - ``c_fc_record``, ``c_fc_back_to_back``, ``c_fc_held``, ``c_fc_hit``,
-       ``c_fc_record_at_pass_end``,
        ``c_fc_slot_1``, ``c_fc_slot_2``, ``c_fc_slot_4``, ``c_fc_slot_8``,
        ``c_fc_slot_first``, ``c_fc_slot_last``
    * - ``top_forecast_errors``
      - ``c_fc_late_share``, ``c_fc_refused_old``, ``c_fc_refused_horizon``,
        ``c_fc_refused_unbound``, ``c_fc_refused_disabled``,
-       ``c_fc_port_outside``, ``c_fc_bytes_max``, ``c_fc_record_at_sync``
+       ``c_fc_port_outside``, ``c_fc_bytes_max``, ``c_fc_record_at_sync``,
+       ``c_fc_record_at_pass_end``
    * - ``top_forecast_modes``
      - ``c_fc_offered_first_cycle``, ``c_fc_offered_in_reset``
 

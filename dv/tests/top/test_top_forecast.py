@@ -9,7 +9,7 @@ from cqmodel import regs
 from top.forecastcommon import (IRQ_FORECAST_LATE, SLOT_LOG2S, ForecastBench, forecast_spec,
                                 largest_lead, read_fc_counters)
 
-PERIOD = 4000
+PERIOD = 2000
 LINKS = 8
 PHASE_FRAMES = 24
 BACKGROUND = 6

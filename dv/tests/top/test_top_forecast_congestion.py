@@ -9,7 +9,7 @@ from loopcommon import BE_WEIGHTS, SHARE_TARGET, share_errors
 from top.forecastcommon import ForecastBench, forecast_spec, read_fc_counters, read_states
 from top.topcommon import grants_by_frame
 
-PERIOD = 3000
+PERIOD = 1500
 FRAMES = 256
 # Every link has started before the first spike, so no spike lands in a frame without a forecast
 WARMUP = 24

@@ -15,6 +15,7 @@ CHANNEL = 2
 SPARE_CHANNEL = 3
 SATURATED_CHANNEL = 4
 SATURATED_MAXIMUM = 20000
+PASS_RECORDS = 40
 
 
 @pyuvm.test()
@@ -96,6 +97,14 @@ class ForecastErrors(CqBaseTest):
         self.expected["FC_REFUSED_DISABLED"] += 1
         await self.forecast_config(slot_log2=0, epoch=0)
         await self.check_fc("unbound and disabled")
+
+        # A run of unbound records from the clock cycle after a sync, across the estimate pass
+        sync = self.env.sync.upcoming(0)
+        for number in range(PASS_RECORDS):
+            self.env.forecasts.send(0, SPARE_CHANNEL, counter + 6, 40, at=sync + 1)
+        await self.env.forecasts.drain()
+        self.expected["FC_REFUSED_UNBOUND"] += PASS_RECORDS
+        await self.check_fc("records across the estimate pass")
         await self.settle(0)
         await self.regs.write_port(0, regs.PORT_CTRL, 0)
         await self.record(CHANNEL, counter + 5, 400)

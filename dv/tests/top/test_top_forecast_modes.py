@@ -10,7 +10,9 @@ from top.forecastcommon import (ForecastBench, forecast_spec, frames_since, read
                                 settle_forecasts)
 from top.topcommon import check_states, grants_by_frame
 
-PERIOD = 4000
+PERIOD = 2500
+# Reports land after the computations of the last port, which waits for the port before it
+REPORT_OFFSET = 1700
 
 
 def units_bytes(params, units, slot_log2=0):
@@ -215,9 +217,9 @@ class ForecastDbaCycles(CqBaseTest):
             if reporting is not None:
                 # Report between the port's computations
                 queue = self.env.deframer.population(ports[-1]).tconts[reporting].queue
-                when = self.env.sync.last(ports[-1]) + PERIOD // 2
+                when = self.env.sync.last(ports[-1]) + REPORT_OFFSET
                 if when < self.ticker.cycle + 16:
-                    when = self.env.sync.upcoming(ports[-1]) + PERIOD // 2
+                    when = self.env.sync.upcoming(ports[-1]) + REPORT_OFFSET
                 self.env.reports.send(ports[-1], reporting, queue, when)
             if frame % 16 == 15:
                 for port in ports:

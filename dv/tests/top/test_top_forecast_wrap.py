@@ -139,9 +139,9 @@ class ForecastWrap(CqBaseTest):
         """The silent T-CONT's grants stay near its assured figure, far below an old forecast."""
         if port != 0 or frame_list.missed:
             return
-        if frame_list.frame == self.silent_after:
-            self.silent_after = None
         if self.silent_after is not None:
+            if frame_list.frame == self.silent_after:
+                self.silent_after = None
             return
         granted = sum(record.size for record in frame_list.records if record.alloc_id == 0x201)
         self.silent_checked += 1
