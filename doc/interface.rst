@@ -463,11 +463,11 @@ idle``, and the closed bank its frame count ``c``:
 * the data rate ``D = G - I``
 
 The setpoints and gains are U4.12: ``Ssat`` is the saturation setpoint,
-``Sidle`` the idle setpoint, ``Kp`` and ``Ki`` the gains. The idle allowance
-``H`` is the size of one XGEM header in grant units, 2 for XGS-PON (4-byte
-words) and 5 for GPON (bytes). The update takes
-the first case of the table that applies. ``climb`` and ``settle`` in a
-condition or formula are the values before the update.
+``Sidle`` the idle setpoint, ``Kp`` and ``Ki`` the gains. ``H`` is the size of
+one XGEM header in grant units, 2 for XGS-PON (4-byte words) and 5 for GPON
+(bytes), and the idle allowance is ``A = H + 1``. The update takes the first
+case of the table that applies. ``climb`` and ``settle`` in a condition or
+formula are the values before the update.
 
 .. list-table:: PI update cases
    :header-rows: 1
@@ -492,18 +492,28 @@ condition or formula are the values before the update.
      - held
      - 0
      - stepped
+   * - full
+     - ``I = 0`` and ``climb = 0``
+     - PI with the idle error
+     - 1
+     - 0
    * - climb
-     - ``I = 0``
+     - ``I = 0`` and ``climb > 0``
      - PI with the boosted error
-     - ``min(climb + 1, 2)``
+     - 2
+     - 0
+   * - pad
+     - ``0 < I <= H`` and ``climb > 0``
+     - held
+     - unchanged
      - 0
    * - snap
-     - ``I > H``, and ``climb > 0`` or ``settle = 1``
+     - ``I > H``, and ``climb = 2`` or ``settle = 1``
      - snapped
      - 0
-     - 2 if ``climb > 0``, else 3
+     - 2 if ``climb = 2``, else 3
    * - plain
-     - ``0 < I <= H``, or ``I > H`` with ``climb = 0`` and ``settle = 0``
+     - every other reading
      - PI with the idle error
      - 0
      - 0
@@ -514,11 +524,11 @@ The figures of the table are:
   << 8, hi << 8)``
 * stepped: ``settle`` 2 becomes 1 and 3 becomes 0, while 0 and 1 keep their
   value
-* boosted error: ``e0 = (Ssat x G) >> 12`` and ``e = min(e0 << min(3 x
-  climb, 6), 2^23 - 1)``, a shift of 0, 3 or 6 bits saturated to the largest
-  positive 24-bit signed value
-* idle error: ``e = ((Sidle x G) >> 12) + H - I``, signed 24 bits
-* snapped: ``demand = clamp(D + ((Sidle x D) >> 12) + H, lo, hi)`` and
+* boosted error: ``e0 = (Ssat x G) >> 12`` and ``e = min(e0 << (3 x climb),
+  2^23 - 1)``, a shift of 3 or 6 bits saturated to the largest positive
+  24-bit signed value
+* idle error: ``e = ((Sidle x G) >> 12) + A - I``, signed 24 bits
+* snapped: ``demand = clamp(D + ((Sidle x D) >> 12) + A, lo, hi)`` and
   ``integral = demand << 8``
 * PI with an error ``e``:
 
@@ -542,7 +552,15 @@ multiplies the error by 8 on the second and by 64 on every further fully
 used update in a row, so the grant reaches the offered rate in a few DBA
 cycles.
 
-The first update that sees more idle than one header after a climb snaps the
+A single fully used reading is not taken as a climb. An ONU sends one XGEM
+frame per SDU, so the data units of a T-CONT at a steady rate vary from
+frame to frame with the number of SDUs that arrive, by a header or two. At a
+low rate that is more than the idle above the setpoint's share, and a grant
+at its settled value can read fully used now and then. The first fully used
+reading therefore takes the plain PI with no idle, which raises the grant by
+a few units, and only a second one in a row starts the boost.
+
+The first update that sees more idle than one header after a boost snaps the
 demand and the integral to the grant that carries the data rate with the
 setpoint's share idle plus the allowance. The snap takes the data rate
 rather than the grant, because the grant in force after a climb is often far
@@ -551,26 +569,24 @@ during the climb, so the snap is taken twice. The observation that the
 update after a snap reads is of a grant decided before the snap, so that
 update holds the demand, and the update after it snaps again on a reading
 that carries no backlog. After the second snap one more update holds, and
-the plain loop then takes over. The settled grant is about
-``D / (1 - Sidle) + H``.
+the plain loop then takes over. The settled grant is about ``(D + A) / (1 -
+Sidle)``.
 
-The allowance is there because an ONU with a backlog pads the end of an
-allocation that is too short for another XGEM frame with idle, which is at
-most one header, so idle up to ``H`` says nothing about the offered rate. A
-reading with ``0 < I <= H`` therefore takes the plain case even after a
-climb or with a second snap due. The allowance above the setpoint's share
-also keeps a T-CONT at a low rate with steady data units from reading fully
-used at its settled grant, and keeps every snap at ``H`` units or more. Note
-that the data units include the XGEM headers, so a low-rate T-CONT whose
-traffic is split into a varying number of XGEM frames can still read fully
-used at its settled grant, and the boost that follows lifts its grant for a
-few DBA cycles. A freeze or a hold skips the observation that a settle hold
-would have skipped, so it steps ``settle`` the same way. A freeze in the
-middle of a climb keeps the climb, as for a lost burst, so a lost burst
-during a climb lengthens the settling. A T-CONT whose demand falls to 0,
-which ``lo = 0`` allows, is granted nothing for its demand and holds until a
-grant gives it an observation again. That is a poll grant when its port
-polls (see Estimate pass), a fixed grant, or the grant of a fresh report.
+An ONU with a backlog fills its allocation up to the end, and splits the SDU
+that does not fit, so the allocation ends with no idle or with an idle pad
+of at most ``H`` units where the rest is too short for a header and data. A
+reading with ``0 < I <= H`` during a climb therefore holds the demand and
+keeps the climb, so a T-CONT pinned at its maximum stays there. Without a
+climb such a reading takes the plain case. The allowance is one unit above a
+header, so a backlogged ONU that pads always gives a positive idle error and
+raises its grant, and a settled T-CONT does not read its own idle as a pad.
+A freeze or a hold skips the observation that a settle hold would have
+skipped, so it steps ``settle`` the same way. A freeze in the middle of a
+climb keeps the climb, as for a lost burst, so a lost burst during a climb
+lengthens the settling. A T-CONT whose demand falls to 0, which ``lo = 0``
+allows, is granted nothing for its demand and holds until a grant gives it
+an observation again. That is a poll grant when its port polls (see
+Estimate pass), a fixed grant, or the grant of a fresh report.
 
 The recommended settings are ``Kp = 0x0C00`` (0.75), ``Ki = 0x0600``
 (0.375), a saturation setpoint of ``0x1000`` (1.0) and an idle setpoint of
