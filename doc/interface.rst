@@ -508,10 +508,10 @@ formula are the values before the update.
      - unchanged
      - 0
    * - snap
-     - ``I > H``, and ``climb = 2`` or ``settle = 1``
+     - ``I > H``, and ``climb > 0`` or ``settle = 1``
      - snapped
      - 0
-     - 2 if ``climb = 2``, else 3
+     - 2 if ``climb > 0``, else 3
    * - plain
      - every other reading
      - PI with the idle error
@@ -560,7 +560,7 @@ at its settled value can read fully used now and then. The first fully used
 reading therefore takes the plain PI with no idle, which raises the grant by
 a few units, and only a second one in a row starts the boost.
 
-The first update that sees more idle than one header after a boost snaps the
+The first update that sees more idle than one header after a climb snaps the
 demand and the integral to the grant that carries the data rate with the
 setpoint's share idle plus the allowance. The snap takes the data rate
 rather than the grant, because the grant in force after a climb is often far

@@ -79,8 +79,9 @@ module cq_pi_lane
   localparam int INTEGRAL_SUM_W = INTEGRAL_W + 3;
   localparam int LAST = PI_LATENCY - 1;
 
-  // Idle allowance of one XGEM header, in units
-  localparam int IDLE_ALLOWANCE = (VARIANT == VARIANT_GPON) ? 5 : 2;
+  // One XGEM header in units, and the idle allowance one unit above it
+  localparam int HEADER_UNITS = (VARIANT == VARIANT_GPON) ? 5 : 2;
+  localparam int IDLE_ALLOWANCE = HEADER_UNITS + 1;
 
   // Increment bounds, past which the clamped integral no longer changes
   localparam logic signed [INCREMENT_W-1:0] INCREMENT_MAX = INCREMENT_W'(1 << INTEGRAL_W);
@@ -331,8 +332,8 @@ module cq_pi_lane
         : stage_r[2].received_full[UNIT_W-1:0];
     stage_nxt[3].idle = (|stage_r[2].idle_full[AVERAGE_W-1:UNIT_W]) ? '1
         : stage_r[2].idle_full[UNIT_W-1:0];
-    stage_nxt[3].setpoint = (stage_r[2].idle_full != '0) ? stage_r[2].idle_setpoint
-        : stage_r[2].saturation_setpoint;
+    stage_nxt[3].setpoint = (stage_r[2].idle_full == '0 && stage_r[2].climb != '0) ?
+        stage_r[2].saturation_setpoint : stage_r[2].idle_setpoint;
     stage_nxt[3].hold = 1'b0;
     stage_nxt[3].boost = 1'b0;
     stage_nxt[3].snap = 1'b0;
@@ -346,16 +347,19 @@ module cq_pi_lane
         stage_nxt[3].hold = 1'b1;
         stage_nxt[3].climb_next = '0;
         stage_nxt[3].settle_next = settle_stepped(stage_r[2].settle);
-      end else if (stage_r[2].idle_full == '0) begin
+      end else if (stage_r[2].idle_full == '0 && stage_r[2].climb != '0) begin
         stage_nxt[3].boost = 1'b1;
-        stage_nxt[3].climb_next = (stage_r[2].climb >= CLIMB_MAX) ? CLIMB_MAX
-            : stage_r[2].climb + 1'b1;
+        stage_nxt[3].climb_next = CLIMB_MAX;
         stage_nxt[3].settle_next = SETTLE_NONE;
-      end else if (stage_r[2].idle_full <= AVERAGE_W'(IDLE_ALLOWANCE)) begin
-        // Take idle of at most one header as end-of-allocation padding, so never snap on it
-        stage_nxt[3].climb_next  = '0;
+      end else if (stage_r[2].idle_full == '0) begin
+        // Take a single fully used reading as SDU jitter, the plain PI with no idle
+        stage_nxt[3].climb_next  = CLIMB_W'(1);
         stage_nxt[3].settle_next = SETTLE_NONE;
-      end else if (stage_r[2].climb != '0 || stage_r[2].settle == SETTLE_DUE) begin
+      end else if (stage_r[2].idle_full <= AVERAGE_W'(HEADER_UNITS)) begin
+        // Idle of at most one header pads a backlogged allocation, so hold it during a climb
+        stage_nxt[3].hold = stage_r[2].climb != '0;
+        stage_nxt[3].settle_next = SETTLE_NONE;
+      end else if (stage_r[2].climb == CLIMB_MAX || stage_r[2].settle == SETTLE_DUE) begin
         stage_nxt[3].snap = 1'b1;
         stage_nxt[3].climb_next = '0;
         stage_nxt[3].settle_next = (stage_r[2].climb != '0) ? SETTLE_FIRST : SETTLE_SECOND;
@@ -401,15 +405,14 @@ module cq_pi_lane
         (TARGET_PRODUCT_W'(stage_r[6].target_half[1]) << HALF_W);
     stage_nxt[7].target = target_product[TARGET_PRODUCT_W-1:SETPOINT_FRAC];
 
-    // Form the boosted or the idle error and the snap grant D + ((s x D) >> 12) + H
-    // With no idle units the error is s x G alone, so the boost shifts the unsigned target.
+    // Form the boosted or the idle error and the snap grant D + ((s x D) >> 12) + A
+    // A boost reads no idle units, so its error is s x G alone and the shift takes the unsigned
+    // target. Only a climb of one or two boosts.
     stage_nxt[8] = stage_r[7];
     if (stage_r[7].climb[1]) begin
       boosted = BOOST_W'(stage_r[7].target) << (2 * BOOST_STEP);
-    end else if (stage_r[7].climb[0]) begin
-      boosted = BOOST_W'(stage_r[7].target) << BOOST_STEP;
     end else begin
-      boosted = BOOST_W'(stage_r[7].target);
+      boosted = BOOST_W'(stage_r[7].target) << BOOST_STEP;
     end
     idle_error = $signed(ERROR_W'(stage_r[7].target)) - ERROR_W'(stage_r[7].idle_less);
     if (stage_r[7].boost) begin

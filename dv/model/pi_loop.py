@@ -8,6 +8,7 @@ from dataclasses import dataclass
 import numpy as np
 from scipy import signal
 
+import onu_queue
 import pi_ref
 
 SETPOINT_ONE = 1 << pi_ref.SETPOINT_FRAC
@@ -31,10 +32,18 @@ class Loop:
     header: int = pi_ref.HEADER_UNITS[0]
 
 
+def sent_rate(loop, offered):
+    """Units per frame that the ONU sends for `offered` units of SDUs, one header each."""
+    variant = onu_queue.HEADER_UNITS.index(loop.header)
+    return onu_queue.sent_rate(int(round(offered)), variant)
+
+
 def settled_grant(loop, offered):
-    """Grant at rest, G = (M + H) / (1 - s), one header idle above the setpoint's share."""
+    """Grant at rest, G = (W + A) / (1 - s), with W the units sent and A = H + 1 idle
+    above the setpoint's share."""
     s = loop.idle_setpoint / SETPOINT_ONE
-    return min(max((offered + loop.header) / (1.0 - s), loop.lo), loop.maximum)
+    return min(max((sent_rate(loop, offered) + loop.header + 1) / (1.0 - s), loop.lo),
+               loop.maximum)
 
 
 def characteristic_roots(loop):
@@ -61,29 +70,30 @@ def linear_step(loop, cycles):
 
 
 class Plant:
-    """ONU whose queue keeps its backlog up to a depth of some DBA cycles at the maximum.
+    """ONU whose queue of SDUs keeps its backlog up to a depth of some DBA cycles at the maximum.
 
-    Each frame's arrivals join the queue, which drops what passes its depth, and
-    the frame's grant carries what is queued and idle for the rest. A depth of 0
-    holds one frame's arrivals only, so the ONU drops what a grant leaves.
+    Each frame's arrivals join the queue as SDUs of the mix, and the frame's
+    grant carries them with one XGEM header each, splits the SDU at its end and
+    is idle for the rest. A depth of 0 holds one frame's arrivals only, so the
+    ONU drops what a grant leaves. Both loops see the same whole units.
     """
 
-    def __init__(self, loop, exact):
+    def __init__(self, loop):
         self.loop = loop
-        self.exact = exact
-        self.backlog = 0
+        variant = onu_queue.HEADER_UNITS.index(loop.header)
         self.depth = loop.buffer_cycles * loop.frames * loop.maximum
+        self.queue = onu_queue.SduQueue(loop.header, onu_queue.sdu_mix(variant), self.depth)
 
     def cycle(self, grant, offered):
         """Return (received, idle) units of one DBA cycle."""
-        arriving = int(round(offered)) if self.exact else offered
-        limit = max(self.depth, arriving)
+        arriving = int(round(offered))
+        self.queue.limit = max(self.depth, arriving)
+        grant = int(round(grant))
         idle = 0
         for _ in range(self.loop.frames):
-            self.backlog = min(self.backlog + arriving, limit)
-            sent = min(grant, self.backlog)
-            self.backlog -= sent
-            idle += grant - sent
+            self.queue.arrive(arriving)
+            _, rest = self.queue.send(grant)
+            idle += rest
         return grant * self.loop.frames, idle
 
 
@@ -106,8 +116,11 @@ def float_pi(loop, state, error):
 
 
 def float_update(loop, state, received, idle):
-    """One PI update on real numbers with the climb boost, the two snaps and their holds."""
+    """One PI update on real numbers with the climb boost, the pad hold, the two snaps and their
+    holds."""
     lo, hi = loop.lo, loop.maximum
+    header = loop.header
+    allowance = header + 1
     idle_setpoint = loop.idle_setpoint / SETPOINT_ONE
     saturation_setpoint = loop.saturation_setpoint / SETPOINT_ONE
     stepped = {2: 1, 3: 0}.get(state.settle, state.settle)
@@ -120,24 +133,34 @@ def float_update(loop, state, received, idle):
         state.settle = stepped
         return
 
-    # Fully used: boost by 1, 8 or 64
+    # Fully used: plain on the first, then boost by 8 and 64
     if idle == 0:
-        float_pi(loop, state, saturation_setpoint * received * 8.0 ** min(state.climb, 2))
-        state.climb = min(state.climb + 1, pi_ref.CLIMB_MAX)
+        if state.climb == 0:
+            float_pi(loop, state, idle_setpoint * received + allowance)
+        else:
+            float_pi(loop, state, saturation_setpoint * received * 8.0 ** min(state.climb, 2))
+        state.climb = 1 if state.climb == 0 else pi_ref.CLIMB_MAX
         state.settle = 0
         return
 
-    # Snap to the data rate after a climb and once more after its hold
-    if idle > loop.header and (state.climb or state.settle == 1):
+    # Hold an idle pad of at most one header during a climb
+    if idle <= header and state.climb:
+        state.integral = min(max(state.integral, lo), hi)
+        state.demand = min(max(state.demand, lo), hi)
+        state.settle = 0
+        return
+
+    # Snap to the data rate after a boost and once more after its hold
+    if idle > header and (state.climb == pi_ref.CLIMB_MAX or state.settle == 1):
         rate = received - idle
-        state.demand = min(max(rate * (1.0 + idle_setpoint) + loop.header, lo), hi)
+        state.demand = min(max(rate * (1.0 + idle_setpoint) + allowance, lo), hi)
         state.integral = state.demand
         state.settle = 2 if state.climb else 3
         state.climb = 0
         return
 
-    # Plain PI towards one header above the idle setpoint
-    float_pi(loop, state, idle_setpoint * received + loop.header - idle)
+    # Plain PI towards the allowance above the idle setpoint
+    float_pi(loop, state, idle_setpoint * received + allowance - idle)
     state.climb = 0
     state.settle = 0
 
@@ -148,7 +171,7 @@ def run(loop, offered, exact):
     The observation of cycle t is read by the update at the start of cycle t + 1,
     whose demand is the grant of cycle t + 2.
     """
-    plant = Plant(loop, exact)
+    plant = Plant(loop)
     start = settled_grant(loop, offered[0])
     if exact:
         demand = int(start)
@@ -223,8 +246,9 @@ def evaluate(loop, verbose=False, rows=0):
         exact = run(loop, offered, exact=True)
         float_settle = settling_cycles(floating[step:], final)
         exact_settle = settling_cycles(exact[step:], final)
-        offered_settle = max(settling_cycles(floating[step:], load),
-                             settling_cycles(exact[step:], load))
+        sent = sent_rate(loop, load)
+        offered_settle = max(settling_cycles(floating[step:], sent),
+                             settling_cycles(exact[step:], sent))
         largest = max(float(np.max(floating)), float(np.max(exact)))
         problems = []
         for kind, settle in (("bit-exact", exact_settle), ("floating", float_settle),
@@ -331,36 +355,53 @@ def low_rate(base):
                   max(float(np.max(grants)) for grants in runs.values()), problems)
 
 
-OTHER_LEVELS = (0.01, 0.03, 0.05, 0.2, 0.5, 0.8, 0.95)
+LEVELS = (0.01, 0.02, 0.05, 0.1, 0.2, 0.35, 0.5, 0.65, 0.8, 0.95, 1.0)
+LEVEL_BEFORE = 40
+LEVEL_AFTER = 80
 
 
-def other_steps(loop):
-    """Worst settling into the final grant's band, both loops, for steps between other levels.
+def level_sweep(base):
+    """Every step between two levels of LEVELS in the bit-exact loop, over the sweep's maxima and
+    lo at 0 and 5%, one frame per DBA cycle.
 
-    Row "pinned" is 100 DBA cycles at 150% of the maximum. A zero marks a step
-    whose grant falls to 0 on the way, which leaves a T-CONT with lo = 0 to its
-    poll grants.
+    A step settles when its grant enters the band around its final value, the
+    mean of the last LOW_STEADY grants, and stays there. It fails when it does
+    not settle before those last grants or a grant passes the maximum.
     """
-    m = loop.maximum
-    print(f"\nsteps between other levels for information, not counted, lo {loop.lo}; "
-          "settling cycles into the final grant's band, * where a grant falls to 0")
-    print(" from \\ to" + "".join(f"{level:>7.0%}" for level in OTHER_LEVELS))
-    for start in OTHER_LEVELS + (None,):
-        offered_before = [1.5 * m] * 100 if start is None else [start * m] * 40
-        cells = []
-        for level in OTHER_LEVELS:
-            if level == start:
-                cells.append(f"{'-':>7s}")
-                continue
-            offered = offered_before + [level * m] * 60
-            step = len(offered_before)
-            final = settled_grant(loop, level * m)
-            grants = [run(loop, offered, exact) for exact in (False, True)]
-            settle = max(settling_cycles(grant[step:], final) for grant in grants)
-            zero = any(np.min(grant[step:]) <= 0.0 for grant in grants)
-            cells.append(f"{settle:6d}{'*' if zero else ' '}")
-        name = "pinned" if start is None else f"{start:.0%}"
-        print(f"{name:>10s}" + "".join(cells))
+    worst = (-1, None)
+    problems = []
+    rows = []
+    for maximum in SWEEP_MAXIMA:
+        for low in SWEEP_LOW:
+            loop = Loop(**{**base.__dict__, "maximum": maximum, "lo": int(maximum * low),
+                           "frames": 1})
+            row_worst = 0
+            for start in LEVELS:
+                for level in LEVELS:
+                    if level == start:
+                        continue
+                    offered = [start * maximum] * LEVEL_BEFORE + [level * maximum] * LEVEL_AFTER
+                    grants = run(loop, offered, exact=True)[LEVEL_BEFORE:]
+                    final = float(np.mean(grants[-LOW_STEADY:]))
+                    settle = settling_cycles(grants, final)
+                    name = f"m{maximum}_lo{loop.lo} {start:.0%} -> {level:.0%}"
+                    if settle > LEVEL_AFTER - LOW_STEADY:
+                        problems.append(f"{name}: not settled, last grants "
+                                        f"{grants[-6:].astype(int).tolist()}")
+                    if np.max(grants) > maximum:
+                        problems.append(f"{name}: grant {np.max(grants):.0f} above the maximum")
+                    row_worst = max(row_worst, settle)
+                    if settle > worst[0]:
+                        worst = (settle, name)
+            rows.append((maximum, loop.lo, row_worst))
+    print(f"\nsteps between every two of {len(LEVELS)} levels from {LEVELS[0]:.0%} to "
+          f"{LEVELS[-1]:.0%} of the maximum, bit-exact; worst settling into the band around the "
+          "final grant")
+    print("maximum     lo  worst")
+    for maximum, low, row_worst in rows:
+        print(f"{maximum:7d} {low:6d} {row_worst:6d}")
+    print(f"worst settling {worst[0]} DBA cycles ({worst[1]})")
+    return Result("level_sweep", worst[0], worst[0], 0.0, problems)
 
 
 def read_known(path):
@@ -433,9 +474,8 @@ def main():
             print(f"  {case}: worst settling {worst} DBA cycles with a queue of "
                   f"{INFO_BUFFER_CYCLES} DBA cycles")
 
-        # Other steps, for information only
-        other_steps(loop)
-        other_steps(Loop(**{**loop.__dict__, "lo": 0}))
+        # Steps between levels
+        cases["pi_loop.level_sweep"] = level_sweep(loop)
 
     # Count every case, known failures apart
     known = read_known(args.known)
@@ -462,7 +502,7 @@ def main():
         else:
             failed += 1
             print(f"FAIL   {name}: {'; '.join(result.problems)}")
-    print(f"\nworst settling {worst_settling(list(cases.values()))} cycles, target "
+    print(f"\nworst settling {worst_settling([result for name, result in cases.items() if name != 'pi_loop.level_sweep'])} cycles, target "
           f"{SETTLE_TARGET}")
     if known_failed:
         print(f"{known_failed} known failures, not counted below")

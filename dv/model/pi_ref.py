@@ -14,7 +14,7 @@ SETTLE_NONE = 0
 SETTLE_DUE = 1
 SETTLE_FIRST = 2
 SETTLE_SECOND = 3
-# Idle allowance, one XGEM header in grant units: XGS-PON words, GPON bytes
+# One XGEM header in grant units: XGS-PON words, GPON bytes
 HEADER_UNITS = (2, 5)
 
 
@@ -53,7 +53,7 @@ class LaneIn:
     demand: int
     climb: int = 0
     settle: int = 0
-    allowance: int = HEADER_UNITS[0]
+    header: int = HEADER_UNITS[0]
 
 
 @dataclass
@@ -116,12 +116,13 @@ def settle_step(settle):
 
 def pi_update(integral, demand, lo, hi, received, idle, freeze,
               idle_setpoint, saturation_setpoint, kp, ki, climb=0, settle=0,
-              allowance=HEADER_UNITS[0]):
+              header=HEADER_UNITS[0]):
     """Return the new (integral, demand, climb, settle, branch) of one PI update.
 
-    `allowance` is the idle that a backlogged ONU can leave at the end of an
-    allocation, one XGEM header of the variant (HEADER_UNITS).
+    `header` is one XGEM header of the variant (HEADER_UNITS); the idle
+    allowance is one unit more.
     """
+    allowance = header + 1
     lo_integral = lo << INTEGRAL_FRAC
     hi_integral = hi << INTEGRAL_FRAC
     held = clamp(integral, lo_integral, hi_integral), clamp(demand, lo, hi)
@@ -134,18 +135,26 @@ def pi_update(integral, demand, lo, hi, received, idle, freeze,
     if settle in (SETTLE_FIRST, SETTLE_SECOND):
         return (*held, 0, settle_step(settle), "settle")
 
-    # Fully used grants, error boosted by the climb
-    if idle == 0:
-        error = (saturation_setpoint * received) >> SETPOINT_FRAC
-        shift = min(BOOST_SHIFT * climb, BOOST_SHIFT * CLIMB_MAX)
-        error = min(error << shift, ERROR_MAX)
-        new_integral, new_demand, branch = pi_step(integral, lo, hi, error, kp, ki)
-        if climb:
-            branch += f"_boost{min(climb, CLIMB_MAX)}"
-        return new_integral, new_demand, min(climb + 1, CLIMB_MAX), SETTLE_NONE, branch
+    idle_error = wrap_signed(((idle_setpoint * received) >> SETPOINT_FRAC) + allowance - idle,
+                             ERROR_W)
 
-    # Snap to the data rate after a climb, and once more after its hold
-    if idle > allowance and (climb or settle == SETTLE_DUE):
+    # Fully used grants: the first takes the plain PI, the rest the boosted error
+    if idle == 0:
+        if climb == 0:
+            new_integral, new_demand, branch = pi_step(integral, lo, hi, idle_error, kp, ki)
+            return new_integral, new_demand, 1, SETTLE_NONE, branch + "_full"
+        error = (saturation_setpoint * received) >> SETPOINT_FRAC
+        error = min(error << (BOOST_SHIFT * min(climb, CLIMB_MAX)), ERROR_MAX)
+        new_integral, new_demand, branch = pi_step(integral, lo, hi, error, kp, ki)
+        return new_integral, new_demand, CLIMB_MAX, SETTLE_NONE, \
+            branch + f"_boost{min(climb, CLIMB_MAX)}"
+
+    # Hold a padded allocation end during a climb
+    if idle <= header and climb:
+        return (*held, climb, SETTLE_NONE, "pad")
+
+    # Snap to the data rate after a boost, and once more after its hold
+    if idle > header and (climb == CLIMB_MAX or settle == SETTLE_DUE):
         rate = received - idle
         new_demand = clamp(rate + ((idle_setpoint * rate) >> SETPOINT_FRAC) + allowance, lo, hi)
         if climb:
@@ -153,9 +162,7 @@ def pi_update(integral, demand, lo, hi, received, idle, freeze,
         return new_demand << INTEGRAL_FRAC, new_demand, 0, SETTLE_SECOND, "snap2"
 
     # Plain PI towards the idle setpoint plus the allowance
-    error = wrap_signed(((idle_setpoint * received) >> SETPOINT_FRAC) + allowance - idle,
-                        ERROR_W)
-    new_integral, new_demand, branch = pi_step(integral, lo, hi, error, kp, ki)
+    new_integral, new_demand, branch = pi_step(integral, lo, hi, idle_error, kp, ki)
     return new_integral, new_demand, 0, SETTLE_NONE, branch
 
 
@@ -171,7 +178,7 @@ def lane(x: LaneIn) -> LaneOut:
         received, idle = averages(x.gsum, x.isum, x.count)
         integral, demand, climb, settle, branch = pi_update(
             integral, demand, lo, hi, received, idle, x.freeze, x.idle_setpoint,
-            x.saturation_setpoint, x.kp, x.ki, climb, settle, x.allowance)
+            x.saturation_setpoint, x.kp, x.ki, climb, settle, x.header)
     # The lane's As output is a unit field, saturated like every other figure
     return LaneOut(integral=integral, demand=demand,
                    assured_scaled=min(assured_scaled, UNIT_MAX), lo=lo, hi=hi,

@@ -112,7 +112,7 @@ class EngineModel:
     def __init__(self, variant, tconts, onus):
         self.frame, max_grant, self.ploamu = VARIANTS[variant]
         self.split = max_grant - self.ploamu
-        self.allowance = pi_ref.HEADER_UNITS[variant]
+        self.header = pi_ref.HEADER_UNITS[variant]
         self.tconts = tconts
         self.onus = onus
         self.state = [new_state() for _ in range(tconts)]
@@ -141,7 +141,7 @@ class EngineModel:
         st["integral"], st["demand"], st["climb"], st["settle"], _ = pi_ref.pi_update(
             st["integral"], st["demand"], low, high, served, idle, obs["invalid"],
             cfg["idle_setpoint"], cfg["saturation_setpoint"], cfg["kp"], cfg["ki"],
-            st["climb"], st["settle"], self.allowance)
+            st["climb"], st["settle"], self.header)
 
     def reported_demand(self, st, entry, report, initialized, low, high, req):
         """Follow the report entry and take a fresh report's demand."""

@@ -38,17 +38,17 @@ def bind_variant(dut):
     """Take the variant from the lane's parameter."""
     global variant
     variant = int(dut.VARIANT.value)
-    dut._log.info("variant %d, idle allowance %d units", variant, header())
+    dut._log.info("variant %d, XGEM header %d units", variant, header())
 
 
 def header():
-    """Idle allowance of the variant under test, one XGEM header in units."""
+    """One XGEM header of the variant under test, in units."""
     return pi_ref.HEADER_UNITS[variant]
 
 
 def reference(item):
     """Expected lane output of `item` for the variant under test."""
-    return pi_ref.lane(dataclasses.replace(item, allowance=header()))
+    return pi_ref.lane(dataclasses.replace(item, header=header()))
 
 
 def wide_value(rng, width):
@@ -227,7 +227,7 @@ def boost_saturates(item):
     """True when the boosted error of a fully used update hits the 24-bit limit."""
     received, idle = pi_ref.averages(item.gsum, item.isum, item.count)
     holding = item.settle in (pi_ref.SETTLE_FIRST, pi_ref.SETTLE_SECOND)
-    if not item.update or item.freeze or received == 0 or holding or idle > 0:
+    if not item.update or item.freeze or received == 0 or holding or idle > 0 or item.climb == 0:
         return False
     target = (item.saturation_setpoint * received) >> pi_ref.SETPOINT_FRAC
     shift = pi_ref.BOOST_SHIFT * min(item.climb, CLIMB_MAX)

@@ -85,7 +85,8 @@ class CqEnv(uvm_env):
         self.framer.listeners.append(self.scoreboard.on_list)
         header_units = 5 if params.variant else 2
         for port in range(params.num_ports):
-            self.deframer.populations[port] = OnuPopulation(header_units, 2, params.ploamu)
+            self.deframer.populations[port] = OnuPopulation(header_units, 2, params.ploamu,
+                                                              params.variant)
 
 
 class CqBaseTest(uvm_test):

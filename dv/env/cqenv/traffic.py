@@ -2,6 +2,8 @@
 
 import math
 
+from onu_queue import SduQueue, sdu_mix
+
 
 class CbrSource:
     """Constant bit rate, in units per frame."""
@@ -49,29 +51,44 @@ class PoissonSource:
 
 
 class TcontTraffic:
-    def __init__(self, alloc_id, onu, source=None, queue_limit=200000):
+    """One T-CONT's source and its ONU queue of SDUs."""
+
+    def __init__(self, alloc_id, onu, source=None, queue_limit=200000, header=2, mix=sdu_mix(0)):
         self.alloc_id = alloc_id
         self.onu = onu
         self.source = source
-        self.queue = 0
-        self.queue_limit = queue_limit
+        self.sdus = SduQueue(header, mix, queue_limit)
+
+    @property
+    def queue(self):
+        return self.sdus.units
+
+    @property
+    def queue_limit(self):
+        return self.sdus.limit
+
+    @queue_limit.setter
+    def queue_limit(self, limit):
+        self.sdus.limit = limit
 
     def frame_tick(self, rng):
         if self.source is not None:
-            self.queue = min(self.queue + self.source.arrivals(rng), self.queue_limit)
+            self.sdus.arrive(self.source.arrivals(rng))
 
 
 class OnuPopulation:
     """The T-CONTs of one port, keyed by alloc-ID."""
 
-    def __init__(self, header_units, dbru_units, ploamu):
+    def __init__(self, header_units, dbru_units, ploamu, variant=0):
         self.tconts = {}
         self.header_units = header_units
         self.dbru_units = dbru_units
         self.ploamu = ploamu
+        self.mix = sdu_mix(variant)
 
     def add(self, alloc_id, onu, source=None):
-        self.tconts[alloc_id] = TcontTraffic(alloc_id, onu, source)
+        self.tconts[alloc_id] = TcontTraffic(alloc_id, onu, source, header=self.header_units,
+                                             mix=self.mix)
 
     def remove(self, alloc_id):
         self.tconts.pop(alloc_id, None)
@@ -85,36 +102,35 @@ class OnuPopulation:
             traffic.frame_tick(rng)
 
     def fill(self, alloc_id, units, rng, max_frames):
-        """Return the XGEM frames [(length, idle)] that fill `units` of one allocation."""
+        """Return the XGEM frames [(length, idle)] that fill `units` of one allocation.
+
+        The ONU sends one XGEM frame per SDU and splits the SDU at the end of the
+        allocation. Where the allocation has more SDUs than `max_frames` less one,
+        neighbouring frames share one descriptor, which keeps the descriptor stream
+        inside its rate and leaves every unit count as it was.
+        """
         traffic = self.tconts.get(alloc_id)
-        queue = traffic.queue if traffic is not None else 0
-        header = self.header_units
-        frames = []
-        remaining = units
         longest_frame = 0xFFFF
-        longest = max(header + 1, rng.randint(max(units // 4, header + 1), max(units, header + 1)))
-        longest = min(longest, longest_frame)
-        while remaining > 0 and len(frames) < max_frames - 1 and queue > 0:
-            length = min(rng.randint(header + 1, longest), remaining, queue + header)
-            if length <= header:
-                break
+        if traffic is None:
+            lengths, idle = [], units
+        else:
+            lengths, idle = traffic.sdus.send(units)
+
+        # Merge neighbours into at most max_frames - 1 data descriptors
+        slots = max(1, max_frames - 1)
+        frames = []
+        per_slot = -(-len(lengths) // slots) if lengths else 0
+        for start in range(0, len(lengths), max(per_slot, 1)):
+            length = sum(lengths[start:start + per_slot])
+            while length > longest_frame:
+                frames.append((longest_frame, 0))
+                length -= longest_frame
             frames.append((length, 0))
-            queue -= length - header
-            remaining -= length
-        while remaining > longest_frame:
+
+        # Idle rest, in frames no longer than a descriptor carries
+        while idle > longest_frame:
             frames.append((longest_frame, 1))
-            remaining -= longest_frame
-        if remaining > 0:
-            if queue >= remaining - header and remaining > header:
-                frames.append((remaining, 0))
-                queue -= remaining - header
-            else:
-                # Send what is queued before padding, as an ONU does
-                if queue > 0 and remaining > queue + header:
-                    frames.append((queue + header, 0))
-                    remaining -= queue + header
-                    queue = 0
-                frames.append((remaining, 1))
-        if traffic is not None:
-            traffic.queue = queue
+            idle -= longest_frame
+        if idle > 0:
+            frames.append((idle, 1))
         return frames

@@ -49,11 +49,12 @@ def settle_step(settle):
 
 
 def pi_update(integral, demand, low, high, data, idle, invalid, frames,
-              idle_setpoint, saturation_setpoint, kp, ki, climb=0, settle=0, allowance=XGS_HEADER):
+              idle_setpoint, saturation_setpoint, kp, ki, climb=0, settle=0, header=XGS_HEADER):
     """Return the new (integral, demand, climb, settle) of one T-CONT at a DBA-cycle boundary.
 
-    `allowance` is the idle allowance, one XGEM header in the variant's units.
+    `header` is one XGEM header in the variant's units; the idle allowance is one unit more.
     """
+    allowance = header + 1
     g_sum = data + idle
     i_sum = idle
     served = min((g_sum * recip(frames)) >> 16, UNIT_MAX)
@@ -69,22 +70,32 @@ def pi_update(integral, demand, low, high, data, idle, invalid, frames,
     if settle in (2, 3):
         return held_integral, held_demand, 0, settle_step(settle)
 
-    # Fully used, boosted by 1, 8 or 64 while the climb lasts
+    idle_error = signed(((idle_setpoint * served) >> 12) + allowance - idle_rate, 24)
+
+    # First fully used reading, plain PI with no idle
+    if idle_rate == 0 and climb == 0:
+        new_integral, new_demand = _pi_terms(integral, low, high, idle_error, kp, ki)
+        return new_integral, new_demand, 1, 0
+
+    # Fully used again, boosted by 8 and then 64
     if idle_rate == 0:
-        shift = min(3 * climb, 3 * CLIMB_MAX)
+        shift = 3 * min(climb, CLIMB_MAX)
         error = min(((saturation_setpoint * served) >> 12) << shift, ERROR_MAX)
         new_integral, new_demand = _pi_terms(integral, low, high, error, kp, ki)
-        return new_integral, new_demand, min(climb + 1, CLIMB_MAX), 0
+        return new_integral, new_demand, CLIMB_MAX, 0
 
-    # Snap to the data rate after a climb, and once more after the hold
-    if idle_rate > allowance and (climb or settle == 1):
+    # An idle pad of at most one header while climbing
+    if idle_rate <= header and climb:
+        return held_integral, held_demand, climb, 0
+
+    # Snap to the data rate after a boost, and once more after the hold
+    if idle_rate > header and (climb == CLIMB_MAX or settle == 1):
         rate = served - idle_rate
         new_demand = clamp(rate + ((idle_setpoint * rate) >> 12) + allowance, low, high)
         return new_demand << 8, new_demand, 0, 2 if climb else 3
 
     # Plain PI towards the idle setpoint plus the allowance
-    error = signed(((idle_setpoint * served) >> 12) + allowance - idle_rate, 24)
-    new_integral, new_demand = _pi_terms(integral, low, high, error, kp, ki)
+    new_integral, new_demand = _pi_terms(integral, low, high, idle_error, kp, ki)
     return new_integral, new_demand, 0, 0
 
 
