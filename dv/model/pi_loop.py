@@ -133,8 +133,9 @@ def float_update(loop, state, received, idle):
         state.settle = stepped
         return
 
-    # Fully used: plain on the first, then boost by 8 and 64
-    if idle == 0:
+    # Fully used, less than one idle unit per frame as in the bit-exact loop: plain on the
+    # first, then boost by 8 and 64
+    if idle < 1.0:
         if state.climb == 0:
             float_pi(loop, state, idle_setpoint * received + allowance)
         else:
@@ -150,8 +151,8 @@ def float_update(loop, state, received, idle):
         state.settle = 0
         return
 
-    # Snap to the data rate after a boost and once more after its hold
-    if idle > header and (state.climb == pi_ref.CLIMB_MAX or state.settle == 1):
+    # Snap to the data rate after a climb and once more after its hold
+    if idle > header and (state.climb or state.settle == 1):
         rate = received - idle
         state.demand = min(max(rate * (1.0 + idle_setpoint) + allowance, lo), hi)
         state.integral = state.demand

@@ -153,8 +153,8 @@ def pi_update(integral, demand, lo, hi, received, idle, freeze,
     if idle <= header and climb:
         return (*held, climb, SETTLE_NONE, "pad")
 
-    # Snap to the data rate after a boost, and once more after its hold
-    if idle > header and (climb == CLIMB_MAX or settle == SETTLE_DUE):
+    # Snap to the data rate after a climb, and once more after its hold
+    if idle > header and (climb or settle == SETTLE_DUE):
         rate = received - idle
         new_demand = clamp(rate + ((idle_setpoint * rate) >> SETPOINT_FRAC) + allowance, lo, hi)
         if climb:

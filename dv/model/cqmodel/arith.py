@@ -88,8 +88,8 @@ def pi_update(integral, demand, low, high, data, idle, invalid, frames,
     if idle_rate <= header and climb:
         return held_integral, held_demand, climb, 0
 
-    # Snap to the data rate after a boost, and once more after the hold
-    if idle_rate > header and (climb == CLIMB_MAX or settle == 1):
+    # Snap to the data rate after a climb, and once more after the hold
+    if idle_rate > header and (climb or settle == 1):
         rate = served - idle_rate
         new_demand = clamp(rate + ((idle_setpoint * rate) >> 12) + allowance, low, high)
         return new_demand << 8, new_demand, 0, 2 if climb else 3

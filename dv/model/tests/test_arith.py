@@ -26,28 +26,30 @@ def test_figures_fixed_and_scaled_assured():
 
 
 def test_saturated_output_above_high_does_not_integrate():
-    # G = 3000 / 2 = 1500, I = 0, e = 4.0 x 1500 = 6000, P = 3000, u = 3200 above hi
+    # climb 1: G = 3000 / 2 = 1500, I = 0, e = (4.0 x 1500) << 3 = 48000, P = 24000,
+    # u = 24200 above hi
     integral, demand, climb, settle = pi_update(200 << 8, 200, 100, 1000, 3000, 0, 0, 2,
-                                                IDLE_SETPOINT, SATURATION_SETPOINT, KP, KI)
+                                                IDLE_SETPOINT, SATURATION_SETPOINT, KP, KI,
+                                                climb=1)
     assert demand == 1000
     assert integral == 200 << 8
-    assert (climb, settle) == (1, 0)
+    assert (climb, settle) == (2, 0)
 
 
 def test_idle_setpoint_inside_range_integrates():
-    # G = 600, I = 200, e = (128 x 600 >> 12) + 2 - 200 = 18 + 2 - 200 = -180
-    # P = 2048 x -180 >> 12 = -90, u = -90 + 300 = 210
-    # integral = 76800 + (1024 x -180 >> 4) = 76800 - 11520 = 65280
+    # G = 600, I = 200, e = (128 x 600 >> 12) + 3 - 200 = 18 + 3 - 200 = -179
+    # P = 2048 x -179 >> 12 = -90 (floor of -89.5), u = -90 + 300 = 210
+    # integral = 76800 + (1024 x -179 >> 4) = 76800 - 11456 = 65344
     integral, demand, climb, settle = pi_update(300 << 8, 300, 100, 1000, 400, 200, 0, 1,
                                                 IDLE_SETPOINT, SATURATION_SETPOINT, KP, KI)
     assert demand == 210
-    assert integral == 65280
+    assert integral == 65344
     assert (climb, settle) == (0, 0)
 
 
 def test_negative_shift_floors():
-    # G = 3, I = 3, e = 0 + 2 - 3 = -1, P = floor(-0.5) = -1, Ki term floor(-64) = -64
-    integral, demand, _, _ = pi_update(300 << 8, 300, 100, 1000, 0, 3, 0, 1,
+    # G = 4, I = 4, e = 0 + 3 - 4 = -1, P = floor(-0.5) = -1, Ki term floor(-64) = -64
+    integral, demand, _, _ = pi_update(300 << 8, 300, 100, 1000, 0, 4, 0, 1,
                                        IDLE_SETPOINT, SATURATION_SETPOINT, KP, KI)
     assert demand == 299
     assert integral == (300 << 8) - 64
@@ -83,8 +85,8 @@ def test_freeze_and_hold_step_the_settle():
 
 
 def test_below_low_with_positive_error_integrates():
-    # G = 10, I = 0, e = 4.0 x 10 = 40, P = 20, u = 20 + 50 = 70 below lo = 100
-    # integral = clamp(12800 + (1024 x 40 >> 4) = 15360, 25600, 256000) = 25600
+    # first fully used reading: G = 10, I = 0, e = 0 + 3 = 3, P = 1, u = 51 below lo = 100
+    # integral = clamp(12800 + (1024 x 3 >> 4) = 12992, 25600, 256000) = 25600
     integral, demand, _, _ = pi_update(50 << 8, 50, 100, 1000, 10, 0, 0, 1,
                                        IDLE_SETPOINT, SATURATION_SETPOINT, KP, KI)
     assert demand == 100
@@ -100,10 +102,10 @@ REC_KI = 0x0600
 
 def test_climb_boosts_error_by_eight_then_sixty_four():
     # G = 2000, I = 0, e0 = 1.0 x 2000 = 2000
-    # climb 0: e = 2000, P = 3072 x 2000 >> 12 = 1500, u = 1500 + 2000 = 3500
-    #          integral = 512000 + (1536 x 2000 >> 4) = 512000 + 192000 = 704000
+    # climb 0, plain with no idle: e = 62 + 3 = 65, P = 3072 x 65 >> 12 = 48, u = 2048
+    #          integral = 512000 + (1536 x 65 >> 4) = 512000 + 6240 = 518240
     assert pi_update(2000 << 8, 2000, 100, 60000, 2000, 0, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=0) == (704000, 3500, 1, 0)
+                     REC_KP, REC_KI, climb=0) == (518240, 2048, 1, 0)
     # climb 1: e = 16000, P = 12000, u = 14000, integral = 512000 + 1536000
     assert pi_update(2000 << 8, 2000, 100, 60000, 2000, 0, 0, 1, REC_IDLE, REC_SATURATION,
                      REC_KP, REC_KI, climb=1) == (2048000, 14000, 2, 0)
@@ -128,59 +130,60 @@ def test_climb_of_three_shifts_as_two():
 
 
 def test_fully_used_clears_a_due_second_snap():
-    # settle 1 with I = 0: the climb case, e = 2000 as for climb 0, settle cleared
+    # settle 1 with I = 0: the first fully used reading as for climb 0, settle cleared
     assert pi_update(2000 << 8, 2000, 100, 60000, 2000, 0, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=0, settle=1) == (704000, 3500, 1, 0)
+                     REC_KP, REC_KI, climb=0, settle=1) == (518240, 2048, 1, 0)
 
 
 def test_first_idle_after_climb_snaps_to_the_data_rate():
     # 7400 data and 600 idle units: G = 8000, I = 600, D = 7400
-    # demand = D + (128 x 7400 >> 12) + 2 = 7400 + 231 + 2 = 7633, settle 2, climb cleared
-    for climb in (1, 2, 3):
+    # demand = D + (128 x 7400 >> 12) + 3 = 7400 + 231 + 3 = 7634, settle 2, climb cleared
+    for climb in (1, 2):
         assert pi_update(9000 << 8, 9000, 500, 10000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
-                         REC_KP, REC_KI, climb=climb) == (7633 << 8, 7633, 0, 2)
+                         REC_KP, REC_KI, climb=climb) == (7634 << 8, 7634, 0, 2)
     # a climb makes it a first snap even with a second snap due
     assert pi_update(9000 << 8, 9000, 500, 10000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=1, settle=1) == (7633 << 8, 7633, 0, 2)
+                     REC_KP, REC_KI, climb=2, settle=1) == (7634 << 8, 7634, 0, 2)
     # over 4 frames: G = 32000 x 16384 >> 16 = 8000, I = 600, the same snap
     assert pi_update(9000 << 8, 9000, 500, 10000, 29600, 2400, 0, 4, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=1) == (7633 << 8, 7633, 0, 2)
-    # GPON allowance of 5: 7400 + 231 + 5 = 7636
+                     REC_KP, REC_KI, climb=2) == (7634 << 8, 7634, 0, 2)
+    # GPON allowance of 6: 7400 + 231 + 6 = 7637
     assert pi_update(9000 << 8, 9000, 500, 10000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=1, allowance=5) == (7636 << 8, 7636, 0, 2)
+                     REC_KP, REC_KI, climb=2, header=5) == (7637 << 8, 7637, 0, 2)
+
 
 
 def test_snap_ignores_the_grant_in_force():
     # pinned at 1000 with 200 offered: G = 1000, I = 800, D = 200
-    # demand = 200 + (128 x 200 >> 12) + 2 = 200 + 6 + 2 = 208, not G + e = 232
+    # demand = 200 + (128 x 200 >> 12) + 3 = 200 + 6 + 3 = 209, not G + e = 232
     assert pi_update(1000 << 8, 1000, 0, 1000, 200, 800, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=2) == (208 << 8, 208, 0, 2)
+                     REC_KP, REC_KI, climb=2) == (209 << 8, 209, 0, 2)
 
 
 def test_snap_clamps_into_lo_and_hi():
-    # lo 7800 above the snap of 7632
+    # lo 7800 above the snap of 7634
     assert pi_update(9000 << 8, 9000, 7800, 10000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=1) == (7800 << 8, 7800, 0, 2)
+                     REC_KP, REC_KI, climb=2) == (7800 << 8, 7800, 0, 2)
     # hi 7000 below it
     assert pi_update(6000 << 8, 6000, 500, 7000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=1) == (7000 << 8, 7000, 0, 2)
+                     REC_KP, REC_KI, climb=2) == (7000 << 8, 7000, 0, 2)
     # the second snap clamps the same way
     assert pi_update(7000 << 8, 7000, 500, 7000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
                      REC_KP, REC_KI, climb=0, settle=1) == (7000 << 8, 7000, 0, 3)
 
 
-def test_snap_of_a_low_rate_is_one_header_up():
-    # maximum 1000, lo 0, 30 data and 3 idle: D = 30, (128 x 30) >> 12 = 0, demand 32
+def test_snap_of_a_low_rate_is_one_allowance_up():
+    # maximum 1000, lo 0, 30 data and 3 idle: D = 30, (128 x 30) >> 12 = 0, demand 33
     assert pi_update(1000 << 8, 1000, 0, 1000, 30, 3, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=2) == (32 << 8, 32, 0, 2)
-    # GPON: 30 data and 6 idle, demand 35
+                     REC_KP, REC_KI, climb=2) == (33 << 8, 33, 0, 2)
+    # GPON: 30 data and 6 idle, demand 36
     assert pi_update(1000 << 8, 1000, 0, 1000, 30, 6, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=2, allowance=5) == (35 << 8, 35, 0, 2)
-    # no data at all still snaps to one header
+                     REC_KP, REC_KI, climb=2, header=5) == (36 << 8, 36, 0, 2)
+    # no data at all still snaps to the allowance
     assert pi_update(1000 << 8, 1000, 0, 1000, 0, 1000, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=1) == (2 << 8, 2, 0, 2)
+                     REC_KP, REC_KI, climb=2) == (3 << 8, 3, 0, 2)
     assert pi_update(1000 << 8, 1000, 0, 1000, 0, 1000, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=1, allowance=5) == (5 << 8, 5, 0, 2)
+                     REC_KP, REC_KI, climb=2, header=5) == (6 << 8, 6, 0, 2)
 
 
 def test_settle_holds_after_each_snap():
@@ -201,72 +204,81 @@ def test_settle_holds_after_each_snap():
 
 
 def test_second_snap_takes_the_data_rate_again():
-    # settle 1, climb 0: G = 2100, I = 100, D = 2000, demand = 2000 + 62 + 2 = 2064, settle 3
+    # settle 1, climb 0: G = 2100, I = 100, D = 2000, demand = 2000 + 62 + 3 = 2065, settle 3
     assert pi_update(8300 << 8, 8300, 500, 10000, 2000, 100, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=0, settle=1) == (2064 << 8, 2064, 0, 3)
-    # GPON: 2000 + 62 + 5 = 2067
+                     REC_KP, REC_KI, climb=0, settle=1) == (2065 << 8, 2065, 0, 3)
+    # GPON: 2000 + 62 + 6 = 2068
     assert pi_update(8300 << 8, 8300, 500, 10000, 2000, 100, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, climb=0, settle=1, allowance=5) == (2067 << 8, 2067, 0, 3)
+                     REC_KP, REC_KI, climb=0, settle=1, header=5) == (2068 << 8, 2068, 0, 3)
 
 
 def test_snap_sequence_then_plain():
     # climb 2 -> first snap -> hold -> second snap -> hold -> plain PI
     step = dict(low=500, high=10000, invalid=0, frames=1, idle_setpoint=REC_IDLE,
                 saturation_setpoint=REC_SATURATION, kp=REC_KP, ki=REC_KI)
-    # D = 3000 with backlog in it: 3000 + 93 + 2 = 3095
+    # D = 3000 with backlog in it: 3000 + 93 + 3 = 3096
     state = pi_update(9000 << 8, 9000, data=3000, idle=6000, climb=2, **step)
-    assert state == (3095 << 8, 3095, 0, 2)
+    assert state == (3096 << 8, 3096, 0, 2)
     state = pi_update(*state[:2], data=2500, idle=6500, climb=state[2], settle=state[3], **step)
-    assert state == (3095 << 8, 3095, 0, 1)
-    # D = 2000 read from the grant of the first snap: 2000 + 62 + 2 = 2064
-    state = pi_update(*state[:2], data=2000, idle=1095, climb=state[2], settle=state[3], **step)
-    assert state == (2064 << 8, 2064, 0, 3)
-    state = pi_update(*state[:2], data=2000, idle=1095, climb=state[2], settle=state[3], **step)
-    assert state == (2064 << 8, 2064, 0, 0)
-    # plain: G = 2064, I = 64, e = 64 + 2 - 64 = 2, P = 1, u = 2065, integral += 192
+    assert state == (3096 << 8, 3096, 0, 1)
+    # D = 2000 read from the grant of the first snap: 2000 + 62 + 3 = 2065
+    state = pi_update(*state[:2], data=2000, idle=1096, climb=state[2], settle=state[3], **step)
+    assert state == (2065 << 8, 2065, 0, 3)
+    state = pi_update(*state[:2], data=2000, idle=1096, climb=state[2], settle=state[3], **step)
+    assert state == (2065 << 8, 2065, 0, 0)
+    # plain: G = 2064, I = 64, e = 64 + 3 - 64 = 3, P = 2, u = 2067, integral += 288
     state = pi_update(*state[:2], data=2000, idle=64, climb=state[2], settle=state[3], **step)
-    assert state == ((2064 << 8) + 192, 2065, 0, 0)
+    assert state == ((2065 << 8) + 288, 2067, 0, 0)
 
 
-def test_plain_update_aims_one_header_above_the_idle_setpoint():
-    # climb 0 with idle: G = 8000, I = 600, e = 250 + 2 - 600 = -348
-    # P = 3072 x -348 >> 12 = -261, u = 7239
-    # integral = 1920000 + (1536 x -348 >> 4) = 1920000 - 33408
+def test_plain_update_aims_one_allowance_above_the_idle_setpoint():
+    # climb 0 with idle: G = 8000, I = 600, e = 250 + 3 - 600 = -347
+    # P = 3072 x -347 >> 12 = -261 (floor of -260.25), u = 7239
+    # integral = 1920000 + (1536 x -347 >> 4) = 1920000 - 33312
     assert pi_update(7500 << 8, 7500, 500, 10000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI) == (1920000 - 33408, 7239, 0, 0)
-    # GPON: e = 250 + 5 - 600 = -345, P = -259 (floor of -258.75), u = 7241
-    # integral = 1920000 + (1536 x -345 >> 4) = 1920000 - 33120
+                     REC_KP, REC_KI) == (1920000 - 33312, 7239, 0, 0)
+    # GPON: e = 250 + 6 - 600 = -344, P = -258, u = 7242
+    # integral = 1920000 + (1536 x -344 >> 4) = 1920000 - 33024
     assert pi_update(7500 << 8, 7500, 500, 10000, 7400, 600, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, allowance=5) == (1920000 - 33120, 7241, 0, 0)
-    # 29 units on a maximum of 1000 settled at 31: G = 31, I = 2, e = 0 + 2 - 2 = 0
-    assert pi_update(31 << 8, 31, 0, 1000, 29, 2, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI) == (31 << 8, 31, 0, 0)
-    # one data unit less pulls it down: G = 31, I = 3, e = -1, P = -1, integral - 96
+                     REC_KP, REC_KI, header=5) == (1920000 - 33024, 7242, 0, 0)
+    # 28 units on a maximum of 1000 settled at 31: G = 31, I = 3, e = 0 + 3 - 3 = 0
     assert pi_update(31 << 8, 31, 0, 1000, 28, 3, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI) == (31 << 8, 31, 0, 0)
+    # one data unit less pulls it down: G = 31, I = 4, e = -1, P = -1, integral - 96
+    assert pi_update(31 << 8, 31, 0, 1000, 27, 4, 0, 1, REC_IDLE, REC_SATURATION,
                      REC_KP, REC_KI) == ((31 << 8) - 96, 30, 0, 0)
-    # GPON settled at 34 with 29 data: G = 34, I = 5, e = 1 + 5 - 5 = 1, P = 0, integral + 96
-    assert pi_update(34 << 8, 34, 0, 1000, 29, 5, 0, 1, REC_IDLE, REC_SATURATION,
-                     REC_KP, REC_KI, allowance=5) == ((34 << 8) + 96, 34, 0, 0)
+    # GPON settled at 35 with 29 data: G = 35, I = 6, e = 1 + 6 - 6 = 1, P = 0, integral + 96
+    assert pi_update(35 << 8, 35, 0, 1000, 29, 6, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI, header=5) == ((35 << 8) + 96, 35, 0, 0)
+    # a backlogged pad of one header with no climb raises the grant: G = 31, I = 2, e = 1
+    assert pi_update(31 << 8, 31, 0, 1000, 29, 2, 0, 1, REC_IDLE, REC_SATURATION,
+                     REC_KP, REC_KI) == ((31 << 8) + 96, 31, 0, 0)
 
 
-def test_idle_of_one_header_after_a_climb_is_plain():
-    # 7400 data and I = H idle after a climb or with a second snap due: no snap, the plain
-    # path clears climb and settle. G = 7400 + H, (128 x G) >> 12 = 231, e = 231 + H - H = 231
-    # P = 3072 x 231 >> 12 = 173 (floor of 173.25), u = 7500 + 173 = 7673
-    # integral = 1920000 + (1536 x 231 >> 4) = 1920000 + 22176
+def test_idle_of_one_header_during_a_climb_holds():
+    # 7400 data and I = H idle during a climb: the pad holds demand, integral and climb
     for header in (2, 5):
-        for climb, settle in ((1, 0), (2, 0), (0, 1), (1, 1)):
+        for climb in (1, 2):
             assert pi_update(7500 << 8, 7500, 500, 10000, 7400, header, 0, 1, REC_IDLE,
-                             REC_SATURATION, REC_KP, REC_KI, climb=climb, settle=settle,
-                             allowance=header) == (1920000 + 22176, 7673, 0, 0), \
-                (header, climb, settle)
+                             REC_SATURATION, REC_KP, REC_KI, climb=climb,
+                             header=header) == (7500 << 8, 7500, climb, 0), (header, climb)
+
+
+def test_idle_of_one_header_with_a_second_snap_due_is_plain():
+    # settle 1, I = H: G = 7400 + H, (128 x G) >> 12 = 231, e = 231 + H + 1 - H = 232
+    # P = 3072 x 232 >> 12 = 174, u = 7500 + 174 = 7674
+    # integral = 1920000 + (1536 x 232 >> 4) = 1920000 + 22272
+    for header in (2, 5):
+        assert pi_update(7500 << 8, 7500, 500, 10000, 7400, header, 0, 1, REC_IDLE,
+                         REC_SATURATION, REC_KP, REC_KI, climb=0, settle=1,
+                         header=header) == (1920000 + 22272, 7674, 0, 0), header
 
 
 def test_idle_of_one_header_and_one_unit_after_a_climb_snaps():
-    # I = H + 1: D = 7400, demand = 7400 + 231 + H, 7633 for XGS-PON and 7636 for GPON
-    for header, snapped in ((2, 7633), (5, 7636)):
-        for climb, settle, new_settle in ((1, 0, 2), (2, 0, 2), (0, 1, 3), (1, 1, 2)):
+    # I = H + 1: D = 7400, demand = 7400 + 231 + H + 1, 7634 for XGS-PON and 7637 for GPON
+    for header, snapped in ((2, 7634), (5, 7637)):
+        for climb, settle, new_settle in ((1, 0, 2), (2, 0, 2), (0, 1, 3)):
             assert pi_update(7500 << 8, 7500, 500, 10000, 7400, header + 1, 0, 1, REC_IDLE,
                              REC_SATURATION, REC_KP, REC_KI, climb=climb, settle=settle,
-                             allowance=header) == (snapped << 8, snapped, 0, new_settle), \
+                             header=header) == (snapped << 8, snapped, 0, new_settle), \
                 (header, climb, settle)

@@ -314,15 +314,15 @@ def feed_one_allocation(bench, data, idle):
 
 def test_descriptors_feed_pi_update():
     # one allocation of 400 data and 200 idle units in frame 1, one unmapped
-    # Default gains Kp = Ki = 0.25: G = 600, I = 200, e = 18 + 2 - 200 = -180
-    # P = 1024 x -180 >> 12 = -45, u = 55 below lo = 100 with a negative error: no integration
+    # Default gains Kp = Ki = 0.25: G = 600, I = 200, e = 18 + 3 - 200 = -179
+    # P = 1024 x -179 >> 12 = -45, u = 55 below lo = 100 with a negative error: no integration
     state = feed_one_allocation(make_bench(), 400, 200)
     assert state.demand == 100 and state.integral == 100 << 8
 
 
 @pytest.mark.parametrize("variant, integral", [(0, 100 << 8), (1, (100 << 8) + 192)])
 def test_pi_update_takes_the_variant_header(variant, integral):
-    # G = 600, I = 20, e = 18 + H - 20: 0 for XGS-PON, 3 for GPON
+    # G = 600, I = 21, e = 18 + H + 1 - 21: 0 for XGS-PON, 3 for GPON
     # P = 1024 x e >> 12 = 0, u = 100 inside [lo, hi], integral += 1024 x e >> 4
-    state = feed_one_allocation(make_bench(variant=variant), 580, 20)
+    state = feed_one_allocation(make_bench(variant=variant), 579, 21)
     assert state.demand == 100 and state.integral == integral

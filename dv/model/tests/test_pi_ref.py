@@ -9,11 +9,11 @@ REC = dict(idle_setpoint=0x0080, saturation_setpoint=0x1000, kp=0x0C00, ki=0x060
 
 
 def lane_update(integral, demand, low, high, data, idle, frames, freeze, climb, settle,
-                setpoints, allowance=pi_ref.HEADER_UNITS[0]):
+                setpoints, header=pi_ref.HEADER_UNITS[0]):
     received, idle_rate = pi_ref.averages(data + idle, idle, frames)
     return pi_ref.pi_update(integral, demand, low, high, received, idle_rate, freeze,
                             setpoints["idle_setpoint"], setpoints["saturation_setpoint"],
-                            setpoints["kp"], setpoints["ki"], climb, settle, allowance)
+                            setpoints["kp"], setpoints["ki"], climb, settle, header)
 
 
 def test_branch_of_each_case():
@@ -23,11 +23,15 @@ def test_branch_of_each_case():
         ((0, 0, 0, 1, 3), "hold", 1, 0),
         ((9000, 0, 0, 0, 2), "settle", 0, 1),
         ((9000, 0, 0, 0, 3), "settle", 0, 0),
-        ((9000, 0, 0, 0, 1), "above", 1, 0),
+        ((9000, 0, 0, 0, 1), "inside_integrate_full", 1, 0),
+        ((9000, 0, 0, 1, 0), "above_boost1", 2, 0),
+        ((9000, 0, 0, 2, 0), "above_boost2", 2, 0),
         ((7400, 600, 0, 2, 0), "snap", 0, 2),
         ((7400, 600, 0, 0, 1), "snap2", 0, 3),
         ((7400, 600, 0, 0, 0), "inside_integrate", 0, 0),
-        ((7400, 2, 0, 2, 0), "inside_integrate", 0, 0),
+        ((7400, 600, 0, 1, 0), "snap", 0, 2),
+        ((7400, 2, 0, 2, 0), "pad", 2, 0),
+        ((7400, 1, 0, 1, 0), "pad", 1, 0),
         ((7400, 2, 0, 0, 1), "inside_integrate", 0, 0),
         ((7400, 3, 0, 2, 0), "snap", 0, 2),
         ((7400, 3, 0, 0, 1), "snap2", 0, 3),
@@ -38,26 +42,26 @@ def test_branch_of_each_case():
 
 
 def test_snap_values():
-    # D = 7400: 7400 + 231 + H, 7633 for XGS-PON and 7636 for GPON, the second snap alike
-    for variant, snapped in ((0, 7633), (1, 7636)):
+    # D = 7400: 7400 + 231 + H + 1, 7634 for XGS-PON and 7637 for GPON, the second snap alike
+    for variant, snapped in ((0, 7634), (1, 7637)):
         header = pi_ref.HEADER_UNITS[variant]
-        for climb, settle in ((1, 0), (0, 1)):
+        for climb, settle in ((2, 0), (0, 1)):
             assert lane_update(9000 << 8, 9000, 500, 10000, 7400, 600, 1, 0, climb, settle, REC,
                                header)[:2] == (snapped << 8, snapped)
 
 
-def test_lane_takes_the_allowance():
-    # GPON lane with I = 5 after a climb: plain path, I = 6: snap to 7636
+def test_lane_takes_the_header():
+    # GPON lane with I = 5 during a climb: the pad holds, I = 6: snap to 7400 + 231 + 6 = 7637
     fields = dict(init=False, update=True, freeze=False, gsum=7405, isum=5, count=1,
                   fixed_size=0, fixed_interval=0, assured=500, maximum=10000, scale=65536,
                   integral=7500 << 8, demand=7500, climb=2, settle=0,
-                  allowance=pi_ref.HEADER_UNITS[1], **REC)
+                  header=pi_ref.HEADER_UNITS[1], **REC)
     out = pi_ref.lane(pi_ref.LaneIn(**fields))
     assert (out.integral, out.demand, out.climb, out.settle, out.branch) \
-        == (1920000 + 22176, 7673, 0, 0, "inside_integrate")
+        == (7500 << 8, 7500, 2, 0, "pad")
     out = pi_ref.lane(pi_ref.LaneIn(**{**fields, "gsum": 7406, "isum": 6}))
     assert (out.integral, out.demand, out.climb, out.settle, out.branch) \
-        == (7636 << 8, 7636, 0, 2, "snap")
+        == (7637 << 8, 7637, 0, 2, "snap")
 
 
 def test_lane_initializes_climb_and_settle():
@@ -82,15 +86,15 @@ def test_matches_the_model_arithmetic():
         demand = rng.randint(0, 65535)
         freeze = int(rng.random() < 0.1)
         climb, settle = rng.randint(0, 3), rng.randint(0, 3)
-        allowance = rng.choice(pi_ref.HEADER_UNITS)
+        header = rng.choice(pi_ref.HEADER_UNITS)
         setpoints = REC if rng.random() < 0.5 else dict(
             idle_setpoint=rng.randint(0, 0xFFFF), saturation_setpoint=rng.randint(0, 0xFFFF),
             kp=rng.randint(0, 0xFFFF), ki=rng.randint(0, 0xFFFF))
         lane = lane_update(integral, demand, low, high, data, idle, frames, freeze, climb,
-                           settle, setpoints, allowance)
+                           settle, setpoints, header)
         model = arith.pi_update(integral, demand, low, high, data, idle, freeze, frames,
                                 setpoints["idle_setpoint"], setpoints["saturation_setpoint"],
-                                setpoints["kp"], setpoints["ki"], climb, settle, allowance)
+                                setpoints["kp"], setpoints["ki"], climb, settle, header)
         assert lane[:4] == model, (integral, demand, low, high, data, idle, frames, freeze,
                                    climb, settle, setpoints)
         assert low << 8 <= lane[0] <= high << 8 and low <= lane[1] <= high

@@ -271,13 +271,20 @@ def test_fresh_report_clears_climb_and_settle():
         report(bench, ids[reporter], occupancy)
         bench.sync(0)
 
-    # Fully used: e = 100, P = 75, u = 175, integral 25600 + 9600; a report clears the climb
+    # Fully used once: e = 3 + 3 = 6, P = 4, u = 104, integral 25600 + 576; a report clears
+    # the climb
     step(100, 0, 1, 700)
-    assert climb_and_settle(bench, 0) == (1, 0, 175, 35200)
-    assert climb_and_settle(bench, 2) == (1, 0, 175, 35200)
+    assert climb_and_settle(bench, 0) == (1, 0, 104, 26176)
+    assert climb_and_settle(bench, 2) == (1, 0, 104, 26176)
     assert climb_and_settle(bench, 1) == (0, 0, 700, 700 << 8)
 
-    # First idle: G = 100, I = 50, D = 50, the snap gives clamp(50 + 1 + 1, 100, 3000)
+    # Fully used again, with no fresh report: e = 100 << 3 = 800, P = 600, u = 702,
+    # integral 26176 + 76800
+    step(100, 0, 0, 0)
+    assert climb_and_settle(bench, 0) == (2, 0, 702, 102976)
+    assert climb_and_settle(bench, 2) == (2, 0, 702, 102976)
+
+    # First idle: G = 100, I = 50, D = 50, the snap gives clamp(50 + 1 + 3, 100, 3000)
     step(50, 50, 2, 600)
     assert climb_and_settle(bench, 0) == (0, 2, 100, 100 << 8)
     assert climb_and_settle(bench, 3) == (0, 2, 100, 100 << 8)

@@ -5,8 +5,10 @@ from cqmodel import regs
 
 from helpers import Bench, fixed_entry
 
-# Kp = 4.0 and Ki = 0.25: one observed allocation of G units lifts demand to lo + 4 G
+# Kp = 4.0 and Ki = 0.25 with an idle setpoint of 1.0: one fully used allocation of G units
+# takes the plain PI with e = G + 3 and lifts demand to lo + 4 (G + 3)
 FAST_GAINS = 0x0400_4000
+FAST_SETPOINTS = 0x1000_1000
 FRAME = 38880
 
 
@@ -14,6 +16,7 @@ def make_bench(tconts=64, onus=16):
     bench = Bench(Params(0, 2, tconts, onus))
     bench.model.latency_min, bench.model.latency_max = 1, 5
     bench.port(0, regs.GAINS, FAST_GAINS)
+    bench.port(0, regs.SETPOINTS, FAST_SETPOINTS)
     return bench
 
 
