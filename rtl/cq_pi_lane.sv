@@ -359,7 +359,7 @@ module cq_pi_lane
         // Idle of at most one header pads a backlogged allocation, so hold it during a climb
         stage_nxt[3].hold = stage_r[2].climb != '0;
         stage_nxt[3].settle_next = SETTLE_NONE;
-      end else if (stage_r[2].climb == CLIMB_MAX || stage_r[2].settle == SETTLE_DUE) begin
+      end else if (stage_r[2].climb != '0 || stage_r[2].settle == SETTLE_DUE) begin
         stage_nxt[3].snap = 1'b1;
         stage_nxt[3].climb_next = '0;
         stage_nxt[3].settle_next = (stage_r[2].climb != '0) ? SETTLE_FIRST : SETTLE_SECOND;
@@ -369,7 +369,7 @@ module cq_pi_lane
       end
     end
 
-    // Saturate lo, form D = G - I and I - H, pick the setpoint's factor
+    // Saturate lo, form D = G - I and I - A, pick the setpoint's factor
     // The snap multiplies the idle setpoint by D and every other case by G, so one multiplier
     // serves both once its factor is chosen here, a stage ahead.
     stage_nxt[4] = stage_r[3];
