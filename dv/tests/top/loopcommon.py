@@ -110,14 +110,16 @@ def step_analysis(loop, measured, offered, step):
     """Compare a measured response with the floating-point loop driven by the same offered load.
 
     `measured` and `offered` start at a DBA cycle where the loop had settled to
-    offered[0]; settling is counted from cycle `step`. Return (lines, problems,
-    measured settling, floating settling).
+    offered[0]; settling is counted from cycle `step`. The offered rate of the
+    band is what the ONU sends for its SDUs, one XGEM header each. Return
+    (lines, problems, measured settling, floating settling).
     """
     floating = pi_loop.run(loop, offered, exact=False)
     final = pi_loop.settled_grant(loop, offered[-1])
+    sent = pi_loop.sent_rate(loop, offered[-1])
     band = SETTLE_BAND * final
     settle = pi_loop.settling_cycles(np.array(measured[step:], dtype=float), final)
-    offered_settle = pi_loop.settling_cycles(np.array(measured[step:], dtype=float), offered[-1])
+    offered_settle = pi_loop.settling_cycles(np.array(measured[step:], dtype=float), sent)
     float_settle = pi_loop.settling_cycles(floating[step:], final)
     levels = []
     for load in offered:
@@ -127,7 +129,8 @@ def step_analysis(loop, measured, offered, step):
             levels.append([load, 1])
     lines = ["offered " + ", then ".join(f"{load} units per frame for {cycles} cycles"
                                         for load, cycles in levels)
-             + f"; cycles counted from the last change, final grant {final:.1f}, band {band:.1f}",
+             + f"; cycles counted from the last change, {sent:.1f} units sent per frame with "
+             f"their headers, final grant {final:.1f}, band {band:.1f}",
              "cycle  offered  measured  floating"]
     problems = []
     for cycle, (load, seen, expected) in enumerate(zip(offered, measured, floating)):
