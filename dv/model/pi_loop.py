@@ -372,6 +372,7 @@ def level_sweep(base):
     worst = (-1, None)
     problems = []
     rows = []
+    zero = 0
     for maximum in SWEEP_MAXIMA:
         for low in SWEEP_LOW:
             loop = Loop(**{**base.__dict__, "maximum": maximum, "lo": int(maximum * low),
@@ -391,6 +392,7 @@ def level_sweep(base):
                                         f"{grants[-6:].astype(int).tolist()}")
                     if np.max(grants) > maximum:
                         problems.append(f"{name}: grant {np.max(grants):.0f} above the maximum")
+                    zero += int(np.min(grants) <= 0.0)
                     row_worst = max(row_worst, settle)
                     if settle > worst[0]:
                         worst = (settle, name)
@@ -401,7 +403,8 @@ def level_sweep(base):
     print("maximum     lo  worst")
     for maximum, low, row_worst in rows:
         print(f"{maximum:7d} {low:6d} {row_worst:6d}")
-    print(f"worst settling {worst[0]} DBA cycles ({worst[1]})")
+    print(f"worst settling {worst[0]} DBA cycles ({worst[1]}); {zero} steps pass through a grant "
+          "of 0, which leaves a T-CONT with lo = 0 to its port's poll grants")
     return Result("level_sweep", worst[0], worst[0], 0.0, problems)
 
 
