@@ -131,8 +131,8 @@ class PiStepDownFromMaximum(StepBase):
 @pyuvm.test()
 class PiLowRate(StepBase):
     """A probe with lo 0 and a maximum of 1,000 steps from 200 to 30 units per frame and settles
-    one XGEM header above the idle setpoint's share, with no limit cycle between fully used and idle
-    readings. The port polls with 8 units every 4 frames, which starts the probe from its
+    one idle allowance above the idle setpoint's share, with no limit cycle between fully used and
+    idle readings. The port polls with 8 units every 4 frames, which starts the probe from its
     initial demand of 0."""
 
     SEED = 135
