@@ -717,8 +717,9 @@ rides along to the selection in stage 15. The multiplies are split so that
 each stage holds at most one short product or one multi-operand sum. One
 multiplier forms ``Ssat x G``, ``Sidle x G`` and ``Sidle x D``, because its
 factor (``D`` for a snap, ``G`` otherwise) is selected in stage 4, a stage
-ahead of the first partial products. The idle allowance ``H`` (one XGEM
-header, 2 units for XGS-PON and 5 for GPON) is a constant of ``VARIANT``.
+ahead of the first partial products. The header size ``H`` (2 units for
+XGS-PON and 5 for GPON) and the idle allowance ``A = H + 1`` are constants
+of ``VARIANT``.
 
 .. list-table:: PI lane stages
    :header-rows: 1
@@ -733,11 +734,12 @@ header, 2 units for XGS-PON and 5 for GPON) is a constant of ``VARIANT``.
    * - 2
      - sums of the partial products
    * - 3
-     - saturated ``G``, ``I`` and ``As``, the sum for ``lo``, the setpoint,
-       the update case (held, climb, snap or plain, with ``I > H`` compared
-       on the unsaturated idle average) and the new climb and settle
+     - saturated ``G``, ``I`` and ``As``, the sum for ``lo``, the setpoint
+       (``Ssat`` for a boost, ``Sidle`` otherwise), the update case (held,
+       boost, snap or plain, with ``I <= H`` compared on the unsaturated idle
+       average, and a pad during a climb held) and the new climb and settle
    * - 4
-     - saturated ``lo``, ``D = G - I``, ``I - H`` and the multiplier's
+     - saturated ``lo``, ``D = G - I``, ``I - A`` and the multiplier's
        factor (``D`` or ``G``)
    * - 5
      - ``hi``, the init values, the setpoint times each 2-bit digit of the
@@ -747,9 +749,9 @@ header, 2 units for XGS-PON and 5 for GPON) is a constant of ``VARIANT``.
    * - 7
      - the product shifted right by 12
    * - 8
-     - the boosted error (shift by 0, 3 or 6 bits and saturation) or the
-       idle error ``((Sidle x G) >> 12) - (I - H)``, and the snap grant
-       ``D + ((Sidle x D) >> 12) + H``
+     - the boosted error (shift by 3 or 6 bits and saturation) or the
+       idle error ``((Sidle x G) >> 12) - (I - A)``, and the snap grant
+       ``D + ((Sidle x D) >> 12) + A``
    * - 9
      - the snap grant clamped to ``[lo, hi]``, three times the error
    * - 10
