@@ -552,13 +552,14 @@ multiplies the error by 8 on the second and by 64 on every further fully
 used update in a row, so the grant reaches the offered rate in a few DBA
 cycles.
 
-A single fully used reading is not taken as a climb. An ONU sends one XGEM
-frame per SDU, so the data units of a T-CONT at a steady rate vary from
-frame to frame with the number of SDUs that arrive, by a header or two. At a
-low rate that is more than the idle above the setpoint's share, and a grant
-at its settled value can read fully used now and then. The first fully used
-reading therefore takes the plain PI with no idle, which raises the grant by
-a few units, and only a second one in a row starts the boost.
+A single fully used reading does not boost. An ONU sends one XGEM frame per
+SDU, so the data units of a T-CONT at a steady rate vary from frame to frame
+with the number of SDUs that arrive, by a header or two. At a low rate that
+is more than the idle above the setpoint's share, and a grant at its settled
+value can read fully used now and then. The first fully used reading
+therefore takes the plain PI with no idle, which raises the grant by a few
+units, and only a second one in a row starts the boost. If the reading after
+it has idle, the snap below sets the grant from the data rate.
 
 The first update that sees more idle than one header after a climb snaps the
 demand and the integral to the grant that carries the data rate with the
