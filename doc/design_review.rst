@@ -292,11 +292,8 @@ PI update review
        units and 3 idle units gives 32, and the plain update holds at 31 on
        29 data units); ``make model-check`` (the step of PiLowRate on both
        loop models settles in 8 and 13 DBA cycles and holds at 33 with no
-       grant of 0). Not met at
-       the top level: ``top_loop`` PiLowRate (200 to 30 units per frame,
-       ``lo`` 0) still cycles between 34 and 350 units, because the XGEM
-       headers of the testbench's ONU make a grant of 34 to 38 units read
-       fully used; a known issue
+       grant of 0). At the top level ``top_loop`` PiLowRate (200 to 30 units
+       per frame, ``lo`` 0) still cycled until row P6
    * - P3
      - Pinned at 1,000 for 100 DBA cycles, then 200 units per frame offered.
        The snap ``G + e`` is the data plus ``Sidle x G`` of the grant in
@@ -354,3 +351,41 @@ PI update review
        ``I = H + 1`` snaps, the idle error and the snap with ``H`` of both variants, and
        the model passes its variant's ``H``); ``make model-check`` (at most 13,
        8 and 8 DBA cycles around the final grant over the sweep)
+   * - P6
+     - ``top_loop`` PiLowRate: ``lo`` 0, maximum 1,000, a step from 200 to 30
+       units per frame. The grant swings from 35 to 287 units every 4 to 7
+       DBA cycles, eight times the offered rate, and every list matches the
+       reference model. A grant a few units above the offered rate reads
+       fully used when the ONU sends a header or two more than usual, and
+       the boost of that single reading lifts the grant by 75%. The
+       testbench's ONU cut its queue into XGEM frames of random length, so
+       its header count followed the grant, and the loop models sent no
+       headers, so ``make model-check`` settled. With an ONU that sends one
+       XGEM frame per SDU the header count still varies with the traffic,
+       the loop model's step from 10% to 20% of a maximum of 300 swings
+       from 65 to 116 units, and a T-CONT pinned at its maximum drops to
+       about half of it on every reading padded with up to one header,
+       because the plain update starts from an integral that conditional
+       integration held low.
+     - high
+     - The first fully used reading takes the plain update with no idle and
+       sets ``climb`` to 1, and only a second one in a row boosts the error,
+       by 8 and then 64. During a climb a reading with ``0 < I <= H`` holds
+       the demand and keeps the climb. The idle error and the snap aim at
+       ``A = H + 1``, so a backlogged ONU that pads raises its grant instead
+       of holding it. The testbench's ONU and both loop models send one
+       XGEM frame per SDU of the test plan's mix and split only the SDU at
+       the end of an allocation. The settled grant becomes about ``(W + A) /
+       (1 - Sidle)`` of the units ``W`` sent, which the known issue of small
+       rates covers.
+     - ``top_loop`` (PiStepUp, PiStepDown and PiStepDownFromMaximum settle
+       in 16, 8 and 7 DBA cycles, also around the units sent, as the
+       floating-point loop does; PiLowRate holds 36 to 37 units over its
+       last 20 DBA cycles, band 35.0 to 38.6); ``make model-check`` (every
+       step between 11 loads from 1% to 100% of four maxima settles, worst
+       31 DBA cycles; the three steps at most 16, 8 and 8); model
+       self-tests of the full, climb, pad and snap cases; ``pi_lane`` and
+       ``pi_lane_gpon`` against the bit-exact reference; ``top_surplus``,
+       ``top_besteffort`` (weight-3 to weight-1 share 2.95); ``make
+       idle-seeds`` (port at most 8.61% idle words once converged, 12.68%
+       over every DBA cycle)

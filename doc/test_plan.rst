@@ -47,10 +47,10 @@ Unit tests
        stalls, in both variants; fully used runs of one to five updates with
        each boost shift, the 24-bit limit of the boosted error, the first and
        the second snap inside the bounds and at each bound, settle states 1 to
-       3 with a freeze and a hold in each, the idle allowance of one header in
-       the plain error and the snap, idle of one header and of one unit more
-       after a climb and with settle 1, and freeze and hold in a climb; record
-       budget and splits
+       3 with a freeze and a hold in each, the idle allowance of one header
+       and one unit in the plain error and the snap, idle of one header (a
+       pad, held during a climb) and of one unit more after a climb and with
+       settle 1, and freeze and hold in a climb; record budget and splits
    * - Surplus allocator
      - ``surplus_alloc_*``
      - first and later rounds against the round function of the reference
@@ -227,29 +227,77 @@ Closed-loop targets
 -------------------
 
 The closed-loop rows answer every list with ONU models. Each T-CONT has a
-queue fed by a CBR or on-off source, and its ONU fills every grant with data
-while the queue lasts and with idle XGEM frames after that. The deframer
-descriptors follow the granted lists, and every list is compared exactly
-with the reference model. The builds are reduced (64 T-CONTs and 16 ONUs a
+queue fed by a CBR, on-off or Poisson source, and its ONU fills every grant
+with data while the queue lasts and with idle XGEM frames after that. The
+deframer descriptors follow the granted lists, and every list is compared
+exactly with the reference model.
+
+The queue holds SDUs. Each frame's arrivals are cut into SDUs whose payloads
+take the sizes of this mix in turn, over and over, and the frame's last SDU
+is cut short to what remains, so a steady source offers the same units every
+frame:
+
+.. list-table:: SDU mix
+   :header-rows: 1
+
+   * - Order
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - Payload (bytes)
+     - 1,500
+     - 64
+     - 576
+     - 1,500
+     - 128
+     - 64
+     - 1,500
+     - 576
+
+Sizes are rounded up to whole 4-byte words for XGS-PON and taken in bytes
+for GPON. The ONU sends one XGEM frame, with its own header (2 units for
+XGS-PON, 5 for GPON), for every SDU, and splits the SDU that does not fit
+at the end of the allocation. A rest too short for a header and one unit of
+data is sent as idle. The header count therefore follows the traffic and
+not the grant. The offered rate that a settling band is drawn around is the
+units the ONU sends per frame for its SDUs, headers included. Where an
+allocation holds more XGEM frames than the descriptor stream can carry in
+the short test frame, neighbouring frames share one descriptor, which
+leaves every unit count as it was. The builds are reduced (64 T-CONTs and 16 ONUs a
 port, or 1,024 and 256 for ``top_records_out``) and DBA cycles are one frame
 long. ``top_loop`` and ``top_idle`` program the recommended gains and
 setpoints of the interface specification (PI update), and the other rows
 keep the reset values.
 
-A queue takes each frame's arrivals first and drops what passes its depth,
-before the frame's grant drains it. The queue of the
-``top_loop`` probe is 4 DBA cycles deep at the T-CONT's maximum (40,000
-units), and every other T-CONT's queue holds 200,000 units. The loop model
-(``dv/model/pi_loop.py``) runs the same queue, 4 DBA cycles deep at the
-maximum, in every case. ``make model-check`` runs it on the three steps of
-``top_loop``, both in real numbers and with the lane's exact arithmetic, for
-the probe's figures and over the maxima 300, 2,000, 10,000 and 65,535 (with
-``lo`` at 0 and at 5% of the maximum) and DBA cycles of 1, 2, 4 and 8 frames.
-Each case must settle within 5% of its final grant and within 5% of the
-offered rate in 16 DBA cycles, and no grant may pass the maximum. The same
-sweep with a queue of 8 DBA cycles, and a table of steps between other loads
-(1% to 95% of the maximum, and down after the clamp), are printed for
-information and not counted.
+A queue takes each frame's arrivals first and drops the SDUs that pass its
+depth, before the frame's grant drains it. The queue of the ``top_loop``
+probe is 4 DBA cycles deep at the T-CONT's maximum (40,000 units), and every
+other T-CONT's queue holds 200,000 units. The loop model
+(``dv/model/pi_loop.py``) runs the same queue and the same segmentation, 4
+DBA cycles deep at the maximum, in every case and in both loops. ``make
+model-check`` runs it on the three steps of ``top_loop``, both in real
+numbers and with the lane's exact arithmetic, for the probe's figures and
+over the maxima 300, 2,000, 10,000 and 65,535 (with ``lo`` at 0 and at 5% of
+the maximum) and DBA cycles of 1, 2, 4 and 8 frames. Each case must settle
+within 5% of its final grant and within 5% of the offered rate in 16 DBA
+cycles, and no grant may pass the maximum. The same sweep with a queue of 8
+DBA cycles is printed for information and not counted.
+
+The level sweep of ``make model-check`` steps the bit-exact loop between
+every two of the loads 1%, 2%, 5%, 10%, 20%, 35%, 50%, 65%, 80%, 95% and 100%
+of the maximum, over the same maxima and both ``lo``, one frame per DBA
+cycle, 40 DBA cycles before the step and 80 after it. Every load down to 1%
+of 300 units is at least one SDU per frame, because the last SDU of a frame
+is cut short. A step fails when its grant has not entered and stayed inside
+the 5% band around its final value, the mean of its last 20 grants, by the
+last 20 DBA cycles, or when a grant passes the maximum. The sweep reports its
+worst settling, which has no 16-cycle target because most of its steps are
+not those of the requirements.
 
 .. list-table::
    :header-rows: 1
@@ -267,8 +315,9 @@ information and not counted.
        steps a probe with ``lo`` 0 and a maximum of 1,000 from 200 to 30
        units per frame, with the port polling 8 units every 4 frames.
      - settling from the last step to within 5% of the final grant, the
-       offered load plus one XGEM header over one less the idle setpoint,
-       and to within 5% of the offered rate. The RTL follows the
+       units sent per frame plus the idle allowance of one header and one
+       unit over one less the idle setpoint, and to within 5% of the units
+       sent per frame. The RTL follows the
        floating-point loop when, in every DBA cycle from 4 cycles before the
        first change of the load to 30 cycles after the last, the probe's
        grant differs from the grant of the floating-point loop driven by the
@@ -324,28 +373,33 @@ Measured with ``make test`` on these rows, and with ``make model-check``:
    * - Row
      - Result
    * - ``top_loop``
-     - settles within 5% of the final grant after 13 DBA cycles for the step
+     - settles within 5% of the final grant after 16 DBA cycles for the step
        up, 8 for the step down and 7 for the step after the maximum clamp,
-       each as the floating-point loop does, and within 5% of the offered
-       rate after 15, 8 and 7; the grant stays within 64 units of the
-       floating-point loop's (bands of 103 and 413 units), reaches the
-       maximum and never passes it. PiLowRate does not settle: its grant
-       cycles between 34 and 350 units (a known issue)
+       each as the floating-point loop does, and within 5% of the units sent
+       after 16, 8 and 7; the grant stays within 5 units of the
+       floating-point loop's (bands of 105 and 418 units), reaches the
+       maximum and never passes it. PiLowRate settles after 7 DBA cycles and
+       holds 36 to 37 units over its last 20 (band 35.0 to 38.6)
    * - ``make model-check``
      - over the swept maxima, ``lo`` and frames per DBA cycle, the steps up,
-       down and after the maximum clamp settle in at most 13, 8 and 8 DBA
-       cycles on both loop models, and the step up in 15 within 5% of the
-       offered rate; 13, 8 and 13 with a queue of 8 DBA cycles, for
-       information; the low-rate step of PiLowRate in 7 (bit-exact) and 8
-       (floating point)
+       down and after the maximum clamp settle in at most 16, 8 and 8 DBA
+       cycles on both loop models, and within 5% of the units sent in 16, 8
+       and 8 from a maximum of 2,000 up; with a maximum of 300 the settled
+       grant lies too far above small rates (known failures
+       ``pi_loop.sweep_up``, ``pi_loop.sweep_down`` and
+       ``pi_loop.sweep_pinned``); 16, 8 and 14 with a queue of 8 DBA cycles,
+       for information; the low-rate step of PiLowRate in 8 on both loop
+       models. The level sweep settles every one of its 880 steps, worst 31
+       DBA cycles (maximum 2,000, ``lo`` 0, 95% to 1%), and 53 steps with
+       ``lo`` 0 pass through a grant of 0
    * - ``top_idle``
-     - 7.08% idle words in converged cycles on seed 133; 11.55% over every
+     - 9.39% idle words in converged cycles on seed 133; 13.84% over every
        cycle, where the transients after each switch of a source count too;
-       8.96% and 14.54% for the on-off T-CONTs alone
+       13.03% and 18.34% for the on-off T-CONTs alone
    * - ``make idle-seeds``
-     - ``top_idle`` on seeds 1 to 8, worst and median: 9.02% and 8.31% in
-       converged cycles, 13.51% and 12.38% over every cycle; for the on-off
-       T-CONTs alone 12.50% and 11.04% converged, 17.86% and 16.04% over
+     - ``top_idle`` on seeds 1 to 8, worst and median: 8.61% and 7.80% in
+       converged cycles, 12.68% and 12.22% over every cycle; for the on-off
+       T-CONTs alone 11.40% and 10.02% converged, 16.39% and 15.52% over
        every cycle
    * - ``top_fairness``
      - every T-CONT and every weight group within 0.01% of its weight share;

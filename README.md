@@ -189,12 +189,13 @@ it again, and `JOBS=6 formal/equiv/prove_mutant.sh ID DIR` repeats a proof.
 | Granted share of the capacity, every T-CONT backlogged at full population (two ports) | 95% | at least 99.4% (XGS-PON) and 98.9% (GPON) from the fifth list on | `make test T=top_utilization_xgs`, `T=top_utilization_gpon` |
 | Granted share of the capacity, 1,024 best-effort T-CONTs of at most 50 words on 256 ONUs with 32-word gaps, and weights 3 and 1 on a second port | 95%, and a weight-3 to weight-1 share between 2.5 and 3.5 | 100%, share 2.99 | `make test T=top_besteffort` |
 | Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 96.5% (XGS-PON) and 97.3% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
-| PI steps on the RTL in closed loop with an ONU queue of 4 DBA cycles at the maximum and the recommended gains: 20% to 80% and 80% to 20% of the maximum, and to 20% after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 13, 8 and 7 DBA cycles to within 5% of the final grant, the same as the floating-point loop, whose grant the RTL stays within 64 units of (bands 103 and 413); 15, 8 and 7 to within 5% of the offered rate; the grant never passes the maximum. A low-rate step with `lo` 0 (PiLowRate) does not settle, see the known issues | `make test T=top_loop` |
-| Idle words with on-off sources and ONU queues that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | port: worst 8.76% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen); worst 13.12% over every DBA cycle. Seed 133: 8.33% and 12.17%, the on-off T-CONTs alone 10.91% and 15.76% (see the known issues) | `make idle-seeds`; `make test T=top_idle` runs seed 133 |
+| PI steps on the RTL in closed loop with an ONU queue of 4 DBA cycles at the maximum, one XGEM frame per SDU of the test plan's mix, and the recommended gains: 20% to 80% and 80% to 20% of the maximum, and to 20% after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 16, 8 and 7 DBA cycles to within 5% of the final grant, the same as the floating-point loop, whose grant the RTL stays within 5 units of (bands 105 and 418); 16, 8 and 7 to within 5% of the units the ONU sends with their headers; the grant never passes the maximum. The low-rate step with `lo` 0 (PiLowRate, 200 to 30 units per frame) settles in 7 DBA cycles and holds 36 to 37 units over its last 20 (band 35.0 to 38.6) | `make test T=top_loop` |
+| Idle words with on-off sources and ONU queues of SDUs that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | port: worst 8.61% and median 7.80% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen); worst 12.68% and median 12.22% over every DBA cycle. On-off T-CONTs alone: worst 11.40% and median 10.02% converged, 16.39% and 15.52% over every DBA cycle. Seed 133: 9.39% and 13.84%, the on-off T-CONTs alone 13.03% and 18.34% (see the known issues) | `make idle-seeds`; `make test T=top_idle` runs seed 133 |
 | Best-effort shares over 256 DBA cycles under oversubscription, weights 1 to 8 | within 2% of the weight ratios, guarantees met in every cycle | every T-CONT and every weight group within 0.01%, every fixed and assured figure met | `make test T=top_fairness` |
 | Best-effort shares with records run out, 1,024 T-CONTs with weights 3 and 1, 256 DBA cycles after 48 of start-up | within 2% for each T-CONT | single T-CONTs from -1.23% to +0.52%, weight groups within 0.12%, longest wait for surplus 15 DBA cycles | `make test T=top_records_out` |
 | Shares inside each tier at full population: 1,024 T-CONTs, non-assured and best-effort on alternate indices, 256 with guarantees, records run out, 256 DBA cycles | each T-CONT within 2% of its weight share inside its tier, guarantees met in every cycle | busy non-assured T-CONTs from -1.85% to +0.28%, best-effort T-CONTs from -1.14% to +0.81%, no fixed or assured shortfall in 344 lists, measured before the PI update change and its idle allowance | `make fairness-full` |
-| The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 300 to 65,535, `lo` at 0 and 5% of the maximum, DBA cycles of 1 to 8 frames | 16 DBA cycles | to within 5% of the final grant at most 13, 8 and 8 DBA cycles, 13, 8 and 7 for the `top_loop` probe; the step up 15 to within 5% of the offered rate. With a queue of 8 DBA cycles (information) 13, 8 and 13 | `make model-check` |
+| The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 300 to 65,535, `lo` at 0 and 5% of the maximum, DBA cycles of 1 to 8 frames | 16 DBA cycles | to within 5% of the final grant at most 16, 8 and 8 DBA cycles, 16, 8 and 7 for the `top_loop` probe; within 5% of the units sent 16, 8 and 8 from a maximum of 2,000 up (with 300 see the known issues). With a queue of 8 DBA cycles (information) at most 16, 8 and 14 | `make model-check` |
+| Steps between every two of 11 loads from 1% to 100% of the maximum on the bit-exact loop model, maxima 300 to 65,535, `lo` at 0 and 5% | every step settles (no limit cycle), worst settling reported | every one of the 880 steps settles into the 5% band around its final grant; worst 31 DBA cycles (2,000 units, `lo` 0, 95% to 1%), 25 for steps up, 11 for steps down to 10% or more | `make model-check` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over every registry row, counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | 93.9% of lines (6,922 of 7,371 points), 91.3% of branches (10,338 of 11,328) over all 94 rows; every one of the 53 cover points hit | `make coverage` |
 | Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +369.3 ps (slow), hold +4.4 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
@@ -211,10 +212,9 @@ microarchitecture, Scheduling engine).
 
 | Issue | Reason |
 | --- | --- |
-| Idle target met only once each source has held its state for 16 DBA cycles, and not for the on-off T-CONTs alone | Over seeds 1 to 8 (`make idle-seeds`) the port's idle share is at most 8.76% in the DBA cycles in which a T-CONT's source has held its state for 16 cycles, but 13.12% over every cycle, the transients after each switch included. The converged reading was chosen after the first figures were seen. The on-off T-CONTs alone reach 10.91% on the converged reading and 15.76% over every cycle on seed 133 (`make test T=top_idle`); their worst over the eight seeds was not measured on this revision (12.50% and 17.86% before the idle allowance). Most of the rest is the assured grant of on-off T-CONTs whose source is off (review row 14). |
-| PI loop cycles at low rates on the top level | A probe with `lo` 0 and a maximum of 1,000 stepped from 200 to 30 units per frame (`top_loop` PiLowRate) does not settle. Its ONU splits the queued units into XGEM frames whose 2-unit headers count as data, so a grant a few units above the offered rate can still read fully used, and the boost that follows lifts the grant: the last 20 grants run from 35 to 287 against a band of 31.4 to 34.7, with every list matching the reference model. The loop models, whose ONU sends no headers, settle (`make model-check`). |
-| Settled grant more than 5% above small offered rates | The idle allowance of one XGEM header (2 units for XGS-PON, 5 for GPON) puts the settled grant at (offered + H) / (1 - Sidle), which lies within 5% of the offered rate only from about 117 units per frame for XGS-PON and 291 for GPON. With a maximum of 300 the steps down to 20% (60 units per frame) settle on a grant of 64, 6.7% above the offered rate (`make model-check`, listed known failures `pi_loop.sweep_down` and `pi_loop.sweep_pinned`). The allowance keeps a backlogged T-CONT whose grant ends in header padding from reading as over-served, which the best-effort shares need (design review P5). |
-| Steps other than those of the requirements can take longer than 16 DBA cycles | The loop models print the settling of steps between 1% and 95% of the maximum for information, with the `top_loop` probe's maximum of 10,000 and `lo` at 500 and 0 (`make model-check`). After 100 DBA cycles at the clamp, a step down to 80% settles in 17 DBA cycles, because the full queue of 4 DBA cycles drains at only the maximum less the offered rate. Steps up from 5% or less to 80% take 19 to 23 cycles, steps down from 80% or more to 3% with `lo` at 5% take up to 25, and with `lo` 0 a step down to 1% to 5% of the maximum passes through a grant of 0 and takes up to 25 cycles. |
+| Idle target met only once each source has held its state for 16 DBA cycles, and not for the on-off T-CONTs alone | Over seeds 1 to 8 (`make idle-seeds`, with the ONU sending one XGEM frame per SDU) the port's idle share is at most 8.61% (median 7.80%) in the DBA cycles in which a T-CONT's source has held its state for 16 cycles, but 12.68% (median 12.22%) over every cycle, the transients after each switch included. The converged reading was chosen after the first figures were seen. The on-off T-CONTs alone reach 11.40% (median 10.02%) on the converged reading and 16.39% (median 15.52%) over every cycle; on seed 133 (`make test T=top_idle`) the port reads 9.39% and 13.84% and the on-off T-CONTs alone 13.03% and 18.34%. Most of the rest is the assured grant of on-off T-CONTs whose source is off (review row 14). |
+| Settled grant more than 5% above small offered rates | The idle allowance of one XGEM header and one unit (3 units for XGS-PON, 6 for GPON) puts the settled grant at (W + A) / (1 - Sidle), with W the units the ONU sends for its SDUs, headers included. That lies within 5% of W only from about 175 units per frame for XGS-PON and 349 for GPON. With a maximum of 300 the steps down to 20% (60 units of SDUs, 63.2 sent) settle on a grant of 68.3, 8.1% above the units sent, and the step up to 80% with DBA cycles of 2 to 8 frames comes within 5% of the 245.3 units sent only after 17 DBA cycles, because its final grant of 256.3 is 4.5% above them (`make model-check`, listed known failures `pi_loop.sweep_down`, `pi_loop.sweep_pinned` and `pi_loop.sweep_up`; the step up was inside the target before the ONU model sent headers and before the allowance gained its unit). The allowance keeps a backlogged T-CONT whose grant ends in header padding from reading as over-served (design review P5), and its extra unit keeps such padding from holding a grant below the offered rate (design review P6). |
+| Steps other than those of the requirements can take longer than 16 DBA cycles | The level sweep of the bit-exact loop model steps between every two of 11 loads from 1% to 100% of the maximum (`make model-check`). Every step settles, but steps up from 1% to 80% take up to 25 DBA cycles, because the backlog built while the grant climbs drains at only the maximum less the offered rate, and steps down from 95% to 1% up to 31. With `lo` 0, 53 of the 440 steps pass through a grant of 0 on the way down, which leaves the T-CONT to its port's poll grants. |
 | Single T-CONT shares with records run out depend on the turn of the free records | A T-CONT without a guaranteed record gets its surplus in one taking every `P` frames, `P` being the T-CONTs that take turns over the free records of a frame, so over 256 DBA cycles its share can be off by up to about `P / 512` of it when 256 is not a multiple of `P` (interface specification, Known limits). `top_records_out` has `P = 16`. Found by reasoning and by the reference model alone with other record reserves, not by a registry row. |
 | Records-out and mixed-tier windows start after 48 lists | Every T-CONT starts from a poll at the same time, and the takings of free records settle into their turn after about 40 lists. The 48 lists were chosen after a first `top_records_out` run that measured from list 32 gave one T-CONT -2.27%. |
 | Mixed-tier row outside CI | `make fairness-full` runs `top_mixed_full` from `dv/tests/long.tsv`, which CI does not run. It took 1,485 s on a machine loaded by other simulations. The T-CONTs without a guarantee are brought up in batches of 224, because polling all 768 at once takes more records than the guaranteed budget leaves, and the reference model alone then refused some guarantees in the first lists. |
