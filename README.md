@@ -163,7 +163,7 @@ contiguity, start-time order and the 512-record limit, and every T-CONT is
 checked against its guarantee and maximum over the averaging window. The
 top-level tests in `dv/tests/top` cover the rows of the design review that
 they name, and the closed-loop rows answer every list with ONU models whose
-queues fill the grants with data or idle XGEM. The hardest units (observation store, alloc-ID
+queues send one XGEM frame per SDU and fill the rest of a grant with idle XGEM (test plan, Closed-loop targets). The hardest units (observation store, alloc-ID
 map, PI lane, guaranteed and surplus allocators, burst packer, DBRu intake,
 statistics, engine) have testbenches of their own.
 
