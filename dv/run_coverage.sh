@@ -44,8 +44,11 @@ if [ "$params" != "-" ]; then
   done
 fi
 
-# Share one model between rows with the same toplevel and parameters
-key=$(echo "$toplevel ${gparams[*]}" | sha256sum | cut -c1-16)
+# Share one model between rows with the same toplevel, parameters and sources, so an edited
+# source never runs on an old model
+sources=$(cd "$src_root" && cat $file_lists | grep -v '^\s*\(#\|//\|$\)' | xargs cat "$waivers" \
+  "$repo_root/dv/cover/cq_cover_bind.sv" $file_lists | sha256sum | cut -c1-16)
+key=$(echo "$toplevel ${gparams[*]} $sources" | sha256sum | cut -c1-16)
 model=$out_base/models/$toplevel-$key
 runtime=$out_base/models/runtime
 mkdir -p "$out_base/models"
