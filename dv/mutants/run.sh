@@ -216,10 +216,16 @@ for id in "${ids[@]}"; do
         passed=$((passed + 1))
         echo "WAIVED   $id $where: $status"
       elif [[ $status == equivalent* ]]; then
-        # The row records a finished equivalence proof; formal/equiv/prove_mutant.sh repeats it
-        proved=$((proved + 1))
-        passed=$((passed + 1))
-        echo "EQUIV    $id $where: $status"
+        # Repeat the row's equivalence proof
+        if "$repo_root/formal/equiv/prove_mutant.sh" "$id" "$out/$id/equiv" >"$out/$id/equiv.log" 2>&1; then
+          proved=$((proved + 1))
+          passed=$((passed + 1))
+          echo "EQUIV    $id $where: $status"
+        else
+          failed=$((failed + 1))
+          echo "FAIL     $id $where: the equivalence proof did not pass ($out/$id/equiv.log)"
+          tail -n 8 "$out/$id/equiv.log" | sed 's/^/         /'
+        fi
       else
         failed=$((failed + 1))
         echo "SURVIVED $id $where"

@@ -1,10 +1,14 @@
 #!/usr/bin/env bash
-# Prove a surviving mutant equal to the design with Yosys equivalence passes
-set -eu
+# Prove a surviving mutant equal to the design
+set -u
 
 here=$(cd "$(dirname "$0")" && pwd)
 repo_root=$(cd "$here/../.." && pwd)
-table=$repo_root/dv/mutants/mutants.tsv
+src_root=${SRC_ROOT:-$repo_root}
+table=${MUTANTS_TABLE:-$repo_root/dv/mutants/mutants.tsv}
+registry=${REGISTRY:-$repo_root/dv/tests/tests.tsv}
+file_list=$src_root/rtl/cq_dba.f
+limit=${PROOF_TIME_LIMIT:-600}
 
 if [ $# -ne 2 ]; then
   echo "usage: $0 MUTANT_ID OUT_DIR" >&2
@@ -13,63 +17,135 @@ fi
 id=$1
 out=$2
 
-# Read the row
-IFS=$'\t' read -r _ file line old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
-module=$(basename "$file" .sv)
-[ -n "$module" ] || { echo "prove_mutant: no row $id" >&2; exit 2; }
-
-# Apply the fault to a copy
-rm -rf "$out"
-mkdir -p "$out/gate"
-cp "$repo_root/rtl/cq_pkg.sv" "$out/gate/"
-OLD=$old NEW=$new awk -v line="$line" '
-  FNR == line {
-    text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text)
-    if (text != ENVIRON["OLD"]) { print "prove_mutant: line differs" > "/dev/stderr"; exit 1 }
-    match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]
-  }
-  { print }' "$repo_root/$file" >"$out/gate/$module.sv"
-
-# Pair every cell of the two netlists
-cat >"$out/pair.ys" <<YS
-plugin -i slang
-read_slang -D SYNTHESIS --top $module $repo_root/rtl/cq_pkg.sv $repo_root/$file
-prep -flatten -top $module
-memory_map
-rename $module gold
-design -stash gold
-read_slang -D SYNTHESIS --top $module $out/gate/cq_pkg.sv $out/gate/$module.sv
-prep -flatten -top $module
-memory_map
-rename $module gate
-design -stash gate
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
-equiv_make gold gate equiv
-hierarchy -top equiv
-async2sync
-YS
-
-# Prove the pairs in JOBS shares, each pair assuming the others, then fold in induction
-jobs=${JOBS:-1}
-{ cat "$out/pair.ys"; echo "select -write $out/cells.txt t:\$equiv"; } >"$out/list.ys"
-yosys -q "$out/list.ys" >"$out/list.log" 2>&1
-total=$(wc -l <"$out/cells.txt")
-for ((share = 0; share < jobs; share++)); do
-  awk -v jobs="$jobs" -v share="$share" '(NR - 1) % jobs == share' "$out/cells.txt" >"$out/cells$share.txt"
-  { cat "$out/pair.ys"
-    echo "select -read $out/cells$share.txt"
-    echo "equiv_simple %"
-    [ "$jobs" -eq 1 ] && echo "equiv_induct -seq 2 %"
-    echo "tee -o $out/status$share.txt equiv_status %"; } >"$out/prove$share.ys"
-  yosys -q "$out/prove$share.ys" >"$out/prove$share.log" 2>&1 &
-done
-wait
-proven=$(cat "$out"/status*.txt 2>/dev/null |
-  awk '/are proven and 0 are unproven/ { sum += $4 } END { print sum + 0 }')
-echo "$proven of $total paired cells proven"
-if [ "$total" -gt 0 ] && [ "$proven" -eq "$total" ]; then
-  echo "Equivalence successfully proven!"
-else
+fail() {
+  echo "prove_mutant $id: $1"
+  echo "0 passed, 1 failed"
   exit 1
-fi
+}
+
+# Read the row
+IFS=$'\t' read -r _ file line old new test_name _ < <(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' "$table")
+[ -n "${file:-}" ] || fail "no row $id in $table"
+module=$(basename "$file" .sv)
+
+# Parameter sets: every registry row that runs the row's test module on the same unit
+test_module=$(awk -F'\t' -v name="$test_name" '!/^#/ && $1 == name { print $3 }' "$registry")
+[ -n "$test_module" ] || fail "no registry row $test_name"
+mapfile -t builds < <(awk -F'\t' -v top="$module" -v mod="$test_module" \
+  '!/^#/ && $2 == top && $3 == mod { print $1 "\t" $4 }' "$registry")
+[ ${#builds[@]} -gt 0 ] || fail "no registry row runs $test_module on $module"
+
+# Write a copy of the file with line `line` changed from `old` to `text`
+# The line may have moved: take the one place the old text stands, nearest the row's number.
+rm -rf "$out"
+mkdir -p "$out"
+found=$(awk -v old="$old" '{ text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text)
+  if (text == old) print FNR }' "$src_root/$file")
+[ -n "$found" ] || fail "the text of $file:$line is gone: $old"
+at=$(for number in $found; do echo "$(((number - line) * (number - line))) $number"; done |
+  sort -n | head -n 1 | cut -d ' ' -f 2)
+[ "$at" = "$line" ] || echo "prove_mutant $id: the line has moved from $line to $at"
+
+apply() {
+  mkdir -p "$out/$1"
+  TEXT=$2 awk -v line="$at" 'FNR == line { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["TEXT"] }
+    { print }' "$src_root/$file" >"$out/$1/$module.sv"
+}
+
+# The mutant, and a control fault that negates the line's condition and must be told apart
+apply gate "$new"
+control=$(printf '%s\n' "$old" | sed -E 's/(^|[^a-z_])if \((.*)\) begin$/\1if (!(\2)) begin/')
+[ "$control" != "$old" ] || fail "no condition on the line to negate for the control"
+apply control "$control"
+
+# Sources with the unit's file replaced by a copy
+sources() {
+  sed '/^[ \t]*$/d; /^#/d' "$file_list" | while read -r source; do
+    if [ "$source" = "$file" ]; then echo "$1"; else echo "$src_root/$source"; fi
+  done | tr '\n' ' '
+}
+
+# Read one side, every flip-flop turned into a state input and a next-state output
+read_side() {
+  local name=$1 path=$2 params=$3
+  cat <<YS
+read_slang -D SYNTHESIS --no-implicit-memories --top $module $params $(sources "$path")
+hierarchy -top $module
+proc
+flatten
+opt_clean
+select -assert-none t:\$mem* t:\$mem_v2 t:*latch* t:\$adff* t:\$aldff* t:\$dffsr*
+expose -dff -evert-dff
+opt_clean
+select -assert-none t:*dff*
+rename $module $name
+design -stash $name
+YS
+}
+
+# Miter of the design and one copy: outputs and next state equal for every input and state
+miter_script() {
+  local copy=$1 params=$2
+  echo "plugin -i slang"
+  read_side gold "$src_root/$file" "$params"
+  read_side "$copy" "$out/$copy/$module.sv" "$params"
+  cat <<YS
+design -copy-from gold -as gold gold
+design -copy-from $copy -as $copy $copy
+miter -equiv -flatten -make_assert gold $copy miter
+hierarchy -top miter
+opt -fast
+techmap
+opt -fast
+abc -g AND
+opt_clean
+stat
+sat -verify -prove-asserts -show-inputs
+YS
+}
+
+# Prove each build, and tell the control apart on the first
+passed=0
+failed=0
+start=$SECONDS
+copies="gate control"
+for build in "${builds[@]}"; do
+  name=${build%%$'\t'*}
+  params=${build#*$'\t'}
+  gparams=""
+  if [ "$params" != "-" ]; then
+    for assignment in $params; do
+      gparams+=" -G $assignment"
+    done
+  fi
+  for copy in $copies; do
+    label=$copy.$name
+    miter_script "$copy" "$gparams" >"$out/$label.ys"
+    echo "prove_mutant $id: $label ($module ${params#-}) at $file:$at"
+    timeout --kill-after=10 "$limit" yosys -q -l "$out/$label.log" "$out/$label.ys" >/dev/null 2>&1
+    rc=$?
+    if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
+      result="timed out after $limit s"
+    elif [ $rc -eq 0 ] && grep -q 'SAT proof finished - no model found: SUCCESS' "$out/$label.log"; then
+      result=equal
+    elif grep -q 'SAT proof finished - model found: FAIL' "$out/$label.log"; then
+      result=different
+    else
+      result="no verdict (exit $rc, see $out/$label.log)"
+    fi
+    want=equal
+    [ $copy = control ] && want=different
+    if [ "$result" = "$want" ]; then
+      echo "PASS   $label: $result"
+      passed=$((passed + 1))
+    else
+      echo "FAIL   $label: $result, expected $want"
+      failed=$((failed + 1))
+    fi
+  done
+  copies=gate
+done
+echo "prove_mutant $id: $((SECONDS - start)) s"
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ] && echo "Equivalence successfully proven!"
+[ $failed -eq 0 ]

@@ -173,12 +173,18 @@ inside the frame, outside the quiet region and apart, and that the frame
 sequencer serves requests oldest first (`make formal`, `formal/README.rst`).
 The mutants in `dv/mutants/mutants.tsv` are deliberate test bugs, applied to a
 copy of `rtl/` only. Two survivors are waived by reasoning, because they change
-only reset values that are never observed (`regs-02`, `sla_ctrl-02`). `surplus_alloc-02` is
-proved equivalent with the Yosys equivalence passes, as its row states, in
-under a minute. `pi_lane-01` was proved equivalent the same way on an earlier
-PI lane, but the proof on the lane of this revision did not finish, so its
-row is now a third waiver (see the known issues). `make mutants` counts a row marked equivalent without proving
-it again, and `JOBS=6 formal/equiv/prove_mutant.sh ID DIR` repeats a proof.
+only reset values that are never observed (`regs-02`, `sla_ctrl-02`). Two are
+proved equivalent (`surplus_alloc-02`, `pi_lane-01`). For each,
+`formal/equiv/prove_mutant.sh ID DIR` builds a miter of the unit and its
+mutant in which every register becomes a state input shared by both sides, and
+proves with Yosys that the outputs and the next state agree for every input and
+every state, so the two stay equal from any common start. It proves this at the
+parameters of every registry row of the row's test, and checks that a control
+fault, the mutated line's condition negated, gives a counterexample. Each proof
+has 600 s, and a time-out counts as a failure. `make mutants` repeats the proof
+of every row marked equivalent and counts the row only when it passes. On a
+loaded 8-core machine `pi_lane-01` took 109 s for its two builds and the
+control, `surplus_alloc-02` 37 s for three builds and the control.
 
 ## Measured results
 
@@ -222,6 +228,5 @@ microarchitecture, Scheduling engine).
 | Full builds miss the clock in synthesis by up to 54 ps | On this revision the XGS-PON netlist misses 2,353 ps by 53.9 ps (frame sequencer's latency subtract into `o_latency`, and the burst packer's placement read into `place_write_entry_r`), and the GPON estimate by 9 ps while its netlist meets with +58.9 ps (`make synth BUILD=xgs`, `BUILD=gpon`). One RTL revision earlier, with the packer's work table read split by quarter and the PI lane before its idle allowance, XGS-PON met at +39.2 ps (estimate +79 ps) and GPON at +67.9 ps (estimate -4 ps). Synthesis spends the time its estimate leaves on area, so a change in one unit moves the worst path of another by 100 ps or more. After the repairs of this revision (PI lane stages, packer address and placement write, SLA sums, packer read by quarter) this is listed as a miss rather than chased again. Unit runs carry a 30% port budget and miss where the builds meet (`make synth-units`). The full builds are not laid out. |
 | Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants, the guaranteed record budget and a gap change after the check can leave guaranteed units in the carry, and the averaging window counts them as owed, not missed. The carry is granted ahead of any surplus, but nothing bounds how long it waits for room, so while a port's frames stay full a T-CONT can stay up to one frame of units behind its guarantee with nothing counted; only what the carry cap removes is counted in `GUARANTEE_DROPS` (interface specification, Averaging window). `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame, and every unit past the cap counted when quiet windows leave no room for five frames. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
-| Mutant `pi_lane-01` is a third survivor without a finished proof | It turns the upper clamp's `>` into `>=` in the PI lane's integral, which gives the same integral on either branch when the candidate equals the clamp. It was proved equivalent with the Yosys equivalence passes on an earlier PI lane (31,038 paired cells); on the 16-stage lane of this revision the proof (`formal/equiv/prove_mutant.sh`) did not finish in the time it was given, so the row rests on that reasoning, a third such row beside the two reset-value waivers, one over the limit of two. |
 | CI time on two cores not measured | `.ci/run` took 26 minutes on 8 cores on a loaded machine. The run restricted to two cores was not finished; its 50 to 55 minutes are estimated from the CPU time of an earlier 8-core run, against the aim of an hour. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
