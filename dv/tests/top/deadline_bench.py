@@ -6,10 +6,8 @@ import time
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 from cocotb.utils import get_sim_time
-from cocotbext.axi import AxiLiteMaster
-from cqenv.registers import axi_lite_bus
 
 from cqenv import build_params
 from cqenv.averaging import AveragingWindow, WindowModel
@@ -25,6 +23,81 @@ REPORT_SPACING = 3
 DRIVEN_INPUTS = ("i_frame_sync", "i_desc_valid", "i_desc_alloc_id", "i_desc_length", "i_desc_idle",
                  "i_desc_header_error", "i_desc_burst_start", "i_desc_burst_end", "i_desc_lost",
                  "i_dbru_valid", "i_dbru_alloc_id", "i_dbru_occupancy", "i_dbru_crc_error")
+
+
+class LeanAxiLite:
+    """AXI4-Lite master that drives at falling edges and samples in the settled phase before the
+    rising edge. Writes go back to back; one access runs at a time."""
+
+    def __init__(self, dut):
+        self.clock = dut.i_clk
+        self.inputs = {name: getattr(dut, "i_axi_" + name) for name in
+                       ("awaddr", "awvalid", "wdata", "wstrb", "wvalid", "bready", "araddr",
+                        "arvalid", "rready")}
+        self.outputs = {name: getattr(dut, "o_axi_" + name) for name in
+                        ("awready", "wready", "bvalid", "bresp", "arready", "rvalid", "rdata",
+                         "rresp")}
+        self.driven = {}
+        for name, value in (("awaddr", 0), ("awvalid", 0), ("wdata", 0), ("wstrb", 0xF),
+                            ("wvalid", 0), ("bready", 1), ("araddr", 0), ("arvalid", 0),
+                            ("rready", 1)):
+            self._drive(name, value)
+
+    def _drive(self, name, value):
+        if self.driven.get(name) != value:
+            self.inputs[name].value = value
+            self.driven[name] = value
+
+    def _high(self, name):
+        return str(self.outputs[name].value) == "1"
+
+    async def _falling_edge(self):
+        # Start in the current cycle when already at its falling edge
+        if int(get_sim_time("ps")) % CLOCK_PERIOD_PS != CLOCK_PERIOD_PS // 2:
+            await FallingEdge(self.clock)
+
+    async def write_many(self, writes):
+        """Write [(address, data)] with all four strobes; return the responses in order."""
+        await self._falling_edge()
+        count = len(writes)
+        addresses = data = 0
+        responses = []
+        while len(responses) < count:
+            self._drive("awvalid", int(addresses < count))
+            if addresses < count:
+                self._drive("awaddr", writes[addresses][0])
+            self._drive("wvalid", int(data < count))
+            if data < count:
+                self._drive("wdata", writes[data][1])
+            await ReadOnly()
+            address_taken = addresses < count and self._high("awready")
+            data_taken = data < count and self._high("wready")
+            response = int(self.outputs["bresp"].value) if self._high("bvalid") else None
+            await FallingEdge(self.clock)
+            addresses += address_taken
+            data += data_taken
+            if response is not None:
+                responses.append(response)
+        self._drive("awvalid", 0)
+        self._drive("wvalid", 0)
+        return responses
+
+    async def read(self, address):
+        """Read one word; return (data, response)."""
+        await self._falling_edge()
+        self._drive("araddr", address)
+        self._drive("arvalid", 1)
+        while True:
+            await ReadOnly()
+            taken = self._high("arready")
+            answer = None
+            if self._high("rvalid"):
+                answer = (int(self.outputs["rdata"].value), int(self.outputs["rresp"].value))
+            await FallingEdge(self.clock)
+            if taken:
+                self._drive("arvalid", 0)
+            if answer is not None:
+                return answer
 
 
 class DeadlineBench:
@@ -96,9 +169,7 @@ class DeadlineBench:
         cocotb.start_soon(Clock(dut.i_clk, CLOCK_PERIOD_PS, "ps").start())
         self.watchdog_task = cocotb.start_soon(self.watchdog(watchdog_cycles))
         await self.wait_cycles(4)
-        self.master = AxiLiteMaster(axi_lite_bus(dut), dut.i_clk)
-        self.master.write_if.log.setLevel(logging.WARNING)
-        self.master.read_if.log.setLevel(logging.WARNING)
+        self.master = LeanAxiLite(dut)
         await self.wait_cycles(8)
         dut.i_rst_n.value = 1
         release = self.cycle()
@@ -118,15 +189,15 @@ class DeadlineBench:
 
     # Plain register access, mirrored into the model
     async def write(self, address, data):
-        result = await self.master.write(address, int(data).to_bytes(4, "little"))
+        response, = await self.master.write_many([(address, int(data))])
         expected = self.model.axi_write(address, data, 0xF, self.cycle())
-        self.check(int(result.resp) == expected,
-                   f"write {address:#05x}: response {int(result.resp)}, expected {expected}")
+        self.check(response == expected,
+                   f"write {address:#05x}: response {response}, expected {expected}")
 
     async def read(self, address):
-        result = await self.master.read(address, 4)
-        self.check(int(result.resp) == 0, f"read {address:#05x}: response {int(result.resp)}")
-        return int.from_bytes(result.data, "little")
+        value, response = await self.master.read(address)
+        self.check(response == 0, f"read {address:#05x}: response {response}")
+        return value
 
     async def read_checked(self, address):
         """Read and compare with the model under its mask."""
@@ -141,12 +212,9 @@ class DeadlineBench:
         writes = [(regs.TBL_DATA[word], value) for word, value in enumerate(words)
                   if value is not None]
         writes.append((regs.TBL_CMD, regs.table_command(table, operation, port, index)))
-        tasks = [cocotb.start_soon(self.master.write(address, value.to_bytes(4, "little")))
-                 for address, value in writes]
-        results = [await task for task in tasks]
+        responses = await self.master.write_many(writes)
         issued = self.cycle()
-        for (address, value), result in zip(writes, results):
-            response = int(result.resp)
+        for (address, value), response in zip(writes, responses):
             self.check(response == 0, f"write {address:#05x}: response {response}")
             self.model.axi_write(address, value, 0xF, issued)
         expected = self.model.tbl_result
