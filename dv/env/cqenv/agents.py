@@ -3,6 +3,8 @@
 import random
 from collections import deque
 
+import cocotb
+from cocotb.triggers import Event, RisingEdge
 from pyuvm import uvm_component
 
 from cqmodel import FrameList
@@ -82,6 +84,10 @@ class SyncAgent(uvm_component):
         return False
 
     def _drive(self, cycle):
+        if self.last_value == 0 and not (self.write_triggers or self.fire_now) \
+                and cycle not in self.next_sync.values() \
+                and not any(cycle in extra for extra in self.extra.values()):
+            return
         for trigger in list(self.write_triggers):
             port, address, registers, state, delay = trigger
             if self._write_completes(address, registers):
@@ -125,6 +131,8 @@ class FramerAgent(uvm_component):
         self.last_ready = None
         self.in_reset = False
         self.busy = True
+        self.quiet = False
+        self.changed = True
         self.drawn = 0
 
     def attach(self, dut, ticker, ports, seed, scoreboard):
@@ -137,9 +145,18 @@ class FramerAgent(uvm_component):
             self.ready_policy[port] = ("random", 0.6)
             self.beats[port] = []
         self.drawn = ticker.cycle
+        self.handles = {name: getattr(dut, name) for name in
+                        ("i_rst_n", "o_list_valid", "o_list_data", "o_list_last", "i_list_ready")}
         ticker.schedule(self._due, drivers=[self._drive], monitors=[self._monitor],
                         wake=[dut.o_list_valid, dut.i_rst_n])
+        cocotb.start_soon(self._watch(dut.o_list_valid))
         dut.i_list_ready.value = 0
+
+    async def _watch(self, signal):
+        change = signal.value_change
+        while True:
+            await change
+            self.changed = True
 
     def set_ready(self, port, policy, level=0.6):
         """Policy "random" (probability `level` of ready high), "high" or "low"."""
@@ -173,15 +190,17 @@ class FramerAgent(uvm_component):
         self.drawn = cycle
         self.ready_value = value
         if value != self.last_ready:
-            self.dut.i_list_ready.value = value
+            self.handles["i_list_ready"].value = value
             self.last_ready = value
 
     def _monitor(self, cycle):
         # Drop partial lists in reset; outputs must be idle from the first reset edge on
         self.busy = True
-        if self.dut.i_rst_n.value == 0:
+        handles = self.handles
+        if handles["i_rst_n"].value == 0:
+            self.quiet = False
             if self.in_reset:
-                self.scoreboard.check(int(self.dut.o_list_valid.value) == 0,
+                self.scoreboard.check(int(handles["o_list_valid"].value) == 0,
                                       f"list valid during reset (cycle {cycle})")
             self.in_reset = True
             self.held.clear()
@@ -189,14 +208,22 @@ class FramerAgent(uvm_component):
                 self.beats[port] = []
             return
         self.in_reset = False
-        valid = int(self.dut.o_list_valid.value)
+
+        # Skip the read while list valid has not changed since a look that found nothing to take
+        if self.quiet and not self.changed:
+            self.busy = False
+            return
+        self.quiet = False
+        self.changed = False
+        valid = int(handles["o_list_valid"].value)
         ready = self.ready_value
         if not valid and not self.held:
             # Nothing to take until a valid rises
             self.busy = False
+            self.quiet = True
             return
-        data = str(self.dut.o_list_data.value) if valid else ""
-        last = str(self.dut.o_list_last.value) if valid else ""
+        data = str(handles["o_list_data"].value) if valid else ""
+        last = str(handles["o_list_last"].value) if valid else ""
         for port in range(self.ports):
             port_valid = valid >> port & 1
             beat = port_last = 0
@@ -258,9 +285,15 @@ class DeframerAgent(uvm_component):
             self.sent[port] = 0
         self.next_free = {port: 0 for port in range(params.num_ports)}
         ticker.schedule(self._due, drivers=[self._drive])
+        self.handles = {}
+        self.driven = {}
         for name in ("valid", "alloc_id", "length", "idle", "header_error", "burst_start",
                      "burst_end", "lost"):
-            getattr(dut, "i_desc_" + name).value = 0
+            self.handles[name] = getattr(dut, "i_desc_" + name)
+            self.handles[name].value = 0
+            self.driven[name] = 0
+        self.taken = Event()
+        cocotb.start_soon(self._clear())
         for name in ("valid", "alloc_id", "occupancy", "crc_error"):
             getattr(dut, "i_dbru_" + name).value = 0
 
@@ -379,8 +412,6 @@ class DeframerAgent(uvm_component):
         return all(not queue for queue in self.schedule.values())
 
     def _due(self, cycle):
-        if self.last_valid:
-            return cycle
         cycles = [max(queue[0]["cycle"], self.next_free[port])
                   for port, queue in self.schedule.items() if queue]
         return min(cycles) if cycles else None
@@ -393,7 +424,7 @@ class DeframerAgent(uvm_component):
                 descriptor = queue.popleft()
                 active.append((port, descriptor))
                 self.next_free[port] = cycle + descriptor.get("spacing", DESCRIPTOR_SPACING)
-        if not active and not self.last_valid:
+        if not active:
             return
         ports = self.params.num_ports
         fields = {name: [0] * ports for name in ("valid", "alloc_id", "length", "idle", "header_error",
@@ -407,8 +438,27 @@ class DeframerAgent(uvm_component):
             self.scoreboard.descriptor(port, cycle, descriptor)
         widths = {"alloc_id": self.id_w, "length": 16}
         for name, values in fields.items():
-            getattr(self.dut, "i_desc_" + name).value = _pack(values, widths.get(name, 1))
-        self.last_valid = bool(active)
+            self._write(name, _pack(values, widths.get(name, 1)))
+        self.last_valid = True
+        self.taken.set()
+
+    def _write(self, name, value):
+        # Skip a write that would not change the input
+        if value != self.driven[name]:
+            self.handles[name].value = value
+            self.driven[name] = value
+
+    async def _clear(self):
+        # Clear the descriptor right after the rising edge that takes it, so that the ticker
+        # needs no wake for it
+        rising = RisingEdge(self.dut.i_clk)
+        while True:
+            await self.taken.wait()
+            self.taken.clear()
+            await rising
+            for name in self.driven:
+                self._write(name, 0)
+            self.last_valid = False
 
 
 def frame_list_of(beats):

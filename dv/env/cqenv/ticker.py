@@ -59,12 +59,21 @@ class Ticker:
                 group.append(callback)
                 self.scheduled.add(callback)
         self.dues.append(due)
-        self.wake_signals.extend(wake)
+        for signal in wake:
+            self.wake_signals.append(signal)
+            cocotb.start_soon(self._watch(signal))
         self.kick()
 
     def kick(self):
         """Make a sleeping ticker look again at what is due."""
         self._kick.set()
+
+    async def _watch(self, signal):
+        # Watch a wake signal for the whole test, so a sleep waits on the kick alone
+        change = signal.value_change
+        while True:
+            await change
+            self._kick.set()
 
     def _every_cycle(self):
         return any(callback not in self.scheduled
@@ -97,8 +106,7 @@ class Ticker:
         if target > cycle + 1:
             delay = self._edge_time(target) - self._period // 4 - get_sim_time("step")
             # A kick or a wake signal ends the sleep at the next falling edge
-            wakes = [signal.value_change for signal in self.wake_signals]
-            await First(Timer(max(delay, 1), "step"), self._kick.wait(), *wakes)
+            await First(Timer(max(delay, 1), "step"), self._kick.wait())
         await falling
 
     async def _run(self):
