@@ -932,6 +932,10 @@ class CqModel(ReportModel, StatsModel):
         gaps = request.cfg["gaps"]
         cursor = request.spill
         used = 0
+        by_onu = {}
+        for claim in work.claims.values():
+            if claim.records:
+                by_onu.setdefault(claim.onu, []).append(claim)
         for step in range(params.onus):
             onu = (port.onu_start + step) % params.onus
             if onu not in work.holding:
@@ -940,7 +944,7 @@ class CqModel(ReportModel, StatsModel):
             gap = gaps[profile]
             work.gap_sum += gap
             ploam_units = params.ploamu if ploam else 0
-            members = [claim for claim in work.claims.values() if claim.onu == onu and claim.records]
+            members = by_onu.get(onu, [])
             burst = gap + sum(claim.grant for claim in members) + ploam_units
             count = sum(claim.records for claim in members)
             start = cursor
