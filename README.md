@@ -135,10 +135,26 @@ are listed in `tools/README.rst`.
 
 `.ci/run` on a clean clone with an empty HOME took 26 minutes on 8 cores
 (676 passed, 0 failed) while a layout, synthesis runs and a long test loaded
-the machine. A run restricted to two cores (`taskset -c 0,1 make ci JOBS=2`)
-was not finished: an earlier run that used 100 CPU minutes puts it at about
-50 to 55 minutes on an otherwise idle machine, an estimate. Each row's limit
-is at least twice its time measured on a loaded machine.
+the machine. Restricted to two cores (`taskset -c 0,1 .ci/run`) it passed in
+59 min 47 s and used 106 CPU minutes, before the testbench changes below.
+Those changes were measured row by row, the old and the new testbench side by
+side on the same built models, with every figure the rows print unchanged.
+The table gives the rows' CPU seconds; their wall times on this machine,
+loaded to 15 to 20 runnable jobs on 8 cores, were about three times longer.
+
+| Row | Before | After | Change |
+| --- | --- | --- | --- |
+| `top_records_out` | 692 s | 500 s | Python woken in 644,281 instead of 1,078,354 clock cycles |
+| `top_deadline_xgs` | 302 s | 226 s | register accesses on the bench's own AXI4-Lite master |
+| `top_deadline_gpon` | 376 s | 309 s | as above |
+| 12 rows of the 64 T-CONT build | 169 s | 158 s | as for `top_records_out` |
+
+The whole CI run was not repeated after them. From these figures, and the
+equivalence proofs that `make mutants` now repeats (about 2 CPU minutes), it
+is estimated at about 100 CPU minutes, or about 56 minutes on two cores. That
+still misses the aim of well under an hour, because the three long rows are
+bound by the simulated model itself and the model builds are unchanged. Each row's limit is at least twice its time measured on
+a loaded machine.
 
 `make pnr` runs outside CI. It synthesizes the small build, lays it out,
 times it at both corners and proves the routed netlist equal to the RTL.
@@ -157,7 +173,10 @@ The reference model in `dv/model/cqmodel` is written from the interface
 specification and gives every expected list, state entry and register value.
 The cocotb and pyuvm environment in `dv/env/cqenv` drives the registers with
 cocotbext-axi and models the ONUs (CBR, on-off and Poisson sources), the
-deframer and the framer with random backpressure. Every list is compared with
+deframer and the framer with random backpressure. Python is woken only in the
+clock cycles in which an agent has work. The deadline and utilization rows
+run on a lean bench of their own (`dv/tests/top/deadline_bench.py`) with a
+small AXI4-Lite master that drives back-to-back writes and single reads. Every list is compared with
 the model and checked for overlap, frame and quiet-window bounds, burst
 contiguity, start-time order and the 512-record limit, and every T-CONT is
 checked against its guarantee and maximum over the averaging window. The
@@ -228,5 +247,5 @@ microarchitecture, Scheduling engine).
 | Full builds miss the clock in synthesis by up to 54 ps | On this revision the XGS-PON netlist misses 2,353 ps by 53.9 ps (frame sequencer's latency subtract into `o_latency`, and the burst packer's placement read into `place_write_entry_r`), and the GPON estimate by 9 ps while its netlist meets with +58.9 ps (`make synth BUILD=xgs`, `BUILD=gpon`). One RTL revision earlier, with the packer's work table read split by quarter and the PI lane before its idle allowance, XGS-PON met at +39.2 ps (estimate +79 ps) and GPON at +67.9 ps (estimate -4 ps). Synthesis spends the time its estimate leaves on area, so a change in one unit moves the worst path of another by 100 ps or more. After the repairs of this revision (PI lane stages, packer address and placement write, SLA sums, packer read by quarter) this is listed as a miss rather than chased again. Unit runs carry a 30% port budget and miss where the builds meet (`make synth-units`). The full builds are not laid out. |
 | Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants, the guaranteed record budget and a gap change after the check can leave guaranteed units in the carry, and the averaging window counts them as owed, not missed. The carry is granted ahead of any surplus, but nothing bounds how long it waits for room, so while a port's frames stay full a T-CONT can stay up to one frame of units behind its guarantee with nothing counted; only what the carry cap removes is counted in `GUARANTEE_DROPS` (interface specification, Averaging window). `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame, and every unit past the cap counted when quiet windows leave no room for five frames. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
-| CI time on two cores not measured | `.ci/run` took 26 minutes on 8 cores on a loaded machine. The run restricted to two cores was not finished; its 50 to 55 minutes are estimated from the CPU time of an earlier 8-core run, against the aim of an hour. |
+| CI time on two cores close to an hour | `.ci/run` restricted to two cores took 59 min 47 s before the testbench speed-ups and is estimated at about 56 minutes after them, against the aim of well under an hour. The deadline rows and `top_records_out` are bound by the simulated model's own clock rate (about 15,000 idle cycles a second for the two-port 1,024 T-CONT build with coverage), and every top-level parameter set still builds its own coverage model. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
