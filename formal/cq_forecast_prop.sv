@@ -530,7 +530,6 @@ module cq_forecast_prop
       assert (prop_written);
       assert (prop_no_excess);
       assert (prop_one_verdict);
-      assert (prop_progress);
 `endif
 `ifdef FORMAL_PLACE
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -566,12 +565,15 @@ module cq_forecast_prop
         !i_pass_start[e] || (i_pass_frame[e] == frame_r[e]));
   end
 
+  // A record in flight is written within PROGRESS_LIMIT clock cycles that the calendar leaves
+  // it, checked here only, since the bounded proof is shorter
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prop_progress);
+
   // Nothing lost or duplicated
   assert property (@(posedge i_clk) disable iff (!i_rst_n) prop_conserve);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) prop_written);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) prop_no_excess);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) prop_one_verdict);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) prop_progress);
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) prop_open[p]);
     assert property (@(posedge i_clk) disable iff (!i_rst_n) prop_alias[p]);

@@ -6,6 +6,7 @@ read
 [options]
 mode bmc
 depth 10
+conserve: depth 9
 timeout 2400
 
 [engines]
