@@ -486,7 +486,7 @@ async def test_forecast_throughput(dut):
     sent = 0
     accepted_at = None
     intake = dut.u_intake
-    while sent < records or bench.events[0]["record"] + bench.events[1]["record"] < records:
+    while sent < records or sum(events["record"] for events in bench.events) < records:
         if sent < records:
             port = sent % bench.ports
             dut.i_fc_valid.value = 1
