@@ -200,7 +200,6 @@ class MobileScheduler:
         self.running = False
         self.counter = None
         self.records = []
-        self.pattern_choice = None
 
     @property
     def length(self):

@@ -4,7 +4,6 @@ reports and a reset."""
 import pyuvm
 
 from cqenv import CbrSource, CqBaseTest, TcontSpec
-from cqmodel import regs
 
 from top.forecastcommon import (ForecastBench, forecast_spec, frames_since, read_fc_counters,
                                 settle_forecasts)
