@@ -21,6 +21,9 @@ between units; the behaviour seen outside is in the interface specification.
    * - ``cq_port_regs``
      - per port (in ``cq_regs``)
      - per-port parameters, counters, quiet window status
+   * - ``cq_channel_owners``
+     - 1 (in ``cq_regs``)
+     - owner of each port's forecast channels in the shadow bank
    * - ``cq_sla_ctrl``
      - 1
      - shadow sums, commit check, commit window
@@ -115,8 +118,9 @@ clock cycle.
 Every unit that owns RAM runs its own init sweep after reset and raises
 ``o_init_done`` at its end. ``cq_state_store``, ``cq_stats`` and
 ``cq_dbru_intake`` count their sweep with ``cq_init_sweep``. The top level
-ANDs them into ``init_done``, which goes to ``cq_regs``, ``cq_frame_seq``,
-``cq_burst_acct`` and ``cq_dbru_intake``.
+ANDs them, ``cq_regs`` and ``cq_forecast`` included, into ``init_done``,
+which goes to ``cq_regs``, ``cq_frame_seq``, ``cq_burst_acct`` and
+``cq_dbru_intake``.
 
 Register file
 -------------
@@ -126,7 +130,12 @@ counters. It takes per-port event pulses (``cq_port_events_t``) and counts
 them. It drives ``o_port_cfg[P]`` (``cq_port_cfg_t``), ``o_guar_cap[P]`` and
 ``o_quiet[P]`` (``cq_quiet_t``), and takes ``i_quiet_applied[P]`` and
 ``i_quiet_late[P]`` pulses, which disarm the window and set its status. An
-arming write in the same clock cycle as such a pulse wins.
+arming write in the same clock cycle as such a pulse wins. It drives
+``o_fc_cfg[P]`` (``cq_fc_cfg_t``) to ``cq_forecast`` straight from
+``FORECAST``, ``SLOT_EPOCH`` and ``PORT_CTRL.enable``, so a write reaches the
+intake in the next clock cycle, and takes the intake's ``i_fc_events[P]``
+(``cq_fc_events_t``) pulses into the forecast counters. A late share or any
+refusal raises ``IRQ.FORECAST_LATE``.
 
 ``cq_regs`` reaches the bus through ``cq_axil_slave``, which takes write
 address and data in either order, captures them, and hands the register map
@@ -176,7 +185,9 @@ The list figures of both engines (``i_list_done``, ``i_list_port``,
 count) are registered once inside ``cq_regs``, with the port they hit
 already decoded, so the counters take them two clock cycles after the
 engine's done. ``i_list_dropped`` (32 bits) adds to ``GUARANTEE_DROPS`` and
-raises ``IRQ.GUARANTEE_DROP`` when it is above 0. A write to
+raises ``IRQ.GUARANTEE_DROP`` when it is above 0. ``i_list_fc_dropped`` (32
+bits) adds to ``FC_DROPPED_UNITS`` and raises ``IRQ.FORECAST_DROP`` in the
+same way. A write to
 ``LATENCY_MAX`` clears it in the next clock cycle, and a latency that arrives
 in the clock cycle of the write is kept.
 
@@ -224,7 +235,13 @@ word offsets of the three blocks are named in ``cq_pkg``.
    * - ``i_list_opens``, ``i_list_used``, ``i_list_idle``
      - in
      - the list opened a DBA cycle, and its used and idle words
-   * - ``o_port_cfg``, ``o_guar_cap``, ``o_quiet``
+   * - ``i_list_fc_dropped``
+     - in
+     - registered dropped forecast units of the port's engine, 32 bits
+   * - ``i_fc_events``
+     - in
+     - the port's forecast event pulses (``cq_fc_events_t``)
+   * - ``o_port_cfg``, ``o_guar_cap``, ``o_quiet``, ``o_fc_cfg``
      - out
      - the port's parameters, as ``cq_regs`` drives them out
    * - ``o_param_view``, ``o_counter_view``
@@ -232,7 +249,7 @@ word offsets of the three blocks are named in ``cq_pkg``.
      - ``REG_BLOCK_WORDS`` (16) read words of each block, zero where unmapped
    * - ``o_util_view``
      - out
-     - ``UTIL_WORDS`` (2) read words of the utilization block
+     - ``UTIL_WORDS`` (9) read words of the utilization block
 
 The table access engine runs one command at a time and answers busy while
 ``init_done`` is low. It reaches the other units through these ports.
@@ -275,6 +292,20 @@ write with ``active`` clear, shadow SLA read and write with ``active`` clear
 reported and the rest still runs. A statistics read is one read slot. A read
 and clear is a take slot, which reads the entry and holds a clear of it, then a
 clear slot of the same entry.
+
+The table engine keeps the forecast channel bindings of the shadow bank in
+``cq_channel_owners``, a ``cq_ram_1rw`` of ``NUM_PORTS x FORECAST_CHANNELS``
+words at ``{port, channel}``, each a bound bit and the owner's local index.
+Its init sweep of one word per clock cycle gives ``cq_regs``'s
+``o_init_done``, and commands answer busy until it ends. A shadow write
+reads the word of its new channel in the check's clock cycle and decides
+channel held, then commit window busy, two clock cycles later, before it
+reads the old entry. An accepted write clears the old entry's binding in the
+clock cycle of its slot write request and sets the new one at the slot's
+done, so the two writes never meet and a rewrite of the same channel ends
+bound. The shadow clear of a deactivation clears the binding of the entry it
+clears. The commit's copy into the new shadow bank writes the entries that
+the shadow bank already held, so it leaves the table as it is.
 
 .. list-table:: Map update, shared buses with one request line per port
    :header-rows: 1
@@ -605,7 +636,8 @@ an odd, fixed number of clock cycles earlier, so the read and the write fall
 on different halves. The estimate pass writes the state and one scratch
 entry per T-CONT with its per-frame figures: ``Gt``, ``Rt``, the residuals,
 the deficits (cleared for a tier where it is not hungry), the weight, the
-ONU's charge, the need and the surplus given per tier. The surplus rounds
+ONU's charge, the need, the surplus given per tier, and the forecast flag
+and ``hi`` of a forecast frame. The surplus rounds
 read and write only the scratch RAM, so they never touch the state or SLA
 RAMs, never freeze and hold no software slot. The placement pass reads the
 state and the scratch entry and writes the state of every T-CONT. A slot
@@ -774,11 +806,18 @@ Guaranteed allocator
 ~~~~~~~~~~~~~~~~~~~~
 
 ``cq_guar_alloc`` takes the lane's outputs with the fixed size, interval,
-countdown, poll countdown and carry, and gives the fixed grant, the new
-countdowns, ``g``, ``r``, the new carry, ``last_grant``, the units the
-carry cap dropped and whether records were taken. The
+countdown, poll countdown, carry and carry age, and gives the fixed grant,
+the new countdowns, ``g``, ``r``, the new carry and carry age,
+``last_grant``, the units dropped and whether records were taken. The
 record budget is its one loop-carried value and is loaded at the start of
 each estimate pass. It also reports the first refused index of the pass.
+
+The carry age is decided in the first stage from the age alone: an age of 7
+clears the carry ahead of the guaranteed total's adder and registers the
+carry as dropped units. The zero test of the carry only selects the new age,
+so it stays off the adder's path. The aged units are added to the units that
+the carry cap drops after the output register, because the cap's compare
+chain already fills the second stage.
 
 Surplus allocator
 ~~~~~~~~~~~~~~~~~
@@ -1005,8 +1044,23 @@ sweep writes every entry of every port in parallel, ``FORECAST_CHANNELS x
        ``IRQ.FORECAST_LATE``
 
 An engine reads only ports it owns, so the two read ports never meet on one
-RAM. The unit takes the binding table update and the clears of a pass end in
-the clock cycle after ``i_pass_end``.
+RAM. The unit registers ``i_pass_end`` and takes the binding table update and
+the clears of a pass end in the clock cycle after it, so they apply from the
+second clock cycle after ``i_pass_end``. ``i_cfg`` is registered too, so a
+change applies one clock cycle later.
+
+The intake reads and writes one share's entry two clock cycles apart and
+keeps at most two shares between read and write, so it writes one share
+every two or three clock cycles that the engine and the walker leave free
+(24 clock cycles for a record of 8 shares). In a clock cycle with a sync of
+the record's port it neither checks, reads nor writes, so every placement
+uses the counter after the sync. It follows the port's counter as
+``i_frame_number`` plus ``i_sync``, which assumes that ``i_frame_number``
+moves only in the clock cycle after a sync.
+
+The top level ANDs ``i_fc_valid`` and the unit's ready with ``init_done``,
+so the stream takes no record before every unit's init sweep has ended, as
+``STATUS.init_done`` shows it.
 
 Engine hookup of the calendar
 -----------------------------
@@ -1015,14 +1069,46 @@ The estimate pass sends a calendar read when it consumes an SLA head whose
 entry is active with ``channel_valid`` set, in the consuming clock cycle,
 with ``req.frame``, and never in a frozen clock cycle. The answer lands
 ``FC_READ_LATENCY`` clock cycles later in a queue of ``FC_READ_LATENCY +
-1`` entries that the pipeline pops at ``EST_READ_STAGE + FC_READ_LATENCY``,
-and it is carried with the T-CONT to the PI lane's freeze input (the hold)
-and to ``EST_DBRU_STAGE`` and ``EST_GUAR_STAGE``, where the need replaces
-the demand. ``o_fc_pass_start`` pulses with the pass's first issue and
-``o_fc_pass_end`` after its last consume. The placement pass updates the
-forecast backlog in its answer stage, with the deficit returns. The dropped
-forecast units of a computation are summed like the guarantee drops and
-leave on ``o_list_fc_dropped`` [32] with ``o_list_done``.
+1`` entries that the pipeline pops at ``EST_READ_STAGE + FC_READ_LATENCY +
+1``, the same landing rule as the observation and report queues, and it is
+carried with the T-CONT to ``EST_DBRU_STAGE`` and ``EST_GUAR_STAGE``, where
+the need replaces the demand. The PI hold does not wait for the answer,
+because it depends only on the stored ``fc_cycle`` and ``fc_edge``: the
+state consumed at ``EST_READ_STAGE`` ORs them into the PI lane's freeze
+input. ``o_fc_pass_start`` pulses with the pass's first issue and
+``o_fc_pass_end`` after its last consume.
+
+The need is formed beside the report stage, so no stage is added:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Step
+   * - ``EST_READ_STAGE``
+     - ``B + last_grant`` when the request is late and ``fc_last`` is set
+   * - ``EST_READ_STAGE + FC_READ_LATENCY + 1``
+     - pop the answer, ``U + B`` (0 units without a hit)
+   * - ``EST_DBRU_STAGE``
+     - ``N = min(U + B, hi)`` with the lane's ``hi``, the excess ``U + B - N``,
+       and ``lack`` from the fixed grant that the allocator will give, which
+       ``cq_dbru_demand`` takes as ``i_need``
+   * - ``EST_DBRU_STAGE + 1``
+     - ``K``, the dropped units and the surplus need ``lack - min(As, lack)``
+   * - ``EST_GUAR_STAGE``
+     - the allocator takes ``o_alloc_demand`` with ``i_forecast``
+   * - ``EST_WRITE_STAGE``
+     - ``B = K`` (0 outside a forecast frame), the flags, the scratch's
+       forecast flag and ``hi``
+
+The placement pass forms ``B + (lack - a)`` and the value less the surplus
+placed in its prepare and answer stages, where ``Sp = max(p - (Gt - Sna -
+Sbe), 0)`` falls out of the comparison that already splits the shortfall.
+The write-back clamps it to ``hi``, writes no deficit return and no
+``unserved``, and the units above ``hi`` are summed one clock cycle later.
+The dropped forecast units of a computation, from both passes, are summed
+like the guarantee drops and leave on ``o_list_fc_dropped`` [32] with
+``o_list_done``.
 
 The frame sequencer sets ``late`` in a request from a per-port flag that is
 set at a sync whose port's running computation has not finished, ORed into a
@@ -1052,13 +1138,15 @@ unstalled clock cycles: ``o_valid``, ``o_integral``, ``o_demand``,
 budget from ``i_budget`` [``COUNT_W``] and clears the first-refused record;
 ``i_valid``, ``i_index`` [``LOCAL_W``], ``i_active``, ``i_fixed_size``,
 ``i_fixed_interval``, ``i_countdown`` [3], ``i_assured_scaled``,
-``i_demand``, ``i_carry``, ``i_grant_cap`` [``UNIT_W``] (``FRAME - GMAX -
+``i_demand``, ``i_forecast`` (no poll is due and the poll countdown
+becomes 0), ``i_carry``, ``i_grant_cap`` [``UNIT_W``] (``FRAME - GMAX -
 PLOAMU``), ``i_poll_size`` [``UNIT_W``], ``i_poll_interval``,
-``i_poll_countdown`` [``POLL_W``]. Outputs after exactly ``GUAR_LATENCY``
-unstalled clock cycles: ``o_valid``, ``o_index``, ``o_countdown``,
-``o_grant`` (``g``), ``o_records`` [2], ``o_took``, ``o_carry``,
-``o_last_grant``, ``o_poll_countdown`` [``POLL_W``], ``o_dropped``
-[``UNIT_W + 2``]. Held outputs:
+``i_poll_countdown`` [``POLL_W``], ``i_carry_age`` [``CARRY_AGE_W``].
+Outputs after exactly ``GUAR_LATENCY`` unstalled clock cycles: ``o_valid``,
+``o_index``, ``o_countdown``, ``o_grant`` (``g``), ``o_records`` [2],
+``o_took``, ``o_carry``, ``o_last_grant``, ``o_poll_countdown``
+[``POLL_W``], ``o_carry_age`` [``CARRY_AGE_W``], ``o_dropped`` [``UNIT_W +
+2``, cap and age drops together]. Held outputs:
 ``o_refused_any`` and ``o_first_refused`` [``LOCAL_W``]. An inactive T-CONT
 passes with zero grant and is never refused.
 
@@ -1071,7 +1159,9 @@ SLA entry), ``i_init`` (state initialized in this pass), ``i_reporting``
 ``i_report_occupancy`` [``OCCUPANCY_W``]; the state's ``i_dbru_seq``,
 ``i_dbru_age`` and ``i_remaining``; the lane's ``i_lo``, ``i_hi``,
 ``i_demand`` [``UNIT_W``], ``i_integral`` [``INTEGRAL_W``], ``i_climb``
-[``CLIMB_W``] and ``i_settle``. Outputs: ``o_valid``, ``o_demand``,
+[``CLIMB_W``] and ``i_settle``; ``i_forecast`` and ``i_need`` [``UNIT_W``],
+the forecast frame and its ``lack``. Outputs: ``o_valid``, ``o_demand``,
+``o_alloc_demand`` (``i_need`` in a forecast frame, else ``o_demand``),
 ``o_integral``, ``o_climb``, ``o_settle``, ``o_dbru_seq``, ``o_dbru_age``,
 ``o_remaining``. The rule is the interface specification's reported demand,
 which also clears climb and settle. An inactive T-CONT passes its demand,
@@ -1268,7 +1358,13 @@ last T-CONT's ``o_valid``.
 ``o_obs_port`` [``PIE_W``], ``o_obs_rd_en``, ``o_obs_rd_index``
 [``LIDX_W``], ``i_obs_rd_data``, ``o_obs_clr_en``, ``o_obs_clr_index``,
 ``i_obs_count``, ``o_obs_read_done``; ``o_dbru_rd_en``, ``o_dbru_rd_index``
-[``LIDX_W``], ``i_dbru_rd_data`` (``cq_report_t``); ``i_slot_req``, ``i_slot_op``,
+[``LIDX_W``], ``i_dbru_rd_data`` (``cq_report_t``); ``o_fc_rd_valid``,
+``o_fc_rd_port`` [``PORT_W``], ``o_fc_rd_channel`` [``FC_CHANNEL_W``],
+``o_fc_rd_index`` [``LOCAL_W``], ``o_fc_rd_frame`` [``FRAME_NUM_W``],
+``i_fc_rd_hit``, ``i_fc_rd_units`` [``UNIT_W``] (exactly
+``FC_READ_LATENCY`` clock cycles after the read); ``o_fc_pass_start``,
+``o_fc_pass_end``, ``o_fc_pass_port`` [``PORT_W``], ``o_fc_pass_frame``
+[``FRAME_NUM_W``]; ``i_slot_req``, ``i_slot_op``,
 ``i_slot_shadow``, ``i_slot_index`` [``EIDX_W``], ``i_slot_wdata``
 [``TABLE_DATA_W``], ``o_slot_done``, ``o_slot_rdata`` [``TABLE_DATA_W``]; ``i_onu_we``, ``i_onu_re``,
 ``i_onu_addr``, ``i_onu_wdata``, ``o_onu_rdata`` (to the packer);
@@ -1276,8 +1372,9 @@ last T-CONT's ``o_valid``.
 [``PORT_W``], ``o_list_frame``, ``o_list_start``, ``o_list_wr_en``,
 ``o_list_wr_slot``, ``o_list_wr_data``, ``o_list_done``, ``o_list_count``
 [``COUNT_W``], ``o_list_granted`` [32], ``o_list_capacity`` [32],
-``o_list_deferred`` [``COUNT_W``], ``o_list_dropped`` [32], ``o_list_opens``,
-``o_list_used``, ``o_list_idle`` [32]. Ports are global numbers on every
+``o_list_deferred`` [``COUNT_W``], ``o_list_dropped`` [32],
+``o_list_fc_dropped`` [32], ``o_list_opens``, ``o_list_used``,
+``o_list_idle`` [32]. Ports are global numbers on every
 output. ``i_obs_count`` is the closed count of the port on ``o_obs_port``.
 
 ``cq_state_store #(NUM_PORTS, TCONTS_PER_PORT)``: ``o_init_done``;
@@ -1373,7 +1470,7 @@ The side figures of ``cq_est_pipe`` carry the init flag and the report to
 ``dbru_seq``, ``dbru_age`` and ``remaining``, the SLA entry's ``active`` and
 ``reporting`` bits, ``req.opens_cycle``, ``req.cfg.stale_limit`` and the
 lane's ``lo``, ``hi``, demand and integral. It stalls with ``est_hold``. The
-allocator takes its demand from ``o_demand``, and the lane's scaled assured
+allocator takes its demand from ``o_alloc_demand``, and the lane's scaled assured
 figure and ``lo`` are delayed by ``DBRU_LATENCY`` registers that also hold on
 ``est_hold``. The written state takes its integral and demand from the
 unit, and its ``dbru_seq``, ``dbru_age``, ``remaining``, ``climb`` and

@@ -22,10 +22,13 @@ Unit tests
      - exact read latency on flop and macro tilings, FIFO order and limits,
        quotients and saturation, hash spread and full-population capacity
    * - Register file, SLA control
-     - ``regs_smoke``, ``sla_ctrl_smoke*``
+     - ``regs_smoke``, ``regs_fc8``, ``sla_ctrl_smoke*``
      - register map, strobes, SLVERR, table command sequences and their sum
        updates, TBL_DATA0..7, GUARANTEE_DROPS and its interrupt, the
-       LATENCY_MAX clear, commit check timing and scale with the guaranteed
+       forecast parameters, counters and interrupts, channel bindings
+       (channel held, a channel beyond an 8-channel build, the order of
+       results, random writes and deactivations against the shadow entries),
+       the LATENCY_MAX clear, commit check timing and scale with the guaranteed
        ONUs recounted from the shadow entries (moves inside and across count
        words, deactivations, updates in the commit's clock cycle and the
        next), the count sweep from random initial values, on 2, 6 and 16
@@ -50,7 +53,7 @@ Unit tests
        3 with a freeze and a hold in each, the idle allowance of one header in
        the plain error and the snap, idle of one header and of one unit more
        after a climb and with settle 1, and freeze and hold in a climb; record
-       budget and splits
+       budget and splits; no poll in a forecast frame
    * - Surplus allocator
      - ``surplus_alloc_*``
      - first and later rounds against the round function of the reference
@@ -66,7 +69,10 @@ Unit tests
      - lists and state against a compact reference, copy-back, slots racing
        the passes, reported demand from a report store stand-in, statistics
        and port sums, statistics reads racing the estimate pass, reads and
-       clears
+       clears; forecast frames from a calendar stand-in that answers every read
+       after exactly the read latency, with the need, the kept and dropped
+       backlog, the late rule, the PI hold, forecasts turned off and on, and a
+       binding moved and ended
    * - Statistics
      - ``stats_*``
      - counters and port sums against a reference, with random stalls, reads
@@ -84,7 +90,8 @@ window in which a row starts or ends, is checked for every T-CONT against its
 committed SLA entry and against the states and dropped units of the model
 branch that predicted the lists. The windows that the specification leaves
 unchecked are skipped, and each row logs per port how many windows and
-T-CONT windows it checked. A row shorter than its first whole window still
+T-CONT windows it checked. The carry age limit is checked on every list, from
+the carries of that branch's states, over runs of consecutive computations. A row shorter than its first whole window still
 checks the part it streams.
 
 .. list-table::
@@ -178,10 +185,11 @@ checks the part it streams.
        owed and not granted, counted from the lists alone, equals the model's
        carry after every list and is back to 0 at the end of each window that
        no quiet window reaches past; on a second port with scaled guarantees
-       and eight-frame DBA cycles and five frames of 30,000-word quiet
-       windows, the units owed and neither granted nor carried equal
-       ``GUARANTEE_DROPS`` after every list, and ``IRQ.GUARANTEE_DROP``
-       drives ``o_irq``
+       and eight-frame DBA cycles and ten frames of 30,000-word quiet
+       windows, longer than a window, the carries held through a whole
+       window are dropped, the units owed and neither granted nor carried
+       equal ``GUARANTEE_DROPS`` after every list, no carry is left at the
+       end, and ``IRQ.GUARANTEE_DROP`` drives ``o_irq``
    * - ``top_reports_*``
      - reports at one every three clock cycles on both ports with descriptors
        at their own peak rate, CRC errors, unknown alloc-IDs and mapped

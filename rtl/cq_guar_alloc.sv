@@ -8,42 +8,46 @@ module cq_guar_alloc
     localparam int RECORDS_W = 2,
     localparam int TOTAL_W = UNIT_W + 2
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_stall,
-    input  logic                  i_pass_start,
-    input  logic [   COUNT_W-1:0] i_budget,
-    input  logic                  i_valid,
-    input  logic [   LOCAL_W-1:0] i_index,
-    input  logic                  i_active,
-    input  logic [    UNIT_W-1:0] i_fixed_size,
-    input  logic [INTERVAL_W-1:0] i_fixed_interval,
-    input  logic [INTERVAL_W-1:0] i_countdown,
-    input  logic [    UNIT_W-1:0] i_assured_scaled,
-    input  logic [    UNIT_W-1:0] i_demand,
-    input  logic [    UNIT_W-1:0] i_carry,
-    input  logic [    UNIT_W-1:0] i_grant_cap,
-    input  logic [    UNIT_W-1:0] i_poll_size,
-    input  logic [    POLL_W-1:0] i_poll_interval,
-    input  logic [    POLL_W-1:0] i_poll_countdown,
-    output logic                  o_valid,
-    output logic [   LOCAL_W-1:0] o_index,
-    output logic [INTERVAL_W-1:0] o_countdown,
-    output logic [    UNIT_W-1:0] o_grant,
-    output logic [ RECORDS_W-1:0] o_records,
-    output logic                  o_took,
-    output logic [    UNIT_W-1:0] o_carry,
-    output logic [    UNIT_W-1:0] o_last_grant,
-    output logic [    POLL_W-1:0] o_poll_countdown,
-    output logic [   TOTAL_W-1:0] o_dropped,
-    output logic                  o_refused_any,
-    output logic [   LOCAL_W-1:0] o_first_refused
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_stall,
+    input  logic                   i_pass_start,
+    input  logic [    COUNT_W-1:0] i_budget,
+    input  logic                   i_valid,
+    input  logic [    LOCAL_W-1:0] i_index,
+    input  logic                   i_active,
+    input  logic [     UNIT_W-1:0] i_fixed_size,
+    input  logic [ INTERVAL_W-1:0] i_fixed_interval,
+    input  logic [ INTERVAL_W-1:0] i_countdown,
+    input  logic [     UNIT_W-1:0] i_assured_scaled,
+    input  logic [     UNIT_W-1:0] i_demand,
+    input  logic                   i_forecast,
+    input  logic [     UNIT_W-1:0] i_carry,
+    input  logic [     UNIT_W-1:0] i_grant_cap,
+    input  logic [     UNIT_W-1:0] i_poll_size,
+    input  logic [     POLL_W-1:0] i_poll_interval,
+    input  logic [     POLL_W-1:0] i_poll_countdown,
+    input  logic [CARRY_AGE_W-1:0] i_carry_age,
+    output logic                   o_valid,
+    output logic [    LOCAL_W-1:0] o_index,
+    output logic [ INTERVAL_W-1:0] o_countdown,
+    output logic [     UNIT_W-1:0] o_grant,
+    output logic [  RECORDS_W-1:0] o_records,
+    output logic                   o_took,
+    output logic [     UNIT_W-1:0] o_carry,
+    output logic [     UNIT_W-1:0] o_last_grant,
+    output logic [     POLL_W-1:0] o_poll_countdown,
+    output logic [CARRY_AGE_W-1:0] o_carry_age,
+    output logic [    TOTAL_W-1:0] o_dropped,
+    output logic                   o_refused_any,
+    output logic [    LOCAL_W-1:0] o_first_refused
 );
 
   localparam logic [TOTAL_W-1:0] SPLIT = TOTAL_W'(split_units(VARIANT));
   localparam logic [TOTAL_W-1:0] SPLIT_TWICE = TOTAL_W'(2 * split_units(VARIANT));
   localparam logic [TOTAL_W-1:0] SPLIT_THRICE = TOTAL_W'(3 * split_units(VARIANT));
   localparam logic [TOTAL_W-1:0] FRAME = TOTAL_W'(frame_units(VARIANT));
+  localparam logic [CARRY_AGE_W-1:0] CARRY_AGE_LAST = CARRY_AGE_W'(CARRY_WINDOW - 1);
 
   // First stage
   logic valid_r;
@@ -62,6 +66,11 @@ module cq_guar_alloc
   logic poll_due;
   logic [POLL_W-1:0] poll_countdown_nxt;
   logic [POLL_W-1:0] poll_countdown_r;
+  logic carry_expired;
+  logic [UNIT_W-1:0] carry_kept;
+  logic [CARRY_AGE_W-1:0] carry_age_nxt;
+  logic [CARRY_AGE_W-1:0] carry_age_r;
+  logic [UNIT_W-1:0] aged_dropped_r;
 
   // Second stage
   logic [TOTAL_W-1:0] cap_wide;
@@ -72,6 +81,7 @@ module cq_guar_alloc
   logic [UNIT_W-1:0] excess_capped;
   logic [TOTAL_W-1:0] total_dropped;
   logic [TOTAL_W-1:0] excess_dropped;
+  logic [TOTAL_W-1:0] capped_dropped;
   logic wants;
   logic fits;
   logic took;
@@ -95,6 +105,8 @@ module cq_guar_alloc
   logic [UNIT_W-1:0] out_carry_r;
   logic [UNIT_W-1:0] out_last_grant_r;
   logic [POLL_W-1:0] out_poll_countdown_r;
+  logic [CARRY_AGE_W-1:0] out_carry_age_r;
+  logic [UNIT_W-1:0] out_aged_dropped_r;
   logic [TOTAL_W-1:0] out_dropped_r;
 
   // Fixed grant and countdown
@@ -113,8 +125,9 @@ module cq_guar_alloc
     end
   end
 
-  // Count down to the next poll
-  assign polling = (i_poll_size != '0) & (i_poll_interval != '0) & (i_demand < i_poll_size);
+  // Count down to the next poll, never due in a forecast frame
+  assign polling = (i_poll_size != '0) & (i_poll_interval != '0) & (i_demand < i_poll_size)
+      & ~i_forecast;
 
   always_comb begin
     poll_due = 1'b0;
@@ -131,9 +144,23 @@ module cq_guar_alloc
     end
   end
 
+  // Drop a carry that has aged through a whole window
+  assign carry_expired = i_active & (i_carry_age == CARRY_AGE_LAST);
+  assign carry_kept = carry_expired ? '0 : i_carry;
+
+  always_comb begin
+    if (!i_active) begin
+      carry_age_nxt = i_carry_age;
+    end else if (carry_expired || (i_carry == '0)) begin
+      carry_age_nxt = '0;
+    end else begin
+      carry_age_nxt = i_carry_age + 1'b1;
+    end
+  end
+
   // Sum the guaranteed total, raised to the poll size when a poll is due
   assign assured_grant = (i_assured_scaled < i_demand) ? i_assured_scaled : i_demand;
-  assign total_sum = TOTAL_W'(fixed_grant) + TOTAL_W'(assured_grant) + TOTAL_W'(i_carry);
+  assign total_sum = TOTAL_W'(fixed_grant) + TOTAL_W'(assured_grant) + TOTAL_W'(carry_kept);
   assign total_nxt = (poll_due && (total_sum < TOTAL_W'(i_poll_size))) ? TOTAL_W'(i_poll_size)
       : total_sum;
 
@@ -154,6 +181,8 @@ module cq_guar_alloc
       total_r <= total_nxt;
       carry_in_r <= i_carry;
       grant_cap_r <= i_grant_cap;
+      carry_age_r <= carry_age_nxt;
+      aged_dropped_r <= carry_expired ? i_carry : '0;
     end
   end
 
@@ -167,6 +196,7 @@ module cq_guar_alloc
   // Units the carry cap drops
   assign total_dropped = (total_r > FRAME) ? total_r - FRAME : '0;
   assign excess_dropped = (excess > FRAME) ? excess - FRAME : '0;
+  assign capped_dropped = fits ? excess_dropped : total_dropped;
 
   always_comb begin
     if (grant == '0) begin
@@ -232,6 +262,8 @@ module cq_guar_alloc
       out_index_r <= index_r;
       out_countdown_r <= countdown_r;
       out_poll_countdown_r <= poll_countdown_r;
+      out_carry_age_r <= carry_age_r;
+      out_aged_dropped_r <= aged_dropped_r;
       out_took_r <= took;
       if (!active_r) begin
         out_grant_r <= '0;
@@ -244,7 +276,7 @@ module cq_guar_alloc
         out_records_r <= records;
         out_carry_r <= fits ? excess_capped : total_capped;
         out_last_grant_r <= fits ? grant : '0;
-        out_dropped_r <= fits ? excess_dropped : total_dropped;
+        out_dropped_r <= capped_dropped;
       end
     end
   end
@@ -258,7 +290,10 @@ module cq_guar_alloc
   assign o_carry = out_carry_r;
   assign o_last_grant = out_last_grant_r;
   assign o_poll_countdown = out_poll_countdown_r;
-  assign o_dropped = out_dropped_r;
+  assign o_carry_age = out_carry_age_r;
+
+  // Add the aged carry after the register, off the cap's compare chain
+  assign o_dropped = out_dropped_r + TOTAL_W'(out_aged_dropped_r);
   assign o_refused_any = refused_any_r;
   assign o_first_refused = first_refused_r;
 
@@ -267,7 +302,9 @@ module cq_guar_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_stall, i_pass_start, i_valid}
   ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(i_active));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
+      {i_active, i_forecast}
+  ));
 
   // Grant cap within three records
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -284,9 +321,18 @@ module cq_guar_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && !o_took |-> o_last_grant == '0);
 
-  // Dropped units only past a full carry
+  // A forecast frame leaves no poll countdown
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && o_dropped != '0 |-> o_carry == FRAME[UNIT_W-1:0]);
+      !i_stall && i_valid && i_active && i_forecast |=> poll_countdown_r == '0);
+
+  // Cap drops only past a full carry
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r && active_r && capped_dropped != '0 |-> (fits ? excess_capped : total_capped)
+      == FRAME[UNIT_W-1:0]);
+
+  // An aged carry restarts its age
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r && aged_dropped_r != '0 |-> carry_age_r == '0);
 `endif
 
 endmodule

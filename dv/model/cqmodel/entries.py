@@ -77,6 +77,7 @@ class StateEntry:
     cycle_granted: int = 0
     climb: int = 0
     settle: int = 0
+    carry_age: int = 0
     backlog: int = 0
     fc_last: int = 0
     fc_cycle: int = 0
@@ -99,6 +100,7 @@ class StateEntry:
         ("cycle_granted", 180, 20),
         ("climb", 200, 2),
         ("settle", 202, 2),
+        ("carry_age", 204, 3),
         ("backlog", 207, 16),
         ("fc_last", 223, 1),
         ("fc_cycle", 224, 1),
