@@ -140,10 +140,26 @@ are listed in `tools/README.rst`.
 
 `.ci/run` on a clean clone with an empty HOME took 26 minutes on 8 cores
 (676 passed, 0 failed) while a layout, synthesis runs and a long test loaded
-the machine. A run restricted to two cores (`taskset -c 0,1 make ci JOBS=2`)
-was not finished: an earlier run that used 100 CPU minutes puts it at about
-50 to 55 minutes on an otherwise idle machine, an estimate. Each row's limit
-is at least twice its time measured on a loaded machine.
+the machine. Restricted to two cores (`taskset -c 0,1 .ci/run`) it passed in
+59 min 47 s and used 106 CPU minutes, before the testbench changes below.
+Those changes were measured row by row, the old and the new testbench side by
+side on the same built models, with every figure the rows print unchanged.
+The table gives the rows' CPU seconds; their wall times on this machine,
+loaded to 15 to 20 runnable jobs on 8 cores, were about three times longer.
+
+| Row | Before | After | Change |
+| --- | --- | --- | --- |
+| `top_records_out` | 692 s | 500 s | Python woken in 644,281 instead of 1,078,354 clock cycles |
+| `top_deadline_xgs` | 302 s | 226 s | register accesses on the bench's own AXI4-Lite master |
+| `top_deadline_gpon` | 376 s | 309 s | as above |
+| 12 rows of the 64 T-CONT build | 169 s | 158 s | as for `top_records_out` |
+
+The whole CI run was not repeated after them. From these figures, and the
+equivalence proofs that `make mutants` now repeats (about 2 CPU minutes), it
+is estimated at about 100 CPU minutes, or about 56 minutes on two cores. That
+still misses the aim of well under an hour, because the three long rows are
+bound by the simulated model itself and the model builds are unchanged. Each row's limit is at least twice its time measured on
+a loaded machine.
 
 `make pnr` runs outside CI. It synthesizes the small build, lays it out,
 times it at both corners and proves the routed netlist equal to the RTL.
@@ -162,13 +178,16 @@ The reference model in `dv/model/cqmodel` is written from the interface
 specification and gives every expected list, state entry and register value.
 The cocotb and pyuvm environment in `dv/env/cqenv` drives the registers with
 cocotbext-axi and models the ONUs (CBR, on-off and Poisson sources), the
-deframer and the framer with random backpressure. Every list is compared with
+deframer and the framer with random backpressure. Python is woken only in the
+clock cycles in which an agent has work. The deadline and utilization rows
+run on a lean bench of their own (`dv/tests/top/deadline_bench.py`) with a
+small AXI4-Lite master that drives back-to-back writes and single reads. Every list is compared with
 the model and checked for overlap, frame and quiet-window bounds, burst
 contiguity, start-time order and the 512-record limit, and every T-CONT is
 checked against its guarantee and maximum over the averaging window. The
 top-level tests in `dv/tests/top` cover the rows of the design review that
 they name, and the closed-loop rows answer every list with ONU models whose
-queues fill the grants with data or idle XGEM. The forecast rows drive the
+queues send one XGEM frame per SDU and fill the rest of a grant with idle XGEM (test plan, Closed-loop targets). The forecast rows drive the
 forecast stream with a valid-ready agent and a mobile-scheduler model whose
 links send one record per slot ahead of time and put exactly the forecast
 bytes into their ONU queues in each frame of the slot. The hardest units (observation store, alloc-ID
@@ -181,12 +200,18 @@ inside the frame, outside the quiet region and apart, and that the frame
 sequencer serves requests oldest first (`make formal`, `formal/README.rst`).
 The mutants in `dv/mutants/mutants.tsv` are deliberate test bugs, applied to a
 copy of `rtl/` only. Two survivors are waived by reasoning, because they change
-only reset values that are never observed (`regs-02`, `sla_ctrl-02`). `surplus_alloc-02` is
-proved equivalent with the Yosys equivalence passes, as its row states, in
-under a minute. `pi_lane-01` was proved equivalent the same way on an earlier
-PI lane, but the proof on the lane of this revision did not finish, so its
-row is now a third waiver (see the known issues). `make mutants` counts a row marked equivalent without proving
-it again, and `JOBS=6 formal/equiv/prove_mutant.sh ID DIR` repeats a proof.
+only reset values that are never observed (`regs-02`, `sla_ctrl-02`). Two are
+proved equivalent (`surplus_alloc-02`, `pi_lane-01`). For each,
+`formal/equiv/prove_mutant.sh ID DIR` builds a miter of the unit and its
+mutant in which every register becomes a state input shared by both sides, and
+proves with Yosys that the outputs and the next state agree for every input and
+every state, so the two stay equal from any common start. It proves this at the
+parameters of every registry row of the row's test, and checks that a control
+fault, the mutated line's condition negated, gives a counterexample. Each proof
+has 600 s, and a time-out counts as a failure. `make mutants` repeats the proof
+of every row marked equivalent and counts the row only when it passes. On a
+loaded 8-core machine `pi_lane-01` took 109 s for its two builds and the
+control, `surplus_alloc-02` 37 s for three builds and the control.
 
 ## Measured results
 
@@ -197,12 +222,13 @@ it again, and `JOBS=6 formal/equiv/prove_mutant.sh ID DIR` repeats a proof.
 | Granted share of the capacity, every T-CONT backlogged at full population (two ports) | 95% | at least 99.4% (XGS-PON) and 98.9% (GPON) from the fifth list on | `make test T=top_utilization_xgs`, `T=top_utilization_gpon` |
 | Granted share of the capacity, 1,024 best-effort T-CONTs of at most 50 words on 256 ONUs with 32-word gaps, and weights 3 and 1 on a second port | 95%, and a weight-3 to weight-1 share between 2.5 and 3.5 | 100%, share 2.99 | `make test T=top_besteffort` |
 | Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 96.5% (XGS-PON) and 97.3% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
-| PI steps on the RTL in closed loop with an ONU queue of 4 DBA cycles at the maximum and the recommended gains: 20% to 80% and 80% to 20% of the maximum, and to 20% after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 13, 8 and 7 DBA cycles to within 5% of the final grant, the same as the floating-point loop, whose grant the RTL stays within 64 units of (bands 103 and 413); 15, 8 and 7 to within 5% of the offered rate; the grant never passes the maximum. A low-rate step with `lo` 0 (PiLowRate) does not settle, see the known issues | `make test T=top_loop` |
-| Idle words with on-off sources and ONU queues that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | port: worst 8.76% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen); worst 13.12% over every DBA cycle. Seed 133: 8.33% and 12.17%, the on-off T-CONTs alone 10.91% and 15.76% (see the known issues) | `make idle-seeds`; `make test T=top_idle` runs seed 133 |
+| PI steps on the RTL in closed loop with an ONU queue of 4 DBA cycles at the maximum, one XGEM frame per SDU of the test plan's mix, and the recommended gains: 20% to 80% and 80% to 20% of the maximum, and to 20% after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 16, 8 and 7 DBA cycles to within 5% of the final grant, the same as the floating-point loop, whose grant the RTL stays within 5 units of (bands 105 and 418); 16, 8 and 7 to within 5% of the units the ONU sends with their headers; the grant never passes the maximum. The low-rate step with `lo` 0 (PiLowRate, 200 to 30 units per frame) settles in 7 DBA cycles and holds 36 to 37 units over its last 20 (band 35.0 to 38.6) | `make test T=top_loop` |
+| Idle words with on-off sources and ONU queues of SDUs that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | port: worst 8.61% and median 7.80% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen); worst 12.68% and median 12.22% over every DBA cycle. On-off T-CONTs alone: worst 11.40% and median 10.02% converged, 16.39% and 15.52% over every DBA cycle. Seed 133: 9.39% and 13.84%, the on-off T-CONTs alone 13.03% and 18.34% (see the known issues) | `make idle-seeds`; `make test T=top_idle` runs seed 133 |
 | Best-effort shares over 256 DBA cycles under oversubscription, weights 1 to 8 | within 2% of the weight ratios, guarantees met in every cycle | every T-CONT and every weight group within 0.01%, every fixed and assured figure met | `make test T=top_fairness` |
 | Best-effort shares with records run out, 1,024 T-CONTs with weights 3 and 1, 256 DBA cycles after 48 of start-up | within 2% for each T-CONT | single T-CONTs from -1.23% to +0.52%, weight groups within 0.12%, longest wait for surplus 15 DBA cycles | `make test T=top_records_out` |
 | Shares inside each tier at full population: 1,024 T-CONTs, non-assured and best-effort on alternate indices, 256 with guarantees, records run out, 256 DBA cycles | each T-CONT within 2% of its weight share inside its tier, guarantees met in every cycle | busy non-assured T-CONTs from -1.85% to +0.28%, best-effort T-CONTs from -1.14% to +0.81%, no fixed or assured shortfall in 344 lists, measured before the PI update change and its idle allowance | `make fairness-full` |
-| The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 300 to 65,535, `lo` at 0 and 5% of the maximum, DBA cycles of 1 to 8 frames | 16 DBA cycles | to within 5% of the final grant at most 13, 8 and 8 DBA cycles, 13, 8 and 7 for the `top_loop` probe; the step up 15 to within 5% of the offered rate. With a queue of 8 DBA cycles (information) 13, 8 and 13 | `make model-check` |
+| The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 300 to 65,535, `lo` at 0 and 5% of the maximum, DBA cycles of 1 to 8 frames | 16 DBA cycles | to within 5% of the final grant at most 16, 8 and 8 DBA cycles, 16, 8 and 7 for the `top_loop` probe; within 5% of the units sent 16, 8 and 8 from a maximum of 2,000 up (with 300 see the known issues). With a queue of 8 DBA cycles (information) at most 16, 8 and 14 | `make model-check` |
+| Steps between every two of 11 loads from 1% to 100% of the maximum on the bit-exact loop model, maxima 300 to 65,535, `lo` at 0 and 5% | every step settles (no limit cycle), worst settling reported | every one of the 880 steps settles into the 5% band around its final grant; worst 31 DBA cycles (2,000 units, `lo` 0, 95% to 1%), 25 for steps up, 11 for steps down to 10% or more | `make model-check` |
 | Queueing delay of forecast traffic: eight links of about 600 words a frame, slots of 1, 2, 4 and 8 frames, leads from 2 frames to the largest, beside the same traffic on a port with forecasts disabled | none set | with forecasts mean 0.00 frames and worst 0 (every unit leaves in the frame in which it reaches the ONU); estimator alone mean 0.38 frames and worst 4 frames | `make test T=top_forecast` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over every registry row, counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | 93.9% of lines (6,922 of 7,371 points), 91.3% of branches (10,338 of 11,328) over all 94 rows; every one of the 53 cover points hit | `make coverage` |
@@ -220,10 +246,9 @@ microarchitecture, Scheduling engine).
 
 | Issue | Reason |
 | --- | --- |
-| Idle target met only once each source has held its state for 16 DBA cycles, and not for the on-off T-CONTs alone | Over seeds 1 to 8 (`make idle-seeds`) the port's idle share is at most 8.76% in the DBA cycles in which a T-CONT's source has held its state for 16 cycles, but 13.12% over every cycle, the transients after each switch included. The converged reading was chosen after the first figures were seen. The on-off T-CONTs alone reach 10.91% on the converged reading and 15.76% over every cycle on seed 133 (`make test T=top_idle`); their worst over the eight seeds was not measured on this revision (12.50% and 17.86% before the idle allowance). Most of the rest is the assured grant of on-off T-CONTs whose source is off (review row 14). |
-| PI loop cycles at low rates on the top level | A probe with `lo` 0 and a maximum of 1,000 stepped from 200 to 30 units per frame (`top_loop` PiLowRate) does not settle. Its ONU splits the queued units into XGEM frames whose 2-unit headers count as data, so a grant a few units above the offered rate can still read fully used, and the boost that follows lifts the grant: the last 20 grants run from 35 to 287 against a band of 31.4 to 34.7, with every list matching the reference model. The loop models, whose ONU sends no headers, settle (`make model-check`). |
-| Settled grant more than 5% above small offered rates | The idle allowance of one XGEM header (2 units for XGS-PON, 5 for GPON) puts the settled grant at (offered + H) / (1 - Sidle), which lies within 5% of the offered rate only from about 117 units per frame for XGS-PON and 291 for GPON. With a maximum of 300 the steps down to 20% (60 units per frame) settle on a grant of 64, 6.7% above the offered rate (`make model-check`, listed known failures `pi_loop.sweep_down` and `pi_loop.sweep_pinned`). The allowance keeps a backlogged T-CONT whose grant ends in header padding from reading as over-served, which the best-effort shares need (design review P5). |
-| Steps other than those of the requirements can take longer than 16 DBA cycles | The loop models print the settling of steps between 1% and 95% of the maximum for information, with the `top_loop` probe's maximum of 10,000 and `lo` at 500 and 0 (`make model-check`). After 100 DBA cycles at the clamp, a step down to 80% settles in 17 DBA cycles, because the full queue of 4 DBA cycles drains at only the maximum less the offered rate. Steps up from 5% or less to 80% take 19 to 23 cycles, steps down from 80% or more to 3% with `lo` at 5% take up to 25, and with `lo` 0 a step down to 1% to 5% of the maximum passes through a grant of 0 and takes up to 25 cycles. |
+| Idle target met only once each source has held its state for 16 DBA cycles, and not for the on-off T-CONTs alone | Over seeds 1 to 8 (`make idle-seeds`, with the ONU sending one XGEM frame per SDU) the port's idle share is at most 8.61% (median 7.80%) in the DBA cycles in which a T-CONT's source has held its state for 16 cycles, but 12.68% (median 12.22%) over every cycle, the transients after each switch included. The converged reading was chosen after the first figures were seen. The on-off T-CONTs alone reach 11.40% (median 10.02%) on the converged reading and 16.39% (median 15.52%) over every cycle; on seed 133 (`make test T=top_idle`) the port reads 9.39% and 13.84% and the on-off T-CONTs alone 13.03% and 18.34%. Most of the rest is the assured grant of on-off T-CONTs whose source is off (review row 14). |
+| Settled grant more than 5% above small offered rates | The idle allowance of one XGEM header and one unit (3 units for XGS-PON, 6 for GPON) puts the settled grant at (W + A) / (1 - Sidle), with W the units the ONU sends for its SDUs, headers included. That lies within 5% of W only from about 175 units per frame for XGS-PON and 349 for GPON. With a maximum of 300 the steps down to 20% (60 units of SDUs, 63.2 sent) settle on a grant of 68.3, 8.1% above the units sent, and the step up to 80% with DBA cycles of 2 to 8 frames comes within 5% of the 245.3 units sent only after 17 DBA cycles, because its final grant of 256.3 is 4.5% above them (`make model-check`, listed known failures `pi_loop.sweep_down`, `pi_loop.sweep_pinned` and `pi_loop.sweep_up`; the step up was inside the target before the ONU model sent headers and before the allowance gained its unit). The allowance keeps a backlogged T-CONT whose grant ends in header padding from reading as over-served (design review P5), and its extra unit keeps such padding from holding a grant below the offered rate (design review P6). |
+| Steps other than those of the requirements can take longer than 16 DBA cycles | The level sweep of the bit-exact loop model steps between every two of 11 loads from 1% to 100% of the maximum (`make model-check`). Every step settles, but steps up from 1% to 80% take up to 25 DBA cycles, because the backlog built while the grant climbs drains at only the maximum less the offered rate, and steps down from 95% to 1% up to 31. With `lo` 0, 53 of the 440 steps pass through a grant of 0 on the way down, which leaves the T-CONT to its port's poll grants. |
 | Single T-CONT shares with records run out depend on the turn of the free records | A T-CONT without a guaranteed record gets its surplus in one taking every `P` frames, `P` being the T-CONTs that take turns over the free records of a frame, so over 256 DBA cycles its share can be off by up to about `P / 512` of it when 256 is not a multiple of `P` (interface specification, Known limits). `top_records_out` has `P = 16`. Found by reasoning and by the reference model alone with other record reserves, not by a registry row. |
 | Records-out and mixed-tier windows start after 48 lists | Every T-CONT starts from a poll at the same time, and the takings of free records settle into their turn after about 40 lists. The 48 lists were chosen after a first `top_records_out` run that measured from list 32 gave one T-CONT -2.27%. |
 | Mixed-tier row outside CI | `make fairness-full` runs `top_mixed_full` from `dv/tests/long.tsv`, which CI does not run. It took 1,485 s on a machine loaded by other simulations. The T-CONTs without a guarantee are brought up in batches of 224, because polling all 768 at once takes more records than the guaranteed budget leaves, and the reference model alone then refused some guarantees in the first lists. |
@@ -232,6 +257,5 @@ microarchitecture, Scheduling engine).
 | Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants, the guaranteed record budget and a gap change after the check can leave guaranteed units in the carry. The carry is granted ahead of any surplus, and a carry held at the end of 8 consecutive computations is dropped by the next one and counted in `GUARANTEE_DROPS` with `IRQ.GUARANTEE_DROP`, as are the units past the carry cap (interface specification, Estimate pass and Guarantee drops). While a port's frames stay full a T-CONT can therefore still fall up to one frame of units behind its guarantee, but for no longer than an averaging window before the units are counted. The carry has one age, restarted only when it is empty, so units that join an aging carry are dropped with it although they waited less than a window, and `GUARANTEE_DROPS` counts more than a per-unit age would. `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame (no carry held over more than 2 lists in a row), and, when quiet windows leave no room for ten frames, 131,122 of the 229,468 dropped units counted from carries held through a whole window and no carry left at the end. |
 | Frame-number wrap with forecasts and a forecast link silent for more than 2^16 frames not run to the end | The frame counter cannot be set, so `top_forecast_wrap` runs all 65,536 frames at a frame period of 1,000 clock cycles. It is in the long registry (`make test REGISTRY=dv/tests/long.tsv T=top_forecast_wrap`), outside CI, because it ran at about 4 frames a second (1,033 frames in about 4 minutes on a loaded machine), so a whole run takes about 4.5 hours; its wall-clock limit of 8 hours is that estimate doubled, not a measured time. It has not been run to its end, so the cover point `c_fc_frame_wrap` is hit by no CI row. The slot-number wrap is covered in CI by `top_forecast`, and the rebinding case of design review row C4 by `top_forecast_modes`. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
-| Mutant `pi_lane-01` is a third survivor without a finished proof | It turns the upper clamp's `>` into `>=` in the PI lane's integral, which gives the same integral on either branch when the candidate equals the clamp. It was proved equivalent with the Yosys equivalence passes on an earlier PI lane (31,038 paired cells); on the 16-stage lane of this revision the proof (`formal/equiv/prove_mutant.sh`) did not finish in the time it was given, so the row rests on that reasoning, a third such row beside the two reset-value waivers, one over the limit of two. |
-| CI time on two cores not measured | `.ci/run` took 26 minutes on 8 cores on a loaded machine. The run restricted to two cores was not finished; its 50 to 55 minutes are estimated from the CPU time of an earlier 8-core run, against the aim of an hour. |
+| CI time on two cores close to an hour | `.ci/run` restricted to two cores took 59 min 47 s before the testbench speed-ups and is estimated at about 56 minutes after them, against the aim of well under an hour. The deadline rows and `top_records_out` are bound by the simulated model's own clock rate (about 15,000 idle cycles a second for the two-port 1,024 T-CONT build with coverage), and every top-level parameter set still builds its own coverage model. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
