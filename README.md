@@ -229,7 +229,7 @@ control, `surplus_alloc-02` 37 s for three builds and the control.
 | Shares inside each tier at full population: 1,024 T-CONTs, non-assured and best-effort on alternate indices, 256 with guarantees, records run out, 256 DBA cycles | each T-CONT within 2% of its weight share inside its tier, guarantees met in every cycle | busy non-assured T-CONTs from -1.85% to +0.28%, best-effort T-CONTs from -1.14% to +0.81%, no fixed or assured shortfall in 344 lists, measured before the PI update change and its idle allowance | `make fairness-full` |
 | The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 300 to 65,535, `lo` at 0 and 5% of the maximum, DBA cycles of 1 to 8 frames | 16 DBA cycles | to within 5% of the final grant at most 16, 8 and 8 DBA cycles, 16, 8 and 7 for the `top_loop` probe; within 5% of the units sent 16, 8 and 8 from a maximum of 2,000 up (with 300 see the known issues). With a queue of 8 DBA cycles (information) at most 16, 8 and 14 | `make model-check` |
 | Steps between every two of 11 loads from 1% to 100% of the maximum on the bit-exact loop model, maxima 300 to 65,535, `lo` at 0 and 5% | every step settles (no limit cycle), worst settling reported | every one of the 880 steps settles into the 5% band around its final grant; worst 31 DBA cycles (2,000 units, `lo` 0, 95% to 1%), 25 for steps up, 11 for steps down to 10% or more | `make model-check` |
-| Queueing delay of forecast traffic: eight links of about 600 words a frame, slots of 1, 2, 4 and 8 frames, leads from 2 frames to the largest, beside the same traffic on a port with forecasts disabled | none set | with forecasts mean 0.00 frames and worst 0 (every unit leaves in the frame in which it reaches the ONU); estimator alone mean 0.38 frames and worst 4 frames | `make test T=top_forecast` |
+| Queueing delay of forecast traffic: eight links of about 600 words a frame, slots of 1, 2, 4 and 8 frames, leads from 2 frames to the largest, beside the same traffic on a port with forecasts disabled | none set | with forecasts mean 0.00 frames and worst 0 (every unit leaves in the frame in which it reaches the ONU); estimator alone mean 0.39 frames and worst 4 frames | `make test T=top_forecast` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over every registry row, counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | 93.9% of lines (6,922 of 7,371 points), 91.3% of branches (10,338 of 11,328) over all 94 rows; every one of the 53 cover points hit | `make coverage` |
 | Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +369.3 ps (slow), hold +4.4 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
