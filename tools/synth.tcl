@@ -64,7 +64,7 @@ synthesize -stages $out/stages
 report_results > $out/results.txt
 report_results
 report_checks -path_count 20 -format end > $out/endpoints.txt
-report_checks -path_count 5 > $out/paths.txt
+report_checks -path_count 20 > $out/paths.txt
 report_cell_usage > $out/cells.txt
 report_design_area > $out/area.txt
 report_estimate -path_count 4 > $out/estimate.txt
