@@ -52,12 +52,11 @@ module cq_frame_seq
   logic [NUM_PORTS-1:0][SCALE_W-1:0] scale_r;
   logic [NUM_PORTS-1:0] requested_r;
 
-  // Waiting requests and their timestamps
+  // Waiting requests and their ages in clock cycles
   cq_request_t [NUM_PORTS-1:0] req_r;
   logic [NUM_PORTS-1:0] pending_r;
-  logic [31:0] now_r;
-  logic [NUM_PORTS-1:0][31:0] queued_at_r;
-  logic [NUM_PORTS-1:0][31:0] started_at_r;
+  logic [NUM_PORTS-1:0][31:0] queued_age_r;
+  logic [NUM_PORTS-1:0][31:0] started_age_r;
 
   // Age matrix per engine, older_r[e][i][j] when port i waits longer than j
   logic [1:0][PPE-1:0][PPE-1:0] older_r;
@@ -72,19 +71,6 @@ module cq_frame_seq
   logic [NUM_PORTS-1:0] late;
 
   assign sync = i_frame_sync & {NUM_PORTS{i_init_done}};
-
-  // Take the clock cycles between two times, the upper half picked by the lower half's borrow
-  // A borrow chain over all 32 bits does not fit the clock, so both upper differences are formed
-  // beside the lower one.
-  function automatic logic [31:0] elapsed(input logic [31:0] later, input logic [31:0] earlier);
-    logic [16:0] low;
-    logic [15:0] high;
-    logic [15:0] high_borrowed;
-    low = {1'b0, later[15:0]} - {1'b0, earlier[15:0]};
-    high = later[31:16] - earlier[31:16];
-    high_borrowed = later[31:16] + ~earlier[31:16];
-    return {low[16] ? high_borrowed : high, low[15:0]};
-  endfunction
 
   // Build snapshots
   always_comb begin
@@ -137,9 +123,7 @@ module cq_frame_seq
       spill_r <= '0;
       scale_r <= {NUM_PORTS{SCALE_ONE}};
       requested_r <= '0;
-      now_r <= '0;
     end else begin
-      now_r <= now_r + 1'b1;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (sync[p]) begin
           frame_r[p] <= frame_r[p] + 1'b1;
@@ -156,16 +140,10 @@ module cq_frame_seq
     if (!i_rst_n) begin
       req_r <= '0;
       pending_r <= '0;
-      queued_at_r <= '0;
-      started_at_r <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (pop[p]) begin
-          started_at_r[p] <= queued_at_r[p];
-        end
         if (queue[p]) begin
           req_r[p] <= snapshot[p];
-          queued_at_r[p] <= now_r;
           if (replace[p]) begin
             req_r[p].opens_cycle <= snapshot[p].opens_cycle | req_r[p].opens_cycle;
             req_r[p].commit <= snapshot[p].commit | req_r[p].commit;
@@ -174,6 +152,21 @@ module cq_frame_seq
         end else if (pop[p]) begin
           pending_r[p] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // Count the clock cycles since each port's sync was queued and since its request was taken
+  // The ages are counted rather than subtracted from a timestamp at the end, so the latency
+  // leaves a register with no adder between it and o_latency.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_age_r  <= '0;
+      started_age_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        queued_age_r[p]  <= queue[p] ? 32'd1 : queued_age_r[p] + 1'b1;
+        started_age_r[p] <= pop[p] ? queued_age_r[p] + 1'b1 : started_age_r[p] + 1'b1;
       end
     end
   end
@@ -236,7 +229,7 @@ module cq_frame_seq
         for (int e = 0; e < 2; e++) begin
           if (i_done[e] && (int'(i_done_port[e]) == p)) begin
             o_latency_valid[p] <= 1'b1;
-            o_latency[p] <= elapsed(now_r, started_at_r[p]);
+            o_latency[p] <= started_age_r[p];
           end
         end
       end
