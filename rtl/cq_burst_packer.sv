@@ -78,9 +78,6 @@ module cq_burst_packer
   localparam logic [UNIT_W-1:0] PLOAM_UNITS = UNIT_W'(ploamu_units(VARIANT));
   localparam logic [COUNT_W:0] RECORD_LIMIT = (COUNT_W + 1)'(RECORDS_PER_FRAME);
   localparam logic [OIDX_W-1:0] LAST_ONU = OIDX_W'(ONUS_PER_PORT - 1);
-  localparam int READ_PARTS = (ONUS_PER_PORT > 8) ? 4 : 2;
-  localparam int PART_SEL_W = $clog2(READ_PARTS);
-  localparam int PART_W = OIDX_W - PART_SEL_W;
   localparam logic [PIE_W:0] PORT_END = (PIE_W + 1)'(PPE);
 
 
@@ -119,9 +116,7 @@ module cq_burst_packer
   logic [OIDX_W-1:0] work_read_onu;
   logic [OIDX_W-1:0] read_onu_nxt;
   logic [OIDX_W-1:0] read_onu_r;
-  logic [READ_PARTS-1:0] part_hit_r;
-  logic [READ_PARTS-1:0][PART_W-1:0] part_onu_r;
-  cq_work_entry_t part_read[READ_PARTS];
+  logic [ONUS_PER_PORT-1:0] read_select_r;
   cq_work_entry_t work_read;
   cq_work_entry_t table_read;
   logic place_write_r;
@@ -344,15 +339,12 @@ module cq_burst_packer
 
   assign work_read_onu = read_onu_r;
 
-  // Keep a copy of the low address bits for each quarter of the table, and a one-hot quarter
-  // Each copy loads only when its quarter is addressed, so synthesis keeps them apart and each
-  // drives a quarter of the read mux's select fan-out.
+  // Decode the read address into a one-hot select a clock cycle early
+  // Each select bit drives the gates of one entry only, so the table read is an AND-OR tree
+  // that starts at a register, with neither the address decode nor its fan-out on the path.
   always_ff @(posedge i_clk) begin
-    for (int part = 0; part < READ_PARTS; part++) begin
-      part_hit_r[part] <= read_onu_nxt[OIDX_W-1-:PART_SEL_W] == PART_SEL_W'(part);
-      if (read_onu_nxt[OIDX_W-1-:PART_SEL_W] == PART_SEL_W'(part)) begin
-        part_onu_r[part] <= read_onu_nxt[PART_W-1:0];
-      end
+    for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
+      read_select_r[onu] <= read_onu_nxt == OIDX_W'(onu);
     end
   end
 
@@ -362,10 +354,9 @@ module cq_burst_packer
   always_comb begin
     table_read = '0;
     work_read_holds = 1'b0;
-    for (int part = 0; part < READ_PARTS; part++) begin
-      part_read[part] = work_r[{PART_SEL_W'(part), part_onu_r[part]}];
-      table_read |= part_hit_r[part] ? part_read[part] : '0;
-      work_read_holds |= part_hit_r[part] & holds_r[{PART_SEL_W'(part), part_onu_r[part]}];
+    for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
+      table_read |= read_select_r[onu] ? work_r[onu] : '0;
+      work_read_holds |= read_select_r[onu] & holds_r[onu];
     end
   end
 
@@ -733,11 +724,9 @@ module cq_burst_packer
       (acc_valid_r | place_read | walk_r) |-> work_read_onu == (place_read ? place_onu
       : (walk_r ? walk_onu_r : acc_onu_r)));
 
-  // The addressed quarter and its copy match the read address
+  // The one-hot select matches the read address
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (acc_valid_r | place_read | walk_r) |->
-      (part_hit_r == READ_PARTS'(1) << read_onu_r[OIDX_W-1-:PART_SEL_W])
-      && (part_onu_r[read_onu_r[OIDX_W-1-:PART_SEL_W]] == read_onu_r[PART_W-1:0]));
+      (acc_valid_r | place_read | walk_r) |-> read_select_r == ONUS_PER_PORT'(1) << read_onu_r);
 
   // The config read ahead is the walked ONU's config
   cq_onu_cfg_t layout_live;
