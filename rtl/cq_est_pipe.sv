@@ -71,11 +71,11 @@ module cq_est_pipe
   localparam int DROP_W = UNIT_W + 2;
   localparam int CHARGE_STAGE = READ_STAGE + 2;
   localparam int NEED_STAGE = GUAR_STAGE + 1;
-  localparam int NEED_SUM_W = UNIT_W + 1;
+  localparam int NEED_SUM_W = UNIT_W + 2;
   localparam logic [UNIT_W-1:0] UNIT_MAX = '1;
 
   if (WRITE_STAGE != GUAR_STAGE + GUAR_LATENCY || GUAR_STAGE != DBRU_STAGE + DBRU_LATENCY
-      || DBRU_STAGE != READ_STAGE + PI_LATENCY)
+      || DBRU_STAGE != READ_STAGE + PI_LATENCY || DBRU_LATENCY < 2)
   begin : g_stage_check
     $error("cq_est_pipe stages do not match the unit latencies");
   end
@@ -127,6 +127,7 @@ module cq_est_pipe
   logic init;
   logic [OBS_W:0] gsum;
   logic [OBS_W:0] isum;
+  logic [NEED_SUM_W-1:0] spare_r;
   logic [NEED_SUM_W-1:0] need_sum;
   logic [UNIT_W-1:0] need;
   logic [UNIT_W-1:0] residual_na;
@@ -200,6 +201,7 @@ module cq_est_pipe
         assured_scaled_r[stage] <= assured_scaled_r[stage-1];
         lo_r[stage] <= lo_r[stage-1];
       end
+      spare_r <= NEED_SUM_W'(side_r[GUAR_STAGE-1].state.unserved) - NEED_SUM_W'(lo_r[GUAR_STAGE-1]);
       integral_r[GUAR_STAGE+1] <= dbru_integral;
       demand_r[GUAR_STAGE+1] <= dbru_demand;
       need_r[GUAR_STAGE+1] <= need;
@@ -358,10 +360,11 @@ module cq_est_pipe
   );
 
   // Surplus need, the demand above lo plus what went unserved
-  assign need_sum = (dbru_demand > lo_r[GUAR_STAGE]) ? NEED_SUM_W'(dbru_demand - lo_r[GUAR_STAGE])
-      : '0;
-  assign need = ((need_sum + NEED_SUM_W'(side_r[GUAR_STAGE].state.unserved)) > NEED_SUM_W'(UNIT_MAX))
-      ? UNIT_MAX : UNIT_W'(need_sum + NEED_SUM_W'(side_r[GUAR_STAGE].state.unserved));
+  // The unserved units less lo are formed a stage ahead (spare_r), so the demand, which arrives
+  // from a register of the demand stage, passes one adder and a saturation only.
+  assign need_sum = NEED_SUM_W'(dbru_demand) + spare_r;
+  assign need = (dbru_demand <= lo_r[GUAR_STAGE]) ? side_r[GUAR_STAGE].state.unserved
+      : (need_sum[UNIT_W] ? UNIT_MAX : need_sum[UNIT_W-1:0]);
 
   // Split the need into the non-assured and best-effort residuals
   assign residual_na = (side_r[NEED_STAGE].nonassured < need_r[NEED_STAGE])
