@@ -87,6 +87,8 @@ module cq_burst_place
   logic place_open;
   logic [UNIT_W-1:0] place_ploam_units;
   logic [UNIT_W-1:0] place_first_size;
+  logic [SUM_W-1:0] place_end_plain;
+  logic [SUM_W-1:0] place_end_ploam;
   logic [SUM_W-1:0] place_whole_end;
   logic place_whole;
   logic [UNIT_W-1:0] room_one_limit;
@@ -100,6 +102,9 @@ module cq_burst_place
   logic [1:0] place_records;
   logic [UNIT_W-1:0] place_units;
   logic [COUNT_W-1:0] place_slot_whole;
+  logic [COUNT_W-1:0] place_slot_one;
+  logic [COUNT_W-1:0] place_slot_two;
+  logic [COUNT_W-1:0] place_slot_three;
   logic [COUNT_W-1:0] place_slot_trim;
   cq_work_entry_t place_entry;
 
@@ -162,9 +167,10 @@ module cq_burst_place
     place_burst = i_work_holds && !i_work_read.deferred && (place_records_r != '0);
     place_ploam_units = i_work_read.ploam_owed ? PLOAM_UNITS : '0;
     place_first_size = i_work_read.ploam_owed ? place_first_ploam_r : place_first_r;
-    place_whole_end = i_work_read.units_cursor
-        + (i_work_read.ploam_owed ? place_units_ploam_r : SUM_W'(place_units_r));
-    // Compare with both rooms, then pick by the PLOAMu owed, which arrives with the cursor
+    // Add and compare both ways, then pick by the PLOAMu owed, which arrives with the cursor
+    place_end_plain = i_work_read.units_cursor + SUM_W'(place_units_r);
+    place_end_ploam = i_work_read.units_cursor + place_units_ploam_r;
+    place_whole_end = i_work_read.ploam_owed ? place_end_ploam : place_end_plain;
     place_whole = i_work_read.ploam_owed
         ? !place_room_ploam_r[WHOLE_W-1]
           && (WHOLE_W'(i_work_read.units_cursor) <= place_room_ploam_r)
@@ -217,9 +223,12 @@ module cq_burst_place
       place_records = place_whole ? place_records_r : trim_records;
       place_units   = place_whole ? place_units_r : trim_units;
     end
-    // Both slot sums are formed before the room compares pick one
+    // Form the slot sums of every record count before the room compares pick one
     place_slot_whole = i_work_read.records_slot + COUNT_W'(place_records_r);
-    place_slot_trim = i_work_read.records_slot + COUNT_W'(trim_records);
+    place_slot_one = i_work_read.records_slot + COUNT_W'(1);
+    place_slot_two = i_work_read.records_slot + COUNT_W'(2);
+    place_slot_three = i_work_read.records_slot + COUNT_W'(3);
+    place_slot_trim = room_three ? place_slot_three : (room_two ? place_slot_two : place_slot_one);
     place_entry = i_work_read;
     place_entry.units_cursor = place_whole ? place_whole_end : SUM_W'(FRAME_UNITS);
     place_entry.records_slot = place_whole ? place_slot_whole
