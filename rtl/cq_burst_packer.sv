@@ -116,7 +116,10 @@ module cq_burst_packer
   logic [OIDX_W-1:0] work_read_onu;
   logic [OIDX_W-1:0] read_onu_nxt;
   logic [OIDX_W-1:0] read_onu_r;
+  logic [ONUS_PER_PORT-1:0] read_select_nxt;
   logic [ONUS_PER_PORT-1:0] read_select_r;
+  logic ploam_read_nxt;
+  logic ploam_read_r;
   cq_work_entry_t work_read;
   cq_work_entry_t table_read;
   logic place_write_r;
@@ -342,10 +345,31 @@ module cq_burst_packer
   // Decode the read address into a one-hot select a clock cycle early
   // Each select bit drives the gates of one entry only, so the table read is an AND-OR tree
   // that starts at a register, with neither the address decode nor its fan-out on the path.
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
-      read_select_r[onu] <= read_onu_nxt == OIDX_W'(onu);
+      read_select_nxt[onu] = read_onu_nxt == OIDX_W'(onu);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_select_r <= read_select_nxt;
+  end
+
+  // Read the PLOAMu owed a clock cycle early, taking over a write that lands with the read
+  // The owed flag picks the room, the burst end and the record sizes of a placement, so it leaves
+  // a register of its own instead of the table read, ahead of its fan-out.
+  always_comb begin
+    ploam_read_nxt = 1'b0;
+    for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
+      ploam_read_nxt |= read_select_nxt[onu] & work_r[onu].ploam_owed;
+    end
+    if (work_write && (work_write_onu == read_onu_nxt)) begin
+      ploam_read_nxt = work_write_data.ploam_owed;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ploam_read_r <= ploam_read_nxt;
   end
 
   // Read the table, or the placement write that has not landed yet
@@ -358,6 +382,7 @@ module cq_burst_packer
       table_read |= read_select_r[onu] ? work_r[onu] : '0;
       work_read_holds |= read_select_r[onu] & holds_r[onu];
     end
+    table_read.ploam_owed = ploam_read_r;
   end
 
   assign place_forward = place_write_r && (place_write_onu_r == work_read_onu);
@@ -727,6 +752,10 @@ module cq_burst_packer
   // The one-hot select matches the read address
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (acc_valid_r | place_read | walk_r) |-> read_select_r == ONUS_PER_PORT'(1) << read_onu_r);
+
+  // The PLOAMu owed read ahead is the table's, where a placement reads an ONU that holds records
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_read && work_read_holds |-> ploam_read_r == work_r[read_onu_r].ploam_owed);
 
   // The config read ahead is the walked ONU's config
   cq_onu_cfg_t layout_live;
