@@ -68,6 +68,7 @@ module cq_sla_ctrl
   // Overhead of one ONU and of the port
   localparam int CHARGE_W = UNIT_W + 1;
   localparam int TOTAL_W = SUM_W + 2;
+  localparam int ONUS_LOW_W = ONU_COUNT_W / 2;
   localparam logic [CHARGE_W-1:0] PLOAMU = CHARGE_W'(ploamu_units(VARIANT));
 
   // Check walk: a lead-in, then one divider slot per port. A port's operands are
@@ -176,7 +177,8 @@ module cq_sla_ctrl
   logic [UNIT_W-1:0] gap_high;
   logic [UNIT_W-1:0] gap_max;
   logic [CHARGE_W-1:0] charge_r;
-  logic [TOTAL_W-1:0] overhead_r;
+  logic [TOTAL_W-1:0] overhead_low_r;
+  logic [TOTAL_W-1:0] overhead_high_r;
   logic [TOTAL_W-1:0] total_r;
   logic [TOTAL_W:0] demand_total;
   logic compare_refused_r;
@@ -484,13 +486,16 @@ module cq_sla_ctrl
     end
   end
 
-  // Multiply by the ONUs, then add the fixed sum
+  // Multiply by the low and high halves of the ONU count, then add both products and the fixed sum
+  // One product over the whole count, with its carry chain, does not fit a clock cycle, so the
+  // halves are added to each other in the total's clock cycle.
   always_ff @(posedge i_clk) begin
     if (preparing && phase_r == PHASE_PRODUCT) begin
-      overhead_r <= TOTAL_W'(read_onus_r) * TOTAL_W'(charge_r);
+      overhead_low_r  <= TOTAL_W'(read_onus_r[ONUS_LOW_W-1:0]) * TOTAL_W'(charge_r);
+      overhead_high_r <= TOTAL_W'(read_onus_r[ONU_COUNT_W-1:ONUS_LOW_W]) * TOTAL_W'(charge_r);
     end
     if (preparing && phase_r == PHASE_TOTAL) begin
-      total_r <= overhead_r + TOTAL_W'(read_fixed_r);
+      total_r <= overhead_low_r + (overhead_high_r << ONUS_LOW_W) + TOTAL_W'(read_fixed_r);
     end
   end
 
