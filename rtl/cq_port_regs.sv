@@ -90,6 +90,8 @@ module cq_port_regs
   logic [31:0] param_merged;
   logic arm;
   logic [1:0] miss_count;
+  logic [31:0] misses_one;
+  logic [31:0] misses_two;
   logic [31:0] latency_max_base;
   logic latency_clear;
 
@@ -150,6 +152,11 @@ module cq_port_regs
   // Count events
   assign miss_count = {1'b0, i_events.miss} + {1'b0, i_replaced};
 
+  // Add to the miss count ahead of the events
+  // A replaced request arrives late, from the frame sync port, so it only picks one of the sums.
+  assign misses_one = misses_r + 32'd1;
+  assign misses_two = misses_r + 32'd2;
+
   // Clear LATENCY_MAX one clock cycle after the write, keeping a latency that came with it
   assign latency_clear = i_write_counter && (i_write_word == COUNTER_LATENCY_MAX);
 
@@ -186,8 +193,14 @@ module cq_port_regs
       capacity_units_r <= '0;
       guarantee_drops_r <= '0;
     end else begin
-      misses_r <= misses_r + 32'(miss_count);
-      overruns_r <= overruns_r + 32'(i_events.overrun);
+      if (miss_count == 2'd2) begin
+        misses_r <= misses_two;
+      end else if (miss_count == 2'd1) begin
+        misses_r <= misses_one;
+      end
+      if (i_events.overrun) begin
+        overruns_r <= overruns_r + 1'b1;
+      end
       fifo_overflows_r <= fifo_overflows_r + 32'(i_events.fifo_overflow);
       unmapped_r <= unmapped_r + 32'(i_events.unmapped) + 32'(i_events.report_unmapped);
       header_errors_r <= header_errors_r + 32'(i_events.header_error);
