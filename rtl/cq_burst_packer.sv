@@ -125,7 +125,7 @@ module cq_burst_packer
   logic place_write_r;
   logic [OIDX_W-1:0] place_write_onu_r;
   cq_work_entry_t place_write_entry_r;
-  logic place_forward;
+  logic place_forward_r;
   logic work_read_holds;
   logic work_write;
   logic [OIDX_W-1:0] work_write_onu;
@@ -385,8 +385,7 @@ module cq_burst_packer
     table_read.ploam_owed = ploam_read_r;
   end
 
-  assign place_forward = place_write_r && (place_write_onu_r == work_read_onu);
-  assign work_read = place_forward ? place_write_entry_r : table_read;
+  assign work_read = place_forward_r ? place_write_entry_r : table_read;
 
   // Register accumulate inputs
   always_ff @(posedge i_clk) begin
@@ -656,11 +655,15 @@ module cq_burst_packer
   );
 
   // Hold the placement's write for a clock cycle
+  // Its ONU is compared with the next read address here, so the forward select of the next
+  // clock cycle leaves a register.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      place_write_r <= 1'b0;
+      place_write_r   <= 1'b0;
+      place_forward_r <= 1'b0;
     end else begin
-      place_write_r <= place_read & place_write;
+      place_write_r   <= place_read & place_write;
+      place_forward_r <= place_read & place_write & (place_onu == read_onu_nxt);
     end
   end
 
@@ -770,6 +773,10 @@ module cq_burst_packer
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_r |-> layout_cfg == layout_live);
+
+  // The forward select is the held write's ONU against the read address
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_forward_r == (place_write_r && (place_write_onu_r == work_read_onu)));
 
   // A held placement write meets no other writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
