@@ -171,7 +171,8 @@ module cq_sla_ctrl
   logic [SUM_W-1:0] read_fixed_r;
   logic [SUM_W-1:0] read_assured_r;
   logic [UNIT_W-1:0] read_cap_r;
-  logic [NUM_PROFILES-1:0][UNIT_W-1:0] read_gap_r;
+  logic [UNIT_W-1:0] read_gap_low_r;
+  logic [UNIT_W-1:0] read_gap_high_r;
   logic [ONU_COUNT_W-1:0] read_onus_r;
   logic [UNIT_W-1:0] gap_low;
   logic [UNIT_W-1:0] gap_high;
@@ -467,18 +468,21 @@ module cq_sla_ctrl
   // Read the sums, counts, capacity and gaps
   always_ff @(posedge i_clk) begin
     if (preparing && phase_r == PHASE_READ) begin
-      read_fixed_r   <= fixed_check;
-      read_assured_r <= assured_check;
-      read_cap_r     <= cap_check;
-      read_gap_r     <= gap_check;
-      read_onus_r    <= onus_check;
+      read_fixed_r    <= fixed_check;
+      read_assured_r  <= assured_check;
+      read_cap_r      <= cap_check;
+      read_gap_low_r  <= gap_low;
+      read_gap_high_r <= gap_high;
+      read_onus_r     <= onus_check;
     end
   end
 
   // Charge each ONU the largest gap and the PLOAMu
-  assign gap_low  = (read_gap_r[1] > read_gap_r[0]) ? read_gap_r[1] : read_gap_r[0];
-  assign gap_high = (read_gap_r[3] > read_gap_r[2]) ? read_gap_r[3] : read_gap_r[2];
-  assign gap_max  = (gap_high > gap_low) ? gap_high : gap_low;
+  // The larger gap of each pair is taken as the gaps are read, so the charge's clock cycle
+  // holds one compare ahead of the add.
+  assign gap_low  = (gap_check[1] > gap_check[0]) ? gap_check[1] : gap_check[0];
+  assign gap_high = (gap_check[3] > gap_check[2]) ? gap_check[3] : gap_check[2];
+  assign gap_max  = (read_gap_high_r > read_gap_low_r) ? read_gap_high_r : read_gap_low_r;
 
   always_ff @(posedge i_clk) begin
     if (preparing && phase_r == PHASE_CHARGE) begin
