@@ -200,8 +200,8 @@ it again, and `JOBS=6 formal/equiv/prove_mutant.sh ID DIR` repeats a proof.
 | Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +369.3 ps (slow), hold +4.4 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
 | Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs and 32 ONUs | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity) | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,070 clock cycles after it; `init_done` read 66 cycles after reset (bound 128) | `make netlist-reset` (run by `make pnr`) |
-| Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack | 498,172 cells, 348 macros, +12 ps by the synthesis estimate, -53.9 ps netlist slack before repair (total -208.4 ps), a miss (see the known issues) | `make synth BUILD=xgs` |
-| Full GPON build synthesized at 2,353 ps | timed, no negative slack | 588,604 cells, 424 macros, -9 ps by the synthesis estimate, +58.9 ps netlist slack before repair | `make synth BUILD=gpon` |
+| Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack | 497,277 cells, 348 macros, +30 ps by the synthesis estimate, +31.6 ps netlist slack before repair (PI lane, stage 11 to 12), +86.0 ps outside the PI lane | `make synth BUILD=xgs` |
+| Full GPON build synthesized at 2,353 ps | timed, no negative slack | 586,109 cells, 424 macros, +123 ps by the synthesis estimate, +88.1 ps netlist slack before repair (PI lane, stage 11 to 12) | `make synth BUILD=gpon` |
 
 The deadline loads split no grant and grant no software slot, so the latency
 figures stay below the worst case of the budget (Casiquiare-DBA
@@ -219,7 +219,6 @@ microarchitecture, Scheduling engine).
 | Records-out and mixed-tier windows start after 48 lists | Every T-CONT starts from a poll at the same time, and the takings of free records settle into their turn after about 40 lists. The 48 lists were chosen after a first `top_records_out` run that measured from list 32 gave one T-CONT -2.27%. |
 | Mixed-tier row outside CI | `make fairness-full` runs `top_mixed_full` from `dv/tests/long.tsv`, which CI does not run. It took 1,485 s on a machine loaded by other simulations. The T-CONTs without a guarantee are brought up in batches of 224, because polling all 768 at once takes more records than the guaranteed budget leaves, and the reference model alone then refused some guarantees in the first lists. |
 | Non-assured shares in the mixed-tier row close to the target | The busy non-assured T-CONTs get their whole need, so their shares follow their PI demand, which dipped below the maximum when the ONU model padded a grant's last XGEM frame with idle words. `make fairness-full` measured -1.85% for the lowest before the PI update's idle allowance, which is meant to stop such dips, and was not run to its end on this revision. |
-| Full builds miss the clock in synthesis by up to 54 ps | On this revision the XGS-PON netlist misses 2,353 ps by 53.9 ps (frame sequencer's latency subtract into `o_latency`, and the burst packer's placement read into `place_write_entry_r`), and the GPON estimate by 9 ps while its netlist meets with +58.9 ps (`make synth BUILD=xgs`, `BUILD=gpon`). One RTL revision earlier, with the packer's work table read split by quarter and the PI lane before its idle allowance, XGS-PON met at +39.2 ps (estimate +79 ps) and GPON at +67.9 ps (estimate -4 ps). Synthesis spends the time its estimate leaves on area, so a change in one unit moves the worst path of another by 100 ps or more. After the repairs of this revision (PI lane stages, packer address and placement write, SLA sums, packer read by quarter) this is listed as a miss rather than chased again. Unit runs carry a 30% port budget and miss where the builds meet (`make synth-units`). The full builds are not laid out. |
 | Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants, the guaranteed record budget and a gap change after the check can leave guaranteed units in the carry, and the averaging window counts them as owed, not missed. The carry is granted ahead of any surplus, but nothing bounds how long it waits for room, so while a port's frames stay full a T-CONT can stay up to one frame of units behind its guarantee with nothing counted; only what the carry cap removes is counted in `GUARANTEE_DROPS` (interface specification, Averaging window). `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame, and every unit past the cap counted when quiet windows leave no room for five frames. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | Mutant `pi_lane-01` is a third survivor without a finished proof | It turns the upper clamp's `>` into `>=` in the PI lane's integral, which gives the same integral on either branch when the candidate equals the clamp. It was proved equivalent with the Yosys equivalence passes on an earlier PI lane (31,038 paired cells); on the 16-stage lane of this revision the proof (`formal/equiv/prove_mutant.sh`) did not finish in the time it was given, so the row rests on that reasoning, a third such row beside the two reset-value waivers, one over the limit of two. |
