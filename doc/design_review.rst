@@ -354,3 +354,45 @@ PI update review
        ``I = H + 1`` snaps, the idle error and the snap with ``H`` of both variants, and
        the model passes its variant's ``H``); ``make model-check`` (at most 13,
        8 and 8 DBA cycles around the final grant over the sweep)
+
+Timing review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - The XGS-PON build at 2,353 ps, timed on its synthesized netlist. The
+       frame sequencer subtracted a request's start time from a free-running
+       count in the clock cycle that loads ``o_latency``, and the burst
+       packer decoded its address copies, read its 256-entry work table,
+       added the grant to the cursor and compared it with the room in the
+       clock cycle that loads the placement's write. Both missed by 53.9 ps
+       (total -208.4 ps), and the GPON estimate missed by 9 ps on the
+       estimate pipeline's surplus need. Each repair then moved the worst
+       path to another unit (the SLA check's charge -33.9 ps, a port's miss
+       counter from the frame sync -9.3 ps), because synthesis spends on
+       area the time its estimate leaves.
+     - medium
+     - The sequencer counts each port's queued and started ages, so the
+       latency is loaded from a counter with the same value in the same
+       clock cycle. The packer decodes its read address into a one-hot
+       select, reads the PLOAMu owed and decides the write forward a clock
+       cycle ahead, and forms both burst ends and every slot sum before the
+       compares pick one. The estimate pipeline forms the unserved units
+       less ``lo`` a stage ahead. The SLA check compares the gap pairs as it
+       reads them and multiplies by the two halves of the ONU count. A
+       port's miss counter forms its sums ahead of the events.
+     - ``make synth BUILD=xgs`` (+31.6 ps netlist, in the PI lane; +86.0 ps
+       elsewhere) and ``make synth BUILD=gpon`` (+88.1 ps netlist, estimate
+       +123 ps); ``burst_packer_*``, ``engine``, ``sla_ctrl_smoke*``,
+       ``regs_smoke``, ``top_smoke``, ``top_main``, ``top_split``,
+       ``top_trim``, ``top_quiet``, ``top_replace``, ``top_commit``,
+       ``top_stats_xgs`` and ``top_deadline_p2`` unchanged; the packer and
+       frame sequencer proofs of ``make formal``
