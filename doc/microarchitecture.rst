@@ -535,8 +535,8 @@ Frame sequencer
 
 ``cq_frame_seq`` takes ``i_frame_sync[P]`` (ignored until ``init_done``) and
 keeps per port the frame counter, the spill taken by the last request, the
-assured scale in force, and the time of the sync of the waiting or running
-request. Per engine it keeps a queue of port numbers in sync order and one
+assured scale in force, and two ages in clock cycles, counted from the sync
+of the waiting request and from that of the running one. Per engine it keeps a queue of port numbers in sync order and one
 request register per port, so a replacing request keeps the queue position.
 
 .. list-table::
