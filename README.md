@@ -147,9 +147,9 @@ also run alone after `make synth`. `make netlist-test` runs the top-level
 smoke test on the netlist, and `make netlist-reset` starts the netlist from
 unknown values and checks every valid, ready, interrupt and AXI response
 output in every clock cycle of reset, the init sweep, register accesses and
-three lists a port. `syn/README.rst` describes both. `make pnr JOBS=3` took about 38
-minutes on a machine loaded by other jobs. The netlist test ran for 36 of
-them (2,180 s), beside the layout, timing and equivalence proof.
+three lists a port. `syn/README.rst` describes both. `make pnr JOBS=3` took about 70
+minutes on a machine loaded by other jobs. The netlist test ran for 66 of
+them (3,934 s), beside the layout, timing and equivalence proof.
 
 ## Verification
 
@@ -198,7 +198,7 @@ it again, and `JOBS=6 formal/equiv/prove_mutant.sh ID DIR` repeats a proof.
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over every registry row, counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | 93.9% of lines (6,922 of 7,371 points), 91.3% of branches (10,338 of 11,328) over all 94 rows; every one of the 53 cover points hit | `make coverage` |
 | Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +373.3 ps (slow), hold +16.1 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
-| Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs and 32 ONUs | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity), measured before the timing repairs of this revision and not finished on it | `make netlist-test` (run by `make pnr`) |
+| Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs and 32 ONUs | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity) | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,070 clock cycles after it; `init_done` read 66 cycles after reset (bound 128) | `make netlist-reset` (run by `make pnr`) |
 | Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack | 497,277 cells, 348 macros, +30 ps by the synthesis estimate, +31.6 ps netlist slack before repair (PI lane, stage 11 to 12), +86.0 ps outside the PI lane | `make synth BUILD=xgs` |
 | Full GPON build synthesized at 2,353 ps | timed, no negative slack | 586,109 cells, 424 macros, +123 ps by the synthesis estimate, +88.1 ps netlist slack before repair (PI lane, stage 11 to 12) | `make synth BUILD=gpon` |
