@@ -78,9 +78,6 @@ module cq_burst_packer
   localparam logic [UNIT_W-1:0] PLOAM_UNITS = UNIT_W'(ploamu_units(VARIANT));
   localparam logic [COUNT_W:0] RECORD_LIMIT = (COUNT_W + 1)'(RECORDS_PER_FRAME);
   localparam logic [OIDX_W-1:0] LAST_ONU = OIDX_W'(ONUS_PER_PORT - 1);
-  localparam int READ_PARTS = (ONUS_PER_PORT > 8) ? 4 : 2;
-  localparam int PART_SEL_W = $clog2(READ_PARTS);
-  localparam int PART_W = OIDX_W - PART_SEL_W;
   localparam logic [PIE_W:0] PORT_END = (PIE_W + 1)'(PPE);
 
 
@@ -119,15 +116,16 @@ module cq_burst_packer
   logic [OIDX_W-1:0] work_read_onu;
   logic [OIDX_W-1:0] read_onu_nxt;
   logic [OIDX_W-1:0] read_onu_r;
-  logic [READ_PARTS-1:0] part_hit_r;
-  logic [READ_PARTS-1:0][PART_W-1:0] part_onu_r;
-  cq_work_entry_t part_read[READ_PARTS];
+  logic [ONUS_PER_PORT-1:0] read_select_nxt;
+  logic [ONUS_PER_PORT-1:0] read_select_r;
+  logic ploam_read_nxt;
+  logic ploam_read_r;
   cq_work_entry_t work_read;
   cq_work_entry_t table_read;
   logic place_write_r;
   logic [OIDX_W-1:0] place_write_onu_r;
   cq_work_entry_t place_write_entry_r;
-  logic place_forward;
+  logic place_forward_r;
   logic work_read_holds;
   logic work_write;
   logic [OIDX_W-1:0] work_write_onu;
@@ -344,16 +342,34 @@ module cq_burst_packer
 
   assign work_read_onu = read_onu_r;
 
-  // Keep a copy of the low address bits for each quarter of the table, and a one-hot quarter
-  // Each copy loads only when its quarter is addressed, so synthesis keeps them apart and each
-  // drives a quarter of the read mux's select fan-out.
-  always_ff @(posedge i_clk) begin
-    for (int part = 0; part < READ_PARTS; part++) begin
-      part_hit_r[part] <= read_onu_nxt[OIDX_W-1-:PART_SEL_W] == PART_SEL_W'(part);
-      if (read_onu_nxt[OIDX_W-1-:PART_SEL_W] == PART_SEL_W'(part)) begin
-        part_onu_r[part] <= read_onu_nxt[PART_W-1:0];
-      end
+  // Decode the read address into a one-hot select a clock cycle early
+  // Each select bit drives the gates of one entry only, so the table read is an AND-OR tree
+  // that starts at a register, with neither the address decode nor its fan-out on the path.
+  always_comb begin
+    for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
+      read_select_nxt[onu] = read_onu_nxt == OIDX_W'(onu);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_select_r <= read_select_nxt;
+  end
+
+  // Read the PLOAMu owed a clock cycle early, taking over a write that lands with the read
+  // The owed flag picks the room, the burst end and the record sizes of a placement, so it leaves
+  // a register of its own instead of the table read, ahead of its fan-out.
+  always_comb begin
+    ploam_read_nxt = 1'b0;
+    for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
+      ploam_read_nxt |= read_select_nxt[onu] & work_r[onu].ploam_owed;
+    end
+    if (work_write && (work_write_onu == read_onu_nxt)) begin
+      ploam_read_nxt = work_write_data.ploam_owed;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ploam_read_r <= ploam_read_nxt;
   end
 
   // Read the table, or the placement write that has not landed yet
@@ -362,15 +378,14 @@ module cq_burst_packer
   always_comb begin
     table_read = '0;
     work_read_holds = 1'b0;
-    for (int part = 0; part < READ_PARTS; part++) begin
-      part_read[part] = work_r[{PART_SEL_W'(part), part_onu_r[part]}];
-      table_read |= part_hit_r[part] ? part_read[part] : '0;
-      work_read_holds |= part_hit_r[part] & holds_r[{PART_SEL_W'(part), part_onu_r[part]}];
+    for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
+      table_read |= read_select_r[onu] ? work_r[onu] : '0;
+      work_read_holds |= read_select_r[onu] & holds_r[onu];
     end
+    table_read.ploam_owed = ploam_read_r;
   end
 
-  assign place_forward = place_write_r && (place_write_onu_r == work_read_onu);
-  assign work_read = place_forward ? place_write_entry_r : table_read;
+  assign work_read = place_forward_r ? place_write_entry_r : table_read;
 
   // Register accumulate inputs
   always_ff @(posedge i_clk) begin
@@ -640,11 +655,15 @@ module cq_burst_packer
   );
 
   // Hold the placement's write for a clock cycle
+  // Its ONU is compared with the next read address here, so the forward select of the next
+  // clock cycle leaves a register.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      place_write_r <= 1'b0;
+      place_write_r   <= 1'b0;
+      place_forward_r <= 1'b0;
     end else begin
-      place_write_r <= place_read & place_write;
+      place_write_r   <= place_read & place_write;
+      place_forward_r <= place_read & place_write & (place_onu == read_onu_nxt);
     end
   end
 
@@ -733,11 +752,13 @@ module cq_burst_packer
       (acc_valid_r | place_read | walk_r) |-> work_read_onu == (place_read ? place_onu
       : (walk_r ? walk_onu_r : acc_onu_r)));
 
-  // The addressed quarter and its copy match the read address
+  // The one-hot select matches the read address
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (acc_valid_r | place_read | walk_r) |->
-      (part_hit_r == READ_PARTS'(1) << read_onu_r[OIDX_W-1-:PART_SEL_W])
-      && (part_onu_r[read_onu_r[OIDX_W-1-:PART_SEL_W]] == read_onu_r[PART_W-1:0]));
+      (acc_valid_r | place_read | walk_r) |-> read_select_r == ONUS_PER_PORT'(1) << read_onu_r);
+
+  // The PLOAMu owed read ahead is the table's, where a placement reads an ONU that holds records
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_read && work_read_holds |-> ploam_read_r == work_r[read_onu_r].ploam_owed);
 
   // The config read ahead is the walked ONU's config
   cq_onu_cfg_t layout_live;
@@ -752,6 +773,10 @@ module cq_burst_packer
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_r |-> layout_cfg == layout_live);
+
+  // The forward select is the held write's ONU against the read address
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_forward_r == (place_write_r && (place_write_onu_r == work_read_onu)));
 
   // A held placement write meets no other writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

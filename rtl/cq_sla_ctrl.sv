@@ -68,6 +68,7 @@ module cq_sla_ctrl
   // Overhead of one ONU and of the port
   localparam int CHARGE_W = UNIT_W + 1;
   localparam int TOTAL_W = SUM_W + 2;
+  localparam int ONUS_LOW_W = ONU_COUNT_W / 2;
   localparam logic [CHARGE_W-1:0] PLOAMU = CHARGE_W'(ploamu_units(VARIANT));
 
   // Check walk: a lead-in, then one divider slot per port. A port's operands are
@@ -170,13 +171,15 @@ module cq_sla_ctrl
   logic [SUM_W-1:0] read_fixed_r;
   logic [SUM_W-1:0] read_assured_r;
   logic [UNIT_W-1:0] read_cap_r;
-  logic [NUM_PROFILES-1:0][UNIT_W-1:0] read_gap_r;
+  logic [UNIT_W-1:0] read_gap_low_r;
+  logic [UNIT_W-1:0] read_gap_high_r;
   logic [ONU_COUNT_W-1:0] read_onus_r;
   logic [UNIT_W-1:0] gap_low;
   logic [UNIT_W-1:0] gap_high;
   logic [UNIT_W-1:0] gap_max;
   logic [CHARGE_W-1:0] charge_r;
-  logic [TOTAL_W-1:0] overhead_r;
+  logic [TOTAL_W-1:0] overhead_low_r;
+  logic [TOTAL_W-1:0] overhead_high_r;
   logic [TOTAL_W-1:0] total_r;
   logic [TOTAL_W:0] demand_total;
   logic compare_refused_r;
@@ -465,18 +468,21 @@ module cq_sla_ctrl
   // Read the sums, counts, capacity and gaps
   always_ff @(posedge i_clk) begin
     if (preparing && phase_r == PHASE_READ) begin
-      read_fixed_r   <= fixed_check;
-      read_assured_r <= assured_check;
-      read_cap_r     <= cap_check;
-      read_gap_r     <= gap_check;
-      read_onus_r    <= onus_check;
+      read_fixed_r    <= fixed_check;
+      read_assured_r  <= assured_check;
+      read_cap_r      <= cap_check;
+      read_gap_low_r  <= gap_low;
+      read_gap_high_r <= gap_high;
+      read_onus_r     <= onus_check;
     end
   end
 
   // Charge each ONU the largest gap and the PLOAMu
-  assign gap_low  = (read_gap_r[1] > read_gap_r[0]) ? read_gap_r[1] : read_gap_r[0];
-  assign gap_high = (read_gap_r[3] > read_gap_r[2]) ? read_gap_r[3] : read_gap_r[2];
-  assign gap_max  = (gap_high > gap_low) ? gap_high : gap_low;
+  // The larger gap of each pair is taken as the gaps are read, so the charge's clock cycle
+  // holds one compare ahead of the add.
+  assign gap_low  = (gap_check[1] > gap_check[0]) ? gap_check[1] : gap_check[0];
+  assign gap_high = (gap_check[3] > gap_check[2]) ? gap_check[3] : gap_check[2];
+  assign gap_max  = (read_gap_high_r > read_gap_low_r) ? read_gap_high_r : read_gap_low_r;
 
   always_ff @(posedge i_clk) begin
     if (preparing && phase_r == PHASE_CHARGE) begin
@@ -484,13 +490,16 @@ module cq_sla_ctrl
     end
   end
 
-  // Multiply by the ONUs, then add the fixed sum
+  // Multiply by the low and high halves of the ONU count, then add both products and the fixed sum
+  // One product over the whole count, with its carry chain, does not fit a clock cycle, so the
+  // halves are added to each other in the total's clock cycle.
   always_ff @(posedge i_clk) begin
     if (preparing && phase_r == PHASE_PRODUCT) begin
-      overhead_r <= TOTAL_W'(read_onus_r) * TOTAL_W'(charge_r);
+      overhead_low_r  <= TOTAL_W'(read_onus_r[ONUS_LOW_W-1:0]) * TOTAL_W'(charge_r);
+      overhead_high_r <= TOTAL_W'(read_onus_r[ONU_COUNT_W-1:ONUS_LOW_W]) * TOTAL_W'(charge_r);
     end
     if (preparing && phase_r == PHASE_TOTAL) begin
-      total_r <= overhead_r + TOTAL_W'(read_fixed_r);
+      total_r <= overhead_low_r + (overhead_high_r << ONUS_LOW_W) + TOTAL_W'(read_fixed_r);
     end
   end
 

@@ -168,9 +168,9 @@ also run alone after `make synth`. `make netlist-test` runs the top-level
 smoke test on the netlist, and `make netlist-reset` starts the netlist from
 unknown values and checks every valid, ready, interrupt and AXI response
 output in every clock cycle of reset, the init sweep, register accesses and
-three lists a port. `syn/README.rst` describes both. `make pnr JOBS=3` took about 38
-minutes on a machine loaded by other jobs. The netlist test ran for 36 of
-them (2,180 s), beside the layout, timing and equivalence proof.
+three lists a port. `syn/README.rst` describes both. `make pnr JOBS=3` took about 70
+minutes on a machine loaded by other jobs. The netlist test ran for 66 of
+them (3,934 s), beside the layout, timing and equivalence proof.
 
 ## Verification
 
@@ -232,11 +232,11 @@ control, `surplus_alloc-02` 37 s for three builds and the control.
 | Queueing delay of forecast traffic: eight links of about 600 words a frame, slots of 1, 2, 4 and 8 frames, leads from 2 frames to the largest, beside the same traffic on a port with forecasts disabled | none set | with forecasts mean 0.00 frames and worst 0 (every unit leaves in the frame in which it reaches the ONU); estimator alone mean 0.39 frames and worst 4 frames | `make test T=top_forecast` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over every registry row, counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | 93.9% of lines (6,922 of 7,371 points), 91.3% of branches (10,338 of 11,328) over all 94 rows; every one of the 53 cover points hit | `make coverage` |
-| Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +369.3 ps (slow), hold +4.4 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
+| Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +373.3 ps (slow), hold +16.1 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
 | Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs and 32 ONUs | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity) | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,070 clock cycles after it; `init_done` read 66 cycles after reset (bound 128) | `make netlist-reset` (run by `make pnr`) |
-| Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack | 498,172 cells, 348 macros, +12 ps by the synthesis estimate, -53.9 ps netlist slack before repair (total -208.4 ps), a miss (see the known issues) | `make synth BUILD=xgs` |
-| Full GPON build synthesized at 2,353 ps | timed, no negative slack | 588,604 cells, 424 macros, -9 ps by the synthesis estimate, +58.9 ps netlist slack before repair | `make synth BUILD=gpon` |
+| Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack | 497,277 cells, 348 macros, +30 ps by the synthesis estimate, +31.6 ps netlist slack before repair (PI lane, stage 11 to 12), +86.0 ps outside the PI lane | `make synth BUILD=xgs` |
+| Full GPON build synthesized at 2,353 ps | timed, no negative slack | 586,109 cells, 424 macros, +123 ps by the synthesis estimate, +88.1 ps netlist slack before repair (PI lane, stage 11 to 12) | `make synth BUILD=gpon` |
 
 The deadline loads split no grant and grant no software slot, so the latency
 figures stay below the worst case of the budget (Casiquiare-DBA
@@ -253,7 +253,6 @@ microarchitecture, Scheduling engine).
 | Records-out and mixed-tier windows start after 48 lists | Every T-CONT starts from a poll at the same time, and the takings of free records settle into their turn after about 40 lists. The 48 lists were chosen after a first `top_records_out` run that measured from list 32 gave one T-CONT -2.27%. |
 | Mixed-tier row outside CI | `make fairness-full` runs `top_mixed_full` from `dv/tests/long.tsv`, which CI does not run. It took 1,485 s on a machine loaded by other simulations. The T-CONTs without a guarantee are brought up in batches of 224, because polling all 768 at once takes more records than the guaranteed budget leaves, and the reference model alone then refused some guarantees in the first lists. |
 | Non-assured shares in the mixed-tier row close to the target | The busy non-assured T-CONTs get their whole need, so their shares follow their PI demand, which dipped below the maximum when the ONU model padded a grant's last XGEM frame with idle words. `make fairness-full` measured -1.85% for the lowest before the PI update's idle allowance, which is meant to stop such dips, and was not run to its end on this revision. |
-| Full builds miss the clock in synthesis by up to 54 ps | On this revision the XGS-PON netlist misses 2,353 ps by 53.9 ps (frame sequencer's latency subtract into `o_latency`, and the burst packer's placement read into `place_write_entry_r`), and the GPON estimate by 9 ps while its netlist meets with +58.9 ps (`make synth BUILD=xgs`, `BUILD=gpon`). One RTL revision earlier, with the packer's work table read split by quarter and the PI lane before its idle allowance, XGS-PON met at +39.2 ps (estimate +79 ps) and GPON at +67.9 ps (estimate -4 ps). Synthesis spends the time its estimate leaves on area, so a change in one unit moves the worst path of another by 100 ps or more. After the repairs of this revision (PI lane stages, packer address and placement write, SLA sums, packer read by quarter) this is listed as a miss rather than chased again. Unit runs carry a 30% port budget and miss where the builds meet (`make synth-units`). The full builds are not laid out. |
 | Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants, the guaranteed record budget and a gap change after the check can leave guaranteed units in the carry. The carry is granted ahead of any surplus, and a carry held at the end of 8 consecutive computations is dropped by the next one and counted in `GUARANTEE_DROPS` with `IRQ.GUARANTEE_DROP`, as are the units past the carry cap (interface specification, Estimate pass and Guarantee drops). While a port's frames stay full a T-CONT can therefore still fall up to one frame of units behind its guarantee, but for no longer than an averaging window before the units are counted. The carry has one age, restarted only when it is empty, so units that join an aging carry are dropped with it although they waited less than a window, and `GUARANTEE_DROPS` counts more than a per-unit age would. `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame (no carry held over more than 2 lists in a row), and, when quiet windows leave no room for ten frames, 131,122 of the 229,468 dropped units counted from carries held through a whole window and no carry left at the end. |
 | Frame-number wrap with forecasts and a forecast link silent for more than 2^16 frames not run to the end | The frame counter cannot be set, so `top_forecast_wrap` runs all 65,536 frames at a frame period of 1,000 clock cycles. It is in the long registry (`make test REGISTRY=dv/tests/long.tsv T=top_forecast_wrap`), outside CI, because it ran at about 4 frames a second (1,033 frames in about 4 minutes on a loaded machine), so a whole run takes about 4.5 hours; its wall-clock limit of 8 hours is that estimate doubled, not a measured time. It has not been run to its end, so the cover point `c_fc_frame_wrap` is hit by no CI row. The slot-number wrap is covered in CI by `top_forecast`, and the rebinding case of design review row C4 by `top_forecast_modes`. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
