@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from cqmodel.forecast import (COLUMNS, WRITE_BOUND, Calendar, FcConfig, check_record,
                               ended_channels, slot_shares)
@@ -260,6 +260,7 @@ class ForecastBench:
         self.branches = [UnitReference(self.variant, self.ports, self.channels)]
         self.counts_checked = 0
         self.last_done = -1
+        self.pulse_cycle = None
 
     # Set-up
     async def start(self, frames=None):
@@ -346,7 +347,15 @@ class ForecastBench:
             if self.cycle > self.cycle_limit:
                 self.errors.append(f"cycle watchdog: {self.cycle_limit} clock cycles passed")
                 raise AssertionError(self.errors[-1])
+            if self.cycle == self.pulse_cycle:
+                self.start_pulse()
+                continue
             if not int(dut.i_rst_n.value):
+                if self.pulse_cycle is not None and self.cycle == self.pulse_cycle + 1:
+                    # End the reset pulse after one clock edge
+                    dut.i_rst_n.value = 1
+                    self.pulse_cycle = None
+                    continue
                 # Checked from the first clock edge that samples the reset on
                 self.reset_cycles += 1
                 if self.reset_cycles > 1 and int(dut.o_fc_ready.value):
@@ -355,6 +364,18 @@ class ForecastBench:
             self.reset_cycles = 0
             self.sample()
             self.drive()
+
+    def start_pulse(self):
+        """Hold the reset for one clock edge; whatever was in flight is dropped."""
+        self.dut.i_rst_n.value = 0
+        self.in_reset = True
+        self.offers = []
+        self.offer = None
+        self.engine_ops = [[] for _ in range(ENGINES)]
+        self.sync_queue = {}
+        self.config_queue = []
+        self.reference_reset()
+        self.idle_inputs()
 
     def sample(self):
         dut = self.dut
@@ -849,3 +870,50 @@ async def test_reset_in_mid_traffic(dut):
         await bench.drain()
     bench.finish("reset")
     assert bench.hits >= 1
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_one_cycle_reset_behind_two_reads(dut):
+    """A reset held for one clock edge right behind two hitting reads of a pass; neither read
+    answers after the reset, and the unit works again after its init sweep."""
+    bench = ForecastBench(dut, 19, 400000)
+    await bench.start()
+    port = 0
+    engine = port // bench.per_engine
+    table = {2: 9, 5: 3}
+    pairs = sorted(table.items())
+    bench.set_config(port, 1, 0, 0, 0)
+    await bench.cycles(4)
+    await bind(bench, port, table)
+    frame = (bench.counter(port) + 2) % FRAME_MODULO
+    for channel in table:
+        bench.record(port, channel, frame, 4 * 50)
+    await bench.drain()
+
+    # Read both channels back to back once without a reset, so both reads are known to hit
+    hits_before = bench.hits
+    bench.engine_pass(port, frame, pairs)
+    await bench.drain()
+    await bench.cycles(READ_LATENCY + 2)
+    assert bench.hits - hits_before == 2, f"{bench.hits - hits_before} hits of 2 reads"
+
+    # The same reads again, with the reset sampled on the clock edge after the second
+    await RisingEdge(dut.i_clk)
+    first = bench.cycle + 1
+    bench.engine_ops[engine].extend([("read", port, *pairs[0], frame, True),
+                                     ("read", port, *pairs[1], frame, False)])
+    bench.pulse_cycle = first + 2
+    await bench.cycles(4)
+    assert bench.pulse_cycle is None, "the reset pulse was not given"
+    await bench.wait_init()
+    bench.set_config(port, 1, 0, 0, 0)
+    await bench.cycles(4)
+    await bind(bench, port, table)
+    bench.record(port, 2, bench.counter(port) + 2, 40)
+    await bench.drain()
+    hits_before = bench.hits
+    for _ in range(4):
+        await frame_step(bench, port, table)
+        await bench.drain()
+    bench.finish("one-cycle reset")
+    assert bench.hits > hits_before, "no hit after the reset"
