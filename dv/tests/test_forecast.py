@@ -917,3 +917,41 @@ async def test_one_cycle_reset_behind_two_reads(dut):
         await bench.drain()
     bench.finish("one-cycle reset")
     assert bench.hits > hits_before, "no hit after the reset"
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_first_sync_after_reset_at_frame_zero(dut):
+    """A sync of frame 0 with no pass since reset clears its column at once: a record for the
+    frame that sync opens, taken as a long first pass ends, is read back right after its write
+    bound."""
+    bench = ForecastBench(dut, 20, 400000)
+    await bench.start(frames=[0] * int(dut.NUM_PORTS.value))
+    port = 0
+    engine = port // bench.per_engine
+    channel, index = 3, 6
+    bench.set_config(port, 1, 0, 0, 0)
+    await bench.cycles(4)
+    bench.sync(port)
+    await bench.cycles(3)
+
+    # A first pass that outlasts the clear of that sync, and a record offered in the clock cycle
+    # after it ends, which sees the binding the pass learned
+    await RisingEdge(dut.i_clk)
+    stretch = 4 * bench.channels + 40
+    bench.engine_pass(port, bench.counter(port), [(channel, index)], stretch=stretch)
+    opened = COLUMNS
+    bench.gap(3 + stretch)
+    bench.record(port, channel, opened, 4 * 50)
+    taken = bench.taken
+    while bench.taken == taken:
+        await RisingEdge(dut.i_clk)
+        assert bench.cycle < 4000, "the record was not taken"
+
+    # Read the new frame one clock cycle after the write bound of the record
+    hits_before = bench.hits
+    bench.engine_ops[engine].extend([None] * WRITE_BOUND)
+    bench.engine_pass(port, opened, [(channel, index)])
+    await bench.drain()
+    await bench.cycles(READ_LATENCY + 2)
+    bench.finish("first sync at frame zero")
+    assert bench.hits - hits_before == 1, f"{bench.hits - hits_before} hits of 1 read"
