@@ -7,7 +7,7 @@ repo_root=$(cd "$here/../.." && pwd)
 src_root=${SRC_ROOT:-$repo_root}
 table=${MUTANTS_TABLE:-$repo_root/dv/mutants/mutants.tsv}
 registry=${REGISTRY:-$repo_root/dv/tests/tests.tsv}
-file_list=$src_root/rtl/cq_dba.f
+file_lists="$src_root/rtl/cq_dba.f $src_root/rtl/macros.f"
 limit=${PROOF_TIME_LIMIT:-600}
 
 if [ $# -ne 2 ]; then
@@ -48,34 +48,62 @@ at=$(for number in $found; do echo "$(((number - line) * (number - line))) $numb
 
 apply() {
   mkdir -p "$out/$1"
-  TEXT=$2 awk -v line="$at" 'FNR == line { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["TEXT"] }
+  TEXT=$2 awk -v line="${3:-$at}" 'FNR == line { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["TEXT"] }
     { print }' "$src_root/$file" >"$out/$1/$module.sv"
+}
+
+negate() {
+  printf '%s\n' "$1" | sed -E 's/(^|[^a-z_])if \((.*)\) begin$/\1if (!(\2)) begin/'
 }
 
 # The mutant, and a control fault that negates the line's condition and must be told apart
 apply gate "$new"
-control=$(printf '%s\n' "$old" | sed -E 's/(^|[^a-z_])if \((.*)\) begin$/\1if (!(\2)) begin/')
-[ "$control" != "$old" ] || fail "no condition on the line to negate for the control"
-apply control "$control"
+control=$(negate "$old")
+control_at=$at
+if [ "$control" = "$old" ]; then
+  # Take the nearest line below that carries a condition, within the same block of code
+  control_at=$(awk -v from="$at" 'FNR > from && /^[ \t]*$/ { exit }
+    FNR > from && /(^|[^a-z_])if \(.*\) begin[ \t]*$/ { print FNR; exit }' "$src_root/$file")
+  [ -n "$control_at" ] || fail "no condition on the line or below it in its block to negate for the control"
+  control=$(negate "$(sed -n "${control_at}p" "$src_root/$file" | sed -E 's/^[ \t]+//; s/[ \t]+$//')")
+  echo "prove_mutant $id: the control negates the condition at $file:$control_at"
+fi
+apply control "$control" "$control_at"
 
 # Sources with the unit's file replaced by a copy
 sources() {
-  sed '/^[ \t]*$/d; /^#/d' "$file_list" | while read -r source; do
+  # shellcheck disable=SC2086
+  cat $file_lists | sed '/^[ \t]*$/d; /^#/d' | while read -r source; do
     if [ "$source" = "$file" ]; then echo "$1"; else echo "$src_root/$source"; fi
   done | tr '\n' ' '
 }
+
+# RAM macros stay out of the miter: their outputs become inputs shared by both sides and their
+# inputs outputs that must agree, since their arrays as flip-flops make the larger builds too big
+macro_options=""
+macro_cells=""
+for macro in $(sed '/^[ \t]*$/d; /^#/d' "$src_root/rtl/macros.f"); do
+  name=$(basename "$macro" .sv)
+  macro_options+=" --blackboxed-module $name"
+  macro_cells+=" t:$name"
+done
 
 # Read one side, every flip-flop turned into a state input and a next-state output
 read_side() {
   local name=$1 path=$2 params=$3
   cat <<YS
-read_slang -D SYNTHESIS --no-implicit-memories --top $module $params $(sources "$path")
+read_slang -D SYNTHESIS --no-implicit-memories --top $module $params $macro_options $(sources "$path")
 hierarchy -top $module
 proc
 flatten
 opt_clean
 select -assert-none t:\$mem* t:\$mem_v2 t:*latch* t:\$adff* t:\$aldff* t:\$dffsr*
+splitnets -driver
 expose -dff -evert-dff
+select -set macros $macro_cells
+expose -cut @macros %co1 @macros %d
+expose @macros %ci1 @macros %d
+delete @macros
 opt_clean
 select -assert-none t:*dff*
 rename $module $name
@@ -121,7 +149,9 @@ for build in "${builds[@]}"; do
   for copy in $copies; do
     label=$copy.$name
     miter_script "$copy" "$gparams" >"$out/$label.ys"
-    echo "prove_mutant $id: $label ($module ${params#-}) at $file:$at"
+    where=$at
+    [ $copy = control ] && where=$control_at
+    echo "prove_mutant $id: $label ($module ${params#-}) at $file:$where"
     timeout --kill-after=10 "$limit" yosys -q -l "$out/$label.log" "$out/$label.ys" >/dev/null 2>&1
     rc=$?
     if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
