@@ -155,7 +155,9 @@ loaded to 15 to 20 runnable jobs on 8 cores, were about three times longer.
 | 12 rows of the 64 T-CONT build | 169 s | 158 s | as for `top_records_out` |
 
 The whole CI run was not repeated after them. From these figures, and the
-equivalence proofs that `make mutants` now repeats (about 2 CPU minutes), it
+equivalence proofs that `make mutants` now repeats (about 2 CPU minutes, and
+about 2 more since `forecast-04` and the forecast rows joined, which the
+estimate leaves out), it
 is estimated at about 100 CPU minutes, or about 56 minutes on two cores. That
 still misses the aim of well under an hour, because the three long rows are
 bound by the simulated model itself and the model builds are unchanged. Each row's limit is at least twice its time measured on
@@ -199,19 +201,35 @@ observation store loses and duplicates nothing, that the packer's bursts stay
 inside the frame, outside the quiet region and apart, and that the frame
 sequencer serves requests oldest first (`make formal`, `formal/README.rst`).
 The mutants in `dv/mutants/mutants.tsv` are deliberate test bugs, applied to a
-copy of `rtl/` only. Two survivors are waived by reasoning, because they change
-only reset values that are never observed (`regs-02`, `sla_ctrl-02`). Two are
-proved equivalent (`surplus_alloc-02`, `pi_lane-01`). For each,
+copy of `rtl/` only. The table has 61 rows. Two survivors are waived by
+reasoning, because they change only reset values that are never observed
+(`regs-02`, `sla_ctrl-02`). Three are proved equivalent (`surplus_alloc-02`,
+`pi_lane-01`, `forecast-04`). The forecast unit has 4 rows and the channel
+owner table 1, drawn in proportion to their lines against the rest of the
+table. `make mutants` on those two units alone kills `forecast-01`,
+`forecast-02` (a reset of one clock cycle right behind two hitting reads) and
+`channel_owners-01` with `forecast_small` and `regs_fc8`,
+kills `forecast-03` with `forecast_xgs` (a sync of frame 0 before the first
+pass after reset, whose held column clear passes the write bound only at 64
+channels), and repeats the proof of `forecast-04`. A fifth forecast row left
+the table because it only changed the unit's elaboration check on
+`FORECAST_CHANNELS`, and the copy does not build at 64 channels. The whole
+table was not run again after these rows were added, and of the other rows
+only the proofs of `pi_lane-01` and `surplus_alloc-02` were repeated after the
+proof script changed. For each equivalent row,
 `formal/equiv/prove_mutant.sh ID DIR` builds a miter of the unit and its
 mutant in which every register becomes a state input shared by both sides, and
 proves with Yosys that the outputs and the next state agree for every input and
 every state, so the two stay equal from any common start. It proves this at the
 parameters of every registry row of the row's test, and checks that a control
-fault, the mutated line's condition negated, gives a counterexample. Each proof
+fault, the mutated line's condition negated (or the first condition below a
+line that has none), gives a counterexample. Each proof
 has 600 s, and a time-out counts as a failure. `make mutants` repeats the proof
 of every row marked equivalent and counts the row only when it passes. On a
 loaded 8-core machine `pi_lane-01` took 109 s for its two builds and the
-control, `surplus_alloc-02` 37 s for three builds and the control.
+control, `surplus_alloc-02` 37 s for three builds and the control, and
+`forecast-04` 104 s for three builds and the control, with the RAM macros cut
+out of the miter (`formal/README.rst`).
 
 ## Measured results
 
