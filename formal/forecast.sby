@@ -5,8 +5,7 @@ read
 
 [options]
 mode bmc
-depth 10
-conserve: depth 9
+depth 8
 timeout 2400
 
 [engines]
