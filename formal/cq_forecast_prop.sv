@@ -252,13 +252,13 @@ module cq_forecast_prop
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (ram_en[p] && ram_we[p]) begin
         if (ram_old[p].valid) begin
-          stored_delta = stored_delta - SUM_W'(ram_old[p].units);
+          stored_delta = stored_delta - SUM_W'(ram_old[p].amount);
         end
         if (ram_wdata[p].valid) begin
-          stored_delta  = stored_delta + SUM_W'(ram_wdata[p].units);
+          stored_delta  = stored_delta + SUM_W'(ram_wdata[p].amount);
           written_delta = written_delta + 1'b1;
         end else if (ram_old[p].valid) begin
-          cleared_delta = cleared_delta + SUM_W'(ram_old[p].units);
+          cleared_delta = cleared_delta + SUM_W'(ram_old[p].amount);
         end
       end
     end
@@ -415,7 +415,7 @@ module cq_forecast_prop
     assign prop_hit_entry[e] = !rd_hit[e] || (read_valid_r[FC_READ_LATENCY-1][e] &&
         read_entry_r[FC_READ_LATENCY-1][e].valid &&
         (read_entry_r[FC_READ_LATENCY-1][e].frame == read_frame_r[FC_READ_LATENCY-1][e]) &&
-        (rd_units[e] == read_entry_r[FC_READ_LATENCY-1][e].units));
+        (rd_units[e] == read_entry_r[FC_READ_LATENCY-1][e].amount));
     assign prop_hit_bound[e] = !rd_hit[e] || read_owned_r[FC_READ_LATENCY-1][e];
     assign prop_miss_zero[e] = rd_hit[e] || (rd_units[e] == '0);
   end
@@ -432,7 +432,7 @@ module cq_forecast_prop
     start_units = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int a = 0; a < DEPTH; a++) begin
-        start_units = start_units + (mem[p][a].valid ? SUM_W'(mem[p][a].units) : '0);
+        start_units = start_units + (mem[p][a].valid ? SUM_W'(mem[p][a].amount) : '0);
       end
     end
   end
@@ -499,7 +499,7 @@ module cq_forecast_prop
           assume (mem[p][a].valid ? (bind_valid_r[p][a/FC_COLUMNS] &&
                   (mem[p][a].frame[FC_COLUMN_W-1:0] == FC_COLUMN_W'(a)) &&
                   ((mem[p][a].frame - frame_r[p]) < FRAME_NUM_W'(START_FRAMES)) &&
-                  (mem[p][a].units[UNIT_W-1:START_UNITS_W] == '0)) : (mem[p][a] == '0));
+                  (mem[p][a].amount[UNIT_W-1:START_UNITS_W] == '0)) : (mem[p][a] == '0));
         end
       end
     end

@@ -184,7 +184,7 @@ module cq_fc_intake
                                                   input logic [FRAME_NUM_W-1:0] target,
                                                   input logic [UNIT_W-1:0] amount);
     logic [UNIT_W:0] sum;
-    sum = {1'b0, amount} + ((entry.valid && (entry.frame == target)) ? {1'b0, entry.units} : '0);
+    sum = {1'b0, amount} + ((entry.valid && (entry.frame == target)) ? {1'b0, entry.amount} : '0);
     return sum[UNIT_W] ? UNITS_MAX : sum[UNIT_W-1:0];
   endfunction
 
@@ -361,28 +361,30 @@ module cq_fc_intake
 
   // Add the share to the RAM entry and to each write the read did not see, then pick the
   // youngest of those writes to the same entry
-  assign sum_ram = add_share(rdata_p, read_d2_share_r.target, read_d2_share_r.entry.units);
+  assign sum_ram = add_share(rdata_p, read_d2_share_r.target, read_d2_share_r.entry.amount);
   assign sum_last = add_share(
-      last_write_entry_r, read_d2_share_r.target, read_d2_share_r.entry.units
+      last_write_entry_r, read_d2_share_r.target, read_d2_share_r.entry.amount
   );
-  assign sum_first = add_share(wq_r[0].entry, read_d2_share_r.target, read_d2_share_r.entry.units);
-  assign sum_second = add_share(wq_r[1].entry, read_d2_share_r.target, read_d2_share_r.entry.units);
+  assign sum_first = add_share(wq_r[0].entry, read_d2_share_r.target, read_d2_share_r.entry.amount);
+  assign sum_second = add_share(
+      wq_r[1].entry, read_d2_share_r.target, read_d2_share_r.entry.amount
+  );
 
   always_comb begin
     pushed = read_d2_share_r;
     pushed.entry.valid = 1'b1;
     pushed.entry.frame = read_d2_share_r.target;
-    pushed.entry.units = sum_ram;
+    pushed.entry.amount = sum_ram;
     if (last_write_valid_r && (last_write_col_r == read_d2_share_r.target[FC_COLUMN_W-1:0])) begin
-      pushed.entry.units = sum_last;
+      pushed.entry.amount = sum_last;
     end
     if (wq_valid_r[0] && (wq_r[0].target[FC_COLUMN_W-1:0] ==
         read_d2_share_r.target[FC_COLUMN_W-1:0])) begin
-      pushed.entry.units = sum_first;
+      pushed.entry.amount = sum_first;
     end
     if (wq_valid_r[1] && (wq_r[1].target[FC_COLUMN_W-1:0] ==
         read_d2_share_r.target[FC_COLUMN_W-1:0])) begin
-      pushed.entry.units = sum_second;
+      pushed.entry.amount = sum_second;
     end
   end
 
@@ -441,7 +443,7 @@ module cq_fc_intake
       read_d1_share_r.frame <= issue_frame_r;
       read_d1_share_r.target <= issue_target;
       read_d1_share_r.entry <= '0;
-      read_d1_share_r.entry.units <= (next_k_r == '0) ? share_first_r : share_other_r;
+      read_d1_share_r.entry.amount <= (next_k_r == '0) ? share_first_r : share_other_r;
     end
     read_d2_share_r <= read_d1_share_r;
     case ({

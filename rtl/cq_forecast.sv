@@ -254,7 +254,7 @@ module cq_forecast
         hit_r[e] <= rd3_valid_r[e] & rd3_ok_r[e] & rd3_entry[e].valid &
             (rd3_entry[e].frame == rd3_frame_r[e]);
         units_r[e] <= (rd3_valid_r[e] && rd3_ok_r[e] && rd3_entry[e].valid &&
-            (rd3_entry[e].frame == rd3_frame_r[e])) ? rd3_entry[e].units : '0;
+            (rd3_entry[e].frame == rd3_frame_r[e])) ? rd3_entry[e].amount : '0;
       end
     end
   end

@@ -11,13 +11,13 @@ module cq_list_buf
     input logic                   i_sync_requested,
     input logic                   i_sync_enabled,
 
-    input logic                   i_wr_start,
-    input logic [FRAME_NUM_W-1:0] i_wr_frame,
-    input logic                   i_wr_en,
-    input logic [     SLOT_W-1:0] i_wr_slot,
-    input cq_record_t             i_wr_data,
-    input logic                   i_wr_done,
-    input logic [    COUNT_W-1:0] i_wr_count,
+    input logic                         i_wr_start,
+    input logic       [FRAME_NUM_W-1:0] i_wr_frame,
+    input logic                         i_wr_en,
+    input logic       [     SLOT_W-1:0] i_wr_slot,
+    input cq_record_t                   i_wr_data,
+    input logic                         i_wr_done,
+    input logic       [    COUNT_W-1:0] i_wr_count,
 
     output logic              o_valid,
     output logic [BEAT_W-1:0] o_data,
@@ -79,16 +79,16 @@ module cq_list_buf
 
   always_comb begin
     start_stream = 1'b0;
-    start_bank = fill_bank_r;
-    start_count = i_wr_count;
-    send_missed = 1'b0;
+    start_bank   = fill_bank_r;
+    start_count  = i_wr_count;
+    send_missed  = 1'b0;
     if (i_sync && i_sync_enabled && !streaming_r) begin
       if (done_now) begin
         start_stream = 1'b1;
       end else if (match[0] || match[1]) begin
         start_stream = 1'b1;
-        start_bank = match[1];
-        start_count = bank_count_r[match[1]];
+        start_bank   = match[1];
+        start_count  = bank_count_r[match[1]];
       end else begin
         send_missed = 1'b1;
       end
@@ -141,7 +141,7 @@ module cq_list_buf
       in_flight_r <= '0;
       last_flight_r <= '0;
     end else begin
-      in_flight_r <= {in_flight_r[0], read_issue};
+      in_flight_r   <= {in_flight_r[0], read_issue};
       last_flight_r <= {last_flight_r[0], read_issue && read_last};
       if (read_issue) begin
         read_slot_r <= read_slot_r + 1'b1;
@@ -165,19 +165,19 @@ module cq_list_buf
     logic write;
     logic [SLOT_W-1:0] address;
 
-    assign write = i_wr_en && (fill_bank_r == 1'(b));
-    assign access = write || (read_issue && (stream_bank_r == 1'(b)));
+    assign write   = i_wr_en && (fill_bank_r == 1'(b));
+    assign access  = write || (read_issue && (stream_bank_r == 1'(b)));
     assign address = write ? i_wr_slot : read_slot_r[SLOT_W-1:0];
 
     cq_ram_1rw #(
         .DEPTH(RECORDS_PER_FRAME),
         .WIDTH(RECORD_W)
     ) u_ram (
-        .i_clk  (i_clk),
+        .i_clk(i_clk),
         .i_rst_n(i_rst_n),
-        .i_en   (access),
-        .i_we   (write),
-        .i_addr (address),
+        .i_en(access),
+        .i_we(write),
+        .i_addr(address),
         .i_wdata({
           i_wr_data.profile,
           i_wr_data.ploam,
@@ -240,7 +240,11 @@ module cq_list_buf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> !out_full);
   a_data_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(o_data) && $stable(o_last));
+      o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ) && $stable(
+      o_last
+  ));
   a_no_fill_while_stream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_en && streaming_r |-> fill_bank_r != stream_bank_r);

@@ -330,7 +330,7 @@ module cq_pass_ctrl
     endcase
   end
 
-  assign round_runs   = (i_capacity_left != '0) & (round_weight != '0);
+  assign round_runs = (i_capacity_left != '0) & (round_weight != '0);
 
   // Leave the tier's last charges out of a first round's quantum
   assign last_charged = round_r[1] ? be_charged_r[pie_r] : na_charged_r[pie_r];

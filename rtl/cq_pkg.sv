@@ -163,17 +163,17 @@ package cq_pkg;
   // SLA entry, one per T-CONT and bank
   typedef struct packed {
     logic [FC_CHANNEL_W-1:0] channel;
-    logic                  channel_valid;
-    logic                  active;
-    logic [ALLOC_ID_W-1:0] alloc_id;
-    logic [ONU_W-1:0]      onu;
-    logic                  reporting;
-    logic [2:0]            fixed_interval;  // interval minus one
-    logic [UNIT_W-1:0]     fixed_size;
-    logic [UNIT_W-1:0]     assured;
-    logic [UNIT_W-1:0]     nonassured;
-    logic [UNIT_W-1:0]     maximum;
-    logic [7:0]            weight;
+    logic                    channel_valid;
+    logic                    active;
+    logic [ALLOC_ID_W-1:0]   alloc_id;
+    logic [ONU_W-1:0]        onu;
+    logic                    reporting;
+    logic [2:0]              fixed_interval;  // interval minus one
+    logic [UNIT_W-1:0]       fixed_size;
+    logic [UNIT_W-1:0]       assured;
+    logic [UNIT_W-1:0]       nonassured;
+    logic [UNIT_W-1:0]       maximum;
+    logic [7:0]              weight;
   } cq_sla_t;
 
   localparam int SLA_W = $bits(cq_sla_t);
@@ -365,7 +365,7 @@ package cq_pkg;
   typedef struct packed {
     logic                   valid;
     logic [FRAME_NUM_W-1:0] frame;
-    logic [UNIT_W-1:0]      units;
+    logic [UNIT_W-1:0]      amount;
   } cq_fc_entry_t;
 
   localparam int FC_ENTRY_W = $bits(cq_fc_entry_t);

@@ -263,7 +263,7 @@ module cq_surplus_alloc
     if (later_r) begin
       want = stage_r[2].share;
     end
-    grant_wanted = {1'b0, stage_r[2].grant} + {1'b0, want};
+    grant_wanted   = {1'b0, stage_r[2].grant} + {1'b0, want};
     credit_records = RECORDS_W'(1);
     if ((stage_r[2].grant == '0) && (credit_units == '0)) begin
       credit_records = RECORDS_W'(0);
