@@ -116,6 +116,8 @@ module cq_fc_intake
   logic [FRAME_NUM_W-1:0] frame_in;
   logic sync_p;
   logic [FRAME_NUM_W-1:0] counter;
+  logic [FC_COLUMN_W-1:0] late_col_r;
+  logic issue_open;
   logic decide_b;
   logic write_ok;
   logic [FC_COLUMNS-1:0] col_pending_p;
@@ -256,8 +258,10 @@ module cq_fc_intake
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rec_count_r <= '0;
+      late_col_r  <= '0;
     end else begin
       rec_count_r <= frame_in + FRAME_NUM_W'(sync_p);
+      late_col_r  <= FC_COLUMN_W'(frame_in + FRAME_NUM_W'(sync_p) + 1'b1);
     end
   end
 
@@ -346,8 +350,12 @@ module cq_fc_intake
 
   // Issue share reads, at most two shares between read and write
   assign in_flight = 2'(read_d1_r) + 2'(read_d2_r) + 2'(wq_valid_r[0]) + 2'(wq_valid_r[1]);
+  // Look both candidate columns up before the placement compare picks one, which keeps the
+  // column mux off the path from the counter to the issue enable
   assign issue_target = place(issue_frame_r, counter);
-  assign issue_col_pending = col_pending_p[issue_target[FC_COLUMN_W-1:0]];
+  assign issue_open = (issue_frame_r - counter != '0) && (issue_frame_r - counter <= OPEN_LAST);
+  assign issue_col_pending = issue_open ? col_pending_p[issue_frame_r[FC_COLUMN_W-1:0]]
+      : col_pending_p[late_col_r];
   assign issue = flight_r & (next_k_r < length_r) & (in_flight < 2'(IN_FLIGHT_MAX)) & free_p &
       ~write_try & ~issue_col_pending & ~sync_p;
 
