@@ -27,13 +27,15 @@ per port every 125 us frame, on one clock near 425 MHz.
               +---------+
 ```
 
-This is release 1.0. The ID register reads 0x4351_0100, its low half giving
+This is release 1.1. The ID register reads 0x4351_0101, its low half giving
 the release as major and minor number (Casiquiare-DBA interface
-specification, Registers). Every unit of the requirements is built. The
-measured results below were taken on this revision, each with the make
-target that measured it, and every target that is missed or measured only in
-part stands in the known issues with its best figure. None of the known
-issues is data corruption or a hang.
+specification, Registers). Every unit of the requirements is built, and
+release 1.1 adds cooperative DBA: grants driven by a mobile scheduler's
+per-slot forecasts (interface specification, Forecasts). The measured results
+below name the make target that measured each, and the revision where it is
+not this one. Every target that is missed or measured only in part stands in
+the known issues with its best figure. None of the known issues is data
+corruption or a hang.
 
 The design is described in `doc/`:
 
@@ -104,6 +106,21 @@ Only what works today is listed here.
   and DBRu flags.
 - Double-buffered list buffers streaming a header and the records, with
   missed and overrun handling.
+- Cooperative DBA. A valid-ready forecast stream takes one record per link
+  and slot (port, channel, 16-bit slot number, bytes). The forecast unit maps
+  slots of 1, 2, 4 or 8 frames to frames from the port's slot epoch, spreads
+  the units evenly with the port's forecast overhead per frame, and keeps a
+  calendar of 32 frames per channel in one-port SRAM (64 channels a port for
+  XGS-PON, 32 for GPON). Late shares move to the first open frame, shares
+  too old or beyond the horizon, unbound channels and disabled ports are
+  refused and counted, and bindings, column, channel and port clears keep old
+  entries from ever reading as forecasts. The estimate pass reads the
+  calendar at one T-CONT per clock cycle, and a forecast frame's need
+  (forecast plus the forecast backlog, capped at the maximum) replaces the
+  demand for that frame, with min(As, what the need lacks) as the assured
+  grant and the rest to the surplus tiers. The backlog takes what a frame
+  could not place or a missed list lost, and the PI update holds while its
+  observations hold a forecast frame.
 
 ## Build and test
 
