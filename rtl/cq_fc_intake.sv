@@ -138,6 +138,9 @@ module cq_fc_intake
   share_t read_d2_share_r;
   logic [IN_FLIGHT_MAX-1:0] wq_valid_r;
   share_t wq_r[IN_FLIGHT_MAX];
+  logic stale_d2_r;
+  logic [IN_FLIGHT_MAX-1:0] wq_stale_r;
+  logic pushed_stale;
   logic write_try;
   logic write_now;
   logic replay;
@@ -360,7 +363,10 @@ module cq_fc_intake
       ~write_try & ~issue_col_pending & ~sync_p;
 
   // Write the oldest share if its placement still holds, else replay from it
-  assign write_ok = place(wq_r[0].frame, counter) == wq_r[0].target;
+  // A share whose port has synced since its read was placed against an older counter. It is
+  // replayed even where the new counter places it alike, which keeps the counter compare off
+  // the path to the write queue's enable.
+  assign write_ok = ~wq_stale_r[0];
   assign write_try = wq_valid_r[0] & free_p;
   assign write_now = write_try & ~sync_p & write_ok;
   assign replay = write_try & ~sync_p & ~write_ok;
@@ -397,6 +403,28 @@ module cq_fc_intake
   end
 
   assign push_wq = read_d2_r & ~replay;
+  assign pushed_stale = stale_d2_r | sync_p;
+
+  // Mark shares in flight across a sync of their port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_d2_r <= 1'b0;
+      wq_stale_r <= '0;
+    end else begin
+      stale_d2_r <= sync_p;
+      case ({
+        push_wq, pop_wq
+      })
+        2'b10:
+        wq_stale_r <= wq_valid_r[0] ? {pushed_stale, wq_stale_r[0] | sync_p}
+            : {wq_stale_r[1] | sync_p, pushed_stale};
+        2'b01: wq_stale_r <= {1'b0, wq_stale_r[1] | sync_p};
+        2'b11:
+        wq_stale_r <= wq_valid_r[1] ? {pushed_stale, wq_stale_r[1] | sync_p} : {1'b0, pushed_stale};
+        default: wq_stale_r <= wq_stale_r | {IN_FLIGHT_MAX{sync_p}};
+      endcase
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
