@@ -270,8 +270,8 @@ out of the miter (`formal/README.rst`).
 | Small build laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +373.3 ps (slow), hold +16.1 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal | `make pnr` |
 | Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs and 32 ONUs | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity) | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,070 clock cycles after it; `init_done` read 66 cycles after reset (bound 128) | `make netlist-reset` (run by `make pnr`) |
-| Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack | 497,277 cells, 348 macros, +30 ps by the synthesis estimate, +31.6 ps netlist slack before repair (PI lane, stage 11 to 12), +86.0 ps outside the PI lane | `make synth BUILD=xgs` |
-| Full GPON build synthesized at 2,353 ps | timed, no negative slack | 586,109 cells, 424 macros, +123 ps by the synthesis estimate, +88.1 ps netlist slack before repair (PI lane, stage 11 to 12) | `make synth BUILD=gpon` |
+| Full XGS-PON build with the forecast unit synthesized at 2,353 ps | timed, no negative slack | 564,295 cells, 358 macros, +81 ps by the synthesis estimate, +73.4 ps netlist slack before repair (PI lane, stage 11 to 12) | `make synth BUILD=xgs` |
+| Full GPON build with the forecast unit synthesized at 2,353 ps | timed, no negative slack | 667,785 cells, 490 macros, +37 ps by the synthesis estimate, +10.4 ps netlist slack before repair (forecast intake, share placement into its read stage), inside the synthesis variance (`syn/README.rst`) | `make synth BUILD=gpon` |
 
 The deadline loads split no grant and grant no software slot, so the latency
 figures stay below the worst case of the budget (Casiquiare-DBA
