@@ -478,9 +478,11 @@ Cooperative DBA review
        cleared.
      - ``top_forecast_modes`` (ForecastRebind: deactivation and rebinding in
        one frame with entries up to the last open frame);
-       ``top_forecast_wrap`` (a link silent for more than 2^16 frames, run
-       at a frame period of 1,000 clock cycles because the frame counter
-       cannot be set; in the long registry, not yet run to its end)
+       ``top_forecast_wrap`` (a link forecasts up to the last open frame and
+       then stays silent for more than 2^16 frames while its T-CONT stays
+       bound, every later grant of that T-CONT below half its old forecast
+       and every list against the model; in the long registry, outside CI,
+       because all 2^16 frames take about 40 minutes)
    * - C5
      - NR slot numbers wrap every 10.24 s, after 20,480 slots. The slot after
        20,479 mapped to a frame 81,920 frames in the past, and for 10 s
@@ -492,6 +494,8 @@ Cooperative DBA review
        move to the first open frame, and older ones are refused.
      - ``top_forecast`` (ForecastClosedLoop: the slot-number wrap on every
        slot length, no share late or refused, every list against the
-       model); the frame-number wrap not yet covered: ``top_forecast_wrap``
-       (slots of 1, 2, 4 and 8 frames on four ports across both wraps) is in
-       the long registry and has not been run to its end
+       model); ``top_forecast_wrap`` (slots of 1, 2, 4 and 8 frames on four
+       ports across the frame-number and slot-number wraps, every record
+       taken, no share late or refused, every forecast unit granted in its
+       frame, every list against the model; in the long registry, outside
+       CI)

@@ -241,8 +241,9 @@ checks the part it streams.
    * - ``top_forecast_wrap`` (``dv/tests/long.tsv``, not in CI)
      - a link silent for more than 2^16 frames, the frame-number and
        slot-number wraps on slots of 1, 2, 4 and 8 frames; the frame counter
-       cannot be set, so the row runs all 2^16 frames at a frame period of
-       1,000 clock cycles
+       cannot be set, so the row runs all 2^16 frames on the smallest
+       four-port build, at a frame period of 306 clock cycles while the
+       silent T-CONT is the only active one
    * - ``top_deadline_xgs``, ``top_deadline_gpon``
      - the deadline case with a forecast on every channel of every port in
        every frame, every record counted and none late or refused
@@ -600,6 +601,8 @@ Not covered yet
 
 Every case above has a row. ``top_mixed_full`` runs only through ``make
 fairness-full``, outside CI. ``top_forecast_wrap`` runs only through ``make
-test REGISTRY=dv/tests/long.tsv T=top_forecast_wrap``, outside CI, and has
-not been run to its end, so the frame-number wrap with forecasts and a link
-silent for more than 2^16 frames are not covered by a finished run.
+test REGISTRY=dv/tests/long.tsv T=top_forecast_wrap``, outside CI, because
+it takes about 40 minutes, so ``c_fc_frame_wrap`` is hit by no CI row. Its
+last full run crossed the frame-number wrap with every list matching the
+model, but stopped 27 frames short of a silence longer than 2^16 frames.
+The row now runs on past that point and has not been run in full since.

@@ -19,6 +19,7 @@ LINKS = 3
 WRAP_LEAD_IN = 48
 WRAP_FRAMES = 48
 FRAME_MODULO = 1 << 16
+CALENDAR_COLUMNS = 32
 CHUNK = 4096
 # The silent T-CONT's burst starts this many clock cycles after the sync
 SILENT_BURST_DELAY = 100
@@ -147,12 +148,14 @@ class ForecastWrap(CqBaseTest):
         await bench.stop(ports)
         await self.frames_all(ports, 3)
 
-        # Both wraps crossed with nothing late or refused, and the silence longer than 2^16 frames
-        silence = (bench.counter(0) - last_forecast) % FRAME_MODULO + FRAME_MODULO
-        self.logger.info(f"silent for {silence} frames, {self.silent_checked} lists checked")
-        self.scoreboard.check(self.silent_checked > FRAME_MODULO,
-                              f"stimulus: the silent T-CONT was checked in {self.silent_checked} "
-                              f"lists")
+        # Run on until every column has come round to the silent link's old frame numbers
+        while self.silent_checked <= FRAME_MODULO + CALENDAR_COLUMNS:
+            await self.frames(0, 8)
+        self.logger.info(f"channel {silent_channel} silent from frame {last_forecast + 1} to "
+                         f"frame {bench.counter(0) - 1} after the wrap, {self.silent_checked} "
+                         f"lists of its T-CONT checked")
+
+        # Both wraps crossed with nothing late or refused
         for port in ports:
             records = bench.schedulers[port].records
             slots = {record.slot for record in records}
