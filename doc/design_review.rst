@@ -536,7 +536,8 @@ Timing review
        port's miss counter forms its sums ahead of the events.
      - ``make synth BUILD=xgs`` (+31.6 ps netlist, in the PI lane; +86.0 ps
        elsewhere) and ``make synth BUILD=gpon`` (+88.1 ps netlist, estimate
-       +123 ps); ``burst_packer_*``, ``engine``, ``sla_ctrl_smoke*``,
+       +123 ps), both on the revision of the repair, before the forecast
+       unit joined (with it, +73.4 ps and +10.4 ps, README); ``burst_packer_*``, ``engine``, ``sla_ctrl_smoke*``,
        ``regs_smoke``, ``top_smoke``, ``top_main``, ``top_split``,
        ``top_trim``, ``top_quiet``, ``top_replace``, ``top_commit``,
        ``top_stats_xgs`` and ``top_deadline_p2`` unchanged; the packer and
