@@ -171,13 +171,7 @@ loaded to 15 to 20 runnable jobs on 8 cores, were about three times longer.
 | `top_deadline_gpon` | 376 s | 309 s | as above |
 | 12 rows of the 64 T-CONT build | 169 s | 158 s | as for `top_records_out` |
 
-The whole CI run was not repeated after them. From these figures, and the
-equivalence proofs that `make mutants` now repeats (about 2 CPU minutes, and
-about 2 more since `forecast-04` and the forecast rows joined, which the
-estimate leaves out), it
-is estimated at about 100 CPU minutes, or about 56 minutes on two cores. That
-still misses the aim of well under an hour, because the three long rows are
-bound by the simulated model itself and the model builds are unchanged. Each row's limit is at least twice its time measured on
+On this release a clean clone with an empty HOME, restricted to two cores (`taskset -c 0,1 .ci/run`) on the revision before the forecast intake's two timing repairs, took 7 minutes for lint and the simulator rows and 63 minutes for the coverage step, which builds a Verilator model for every parameter set and runs every row, the forecast rows included. The other six cores were busy with synthesis, layout and long tests at the time. The session ended while its formal step ran, so the whole two-core time was not measured; with the formal and mutant steps of earlier runs it comes to about 100 minutes, well over the aim of an hour (see the known issues). Its coverage step failed only on the four cases now listed as known failures. Each row's limit is at least twice its time measured on
 a loaded machine.
 
 `make pnr` runs outside CI. It synthesizes the small build, lays it out,
@@ -294,5 +288,5 @@ microarchitecture, Scheduling engine).
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | The forecast unit's own design bench fails at 3 ports under Verilator | The two-core `.ci/run` of this release (on the revision before the forecast intake's two timing repairs) failed only in the coverage step: the row `fc_unit_design_gpon`, which runs the unit's design bench (`dv/tests/test_forecast_unit_design.py`) on a unit of 3 ports and 4 channels, failed four of its five cases under Verilator (a record counted as refused unbound instead of taken, 12,582 units in the calendar where 3,158 were sent, a cycle watchdog), while the same row passes on the simulator and the 2-port row `fc_unit_design` and the reference-model benches `forecast_xgs`, `forecast_gpon` and `forecast_small` pass under both. It was found at the end of the session and not investigated, so a fault of the unit at an odd port count (the block itself takes an even `NUM_PORTS`) or a race of that bench under Verilator is not ruled out. The four cases are listed in `dv/tests/known_failures.txt`, which also hides them in the 2-port row. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
-| CI time on two cores close to an hour | `.ci/run` restricted to two cores took 59 min 47 s before the testbench speed-ups and is estimated at about 56 minutes after them, against the aim of well under an hour. The deadline rows and `top_records_out` are bound by the simulated model's own clock rate (about 15,000 idle cycles a second for the two-port 1,024 T-CONT build with coverage), and every top-level parameter set still builds its own coverage model. |
+| CI time on two cores over an hour | The two-core `.ci/run` of this release took 72 minutes up to its formal step (7 for lint and the simulator rows, 63 for the coverage step) on a machine whose other cores were loaded, and the formal and mutant steps add about 25 more, so the whole run is estimated at about 100 minutes, against the aim of well under an hour and close to the 120-minute limit of CI. The testbench speed-ups of this release took 18% to 28% off the three longest rows, but the deadline rows and `top_records_out` are bound by the simulated model's own clock rate (about 15,000 idle cycles a second for the two-port 1,024 T-CONT build with coverage), every top-level parameter set builds its own coverage model, and the forecast proofs run one after another in the formal step. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
