@@ -262,7 +262,7 @@ out of the miter (`formal/README.rst`).
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over every registry row, counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | 93.9% of lines (6,922 of 7,371 points), 91.3% of branches (10,338 of 11,328) over all 94 rows; every one of the 53 cover points hit | `make coverage` |
 | Small build with 8 forecast channels laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +416.9 ps (slow), hold +13.9 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal; 356,749 cells and -11.7 ps netlist slack before repair in synthesis. Measured on the revision before the forecast intake's two timing repairs and the formatting of the RTL | `make pnr` |
-| Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs and 32 ONUs | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity) | `make netlist-test` (run by `make pnr`) |
+| Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity), on the same revision as the layout | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320), `o_fc_ready` low until then; on the same revision as the layout | `make netlist-reset` (run by `make pnr`) |
 | Full XGS-PON build with the forecast unit synthesized at 2,353 ps | timed, no negative slack | 564,295 cells, 358 macros, +81 ps by the synthesis estimate, +73.4 ps netlist slack before repair (PI lane, stage 11 to 12) | `make synth BUILD=xgs` |
 | Full GPON build with the forecast unit synthesized at 2,353 ps | timed, no negative slack | 667,785 cells, 490 macros, +37 ps by the synthesis estimate, +10.4 ps netlist slack before repair (forecast intake, share placement into its read stage), inside the synthesis variance (`syn/README.rst`) | `make synth BUILD=gpon` |
