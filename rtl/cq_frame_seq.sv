@@ -264,12 +264,9 @@ module cq_frame_seq
       o_latency <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        o_latency_valid[p] <= 1'b0;
-        for (int e = 0; e < 2; e++) begin
-          if (i_done[e] && (int'(i_done_port[e]) == p)) begin
-            o_latency_valid[p] <= 1'b1;
-            o_latency[p] <= started_age_r[p];
-          end
+        o_latency_valid[p] <= finished[p];
+        if (finished[p]) begin
+          o_latency[p] <= started_age_r[p];
         end
       end
     end
