@@ -32,6 +32,7 @@ done
 
 gparams=()
 run_args=()
+test_parameters=()
 if [ "$params" != "-" ]; then
   for assignment in $params; do
     # INIT=random:S starts every register and memory from random values
@@ -41,8 +42,10 @@ if [ "$params" != "-" ]; then
       continue
     fi
     gparams+=("-G$assignment")
+    test_parameters+=("$assignment")
   done
 fi
+export TEST_PARAMETERS="${test_parameters[*]}"
 
 # Share one model between rows with the same toplevel, parameters and sources, so an edited
 # source never runs on an old model

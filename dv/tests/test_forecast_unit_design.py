@@ -17,11 +17,14 @@ EVENT_NAMES = ("refused_disabled", "refused_unbound", "refused_horizon", "refuse
 WATCHDOG_CYCLES = 400_000
 
 
-def parameters():
-    values = {"NUM_PORTS": 2, "TCONTS_PER_PORT": 128, "FORECAST_CHANNELS": 8, "VARIANT": 0}
+def parameters(dut):
+    """Read the unit's parameters from the design, and check them against the test row's."""
+    values = {name: int(getattr(dut, name).value)
+              for name in ("NUM_PORTS", "TCONTS_PER_PORT", "FORECAST_CHANNELS", "VARIANT")}
     for pair in os.environ.get("TEST_PARAMETERS", "").split():
         name, value = pair.split("=")
-        values[name] = int(value)
+        if name in values and int(value) != values[name]:
+            raise ValueError(f"the test row gives {name}={value}, the design has {values[name]}")
     return values
 
 
@@ -309,7 +312,7 @@ def pick_bindings(rng, channels, tconts):
 
 
 async def run(dut, seed, rounds, slot_log2_choices):
-    values = parameters()
+    values = parameters(dut)
     rng = random.Random(seed)
     bench = Bench(dut, values, rng)
     model = bench.model
@@ -396,7 +399,7 @@ def shares_of(model, port, count):
 @cocotb.test()
 async def test_forecast_sync_race(dut):
     """A sync while a record's shares are written: every unit lands once, in an open frame."""
-    values = parameters()
+    values = parameters(dut)
     rng = random.Random(3)
     bench = Bench(dut, values, rng)
     model = bench.model
@@ -468,7 +471,7 @@ async def test_forecast_sync_race(dut):
 @cocotb.test()
 async def test_forecast_throughput(dut):
     """Back-to-back records at slot length 8: one per 32 cycles, shares within 64 cycles."""
-    values = parameters()
+    values = parameters(dut)
     rng = random.Random(4)
     bench = Bench(dut, values, rng)
     model = bench.model
@@ -516,7 +519,7 @@ async def test_forecast_throughput(dut):
 async def test_forecast_reset_in_traffic(dut):
     """Reset while records are written: ready low through the sweep, every entry and binding
     gone, and a record taken in the first clock cycle after the sweep."""
-    values = parameters()
+    values = parameters(dut)
     rng = random.Random(5)
     bench = Bench(dut, values, rng)
     model = bench.model

@@ -286,7 +286,6 @@ microarchitecture, Scheduling engine).
 | Frame-number wrap with forecasts outside CI, and its last full run ended on a stimulus check | The frame counter cannot be set, so `top_forecast_wrap` runs all 65,536 frames, on the smallest four-port build (16 T-CONTs, 4 ONUs and 4 forecast channels per port). While the link is silent, its T-CONT is the only active T-CONT of the only enabled port and the frame period is 306 clock cycles, the longest computation of that population, so the run is bound by the simulated model itself (about 9,000 clock cycles a second with coverage on a loaded machine; the testbench takes under a fifth of the time). A whole run took 2,324 s (`make test REGISTRY=dv/tests/long.tsv T=top_forecast_wrap`, load 10 to 20 on 8 cores), too long for CI, and its wall-clock limit of 4,800 s is twice that. In that run every list of every port matched the model, and no grant of the silent T-CONT reached half its old forecast in 65,508 lists, but it failed its own stimulus check: it stopped 13 frames after the wrap, so the silence was 65,509 frames, not more than 2^16. The test now runs on until the silence exceeds 2^16 frames by 32, which the full row has not yet run; the check after that point (every record counted, nothing late or refused, counters against the model) ran only in a shortened copy without the frame-number wrap. The cover point `c_fc_frame_wrap` was hit in that run but by no CI row. The slot-number wrap is covered in CI by `top_forecast`, and the rebinding case of design review row C4 by `top_forecast_modes`. |
 | A forecast backlog that a frame without a forecast clears is not counted | The interface specification (Forecasts, Forecast need) clears the backlog in any computation without a forecast frame and hands the T-CONT back to its estimator or reports at once, so the units an isolated forecast frame could not place are left to the estimator, which sees them only through its loop delay, and `FC_DROPPED_UNITS` counts only what the backlog cap removes. Found by the top-level test writer while building `top_forecast_congestion`, whose stimulus keeps the forecasts running until the backlogs drain. Traffic that was queued at the ONU before its link starts forecasting is likewise asked for only by the estimator, which holds during the forecasts. |
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
-| The forecast unit's own design bench fails at 3 ports under Verilator | The two-core `.ci/run` of this release (on the revision before the forecast intake's two timing repairs) failed only in the coverage step: the row `fc_unit_design_gpon`, which runs the unit's design bench (`dv/tests/test_forecast_unit_design.py`) on a unit of 3 ports and 4 channels, failed four of its five cases under Verilator (a record counted as refused unbound instead of taken, 12,582 units in the calendar where 3,158 were sent, a cycle watchdog), while the same row passes on the simulator and the 2-port row `fc_unit_design` and the reference-model benches `forecast_xgs`, `forecast_gpon` and `forecast_small` pass under both. It was found at the end of the session and not investigated, so a fault of the unit at an odd port count (the block itself takes an even `NUM_PORTS`) or a race of that bench under Verilator is not ruled out. The four cases are listed in `dv/tests/known_failures.txt`, which also hides them in the 2-port row. |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | CI time on two cores over an hour | The two-core `.ci/run` of this release took 72 minutes up to its formal step (7 for lint and the simulator rows, 63 for the coverage step) on a machine whose other cores were loaded, and the formal and mutant steps add about 25 more, so the whole run is estimated at about 100 minutes, against the aim of well under an hour and close to the 120-minute limit of CI. The testbench speed-ups of this release took 18% to 28% off the three longest rows, but the deadline rows and `top_records_out` are bound by the simulated model's own clock rate (about 15,000 idle cycles a second for the two-port 1,024 T-CONT build with coverage), every top-level parameter set builds its own coverage model, and the forecast proofs run one after another in the formal step. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
