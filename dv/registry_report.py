@@ -66,13 +66,17 @@ def read_registry(path, only=None, simulator=None):
 
 
 def read_known_failures(path):
+    """Return {(row, case)} of a known-failures file; case "-" is the row as a whole."""
     known = set()
     if not path:
         return known
-    for line in Path(path).read_text().splitlines():
-        line = line.strip()
-        if line and not line.startswith("#"):
-            known.add(line.split()[0])
+    for number, line in enumerate(Path(path).read_text().splitlines(), start=1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != 3 or not all(field.strip() for field in fields):
+            raise RegistryError(f"{path}:{number}: expected row, case and reason, tab separated")
+        known.add((fields[0].strip(), fields[1].strip()))
     return known
 
 
@@ -137,18 +141,20 @@ def report(rows, out, known):
         if not cases and problem is None:
             problem = f"no test case ran ({results})"
 
-        # Report each test case
+        # Report each test case; a listed case that passes fails, so the list cannot go stale
         for case, outcome, message in cases:
+            listed = (name, case) in known
             if outcome == "skip":
                 skipped += 1
                 print(f"SKIP   {name}: {case}")
-            elif outcome == "pass" and case in known:
-                passed += 1
-                print(f"PASS   {name}: {case} (listed as a known failure, passes now)")
+            elif outcome == "pass" and listed:
+                failed += 1
+                worst = max(worst, TEST_FAILED)
+                print(f"FAIL   {name}: {case} passes but is listed as a known failure")
             elif outcome == "pass":
                 passed += 1
                 print(f"PASS   {name}: {case}")
-            elif case in known:
+            elif listed:
                 known_failed += 1
                 print(f"KNOWN  {name}: {case} (known failure): {message}")
             else:
@@ -156,11 +162,24 @@ def report(rows, out, known):
                 worst = max(worst, TEST_FAILED)
                 print(f"FAIL   {name}: {case}: {message}")
 
+        # Report a listed case that did not run, once the row ran to its end
+        ran = {case for case, *_ in cases}
+        if problem is None:
+            for row, case in sorted(known):
+                if row == name and case != "-" and case not in ran:
+                    failed += 1
+                    worst = max(worst, TEST_FAILED)
+                    print(f"FAIL   {name}: {case} is listed as a known failure but did not run")
+
         # Report a failure of the row as a whole
         if problem is None:
+            if (name, "-") in known:
+                failed += 1
+                worst = max(worst, TEST_FAILED)
+                print(f"FAIL   {name}: the row runs to its end but is listed as a known failure")
             continue
         state, _ = read_status(folder)
-        if name in known:
+        if (name, "-") in known:
             known_failed += 1
             print(f"KNOWN  {name}: {problem} (known failure)")
         else:
@@ -213,7 +232,7 @@ def main():
         parser.error("report needs --out")
     try:
         known = read_known_failures(args.known)
-    except OSError as error:
+    except (OSError, RegistryError) as error:
         print(f"known failures: {error}", file=sys.stderr)
         print("0 passed, 1 failed")
         return NOT_RUN

@@ -409,14 +409,15 @@ def level_sweep(base):
 
 
 def read_known(path):
-    """Case names listed in a known-failures file, the first word of each line."""
+    """Case names of this check's rows in a known-failures file: row, case and reason, tab
+    separated."""
     known = set()
     if path:
         with open(path, encoding="utf-8") as handle:
             for line in handle:
-                line = line.strip()
-                if line and not line.startswith("#"):
-                    known.add(line.split()[0])
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) == 3 and fields[0].strip() == "pi_loop":
+                    known.add(fields[1].strip())
     return known
 
 
@@ -437,7 +438,7 @@ def main():
                         help="idle allowance, one XGEM header: 2 XGS-PON, 5 GPON")
     parser.add_argument("--rows", type=int, default=24)
     parser.add_argument("--no-sweep", action="store_true", help="run the given loop only")
-    parser.add_argument("--known", help="known-failures file, pi_loop.CASE entries")
+    parser.add_argument("--known", help="known-failures file, the rows named pi_loop")
     parser.add_argument("--search", action="store_true", help="search the gain grid")
     args = parser.parse_args()
 
@@ -496,16 +497,21 @@ def main():
                 del cases[name]
     passed = failed = known_failed = 0
     for name, result in cases.items():
-        if not result.problems:
+        if not result.problems and name in known:
+            failed += 1
+            print(f"FAIL   {name} passes but is listed as a known failure")
+        elif not result.problems:
             passed += 1
-            if name in known:
-                print(f"PASS   {name} (listed as a known failure, passes now)")
         elif name in known:
             known_failed += 1
             print(f"KNOWN  {name}: {'; '.join(result.problems)} (known failure)")
         else:
             failed += 1
             print(f"FAIL   {name}: {'; '.join(result.problems)}")
+    if not args.no_sweep:
+        for name in sorted(known - set(cases)):
+            failed += 1
+            print(f"FAIL   {name} is listed as a known failure but did not run")
     print(f"\nworst settling {worst_settling([result for name, result in cases.items() if name != 'pi_loop.level_sweep'])} cycles, target "
           f"{SETTLE_TARGET}")
     if known_failed:

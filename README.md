@@ -145,7 +145,10 @@ the top-level rows under Verilator, whose model is built once per parameter
 set and runs them faster, and the unit rows on the simulator, which needs no
 model build. `make test T=name` runs one row, and `SIM=simulator` or
 `SIM=verilator` the rows of one. Each row has a wall-clock limit (its fifth
-column) besides the cycle watchdog of its test. `make fairness-full` runs the
+column) besides the cycle watchdog of its test. A failing case that stays in the suite is listed in
+`dv/tests/known_failures.txt` by its registry row and case, and is reported as
+known without failing the run. A listed case that passes, or no longer runs,
+fails the report, so the list cannot hide a case of another row or go stale. `make fairness-full` runs the
 mixed-tier fairness row of `dv/tests/long.tsv` at full population, which is
 too long for CI, and `make idle-seeds` runs the on-off idle test on seeds 1
 to 8 and gives the worst and median idle shares. `make coverage JOBS=N` runs the same rows under Verilator with line, branch
