@@ -106,7 +106,8 @@ checks the part it streams.
    * - ``top_main*``, ``top_ports_*``
      - main path on one port and every port of both variants, fixed
        intervals 1 to 8, oversubscription scaling; the smoke tests' address
-       map and table commands again on these builds
+       map and table commands again on the builds of these rows that no
+       ``top_smoke*`` row shares
    * - ``top_commit``
      - commit before, in and after the boundary clock cycle, shadow write
        inside the commit window

@@ -3,12 +3,17 @@
 import pyuvm
 
 from cqenv import CqBaseTest
+from cqenv.env import longest_computation
 from cqmodel import regs
 
-from top.test_top_smoke import SmokeAddressMap, SmokeTables
 from top.topcommon import check_states, random_population, standard_port
 
-PERIOD = 4000
+
+def sync_period(params):
+    """Sync period in which each engine can finish the longest computation of every port it serves,
+    and 4,000 clock cycles at the least."""
+    ports_per_engine = params.num_ports - params.num_ports // 2
+    return max(4000, ports_per_engine * longest_computation(params) + 1000)
 
 
 @pyuvm.test()
@@ -16,12 +21,16 @@ class AllPorts(CqBaseTest):
     """Each port with its own population, profile gaps, DBA cycle length and sync phase; exact lists."""
 
     SEED = 21
-    WATCHDOG_CYCLES = 100000
     ALIGNED = False
+
+    @property
+    def WATCHDOG_CYCLES(self):
+        return 25 * sync_period(self.params)
 
     async def body(self):
         params = self.params
         ports = params.num_ports
+        period = sync_period(params)
         count = min(24, params.tconts)
         periods = {}
         phases = {}
@@ -33,9 +42,10 @@ class AllPorts(CqBaseTest):
             profiles = {onu: self.rng.randrange(4) for onu in range(min(8, params.onus))}
             await standard_port(self, port, specs, cycle_log2=(2 + port) % 4, gaps=gaps,
                                 profiles=profiles, ploam=(port % 8,))
-            periods[port] = PERIOD if self.ALIGNED else PERIOD + 100 * port
-            phases[port] = 0 if self.ALIGNED else (PERIOD * port) // ports
-        self.logger.info(f"{ports} ports provisioned with {count} T-CONTs each")
+            periods[port] = period if self.ALIGNED else period + 100 * port
+            phases[port] = 0 if self.ALIGNED else (period * port) // ports
+        self.logger.info(f"{ports} ports provisioned with {count} T-CONTs each, sync period "
+                         f"{period}")
         self.start_syncs(periods, phases)
         await self.frames_all(range(ports), 8)
         for port in range(ports):
@@ -51,15 +61,3 @@ class AllPortsAligned(AllPorts):
 
     SEED = 22
     ALIGNED = True
-
-
-# Run the smoke address map and table commands on this build too, because its register file and
-# table engine are built with their own parameters
-@pyuvm.test()
-class PortsAddressMap(SmokeAddressMap):
-    """SLVERR, read-only and strobed writes and back-to-back accesses on this build."""
-
-
-@pyuvm.test()
-class PortsTables(SmokeTables):
-    """Bad commands, map, ONU configuration and SLA table commands on this build."""
