@@ -3,12 +3,20 @@
 import pyuvm
 
 from cqenv import CqBaseTest
+from cqenv.env import longest_computation
 from cqmodel import regs
 
 from top.test_top_smoke import SmokeAddressMap, SmokeTables
 from top.topcommon import check_states, random_population, standard_port
 
-PERIOD = 5000
+# Keep several T-CONTs on each ONU, so that a burst carries several allocations
+ONUS = 32
+
+
+def sync_period(params):
+    """Sync period with 2,700 clock cycles after the longest computation for the list and the
+    bursts."""
+    return longest_computation(params) + 2700
 
 
 @pyuvm.test()
@@ -19,23 +27,29 @@ class MainPathOnePort(CqBaseTest):
     """
 
     SEED = 11
-    WATCHDOG_CYCLES = 120000
+
+    @property
+    def WATCHDOG_CYCLES(self):
+        return 24 * sync_period(self.params)
 
     async def body(self):
         params = self.params
+        period = sync_period(params)
         count = min(params.tconts - 16, 240)
-        specs = random_population(self.rng, params, count, load=0.7)
+        onus = min(ONUS, params.onus)
+        specs = random_population(self.rng, params, count, onus=onus, load=0.7)
         gaps = (40, 64, 100, 128)
-        profiles = {onu: onu % 4 for onu in range(params.onus)}
+        profiles = {onu: onu % 4 for onu in range(onus)}
         await standard_port(self, 0, specs, cycle_log2=1, gaps=gaps, profiles=profiles,
                             ploam=(1, 5))
-        self.logger.info(f"provisioned {count} T-CONTs on port 0")
-        self.start_syncs({0: PERIOD, 1: PERIOD}, {1: 1700})
+        self.logger.info(f"provisioned {count} T-CONTs on {onus} ONUs of port 0, "
+                         f"sync period {period}")
+        self.start_syncs({0: period, 1: period}, {1: 1700})
         await self.frames(0, 6)
 
         # Change ONU profiles and PLOAM requests between computations
         await self.settle(0)
-        for onu in range(0, params.onus, 3):
+        for onu in range(0, onus, 3):
             await self.regs.onu_write(0, onu, (onu + 1) % 4, onu % 2)
         await self.frames(0, 6)
         await check_states(self, 0, range(count))
@@ -52,27 +66,34 @@ class Oversubscribed(CqBaseTest):
     """
 
     SEED = 12
-    WATCHDOG_CYCLES = 120000
+
+    @property
+    def WATCHDOG_CYCLES(self):
+        return 24 * sync_period(self.params)
 
     async def body(self):
         params = self.params
+        period = sync_period(params)
         count = min(params.tconts - 16, 240)
-        specs = random_population(self.rng, params, count, load=1.4, fixed_share=0.6)
+        onus = min(ONUS, params.onus)
+        specs = random_population(self.rng, params, count, onus=onus, load=1.4, fixed_share=0.6)
         await self.configure_port(0, cycle_log2=0, gaps=(64, 64, 64, 64), reserve=300,
                                   capacity=0xFFFF)
         await self.provision(0, specs)
         await self.regs.commit(1)
         self.scoreboard.check(not self.model.commit_refused, "stimulus: the commit was refused")
         await self.enable(0)
-        self.start_syncs({0: PERIOD}, {})
+        self.logger.info(f"provisioned {count} T-CONTs on {onus} ONUs of port 0, "
+                         f"sync period {period}")
+        self.start_syncs({0: period}, {})
         await self.frames(0, 10)
         await check_states(self, 0, range(0, count, 23))
         await self.check_counters(0)
         self.logger.info("oversubscribed lists match the model")
 
 
-# Run the smoke address map and table commands on this build too, because its register file and
-# table engine are built with their own parameters
+# Run the smoke address map and table commands on the main rows' builds too, which no smoke row
+# shares, because their register file and table engine are built with their own parameters
 @pyuvm.test()
 class MainAddressMap(SmokeAddressMap):
     """SLVERR, read-only and strobed writes and back-to-back accesses on this build."""

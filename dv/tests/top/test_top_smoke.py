@@ -8,6 +8,9 @@ from cqmodel import regs
 
 ACCESS_FREE = (0x000, 0x004, 0x008, 0x00C, 0x014)
 
+# Indices that the table command's 10-bit index field can name
+TABLE_INDICES = 1024
+
 
 @pyuvm.test()
 class SmokeReset(CqBaseTest):
@@ -125,8 +128,12 @@ class SmokeTables(CqBaseTest):
         from cqenv import TcontSpec
 
         params = self.params
-        bad = [(7, 0, 0, 0), (1, 1, 0, 0), (2, 1, 0, 0), (5, 0, 0, 0), (3, 3, 0, 0),
-               (0, 0, 0, params.tconts), (4, 0, 0, params.onus)]
+        bad = [(7, 0, 0, 0), (1, 1, 0, 0), (2, 1, 0, 0), (5, 0, 0, 0), (3, 3, 0, 0)]
+
+        # A T-CONT index and a port past the build's, where the command's fields can hold them
+        if params.tconts < TABLE_INDICES:
+            bad.append((0, 0, 0, params.tconts))
+        bad.append((4, 0, 0, params.onus))
         if params.num_ports < 16:
             bad.append((0, 0, params.num_ports, 0))
         for table, operation, port, index in bad:
