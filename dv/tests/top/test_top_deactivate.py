@@ -3,11 +3,19 @@
 import pyuvm
 
 from cqenv import CqBaseTest, TcontSpec
+from cqenv.env import longest_computation
 from cqmodel import regs
 
 from top.topcommon import check_states, random_population, standard_port
 
-PERIOD = 5000
+# Clock cycles after the longest computation: the sync period, and the start of the bursts
+PERIOD_AFTER = 3730
+BURSTS_AFTER_LIST = 1230
+BURSTS_AFTER_PASS = 230
+
+
+def sync_period(params):
+    return longest_computation(params) + PERIOD_AFTER
 
 
 def granted(frame_list, alloc_id):
@@ -19,7 +27,10 @@ class DeactivateAfterList(CqBaseTest):
     """Deactivation while its grants for the next frame are already in the list."""
 
     SEED = 41
-    WATCHDOG_CYCLES = 120000
+
+    @property
+    def WATCHDOG_CYCLES(self):
+        return 24 * sync_period(self.params)
 
     async def body(self):
         params = self.params
@@ -27,8 +38,11 @@ class DeactivateAfterList(CqBaseTest):
         specs = random_population(self.rng, params, count, onus=min(8, params.onus), load=0.4,
                                   fixed_share=0.0)
         await standard_port(self, 0, specs, cycle_log2=0)
-        self.env.deframer.start_delay[0] = 2500
-        self.start_syncs({0: PERIOD}, {})
+
+        # Start the bursts after the deactivation, so that the victim's granted burst counts as
+        # unmapped
+        self.env.deframer.start_delay[0] = longest_computation(params) + BURSTS_AFTER_LIST
+        self.start_syncs({0: sync_period(params)}, {})
         await self.frames(0, 3)
 
         # Deactivate once the next list is complete
@@ -58,8 +72,11 @@ class DeactivateDuringPass(CqBaseTest):
     """
 
     SEED = 42
-    WATCHDOG_CYCLES = 400000
     OFFSETS = (0, 1, 2, 3, 5, 8, 13, 21, 34, 55, 89, 144, 233)
+
+    @property
+    def WATCHDOG_CYCLES(self):
+        return 80 * sync_period(self.params)
 
     async def body(self):
         params = self.params
@@ -67,8 +84,10 @@ class DeactivateDuringPass(CqBaseTest):
         specs = random_population(self.rng, params, count, onus=min(16, params.onus), load=0.4,
                                   fixed_share=0.0)
         await standard_port(self, 0, specs, cycle_log2=0)
-        self.env.deframer.start_delay[0] = 1500
-        self.start_syncs({0: PERIOD}, {})
+
+        # Start the bursts once the longest computation has ended
+        self.env.deframer.start_delay[0] = longest_computation(params) + BURSTS_AFTER_PASS
+        self.start_syncs({0: sync_period(params)}, {})
         await self.frames(0, 2)
         offsets = [offset for offset in self.OFFSETS if offset < params.tconts * 2 + 60]
         next_alloc_id = (1 << params.id_w) - 2
