@@ -3,12 +3,22 @@
 import pyuvm
 
 from cqenv import CqBaseTest
+from cqenv.env import longest_computation
 from cqmodel import regs
 
 from top.topcommon import random_population, standard_port
 
-# Two of the longest computations fit between the third close sync and the next one
-PERIOD = 9000
+
+def close_step(params):
+    """Clock cycles between the close syncs, so that all three fall inside the shortest computation,
+    which visits each T-CONT of the port at least once."""
+    return params.tconts // 3
+
+
+def sync_period(params):
+    """Two of the longest computations fit between the third close sync and the next one, with 940
+    clock cycles to spare."""
+    return 2 * close_step(params) + 2 * longest_computation(params) + 940
 
 
 @pyuvm.test()
@@ -20,7 +30,10 @@ class ShortenedInterval(CqBaseTest):
     """
 
     SEED = 91
-    WATCHDOG_CYCLES = 150000
+
+    @property
+    def WATCHDOG_CYCLES(self):
+        return 17 * sync_period(self.params)
 
     async def body(self):
         params = self.params
@@ -29,7 +42,7 @@ class ShortenedInterval(CqBaseTest):
         await standard_port(self, 0, specs, cycle_log2=1)
         self.env.framer.set_ready(0, "high")
         self.env.deframer.start_delay[0] = 1000
-        self.start_syncs({0: PERIOD}, {})
+        self.start_syncs({0: sync_period(params)}, {})
         await self.frames(0, 3)
 
         # Arm a commit that the boundary request would take
@@ -41,7 +54,10 @@ class ShortenedInterval(CqBaseTest):
             await self.frames(0, 1)
 
         # Three syncs inside one computation time: n, n+1 (boundary request waits), n+2 replaces it
-        step = self.model.latency_min // 3
+        step = close_step(params)
+        self.scoreboard.check(2 * step < self.model.latency_min,
+                              f"stimulus: close syncs {step} clock cycles apart do not fall inside "
+                              f"the shortest computation of {self.model.latency_min}")
         sync = await self.wait_sync(0, 0)
         self.env.sync.sync_at(0, sync + step)
         self.env.sync.sync_at(0, sync + 2 * step)
@@ -62,14 +78,18 @@ class OverrunAndInterrupts(CqBaseTest):
     overrun; interrupt status, enable and the interrupt line follow the events."""
 
     SEED = 92
-    WATCHDOG_CYCLES = 100000
+
+    @property
+    def WATCHDOG_CYCLES(self):
+        return 11 * sync_period(self.params)
 
     async def body(self):
         params = self.params
         specs = random_population(self.rng, params, min(16, params.tconts), onus=4, load=0.3)
         await standard_port(self, 0, specs, cycle_log2=0)
         await self.regs.write(regs.IRQ_ENABLE, 0x3F)
-        self.start_syncs({0: PERIOD}, {})
+        period = sync_period(params)
+        self.start_syncs({0: period}, {})
         await self.frames(0, 3)
         await self.check_irq()
         await self.regs.write(regs.IRQ_STATUS, 0x3F)
@@ -78,7 +98,7 @@ class OverrunAndInterrupts(CqBaseTest):
         # Hold ready low over the next sync
         sync = await self.wait_sync(0, -100)
         self.env.framer.set_ready(0, "low")
-        await self.ticker.until(sync + PERIOD + 200)
+        await self.ticker.until(sync + period + 200)
         self.env.framer.set_ready(0, "random")
         await self.frames(0, 3)
         await self.settle(0)
