@@ -30,14 +30,13 @@ for list in $file_lists; do
   lists+=(-f "$list")
 done
 
+# Every model takes its start values at run time: zero, or random for INIT=random:S
 gparams=()
 run_args=()
 test_parameters=()
 if [ "$params" != "-" ]; then
   for assignment in $params; do
-    # INIT=random:S starts every register and memory from random values
     if [[ $assignment == INIT=random:* ]]; then
-      gparams+=(--x-initial unique --x-assign unique)
       run_args+=(+verilator+rand+reset+2 "+verilator+seed+${assignment#INIT=random:}")
       continue
     fi
@@ -93,7 +92,7 @@ fi
       verilator -cc --exe -Mdir "$model" --top-module "$toplevel" \
         --vpi "${public[@]}" --prefix Vtop -o Vtop \
         -LDFLAGS "-Wl,-rpath,$libs_dir -L$libs_dir -lcocotbvpi_verilator" \
-        --timescale 1ns/1ps --assert -Wno-fatal \
+        --timescale 1ns/1ps --assert -Wno-fatal --x-initial unique --x-assign unique \
         --coverage-line --coverage-user \
         "${gparams[@]}" "$main_cpp" "$waivers" "${lists[@]}" "${cover_files[@]}" &&
       { [ ! -d "$runtime" ] || cp "$runtime"/* "$model"/; } &&
