@@ -72,7 +72,7 @@ help:
 	@echo "  elab       synthesis lint with chip rules and no latches on each build"
 	@echo "  mutants    mutation runs of the enabled units"
 	@echo "  ci         lint, test, coverage, model-check, elab, formal and mutants, with one total"
-	@echo "  coverage   the tests under Verilator with line, branch and user coverage"
+	@echo "  coverage   the rows marked verilator, with line, branch and user coverage"
 	@echo "  fairness-full  the mixed-tier fairness row at full population (about 25 minutes, not in CI)"
 	@echo "  format     Verible formatting of rtl/*.sv in place"
 	@echo "  formal     SymbiYosys proofs and their planted-fault runs"
@@ -138,20 +138,24 @@ elab:
 	  $(call ELAB_LINT,$(TOP),$(BUILD_$(b)_PARAMS),$(FILE_LISTS),$(MACRO_MODULES)))) \
 	$(COUNT_RESULT)
 
-# Mutation runs of the enabled units
+# Mutation runs of the enabled units; MUTANTS_BASELINE names a folder of the simulator's results
+# of the same RTL, which the baseline of the catching tests takes instead of running them again
+MUTANTS_BASELINE ?=
 .PHONY: mutants
 mutants:
 	@$(ROW_ENV) BUILD_DIR=$(OUT) JOBS=$(JOBS) REGISTRY=$(abspath $(REGISTRY)) \
-	  MUTANTS_TABLE=$(abspath $(MUTANTS_TABLE)) dv/mutants/run.sh --enabled $(UNITS_ENABLED)
+	  MUTANTS_TABLE=$(abspath $(MUTANTS_TABLE)) BASELINE_RESULTS=$(MUTANTS_BASELINE) \
+	  dv/mutants/run.sh --enabled $(UNITS_ENABLED)
 
-# Every CI step, then one total. The coverage step runs every row under Verilator and judges it,
-# so the test step runs only the rows of the simulator.
+# Every CI step, then one total. The coverage step runs and judges the rows marked verilator, so
+# the test step runs only the rows of the simulator and every row runs once.
 .PHONY: ci
 ci:
 	@mkdir -p $(OUT)/ci; passed=0; failed=0; \
 	for step in lint test coverage model-check elab formal mutants; do \
 	  echo "=== $$step"; \
 	  args=; if [ $$step = test ]; then args=SIM=simulator; fi; \
+	  if [ $$step = mutants ]; then args=MUTANTS_BASELINE=$(OUT)/test; fi; \
 	  $(MAKE) --no-print-directory $$step $$args 2>&1 | tee $(OUT)/ci/$$step.log; status=$${PIPESTATUS[0]}; \
 	  counts=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(OUT)/ci/$$step.log | tail -n 1); \
 	  step_passed=$$(echo "$$counts" | sed -n 's/^\([0-9]*\) passed.*/\1/p'); \
@@ -163,19 +167,21 @@ ci:
 	done; \
 	$(COUNT_RESULT)
 
-# Registry rows under Verilator with coverage, merged and checked against the targets
+# Registry rows marked verilator, with coverage, merged and checked against the targets
+COVERAGE_ROWS = $(REPORT) rows --registry $(REGISTRY) --only '$(T)' --simulator verilator --tagged \
+	| sort -s -t $$'\t' -k 6,6nr
 COVERAGE_REPORT = $(PYTHON) dv/coverage_report.py --src-root $(SRC_ROOT) \
 	--exclusions dv/coverage_exclusions.tsv --cover-sources dv/cover/cq_cover_bind.sv \
 	--readme README.md --min-line 90 --min-branch 90
 
 .PHONY: coverage
 coverage:
-	@set -o pipefail; rows=$$($(ROWS) | cut -f 2-) || { echo "0 passed, 1 failed"; exit 1; }; \
+	@set -o pipefail; rows=$$($(COVERAGE_ROWS) | cut -f 2-) || { echo "0 passed, 1 failed"; exit 1; }; \
 	rm -rf $(OUT)/coverage; mkdir -p $(OUT)/coverage; \
 	echo "running $$(echo "$$rows" | wc -l) registry rows under Verilator with coverage, $(JOBS) at a time"; \
 	echo "$$rows" | $(ROW_ENV) WAIVERS=$(WAIVERS) xargs -d '\n' -P $(JOBS) -I{} \
 	  dv/run_coverage.sh {} $(OUT)/coverage || true; \
-	$(REPORT) report --registry $(REGISTRY) --only '$(T)' --out $(OUT)/coverage \
+	$(REPORT) report --registry $(REGISTRY) --only '$(T)' --simulator verilator --out $(OUT)/coverage \
 	  --known $(KNOWN_FAILURES) | tee $(OUT)/coverage/tests.txt; \
 	shopt -s nullglob; data=($(OUT)/coverage/*/coverage.dat); \
 	echo "merging the coverage data of $${#data[@]} rows"; \

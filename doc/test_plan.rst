@@ -5,8 +5,14 @@ Every test is a row of ``dv/tests/tests.tsv`` and runs on a fixed seed with a
 cycle watchdog. Expected values come from the reference model
 (``dv/model/cqmodel``) or, in unit tests, from a Python reference written
 from the interface specification. ``make test`` runs each row once, on the
-simulator or, where its last column says ``verilator``, under Verilator, and
-``make coverage`` runs every row under Verilator for line and branch coverage.
+simulator or, where its last column says ``verilator``, under Verilator with
+coverage. Every top-level row and the two engine rows are marked
+``verilator``. ``make coverage`` runs the rows marked ``verilator`` and merges
+their coverage, so CI runs the simulator's rows in ``make test``, the others
+in ``make coverage``, and every row once. A parameter ``INIT=random:S`` starts
+every register and memory from random values of seed ``S``. On the simulator
+it is an option of the build, under Verilator an option of the run, so a
+random start shares its model with the rows of the same parameters.
 
 Unit tests
 ----------
@@ -486,9 +492,12 @@ PDK's cell models. Neither run is part of ``make test``.
 Coverage
 --------
 
-``make coverage`` runs every row of the registry under Verilator with line,
-branch and user coverage, sharing one model between the rows of one
-toplevel and parameter set, and merges the data. The report counts the line
+``make coverage`` runs the rows marked ``verilator`` with line, branch and
+user coverage, sharing one model between the rows of one toplevel and
+parameter set, and merges the data. The other unit rows run on the
+simulator, which counts no coverage, so their unit builds add no points and
+the units are counted inside the top-level builds and the engine's own
+builds. The report counts the line
 and branch points of ``rtl/*.sv`` once per instance of each module and
 parameter set, as ``verilator_coverage`` does. The instances of one generate
 loop share their points, so a point of a port's unit counts as hit when any

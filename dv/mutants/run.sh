@@ -149,7 +149,8 @@ for id in "${ids[@]}"; do
   fi
 done
 
-# Check that every catching test passes on the unchanged RTL
+# Check that every catching test passes on the unchanged RTL, taking the simulator's results of
+# this RTL from BASELINE_RESULTS where a row has them
 mapfile -t tests < <(for id in "${ids[@]}"; do row_field "$id" 6; done | sort -u)
 echo "mutants: ${#ids[@]} rows, baseline of ${#tests[@]} tests first"
 rm -rf "$out/baseline"
@@ -157,10 +158,13 @@ mkdir -p "$out/baseline"
 broken=()
 baseline_rows=()
 for test_name in "${tests[@]}"; do
-  if code=$(registry_row "$test_name"); then
-    baseline_rows+=("$code")
-  else
+  if ! code=$(registry_row "$test_name"); then
     broken+=("$test_name")
+  elif [ -n "${BASELINE_RESULTS:-}" ] && [ -f "$BASELINE_RESULTS/$test_name/results.xml" ]; then
+    cp -r "$BASELINE_RESULTS/$test_name" "$out/baseline/$test_name"
+    echo "mutants: baseline of $test_name from $BASELINE_RESULTS"
+  else
+    baseline_rows+=("$code")
   fi
 done
 if [ ${#baseline_rows[@]} -gt 0 ]; then
