@@ -81,7 +81,17 @@ run_one() {
   SRC_ROOT=$folder "$run_row" "$code" "$folder/test" >/dev/null
   $report report --registry "$registry" --only "$test_name" --out "$folder/test" >"$folder/report.txt"
   case $? in
-    0) verdict "survived" ;;
+    0)
+      verdict "survived"
+      # Repeat the equivalence proof of a row that records one
+      if [[ $(row_field "$id" 7) == equivalent* ]]; then
+        if "$repo_root/formal/equiv/prove_mutant.sh" "$id" "$folder/equiv" >"$folder/equiv.log" 2>&1; then
+          echo pass >"$folder/equiv.status"
+        else
+          echo fail >"$folder/equiv.status"
+        fi
+      fi
+      ;;
     1) verdict "killed" ;;
     *)
       read -r status _ <"$folder/test/$test_name/status" 2>/dev/null || status=none
@@ -220,8 +230,7 @@ for id in "${ids[@]}"; do
         passed=$((passed + 1))
         echo "WAIVED   $id $where: $status"
       elif [[ $status == equivalent* ]]; then
-        # Repeat the row's equivalence proof
-        if "$repo_root/formal/equiv/prove_mutant.sh" "$id" "$out/$id/equiv" >"$out/$id/equiv.log" 2>&1; then
+        if [ "$(cat "$out/$id/equiv.status" 2>/dev/null)" = pass ]; then
           proved=$((proved + 1))
           passed=$((passed + 1))
           echo "EQUIV    $id $where: $status"
