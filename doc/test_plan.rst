@@ -90,6 +90,30 @@ Unit tests
 Top-level tests
 ---------------
 
+The top-level rows run on eight builds, so that the coverage step builds
+few models. Each row takes the build nearest to the size that it tests, and
+its frame periods and watchdogs come from that build's longest computation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Rows
+   * - 2 ports of 64 T-CONTs and 16 ONUs, XGS-PON and GPON
+     - most rows of the in-service and closed-loop cases
+   * - 2 ports of 1,024 T-CONTs and 256 ONUs, XGS-PON
+     - ``top_main``, ``top_deactivate``, ``top_replace``, the full-port rows
+       of guarantees, tiers, utilization, best effort, records out and the
+       two-port deadline
+   * - 2 ports of 512 T-CONTs and 128 ONUs, GPON
+     - ``top_main_gpon``, ``top_utilization_gpon``
+   * - 4 ports of 64 T-CONTs, 16 ONUs and 16 forecast channels
+     - ``top_ports_four`` and the forecast rows
+   * - 16 GPON ports of 16 T-CONTs and 4 ONUs
+     - ``top_ports_sixteen``
+   * - full XGS-PON and full GPON
+     - ``top_deadline_xgs``, ``top_deadline_gpon``
+
 Every list that a top-level row streams is compared with the model and
 checked for the list invariants and for the averaging window (Casiquiare-DBA
 interface specification, Averaging window). Each window, and the part of a

@@ -132,18 +132,21 @@ make ci
 
 It runs `make lint` (Verilator and slang on every build), `make test
 SIM=simulator` (the rows of the test registry that run on the simulator),
-`make coverage` (every row under Verilator with line, branch and user
+`make coverage` (the rows marked `verilator`, with line, branch and user
 coverage), `make model-check` (the reference model's self-tests and the
 closed-loop settling check), `make elab` (synthesis lint with chip rules and
-no latches), `make formal` (the SymbiYosys proofs) and `make mutants` (the
-deliberate test bugs of the units whose tests pass), and ends with one `N
-passed, N failed` line. The coverage run judges every row, and it is the test
-result of the rows marked `verilator`, so those rows run once.
+no latches), `make formal` (the SymbiYosys proofs, JOBS at a time) and `make
+mutants` (the deliberate test bugs of the units whose tests pass), and ends
+with one `N passed, N failed` line. The coverage run judges the rows marked
+`verilator`, so every row of the registry runs once.
 
 `make test` runs every row of `dv/tests/tests.tsv` once on its own simulator:
-the top-level rows under Verilator, whose model is built once per parameter
-set and runs them faster, and the unit rows on the simulator, which needs no
-model build. `make test T=name` runs one row, and `SIM=simulator` or
+the top-level rows and the engine's two unit rows under Verilator with
+coverage, whose model is built once per parameter set and runs them faster,
+and the other unit rows on the simulator, which needs no model build. The
+top-level rows share eight builds, and a random start (`INIT=random:S`) is an
+option of the run under Verilator, so it shares the model of its parameters
+(Test plan, Top-level tests). `make test T=name` runs one row, and `SIM=simulator` or
 `SIM=verilator` the rows of one. Each row has a wall-clock limit (its fifth
 column) besides the cycle watchdog of its test. A failing case that stays in the suite is listed in
 `dv/tests/known_failures.txt` by its registry row and case, and is reported as
@@ -151,7 +154,7 @@ known without failing the run. A listed case that passes, or no longer runs,
 fails the report, so the list cannot hide a case of another row or go stale. `make fairness-full` runs the
 mixed-tier fairness row of `dv/tests/long.tsv` at full population, which is
 too long for CI, and `make idle-seeds` runs the on-off idle test on seeds 1
-to 8 and gives the worst and median idle shares. `make coverage JOBS=N` runs the same rows under Verilator with line, branch
+to 8 and gives the worst and median idle shares. `make coverage JOBS=N` runs the rows marked `verilator` with line, branch
 and user coverage, prints every cover point of the test plan as hit or not,
 and fails below 90% of the RTL's lines or branches, on a cover point that no
 row hits and is not listed below, or on a failing row. It ends with the same
