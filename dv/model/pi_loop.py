@@ -6,7 +6,6 @@ import sys
 from dataclasses import dataclass
 
 import numpy as np
-from scipy import signal
 
 import onu_queue
 import pi_ref
@@ -63,6 +62,9 @@ def linear_step(loop, cycles):
     a = 1.0 - loop.idle_setpoint / SETPOINT_ONE
     kp = loop.kp / GAIN_ONE
     ki = loop.ki / GAIN_ONE
+    # Import SciPy here, so the testbenches that take this module's other figures skip it
+    from scipy import signal
+
     # D(z)/M(z) = (Kp z - Kp + Ki) z^2 / (z^3 - z^2 + a Kp z + a (Ki - Kp))
     system = signal.dlti([kp, ki - kp, 0.0, 0.0], [1.0, -1.0, a * kp, a * (ki - kp)], dt=1)
     _, (response,) = signal.dstep(system, n=cycles)
