@@ -284,6 +284,8 @@ class DeframerAgent(uvm_component):
             self.start_delay[port] = 200
             self.sent[port] = 0
         self.next_free = {port: 0 for port in range(params.num_ports)}
+        self.widths = {"valid": 1, "alloc_id": self.id_w, "length": 16, "idle": 1,
+                       "header_error": 1, "burst_start": 1, "burst_end": 1, "lost": 1}
         ticker.schedule(self._due, drivers=[self._drive])
         self.handles = {}
         self.driven = {}
@@ -426,19 +428,16 @@ class DeframerAgent(uvm_component):
                 self.next_free[port] = cycle + descriptor.get("spacing", DESCRIPTOR_SPACING)
         if not active:
             return
-        ports = self.params.num_ports
-        fields = {name: [0] * ports for name in ("valid", "alloc_id", "length", "idle", "header_error",
-                                                 "burst_start", "burst_end", "lost")}
+        packed = dict.fromkeys(self.widths, 0)
         for port, descriptor in active:
-            fields["valid"][port] = 1
-            for name in ("alloc_id", "length", "idle", "header_error", "burst_start", "burst_end",
-                         "lost"):
-                fields[name][port] = descriptor.get(name, 0)
+            packed["valid"] |= 1 << port
+            for name, width in self.widths.items():
+                if name != "valid":
+                    packed[name] |= (descriptor.get(name, 0) & ((1 << width) - 1)) << (width * port)
             self.sent[port] += 1
             self.scoreboard.descriptor(port, cycle, descriptor)
-        widths = {"alloc_id": self.id_w, "length": 16}
-        for name, values in fields.items():
-            self._write(name, _pack(values, widths.get(name, 1)))
+        for name, value in packed.items():
+            self._write(name, value)
         self.last_valid = True
         self.taken.set()
 

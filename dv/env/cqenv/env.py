@@ -1,5 +1,6 @@
 """Environment and base test of the top level."""
 
+import gc
 import os
 import random
 
@@ -107,6 +108,10 @@ class CqBaseTest(uvm_test):
 
     async def run_phase(self):
         self.raise_objection()
+
+        # Collect cyclic garbage less often than Python's default, whose full passes over the
+        # model's long-lived objects cost more than the little garbage the tests leave
+        gc.set_threshold(20000, 10, 10)
         self.dut = cocotb.top
         self.rng = random.Random(self.SEED)
         self.params = build_params(self.dut)

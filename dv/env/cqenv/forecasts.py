@@ -113,10 +113,11 @@ class ForecastAgent(uvm_component):
             self.valid = valid
 
     def _monitor(self, cycle):
-        ready = self.dut.o_fc_ready.value
+        # Read ready only where it is checked or taken
         if self.dut.i_rst_n.value == 0:
             # Ready must be low from the first reset edge on
             if self.in_reset:
+                ready = self.dut.o_fc_ready.value
                 self.scoreboard.check(str(ready) == "0",
                                       f"o_fc_ready {ready} during reset (cycle {cycle})")
             self.in_reset = True
@@ -124,6 +125,7 @@ class ForecastAgent(uvm_component):
         self.in_reset = False
         if self.current is None or not self.valid:
             return
+        ready = self.dut.o_fc_ready.value
         self.scoreboard.check(str(ready) in ("0", "1"), f"o_fc_ready {ready} at cycle {cycle}")
         if str(ready) != "1":
             return

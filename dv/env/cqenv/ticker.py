@@ -2,7 +2,7 @@
 
 import cocotb
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import Event, FallingEdge, First, ReadOnly, Timer
+from cocotb.triggers import Event, FallingEdge, ReadOnly, Timer
 
 
 class WatchdogTimeout(Exception):
@@ -76,8 +76,9 @@ class Ticker:
             self._kick.set()
 
     def _every_cycle(self):
-        return any(callback not in self.scheduled
-                   for group in (self.drivers, self.monitors, self.late) for callback in group)
+        scheduled = self.scheduled
+        return not (scheduled.issuperset(self.drivers) and scheduled.issuperset(self.monitors)
+                    and scheduled.issuperset(self.late))
 
     def _next(self, cycle):
         """First cycle from `cycle` on in which a callback, a waiter or the watchdog is due."""
@@ -105,9 +106,16 @@ class Ticker:
         target = self._next(cycle + 1)
         if target > cycle + 1:
             delay = self._edge_time(target) - self._period // 4 - get_sim_time("step")
-            # A kick or a wake signal ends the sleep at the next falling edge
-            await First(Timer(max(delay, 1), "step"), self._kick.wait())
+            # A kick or a wake signal ends the sleep at the next falling edge. The alarm task
+            # costs less than First(), which starts a task for each of its triggers.
+            alarm = cocotb.start_soon(self._alarm(max(delay, 1)))
+            await self._kick.wait()
+            alarm.cancel()
         await falling
+
+    async def _alarm(self, delay):
+        await Timer(delay, "step")
+        self._kick.set()
 
     async def _run(self):
         falling = FallingEdge(self.clock)
