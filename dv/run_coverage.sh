@@ -8,6 +8,8 @@ file_lists=${FILE_LISTS:-rtl/cq_dba.f rtl/macros.f}
 waivers=${WAIVERS:-$repo_root/rtl/lint_waivers.vlt}
 seed=${SEED:-1}
 build_jobs=${COVERAGE_BUILD_JOBS:-2}
+# Clang builds the models in about 60% of the CPU time of g++, and they run faster
+compiler=${COVERAGE_CXX:-clang++-14}
 ports_only=${COVERAGE_PORTS_ONLY:-cq_dba_top}
 # The coverage build runs slower than the simulator the registry's timeouts are set for
 timeout_scale=${COVERAGE_TIMEOUT_SCALE:-3}
@@ -50,7 +52,7 @@ export TEST_PARAMETERS="${test_parameters[*]}"
 # source never runs on an old model
 sources=$(cd "$src_root" && cat $file_lists | grep -v '^\s*\(#\|//\|$\)' | xargs cat "$waivers" \
   "$repo_root/dv/cover/cq_cover_bind.sv" $file_lists | sha256sum | cut -c1-16)
-key=$(echo "$toplevel ${gparams[*]} $sources" | sha256sum | cut -c1-16)
+key=$(echo "$toplevel ${gparams[*]} $compiler $sources" | sha256sum | cut -c1-16)
 model=$out_base/models/$toplevel-$key
 runtime=$out_base/models/runtime
 mkdir -p "$out_base/models"
@@ -93,10 +95,11 @@ fi
         --vpi "${public[@]}" --prefix Vtop -o Vtop \
         -LDFLAGS "-Wl,-rpath,$libs_dir -L$libs_dir -lcocotbvpi_verilator" \
         --timescale 1ns/1ps --assert -Wno-fatal --x-initial unique --x-assign unique \
-        --coverage-line --coverage-user \
+        --coverage-line --coverage-user --output-split-cfuncs 2000 \
         "${gparams[@]}" "$main_cpp" "$waivers" "${lists[@]}" "${cover_files[@]}" &&
       { [ ! -d "$runtime" ] || cp "$runtime"/* "$model"/; } &&
-      make -j "$build_jobs" -C "$model" -f Vtop.mk OPT_FAST=-O1) >"$model.log" 2>&1; then
+      make -j "$build_jobs" -C "$model" -f Vtop.mk OPT_FAST=-O1 CXX="$compiler" LINK="$compiler") \
+      >"$model.log" 2>&1; then
       # Keep Verilator's runtime objects for the next models, which take the same options. A
       # copy is newer than the model's make file, so make takes it as built.
       if [ ! -d "$runtime" ] && mkdir "$runtime.$$" &&
