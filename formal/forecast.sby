@@ -9,7 +9,7 @@ depth 8
 timeout 2400
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 plugin -i slang
