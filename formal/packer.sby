@@ -7,7 +7,7 @@ mode bmc
 depth 24
 
 [engines]
-smtbmc boolector
+abc bmc3
 
 [script]
 plugin -i slang
