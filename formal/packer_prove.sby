@@ -9,7 +9,7 @@ depth 12
 timeout 900
 
 [engines]
-smtbmc boolector
+smtbmc bitwuzla
 
 [script]
 plugin -i slang
