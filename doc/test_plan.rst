@@ -636,7 +636,7 @@ Not covered yet
 Every case above has a row. ``top_mixed_full`` runs only through ``make
 fairness-full``, outside CI. ``top_forecast_wrap`` runs only through ``make
 test REGISTRY=dv/tests/long.tsv T=top_forecast_wrap``, outside CI, because
-it takes about 40 minutes, so ``c_fc_frame_wrap`` is hit by no CI row. Its
-last full run crossed the frame-number wrap with every list matching the
-model, but stopped 27 frames short of a silence longer than 2^16 frames.
-The row now runs on past that point and has not been run in full since.
+it takes about 30 minutes, so ``c_fc_frame_wrap`` is hit by no CI row. Its
+last full run, on the testbench and RTL of this release, crossed the
+frame-number wrap with every list matching the model, kept the silent link
+silent for 65,572 frames, and passed its checks after the silence.

@@ -289,7 +289,7 @@ microarchitecture, Scheduling engine).
 | Mixed-tier row outside CI | `make fairness-full` runs `top_mixed_full` from `dv/tests/long.tsv`, which CI does not run. It took 2,658 s on a machine loaded by other simulations. The T-CONTs without a guarantee are brought up in batches of 224, because polling all 768 at once takes more records than the guaranteed budget leaves, and the reference model alone then refused some guarantees in the first lists. |
 | Best-effort shares in the mixed-tier row close to the target | With the estimator of this release the busy non-assured T-CONTs of `make fairness-full` get their whole need (+0.00%), so the surplus left over for the best-effort tier follows their PI demand, and the lowest single best-effort share is -1.82% off its weight share, inside the 2% target but near it (weight groups within 0.06%). |
 | Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants, the guaranteed record budget and a gap change after the check can leave guaranteed units in the carry. The carry is granted ahead of any surplus, and a carry held at the end of 8 consecutive computations is dropped by the next one and counted in `GUARANTEE_DROPS` with `IRQ.GUARANTEE_DROP`, as are the units past the carry cap (interface specification, Estimate pass and Guarantee drops). While a port's frames stay full a T-CONT can therefore still fall up to one frame of units behind its guarantee, but for no longer than an averaging window before the units are counted. The carry has one age, restarted only when it is empty, so units that join an aging carry are dropped with it although they waited less than a window, and `GUARANTEE_DROPS` counts more than a per-unit age would. `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame (no carry held over more than 2 lists in a row), and, when quiet windows leave no room for ten frames, 131,122 of the 229,468 dropped units counted from carries held through a whole window and no carry left at the end. |
-| Frame-number wrap with forecasts outside CI, and its last full run ended on a stimulus check | The frame counter cannot be set, so `top_forecast_wrap` runs all 65,536 frames, on the smallest four-port build (16 T-CONTs, 4 ONUs and 4 forecast channels per port). While the link is silent, its T-CONT is the only active T-CONT of the only enabled port and the frame period is 306 clock cycles, the longest computation of that population, so the run is bound by the simulated model itself (about 9,000 clock cycles a second with coverage on a loaded machine; the testbench takes under a fifth of the time). A whole run took 2,324 s (`make test REGISTRY=dv/tests/long.tsv T=top_forecast_wrap`, load 10 to 20 on 8 cores), too long for CI, and its wall-clock limit of 4,800 s is twice that. In that run every list of every port matched the model, and no grant of the silent T-CONT reached half its old forecast in 65,508 lists, but it failed its own stimulus check: it stopped 13 frames after the wrap, so the silence was 65,509 frames, not more than 2^16. The test now runs on until the silence exceeds 2^16 frames by 32, which the full row has not yet run; the check after that point (every record counted, nothing late or refused, counters against the model) ran only in a shortened copy without the frame-number wrap. The cover point `c_fc_frame_wrap` was hit in that run but by no CI row. The slot-number wrap is covered in CI by `top_forecast`, and the rebinding case of design review row C4 by `top_forecast_modes`. |
+| Frame-number wrap with forecasts outside CI | The frame counter cannot be set, so `top_forecast_wrap` runs all 65,536 frames, on the smallest four-port build (16 T-CONTs, 4 ONUs and 4 forecast channels per port), with a frame period of 306 clock cycles, the longest computation of that population. It took 1,656 s under Verilator with coverage on a machine loaded by other jobs (`make test REGISTRY=dv/tests/long.tsv T=top_forecast_wrap`, this revision's testbench and RTL), too long for CI, and passed: every list of every port matched the model (65,613 lists of port 0), the silent channel stayed silent from frame 41 to frame 76 after the wrap, so its T-CONT went 65,572 lists (more than 2^16 frames) without a forecast and no grant of it reached half its old forecast, and afterwards every record was counted, none late or refused, with the counters as the model's. The cover point `c_fc_frame_wrap` was hit in that run but by no CI row. The slot-number wrap is covered in CI by `top_forecast`, and the rebinding case of design review row C4 by `top_forecast_modes`. |
 | A forecast backlog that a frame without a forecast clears is not counted | The interface specification (Forecasts, Forecast need) clears the backlog in any computation without a forecast frame and hands the T-CONT back to its estimator or reports at once, so the units an isolated forecast frame could not place are left to the estimator, which sees them only through its loop delay, and `FC_DROPPED_UNITS` counts only what the backlog cap removes. Found by the top-level test writer while building `top_forecast_congestion`, whose stimulus keeps the forecasts running until the backlogs drain. Traffic that was queued at the ONU before its link starts forecasting is likewise asked for only by the estimator, which holds during the forecasts. |
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
