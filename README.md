@@ -161,24 +161,41 @@ row hits and is not listed below, or on a failing row. It ends with the same
 `N passed, N failed` line (Test plan, Coverage). The tools behind each step
 are listed in `tools/README.rst`.
 
-`.ci/run` on a clean clone with an empty HOME took 26 minutes on 8 cores
-(676 passed, 0 failed) while a layout, synthesis runs and a long test loaded
-the machine. Restricted to two cores (`taskset -c 0,1 .ci/run`) it passed in
-59 min 47 s and used 106 CPU minutes, before the testbench changes below.
-Those changes were measured row by row, the old and the new testbench side by
-side on the same built models, with every figure the rows print unchanged.
-The table gives the rows' CPU seconds; their wall times on this machine,
-loaded to 15 to 20 runnable jobs on 8 cores, were about three times longer.
+`.ci/run` on a clean clone of this release with an empty HOME, restricted to
+two cores (`taskset -c 0,1 .ci/run`) on an 8-core machine whose other cores
+ran lighter jobs, passed in 48 min 20 s (562 passed, 0 failed). That misses
+the aim of 45 minutes (see the known issues). The steps took:
 
-| Row | Before | After | Change |
-| --- | --- | --- | --- |
-| `top_records_out` | 692 s | 500 s | Python woken in 644,281 instead of 1,078,354 clock cycles |
-| `top_deadline_xgs` | 302 s | 226 s | register accesses on the bench's own AXI4-Lite master |
-| `top_deadline_gpon` | 376 s | 309 s | as above |
-| 12 rows of the 64 T-CONT build | 169 s | 158 s | as for `top_records_out` |
+| Step | Two-core wall time |
+| --- | --- |
+| package installs, `make lint` and `make test SIM=simulator` | 5 min 26 s |
+| `make coverage` | 28 min 13 s |
+| `make model-check` and `make elab` | 1 min 15 s |
+| `make formal` | 6 min 11 s |
+| `make mutants` | 7 min 15 s |
 
-On this release a clean clone with an empty HOME, restricted to two cores (`taskset -c 0,1 .ci/run`) on the revision before the forecast intake's two timing repairs, took 7 minutes for lint and the simulator rows and 63 minutes for the coverage step, which builds a Verilator model for every parameter set and runs every row, the forecast rows included. The other six cores were busy with synthesis, layout and long tests at the time. The session ended while its formal step ran, so the whole two-core time was not measured; with the formal and mutant steps of earlier runs it comes to about 100 minutes, well over the aim of an hour (see the known issues). Its coverage step failed only on the four cases now listed as known failures. Each row's limit is at least twice its time measured on
-a loaded machine.
+The previous release's run took 91 minutes on the same kind of machine. These
+changes brought it down, and every row, proof and mutant still runs:
+
+- The top-level rows share eight builds instead of seventeen parameter sets,
+  and a random start is an option of the run under Verilator.
+- Each unit row runs once, on the simulator, apart from the engine's two unit
+  rows, which run under Verilator and count their coverage.
+- The Verilator models are built with clang 14 and their functions split at
+  2,000 statements. This took the build of the two-port 64 T-CONT model from
+  188 to 103 CPU seconds and `top_fairness` from 95 to 75 (`make test
+  T=top_fairness`, two cores).
+- The formal step runs JOBS checks at a time. The forecast proofs and the
+  packer's induction proofs run on Bitwuzla and the packer's bounded proofs on
+  ABC, which took `make formal JOBS=2` from 1,104 to 512 CPU seconds on two
+  cores (`formal/README.rst`).
+- The mutants' baseline takes the test step's results, and their equivalence
+  proofs run in parallel.
+- The testbench's clock ticker, agents and start-up cost less. For example
+  `make test T=top_records_out` went from 443 to 391 CPU seconds with every
+  logged figure unchanged.
+
+Each row's limit is at least twice its time measured on a loaded machine.
 
 `make pnr` runs outside CI. It synthesizes the small build, lays it out,
 times it at both corners and proves the routed netlist equal to the RTL.
@@ -266,7 +283,7 @@ out of the miter (`formal/README.rst`).
 | Steps between every two of 11 loads from 1% to 100% of the maximum on the bit-exact loop model, maxima 300 to 65,535, `lo` at 0 and 5% | every step settles (no limit cycle), worst settling reported | every one of the 880 steps settles into the 5% band around its final grant; worst 31 DBA cycles (2,000 units, `lo` 0, 95% to 1%), 25 for steps up, 11 for steps down to 10% or more | `make model-check` |
 | Queueing delay of forecast traffic: eight links of about 600 words a frame, slots of 1, 2, 4 and 8 frames, leads from 2 frames to the largest, beside the same traffic on a port with forecasts disabled | none set | with forecasts mean 0.00 frames and worst 0 (every unit leaves in the frame in which it reaches the ONU); estimator alone mean 0.39 frames and worst 4 frames | `make test T=top_forecast` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
-| Line and branch coverage of the RTL over every registry row, counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | 93.9% of lines (6,922 of 7,371 points), 91.3% of branches (10,338 of 11,328) over all 94 rows; every one of the 53 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL over the rows marked `verilator` (every top-level row and the engine's two unit rows), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | 95.0% of lines (5,065 of 5,329 points), 91.9% of branches (7,845 of 8,536) over 49 rows; 74 of the 75 cover points hit, `c_fc_frame_wrap` only by the frame-number wrap row outside CI (see the known issues) | `make coverage` |
 | Small build with 8 forecast channels laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +416.9 ps (slow), hold +13.9 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal; 356,749 cells and -11.7 ps netlist slack before repair in synthesis. Measured on the revision before the forecast intake's two timing repairs and the formatting of the RTL | `make pnr` |
 | Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity), on the same revision as the layout | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320), `o_fc_ready` low until then; on the same revision as the layout | `make netlist-reset` (run by `make pnr`) |
@@ -293,5 +310,5 @@ microarchitecture, Scheduling engine).
 | A forecast backlog that a frame without a forecast clears is not counted | The interface specification (Forecasts, Forecast need) clears the backlog in any computation without a forecast frame and hands the T-CONT back to its estimator or reports at once, so the units an isolated forecast frame could not place are left to the estimator, which sees them only through its loop delay, and `FC_DROPPED_UNITS` counts only what the backlog cap removes. Found by the top-level test writer while building `top_forecast_congestion`, whose stimulus keeps the forecasts running until the backlogs drain. Traffic that was queued at the ONU before its link starts forecasting is likewise asked for only by the estimator, which holds during the forecasts. |
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
-| CI time on two cores over an hour | The two-core `.ci/run` of this release took 72 minutes up to its formal step (7 for lint and the simulator rows, 63 for the coverage step) on a machine whose other cores were loaded, and the formal and mutant steps add about 25 more, so the whole run is estimated at about 100 minutes, against the aim of well under an hour and close to the 120-minute limit of CI. The testbench speed-ups of this release took 18% to 28% off the three longest rows, but the deadline rows and `top_records_out` are bound by the simulated model's own clock rate (about 15,000 idle cycles a second for the two-port 1,024 T-CONT build with coverage), every top-level parameter set builds its own coverage model, and the forecast proofs run one after another in the formal step. |
+| CI time on two cores over 45 minutes | The two-core `.ci/run` of this release took 48 min 20 s against the aim of 45 minutes, after two rounds of changes (91 minutes before them). The coverage step alone takes 28 minutes: its long rows (`top_records_out`, the two full-size deadline rows) are bound by the simulated model, which spends three quarters of a deadline row in model evaluation, and of that about a fifth in assertion and cover property upkeep. A profile of the 2x1,024 build also found RTL blocks that Verilator evaluates several times a clock cycle (the PI lane's stage logic in the input region) or that read every entry of a table each cycle (the packer's work table), which cost up to 5% each and were left as they are. The next variant adds a third full build to the coverage step. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
