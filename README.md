@@ -183,8 +183,8 @@ changes brought it down, and every row, proof and mutant still runs:
   rows, which run under Verilator and count their coverage.
 - The Verilator models are built with clang 14 and their functions split at
   2,000 statements. This took the build of the two-port 64 T-CONT model from
-  188 to 103 CPU seconds and `top_fairness` from 95 to 75 (`make test
-  T=top_fairness`, two cores).
+  188 to 103 and 115 CPU seconds in two builds, and `top_fairness` from 95 to
+  75 and 80 (`make test T=top_fairness`, two cores, one build with g++).
 - The formal step runs JOBS checks at a time. The forecast proofs and the
   packer's induction proofs run on Bitwuzla and the packer's bounded proofs on
   ABC, which took `make formal JOBS=2` from 1,104 to 512 CPU seconds on two
