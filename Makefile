@@ -44,9 +44,10 @@ ROW_ENV = SRC_ROOT=$(abspath $(SRC_ROOT)) FILE_LISTS="$(FILE_LISTS)" \
 	PYTHONPATH=$(TEST_PYTHONPATH)$${PYTHONPATH:+:$$PYTHONPATH}
 REPORT = $(PYTHON) dv/registry_report.py
 
-# Registry rows of T and SIM, the longest time limit first
-ROWS = $(REPORT) rows --registry $(REGISTRY) --only '$(T)' --simulator '$(SIM)' --tagged \
+# Registry rows of T and of simulator $(1), the longest time limit first
+rows_of = $(REPORT) rows --registry $(REGISTRY) --only '$(T)' --simulator '$(1)' --tagged \
 	| sort -s -t $$'\t' -k 6,6nr
+ROWS = $(call rows_of,$(SIM))
 
 # Run one named check and count it
 # $(1): label, $(2): log folder, $(3): command
@@ -168,15 +169,13 @@ ci:
 	$(COUNT_RESULT)
 
 # Registry rows marked verilator, with coverage, merged and checked against the targets
-COVERAGE_ROWS = $(REPORT) rows --registry $(REGISTRY) --only '$(T)' --simulator verilator --tagged \
-	| sort -s -t $$'\t' -k 6,6nr
 COVERAGE_REPORT = $(PYTHON) dv/coverage_report.py --src-root $(SRC_ROOT) \
 	--exclusions dv/coverage_exclusions.tsv --cover-sources dv/cover/cq_cover_bind.sv \
 	--readme README.md --min-line 90 --min-branch 90
 
 .PHONY: coverage
 coverage:
-	@set -o pipefail; rows=$$($(COVERAGE_ROWS) | cut -f 2-) || { echo "0 passed, 1 failed"; exit 1; }; \
+	@set -o pipefail; rows=$$($(call rows_of,verilator) | cut -f 2-) || { echo "0 passed, 1 failed"; exit 1; }; \
 	rm -rf $(OUT)/coverage; mkdir -p $(OUT)/coverage; \
 	echo "running $$(echo "$$rows" | wc -l) registry rows under Verilator with coverage, $(JOBS) at a time"; \
 	echo "$$rows" | $(ROW_ENV) WAIVERS=$(WAIVERS) xargs -d '\n' -P $(JOBS) -I{} \
