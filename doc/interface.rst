@@ -24,56 +24,67 @@ variant's full size and can be lowered for reduced builds.
    * - Parameter
      - XGS-PON
      - GPON
+     - 25G/50G
      - Small build
      - Meaning
    * - ``VARIANT``
      - 0
      - 1
+     - 2
      - 0
      - variant select
    * - ``NUM_PORTS``
      - 8
      - 16
+     - 8
      - 2
      - PON ports, even, at most 16
    * - ``TCONTS_PER_PORT``
      - 1,024
      - 512
+     - 1,024
      - 128
      - T-CONTs per port, a power of two from 16 to 1,024
    * - ``ONUS_PER_PORT``
      - 256
      - 128
+     - 256
      - 32
      - ONUs per port, a power of two from 4 to 256, at most ``TCONTS_PER_PORT``
    * - ``FORECAST_CHANNELS``
      - 64
      - 32
+     - 64
      - 8
      - forecast channels per port, a power of two from 2 to 64
    * - ``ID_W`` (derived)
      - 14
      - 12
      - 14
+     - 14
      - alloc-ID width
    * - frame units (derived)
      - 38,880 words
      - 19,440 bytes
+     - 48,600 quanta
      - 38,880 words
      - upstream units per frame, ``FRAME``
    * - largest grant per record (derived)
      - 16,383
      - 19,440
      - 16,383
+     - 16,383
      - ``MAX_GRANT``
    * - PLOAMu size (derived)
      - 12 words
      - 13 bytes
+     - 12 quanta, the largest ``PLOAMU_o``
      - 12 words
      - ``PLOAMU``
    * - split size (derived)
      - 16,371
      - 19,427
+     - 16,371
      - 16,371
      - ``SPLIT = MAX_GRANT - PLOAMU``
 
@@ -141,6 +152,10 @@ the low bits.
      - in
      - P
      - first descriptor of a burst
+   * - ``i_desc_profile``
+     - in
+     - P x 2
+     - burst profile index, taken with ``burst_start``
    * - ``i_desc_burst_end``
      - in
      - P
@@ -201,7 +216,10 @@ has ``burst_start`` set. It closes when the next allocation opens, and on a
 descriptor with ``burst_end`` or ``lost`` set, after that descriptor is
 counted. A closed allocation of a mapped alloc-ID adds its data units, idle
 units and invalid flag to its T-CONT's observation entry. An allocation's
-data and idle units each saturate at 65,535.
+data and idle units each saturate at 65,535. In the 25G/50G variant lengths
+are 4-byte words and a closed allocation's sums are converted to quanta at its
+burst's rate (see 25G/50G variant). ``i_desc_profile`` is read only on a
+descriptor with ``burst_start`` set and is ignored in the other variants.
 
 A descriptor with ``header_error`` set marks its allocation invalid and its
 length is not counted. A descriptor with ``lost`` set marks its allocation
@@ -251,6 +269,10 @@ The occupancy is converted to grant units when the report is accepted.
    * - GPON
      - 48-byte block
      - ``min(occupancy x 48, 2^24 - 1)`` bytes
+   * - 25G/50G
+     - 4-byte word
+     - the reported figure, unchanged, converted to quanta when the estimate
+       pass reads it
 
 The estimate pass uses the entry of a status-reporting T-CONT whose report is
 fresh (see Estimate pass), and the placement pass lowers what remains of the
@@ -461,7 +483,9 @@ with the capacity for surplus
 where ``OH`` is the sum of ``gap[profile] + (PLOAMU if the PLOAM request is
 set)`` over the ONUs marked as holding records and ``sum(g)`` is over the
 T-CONTs that took records, and with the free records ``Fr = 512 - (records
-taken)``.
+taken)``. Where a profile has FEC, the charges of Burst profiles and FEC
+replace ``OH`` and ``sum(g)``, and the hungry weights carry each ONU's cost
+factor. Without FEC they are the same figures.
 
 PI update
 ~~~~~~~~~
@@ -666,7 +690,9 @@ order ``start, start+1, ...`` from its tier's start pointer (reset to 0).
 Each tier has its own pointer, and the guaranteed pointer is separate from
 both. A running later round has the quantum ``q = floor(C x 256 / W)`` and a
 running first round ``q = floor(max(C - K, 0) x 256 / W)``, with ``C`` at the
-start of the round. ``K`` is the sum of the charges that takings paid in the
+start of the round. Burst profiles and FEC gives the quantum and the charges
+that replace these where a profile has FEC, and which reduce to them without
+it. ``K`` is the sum of the charges that takings paid in the
 same tier's first round of the port's previous computation. It is 0 after
 reset and after a computation in which that round did not run. Each port
 keeps one ``K`` per tier. A charge is spent on a gap and never given to a
@@ -721,6 +747,10 @@ surplus it was given in each tier, ``Sna`` and ``Sbe``.
 
 Burst layout
 ~~~~~~~~~~~~
+
+The rules below are the ones without FEC, and ``PLOAMU`` stands for the ONU's
+``PLOAMU_o``. Burst profiles and FEC gives the lengths, trim and start times
+of bursts whose profile has FEC, which reduce to these without it.
 
 Each ONU that holds records has a burst length ``B = gap[profile] + (sum of
 its T-CONTs' Gt) + (PLOAMU if its PLOAM request is set)`` and a record count
@@ -878,6 +908,267 @@ armed window whose target lies before ``n+1`` (the 16-bit difference ``f -
 raised. A window armed in the clock cycle of the sync that queues its frame
 is therefore late. A request with no window has ``quiet_start = quiet_end =
 0``. Rearming never changes a spill that a request has already taken.
+
+Burst profiles and FEC
+----------------------
+
+Each port has four burst profiles. A profile has an overhead gap in units, a
+rate shift ``s`` and an FEC enable. Each ONU names one of its port's
+profiles, and every burst of the ONU is sent with it. The rate shift matters
+only in the 25G/50G variant, where it picks the ONU's line rate (see
+25G/50G variant). The XGS-PON and GPON variants accept only ``s = 0``.
+
+The profile set of a port and the profile index of each ONU are written to a
+shadow copy and take effect only with the port's commit (see Profiles and the
+commit). The PLOAM request of an ONU is not part of the commit and takes
+effect in the next computation whose estimate pass has not started.
+
+Profile figures
+~~~~~~~~~~~~~~~
+
+For an ONU ``o`` with active profile index ``k``, ``gap_o``, ``s_o`` and
+``f_o`` are profile ``k``'s gap, rate shift and FEC enable in the port's
+active set. Its PLOAMu, FEC codeword and cost factor are given by the variant
+and ``s_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - XGS-PON
+     - GPON
+     - 25G/50G
+   * - ``PLOAMU_o``
+     - 12
+     - 13
+     - ``3 x 2^s``
+   * - codeword data ``K_o``
+     - 54 (RS(248,216))
+     - 239 (RS(255,239))
+     - ``114 x 2^s`` (LDPC (17280,14592))
+   * - codeword parity ``P_o``
+     - 8
+     - 16
+     - ``21 x 2^s``
+   * - FEC weight cost ``COST``
+     - 38
+     - 17
+     - 47
+
+``COST`` is ``round(256 x P / K)``, the same at every rate shift. The
+variant's ``PLOAMU`` (12, 13 and 12) is the largest ``PLOAMU_o`` and still
+sizes ``SPLIT``.
+
+The FEC length of ``x`` data units of ONU ``o`` is
+
+``L_o(x) = x + ceil(x / K_o) x P_o`` when ``f_o`` is set, and ``L_o(x) = x``
+otherwise.
+
+The last codeword of a burst is shortened and keeps its full parity.
+``FIT_o(R)`` is the largest ``x >= 0`` with ``L_o(x) <= R``, for ``R >= 0``.
+Without FEC it is ``R``. With FEC, ``n = floor(R / (K_o + P_o))`` and ``m = R
+- n x (K_o + P_o)`` give ``FIT_o(R) = n x K_o + max(m - P_o, 0)``.
+
+An ONU's burst starts with ``d0_o`` data units, ``PLOAMU_o`` when its PLOAM
+request is set and 0 otherwise. Its running data total ``d_o`` starts at
+``d0_o`` in every computation and grows by every grant to a T-CONT of the ONU,
+in the order of the passes below. Growing ``d_o`` by ``g`` costs
+
+``cost_o(g) = L_o(d_o + g) - L_o(d_o)``
+
+units of the frame, and an ONU that first holds records costs ``open_o =
+gap_o + L_o(d0_o)``. Summed over a computation, the charges of one ONU come to
+``gap_o + L_o(D_o)``, its exact burst length, where ``D_o`` is its final data
+total. ``AFFORD_o(A)`` is the largest ``g`` with ``cost_o(g) <= A``, which is
+``FIT_o(L_o(d_o) + A) - d_o``.
+
+With every FEC enable clear, ``L_o(x) = x`` and every list of the XGS-PON and
+GPON variants is the list of release 1.1 with the same parameters.
+
+Charges in the estimate pass
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A T-CONT that takes records in step 9 of the estimate pass charges
+``cost_o(g)`` and grows ``d_o`` by ``g``, and its ONU charges ``open_o``
+when it is first marked. The capacity for surplus is
+
+``C = max(FRAME - spill - (quiet_end - quiet_start) - OH - CG, 0)``
+
+where ``OH`` is the sum of ``open_o`` over the ONUs marked as holding
+records and ``CG`` is the sum of ``cost_o(g)`` over the T-CONTs that took
+records. Without FEC this is the ``C`` of the estimate pass.
+
+The hungry weights are summed with the cost factor of each T-CONT's ONU,
+``cf_o = 256 + COST`` when ``f_o`` is set and 256 otherwise, in 1/256
+weight units: ``Wna = sum(w x cf_o)`` over the T-CONTs hungry in the
+non-assured tier, and ``Wbe`` likewise. The later rounds' ``W`` is summed the
+same way.
+
+Charges in the surplus rounds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A running round has the quantum ``q = floor(C x 65536 / W)`` (later round)
+or ``q = floor(max(C - K, 0) x 65536 / W)`` (first round), with ``W`` in
+1/256 weight units. Without FEC, ``W`` is 256 times the plain weight sum and
+``q`` is the quantum of the Surplus rounds. ``charge(o)`` is 0 if ONU ``o``
+holds records and ``open_o`` otherwise, and ``K`` sums the ``charge(o)``
+paid in the first round, as before.
+
+Step 3 of a first round becomes:
+
+3. If ``want = 0``, ``given = 0``. Otherwise, with ``A = C - charge(o)``: if
+   ``extra <= Fr``, ``A >= 0`` and ``AFFORD_o(A) > 0``, it takes: ``given =
+   min(want, AFFORD_o(A))``, ``C = A - cost_o(given)``, ``Fr = Fr - extra``,
+   and its ONU holds records. Otherwise, if ``Rt > 0``, ``given = min(want,
+   Rt x SPLIT - Gt, AFFORD_o(C))`` and ``C = C - cost_o(given)``. Otherwise
+   ``given = 0`` and it is refused a record.
+
+Step 2 of a later round becomes ``given = min(s >> 8, L, Rt x SPLIT - Gt,
+AFFORD_o(C))`` and ``C = C - cost_o(given)``. In both, ``d_o`` grows by
+``given`` before the next T-CONT. Without FEC ``AFFORD_o(A) = A`` and
+``cost_o(g) = g``, which are the rules of the Surplus rounds.
+
+Burst layout with FEC
+~~~~~~~~~~~~~~~~~~~~~
+
+An ONU that holds records has the data total ``D_o = d0_o + (sum of its
+T-CONTs' Gt)`` and the burst length ``B = gap_o + L_o(D_o)``. Steps 2 and 3
+of the Burst layout become:
+
+2. If ``used + count > 512``, the burst is deferred. Otherwise, if ``start +
+   B > FRAME``, its data limit is ``Dl_o = FIT_o(FRAME - start - gap_o)``
+   (0 when ``FRAME - start < gap_o``), and it is deferred when ``Dl_o <=
+   d0_o``. A deferred burst is counted in ``DEFERRED_BURSTS``.
+3. Otherwise the burst is placed at ``start``. It has ``Dl_o = D_o`` and ``E
+   = start + B`` when it fits, and is trimmed with ``E = start + gap_o +
+   L_o(Dl_o)`` when it does not. Its record base is ``used``, ``used = used
+   + count`` and ``cursor = E``.
+
+Without FEC a trimmed burst ends at ``FRAME``, as before. With FEC it ends at
+most ``P_o`` units before it, and the next burst may still fit there.
+
+Placement with FEC
+~~~~~~~~~~~~~~~~~~
+
+The placement pass keeps, per ONU, the data ``x`` already placed in its burst,
+starting at 0. A T-CONT with ``Rt > 0`` gets ``p = min(Gt, Dl_o - x - P1)``
+(0 when that is negative or the burst was deferred), with ``P1 = d0_o`` for
+the first T-CONT placed in the ONU's burst and 0 for the others. Each record
+of the burst, of ``z`` units (the first one carrying ``PLOAMU_o`` as before),
+starts at
+
+``start = burst start + gap_o + x + floor(x / K_o) x P_o``
+
+(``floor(x / K_o) x P_o`` is 0 without FEC), with ``x`` its ONU's placed data
+before the record, and ``x`` grows by ``z``. The record's grant size excludes
+parity, and its start time includes the parity of every codeword completed
+before it. The parity of the codeword in which a record starts and ends is
+sent after the record's data, inside the burst. The shortfall, carry, deficit
+and record rules of the Placement pass are unchanged.
+
+``GRANTED_UNITS`` is still the sum of record sizes, and ``CAPACITY_UNITS``
+still subtracts only spill, window and gaps, so parity counts as capacity
+not granted. In the Averaging window, ``R`` subtracts ``PLOAMU_o`` on a record
+with the PLOAM flag.
+
+Profiles and the commit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+You write a port's profile set in ``GAPS01``, ``GAPS23`` and ``PROFILES``,
+and an ONU's profile index through table 4. Both are shadow figures. A write
+of ``PROFILES`` that holds a rate shift above the variant's largest (0 for
+XGS-PON and GPON, 2 for 25G/50G) is refused: nothing is written, it answers
+OKAY and the port's bit in ``PROFILE_REFUSED`` is set.
+
+The commit check of a port takes the port's shadow profile set in clock
+cycle 1 of the check, so a write in cycle 0 or before counts and a later one
+waits for the next commit. A port that is armed takes that set, with its
+pending scale, at the sync that takes the commit, and the computation of that
+request and every later one use it. The ONU profile indices follow the SLA
+banks: when the commit's computation starts, every ONU of the port takes its
+shadow index as its active index, and table writes of ONU profile indices of
+the port answer busy from the commit write to the end of the copy-back, as
+SLA shadow writes do. Before the first commit of a port every profile is
+gap 0, shift 0 and FEC off, and every ONU names profile 0.
+
+The commit check charges each guaranteed ONU its own profile, taken from the
+shadow profile set and the ONU's shadow index. For ONU ``o`` with the sum
+``S_o`` of fixed sizes and assured figures of its port's guaranteed shadow
+entries, its overhead is
+
+``OH_o = gap_o + PLOAMU_o``, plus ``P_o + ceil((S_o + PLOAMU_o) x P_o /
+K_o)`` when ``f_o`` is set,
+
+and the port's overhead is ``OH = sum(OH_o)`` over its guaranteed ONUs. The
+refusal and scale rules of SLA tables and commit use this ``OH``. It bounds
+the exact burst of every guaranteed ONU in the frame in which every fixed
+T-CONT falls due, with the assured figures unscaled.
+
+25G/50G variant
+---------------
+
+The 25G/50G variant (``VARIANT = 2``) serves ports whose upstream runs at
+49.7664, 24.8832 or 12.4416 Gb/s, chosen per burst by the ONU's profile. It
+keeps the XGS-PON population and record limits. Its unit is the quantum, the
+time of 16 bytes at 49.7664 Gb/s (2.572 ns), so a frame is 48,600 quanta at
+every rate. A quantum carries ``16 / 2^s`` bytes at rate shift ``s``: 16 bytes
+at ``s = 0`` (49.7664 Gb/s), 8 at ``s = 1`` and 4 at ``s = 2``
+(12.4416 Gb/s).
+
+Every per-T-CONT figure of this variant (SLA rates, demand, grants, carry,
+deficits, forecast backlog and observations) is in quanta of data at the
+rate of the T-CONT's ONU, and a record's grant size is data quanta, parity
+excluded. Software converts bandwidth to quanta with the ONU's rate. Gaps,
+quiet windows and start times are quanta of time, which are the same thing.
+
+Conversions
+~~~~~~~~~~~
+
+Byte counts enter the block at three places and become quanta there.
+
+* Observations. Descriptor lengths are in 4-byte words. Burst accounting sums
+  an allocation's data and idle words, each saturating at 65,535, and when
+  the allocation closes converts each to quanta at the rate shift of its
+  burst's profile: ``ceil(words / 2^(2 - s))``. The burst's profile is the
+  ``i_desc_profile`` of its burst-start descriptor, looked up in the port's
+  active profile set in the clock cycle the allocation closes. An allocation
+  opened without a burst start in the same burst keeps the burst's profile,
+  and one opened before any burst start uses profile 0.
+* DBRu reports. The stored occupancy is in 4-byte words, as on XGS-PON. The
+  estimate pass reads it as ``ceil(occupancy / 2^(2 - s_o))`` quanta.
+* Forecasts. Shares are counted in 16-byte blocks: a slot's bytes become
+  ``ceil(bytes / 16)`` blocks, spread over the slot's frames as in Slots and
+  shares, and each share gets the forecast overhead ``OH`` in blocks. The
+  estimate pass reads a forecast as ``min(amount x 2^s_o, 65535)`` quanta.
+
+The XGEM header allowance of the PI update (``H``) is 1 quantum at ``s`` of 0
+or 1 and 2 quanta at ``s = 2``, the 8 bytes of a header rounded up.
+
+Rate changes
+~~~~~~~~~~~~
+
+The T-CONT state records the rate shift ``rate_shift`` its figures are in.
+State initialization sets it to the ONU's ``s_o``. When an estimate pass
+finds a valid T-CONT whose ONU is at another shift, before step 3, it
+rescales by ``2^(s_o - rate_shift)``: ``demand``, ``carry``, ``unserved``
+and ``B`` (16 bits), ``integral`` and the remaining reported occupancy (24
+bits) are shifted left and saturate at their largest
+value, or shifted right with the bits shifted out dropped, and the two
+deficits are shifted in the same way as signed values and saturate to
+``[-2^23, 2^23 - 1]``. It then sets ``rate_shift = s_o`` and
+``rescale_hold``. A PI update that runs with ``rescale_hold`` set takes the
+freeze case and clears it, and the pass that rescaled also takes the freeze
+case. The update therefore holds at the first two DBA-cycle openings at the
+new rate, because their observations include allocations of lists computed
+at the old rate (the loop delay is two DBA cycles). The state's other fields
+are not rescaled.
+
+The factor is ``2^(s_o - rate_shift)`` because a higher shift carries fewer
+bytes per quantum: an ONU moved from 49.7664 to 12.4416 Gb/s needs four
+times the quanta for the same bytes.
+
+A profile's rate changes only with a commit, and a commit is taken at a
+DBA-cycle boundary, so the pass that rescales always runs the PI update.
 
 Statistics
 ----------
@@ -1264,7 +1555,7 @@ active one. You write the shadow entry and commit a set of ports.
 Writing ``COMMIT`` with a port set starts the oversubscription check. The
 clock cycle in which the later of the write's address and data handshakes
 completes is cycle 0, ``COMMIT_PENDING.checking`` is high in cycles 1 to
-``N - 1`` with ``N = 24 x NUM_PORTS``, and the results, the arming and the
+``N - 1`` with ``N = NUM_PORTS x (ONUS_PER_PORT + 24)``, and the results, the arming and the
 interrupts appear together in cycle ``N``. A ``COMMIT`` with an empty set
 still runs the check.
 
@@ -1274,10 +1565,10 @@ assured figure is above 0, and an ONU is guaranteed when at least one
 guaranteed shadow entry of the port names it (the ONU field modulo
 ``ONUS_PER_PORT``). For each port of the set the
 check takes the shadow sums of the active shadow entries (``fixed_sum`` of
-fixed sizes, ``assured_sum`` of assured figures), the number ``G`` of
-guaranteed ONUs, the port's guarantee capacity ``cap`` and ``GMAX``, the
-largest of the port's four profile gaps at the time of the check. The
-overhead is ``OH = G x (GMAX + PLOAMU)``.
+fixed sizes, ``assured_sum`` of assured figures), the port's guarantee
+capacity ``cap``, and the overhead ``OH``, the sum of ``OH_o`` over the
+guaranteed ONUs, each charged its own shadow profile (see Profiles and the
+commit). Without FEC, ``OH_o = gap_o + PLOAMU_o``.
 
 * If ``fixed_sum + OH > cap`` the port's commit is refused: its bit in
   ``COMMIT_REFUSED`` and ``IRQ.COMMIT_REFUSED`` are set.
@@ -1286,10 +1577,10 @@ overhead is ``OH = G x (GMAX + PLOAMU)``.
   ``COMMIT_SCALED`` and ``IRQ.ASSURED_SCALED`` are set.
 * Otherwise the pending scale is 65,536.
 
-For example, with ``cap = 38880``, gaps of 100, 300, 200 and 50 units, three
-guaranteed ONUs, ``fixed_sum = 30000`` and ``assured_sum = 10000`` on
-XGS-PON, ``OH = 3 x 312 = 936`` and the pending scale is
-``floor(7944 x 65536 / 10000) = 52061``.
+For example, with ``cap = 38880``, three guaranteed ONUs on profiles with
+gaps of 100, 300 and 300 units and no FEC, ``fixed_sum = 30000`` and
+``assured_sum = 10000`` on XGS-PON, ``OH = 112 + 312 + 312 = 736`` and the
+pending scale is ``floor(8144 x 65536 / 10000) = 53372``.
 
 A commit that passes the check at a capacity of at most ``FRAME`` holds in
 every frame. The fixed grants, the scaled assured grants and the gap and
@@ -1303,7 +1594,8 @@ only the frame shows:
 * poll grants, which raise a T-CONT's guaranteed total to the poll size,
 * the guaranteed record budget, which can refuse T-CONTs when a port has
   more guaranteed records than ``512 - SURPLUS_RESERVE``,
-* a change of the profile gaps after the check.
+* the parity of assured figures that were scaled down, which the check
+  charges unscaled.
 
 Guaranteed units that do not fit for these reasons wait in the carry, and
 those that the carry cap removes or that wait in it for a whole averaging
@@ -1364,12 +1656,12 @@ and ``late`` bits.
    * - 0x000
      - ID
      - RO
-     - [31:16] 0x4351, [15:8] release major, [7:0] release minor. Release 1.1
-       reads 0x4351_0101.
+     - [31:16] 0x4351, [15:8] release major, [7:0] release minor. Release 1.2
+       reads 0x4351_0102.
    * - 0x004
      - CONFIG0
      - RO
-     - [0] variant, [12:8] ports
+     - [1:0] variant, [12:8] ports
    * - 0x008
      - CONFIG1
      - RO
@@ -1392,6 +1684,10 @@ and ``late`` bits.
      - OVERFLOW_STICKY
      - W1C
      - [15:0] descriptor queue overflow per port
+   * - 0x01C
+     - PROFILE_REFUSED
+     - W1C
+     - [15:0] a ``PROFILES`` write with an unsupported rate shift, per port
    * - 0x020
      - TBL_CMD
      - WO
@@ -1427,7 +1723,9 @@ and ``late`` bits.
      - entry bits 159:128 to 255:224
 
 Per-port parameter registers lie at ``0x100 + 0x40 x p``. They take effect at
-the next sync of the port, through the request snapshot.
+the next sync of the port, through the request snapshot, except the profile
+registers ``GAPS01``, ``GAPS23`` and ``PROFILES``, which are shadow figures
+and take effect with the port's commit (see Profiles and the commit).
 
 .. list-table:: Per-port parameters (offset from the port block)
    :header-rows: 1
@@ -1484,6 +1782,10 @@ the next sync of the port, through the request snapshot.
    * - 0x2C
      - SLOT_EPOCH
      - [15:0] frame number at which slot 0 starts
+     - 0
+   * - 0x30
+     - PROFILES
+     - profile ``k`` in bits ``4k+3:4k``: [1:0] rate shift, [2] FEC enable
      - 0
 
 The guarantee capacity bounds a port's guaranteed units per frame, burst
@@ -1598,7 +1900,8 @@ commit window busy. A command takes at most 128 clock cycles.
      - read
      - write
      - 
-     - DATA0 [1:0] profile, [2] PLOAM request
+     - DATA0 [1:0] shadow profile index, [2] PLOAM request, [5:4] active
+       profile index (read only)
    * - 5 deactivate
      - 
      - deactivate
@@ -1715,6 +2018,10 @@ The SLA entry is the packed record below, bit 0 in ``TBL_DATA0[0]``.
      - ``fc_cycle``
    * - 225
      - ``fc_edge``
+   * - 227:226
+     - ``rate_shift``
+   * - 228
+     - ``rescale_hold``
 
 The alloc-ID map of a port holds two halves of ``TCONTS_PER_PORT / 4``
 four-way buckets and an 8-entry stash. An insert goes to the emptier of the
@@ -1723,9 +2030,11 @@ resident entry. With random distinct alloc-IDs every port reaches its full
 population; the capacity figures are measured by the map's unit test.
 
 An ONU's PLOAM request stays set until you clear it, and every burst of the
-ONU carries the PLOAMu while it is set. The layout reads the ONU's profile and
-PLOAM request, so a change takes effect in the next computation whose layout
-has not started.
+ONU carries the PLOAMu while it is set. The estimate pass and the layout read
+the request, so a change takes effect in the next computation whose estimate
+pass has not started. A write of table 4 writes the shadow profile index and
+the PLOAM request together, and answers busy inside the port's commit window
+without writing either.
 
 Where requests meet
 -------------------
@@ -1746,9 +2055,12 @@ Where requests meet
      - the commit waits for the next boundary
    * - Quiet window armed in the clock cycle of its sync
      - late, not applied
-   * - Write to ``GUARANTEE``, ``GAPS01`` or ``GAPS23`` of a port while a
-       commit check runs
+   * - Write to ``GUARANTEE`` of a port while a commit check runs
      - the check of that port uses the old or the new value
+   * - Write to ``GAPS01``, ``GAPS23`` or ``PROFILES`` of a port while a
+       commit check runs
+     - a write in cycle 0 of the check or before counts for this commit, a
+       later one waits for the next commit
    * - Two updates of one observation entry in flight
      - both are summed
    * - Sync and a finished computation of the same port in one clock cycle

@@ -5,6 +5,7 @@ package cq_pkg;
   // Variants
   localparam int VARIANT_XGS = 0;
   localparam int VARIANT_GPON = 1;
+  localparam int VARIANT_50G = 2;
 
   // Full-size bounds, used for field widths at the ports and registers
   localparam int MAX_PORTS = 16;
@@ -20,6 +21,7 @@ package cq_pkg;
   localparam int COUNT_W = 10;
   localparam int PROFILE_W = 2;
   localparam int NUM_PROFILES = 4;
+  localparam int SHIFT_W = 2;
   localparam int SEQ_W = 4;
   localparam int AGE_W = 4;
 
@@ -66,6 +68,10 @@ package cq_pkg;
   localparam int POLL_W = 8;
   localparam int OCCUPANCY_W = 24;
   localparam int CYCLE_UNITS_W = 20;
+
+  // FEC cost factor of the surplus weights, 1 + P / K in 1/256
+  localparam int COST_W = 9;
+  localparam int COST_FRAC = 8;
 
   // Forecasts
   localparam int FC_CHANNEL_W = 6;
@@ -131,15 +137,25 @@ package cq_pkg;
   // These functions run at elaboration only, so they are kept out of coverage.
   /* verilator coverage_off */
   function automatic int frame_units(input int variant);
-    return (variant == VARIANT_GPON) ? 19440 : 38880;
+    case (variant)
+      VARIANT_GPON: return 19440;
+      VARIANT_50G: return 48600;
+      default: return 38880;
+    endcase
   endfunction
 
   function automatic int max_grant(input int variant);
     return (variant == VARIANT_GPON) ? 19440 : 16383;
   endfunction
 
+  // Largest PLOAMu of the variant, the one that sizes split records
   function automatic int ploamu_units(input int variant);
     return (variant == VARIANT_GPON) ? 13 : 12;
+  endfunction
+
+  // PLOAMu of 48 bytes at a rate shift
+  function automatic int ploamu_at(input int variant, input int shift);
+    return (variant == VARIANT_50G) ? (3 << shift) : ploamu_units(variant);
   endfunction
 
   function automatic int split_units(input int variant);
@@ -152,6 +168,46 @@ package cq_pkg;
 
   function automatic int forecast_channels(input int variant);
     return (variant == VARIANT_GPON) ? 32 : 64;
+  endfunction
+
+  // Largest rate shift a profile may hold
+  function automatic int rate_shift_max(input int variant);
+    return (variant == VARIANT_50G) ? 2 : 0;
+  endfunction
+
+  // FEC codeword data K and parity P, in units at a rate shift
+  function automatic int fec_data(input int variant, input int shift);
+    case (variant)
+      VARIANT_GPON: return 239;
+      VARIANT_50G: return 114 << shift;
+      default: return 54;
+    endcase
+  endfunction
+
+  function automatic int fec_parity(input int variant, input int shift);
+    case (variant)
+      VARIANT_GPON: return 16;
+      VARIANT_50G: return 21 << shift;
+      default: return 8;
+    endcase
+  endfunction
+
+  // Surplus weight cost of FEC, round(256 x P / K)
+  function automatic int fec_cost(input int variant);
+    case (variant)
+      VARIANT_GPON: return 17;
+      VARIANT_50G: return 47;
+      default: return 38;
+    endcase
+  endfunction
+
+  // Idle allowance of one XGEM header, in units at a rate shift
+  function automatic int header_units(input int variant, input int shift);
+    case (variant)
+      VARIANT_GPON: return 5;
+      VARIANT_50G: return (shift == 2) ? 2 : 1;
+      default: return 2;
+    endcase
   endfunction
 
   // Reciprocal of a frame count or service interval, 2^16 / n truncated
@@ -180,6 +236,8 @@ package cq_pkg;
 
   // T-CONT state, one per T-CONT
   typedef struct packed {
+    logic                        rescale_hold;
+    logic [SHIFT_W-1:0]          rate_shift;
     logic                        fc_edge;
     logic                        fc_cycle;
     logic                        fc_last;
@@ -291,6 +349,8 @@ package cq_pkg;
     logic [7:0]                          poll_interval;
     logic [AGE_W-1:0]                    stale_limit;
     logic [NUM_PROFILES-1:0][UNIT_W-1:0] gap;
+    logic [NUM_PROFILES-1:0][SHIFT_W-1:0] shift;
+    logic [NUM_PROFILES-1:0]             fec;
     logic [COUNT_W-1:0]                  surplus_reserve;
   } cq_port_cfg_t;
 
