@@ -331,11 +331,21 @@ package cq_pkg;
     logic               invalid;
   } cq_obs_update_t;
 
-  // ONU configuration
+  // ONU configuration; the shadow index takes effect with the port's commit
   typedef struct packed {
+    logic [PROFILE_W-1:0] shadow_profile;
     logic [PROFILE_W-1:0] profile;
     logic                 ploam_request;
   } cq_onu_cfg_t;
+
+  // ONU figures in force, from the ONU's active profile
+  typedef struct packed {
+    logic [PROFILE_W-1:0] profile;
+    logic [UNIT_W-1:0]    gap;
+    logic [SHIFT_W-1:0]   shift;
+    logic                 fec;
+    logic                 ploam_request;
+  } cq_onu_view_t;
 
   // Per-port parameters, sampled into every request
   typedef struct packed {
