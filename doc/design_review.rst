@@ -500,6 +500,69 @@ Cooperative DBA review
        frame, every list against the model; in the long registry, outside
        CI)
 
+Burst profile and 25G/50G review
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - 256 ONUs on a 25G FEC profile (K = 228, P = 42, gap 32), four
+       backlogged best-effort T-CONTs each. Charging every grant ``g +
+       ceil(g x P / K)`` and one P per ONU overshot the exact parity of
+       bursts shorter than a codeword by about 18%, so about 83% of the data
+       quanta were granted against the 95% target.
+     - high
+     - Each ONU keeps its running data total ``d``, and a grant is charged
+       its exact burst growth ``L(d + g) - L(d)``. The capacity stage stays
+       one compare and subtract, with the charge prepared ahead of it.
+     - not yet covered
+   * - H2
+     - Profiles 0 (50G, FEC) and 1 (12.5G FEC fallback), all 256 ONUs on
+       profile 0 with assured 100. Charging every ONU the slowest profile's
+       PLOAMu and parity read 63,232 quanta for a set whose exact worst
+       frame is 39,936, so assured was scaled to 51.
+     - high
+     - The check charges each guaranteed ONU the gap, PLOAMu and parity of
+       its own shadow profile, from per-ONU guaranteed sums, in a walk of the
+       ports' ONUs of fixed length.
+     - not yet covered
+   * - H3
+     - 200 guaranteed ONUs with assured 180 passed the check at 43,000
+       quanta. Setting FEC on profile 0 afterwards made their bursts 50,800
+       quanta, and about nine bursts a frame were trimmed or deferred with
+       nothing scaled or flagged.
+     - high
+     - The profile set and each ONU's profile index are shadow figures that
+       take effect only with the port's commit, with the set the check saw.
+     - not yet covered
+   * - H4
+     - DBA cycle of 8 frames, a fixed 500-quanta T-CONT moved from 50G to
+       12.5G. The ONU write and the commit applied at different frames, and
+       demand, integral, carry and backlog stayed in 50G quanta.
+     - medium
+     - The ONU's profile index commits with its T-CONTs' SLA. The state
+       records its rate shift, and the first estimate pass at a new shift
+       rescales by ``2^(new - old)`` (the plan's ``2^(old - new)`` scaled the
+       wrong way) and the PI update holds at the first two DBA-cycle
+       openings, because the loop delay of two DBA cycles still brings
+       observations of lists computed at the old rate (the plan held once).
+     - not yet covered
+   * - H5
+     - A 12.5G FEC ONU with a PLOAM request and one grant of 456 quanta was
+       charged gap + 624 while its exact burst is gap + 636, so bursts at
+       the end of a full frame were trimmed while PLOAMs ran.
+     - medium
+     - The PLOAMu at the ONU's rate is charged with its gap, and ``d``
+       starts at the PLOAMu size, so parity counts it.
+     - not yet covered
+
 Timing review
 -------------
 
