@@ -127,6 +127,9 @@ export COCOTB_TEST_MODULES=$module
 export COCOTB_TOPLEVEL=$toplevel
 export COCOTB_RANDOM_SEED=$seed
 export COCOTB_TRUST_INERTIAL_WRITES=1
+# Rewrite the assertions of the test modules only; rewriting every imported module costs
+# seconds of start-up in each row
+export COCOTB_REWRITE_ASSERTION_FILES='test_*.py'
 export PYGPI_PYTHON_BIN=$python_bin
 GPI_USERS="$(cocotb-config --libpython);$("$python_bin" -m cocotb_tools.config --pygpi-entry-point)"
 export GPI_USERS
