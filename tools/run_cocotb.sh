@@ -58,6 +58,9 @@ vpi_lib=$(cocotb-config --lib-name-path vpi icarus)
 export COCOTB_TEST_MODULES=$module
 export COCOTB_TOPLEVEL=$toplevel
 export COCOTB_RANDOM_SEED=$seed
+# Rewrite the assertions of the test modules only; rewriting every imported module costs
+# seconds of start-up in each row
+export COCOTB_REWRITE_ASSERTION_FILES='test_*.py'
 export PYGPI_PYTHON_BIN=$python_bin
 GPI_USERS="$(cocotb-config --libpython);$("$python_bin" -m cocotb_tools.config --pygpi-entry-point)"
 export GPI_USERS
