@@ -10,19 +10,22 @@ src_root=${SRC_ROOT:-$repo_root}
 seed_base=casiquiare-dba-mutants
 
 usage() {
-  echo "usage: $0 -u UNIT -t TEST -n COUNT FILE..." >&2
-  echo "  Appends COUNT rows for UNIT, caught by registry row TEST, drawn from FILE (repository paths)." >&2
+  echo "usage: $0 -u UNIT -t TEST -n COUNT [-s REVISION] FILE..." >&2
+  echo "  Appends COUNT rows for UNIT, caught by registry row TEST, drawn from FILE (repository paths)," >&2
+  echo "  or only from the lines that changed since REVISION." >&2
   exit 2
 }
 
 unit=""
 test_name=""
 count=""
-while getopts "u:t:n:" option; do
+since=""
+while getopts "u:t:n:s:" option; do
   case $option in
     u) unit=$OPTARG ;;
     t) test_name=$OPTARG ;;
     n) count=$OPTARG ;;
+    s) since=$OPTARG ;;
     *) usage ;;
   esac
 done
@@ -206,6 +209,27 @@ for file in "$@"; do
   fi
   mutation_options "$file" >>"$options" || exit 2
 done
+
+# Keep only the lines that changed since the revision
+if [ -n "$since" ]; then
+  changed=$(mktemp)
+  for file in "$@"; do
+    file=${file#./}
+    (cd "$src_root" && git diff -U0 "$since" -- "$file") | awk -v file="$file" '
+      /^@@/ {
+        split($3, added, ",")
+        first = substr(added[1], 2)
+        count = (length(added) > 1) ? added[2] : 1
+        for (i = 0; i < count; i++) print file "\t" (first + i)
+      }
+    ' >>"$changed" || { rm -f "$changed"; echo "draw: no diff against $since" >&2; exit 2; }
+  done
+  awk -F'\t' -v changed_file="$changed" '
+    FILENAME == changed_file { keep[$1 "\t" $2] = 1; next }
+    ($2 "\t" $3) in keep
+  ' "$changed" "$options" >"$options.kept" && mv "$options.kept" "$options"
+  rm -f "$changed"
+fi
 
 # Leave out lines that already have a row
 awk -F'\t' '!/^#/ && NF >= 3 { print $2 "\t" $3 }' "$table" >"$taken"
