@@ -450,7 +450,8 @@ For each T-CONT in visiting order:
 8. Guaranteed total ``T = fixed grant + min(As, demand) + carry``, and
    ``T = max(T, Ps)`` when a poll is due. The grant is ``g = min(T, FRAME -
    GMAX - PLOAMU)``, where ``GMAX`` is the largest of the port's four profile
-   gaps (the cap is 0 if the gap exceeds ``FRAME - PLOAMU``).
+   gaps (the cap is 0 if the gap exceeds ``FRAME - PLOAMU``) and ``PLOAMU``
+   is the variant's, whatever the ONU's rate.
 9. If ``g > 0`` it needs ``r = ceil(g / SPLIT)`` records (1 to 3). If at
    least ``r`` of the guaranteed record budget are left, it takes them, its
    ONU is marked as holding records, ``carry = min(T - g, FRAME)``, and
@@ -1041,11 +1042,14 @@ of the Burst layout become:
    d0_o``. A deferred burst is counted in ``DEFERRED_BURSTS``.
 3. Otherwise the burst is placed at ``start``. It has ``Dl_o = D_o`` and ``E
    = start + B`` when it fits, and is trimmed with ``E = start + gap_o +
-   L_o(Dl_o)`` when it does not. Its record base is ``used``, ``used = used
-   + count`` and ``cursor = E``.
+   L_o(Dl_o)`` when it does not. Its record base is ``used`` and ``used =
+   used + count``. ``cursor = E`` after a burst that fits and ``cursor =
+   FRAME`` after a trimmed one.
 
-Without FEC a trimmed burst ends at ``FRAME``, as before. With FEC it ends at
-most ``P_o`` units before it, and the next burst may still fit there.
+Without FEC a trimmed burst ends at ``FRAME``, as before. With FEC it can end
+up to ``P_o`` units before it, and the layout still defers every later burst
+of the frame, so the record slots that a trimmed burst leaves unused stay the
+last ones of the list.
 
 Placement with FEC
 ~~~~~~~~~~~~~~~~~~
@@ -1078,7 +1082,9 @@ You write a port's profile set in ``GAPS01``, ``GAPS23`` and ``PROFILES``,
 and an ONU's profile index through table 4. Both are shadow figures. A write
 of ``PROFILES`` that holds a rate shift above the variant's largest (0 for
 XGS-PON and GPON, 2 for 25G/50G) is refused: nothing is written, it answers
-OKAY and the port's bit in ``PROFILE_REFUSED`` is set.
+OKAY and the port's bit in ``PROFILE_REFUSED`` is set. The check applies to
+the value the write would leave in the register, its strobes taken into
+account.
 
 The commit check of a port takes the port's shadow profile set in clock
 cycle 1 of the check, so a write in cycle 0 or before counts and a later one
@@ -1089,7 +1095,9 @@ banks: when the commit's computation starts, every ONU of the port takes its
 shadow index as its active index, and table writes of ONU profile indices of
 the port answer busy from the commit write to the end of the copy-back, as
 SLA shadow writes do. Before the first commit of a port every profile is
-gap 0, shift 0 and FEC off, and every ONU names profile 0.
+gap 0, shift 0 and FEC off, and every ONU names profile 0 as its shadow and
+active index and has no PLOAM request. The ONU field of an SLA entry names
+ONU ``onu mod ONUS_PER_PORT`` here as everywhere else.
 
 The commit check charges each guaranteed ONU its own profile, taken from the
 shadow profile set and the ONU's shadow index. For ONU ``o`` with the sum
@@ -1133,7 +1141,9 @@ Byte counts enter the block at three places and become quanta there.
   ``i_desc_profile`` of its burst-start descriptor, looked up in the port's
   active profile set in the clock cycle the allocation closes. An allocation
   opened without a burst start in the same burst keeps the burst's profile,
-  and one opened before any burst start uses profile 0.
+  and one opened after a burst end, before the next burst start, keeps the
+  profile of the port's last burst start (profile 0 before the first after
+  reset).
 * DBRu reports. The stored occupancy is in 4-byte words, as on XGS-PON. The
   estimate pass reads it as ``ceil(occupancy / 2^(2 - s_o))`` quanta.
 * Forecasts. Shares are counted in 16-byte blocks: a slot's bytes become
@@ -1156,12 +1166,12 @@ bits) are shifted left and saturate at their largest
 value, or shifted right with the bits shifted out dropped, and the two
 deficits are shifted in the same way as signed values and saturate to
 ``[-2^23, 2^23 - 1]``. It then sets ``rate_shift = s_o`` and
-``rescale_hold``. A PI update that runs with ``rescale_hold`` set takes the
-freeze case and clears it, and the pass that rescaled also takes the freeze
-case. The update therefore holds at the first two DBA-cycle openings at the
-new rate, because their observations include allocations of lists computed
-at the old rate (the loop delay is two DBA cycles). The state's other fields
-are not rescaled.
+``rescale_hold``. The PI update of the pass that rescaled takes the freeze
+case and leaves ``rescale_hold`` set. The next PI update of the T-CONT takes
+the freeze case as well and clears ``rescale_hold``. The update therefore
+holds at the first two DBA-cycle openings at the new rate, because their
+observations include allocations of lists computed at the old rate (the loop
+delay is two DBA cycles). The state's other fields are not rescaled.
 
 The factor is ``2^(s_o - rate_shift)`` because a higher shift carries fewer
 bytes per quantum: an ONU moved from 49.7664 to 12.4416 Gb/s needs four
