@@ -1096,7 +1096,8 @@ shadow index as its active index, and table writes of ONU profile indices of
 the port answer busy from the commit write to the end of the copy-back, as
 SLA shadow writes do. Before the first commit of a port every profile is
 gap 0, shift 0 and FEC off, and every ONU names profile 0 as its shadow and
-active index and has no PLOAM request. The ONU field of an SLA entry names
+active index. Reset also clears every PLOAM request, and a PLOAM request that
+you write takes effect as given above, commit or not. The ONU field of an SLA entry names
 ONU ``onu mod ONUS_PER_PORT`` here as everywhere else.
 
 The commit check charges each guaranteed ONU its own profile, taken from the
@@ -1138,7 +1139,8 @@ Byte counts enter the block at three places and become quanta there.
   an allocation's data and idle words, each saturating at 65,535, and when
   the allocation closes converts each to quanta at the rate shift of its
   burst's profile: ``ceil(words / 2^(2 - s))``. The burst's profile is the
-  ``i_desc_profile`` of its burst-start descriptor, looked up in the port's
+  ``i_desc_profile`` of its burst-start descriptor (taken whenever
+  ``burst_start`` is set, with a header error or a loss as well), looked up in the port's
   active profile set in the clock cycle the allocation closes. An allocation
   opened without a burst start in the same burst keeps the burst's profile,
   and one opened after a burst end, before the next burst start, keeps the
