@@ -26,7 +26,11 @@ between units; the behaviour seen outside is in the interface specification.
      - owner of each port's forecast channels in the shadow bank
    * - ``cq_sla_ctrl``
      - 1
-     - shadow sums, commit check, commit window
+     - shadow sums, ONU sums and shadow profile indices, commit check, commit window,
+       pending profile sets
+   * - ``cq_sla_charge``
+     - 1 (in ``cq_sla_ctrl``)
+     - burst overhead of one guaranteed ONU, pipelined
    * - ``cq_sla_table``
      - per engine
      - active and shadow SLA banks, even and odd halves
@@ -126,7 +130,10 @@ Register file
 -------------
 
 ``cq_regs`` holds the registers of the interface specification and the
-counters. It takes per-port event pulses (``cq_port_events_t``) and counts
+counters. ``CONFIG0`` reads the variant in bits 1:0, and ``PROFILE_REFUSED``
+keeps one sticky bit per port, set by a refused ``PROFILES`` write and
+cleared by a write of one. A refusal in the clock cycle of the clearing
+write wins. It takes per-port event pulses (``cq_port_events_t``) and counts
 them. It drives ``o_port_cfg[P]`` (``cq_port_cfg_t``), ``o_guar_cap[P]`` and
 ``o_quiet[P]`` (``cq_quiet_t``), and takes ``i_quiet_applied[P]`` and
 ``i_quiet_late[P]`` pulses, which disarm the window and set its status. An
@@ -179,6 +186,17 @@ consecutive clock cycles.
    * - ``i_read_error``
      - in
      - the address is unmapped, in the clock cycle of the request
+
+Each ``cq_port_regs`` holds its port's shadow profile set (``GAPS01``,
+``GAPS23`` and ``PROFILES``) and its active set. A ``PROFILES`` write whose
+merged word, after the byte strobes, holds a rate shift above
+``rate_shift_max(VARIANT)`` writes nothing and pulses ``o_profile_refused``.
+The shadow set goes to ``cq_sla_ctrl`` for the commit check. The active set
+drives ``o_port_cfg[P].gap``, ``.shift`` and ``.fec`` and resets to gap 0,
+shift 0 and FEC off. It takes ``i_pending_*`` in the clock cycle of
+``i_commit_taken``, so from the clock cycle after the sync that takes the
+commit. The snapshot of that sync already holds the pending set, because
+``cq_frame_seq`` selects it itself (see Frame sequencer).
 
 The list figures of both engines (``i_list_done``, ``i_list_port``,
 ``i_list_granted``, ``i_list_capacity``, ``i_list_dropped`` and the deferred
@@ -241,9 +259,22 @@ word offsets of the three blocks are named in ``cq_pkg``.
    * - ``i_fc_events``
      - in
      - the port's forecast event pulses (``cq_fc_events_t``)
+   * - ``i_commit_taken``
+     - in
+     - pulse, the sync that takes the port's commit
+   * - ``i_pending_gap``, ``i_pending_shift``, ``i_pending_fec``
+     - in
+     - the port's pending profile set, four gaps, rate shifts and FEC enables
+   * - ``o_shadow_gap``, ``o_shadow_shift``, ``o_shadow_fec``
+     - out
+     - the port's shadow profile set as written
+   * - ``o_profile_refused``
+     - out
+     - pulse, a ``PROFILES`` write was refused
    * - ``o_port_cfg``, ``o_guar_cap``, ``o_quiet``, ``o_fc_cfg``
      - out
-     - the port's parameters, as ``cq_regs`` drives them out
+     - the port's parameters, as ``cq_regs`` drives them out, with the active
+       profile set
    * - ``o_param_view``, ``o_counter_view``
      - out
      - ``REG_BLOCK_WORDS`` (16) read words of each block, zero where unmapped
@@ -348,45 +379,126 @@ takes a slot read and a slot write. ``i_shadow_busy[P]`` from
 ONU config lives in the packer. The table engine writes it with
 ``o_onu_we[2]``, ``o_onu_addr`` (``{port in engine, ONU}``) and
 ``o_onu_wdata`` (``cq_onu_cfg_t``), and reads it with ``o_onu_re[2]`` and
-``i_onu_rdata[2]``, valid one clock cycle after the read.
+``i_onu_rdata[2]``, valid one clock cycle after the read. A write carries
+``shadow_profile`` and ``ploam_request`` from ``TBL_DATA0`` bits 1:0 and 2,
+with ``profile`` zero, and the packer keeps the active index. A read returns
+``shadow_profile`` in bits 1:0, ``ploam_request`` in bit 2 and ``profile`` in
+bits 5:4. A write of a port whose ``i_shadow_busy`` is high in the check's
+clock cycle answers busy and writes nothing. An accepted write also pulses
+``o_index_valid`` with ``o_index_port``, ``o_index_onu`` and
+``o_index_profile`` to ``cq_sla_ctrl`` in the clock cycle of the ONU write,
+one clock cycle after the busy check. The command then ends two clock cycles
+later, so index and sum updates stay four clock cycles apart.
 
 SLA control
 -----------
 
 ``cq_sla_ctrl`` keeps ``fixed_sum`` (26 bits) and ``assured_sum`` (26 bits)
-per port, and the guaranteed shadow entries of every ONU of every port in a
-``cq_ram_1rw`` of ``NUM_PORTS x ONUS_PER_PORT / 4`` words, four ONUs to a
-word and ``$clog2(TCONTS_PER_PORT) + 1`` bits to an ONU. Beside it, a flop
-per port counts the ONUs whose count is above 0. The RAM has its own init
-sweep of one word per clock cycle, which ends within the chip's bound
-because ``ONUS_PER_PORT`` is at most ``TCONTS_PER_PORT``, and
+per port in flops. Per ONU it keeps the sum ``S_o`` of the fixed sizes and
+assured figures of the ONU's guaranteed shadow entries and the ONU's shadow
+profile index. They lie in one ``cq_ram_1rw`` per port of ``ONUS_PER_PORT /
+2`` words, two ONUs to a word, each lane a 2-bit index and a sum of
+``$clog2(TCONTS_PER_PORT) + 17`` bits, wide enough for every T-CONT of the
+port at its largest figures. An ONU is guaranteed when its sum is above 0,
+because every guaranteed entry adds a fixed size or assured figure above 0.
+The RAMs run their init sweep together, one word per clock cycle, and
 ``o_init_done`` joins the other units' at the top level.
 
 A sum update (``i_sum_*``, the table engine's fields) is registered, and the
-sums change in the next clock cycle. The counts take a read-modify-write of
-at most two words: the first word (the old entry's ONU, or the new entry's
-when the old entry is not guaranteed) is read in the clock cycle of the
-update, the new entry's one clock cycle later, and each is written back
-with its ONU count two clock cycles after its read. Old and new ONUs in one
-word share one read-modify-write, and the same ONU on both sides changes
-nothing. The last write-back is four clock cycles after the update, which is
-why updates must be four clock cycles apart (asserted).
+port sums change in the next clock cycle. The ONU sums take a
+read-modify-write of at most two words: the first word (the old entry's ONU,
+or the new entry's when the old entry is not guaranteed) is read in the clock
+cycle of the update, the new entry's one clock cycle later, and each is
+written back two clock cycles after its read. Old and new ONUs in one word
+share one operation, and the same ONU on both sides adds the difference. An
+index update (``i_index_valid`` with ``i_index_port``, ``i_index_onu`` and
+``i_index_profile``) is one word operation that replaces the ONU's index.
+Updates of both kinds must be four clock cycles apart (asserted).
 
-``i_commit_valid`` with ``i_commit_ports`` starts the check, which keeps
-``CHECK_CYCLES_PER_PORT x NUM_PORTS`` clock cycles from the commit to the
-results. It waits ``6 x NUM_PORTS - 6`` clock cycles, then gives each port
-one slot of 18 clock cycles for ``cq_div_serial`` (16 quotient bits). A
-port's operands are prepared in the five clock cycles before its division,
-one step each: read the sums, the ONU count, the capacity and the four gaps;
-add the PLOAMu to the largest gap; multiply by the ONU count; add the fixed
-sum; compare and take the room left. The quotient of the last port arrives
-in the clock cycle before the results, which it joins directly. A sum update
-that arrives by clock cycle 1 of the check (a shadow write that passed the
-busy check in the commit's own clock cycle) therefore counts for every
-port. The check drives ``o_checking``, ``o_armed[P]``,
-``o_pending_scale[P]``, ``o_refused[P]``, ``o_scaled[P]`` and the pulses
-``o_irq_refused`` and ``o_irq_scaled``. It reads the capacities
-``i_guar_cap[P]`` and the profile gaps ``i_gap[P]`` of the register file.
+.. list-table:: Ports of ``cq_sla_ctrl`` beyond the sum update
+   :header-rows: 1
+
+   * - Signal
+     - Dir (ctrl)
+     - Meaning
+   * - ``i_index_valid``, ``i_index_port``, ``i_index_onu``, ``i_index_profile``
+     - in
+     - pulse, an accepted ONU shadow index write
+   * - ``i_shadow_gap[P]``, ``i_shadow_shift[P]``, ``i_shadow_fec[P]``
+     - in
+     - the shadow profile sets of the register file
+   * - ``i_guar_cap[P]``
+     - in
+     - guarantee capacities
+   * - ``i_commit_valid``, ``i_commit_ports``
+     - in
+     - pulse, a ``COMMIT`` write and its port set
+   * - ``i_commit_taken[P]``, ``i_copy_done[2]``, ``i_copy_port[2]``
+     - in
+     - the sync that takes a commit, and the end of each engine's copy-back
+   * - ``o_checking``, ``o_pending[P]``, ``o_armed[P]``
+     - out
+     - check running, ports checking or armed, ports armed
+   * - ``o_refused[P]``, ``o_scaled[P]``, ``o_irq_refused``, ``o_irq_scaled``
+     - out
+     - results of each port's last check, and the interrupt pulses
+   * - ``o_pending_scale[P]``
+     - out
+     - the scale a commit takes
+   * - ``o_pending_gap[P]``, ``o_pending_shift[P]``, ``o_pending_fec[P]``
+     - out
+     - the profile set a commit takes, gap 0, shift 0 and FEC off after reset
+   * - ``o_shadow_busy[P]``
+     - out
+     - commit window, refuses shadow and ONU index writes
+
+``i_commit_valid`` starts the check, which keeps exactly ``N = NUM_PORTS x
+(ONUS_PER_PORT + 24)`` clock cycles from the commit write (cycle 0) to the
+results in cycle ``N``. In cycle 1 it takes the shadow profile set of every
+port of the set. A port that passes copies that set to its pending set when
+the results are published, together with its pending scale. A refused port
+keeps its pending set, so an armed port that is checked again and taken
+during the second check takes the figures of the first one.
+
+The check then walks the ports in order, one slot of ``ONUS_PER_PORT + 13``
+clock cycles each. In its slot a port of the set reads one word every other
+clock cycle, so its ONUs leave the RAM one per clock cycle for
+``ONUS_PER_PORT`` clock cycles. The ONU's index selects a profile of the set
+taken in cycle 1, and ``cq_sla_charge`` computes ``OH_o`` in four pipelined
+steps:
+
+#. ``Y = min(S_o, 2^20 - 1) + PLOAMU_o``, and the gap plus ``PLOAMU_o``, plus
+   ``P_o`` with FEC,
+#. the estimate ``q = floor(Y x R / 2^21)`` with ``R = floor(2^21 x P0 /
+   K0)`` and the product ``Y x P0``,
+#. the remainder ``Y x P0 - q x K0``, which lies below ``2 x K0``,
+#. the codeword term ``q`` plus 0, 1 or 2 for a remainder of 0, up to
+   ``K0`` or above it, added to the gap term with FEC.
+
+``K0`` and ``P0`` are ``fec_data`` and ``fec_parity`` at shift 0. At rate
+shift ``s`` both are multiplied by ``2^s``, so their ratio and the quotient
+are the same. An ONU sum at the clamp already charges more than the largest
+capacity (``2^20 x 16 / 239`` is above 65,535 in the worst variant), so the
+clamp changes no result. The charges of the port are added up, the port's
+fixed sum is added in the next clock cycle, and the compare with the
+capacity and the assured sum follows in the one after. A port that is
+neither refused nor within the capacity starts ``cq_div_serial`` (16
+quotient bits) in the next clock cycle, and its quotient arrives 17 clock
+cycles later. The first read is placed so that the last port's quotient
+arrives in cycle ``N - 1`` and joins the results directly. It falls in
+cycle ``11 x NUM_PORTS - 13`` or later, which leaves a sum or index update of
+cycle 1 (one that passed the busy check in the commit's own clock cycle)
+time to land. Such an update therefore counts for every port. The
+capacities are read at the port's compare.
+
+A checked port takes no shadow write or index write after cycle 0, but
+deactivations still reach it during the walk. Their single word operation
+waits one clock cycle when the walk reads the port's RAM in its clock cycle
+or two clock cycles later, so that its read and write-back both fall between
+walk reads. The check of that port may then see the deactivation in the ONU
+sum, in the port sums, in both or in neither. Updates of ports outside the
+set use their own RAMs and never wait.
+
 ``o_shadow_busy[P]`` is high from the commit write until ``i_copy_done`` for
 the port, or until the end of the check for a refused port.
 ``i_commit_taken[P]`` from the frame sequencer clears ``o_armed``.
@@ -600,6 +712,10 @@ request register per port, so a replacing request keeps the queue position.
    * - ``i_pending_scale[P]``, ``o_assured_scale[P]``
      - in, out
      - the scale taken by a commit and the one in force
+   * - ``i_pending_gap[P]``, ``i_pending_shift[P]``, ``i_pending_fec[P]``
+     - in
+     - the profile set that the snapshot of a commit takes in place of the
+       active set of ``i_port_cfg``
    * - ``i_quiet[P]``, ``o_quiet_applied[P]``, ``o_quiet_late[P]``
      - in, out
      - quiet windows

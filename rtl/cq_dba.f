@@ -10,6 +10,7 @@ rtl/cq_table_engine.sv
 rtl/cq_axil_slave.sv
 rtl/cq_port_regs.sv
 rtl/cq_regs.sv
+rtl/cq_sla_charge.sv
 rtl/cq_sla_ctrl.sv
 rtl/cq_sla_table.sv
 rtl/cq_allocmap.sv

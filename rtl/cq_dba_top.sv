@@ -119,7 +119,16 @@ module cq_dba_top
   logic [ONU_W-1:0] sum_add_onu;
   logic sum_add_guaranteed;
   logic sla_init_done;
-  logic [NUM_PORTS-1:0][NUM_PROFILES-1:0][UNIT_W-1:0] port_gap;
+  logic index_valid;
+  logic [PORT_W-1:0] index_port;
+  logic [ONU_W-1:0] index_onu;
+  logic [PROFILE_W-1:0] index_profile;
+  logic [NUM_PORTS-1:0][NUM_PROFILES-1:0][UNIT_W-1:0] shadow_gap;
+  logic [NUM_PORTS-1:0][NUM_PROFILES-1:0][SHIFT_W-1:0] shadow_shift;
+  logic [NUM_PORTS-1:0][NUM_PROFILES-1:0] shadow_fec;
+  logic [NUM_PORTS-1:0][NUM_PROFILES-1:0][UNIT_W-1:0] pending_gap;
+  logic [NUM_PORTS-1:0][NUM_PROFILES-1:0][SHIFT_W-1:0] pending_shift;
+  logic [NUM_PORTS-1:0][NUM_PROFILES-1:0] pending_fec;
 
   logic [1:0] slot_req;
   cq_slot_op_e [1:0] slot_op;
@@ -293,6 +302,13 @@ module cq_dba_top
       .o_irq               (o_irq),
       .i_init_done         (init_done),
       .o_init_done         (regs_init_done),
+      .i_commit_taken      (commit_taken),
+      .i_pending_gap       (pending_gap),
+      .i_pending_shift     (pending_shift),
+      .i_pending_fec       (pending_fec),
+      .o_shadow_gap        (shadow_gap),
+      .o_shadow_shift      (shadow_shift),
+      .o_shadow_fec        (shadow_fec),
       .o_port_cfg          (port_cfg),
       .o_fc_cfg            (fc_cfg),
       .o_guar_cap          (guar_cap),
@@ -348,6 +364,10 @@ module cq_dba_top
       .o_onu_addr          (onu_addr),
       .o_onu_wdata         (onu_wdata),
       .i_onu_rdata         (onu_rdata),
+      .o_index_valid       (index_valid),
+      .o_index_port        (index_port),
+      .o_index_onu         (index_onu),
+      .o_index_profile     (index_profile),
       .o_sum_valid         (sum_valid),
       .o_sum_port          (sum_port),
       .o_sum_sub_fixed     (sum_sub_fixed),
@@ -359,13 +379,6 @@ module cq_dba_top
       .o_sum_add_onu       (sum_add_onu),
       .o_sum_add_guaranteed(sum_add_guaranteed)
   );
-
-  // Gaps of every port for the commit check
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      port_gap[p] = port_cfg[p].gap;
-    end
-  end
 
   cq_sla_ctrl #(
       .VARIANT        (VARIANT),
@@ -386,8 +399,14 @@ module cq_dba_top
       .i_sum_add_guaranteed(sum_add_guaranteed),
       .i_sum_sub_onu       (sum_sub_onu),
       .i_sum_add_onu       (sum_add_onu),
+      .i_index_valid       (index_valid),
+      .i_index_port        (index_port),
+      .i_index_onu         (index_onu),
+      .i_index_profile     (index_profile),
       .i_guar_cap          (guar_cap),
-      .i_gap               (port_gap),
+      .i_shadow_gap        (shadow_gap),
+      .i_shadow_shift      (shadow_shift),
+      .i_shadow_fec        (shadow_fec),
       .i_commit_valid      (commit_valid),
       .i_commit_ports      (commit_ports),
       .i_copy_done         (copy_done),
@@ -401,7 +420,10 @@ module cq_dba_top
       .o_scaled            (commit_scaled),
       .o_irq_refused       (irq_refused),
       .o_irq_scaled        (irq_scaled),
-      .o_shadow_busy       (shadow_busy)
+      .o_shadow_busy       (shadow_busy),
+      .o_pending_gap       (pending_gap),
+      .o_pending_shift     (pending_shift),
+      .o_pending_fec       (pending_fec)
   );
 
   cq_frame_seq #(
@@ -420,6 +442,9 @@ module cq_dba_top
       .o_commit_taken   (commit_taken),
       .i_pending_scale  (pending_scale),
       .o_assured_scale  (assured_scale),
+      .i_pending_gap    (pending_gap),
+      .i_pending_shift  (pending_shift),
+      .i_pending_fec    (pending_fec),
       .o_req_valid      (req_valid),
       .o_req            (req),
       .i_req_pop        (req_pop),

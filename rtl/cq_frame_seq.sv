@@ -22,6 +22,10 @@ module cq_frame_seq
     input  logic [NUM_PORTS-1:0][SCALE_W-1:0] i_pending_scale,
     output logic [NUM_PORTS-1:0][SCALE_W-1:0] o_assured_scale,
 
+    input logic [NUM_PORTS-1:0][NUM_PROFILES-1:0][ UNIT_W-1:0] i_pending_gap,
+    input logic [NUM_PORTS-1:0][NUM_PROFILES-1:0][SHIFT_W-1:0] i_pending_shift,
+    input logic [NUM_PORTS-1:0][NUM_PROFILES-1:0]              i_pending_fec,
+
     output logic        [1:0]             o_req_valid,
     output cq_request_t [1:0]             o_req,
     input  logic        [1:0]             i_req_pop,
@@ -104,6 +108,13 @@ module cq_frame_seq
       snapshot[p].late = late_list_r[p] | late_set[p];
       snapshot[p].cfg = i_port_cfg[p];
       spill_nxt[p] = '0;
+
+      // Give the computation that takes the commit its new profile set
+      if (snapshot[p].commit) begin
+        snapshot[p].cfg.gap   = i_pending_gap[p];
+        snapshot[p].cfg.shift = i_pending_shift[p];
+        snapshot[p].cfg.fec   = i_pending_fec[p];
+      end
 
       // Apply a window of nonzero length that starts inside the frame
       if (applied[p] && (i_quiet[p].length != '0) && (i_quiet[p].start < UNIT_W'(FRAME))) begin
@@ -302,6 +313,19 @@ module cq_frame_seq
     a_late_clear :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         pop[p] && req_r[p].late && !late_set[p] |=> !late_list_r[p]);
+  end
+
+  // A queued commit carries the pending profile set
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_commit_check
+    a_commit_profiles :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_commit_taken[p] |=> req_r[p].commit && req_r[p].cfg.gap == $past(
+        i_pending_gap[p]
+    ) && req_r[p].cfg.shift == $past(
+        i_pending_shift[p]
+    ) && req_r[p].cfg.fec == $past(
+        i_pending_fec[p]
+    ));
   end
 
   for (genvar e = 0; e < 2; e++) begin : g_check

@@ -102,6 +102,7 @@ package cq_pkg;
   localparam logic [REG_OFFSET_W-1:0] PARAM_QUIET_STATUS = 4'd9;
   localparam logic [REG_OFFSET_W-1:0] PARAM_FORECAST = 4'd10;
   localparam logic [REG_OFFSET_W-1:0] PARAM_SLOT_EPOCH = 4'd11;
+  localparam logic [REG_OFFSET_W-1:0] PARAM_PROFILES = 4'd12;
   localparam logic [REG_OFFSET_W-1:0] COUNTER_LATENCY_MAX = 4'd9;
   localparam logic [REG_OFFSET_W-1:0] COUNTER_GUARANTEE_DROPS = 4'd14;
   localparam logic [REG_OFFSET_W-1:0] UTIL_USED_UNITS = 4'd0;

@@ -38,6 +38,15 @@ module cq_port_regs
     input logic [31:0] i_list_fc_dropped,
     input cq_fc_events_t i_fc_events,
 
+    input logic i_commit_taken,
+    input logic [NUM_PROFILES-1:0][UNIT_W-1:0] i_pending_gap,
+    input logic [NUM_PROFILES-1:0][SHIFT_W-1:0] i_pending_shift,
+    input logic [NUM_PROFILES-1:0] i_pending_fec,
+    output logic [NUM_PROFILES-1:0][UNIT_W-1:0] o_shadow_gap,
+    output logic [NUM_PROFILES-1:0][SHIFT_W-1:0] o_shadow_shift,
+    output logic [NUM_PROFILES-1:0] o_shadow_fec,
+    output logic o_profile_refused,
+
     output cq_port_cfg_t o_port_cfg,
     output cq_fc_cfg_t o_fc_cfg,
     output logic [UNIT_W-1:0] o_guar_cap,
@@ -49,6 +58,8 @@ module cq_port_regs
 );
 
   localparam int FRAME = frame_units(VARIANT);
+  localparam logic [SHIFT_W-1:0] SHIFT_MAX = SHIFT_W'(rate_shift_max(VARIANT));
+  localparam int NIBBLE_W = 4;
 
   // Reset values
   localparam logic [31:0] SETPOINTS_RESET = 32'h1000_0080;
@@ -64,6 +75,8 @@ module cq_port_regs
   logic [27:0] poll_r;
   logic [31:0] gaps01_r;
   logic [31:0] gaps23_r;
+  logic [NUM_PROFILES-1:0][SHIFT_W-1:0] shadow_shift_r;
+  logic [NUM_PROFILES-1:0] shadow_fec_r;
   logic [25:0] guarantee_r;
   logic [15:0] quiet_frame_r;
   logic [31:0] quiet_window_r;
@@ -101,8 +114,16 @@ module cq_port_regs
   logic [31:0] fc_refused_disabled_r;
   logic [31:0] fc_dropped_units_r;
 
+  // Profile set in force since the last commit taken
+  logic [NUM_PROFILES-1:0][UNIT_W-1:0] active_gap_r;
+  logic [NUM_PROFILES-1:0][SHIFT_W-1:0] active_shift_r;
+  logic [NUM_PROFILES-1:0] active_fec_r;
+
   logic [31:0] param_merged;
   logic arm;
+  logic profiles_write;
+  logic shift_too_high;
+  logic profiles_taken;
   logic [1:0] miss_count;
   logic [31:0] misses_one;
   logic [31:0] misses_two;
@@ -111,6 +132,20 @@ module cq_port_regs
 
   assign param_merged = (o_param_view[i_write_word] & ~i_write_mask) | i_write_bits;
   assign arm = i_write_param && (i_write_word == PARAM_QUIET_WINDOW);
+
+  // Refuse a profile set with a rate shift the variant lacks
+  always_comb begin
+    shift_too_high = 1'b0;
+    for (int k = 0; k < NUM_PROFILES; k++) begin
+      if (param_merged[k*NIBBLE_W+:SHIFT_W] > SHIFT_MAX) begin
+        shift_too_high = 1'b1;
+      end
+    end
+  end
+
+  assign profiles_write = i_write_param && (i_write_word == PARAM_PROFILES);
+  assign profiles_taken = profiles_write & ~shift_too_high;
+  assign o_profile_refused = profiles_write & shift_too_high;
 
   // Write the parameters
   always_ff @(posedge i_clk) begin
@@ -122,6 +157,8 @@ module cq_port_regs
       poll_r <= POLL_RESET;
       gaps01_r <= '0;
       gaps23_r <= '0;
+      shadow_shift_r <= '0;
+      shadow_fec_r <= '0;
       guarantee_r <= GUARANTEE_RESET;
       quiet_frame_r <= '0;
       quiet_window_r <= '0;
@@ -149,8 +186,29 @@ module cq_port_regs
           fc_overhead_r <= param_merged[31:16];
         end
         PARAM_SLOT_EPOCH: slot_epoch_r <= param_merged[15:0];
+        PARAM_PROFILES: begin
+          if (profiles_taken) begin
+            for (int k = 0; k < NUM_PROFILES; k++) begin
+              shadow_shift_r[k] <= param_merged[k*NIBBLE_W+:SHIFT_W];
+              shadow_fec_r[k]   <= param_merged[k*NIBBLE_W+SHIFT_W];
+            end
+          end
+        end
         default: ;
       endcase
+    end
+  end
+
+  // Take the pending profile set with the commit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_gap_r   <= '0;
+      active_shift_r <= '0;
+      active_fec_r   <= '0;
+    end else if (i_commit_taken) begin
+      active_gap_r   <= i_pending_gap;
+      active_shift_r <= i_pending_shift;
+      active_fec_r   <= i_pending_fec;
     end
   end
 
@@ -297,6 +355,11 @@ module cq_port_regs
     o_param_view[PARAM_QUIET_STATUS] = {29'd0, quiet_late_r, quiet_applied_r, quiet_armed_r};
     o_param_view[PARAM_FORECAST] = {fc_overhead_r, 10'd0, slot_log2_r, 3'd0, fc_enable_r};
     o_param_view[PARAM_SLOT_EPOCH] = {16'd0, slot_epoch_r};
+    for (int k = 0; k < NUM_PROFILES; k++) begin
+      o_param_view[PARAM_PROFILES][k*NIBBLE_W+:NIBBLE_W] = {
+        1'b0, shadow_fec_r[k], shadow_shift_r[k]
+      };
+    end
   end
 
   always_comb begin
@@ -343,7 +406,9 @@ module cq_port_regs
     o_port_cfg.poll_size = poll_r[15:0];
     o_port_cfg.poll_interval = poll_r[23:16];
     o_port_cfg.stale_limit = poll_r[27:24];
-    o_port_cfg.gap = {gaps23_r, gaps01_r};
+    o_port_cfg.gap = active_gap_r;
+    o_port_cfg.shift = active_shift_r;
+    o_port_cfg.fec = active_fec_r;
     o_port_cfg.surplus_reserve = guarantee_r[25:16];
   end
 
@@ -354,6 +419,11 @@ module cq_port_regs
           epoch: slot_epoch_r,
           overhead: fc_overhead_r
       };
+
+  // Shadow profile set for the commit check
+  assign o_shadow_gap = {gaps23_r, gaps01_r};
+  assign o_shadow_shift = shadow_shift_r;
+  assign o_shadow_fec = shadow_fec_r;
 
   assign o_guar_cap = guarantee_r[15:0];
   assign o_quiet = '{
@@ -372,6 +442,28 @@ module cq_port_regs
   // An armed window has neither outcome set
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       quiet_armed_r |-> !quiet_applied_r && !quiet_late_r);
+
+  // Shadow and active profile sets hold only the variant's rate shifts
+  for (genvar k = 0; k < NUM_PROFILES; k++) begin : g_shift_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_shift_r[k] <= SHIFT_MAX);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) active_shift_r[k] <= SHIFT_MAX);
+  end
+
+  // A refused profile write leaves the shadow set as it was
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_profile_refused |=> $stable(
+      shadow_shift_r
+  ) && $stable(
+      shadow_fec_r
+  ));
+
+  // The active set changes only with a commit taken
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_commit_taken |=> $stable(
+      active_gap_r
+  ) && $stable(
+      active_shift_r
+  ) && $stable(
+      active_fec_r
+  ));
 
   // A cleared LATENCY_MAX with no latency to keep reads zero
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -55,6 +55,14 @@ module cq_regs
     input logic [NUM_PORTS-1:0] i_overflow_sticky,
     output logic [NUM_PORTS-1:0] o_overflow_clear,
 
+    input logic [NUM_PORTS-1:0] i_commit_taken,
+    input logic [NUM_PORTS-1:0][NUM_PROFILES-1:0][UNIT_W-1:0] i_pending_gap,
+    input logic [NUM_PORTS-1:0][NUM_PROFILES-1:0][SHIFT_W-1:0] i_pending_shift,
+    input logic [NUM_PORTS-1:0][NUM_PROFILES-1:0] i_pending_fec,
+    output logic [NUM_PORTS-1:0][NUM_PROFILES-1:0][UNIT_W-1:0] o_shadow_gap,
+    output logic [NUM_PORTS-1:0][NUM_PROFILES-1:0][SHIFT_W-1:0] o_shadow_shift,
+    output logic [NUM_PORTS-1:0][NUM_PROFILES-1:0] o_shadow_fec,
+
     output cq_port_cfg_t [NUM_PORTS-1:0] o_port_cfg,
     output cq_fc_cfg_t [NUM_PORTS-1:0] o_fc_cfg,
     output logic [NUM_PORTS-1:0][UNIT_W-1:0] o_guar_cap,
@@ -98,6 +106,11 @@ ONUS_PER_PORT
     output cq_onu_cfg_t o_onu_wdata,
     input cq_onu_cfg_t [1:0] i_onu_rdata,
 
+    output logic                 o_index_valid,
+    output logic [   PORT_W-1:0] o_index_port,
+    output logic [    ONU_W-1:0] o_index_onu,
+    output logic [PROFILE_W-1:0] o_index_profile,
+
     output logic              o_sum_valid,
     output logic [PORT_W-1:0] o_sum_port,
     output logic [UNIT_W-1:0] o_sum_sub_fixed,
@@ -122,6 +135,7 @@ ONUS_PER_PORT
   localparam logic [5:0] WORD_IRQ_STATUS = 6'd4;
   localparam logic [5:0] WORD_IRQ_ENABLE = 6'd5;
   localparam logic [5:0] WORD_OVERFLOW_STICKY = 6'd6;
+  localparam logic [5:0] WORD_PROFILE_REFUSED = 6'd7;
   localparam logic [5:0] WORD_TBL_CMD = 6'd8;
   localparam logic [5:0] WORD_TBL_STATUS = 6'd9;
   localparam logic [5:0] WORD_TBL_DATA0 = 6'd12;
@@ -134,10 +148,10 @@ ONUS_PER_PORT
   localparam logic [5:0] WORD_TBL_DATA4 = 6'd20;
   localparam logic [5:0] WORD_TBL_DATA7 = 6'd23;
 
-  // Identification, release 1.1
+  // Identification, release 1.2
   localparam logic [15:0] ID_PREFIX = 16'h4351;
   localparam logic [7:0] RELEASE_MAJOR = 8'd1;
-  localparam logic [7:0] RELEASE_MINOR = 8'd1;
+  localparam logic [7:0] RELEASE_MINOR = 8'd2;
   localparam logic [31:0] ID_VALUE = {ID_PREFIX, RELEASE_MAJOR, RELEASE_MINOR};
 
   typedef struct packed {
@@ -168,14 +182,14 @@ ONUS_PER_PORT
     if (address[11:8] == 4'h0) begin
       result.in_global = 1'b1;
       result.word = address[7:2];
-      result.mapped = (address[7:2] <= WORD_OVERFLOW_STICKY) || (address[7:2] == WORD_TBL_CMD) ||
+      result.mapped = (address[7:2] <= WORD_PROFILE_REFUSED) || (address[7:2] == WORD_TBL_CMD) ||
           (address[7:2] == WORD_TBL_STATUS) ||
           ((address[7:2] >= WORD_TBL_DATA0) && (address[7:2] <= WORD_TBL_DATA7));
     end else if (!address[11] && param_slot >= 5'd4 && param_slot < 5'd20) begin
       result.in_param = 1'b1;
       result.port = param_port[PORT_W-1:0];
       result.word = {2'b00, offset};
-      result.mapped = (param_port < 5'(NUM_PORTS)) && (offset <= PARAM_SLOT_EPOCH);
+      result.mapped = (param_port < 5'(NUM_PORTS)) && (offset <= PARAM_PROFILES);
     end else if (address[11:10] == 2'b10) begin
       result.in_counter = 1'b1;
       result.port = counter_port[PORT_W-1:0];
@@ -234,9 +248,12 @@ ONUS_PER_PORT
   logic [NUM_PORTS-1:0] quiet_late_any;
   logic [NUM_PORTS-1:0] fc_late_any;
   logic [NUM_PORTS-1:0] overflow_clear_r;
+  logic [NUM_PORTS-1:0] profile_refused;
+  logic [NUM_PORTS-1:0] profile_refused_r;
   logic [DATA_WORDS-1:0][31:0] tbl_data_r;
   logic tbl_overlap_r;
   logic [MAX_PORTS-1:0] overflow_view;
+  logic [MAX_PORTS-1:0] profile_refused_view;
   logic [MAX_PORTS-1:0] pending_view;
   logic [MAX_PORTS-1:0] refused_view;
   logic [MAX_PORTS-1:0] scaled_view;
@@ -339,10 +356,12 @@ ONUS_PER_PORT
   // Pad the per-port status inputs
   always_comb begin
     overflow_view = '0;
+    profile_refused_view = '0;
     pending_view = '0;
     refused_view = '0;
     scaled_view = '0;
     overflow_view[NUM_PORTS-1:0] = i_overflow_sticky;
+    profile_refused_view[NUM_PORTS-1:0] = profile_refused_r;
     pending_view[NUM_PORTS-1:0] = i_commit_pending;
     refused_view[NUM_PORTS-1:0] = i_commit_refused;
     scaled_view[NUM_PORTS-1:0] = i_commit_scaled;
@@ -357,12 +376,13 @@ ONUS_PER_PORT
     if (read_decode.in_global) begin
       case (read_decode.word)
         WORD_ID: read_value = ID_VALUE;
-        WORD_CONFIG0: read_value = {19'd0, 5'(NUM_PORTS), 7'd0, VARIANT == VARIANT_GPON};
+        WORD_CONFIG0: read_value = {19'd0, 5'(NUM_PORTS), 6'd0, 2'(VARIANT)};
         WORD_CONFIG1: read_value = {7'd0, 9'(ONUS_PER_PORT), 5'd0, 11'(TCONTS_PER_PORT)};
         WORD_STATUS: read_value = {31'd0, i_init_done};
         WORD_IRQ_STATUS: read_value = 32'(irq_status_r);
         WORD_IRQ_ENABLE: read_value = 32'(irq_enable_r);
         WORD_OVERFLOW_STICKY: read_value = 32'(overflow_view);
+        WORD_PROFILE_REFUSED: read_value = 32'(profile_refused_view);
         WORD_TBL_STATUS: read_value = {23'd0, tbl_overlap_r, engine_result, 3'd0, engine_busy};
         WORD_COMMIT_PENDING: read_value = {i_commit_checking, 15'd0, pending_view};
         WORD_COMMIT_REFUSED: read_value = 32'(refused_view);
@@ -462,6 +482,17 @@ ONUS_PER_PORT
     end
   end
 
+  // Keep refused profile writes until a write of one, a new refusal winning
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      profile_refused_r <= '0;
+    end else if (write_global && write_decode.word == WORD_PROFILE_REFUSED) begin
+      profile_refused_r <= (profile_refused_r & ~write_bits[NUM_PORTS-1:0]) | profile_refused;
+    end else begin
+      profile_refused_r <= profile_refused_r | profile_refused;
+    end
+  end
+
   assign o_irq = |(irq_status_r & irq_enable_r);
   assign o_overflow_clear = overflow_clear_r;
 
@@ -536,6 +567,10 @@ ONUS_PER_PORT
       .o_onu_addr          (o_onu_addr),
       .o_onu_wdata         (o_onu_wdata),
       .i_onu_rdata         (i_onu_rdata),
+      .o_index_valid       (o_index_valid),
+      .o_index_port        (o_index_port),
+      .o_index_onu         (o_index_onu),
+      .o_index_profile     (o_index_profile),
       .o_sum_valid         (o_sum_valid),
       .o_sum_port          (o_sum_port),
       .o_sum_sub_fixed     (o_sum_sub_fixed),
@@ -581,6 +616,14 @@ ONUS_PER_PORT
         .i_list_idle      (list_idle_r[ENGINE]),
         .i_list_fc_dropped(list_fc_dropped_r[ENGINE]),
         .i_fc_events      (i_fc_events[p]),
+        .i_commit_taken   (i_commit_taken[p]),
+        .i_pending_gap    (i_pending_gap[p]),
+        .i_pending_shift  (i_pending_shift[p]),
+        .i_pending_fec    (i_pending_fec[p]),
+        .o_shadow_gap     (o_shadow_gap[p]),
+        .o_shadow_shift   (o_shadow_shift[p]),
+        .o_shadow_fec     (o_shadow_fec[p]),
+        .o_profile_refused(profile_refused[p]),
         .o_port_cfg       (o_port_cfg[p]),
         .o_fc_cfg         (o_fc_cfg[p]),
         .o_guar_cap       (o_guar_cap[p]),
@@ -616,6 +659,16 @@ ONUS_PER_PORT
   // Sticky overflows are cleared only by a write to OVERFLOW_STICKY
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(write_global && write_decode.word == WORD_OVERFLOW_STICKY) |=> o_overflow_clear == '0);
+
+  // A refused profile write marks its own port only, and a bit holds until a write of one
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      profile_refused
+  ) && ((profile_refused & ~write_param) == '0));
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_profile_refused_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        profile_refused_r[p] && !(write_global && write_decode.word == WORD_PROFILE_REFUSED) |=>
+        profile_refused_r[p]);
+  end
 
   // A list hits at most one port of its engine
   for (genvar e = 0; e < 2; e++) begin : g_list_check

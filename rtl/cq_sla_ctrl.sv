@@ -26,8 +26,17 @@ module cq_sla_ctrl
     input logic [ ONU_W-1:0] i_sum_add_onu,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic [NUM_PORTS-1:0][UNIT_W-1:0] i_guar_cap,
-    input logic [NUM_PORTS-1:0][NUM_PROFILES-1:0][UNIT_W-1:0] i_gap,
+    input logic                 i_index_valid,
+    input logic [   PORT_W-1:0] i_index_port,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [    ONU_W-1:0] i_index_onu,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [PROFILE_W-1:0] i_index_profile,
+
+    input logic [NUM_PORTS-1:0][      UNIT_W-1:0]              i_guar_cap,
+    input logic [NUM_PORTS-1:0][NUM_PROFILES-1:0][ UNIT_W-1:0] i_shadow_gap,
+    input logic [NUM_PORTS-1:0][NUM_PROFILES-1:0][SHIFT_W-1:0] i_shadow_shift,
+    input logic [NUM_PORTS-1:0][NUM_PROFILES-1:0]              i_shadow_fec,
 
     input logic                             i_commit_valid,
     input logic [NUM_PORTS-1:0]             i_commit_ports,
@@ -43,7 +52,11 @@ module cq_sla_ctrl
     output logic [NUM_PORTS-1:0]              o_scaled,
     output logic                              o_irq_refused,
     output logic                              o_irq_scaled,
-    output logic [NUM_PORTS-1:0]              o_shadow_busy
+    output logic [NUM_PORTS-1:0]              o_shadow_busy,
+
+    output logic [NUM_PORTS-1:0][NUM_PROFILES-1:0][ UNIT_W-1:0] o_pending_gap,
+    output logic [NUM_PORTS-1:0][NUM_PROFILES-1:0][SHIFT_W-1:0] o_pending_shift,
+    output logic [NUM_PORTS-1:0][NUM_PROFILES-1:0]              o_pending_fec
 );
 
   localparam int SUM_W = 26;
@@ -51,50 +64,86 @@ module cq_sla_ctrl
   localparam logic [SCALE_W-1:0] SCALE_ONE = SCALE_W'(1 << SCALE_FRAC);
   localparam logic [SUM_W-1:0] SUM_MAX = '1;
 
-  // Guaranteed T-CONTs per ONU, four ONUs to a RAM word
+  // Guaranteed sum and shadow profile index per ONU, two ONUs to a word of the port's RAM
   localparam int OIDX_W = $clog2(ONUS_PER_PORT);
-  localparam int LANE_W = 2;
+  localparam int LANE_W = 1;
   localparam int LANES = 1 << LANE_W;
-  localparam int WORDS_PER_PORT = ONUS_PER_PORT / LANES;
-  localparam int WORD_SEL_W = OIDX_W - LANE_W;
-  localparam int COUNT_DEPTH = NUM_PORTS * WORDS_PER_PORT;
-  localparam int COUNT_ADDR_W = $clog2(COUNT_DEPTH);
-  localparam int TCONT_COUNT_W = $clog2(TCONTS_PER_PORT) + 1;
-  localparam int ONU_COUNT_W = OIDX_W + 1;
-  localparam int COUNT_WORD_W = LANES * TCONT_COUNT_W;
-  localparam logic [COUNT_ADDR_W-1:0] SWEEP_LAST = COUNT_ADDR_W'(COUNT_DEPTH - 1);
-  localparam logic [TCONT_COUNT_W-1:0] TCONT_COUNT_MAX = TCONT_COUNT_W'(TCONTS_PER_PORT);
+  localparam int WORDS = ONUS_PER_PORT / LANES;
+  localparam int WORD_ADDR_W = OIDX_W - LANE_W;
+  localparam int ONU_SUM_W = $clog2(TCONTS_PER_PORT) + UNIT_W + 1;
+  localparam int ONU_DELTA_W = UNIT_W + 3;
+  localparam int LANE_DATA_W = PROFILE_W + ONU_SUM_W;
+  localparam int WORD_W = LANES * LANE_DATA_W;
+  localparam logic [WORD_ADDR_W-1:0] SWEEP_LAST = WORD_ADDR_W'(WORDS - 1);
 
   // Overhead of one ONU and of the port
-  localparam int CHARGE_W = UNIT_W + 1;
+  localparam int CHARGE_W = 19;
+  localparam int OVERHEAD_W = CHARGE_W + OIDX_W;
   localparam int TOTAL_W = SUM_W + 2;
-  localparam int ONUS_LOW_W = ONU_COUNT_W / 2;
-  localparam logic [CHARGE_W-1:0] PLOAMU = CHARGE_W'(ploamu_units(VARIANT));
 
-  // Check walk: a lead-in, then one divider slot per port. A port's operands are
-  // prepared in the five clock cycles before its division, while the previous port
-  // still divides, so the lead-in gives late sum updates time to land.
+  // Check walk: each port has a slot of ONUS_PER_PORT + WALK_GAP clock cycles and reads a word in
+  // every other one, so the RAM is free for a deactivation's update in between. A port's charges
+  // leave the pipeline ONU_LATENCY clock cycles after its last word, then take the total, the
+  // compare and the division. The first read is placed so that the last port's quotient lands in
+  // the clock cycle before the results.
   localparam int QUO_W = SCALE_FRAC;
   localparam int NUM_W = UNIT_W + SCALE_FRAC;
-  localparam int SLOT = QUO_W + 2;
-  localparam int CHECK_CYCLES = CHECK_CYCLES_PER_PORT * NUM_PORTS;
+  localparam int CHECK_CYCLES = NUM_PORTS * (ONUS_PER_PORT + CHECK_CYCLES_PER_PORT);
+  localparam int WALK_GAP = 13;
+  localparam int SLOT = ONUS_PER_PORT + WALK_GAP;
+  localparam int ONU_LATENCY = 4;
+  localparam int TAIL = RAM_LATENCY + LANES - 1 + ONU_LATENCY + 3 + QUO_W + 1;
+  localparam int FIRST_READ = CHECK_CYCLES - 1 - (NUM_PORTS - 1) * SLOT - (ONUS_PER_PORT - LANES) -
+      TAIL;
+  localparam int CYCLE_W = $clog2(CHECK_CYCLES + 1);
   localparam int PHASE_W = $clog2(SLOT);
-  localparam logic [PHASE_W-1:0] PHASE_READ = PHASE_W'(0);
-  localparam logic [PHASE_W-1:0] PHASE_CHARGE = PHASE_W'(1);
-  localparam logic [PHASE_W-1:0] PHASE_PRODUCT = PHASE_W'(2);
-  localparam logic [PHASE_W-1:0] PHASE_TOTAL = PHASE_W'(3);
-  localparam logic [PHASE_W-1:0] PHASE_COMPARE = PHASE_W'(4);
-  localparam logic [PHASE_W-1:0] PHASE_DIVIDE = PHASE_W'(5);
+  localparam logic [CYCLE_W-1:0] CYCLE_CAPTURE = CYCLE_W'(1);
+  localparam logic [CYCLE_W-1:0] CYCLE_WALK = CYCLE_W'(FIRST_READ - 3);
+  localparam logic [CYCLE_W-1:0] CYCLE_LAST = CYCLE_W'(CHECK_CYCLES - 1);
   localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(SLOT - 1);
-  localparam int DONE_PHASE = 5 + QUO_W + 1 - SLOT;
-  localparam logic [PHASE_W-1:0] PHASE_DONE = PHASE_W'(DONE_PHASE);
-  localparam int LEAD = CHECK_CYCLES - 2 - SLOT * NUM_PORTS - DONE_PHASE;
-  localparam int LEAD_W = $clog2(LEAD + 1);
-  localparam int WALK_PORT_W = PORT_W + 1;
-  localparam logic [WALK_PORT_W-1:0] WALK_END = WALK_PORT_W'(NUM_PORTS);
+  localparam logic [PHASE_W-1:0] PHASE_READ_END = PHASE_W'(ONUS_PER_PORT);
+  localparam logic [PHASE_W-1:0] PHASE_READ_LAST = PHASE_W'(ONUS_PER_PORT - LANES);
+  localparam logic [PORT_W-1:0] PORT_LAST = PORT_W'(NUM_PORTS - 1);
 
-  // A sum update reaches the counts over four clock cycles
+  // Updates come at least four clock cycles apart; a sum update by cycle 1 of the check has
+  // written its words by cycle 4
   localparam int SUM_SPACING = 4;
+  localparam int UPDATE_LANDED = 5;
+
+  typedef logic [NUM_PROFILES-1:0][UNIT_W-1:0] gap_set_t;
+  typedef logic [NUM_PROFILES-1:0][SHIFT_W-1:0] shift_set_t;
+  typedef logic [NUM_PROFILES-1:0] fec_set_t;
+
+  typedef struct packed {
+    logic [PROFILE_W-1:0] profile;
+    logic [ONU_SUM_W-1:0] sum;
+  } lane_t;
+
+  // Read-modify-write of one RAM word
+  typedef struct packed {
+    logic                              valid;
+    logic [PORT_W-1:0]                 port;
+    logic [WORD_ADDR_W-1:0]            word;
+    logic [LANES-1:0][ONU_DELTA_W-1:0] delta;
+    logic [LANES-1:0]                  set_profile;
+    logic [PROFILE_W-1:0]              profile;
+  } word_op_t;
+
+  // One step of the walk, from the read schedule to the RAM data
+  typedef struct packed {
+    logic                   valid;
+    logic                   read;
+    logic [PORT_W-1:0]      port;
+    logic [WORD_ADDR_W-1:0] word;
+    logic                   first;
+    logic                   last;
+  } walk_step_t;
+
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic              first;
+    logic              last;
+  } onu_tag_t;
 
   // Shadow sums
   logic [NUM_PORTS-1:0][SUM_W-1:0] fixed_sum_r;
@@ -112,79 +161,102 @@ module cq_sla_ctrl
   logic [SUM_W-1:0] fixed_sum_nxt;
   logic [SUM_W-1:0] assured_sum_nxt;
 
-  // Count update operations, one RAM word each
-  typedef struct packed {
-    logic                    valid;
-    logic [PORT_W-1:0]       port;
-    logic [COUNT_ADDR_W-1:0] word;
-    logic [LANES-1:0]        inc;
-    logic [LANES-1:0]        dec;
-  } count_op_t;
-
+  // Word updates
   logic sub_need;
   logic add_need;
   logic [OIDX_W-1:0] sub_onu;
   logic [OIDX_W-1:0] add_onu;
-  logic [COUNT_ADDR_W-1:0] sub_word;
-  logic [COUNT_ADDR_W-1:0] add_word;
-  logic [LANES-1:0] sub_lane;
-  logic [LANES-1:0] add_lane;
-  logic same_onu;
+  logic [OIDX_W-1:0] index_onu;
+  logic [ONU_DELTA_W-1:0] sub_amount;
+  logic [ONU_DELTA_W-1:0] add_amount;
   logic same_word;
-  count_op_t first_op;
-  count_op_t second_op;
-  count_op_t second_op_r;
-  count_op_t read_op;
-  count_op_t read_op_d1_r;
-  count_op_t write_op_r;
+  word_op_t first_op;
+  word_op_t second_op;
+  word_op_t held_op_r;
+  word_op_t read_op;
+  word_op_t read_op_d1_r;
+  word_op_t write_op_r;
+  logic first_wait;
+  logic [WORD_W-1:0] word_read;
+  lane_t [LANES-1:0] old_lanes;
+  logic [WORD_W-1:0] word_updated;
 
-  // Count RAM and ONUs holding guarantees
+  // Per-port RAMs
   logic sweep_r;
-  logic [COUNT_ADDR_W-1:0] sweep_addr_r;
-  logic count_en;
-  logic count_we;
-  logic [COUNT_ADDR_W-1:0] count_addr;
-  logic [COUNT_WORD_W-1:0] count_wdata;
-  logic [COUNT_WORD_W-1:0] count_rdata;
-  logic [COUNT_WORD_W-1:0] count_updated;
-  logic signed [1:0] onus_change;
-  logic [NUM_PORTS-1:0][ONU_COUNT_W-1:0] onus_r;
+  logic [WORD_ADDR_W-1:0] sweep_addr_r;
+  logic [NUM_PORTS-1:0] ram_en;
+  logic [NUM_PORTS-1:0] ram_we;
+  logic [NUM_PORTS-1:0][WORD_ADDR_W-1:0] ram_addr;
+  logic [NUM_PORTS-1:0][WORD_W-1:0] ram_wdata;
+  logic [NUM_PORTS-1:0][WORD_W-1:0] ram_rdata;
+  logic [NUM_PORTS-1:0] op_reads;
+  logic [NUM_PORTS-1:0] op_writes;
+  logic [NUM_PORTS-1:0] walk_reads;
+  logic [NUM_PORTS-1:0] walk_reads_soon;
 
-  // Check walk
+  // Check control
   logic checking_r;
   logic [NUM_PORTS-1:0] set_r;
-  logic [LEAD_W-1:0] lead_r;
-  logic [PHASE_W-1:0] phase_r;
-  logic [WALK_PORT_W-1:0] port_r;
+  logic [CYCLE_W-1:0] cycle_r;
   logic check_start;
-  logic walking;
-  logic preparing;
+  logic capture;
   logic publish;
-  logic port_in_set;
 
-  // Operands of the port being prepared
+  // Profile sets: taken in cycle 1 of the check, pending after it, read by the sequencer
+  gap_set_t [NUM_PORTS-1:0] check_gap_r;
+  shift_set_t [NUM_PORTS-1:0] check_shift_r;
+  fec_set_t [NUM_PORTS-1:0] check_fec_r;
+  gap_set_t [NUM_PORTS-1:0] pending_gap_r;
+  shift_set_t [NUM_PORTS-1:0] pending_shift_r;
+  fec_set_t [NUM_PORTS-1:0] pending_fec_r;
+
+  // Walk schedule and RAM data
+  logic walk_on_r;
+  logic [PORT_W-1:0] walk_port_r;
+  logic [PHASE_W-1:0] walk_phase_r;
+  walk_step_t walk_early;
+  walk_step_t walk_d1_r;
+  walk_step_t walk_now_r;
+  walk_step_t walk_d3_r;
+  // The word address has been used by the time a step reaches its data
+  /* verilator lint_off UNUSEDSIGNAL */
+  walk_step_t walk_data_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WORD_W-1:0] walk_word;
+  logic lane_high_r;
+  onu_tag_t lane_high_tag_r;
+  lane_t lane_high_r_data;
+
+  // Charge of each ONU and the port's overhead
+  logic onu_valid;
+  onu_tag_t onu_tag;
+  lane_t onu_lane;
+  logic [UNIT_W-1:0] onu_gap;
+  logic [SHIFT_W-1:0] onu_shift;
+  logic onu_fec;
+  logic charge_valid;
+  onu_tag_t charge_tag;
+  logic [CHARGE_W-1:0] charge;
+  logic [OVERHEAD_W-1:0] overhead_r;
+  logic overhead_done_r;
+  logic [PORT_W-1:0] overhead_port_r;
+
+  // Total, compare and divide
   logic [SUM_W-1:0] fixed_check;
   logic [SUM_W-1:0] assured_check;
   logic [UNIT_W-1:0] cap_check;
-  logic [NUM_PROFILES-1:0][UNIT_W-1:0] gap_check;
-  logic [ONU_COUNT_W-1:0] onus_check;
-  logic [SUM_W-1:0] read_fixed_r;
-  logic [SUM_W-1:0] read_assured_r;
-  logic [UNIT_W-1:0] read_cap_r;
-  logic [UNIT_W-1:0] read_gap_low_r;
-  logic [UNIT_W-1:0] read_gap_high_r;
-  logic [ONU_COUNT_W-1:0] read_onus_r;
-  logic [UNIT_W-1:0] gap_low;
-  logic [UNIT_W-1:0] gap_high;
-  logic [UNIT_W-1:0] gap_max;
-  logic [CHARGE_W-1:0] charge_r;
-  logic [TOTAL_W-1:0] overhead_low_r;
-  logic [TOTAL_W-1:0] overhead_high_r;
+  logic total_valid_r;
+  logic [PORT_W-1:0] total_port_r;
   logic [TOTAL_W-1:0] total_r;
+  logic [SUM_W-1:0] total_assured_r;
+  logic [UNIT_W-1:0] total_cap_r;
   logic [TOTAL_W:0] demand_total;
+  logic compare_valid_r;
+  logic [PORT_W-1:0] compare_port_r;
   logic compare_refused_r;
   logic compare_over_r;
   logic [UNIT_W-1:0] compare_room_r;
+  logic [SUM_W-1:0] compare_assured_r;
 
   // Divider
   logic divide_start;
@@ -212,10 +284,10 @@ module cq_sla_ctrl
   if (NUM_PORTS < 2 || NUM_PORTS > MAX_PORTS) begin : g_ports_check
     $error("cq_sla_ctrl needs NUM_PORTS from 2 to MAX_PORTS");
   end
-  if (ONUS_PER_PORT < LANES || ONUS_PER_PORT > TCONTS_PER_PORT) begin : g_onus_check
+  if (ONUS_PER_PORT < 4 || ONUS_PER_PORT > TCONTS_PER_PORT) begin : g_onus_check
     $error("cq_sla_ctrl needs ONUS_PER_PORT from 4 to TCONTS_PER_PORT");
   end
-  if (LEAD < SUM_SPACING || DONE_PHASE != int'(PHASE_COMPARE)) begin : g_walk_check
+  if (FIRST_READ < UPDATE_LANDED || SLOT < QUO_W + 1) begin : g_walk_check
     $error("cq_sla_ctrl check walk does not fit CHECK_CYCLES_PER_PORT");
   end
 
@@ -296,49 +368,72 @@ module cq_sla_ctrl
     end
   end
 
-  // Split the update into at most two count words
-  assign sub_need  = i_sum_valid & i_sum_sub_guaranteed;
-  assign add_need  = i_sum_valid & i_sum_add_guaranteed;
-  assign sub_onu   = i_sum_sub_onu[OIDX_W-1:0];
-  assign add_onu   = i_sum_add_onu[OIDX_W-1:0];
-  assign sub_word  = (COUNT_ADDR_W'(i_sum_port) << WORD_SEL_W) | COUNT_ADDR_W'(sub_onu >> LANE_W);
-  assign add_word  = (COUNT_ADDR_W'(i_sum_port) << WORD_SEL_W) | COUNT_ADDR_W'(add_onu >> LANE_W);
-  assign sub_lane  = LANES'(1) << sub_onu[LANE_W-1:0];
-  assign add_lane  = LANES'(1) << add_onu[LANE_W-1:0];
-  assign same_onu  = sub_onu == add_onu;
-  assign same_word = sub_word == add_word;
+  // Split an update into at most two word operations
+  assign sub_need = i_sum_valid & i_sum_sub_guaranteed;
+  assign add_need = i_sum_valid & i_sum_add_guaranteed;
+  assign sub_onu = i_sum_sub_onu[OIDX_W-1:0];
+  assign add_onu = i_sum_add_onu[OIDX_W-1:0];
+  assign index_onu = i_index_onu[OIDX_W-1:0];
+  assign sub_amount = ONU_DELTA_W'(i_sum_sub_fixed) + ONU_DELTA_W'(i_sum_sub_assured);
+  assign add_amount = ONU_DELTA_W'(i_sum_add_fixed) + ONU_DELTA_W'(i_sum_add_assured);
+  assign same_word = sub_onu[OIDX_W-1:LANE_W] == add_onu[OIDX_W-1:LANE_W];
 
   always_comb begin
     first_op = '0;
     first_op.port = i_sum_port;
-    first_op.word = sub_need ? sub_word : add_word;
-    first_op.valid = (sub_need | add_need) & ~(sub_need & add_need & same_onu);
-    first_op.dec = sub_need ? sub_lane : '0;
-    first_op.inc = (add_need && (!sub_need || same_word)) ? add_lane : '0;
+    first_op.word = sub_need ? sub_onu[OIDX_W-1:LANE_W] : add_onu[OIDX_W-1:LANE_W];
+    first_op.valid = sub_need | add_need;
+    if (sub_need) begin
+      first_op.delta[sub_onu[LANE_W-1:0]] = ONU_DELTA_W'(0) - sub_amount;
+    end
+    if (add_need && (!sub_need || same_word)) begin
+      first_op.delta[add_onu[LANE_W-1:0]] = first_op.delta[add_onu[LANE_W-1:0]] + add_amount;
+    end
+
+    // Take a shadow index as a word operation of its own
+    if (i_index_valid) begin
+      first_op.valid = 1'b1;
+      first_op.port = i_index_port;
+      first_op.word = index_onu[OIDX_W-1:LANE_W];
+      first_op.set_profile[index_onu[LANE_W-1:0]] = 1'b1;
+      first_op.profile = i_index_profile;
+    end
 
     second_op = '0;
     second_op.port = i_sum_port;
-    second_op.word = add_word;
+    second_op.word = add_onu[OIDX_W-1:LANE_W];
     second_op.valid = sub_need & add_need & ~same_word;
-    second_op.inc = add_lane;
+    second_op.delta[add_onu[LANE_W-1:0]] = add_amount;
   end
 
   // Read the first word at once and the second one clock cycle later
-  assign read_op = first_op.valid ? first_op : second_op_r;
+  // The first waits one clock cycle when the walk reads its port's RAM then or two clock cycles
+  // later, where its write-back would fall. The walk reads every other clock cycle, so the delayed
+  // read and write-back both fall between walk reads.
+  always_comb begin
+    first_wait = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (first_op.port == PORT_W'(p) && (walk_reads[p] || walk_reads_soon[p])) begin
+        first_wait = first_op.valid;
+      end
+    end
+  end
+
+  assign read_op = (first_op.valid && !first_wait) ? first_op : held_op_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      second_op_r  <= '0;
+      held_op_r    <= '0;
       read_op_d1_r <= '0;
       write_op_r   <= '0;
     end else begin
-      second_op_r  <= second_op;
+      held_op_r    <= first_wait ? first_op : second_op;
       read_op_d1_r <= read_op;
       write_op_r   <= read_op_d1_r;
     end
   end
 
-  // Clear the counts after reset
+  // Clear the RAMs after reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweep_r <= 1'b1;
@@ -353,174 +448,287 @@ module cq_sla_ctrl
 
   // Update the lanes of the word read two clock cycles ago
   always_comb begin
-    count_updated = count_rdata;
-    onus_change   = '0;
-    for (int l = 0; l < LANES; l++) begin
-      if (write_op_r.inc[l]) begin
-        count_updated[l*TCONT_COUNT_W+:TCONT_COUNT_W] =
-            count_rdata[l*TCONT_COUNT_W+:TCONT_COUNT_W] + 1'b1;
-        if (count_rdata[l*TCONT_COUNT_W+:TCONT_COUNT_W] == '0) begin
-          onus_change = onus_change + 2'sd1;
-        end
-      end
-      if (write_op_r.dec[l]) begin
-        count_updated[l*TCONT_COUNT_W+:TCONT_COUNT_W] =
-            count_rdata[l*TCONT_COUNT_W+:TCONT_COUNT_W] - 1'b1;
-        if (count_rdata[l*TCONT_COUNT_W+:TCONT_COUNT_W] == TCONT_COUNT_W'(1)) begin
-          onus_change = onus_change - 2'sd1;
-        end
-      end
+    word_read = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (write_op_r.port == PORT_W'(p)) word_read = ram_rdata[p];
     end
   end
 
   always_comb begin
-    count_en = sweep_r | read_op.valid | write_op_r.valid;
-    count_we = sweep_r | write_op_r.valid;
-    count_addr = read_op.word;
-    count_wdata = count_updated;
-    if (sweep_r) begin
-      count_addr  = sweep_addr_r;
-      count_wdata = '0;
-    end else if (write_op_r.valid) begin
-      count_addr = write_op_r.word;
+    old_lanes = word_read;
+    for (int l = 0; l < LANES; l++) begin
+      lane_t new_lane;
+      new_lane.sum = old_lanes[l].sum + {
+        {(ONU_SUM_W - ONU_DELTA_W) {write_op_r.delta[l][ONU_DELTA_W-1]}}, write_op_r.delta[l]
+      };
+      new_lane.profile = write_op_r.set_profile[l] ? write_op_r.profile : old_lanes[l].profile;
+      word_updated[l*LANE_DATA_W+:LANE_DATA_W] = new_lane;
     end
   end
 
-  cq_ram_1rw #(
-      .DEPTH(COUNT_DEPTH),
-      .WIDTH(COUNT_WORD_W)
-  ) u_counts (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (count_en),
-      .i_we   (count_we),
-      .i_addr (count_addr),
-      .i_wdata(count_wdata),
-      .o_rdata(count_rdata)
-  );
-
-  // Count the ONUs holding guarantees
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      onus_r <= '0;
-    end else if (write_op_r.valid) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (write_op_r.port == PORT_W'(p)) begin
-          onus_r[p] <= onus_r[p] + {{(ONU_COUNT_W - 2) {onus_change[1]}}, onus_change};
-        end
+  // Share each port's RAM between the sweep, the updates and the walk
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      op_reads[p] = read_op.valid && (read_op.port == PORT_W'(p));
+      op_writes[p] = write_op_r.valid && (write_op_r.port == PORT_W'(p));
+      walk_reads[p] = walk_now_r.read && (walk_now_r.port == PORT_W'(p));
+      walk_reads_soon[p] = walk_early.valid && (walk_early.port == PORT_W'(p));
+      ram_en[p] = sweep_r | op_reads[p] | op_writes[p] | walk_reads[p];
+      ram_we[p] = sweep_r | op_writes[p];
+      ram_wdata[p] = sweep_r ? '0 : word_updated;
+      if (sweep_r) begin
+        ram_addr[p] = sweep_addr_r;
+      end else if (op_writes[p]) begin
+        ram_addr[p] = write_op_r.word;
+      end else if (op_reads[p]) begin
+        ram_addr[p] = read_op.word;
+      end else begin
+        ram_addr[p] = walk_now_r.word;
       end
     end
   end
 
-  // Walk the ports after the lead-in, one divider slot each
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ram
+    cq_ram_1rw #(
+        .DEPTH(WORDS),
+        .WIDTH(WORD_W)
+    ) u_onus (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (ram_en[p]),
+        .i_we   (ram_we[p]),
+        .i_addr (ram_addr[p]),
+        .i_wdata(ram_wdata[p]),
+        .o_rdata(ram_rdata[p])
+    );
+  end
+
+  // Run the check for a fixed number of clock cycles
   assign check_start = i_commit_valid & ~checking_r;
-  assign walking = checking_r & (lead_r == '0);
-  assign preparing = walking & (port_r != WALK_END);
-  assign publish = walking & (port_r == WALK_END) & (phase_r == PHASE_DONE);
+  assign capture = checking_r & (cycle_r == CYCLE_CAPTURE);
+  assign publish = checking_r & (cycle_r == CYCLE_LAST);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       checking_r <= 1'b0;
       set_r <= '0;
-      lead_r <= '0;
-      phase_r <= '0;
-      port_r <= '0;
+      cycle_r <= '0;
     end else if (check_start) begin
       checking_r <= 1'b1;
       set_r <= i_commit_ports;
-      lead_r <= LEAD_W'(LEAD);
-      phase_r <= '0;
-      port_r <= '0;
+      cycle_r <= CYCLE_W'(1);
     end else if (checking_r) begin
+      cycle_r <= cycle_r + 1'b1;
       if (publish) begin
         checking_r <= 1'b0;
       end
-      if (lead_r != '0) begin
-        lead_r <= lead_r - 1'b1;
-      end else if (phase_r == PHASE_LAST) begin
-        phase_r <= '0;
-        port_r  <= port_r + 1'b1;
+    end
+  end
+
+  // Take the checked ports' shadow profile sets in cycle 1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_gap_r   <= '0;
+      check_shift_r <= '0;
+      check_fec_r   <= '0;
+    end else if (capture) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (set_r[p]) begin
+          check_gap_r[p]   <= i_shadow_gap[p];
+          check_shift_r[p] <= i_shadow_shift[p];
+          check_fec_r[p]   <= i_shadow_fec[p];
+        end
+      end
+    end
+  end
+
+  // Step through the ports, one slot each, scheduling a read two clock cycles ahead
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_on_r <= 1'b0;
+      walk_port_r <= '0;
+      walk_phase_r <= '0;
+    end else if (checking_r && cycle_r == CYCLE_WALK) begin
+      walk_on_r <= 1'b1;
+      walk_port_r <= '0;
+      walk_phase_r <= '0;
+    end else if (walk_on_r) begin
+      if (walk_phase_r != PHASE_LAST) begin
+        walk_phase_r <= walk_phase_r + 1'b1;
       end else begin
-        phase_r <= phase_r + 1'b1;
+        walk_phase_r <= '0;
+        walk_port_r  <= walk_port_r + 1'b1;
+        if (walk_port_r == PORT_LAST) begin
+          walk_on_r <= 1'b0;
+        end
       end
     end
   end
 
   always_comb begin
-    port_in_set = 1'b0;
-    fixed_check = '0;
-    assured_check = '0;
-    cap_check = '0;
-    gap_check = '0;
-    onus_check = '0;
+    walk_early = '0;
+    walk_early.port = walk_port_r;
+    walk_early.word = walk_phase_r[LANE_W+:WORD_ADDR_W];
+    walk_early.first = walk_phase_r == '0;
+    walk_early.last = walk_phase_r == PHASE_READ_LAST;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (port_r == WALK_PORT_W'(p)) begin
-        port_in_set = set_r[p];
-        fixed_check = fixed_sum_r[p];
-        assured_check = assured_sum_r[p];
-        cap_check = i_guar_cap[p];
-        gap_check = i_gap[p];
-        onus_check = onus_r[p];
+      if (walk_port_r == PORT_W'(p)) begin
+        walk_early.valid = walk_on_r && set_r[p] && !walk_phase_r[0] &&
+            (walk_phase_r < PHASE_READ_END);
+      end
+    end
+    walk_early.read = walk_early.valid;
+  end
+
+  // Read the RAM, held off by the sweep after a reset, and carry the step to its data
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_d1_r   <= '0;
+      walk_now_r  <= '0;
+      walk_d3_r   <= '0;
+      walk_data_r <= '0;
+    end else begin
+      walk_d1_r <= walk_early;
+      walk_d1_r.read <= walk_early.read & ~sweep_r;
+      walk_now_r <= walk_d1_r;
+      walk_now_r.read <= walk_d1_r.read & ~sweep_r;
+      walk_d3_r <= walk_now_r;
+      walk_data_r <= walk_d3_r;
+    end
+  end
+
+  always_comb begin
+    walk_word = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (walk_data_r.port == PORT_W'(p) && walk_data_r.read) walk_word = ram_rdata[p];
+    end
+  end
+
+  // Hand the ONUs of a word to the charge one per clock cycle, the low lane first
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_high_r <= 1'b0;
+    end else begin
+      lane_high_r <= walk_data_r.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lane_high_tag_r  <= '{port: walk_data_r.port, first: 1'b0, last: walk_data_r.last};
+    lane_high_r_data <= lane_t'(walk_word[LANE_DATA_W+:LANE_DATA_W]);
+  end
+
+  always_comb begin
+    onu_valid = walk_data_r.valid | lane_high_r;
+    if (walk_data_r.valid) begin
+      onu_tag  = '{port: walk_data_r.port, first: walk_data_r.first, last: 1'b0};
+      onu_lane = lane_t'(walk_word[0+:LANE_DATA_W]);
+    end else begin
+      onu_tag  = lane_high_tag_r;
+      onu_lane = lane_high_r_data;
+    end
+  end
+
+  // Look up the ONU's profile in its port's set as the check took it
+  always_comb begin
+    onu_gap   = '0;
+    onu_shift = '0;
+    onu_fec   = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (onu_tag.port == PORT_W'(p)) begin
+        onu_gap   = check_gap_r[p][onu_lane.profile];
+        onu_shift = check_shift_r[p][onu_lane.profile];
+        onu_fec   = check_fec_r[p][onu_lane.profile];
       end
     end
   end
 
-  // Read the sums, counts, capacity and gaps
+  cq_sla_charge #(
+      .VARIANT  (VARIANT),
+      .ONU_SUM_W(ONU_SUM_W),
+      .TAG_W    ($bits(onu_tag_t)),
+      .CHARGE_W (CHARGE_W)
+  ) u_charge (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (onu_valid),
+      .i_tag   (onu_tag),
+      .i_sum   (onu_lane.sum),
+      .i_gap   (onu_gap),
+      .i_shift (onu_shift),
+      .i_fec   (onu_fec),
+      .o_valid (charge_valid),
+      .o_tag   (charge_tag),
+      .o_charge(charge)
+  );
+
+  // Add up the port's overhead
   always_ff @(posedge i_clk) begin
-    if (preparing && phase_r == PHASE_READ) begin
-      read_fixed_r    <= fixed_check;
-      read_assured_r  <= assured_check;
-      read_cap_r      <= cap_check;
-      read_gap_low_r  <= gap_low;
-      read_gap_high_r <= gap_high;
-      read_onus_r     <= onus_check;
+    if (!i_rst_n) begin
+      overhead_done_r <= 1'b0;
+    end else begin
+      overhead_done_r <= charge_valid & charge_tag.last;
     end
   end
 
-  // Charge each ONU the largest gap and the PLOAMu
-  // The larger gap of each pair is taken as the gaps are read, so the charge's clock cycle
-  // holds one compare ahead of the add.
-  assign gap_low  = (gap_check[1] > gap_check[0]) ? gap_check[1] : gap_check[0];
-  assign gap_high = (gap_check[3] > gap_check[2]) ? gap_check[3] : gap_check[2];
-  assign gap_max  = (read_gap_high_r > read_gap_low_r) ? read_gap_high_r : read_gap_low_r;
-
   always_ff @(posedge i_clk) begin
-    if (preparing && phase_r == PHASE_CHARGE) begin
-      charge_r <= CHARGE_W'(gap_max) + PLOAMU;
+    if (charge_valid) begin
+      overhead_r <= (charge_tag.first ? '0 : overhead_r) + OVERHEAD_W'(charge);
+      overhead_port_r <= charge_tag.port;
     end
   end
 
-  // Multiply by the low and high halves of the ONU count, then add both products and the fixed sum
-  // One product over the whole count, with its carry chain, does not fit a clock cycle, so the
-  // halves are added to each other in the total's clock cycle.
-  always_ff @(posedge i_clk) begin
-    if (preparing && phase_r == PHASE_PRODUCT) begin
-      overhead_low_r  <= TOTAL_W'(read_onus_r[ONUS_LOW_W-1:0]) * TOTAL_W'(charge_r);
-      overhead_high_r <= TOTAL_W'(read_onus_r[ONU_COUNT_W-1:ONUS_LOW_W]) * TOTAL_W'(charge_r);
-    end
-    if (preparing && phase_r == PHASE_TOTAL) begin
-      total_r <= overhead_low_r + (overhead_high_r << ONUS_LOW_W) + TOTAL_W'(read_fixed_r);
+  // Add the fixed sum, then compare against the capacity
+  always_comb begin
+    fixed_check = '0;
+    assured_check = '0;
+    cap_check = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (overhead_port_r == PORT_W'(p)) begin
+        fixed_check = fixed_sum_r[p];
+        assured_check = assured_sum_r[p];
+        cap_check = i_guar_cap[p];
+      end
     end
   end
 
-  // Compare against the capacity
-  assign demand_total = {1'b0, total_r} + (TOTAL_W + 1)'(read_assured_r);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      total_valid_r   <= 1'b0;
+      compare_valid_r <= 1'b0;
+    end else begin
+      total_valid_r   <= overhead_done_r;
+      compare_valid_r <= total_valid_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (preparing && phase_r == PHASE_COMPARE) begin
-      compare_refused_r <= total_r > TOTAL_W'(read_cap_r);
-      compare_over_r <= demand_total > (TOTAL_W + 1)'(read_cap_r);
-      compare_room_r <= read_cap_r - total_r[UNIT_W-1:0];
+    if (overhead_done_r) begin
+      total_r <= TOTAL_W'(overhead_r) + TOTAL_W'(fixed_check);
+      total_port_r <= overhead_port_r;
+      total_assured_r <= assured_check;
+      total_cap_r <= cap_check;
+    end
+  end
+
+  assign demand_total = {1'b0, total_r} + (TOTAL_W + 1)'(total_assured_r);
+
+  always_ff @(posedge i_clk) begin
+    if (total_valid_r) begin
+      compare_port_r <= total_port_r;
+      compare_refused_r <= total_r > TOTAL_W'(total_cap_r);
+      compare_over_r <= demand_total > (TOTAL_W + 1)'(total_cap_r);
+      compare_room_r <= total_cap_r - total_r[UNIT_W-1:0];
+      compare_assured_r <= total_assured_r;
     end
   end
 
   // Divide the room left by the assured sum
-  assign divide_start = preparing & (phase_r == PHASE_DIVIDE) & port_in_set & ~compare_refused_r &
-      compare_over_r;
+  assign divide_start = compare_valid_r & ~compare_refused_r & compare_over_r;
 
   always_ff @(posedge i_clk) begin
     if (divide_start) begin
-      divide_port_r <= port_r[PORT_W-1:0];
+      divide_port_r <= compare_port_r;
     end
   end
 
@@ -533,7 +741,7 @@ module cq_sla_ctrl
       .i_rst_n   (i_rst_n),
       .i_start   (divide_start),
       .i_num     ({compare_room_r, SCALE_FRAC'(0)}),
-      .i_den     (read_assured_r),
+      .i_den     (compare_assured_r),
       .o_busy    (divide_busy),
       .o_done    (divide_done),
       .o_quotient(divide_quotient)
@@ -557,7 +765,7 @@ module cq_sla_ctrl
     end else begin
       stage_scale_r <= stage_scale_nxt;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (preparing && phase_r == PHASE_DIVIDE && port_r == WALK_PORT_W'(p)) begin
+        if (compare_valid_r && compare_port_r == PORT_W'(p)) begin
           stage_refused_r[p] <= compare_refused_r;
           stage_scaled_r[p]  <= ~compare_refused_r & compare_over_r;
           stage_scale_r[p]   <= SCALE_ONE;
@@ -579,6 +787,9 @@ module cq_sla_ctrl
     if (!i_rst_n) begin
       armed_r <= '0;
       pending_scale_r <= {NUM_PORTS{SCALE_ONE}};
+      pending_gap_r <= '0;
+      pending_shift_r <= '0;
+      pending_fec_r <= '0;
       refused_r <= '0;
       scaled_r <= '0;
       irq_refused_r <= 1'b0;
@@ -594,6 +805,9 @@ module cq_sla_ctrl
           scaled_r[p]  <= stage_scaled_r[p];
           if (!stage_refused_r[p]) begin
             pending_scale_r[p] <= stage_scale_nxt[p];
+            pending_gap_r[p]   <= check_gap_r[p];
+            pending_shift_r[p] <= check_shift_r[p];
+            pending_fec_r[p]   <= check_fec_r[p];
           end
         end else if (i_commit_taken[p]) begin
           armed_r[p] <= 1'b0;
@@ -612,6 +826,9 @@ module cq_sla_ctrl
   assign o_pending = ({NUM_PORTS{checking_r}} & set_r) | armed_r;
   assign o_armed = armed_r;
   assign o_pending_scale = pending_scale_r;
+  assign o_pending_gap = pending_gap_r;
+  assign o_pending_shift = pending_shift_r;
+  assign o_pending_fec = pending_fec_r;
   assign o_refused = refused_r;
   assign o_scaled = scaled_r;
   assign o_irq_refused = irq_refused_r;
@@ -619,54 +836,82 @@ module cq_sla_ctrl
   assign o_shadow_busy = ({NUM_PORTS{checking_r}} & set_r) | armed_r | copy_wait_r;
 
 `ifndef SYNTHESIS
-  // Sum updates follow the init sweep, spaced for the count pipeline
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sum_valid |-> !sweep_r);
+  // Updates follow the init sweep, one kind at a time, spaced for the word pipeline
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sum_valid || i_index_valid |->
+      !sweep_r && !(i_sum_valid && i_index_valid));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_sum_valid |=> !i_sum_valid [* (SUM_SPACING - 1)]);
+      i_sum_valid || i_index_valid |=> !(i_sum_valid || i_index_valid) [* (SUM_SPACING - 1)]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sum_valid |-> {1'b0, i_sum_port} < (PORT_W + 1)'(NUM_PORTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_index_valid |-> {1'b0, i_index_port} < (PORT_W + 1)'(NUM_PORTS));
 
   // Sums never go below zero
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sum_valid_r |-> !fixed_total[SUM_W+1] && !assured_total[SUM_W+1]);
 
-  // Counts stay between zero and the T-CONTs of a port
+  // An ONU's sum stays between zero and its port's T-CONTs at their largest figures
   for (genvar l = 0; l < LANES; l++) begin : g_lane_checks
+    logic signed [ONU_SUM_W+1:0] lane_result;
+    assign lane_result = $signed(
+        {2'b00, old_lanes[l].sum}
+    ) + (ONU_SUM_W + 2)'($signed(
+        write_op_r.delta[l]
+    ));
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        write_op_r.valid && write_op_r.dec[l] |->
-        count_rdata[l*TCONT_COUNT_W+:TCONT_COUNT_W] != '0);
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        write_op_r.valid && write_op_r.inc[l] |->
-        count_rdata[l*TCONT_COUNT_W+:TCONT_COUNT_W] < TCONT_COUNT_MAX);
-  end
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (write_op_r.inc & write_op_r.dec) == '0);
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_onus_checks
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        onus_r[p] <= ONU_COUNT_W'(ONUS_PER_PORT));
+        write_op_r.valid |-> lane_result >= 0 && lane_result < (ONU_SUM_W + 2)'(1 << ONU_SUM_W));
   end
 
-  // Reads and writes of the count RAM never meet
+  // A shadow index or a shadow write never reaches a port whose ONUs the walk reads, so a
+  // delayed word operation has no second one behind it
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_wait |-> !second_op.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_wait |-> !i_index_valid);
+
+  // Each RAM takes one access per clock cycle
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ram_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {sweep_r, op_reads[p], op_writes[p], walk_reads[p]}
+    ));
+  end
+
+  // Walk reads come every other clock cycle of a port, from cycle UPDATE_LANDED on
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_now_r.valid |=> !walk_now_r.valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(read_op.valid && (write_op_r.valid || sweep_r)));
+      walk_now_r.valid |-> checking_r && cycle_r >= CYCLE_W'(UPDATE_LANDED));
 
-  // Arming exactly CHECK_CYCLES_PER_PORT x NUM_PORTS clock cycles after the commit
+  // The sets are taken in cycle 1, before any charge
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      onu_valid |-> checking_r && cycle_r > CYCLE_CAPTURE);
+
+  // Results exactly CHECK_CYCLES clock cycles after the commit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       check_start |=> o_checking [* (CHECK_CYCLES - 1)] ##1 !o_checking);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       check_start && |i_commit_ports |-> ##CHECK_CYCLES (o_armed | o_refused) != '0);
 
-  // The divider answers in the fifth clock cycle of the next slot
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      divide_done |-> walking && phase_r == PHASE_DONE);
+  // Every division ends by the results, and the divider is free when one starts
   assert property (@(posedge i_clk) disable iff (!i_rst_n) divide_start |-> !divide_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) divide_done |-> checking_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      publish |-> !divide_busy && !compare_valid_r && !total_valid_r && !overhead_done_r &&
+      !charge_valid && !onu_valid);
 
   // A commit is taken only while armed, and a copy only follows a taken commit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_commit_taken & ~armed_r) == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (copy_done_port & ~copy_wait_r) == '0);
 
+  // The pending set changes only with the results
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !publish |=> $stable(
+      pending_gap_r
+  ) && $stable(
+      pending_shift_r
+  ) && $stable(
+      pending_fec_r
+  ));
+
   // No unknown control
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_sum_valid, i_commit_valid, i_commit_taken, i_copy_done}
+      {i_sum_valid, i_index_valid, i_commit_valid, i_commit_taken, i_copy_done}
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sum_valid |-> !$isunknown(
       {i_sum_sub_guaranteed, i_sum_add_guaranteed}

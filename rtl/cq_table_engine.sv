@@ -53,6 +53,11 @@ ONUS_PER_PORT
     output cq_onu_cfg_t o_onu_wdata,
     input cq_onu_cfg_t [1:0] i_onu_rdata,
 
+    output logic                 o_index_valid,
+    output logic [   PORT_W-1:0] o_index_port,
+    output logic [    ONU_W-1:0] o_index_onu,
+    output logic [PROFILE_W-1:0] o_index_profile,
+
     output logic              o_sum_valid,
     output logic [PORT_W-1:0] o_sum_port,
     output logic [UNIT_W-1:0] o_sum_sub_fixed,
@@ -196,6 +201,7 @@ ONUS_PER_PORT
   logic onu_re_nxt;
   logic [ONU_ADDR_W-1:0] onu_addr_r;
   cq_onu_cfg_t onu_rdata;
+  logic index_valid_r;
 
   // Sum update
   logic sum_valid_r;
@@ -407,9 +413,11 @@ ONUS_PER_PORT
         end else if (is_onu_read) begin
           state_nxt  = ST_ONU_READ;
           onu_re_nxt = 1'b1;
-        end else if (is_onu_write) begin
+        end else if (is_onu_write && shadow_busy) begin
           finish = 1'b1;
-          result_nxt = RESULT_DONE;
+          result_nxt = RESULT_BUSY;
+        end else if (is_onu_write) begin
+          state_nxt  = ST_ONU_READ;
           onu_we_nxt = 1'b1;
         end else if (is_stats_read || is_stats_take) begin
           state_nxt = ST_READ_STATS;
@@ -586,11 +594,14 @@ ONUS_PER_PORT
         end
       end
 
+      // Return the read fields; a write ends here too, so index updates stay four apart
       ST_ONU_CAPTURE: begin
         finish = 1'b1;
         result_nxt = RESULT_DONE;
-        data_we = 1'b1;
-        data_value = DATA_W'({onu_rdata.ploam_request, onu_rdata.profile});
+        data_we = is_onu_read;
+        data_value = DATA_W'({
+          onu_rdata.profile, 1'b0, onu_rdata.ploam_request, onu_rdata.shadow_profile
+        });
       end
 
       default: begin
@@ -641,6 +652,7 @@ ONUS_PER_PORT
       onu_we_r <= 1'b0;
       onu_re_r <= 1'b0;
       onu_addr_r <= '0;
+      index_valid_r <= 1'b0;
       sum_valid_r <= 1'b0;
       sum_sub_fixed_r <= '0;
       sum_sub_assured_r <= '0;
@@ -658,6 +670,7 @@ ONUS_PER_PORT
       slot_wdata_r <= slot_wdata_nxt;
       onu_we_r <= onu_we_nxt;
       onu_re_r <= onu_re_nxt;
+      index_valid_r <= onu_we_nxt;
       if (state_r == ST_CHECK) begin
         onu_addr_r <= ONU_ADDR_W'({port_in_engine, index_r[OIDX_W-1:0]});
       end
@@ -717,8 +730,17 @@ ONUS_PER_PORT
   assign o_onu_we = {onu_we_r & engine_r, onu_we_r & ~engine_r};
   assign o_onu_re = {onu_re_r & engine_r, onu_re_r & ~engine_r};
   assign o_onu_addr = onu_addr_r;
-  assign o_onu_wdata.profile = i_data[PROFILE_W-1:0];
-  assign o_onu_wdata.ploam_request = i_data[PROFILE_W];
+  always_comb begin
+    o_onu_wdata = '0;
+    o_onu_wdata.shadow_profile = i_data[PROFILE_W-1:0];
+    o_onu_wdata.ploam_request = i_data[PROFILE_W];
+  end
+
+  // Tell the commit check the ONU's new shadow index
+  assign o_index_valid = index_valid_r;
+  assign o_index_port = port_r;
+  assign o_index_onu = index_r[ONU_W-1:0];
+  assign o_index_profile = i_data[PROFILE_W-1:0];
 
   assign o_sum_valid = sum_valid_r;
   assign o_sum_port = port_r;
@@ -762,6 +784,15 @@ ONUS_PER_PORT
     ));
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_map_done[p] |-> o_map_req[p]);
   end
+
+  // An ONU write goes out with its index update, never in the commit window of its port
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_index_valid == (|o_onu_we));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_CHECK && is_onu_write && onu_we_nxt |-> !shadow_busy);
+
+  // Index and sum updates are at least four clock cycles apart
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_index_valid || o_sum_valid |=> !(o_index_valid || o_sum_valid) [* 3]);
 
   // One request of each kind at a time
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_slot_req));

@@ -13,6 +13,7 @@
 #define CQ_IRQ_STATUS           0x010u
 #define CQ_IRQ_ENABLE           0x014u
 #define CQ_OVERFLOW_STICKY      0x018u
+#define CQ_PROFILE_REFUSED      0x01Cu
 #define CQ_TBL_CMD              0x020u
 #define CQ_TBL_STATUS           0x024u
 #define CQ_TBL_DATA(n)          ((n) < 4u ? 0x030u + 4u * (n) : 0x050u + 4u * ((n) - 4u))
@@ -22,12 +23,15 @@
 #define CQ_COMMIT_REFUSED       0x048u
 #define CQ_COMMIT_SCALED        0x04Cu
 
-#define CQ_ID_VALUE             0x43510101u
+#define CQ_ID_VALUE             0x43510102u
 #define CQ_ID_PREFIX(v)         (((v) >> 16) & 0xFFFFu)
 #define CQ_ID_MAJOR(v)          (((v) >> 8) & 0xFFu)
 #define CQ_ID_MINOR(v)          ((v) & 0xFFu)
 
-#define CQ_CONFIG0_VARIANT      (1u << 0)
+#define CQ_CONFIG0_VARIANT(v)   ((v) & 0x3u)
+#define CQ_VARIANT_XGS          0u
+#define CQ_VARIANT_GPON         1u
+#define CQ_VARIANT_50G          2u
 #define CQ_CONFIG0_PORTS(v)     (((v) >> 8) & 0x1Fu)
 #define CQ_CONFIG1_TCONTS(v)    ((v) & 0x7FFu)
 #define CQ_CONFIG1_ONUS(v)      (((v) >> 16) & 0x1FFu)
@@ -83,9 +87,12 @@
 #define CQ_MAP_INDEX(v)         (((v) >> 16) & 0x3FFu)
 #define CQ_MAP_FOUND            (1u << 31)
 
-/* ONU config in TBL_DATA0 */
+/* ONU config in TBL_DATA0: a write sets the shadow profile index and the PLOAM request, a read
+   also returns the profile index in force */
 #define CQ_ONU_PROFILE(p)       ((uint32_t)(p) & 0x3u)
 #define CQ_ONU_PLOAM_REQUEST    (1u << 2)
+#define CQ_ONU_SHADOW_PROFILE(v) ((v) & 0x3u)
+#define CQ_ONU_ACTIVE_PROFILE(v) (((v) >> 4) & 0x3u)
 
 #define CQ_COMMIT_CHECKING      (1u << 31)
 
@@ -103,6 +110,7 @@
 #define CQ_PORT_QUIET_STATUS(p) (CQ_PORT_BASE(p) + 0x24u)
 #define CQ_PORT_FORECAST(p)     (CQ_PORT_BASE(p) + 0x28u)
 #define CQ_PORT_SLOT_EPOCH(p)   (CQ_PORT_BASE(p) + 0x2Cu)
+#define CQ_PORT_PROFILES(p)     (CQ_PORT_BASE(p) + 0x30u)
 
 #define CQ_PORT_CTRL_ENABLE     (1u << 0)
 #define CQ_PORT_CTRL_CYCLE_LOG2(n) (((uint32_t)(n) & 0x3u) << 4)
@@ -115,6 +123,14 @@
 #define CQ_FORECAST_SLOT_LOG2(n) (((uint32_t)(n) & 0x3u) << 4)
 #define CQ_FORECAST_OVERHEAD(n) (((uint32_t)(n) & 0xFFFFu) << 16)
 #define CQ_SLOT_EPOCH_FRAME(n)  ((uint32_t)(n) & 0xFFFFu)
+
+/* Burst profiles: GAPS01, GAPS23 and PROFILES are shadow figures that take effect with the commit */
+#define CQ_GAPS_VALUE(low, high) (((uint32_t)(low) & 0xFFFFu) | (((uint32_t)(high) & 0xFFFFu) << 16))
+#define CQ_PROFILE_SHIFT(k, s)  (((uint32_t)(s) & 0x3u) << (4u * (k)))
+#define CQ_PROFILE_FEC(k)       (1u << (4u * (k) + 2u))
+#define CQ_PROFILE_SHIFT_OF(v, k) (((v) >> (4u * (k))) & 0x3u)
+#define CQ_PROFILE_FEC_OF(v, k) (((v) >> (4u * (k) + 2u)) & 0x1u)
+#define CQ_RATE_SHIFT_MAX(variant) ((variant) == CQ_VARIANT_50G ? 2u : 0u)
 
 /* Per-port counters */
 #define CQ_COUNT_BASE(p)        (0x800u + 0x40u * (p))
@@ -134,21 +150,45 @@
 #define CQ_FRAME_NUMBER(p)      (CQ_COUNT_BASE(p) + 0x34u)
 #define CQ_GUARANTEE_DROPS(p)   (CQ_COUNT_BASE(p) + 0x38u)
 
-/* PLOAMu size in units, charged with the largest gap to every guaranteed ONU in the commit check */
+/* PLOAMu size in units; in the 25G/50G variant it follows the rate shift */
 #define CQ_PLOAMU_XGS           12u
 #define CQ_PLOAMU_GPON          13u
+#define CQ_PLOAMU_50G(s)        (3u << (s))
 
-/* Overhead that the commit check charges a port: guaranteed ONUs x (largest gap + PLOAMu) */
-static inline uint32_t cq_commit_overhead(uint32_t guaranteed_onus, const uint16_t gaps[4],
-                                          uint32_t ploamu)
+/* FEC codeword data and parity in units */
+#define CQ_FEC_DATA_XGS         54u
+#define CQ_FEC_PARITY_XGS       8u
+#define CQ_FEC_DATA_GPON        239u
+#define CQ_FEC_PARITY_GPON      16u
+#define CQ_FEC_DATA_50G(s)      (114u << (s))
+#define CQ_FEC_PARITY_50G(s)    (21u << (s))
+
+/* Overhead that the commit check charges one guaranteed ONU on its shadow profile, with onu_sum
+   the fixed sizes and assured figures of its guaranteed shadow entries; a port's overhead is the
+   sum over its guaranteed ONUs */
+static inline uint64_t cq_onu_overhead(uint32_t variant, uint32_t gap, uint32_t shift,
+                                       uint32_t fec, uint64_t onu_sum)
 {
-  uint32_t largest = 0u;
-  for (unsigned i = 0u; i < 4u; i++) {
-    if (gaps[i] > largest) {
-      largest = gaps[i];
-    }
+  uint64_t ploamu;
+  uint64_t data;
+  uint64_t parity;
+  if (variant == CQ_VARIANT_GPON) {
+    ploamu = CQ_PLOAMU_GPON;
+    data = CQ_FEC_DATA_GPON;
+    parity = CQ_FEC_PARITY_GPON;
+  } else if (variant == CQ_VARIANT_50G) {
+    ploamu = CQ_PLOAMU_50G(shift);
+    data = CQ_FEC_DATA_50G(shift);
+    parity = CQ_FEC_PARITY_50G(shift);
+  } else {
+    ploamu = CQ_PLOAMU_XGS;
+    data = CQ_FEC_DATA_XGS;
+    parity = CQ_FEC_PARITY_XGS;
   }
-  return guaranteed_onus * (largest + ploamu);
+  if (!fec) {
+    return gap + ploamu;
+  }
+  return gap + ploamu + parity + ((onu_sum + ploamu) * parity + data - 1u) / data;
 }
 
 /* Per-port utilization */

@@ -20,19 +20,19 @@ MAX_GRANT = 16383
 DATA_W = 256
 DATA_WORDS = DATA_W // 32
 SLA_W = 106
-# Release 1.1
-ID_VALUE = 0x4351_0101
+# Release 1.2
+ID_VALUE = 0x4351_0102
 
 # Register addresses
 ID, CONFIG0, CONFIG1, STATUS = 0x000, 0x004, 0x008, 0x00C
-IRQ_STATUS, IRQ_ENABLE, OVERFLOW_STICKY = 0x010, 0x014, 0x018
+IRQ_STATUS, IRQ_ENABLE, OVERFLOW_STICKY, PROFILE_REFUSED = 0x010, 0x014, 0x018, 0x01C
 TBL_CMD, TBL_STATUS, TBL_DATA0, TBL_DATA4 = 0x020, 0x024, 0x030, 0x050
 COMMIT, COMMIT_PENDING = 0x040, 0x044
 GUARANTEE_DROPS = 0x38
 IRQ_GUARANTEE_DROP = 1 << 6
 IRQ_FORECAST_LATE = 1 << 7
 IRQ_FORECAST_DROP = 1 << 8
-FORECAST, SLOT_EPOCH = 0x28, 0x2C
+FORECAST, SLOT_EPOCH, GAPS01, GAPS23, PROFILES = 0x28, 0x2C, 0x10, 0x14, 0x30
 FC_RECORDS, FC_DROPPED_UNITS = 0x08, 0x20
 
 # Table results
@@ -62,6 +62,28 @@ SLOT_STATS_READ, SLOT_STATS_TAKE, SLOT_STATS_CLEAR = range(4, 7)
 SLOT_OP_W = 3
 MAP_LOOKUP, MAP_INSERT, MAP_DELETE = range(3)
 MAP_OK, MAP_FULL, MAP_DUPLICATE, MAP_NOT_FOUND = range(4)
+
+# Profile fields of the port parameters and the ONU config record, low bits first
+NUM_PROFILES = 4
+UNIT_W = 16
+SHIFT_W = 2
+# cq_port_cfg_t from its low end: SURPLUS_RESERVE, FEC enables, rate shifts, gaps
+CFG_FEC_LSB = 10
+CFG_SHIFT_LSB = CFG_FEC_LSB + NUM_PROFILES
+CFG_GAP_LSB = CFG_SHIFT_LSB + SHIFT_W * NUM_PROFILES
+# cq_onu_cfg_t: PLOAM request, active profile, shadow profile
+ONU_CFG_W = 5
+# XGS-PON takes rate shift 0 only
+SHIFT_MAX = 0
+
+
+def onu_cfg(shadow=0, active=0, ploam=0):
+    return shadow << 3 | active << 1 | ploam
+
+
+def profiles_word(profiles):
+    """PROFILES register value of (shift, fec) pairs."""
+    return sum((shift | fec << 2) << (4 * number) for number, (shift, fec) in enumerate(profiles))
 
 # Event bits of one port, miss in the top bit
 EVENT_BITS = ["miss", "overrun", "fifo_overflow", "unmapped", "report_unmapped", "header_error",
@@ -126,6 +148,7 @@ class Bench:
         self.map_log = []
         self.sum_log = []
         self.onu_writes = []
+        self.index_log = []
         self.sla = {}
         self.state = {}
         self.stats = {}
@@ -147,7 +170,8 @@ class Bench:
                      "i_quiet_late", "i_commit_pending", "i_commit_checking", "i_commit_refused",
                      "i_commit_scaled", "i_irq_refused", "i_irq_scaled", "i_shadow_busy",
                      "i_slot_done", "i_slot_rdata", "i_map_done", "i_map_status", "i_map_index",
-                     "i_onu_rdata", "i_fc_events", "i_list_fc_dropped"]:
+                     "i_onu_rdata", "i_fc_events", "i_list_fc_dropped", "i_commit_taken",
+                     "i_pending_gap", "i_pending_shift", "i_pending_fec"]:
             getattr(dut, name).value = 0
         dut.i_rst_n.value = 0
         await Timer(1, "ns")
@@ -166,6 +190,7 @@ class Bench:
         cocotb.start_soon(self.map_responder())
         cocotb.start_soon(self.onu_responder())
         cocotb.start_soon(self.sum_monitor())
+        cocotb.start_soon(self.index_monitor())
 
         # The channel owner table is emptied after reset, one word per port and channel
         waited = 0
@@ -290,8 +315,9 @@ class Bench:
             await FallingEdge(dut.i_clk)
             rdata = 0
             for engine in range(2):
-                cfg = answer[engine] if answer[engine] is not None else random.getrandbits(3)
-                rdata |= cfg << (3 * engine)
+                cfg = answer[engine] if answer[engine] is not None else \
+                    random.getrandbits(ONU_CFG_W)
+                rdata |= cfg << (ONU_CFG_W * engine)
                 answer[engine] = None
                 address = int(dut.o_onu_addr.value)
                 if int(dut.o_onu_we.value) >> engine & 1:
@@ -316,6 +342,14 @@ class Bench:
                                      int(dut.o_sum_add_onu.value) if add_flag else None,
                                      add_flag))
 
+    async def index_monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.i_clk)
+            if int(dut.o_index_valid.value):
+                self.index_log.append((int(dut.o_index_port.value), int(dut.o_index_onu.value),
+                                       int(dut.o_index_profile.value)))
+
     async def command(self, table, op, port, index, data=None):
         """Run one table command and return its result code and duration in clock cycles."""
         if data is not None:
@@ -324,6 +358,8 @@ class Bench:
         self.slot_log.clear()
         self.map_log.clear()
         self.sum_log.clear()
+        self.index_log.clear()
+        self.onu_writes.clear()
         await self.write_ok(TBL_CMD, table | op << 4 | port << 8 | index << 16)
         start = self.cycle
         while True:
@@ -360,11 +396,12 @@ async def test_identity_and_reset_values(dut):
     assert await bench.read_ok(CONFIG0) == NUM_PORTS << 8
     assert await bench.read_ok(CONFIG1) == ONUS_PER_PORT << 16 | TCONTS_PER_PORT
     assert await bench.read_ok(STATUS) == 1
+    assert await bench.read_ok(PROFILE_REFUSED) == 0
     for port in range(NUM_PORTS):
         dut._log.info("checking reset values of port %d", port)
         expected = {0x00: 0, 0x04: 0x10000080, 0x08: 0x04000400, 0x0C: 0x04080000, 0x10: 0,
                     0x14: 0, 0x18: 32 << 16 | FRAME, 0x1C: 0, 0x20: 0, 0x24: 0, FORECAST: 0,
-                    SLOT_EPOCH: 0}
+                    SLOT_EPOCH: 0, PROFILES: 0}
         for offset, value in expected.items():
             got = await bench.read_ok(param(port, offset))
             assert got == value, f"port {port} offset 0x{offset:02x}: 0x{got:08x} != 0x{value:08x}"
@@ -396,14 +433,17 @@ async def test_read_write_strobes_and_errors(dut):
     response = await bench.master.write(param(0, 0x10) + 1, b"\xCD\xEF")
     assert await bench.read_ok(param(0, 0x10)) == 0x00EFCD00
 
-    # Parameters reach the ports
+    # Parameters reach the ports, the gaps only as shadow figures until a commit
     cfg = int(dut.o_port_cfg.value)
     cfg_w = len(dut.o_port_cfg) // NUM_PORTS
     port0 = cfg >> 0 & ((1 << cfg_w) - 1)
     assert port0 >> (cfg_w - 1) & 1 == 1, "enable not driven"
     assert port0 >> (cfg_w - 3) & 3 == 3, "cycle_log2 not driven"
-    assert port0 >> 10 & 0xFFFF == 0xCD00, "gap of profile 0 not driven"
-    assert port0 >> 26 & 0xFFFF == 0x00EF, "gap of profile 1 not driven"
+    assert port0 >> CFG_GAP_LSB & (1 << (UNIT_W * NUM_PROFILES)) - 1 == 0, \
+        "gaps in force before any commit"
+    shadow = int(dut.o_shadow_gap.value)
+    assert field(shadow, 0, UNIT_W) == 0xCD00, "gap of profile 0 not in the shadow set"
+    assert field(shadow, 1, UNIT_W) == 0x00EF, "gap of profile 1 not in the shadow set"
 
     # Read-only registers keep their value
     assert await bench.write(ID, 0) == AxiResp.OKAY
@@ -412,7 +452,7 @@ async def test_read_write_strobes_and_errors(dut):
 
     # Unmapped addresses and absent ports
     dut._log.info("checking unmapped addresses")
-    for address in [0x01C, 0x028, 0x02C, 0x060, 0x0FC, param(0, 0x30), param(1, 0x3C),
+    for address in [0x028, 0x02C, 0x060, 0x0FC, param(0, 0x34), param(1, 0x3C),
                     param(NUM_PORTS, 0), param(NUM_PORTS, FORECAST), param(15, 0), 0x500, 0x7FC,
                     counter(0, 0x3C), counter(NUM_PORTS, 0), counter(15, 0x34),
                     utilization(0, 0x24), utilization(1, 0x3C), utilization(NUM_PORTS, 0),
@@ -809,13 +849,28 @@ async def test_table_commands(dut):
     result, _ = await bench.command(3, 1, 0, 3, 0x456)
     assert result == 0 and bench.map_log == [(0, MAP_INSERT, 0x456, 3)]
 
-    # ONU config write and read
+    # ONU config write and read: shadow index and PLOAM request written, active index read back
     dut._log.info("ONU config")
     result, _ = await bench.command(4, 1, port, 3, 0b110)
     onu_address = ((port % PPE) << OIDX_W | 3) if PPE > 1 else 3
-    assert result == 0 and bench.onu_writes == [(engine, onu_address, 0b101)]
+    assert result == 0 and bench.onu_writes == [(engine, onu_address, onu_cfg(2, 0, 1))]
+    assert bench.index_log == [(port, 3, 2)], f"index updates {bench.index_log}"
     result, _ = await bench.command(4, 0, port, 3, 0)
     assert result == 0 and await bench.data() == 0b110
+    bench.onu_cfg[(engine, onu_address)] = onu_cfg(1, 3, 0)
+    result, _ = await bench.command(4, 0, port, 3, 0)
+    assert result == 0 and await bench.data() == 0b110001
+    assert bench.index_log == [] and bench.onu_writes == []
+
+    # In the port's commit window an ONU write answers busy and writes nothing
+    dut.i_shadow_busy.value = 1 << port
+    result, _ = await bench.command(4, 1, port, 4, 0b011)
+    assert result == RESULT_BUSY and bench.onu_writes == [] and bench.index_log == []
+    dut.i_shadow_busy.value = 1 << (1 - port) if NUM_PORTS == 2 else 0
+    result, _ = await bench.command(4, 1, port, 4, 0b011)
+    assert result == 0 and bench.onu_writes == [(engine, onu_address + 1, onu_cfg(3, 0, 0))]
+    assert bench.index_log == [(port, 4, 3)]
+    dut.i_shadow_busy.value = 0
 
     # Deactivation of a mapped T-CONT
     dut._log.info("deactivation")
@@ -1254,3 +1309,92 @@ async def test_channel_bindings_random(dut):
             dut._log.info("step %d, results so far %s", step + 1, counts)
     assert counts.get(RESULT_CHANNEL_HELD, 0) > 10 and counts.get(RESULT_DONE, 0) > 40, \
         f"too few held or written cases: {counts}"
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_profile_registers(dut):
+    """PROFILES and GAPS as shadow figures, refusal of a rate shift, and the set taken at commit."""
+    bench = Bench(dut)
+    await bench.start()
+    cfg_w = len(dut.o_port_cfg) // NUM_PORTS
+
+    def port_cfg(port):
+        return field(int(dut.o_port_cfg.value), port, cfg_w)
+
+    def cfg_profiles(port):
+        value = port_cfg(port)
+        return ([field(value >> CFG_GAP_LSB, k, UNIT_W) for k in range(NUM_PROFILES)],
+                [field(value >> CFG_SHIFT_LSB, k, SHIFT_W) for k in range(NUM_PROFILES)],
+                [field(value >> CFG_FEC_LSB, k, 1) for k in range(NUM_PROFILES)])
+
+    def shadow_profiles(port):
+        slots = range(port * NUM_PROFILES, (port + 1) * NUM_PROFILES)
+        return ([field(int(dut.o_shadow_gap.value), s, UNIT_W) for s in slots],
+                [field(int(dut.o_shadow_shift.value), s, SHIFT_W) for s in slots],
+                [field(int(dut.o_shadow_fec.value), s, 1) for s in slots])
+
+    # Every profile is gap 0, shift 0 and FEC off before a commit
+    for port in range(NUM_PORTS):
+        assert cfg_profiles(port) == ([0] * 4, [0] * 4, [0] * 4)
+        assert shadow_profiles(port) == ([0] * 4, [0] * 4, [0] * 4)
+
+    # FEC enables are written, reserved bits read as zero
+    word = profiles_word([(0, 1), (0, 0), (0, 1), (0, 1)])
+    await bench.write_ok(param(1, PROFILES), word | 0x8888)
+    assert await bench.read_ok(param(1, PROFILES)) == word
+    await bench.write_ok(param(1, GAPS01), 0x0200_0010)
+    await bench.write_ok(param(1, GAPS23), 0x0030_0400)
+    assert shadow_profiles(1) == ([0x10, 0x200, 0x400, 0x30], [0] * 4, [1, 0, 1, 1])
+    assert shadow_profiles(0) == ([0] * 4, [0] * 4, [0] * 4)
+    assert cfg_profiles(1) == ([0] * 4, [0] * 4, [0] * 4), "shadow figures in force"
+    assert await bench.read_ok(PROFILE_REFUSED) == 0
+
+    # A rate shift above the variant's largest is refused whole: OKAY, nothing written, sticky bit
+    for shift in range(SHIFT_MAX + 1, 4):
+        for number in range(NUM_PROFILES):
+            refused = profiles_word([(shift if k == number else 0, 0) for k in range(4)])
+            assert await bench.write(param(1, PROFILES), refused) == AxiResp.OKAY
+            assert await bench.read_ok(param(1, PROFILES)) == word
+            assert await bench.read_ok(PROFILE_REFUSED) == 0b10
+    assert shadow_profiles(1)[2] == [1, 0, 1, 1]
+
+    # A byte strobe keeps the other byte, whose shifts are checked as merged
+    response = await bench.master.write(param(1, PROFILES) + 1, bytes([0x04]))
+    assert response.resp == AxiResp.OKAY
+    word = (word & 0xFF) | 0x0400
+    assert await bench.read_ok(param(1, PROFILES)) == word
+
+    # Write one to clear, a byte with a low strobe clears nothing
+    response = await bench.master.write(PROFILE_REFUSED + 1, bytes([0xFF]))
+    assert await bench.read_ok(PROFILE_REFUSED) == 0b10
+    await bench.write_ok(PROFILE_REFUSED, 0b01)
+    assert await bench.read_ok(PROFILE_REFUSED) == 0b10
+    await bench.write_ok(PROFILE_REFUSED, 0b10)
+    assert await bench.read_ok(PROFILE_REFUSED) == 0
+    assert await bench.write(param(0, PROFILES), profiles_word([(0, 0)] * 3 + [(3, 1)])) == \
+        AxiResp.OKAY
+    assert await bench.read_ok(PROFILE_REFUSED) == 0b01
+
+    # The commit taken brings in the pending set, which the sequencer names, and only for its port
+    gaps = [[7, 8, 9, 10], [0x1111, 0x2222, 0x3333, 0x4444]]
+    fecs = [[1, 1, 0, 0], [0, 1, 0, 1]]
+    dut.i_pending_gap.value = sum(gap << (UNIT_W * (port * NUM_PROFILES + k))
+                                  for port in range(NUM_PORTS) for k, gap in enumerate(gaps[port]))
+    dut.i_pending_fec.value = sum(fec << (port * NUM_PROFILES + k)
+                                  for port in range(NUM_PORTS) for k, fec in enumerate(fecs[port]))
+    await bench.pulse("i_commit_taken", 0b10)
+    await ReadOnly()
+    assert cfg_profiles(1) == (gaps[1], [0] * 4, fecs[1])
+    assert cfg_profiles(0) == ([0] * 4, [0] * 4, [0] * 4)
+    await FallingEdge(dut.i_clk)
+
+    # The active set stays when the pending inputs move without a commit taken
+    dut.i_pending_gap.value = 0
+    dut.i_pending_fec.value = 0
+    await FallingEdge(dut.i_clk)
+    assert cfg_profiles(1) == (gaps[1], [0] * 4, fecs[1])
+    await bench.pulse("i_commit_taken", 0b01)
+    await ReadOnly()
+    assert cfg_profiles(0) == ([0] * 4, [0] * 4, [0] * 4)
+    assert cfg_profiles(1) == (gaps[1], [0] * 4, fecs[1])
+    assert shadow_profiles(1) == ([0x10, 0x200, 0x400, 0x30], [0] * 4, [1, 0, 1, 0])
