@@ -647,6 +647,34 @@ async def test_codeword_boundaries(dut):
             await bench.deactivate(port, number)
 
 
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_every_onu_charged(dut):
+    """Every ONU of a port guaranteed, on random profiles, at a capacity that holds OH exactly."""
+    bench = Bench(dut)
+    await bench.start()
+    port = bench.num_ports - 1
+    count = min(bench.onus, bench.tconts)
+    for trial in range(3):
+        bench.profiles[port] = [bench.random_profile(40) for _ in range(NUM_PROFILES)]
+        bench.profiles[port][trial % NUM_PROFILES].fec = True
+        bench.apply_profiles()
+        for onu in range(count):
+            await bench.set_index(port, onu, random.randrange(NUM_PROFILES))
+            data, _ = codeword(bench.variant, bench.profiles[port][bench.indices[port][onu]].shift)
+            onu_sum = random.choice([1, random.randint(1, 3 * data), random.randint(1, 600),
+                                     data - ploamu_at(bench.variant, 0)])
+            await bench.write(port, onu, Entry(True, onu, onu_sum // 3, onu_sum - onu_sum // 3))
+        fixed, assured, overhead = bench.reference(port)
+        dut._log.info("trial %d: %d ONUs, fixed %d assured %d OH %d", trial, count, fixed,
+                      assured, overhead)
+        for cap in [fixed + overhead + assured, fixed + overhead, fixed + overhead - 1]:
+            if 0 <= cap <= 65535:
+                bench.caps[port] = cap
+                bench.apply_caps()
+                await bench.check([port])
+                await bench.close_window()
+
+
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_profile_capture(dut):
     """The check takes the shadow set in cycle 1; the pending set follows the results only."""
