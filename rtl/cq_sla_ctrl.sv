@@ -105,8 +105,8 @@ module cq_sla_ctrl
   localparam logic [PHASE_W-1:0] PHASE_READ_LAST = PHASE_W'(ONUS_PER_PORT - LANES);
   localparam logic [PORT_W-1:0] PORT_LAST = PORT_W'(NUM_PORTS - 1);
 
-  // Updates come at least four clock cycles apart; a sum update by cycle 1 of the check has
-  // written its words by cycle 4
+  // Updates come at least four clock cycles apart, and one by cycle 1 of the check has written
+  // its words by cycle 4
   localparam int SUM_SPACING = 4;
   localparam int UPDATE_LANDED = 5;
 
@@ -867,6 +867,14 @@ module cq_sla_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) first_wait |-> !second_op.valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) first_wait |-> !i_index_valid);
 
+  // After cycle 1 a checked port takes deactivations only, the table engine answering busy
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_window_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        checking_r && set_r[p] && cycle_r > CYCLE_CAPTURE |->
+        !(i_index_valid && i_index_port == PORT_W'(p)) &&
+        !(i_sum_valid && i_sum_add_guaranteed && i_sum_port == PORT_W'(p)));
+  end
+
   // Each RAM takes one access per clock cycle
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ram_checks
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -878,6 +886,12 @@ module cq_sla_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_now_r.valid |=> !walk_now_r.valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       walk_now_r.valid |-> checking_r && cycle_r >= CYCLE_W'(UPDATE_LANDED));
+
+  // Each ONU's charge leaves the pipeline ONU_LATENCY clock cycles after its data
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      onu_valid |-> ##ONU_LATENCY charge_valid && charge_tag == $past(
+      onu_tag, ONU_LATENCY
+  ));
 
   // The sets are taken in cycle 1, before any charge
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

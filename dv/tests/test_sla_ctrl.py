@@ -1,5 +1,6 @@
 """SLA control tests: shadow sums, ONU sums and profiles, commit check timing and results, commit window."""
 
+import itertools
 import math
 import random
 
@@ -158,23 +159,24 @@ class Bench:
         return Profile(random.choice([0, random.randint(0, 400), random.randint(0, gap_top)]),
                        random.randint(0, SHIFT_MAX[self.variant]), random.random() < 0.5)
 
-    def onu_sums(self, port):
+    def onu_sums(self, port, entries=None):
         """S_o of every guaranteed ONU, recounted from the shadow entries."""
         sums = {}
-        for entry in self.entries[port].values():
+        entries = self.entries[port] if entries is None else entries
+        for entry in entries.values():
             if entry.guaranteed:
                 onu = entry.onu % self.onus
                 sums[onu] = sums.get(onu, 0) + entry.fixed + entry.assured
         return sums
 
-    def reference(self, port, profiles=None):
+    def reference(self, port, profiles=None, entries=None):
         """Shadow sums and the overhead of the port's guaranteed ONUs."""
         profiles = profiles or self.profiles[port]
-        entries = self.entries[port].values()
-        fixed = sum(e.fixed for e in entries if e.active)
-        assured = sum(e.assured for e in entries if e.active)
+        entries = self.entries[port] if entries is None else entries
+        fixed = sum(e.fixed for e in entries.values() if e.active)
+        assured = sum(e.assured for e in entries.values() if e.active)
         overhead = sum(onu_overhead(self.variant, profiles[self.indices[port][onu]], onu_sum)
-                       for onu, onu_sum in self.onu_sums(port).items())
+                       for onu, onu_sum in self.onu_sums(port, entries).items())
         return fixed, assured, overhead
 
     def expected(self, port, profiles=None):
@@ -718,7 +720,7 @@ async def test_profile_capture(dut):
     await bench.close_window()
 
 
-@cocotb.test(timeout_time=3, timeout_unit="ms")
+@cocotb.test(timeout_time=8, timeout_unit="ms")
 async def test_updates_during_walk(dut):
     """Deactivations of checked ports and any update of other ports while the check walks."""
     bench = Bench(dut)
@@ -729,70 +731,91 @@ async def test_updates_during_walk(dut):
     for port in range(bench.num_ports):
         bench.profiles[port] = [bench.random_profile(400) for _ in range(NUM_PROFILES)]
     bench.apply_profiles()
-    for port in range(bench.num_ports):
-        for number in range(12):
-            onu = random.randrange(bench.onus)
-            await bench.set_index(port, onu, random.randrange(NUM_PROFILES))
-            await bench.write(port, number, Entry(True, onu, random.randint(0, 800),
-                                                  random.randint(0, 800)))
     bench.caps = [frame] * bench.num_ports
     bench.apply_caps()
+    waits = 0
+    for round_number in range(6):
+        for port in range(bench.num_ports):
+            for number in range(12):
+                onu = random.randrange(bench.onus)
+                await bench.set_index(port, onu, random.randrange(NUM_PROFILES))
+                await bench.write(port, number, Entry(True, onu, random.randint(0, 800),
+                                                      random.randint(1, 800)))
 
-    # Deactivate one T-CONT of each checked port and rewrite those of the others during the
-    # walk. The check may take the deactivation in the ONU's sum, in the port's sums, in both
-    # or in neither, so each of the four results passes.
-    plan = {cycle: random.choice(["deactivate", "write", "index"])
-            for cycle in range(2, bench.check_cycles - 2, 9)}
-    before = {port: bench.reference(port) for port in checked}
-    deactivated = set()
+        # Deactivate three T-CONTs of each checked port at random clock cycles of the check and
+        # rewrite those of the other ports. The port's sums are read once, so they take the first
+        # few deactivations, while each ONU sum may or may not take its own.
+        due = sorted((random.randrange(2, bench.check_cycles - 2), port)
+                     for port in checked for _ in range(3))
+        plan = {cycle: random.choice(["write", "index"])
+                for cycle in range(2, bench.check_cycles - 2, 7)}
+        start_entries = {port: dict(bench.entries[port]) for port in checked}
+        done = {port: [] for port in checked}
 
-    async def traffic(cycle):
+        async def traffic(cycle):
+            dut.i_sum_valid.value = 0
+            dut.i_index_valid.value = 0
+            if due and due[0][0] <= cycle:
+                if bench.cycle - bench.last_update >= SUM_SPACING:
+                    port = due.pop(0)[1]
+                    number = random.choice([n for n in range(12) if n not in done[port]])
+                    done[port].append(number)
+                    old = bench.entries[port][number]
+                    bench.drive_update(port, number,
+                                       Entry(False, old.onu, old.fixed, old.assured))
+                return
+            action = plan.get(cycle)
+            if action is None or bench.cycle - bench.last_update < SUM_SPACING:
+                return
+            if action == "write":
+                bench.drive_update(random.choice(free), random.randrange(16),
+                                   Entry(True, random.randrange(bench.onus),
+                                         random.randint(0, 900), random.randint(0, 900)))
+            else:
+                bench.drive_index(random.choice(free), random.randrange(bench.onus),
+                                  random.randrange(NUM_PROFILES))
+
+        mask = sum(1 << port for port in checked)
+        dut.i_commit_valid.value = 1
+        dut.i_commit_ports.value = mask
+        for cycle in range(bench.check_cycles + 1):
+            await FallingEdge(dut.i_clk)
+            dut.i_commit_valid.value = 0
+            await traffic(cycle + 1)
+            await ReadOnly()
+            waits += int(dut.first_wait.value)
+        await FallingEdge(dut.i_clk)
         dut.i_sum_valid.value = 0
         dut.i_index_valid.value = 0
-        action = plan.get(cycle)
-        if action is None or bench.cycle - bench.last_update < SUM_SPACING:
-            return
-        if action == "deactivate":
-            port = random.choice(checked)
-            live = [index for index, entry in bench.entries[port].items() if entry.active]
-            if live and port not in deactivated:
-                deactivated.add(port)
-                old = bench.entries[port][live[0]]
-                bench.drive_update(port, live[0], Entry(False, old.onu, old.fixed, old.assured))
-        elif action == "write":
-            port = random.choice(free)
-            bench.drive_update(port, random.randrange(16),
-                               Entry(True, random.randrange(bench.onus), random.randint(0, 900),
-                                     random.randint(0, 900)))
-        else:
-            bench.drive_index(random.choice(free), random.randrange(bench.onus),
-                              random.randrange(NUM_PROFILES))
+        assert not due, f"deactivations left over: {due}"
+        refused = int(dut.o_refused.value)
+        for port in checked:
+            def without(numbers):
+                entries = dict(start_entries[port])
+                for number in numbers:
+                    old = entries[number]
+                    entries[number] = Entry(False, old.onu, old.fixed, old.assured)
+                return bench.reference(port, entries=entries)
 
-    mask = sum(1 << port for port in checked)
-    dut.i_commit_valid.value = 1
-    dut.i_commit_ports.value = mask
-    for cycle in range(bench.check_cycles + 1):
-        await FallingEdge(dut.i_clk)
-        dut.i_commit_valid.value = 0
-        await traffic(cycle + 1)
-    await FallingEdge(dut.i_clk)
-    refused = int(dut.o_refused.value)
-    for port in checked:
-        after = bench.reference(port)
-        options = [expected_check(sums[0], sums[1], overhead, bench.caps[port])
-                   for sums in (before[port], after) for overhead in (before[port][2], after[2])]
-        dut._log.info("port %d %s deactivation: %s", port,
-                      "with a" if port in deactivated else "without", options)
-        scale = lane(dut.o_pending_scale, port, SCALE_W)
-        seen = {"refused": refused >> port & 1, "scaled": int(dut.o_scaled.value) >> port & 1}
-        matches = [option for option in options if option["refused"] == seen["refused"]
-                   and option["scaled"] == seen["scaled"]
-                   and option["scale"] in (None, scale)]
-        assert matches, f"port {port}: {seen} scale {scale} matches none of {options}"
-    await bench.close_window()
+            options = []
+            for taken in range(len(done[port]) + 1):
+                sums = without(done[port][:taken])
+                for subset in itertools.product([False, True], repeat=len(done[port])):
+                    seen_numbers = [n for n, s in zip(done[port], subset) if s]
+                    options.append(expected_check(sums[0], sums[1], without(seen_numbers)[2],
+                                                  bench.caps[port]))
+            scale = lane(dut.o_pending_scale, port, SCALE_W)
+            seen = {"refused": refused >> port & 1, "scaled": int(dut.o_scaled.value) >> port & 1}
+            matches = [option for option in options if option["refused"] == seen["refused"]
+                       and option["scaled"] == seen["scaled"]
+                       and option["scale"] in (None, scale)]
+            assert matches, f"port {port}: {seen} scale {scale} matches none of {options}"
+        await bench.close_window()
 
-    # Every ONU sum and index landed: a second check of every port agrees exactly
-    await bench.check(list(range(bench.num_ports)))
+        # Every ONU sum and index landed: a second check of every port agrees exactly
+        await bench.check(list(range(bench.num_ports)))
+        await bench.close_window()
+    dut._log.info("word operations held back by the walk: %d", waits)
 
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
