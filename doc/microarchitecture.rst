@@ -486,9 +486,9 @@ neither refused nor within the capacity starts ``cq_div_serial`` (16
 quotient bits) in the next clock cycle, and its quotient arrives 17 clock
 cycles later. The first read is placed so that the last port's quotient
 arrives in cycle ``N - 1`` and joins the results directly. It falls in
-cycle ``11 x NUM_PORTS - 13`` or later, which leaves a sum or index update of
-cycle 1 (one that passed the busy check in the commit's own clock cycle)
-time to land. Such an update therefore counts for every port. The
+cycle ``11 x NUM_PORTS - 13`` (9 or later), which leaves a sum or index
+update of cycle 1 (one that passed the busy check in the commit's own clock
+cycle) time to land. Such an update therefore counts for every port. The
 capacities are read at the port's compare.
 
 A checked port takes no shadow write or index write after cycle 0, but

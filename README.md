@@ -71,8 +71,10 @@ Only what works today is listed here.
   ONU configuration, and a one-command deactivation.
 - Active and shadow SLA banks with a commit at the DBA-cycle boundary, the
   oversubscription check with deterministic assured scaling that charges
-  every guaranteed ONU the largest gap and the PLOAMu, and the busy window
-  from the commit to the end of the copy-back.
+  every guaranteed ONU the gap, PLOAMu and FEC parity of its own shadow
+  profile, and the busy window from the commit to the end of the copy-back.
+  Burst profile sets and ONU profile indices are shadow figures that take
+  effect with the commit.
 - Forecast channel binding in the SLA entry: a shadow write that would give
   a port's channel to a second active entry answers channel held, and a
   channel beyond the build answers bad command. The forecast parameters
@@ -235,9 +237,9 @@ observation store loses and duplicates nothing, that the packer's bursts stay
 inside the frame, outside the quiet region and apart, and that the frame
 sequencer serves requests oldest first (`make formal`, `formal/README.rst`).
 The mutants in `dv/mutants/mutants.tsv` are deliberate test bugs, applied to a
-copy of `rtl/` only. The table has 61 rows. Two survivors are waived by
-reasoning, because they change only reset values that are never observed
-(`regs-02`, `sla_ctrl-02`). Three are proved equivalent (`surplus_alloc-02`,
+copy of `rtl/` only. The table has 61 rows. One survivor is waived by
+reasoning, because it changes only a reset value that is never observed
+(`regs-02`). Three are proved equivalent (`surplus_alloc-02`,
 `pi_lane-01`, `forecast-04`). The forecast unit has 4 rows and the channel
 owner table 1, drawn in proportion to their lines against the rest of the
 table. `make mutants` on those two units alone kills `forecast-01`,
