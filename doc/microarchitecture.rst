@@ -410,7 +410,10 @@ read-modify-write of at most two words: the first word (the old entry's ONU,
 or the new entry's when the old entry is not guaranteed) is read in the clock
 cycle of the update, the new entry's one clock cycle later, and each is
 written back two clock cycles after its read. Old and new ONUs in one word
-share one operation, and the same ONU on both sides adds the difference. An
+share one operation, and the same ONU on both sides adds the difference. The
+operation carries the two entries' sums of fixed size and assured figure, and
+nets them into each lane's change in the clock cycle between read and
+write-back, so no adder chain follows the update's inputs into the read. An
 index update (``i_index_valid`` with ``i_index_port``, ``i_index_onu`` and
 ``i_index_profile``) is one word operation that replaces the ONU's index.
 Updates of both kinds must be four clock cycles apart (asserted).

@@ -71,7 +71,8 @@ module cq_sla_ctrl
   localparam int WORDS = ONUS_PER_PORT / LANES;
   localparam int WORD_ADDR_W = OIDX_W - LANE_W;
   localparam int ONU_SUM_W = $clog2(TCONTS_PER_PORT) + UNIT_W + 1;
-  localparam int ONU_DELTA_W = UNIT_W + 3;
+  localparam int AMOUNT_W = UNIT_W + 1;
+  localparam int ONU_DELTA_W = AMOUNT_W + 2;
   localparam int LANE_DATA_W = PROFILE_W + ONU_SUM_W;
   localparam int WORD_W = LANES * LANE_DATA_W;
   localparam logic [WORD_ADDR_W-1:0] SWEEP_LAST = WORD_ADDR_W'(WORDS - 1);
@@ -119,7 +120,19 @@ module cq_sla_ctrl
     logic [ONU_SUM_W-1:0] sum;
   } lane_t;
 
-  // Read-modify-write of one RAM word
+  // Read-modify-write of one RAM word, and its write-back with the change of each lane
+  typedef struct packed {
+    logic                   valid;
+    logic [PORT_W-1:0]      port;
+    logic [WORD_ADDR_W-1:0] word;
+    logic [LANES-1:0]       sub_lanes;
+    logic [LANES-1:0]       add_lanes;
+    logic [AMOUNT_W-1:0]    sub_amount;
+    logic [AMOUNT_W-1:0]    add_amount;
+    logic [LANES-1:0]       set_profile;
+    logic [PROFILE_W-1:0]   profile;
+  } word_op_t;
+
   typedef struct packed {
     logic                              valid;
     logic [PORT_W-1:0]                 port;
@@ -127,7 +140,7 @@ module cq_sla_ctrl
     logic [LANES-1:0][ONU_DELTA_W-1:0] delta;
     logic [LANES-1:0]                  set_profile;
     logic [PROFILE_W-1:0]              profile;
-  } word_op_t;
+  } word_write_t;
 
   // One step of the walk, from the read schedule to the RAM data
   typedef struct packed {
@@ -167,15 +180,16 @@ module cq_sla_ctrl
   logic [OIDX_W-1:0] sub_onu;
   logic [OIDX_W-1:0] add_onu;
   logic [OIDX_W-1:0] index_onu;
-  logic [ONU_DELTA_W-1:0] sub_amount;
-  logic [ONU_DELTA_W-1:0] add_amount;
+  logic [AMOUNT_W-1:0] sub_amount;
+  logic [AMOUNT_W-1:0] add_amount;
   logic same_word;
   word_op_t first_op;
   word_op_t second_op;
   word_op_t held_op_r;
   word_op_t read_op;
   word_op_t read_op_d1_r;
-  word_op_t write_op_r;
+  word_write_t write_nxt;
+  word_write_t write_op_r;
   logic first_wait;
   logic [WORD_W-1:0] word_read;
   lane_t [LANES-1:0] old_lanes;
@@ -374,8 +388,8 @@ module cq_sla_ctrl
   assign sub_onu = i_sum_sub_onu[OIDX_W-1:0];
   assign add_onu = i_sum_add_onu[OIDX_W-1:0];
   assign index_onu = i_index_onu[OIDX_W-1:0];
-  assign sub_amount = ONU_DELTA_W'(i_sum_sub_fixed) + ONU_DELTA_W'(i_sum_sub_assured);
-  assign add_amount = ONU_DELTA_W'(i_sum_add_fixed) + ONU_DELTA_W'(i_sum_add_assured);
+  assign sub_amount = AMOUNT_W'(i_sum_sub_fixed) + AMOUNT_W'(i_sum_sub_assured);
+  assign add_amount = AMOUNT_W'(i_sum_add_fixed) + AMOUNT_W'(i_sum_add_assured);
   assign same_word = sub_onu[OIDX_W-1:LANE_W] == add_onu[OIDX_W-1:LANE_W];
 
   always_comb begin
@@ -383,11 +397,13 @@ module cq_sla_ctrl
     first_op.port = i_sum_port;
     first_op.word = sub_need ? sub_onu[OIDX_W-1:LANE_W] : add_onu[OIDX_W-1:LANE_W];
     first_op.valid = sub_need | add_need;
+    first_op.sub_amount = sub_amount;
+    first_op.add_amount = add_amount;
     if (sub_need) begin
-      first_op.delta[sub_onu[LANE_W-1:0]] = ONU_DELTA_W'(0) - sub_amount;
+      first_op.sub_lanes[sub_onu[LANE_W-1:0]] = 1'b1;
     end
     if (add_need && (!sub_need || same_word)) begin
-      first_op.delta[add_onu[LANE_W-1:0]] = first_op.delta[add_onu[LANE_W-1:0]] + add_amount;
+      first_op.add_lanes[add_onu[LANE_W-1:0]] = 1'b1;
     end
 
     // Take a shadow index as a word operation of its own
@@ -403,7 +419,8 @@ module cq_sla_ctrl
     second_op.port = i_sum_port;
     second_op.word = add_onu[OIDX_W-1:LANE_W];
     second_op.valid = sub_need & add_need & ~same_word;
-    second_op.delta[add_onu[LANE_W-1:0]] = add_amount;
+    second_op.add_amount = add_amount;
+    second_op.add_lanes[add_onu[LANE_W-1:0]] = 1'b1;
   end
 
   // Read the first word at once and the second one clock cycle later
@@ -421,6 +438,19 @@ module cq_sla_ctrl
 
   assign read_op = (first_op.valid && !first_wait) ? first_op : held_op_r;
 
+  // Net the lanes' changes while the read is in flight
+  always_comb begin
+    write_nxt.valid = read_op_d1_r.valid;
+    write_nxt.port = read_op_d1_r.port;
+    write_nxt.word = read_op_d1_r.word;
+    write_nxt.set_profile = read_op_d1_r.set_profile;
+    write_nxt.profile = read_op_d1_r.profile;
+    for (int l = 0; l < LANES; l++) begin
+      write_nxt.delta[l] = (read_op_d1_r.add_lanes[l] ? ONU_DELTA_W'(read_op_d1_r.add_amount) : '0) -
+          (read_op_d1_r.sub_lanes[l] ? ONU_DELTA_W'(read_op_d1_r.sub_amount) : '0);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_op_r    <= '0;
@@ -429,7 +459,7 @@ module cq_sla_ctrl
     end else begin
       held_op_r    <= first_wait ? first_op : second_op;
       read_op_d1_r <= read_op;
-      write_op_r   <= read_op_d1_r;
+      write_op_r   <= write_nxt;
     end
   end
 
