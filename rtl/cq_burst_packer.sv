@@ -8,8 +8,7 @@ module cq_burst_packer
     parameter int ONUS_PER_PORT = 256,
     localparam int PIE_W = (PPE > 1) ? $clog2(PPE) : 1,
     localparam int OIDX_W = $clog2(ONUS_PER_PORT),
-    localparam int TOTAL_W = 24,
-    localparam int CHARGE_W = UNIT_W + 1
+    localparam int TOTAL_W = 24
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -18,22 +17,28 @@ module cq_burst_packer
     input  logic                           i_onu_we,
     input  logic                           i_onu_re,
     input  logic        [PIE_W+OIDX_W-1:0] i_onu_addr,
+    // The active index of a write is read only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  cq_onu_cfg_t                    i_onu_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
     output cq_onu_cfg_t                    o_onu_rdata,
 
-    // Computation parameters
-    input logic                                i_comp_start,
-    input logic [       PIE_W-1:0]             i_port,
-    input logic [NUM_PROFILES-1:0][UNIT_W-1:0] i_gap,
-    input logic [      UNIT_W-1:0]             i_quiet_start,
-    input logic [      UNIT_W-1:0]             i_quiet_end,
-    input logic [      UNIT_W-1:0]             i_spill,
-    input logic [      OIDX_W-1:0]             i_onu_start,
+    // Computation parameters, the ONUs of the port taking their shadow profiles with i_commit
+    input logic                                 i_comp_start,
+    input logic                                 i_commit,
+    input logic [       PIE_W-1:0]              i_port,
+    input logic [NUM_PROFILES-1:0][ UNIT_W-1:0] i_gap,
+    input logic [NUM_PROFILES-1:0][SHIFT_W-1:0] i_shift,
+    input logic [NUM_PROFILES-1:0]              i_fec,
+    input logic [      UNIT_W-1:0]              i_quiet_start,
+    input logic [      UNIT_W-1:0]              i_quiet_end,
+    input logic [      UNIT_W-1:0]              i_spill,
+    input logic [      OIDX_W-1:0]              i_onu_start,
 
-    // Charge of an ONU
-    input  logic                i_charge_en,
-    input  logic [  OIDX_W-1:0] i_charge_onu,
-    output logic [CHARGE_W-1:0] o_charge,
+    // Figures in force of an ONU
+    input  logic                       i_charge_en,
+    input  logic         [OIDX_W-1:0] i_charge_onu,
+    output cq_onu_view_t              o_onu_view,
 
     // Accumulate
     input logic              i_acc_valid,
@@ -65,17 +70,27 @@ module cq_burst_packer
     output logic       [   TOTAL_W-1:0] o_granted_units
 );
 
-  // o_layout_done comes exactly ONUS_PER_PORT + LAYOUT_TURNAROUND clock
-  // cycles after i_layout_start. Record k of a placed T-CONT leaves
-  // PLACE_LATENCY + k clock cycles after its i_place_valid, and
-  // o_granted_units counts it one clock cycle later.
+  // o_layout_done comes ONUS_PER_PORT + LAYOUT_TURNAROUND clock cycles after
+  // i_layout_start, plus TRIM_CYCLES for every burst with FEC that is trimmed.
+  // Record k of a placed T-CONT leaves PLACE_LATENCY + k clock cycles after
+  // its i_place_valid, and o_granted_units counts it one clock cycle later.
   localparam int LAYOUT_TURNAROUND = 4;
+  localparam int TRIM_CYCLES = 3;
 
   localparam int CFG_ADDR_W = PIE_W + OIDX_W;
   localparam int SUM_W = WORK_UNITS_W;
   localparam int BURST_W = 18;
+  localparam int DATA_W = SUM_W + 1;
+  localparam int DIV_SHIFT_W = (VARIANT == VARIANT_50G) ? SHIFT_W : 1;
+  localparam int DATA_BASE = fec_data(VARIANT, 0);
+  localparam int PARITY_BASE = fec_parity(VARIANT, 0);
+  localparam int WORD_BASE = DATA_BASE + PARITY_BASE;
+  localparam int DATA_Q_W = $clog2(((1 << UNIT_W) - 1) / DATA_BASE + 1);
+  localparam int DATA_R_W = $clog2(DATA_BASE) + (1 << DIV_SHIFT_W) - 1;
+  localparam int WORD_Q_W = $clog2(((1 << UNIT_W) - 1) / WORD_BASE + 1);
+  localparam int WORD_R_W = $clog2(WORD_BASE) + (1 << DIV_SHIFT_W) - 1;
   localparam logic [UNIT_W-1:0] FRAME_UNITS = UNIT_W'(frame_units(VARIANT));
-  localparam logic [UNIT_W-1:0] PLOAM_UNITS = UNIT_W'(ploamu_units(VARIANT));
+  localparam logic [UNIT_W-1:0] PLOAM_UNITS = UNIT_W'(ploamu_at(VARIANT, 0));
   localparam logic [COUNT_W:0] RECORD_LIMIT = (COUNT_W + 1)'(RECORDS_PER_FRAME);
   localparam logic [OIDX_W-1:0] LAST_ONU = OIDX_W'(ONUS_PER_PORT - 1);
   localparam logic [PIE_W:0] PORT_END = (PIE_W + 1)'(PPE);
@@ -96,15 +111,19 @@ module cq_burst_packer
   logic [PIE_W-1:0] cfg_access_port;
   logic [OIDX_W-1:0] cfg_access_onu;
   cq_onu_cfg_t cfg_access_read;
-  cq_onu_cfg_t layout_read;
-  cq_onu_cfg_t layout_cfg_r;
-  cq_onu_cfg_t layout_cfg;
-  cq_onu_cfg_t charge_cfg;
-  logic [CHARGE_W-1:0] charge_r;
+  logic [ONUS_PER_PORT-1:0] start_ploam;
+  logic [ONUS_PER_PORT-1:0] ploam_r;
+  logic [PROFILE_W-1:0] layout_read;
+  logic [PROFILE_W-1:0] layout_profile_r;
+  logic layout_ploam_r;
+  logic [PROFILE_W-1:0] view_profile;
+  cq_onu_view_t view_r;
 
   // Computation parameters
   logic [PIE_W-1:0] port_r;
   logic [NUM_PROFILES-1:0][UNIT_W-1:0] gap_r;
+  logic [NUM_PROFILES-1:0][SHIFT_W-1:0] shift_r;
+  logic [NUM_PROFILES-1:0] fec_r;
   logic [UNIT_W-1:0] quiet_start_r;
   logic [UNIT_W-1:0] quiet_end_r;
   logic [UNIT_W-1:0] spill_r;
@@ -152,6 +171,7 @@ module cq_burst_packer
   cq_work_entry_t acc_entry;
 
   // Layout walk
+  logic advance;
   logic walk_r;
   logic [OIDX_W-1:0] walk_index_r;
   logic [OIDX_W-1:0] walk_onu_r;
@@ -165,12 +185,26 @@ module cq_burst_packer
   logic [COUNT_W-1:0] fig_records_r;
   logic [PROFILE_W-1:0] fig_profile_r;
   logic fig_ploam_r;
+  logic [SHIFT_W-1:0] fig_shift_r;
+  logic fig_fec_r;
   logic [UNIT_W-1:0] fig_gap_r;
-  logic [BURST_W-1:0] fig_burst_r;
+  logic [SUM_W-1:0] fig_data_r;
+  logic [BURST_W-1:0] fig_base_r;
   logic [SUM_W-1:0] fig_head_r;
+  logic [SHIFT_W-1:0] walk_shift;
+  logic walk_fec;
   logic [UNIT_W-1:0] walk_gap;
+  logic [UNIT_W-1:0] walk_first;
+  logic [UNIT_W-1:0] walk_parity;
   logic [SUM_W-1:0] walk_head;
-  logic [BURST_W-1:0] walk_burst;
+  logic [DATA_W-1:0] walk_data;
+  logic [UNIT_W-1:0] walk_dividend;
+  logic [DIV_SHIFT_W-1:0] walk_div_shift;
+  logic [BURST_W-1:0] walk_base;
+  logic [DATA_Q_W-1:0] fig_words;
+  logic [DATA_R_W-1:0] fig_fill;
+  logic [BURST_W-1:0] fig_parity;
+  logic [BURST_W-1:0] fig_burst;
 
   // Layout limits
   logic lim_valid_r;
@@ -180,7 +214,10 @@ module cq_burst_packer
   logic [COUNT_W-1:0] lim_records_r;
   logic [PROFILE_W-1:0] lim_profile_r;
   logic lim_ploam_r;
+  logic [SHIFT_W-1:0] lim_shift_r;
+  logic lim_fec_r;
   logic [UNIT_W-1:0] lim_gap_r;
+  logic [SUM_W-1:0] lim_data_r;
   logic [BURST_W-1:0] lim_burst_r;
   logic lim_cross_any_r;
   logic [UNIT_W-1:0] lim_cross_limit_r;
@@ -209,8 +246,21 @@ module cq_burst_packer
   logic loop_place;
   logic loop_defer;
   logic [UNIT_W-1:0] loop_start;
+  logic [UNIT_W-1:0] loop_room;
+  logic [SUM_W-1:0] loop_data_limit;
   logic [COUNT_W-1:0] deferred_count_r;
   logic [TOTAL_W-1:0] gap_total_r;
+
+  // Trim of a burst with FEC
+  logic trim_fec;
+  logic [1:0] trim_step_r;
+  logic [UNIT_W-1:0] trim_room_r;
+  logic [DIV_SHIFT_W-1:0] trim_div_shift;
+  logic [WORD_Q_W-1:0] trim_words;
+  logic [WORD_R_W-1:0] trim_rest;
+  logic [UNIT_W-1:0] trim_parity;
+  logic [SUM_W-1:0] trim_fit;
+  logic [UNIT_W-1:0] trim_end;
 
   // Layout write-back
   logic put_valid_r;
@@ -223,6 +273,9 @@ module cq_burst_packer
   logic [COUNT_W-1:0] put_base_r;
   logic [PROFILE_W-1:0] put_profile_r;
   logic put_ploam_r;
+  logic [SHIFT_W-1:0] put_shift_r;
+  logic put_fec_r;
+  logic [SUM_W-1:0] put_room_r;
   cq_work_entry_t put_entry;
   logic layout_done_r;
 
@@ -236,7 +289,8 @@ module cq_burst_packer
     $error("cq_burst_packer needs PPE from 1 to %0d", MAX_PORTS / 2);
   end
 
-  // Write and read the ONU config, rows beyond PPE read as zero
+  // Write the shadow index and PLOAM request, and take the shadow indices at a commit
+  // Rows beyond PPE read as zero.
   assign cfg_access_port = i_onu_addr[CFG_ADDR_W-1:OIDX_W];
   assign cfg_access_onu  = i_onu_addr[OIDX_W-1:0];
 
@@ -246,8 +300,16 @@ module cq_burst_packer
         for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
           onu_cfg_r[port][onu] <= '0;
         end
-      end else if (i_onu_we && (cfg_access_port == PIE_W'(port))) begin
-        onu_cfg_r[port][cfg_access_onu] <= i_onu_wdata;
+      end else begin
+        if (i_comp_start && i_commit && (i_port == PIE_W'(port))) begin
+          for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
+            onu_cfg_r[port][onu].profile <= onu_cfg_r[port][onu].shadow_profile;
+          end
+        end
+        if (i_onu_we && (cfg_access_port == PIE_W'(port))) begin
+          onu_cfg_r[port][cfg_access_onu].shadow_profile <= i_onu_wdata.shadow_profile;
+          onu_cfg_r[port][cfg_access_onu].ploam_request <= i_onu_wdata.ploam_request;
+        end
       end
     end
   end
@@ -255,14 +317,20 @@ module cq_burst_packer
   always_comb begin
     cfg_access_read = '0;
     layout_read = '0;
-    charge_cfg = '0;
+    view_profile = '0;
+    start_ploam = '0;
     for (int port = 0; port < PPE; port++) begin
       if (cfg_access_port == PIE_W'(port)) begin
         cfg_access_read = onu_cfg_r[port][cfg_access_onu];
       end
       if (port_r == PIE_W'(port)) begin
-        layout_read = onu_cfg_r[port][walk_onu_nxt];
-        charge_cfg  = onu_cfg_r[port][i_charge_onu];
+        layout_read  = onu_cfg_r[port][walk_onu_nxt].profile;
+        view_profile = onu_cfg_r[port][i_charge_onu].profile;
+      end
+      if (i_port == PIE_W'(port)) begin
+        for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
+          start_ploam[onu] = onu_cfg_r[port][onu].ploam_request;
+        end
       end
     end
   end
@@ -277,24 +345,29 @@ module cq_burst_packer
 
   assign o_onu_rdata = onu_rdata_r;
 
-  // Read the walk's ONU config a clock cycle ahead
-  // A write of that entry in the same clock cycle is taken over, so the walk sees the config as
-  // a read in its own clock cycle would.
+  // Take the PLOAM requests of the port at the computation start
+  // The estimate pass charges them and the layout sizes bursts with them, so both see one value.
   always_ff @(posedge i_clk) begin
-    if (i_onu_we && (cfg_access_port == port_r) && (cfg_access_onu == walk_onu_nxt)) begin
-      layout_cfg_r <= i_onu_wdata;
-    end else begin
-      layout_cfg_r <= layout_read;
+    if (!i_rst_n) begin
+      ploam_r <= '0;
+    end else if (i_comp_start) begin
+      ploam_r <= start_ploam;
     end
   end
 
-  assign layout_cfg = layout_cfg_r;
+  // Read the walk's ONU profile and PLOAM request a clock cycle ahead
+  always_ff @(posedge i_clk) begin
+    layout_profile_r <= layout_read;
+    layout_ploam_r   <= ploam_r[walk_onu_nxt];
+  end
 
   // Sample the computation parameters
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       port_r <= '0;
       gap_r <= '0;
+      shift_r <= '0;
+      fec_r <= '0;
       quiet_start_r <= '0;
       quiet_end_r <= '0;
       spill_r <= '0;
@@ -302,6 +375,8 @@ module cq_burst_packer
     end else if (i_comp_start) begin
       port_r <= i_port;
       gap_r <= i_gap;
+      shift_r <= i_shift;
+      fec_r <= i_fec;
       quiet_start_r <= i_quiet_start;
       quiet_end_r <= i_quiet_end;
       spill_r <= i_spill;
@@ -309,28 +384,34 @@ module cq_burst_packer
     end
   end
 
-  // Look up the gap and PLOAMu an ONU adds to the frame
+  // Look up the figures in force of an ONU
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      charge_r <= '0;
+      view_r <= '0;
     end else if (i_charge_en) begin
-      charge_r <= CHARGE_W'(gap_r[charge_cfg.profile])
-          + (charge_cfg.ploam_request ? CHARGE_W'(PLOAM_UNITS) : '0);
+      view_r.profile <= view_profile;
+      view_r.gap <= gap_r[view_profile];
+      view_r.shift <= shift_r[view_profile];
+      view_r.fec <= fec_r[view_profile];
+      view_r.ploam_request <= ploam_r[i_charge_onu];
     end
   end
 
-  assign o_charge = charge_r;
+  assign o_onu_view = view_r;
 
   // Share one work table read port between the phases
   // The address is formed a clock cycle early from the inputs of the placement, walk and
   // accumulate registers, so the table's read mux starts at a register. The phases never
-  // overlap, and the accumulate ONU holds the port whenever no placement or walk runs.
+  // overlap, and the accumulate ONU holds the port whenever no placement or walk runs. A walk
+  // held by a trim reads its ONU again.
   always_comb begin
     read_onu_nxt = i_acc_valid ? i_acc_onu : acc_onu_r;
     if (i_place_valid) begin
       read_onu_nxt = i_place_onu;
     end else if (i_layout_start) begin
       read_onu_nxt = onu_start_r;
+    end else if (walk_r && !advance) begin
+      read_onu_nxt = walk_onu_r;
     end else if (walk_r && (walk_index_r != LAST_ONU)) begin
       read_onu_nxt = walk_onu_nxt;
     end
@@ -451,7 +532,7 @@ module cq_burst_packer
     walk_onu_nxt = walk_onu_r;
     if (i_layout_start) begin
       walk_onu_nxt = onu_start_r;
-    end else if (walk_r) begin
+    end else if (walk_r && advance) begin
       walk_onu_nxt = walk_onu_r + 1'b1;
     end
   end
@@ -465,70 +546,118 @@ module cq_burst_packer
       walk_r <= 1'b1;
       walk_index_r <= '0;
       walk_onu_r <= onu_start_r;
-    end else if (walk_r) begin
+    end else if (walk_r && advance) begin
       walk_r <= walk_index_r != LAST_ONU;
       walk_index_r <= walk_index_r + 1'b1;
       walk_onu_r <= walk_onu_r + 1'b1;
     end
   end
 
-  // Size the burst
-  assign walk_gap   = gap_r[layout_cfg.profile];
-  assign walk_head  = SUM_W'(walk_gap) + (layout_cfg.ploam_request ? SUM_W'(PLOAM_UNITS) : '0);
-  assign walk_burst = BURST_W'(walk_head) + BURST_W'(work_read.units_cursor);
+  // Size the burst without its parity
+  // The head is the gap, the PLOAMu and, with FEC, one parity: a burst whose start leaves no
+  // more than the head before the frame end has no room for data beyond the PLOAMu.
+  always_comb begin
+    walk_gap = gap_r[layout_profile_r];
+    walk_shift = (VARIANT == VARIANT_50G) ? shift_r[layout_profile_r] : '0;
+    walk_fec = fec_r[layout_profile_r];
+    walk_first = layout_ploam_r ? PLOAM_UNITS << walk_shift : '0;
+    walk_parity = walk_fec ? UNIT_W'(PARITY_BASE) << walk_shift : '0;
+    walk_head = SUM_W'(walk_gap) + SUM_W'(walk_first) + SUM_W'(walk_parity);
+    walk_data = DATA_W'(work_read.units_cursor) + DATA_W'(walk_first);
+    walk_base = BURST_W'(walk_gap) + BURST_W'(walk_data);
+    walk_dividend = (walk_data > DATA_W'({UNIT_W{1'b1}})) ? '1 : UNIT_W'(walk_data);
+    walk_div_shift = DIV_SHIFT_W'(walk_shift);
+  end
+
+  // Count the codewords of the burst's data
+  // The multiply runs on the table read and the correction in the next stage. Data above
+  // 65,535 units is divided as 65,535, whose burst is already longer than a frame.
+  cq_fec_divmod #(
+      .WIDTH  (UNIT_W),
+      .DIVISOR(DATA_BASE),
+      .SHIFT_W(DIV_SHIFT_W),
+      .LATENCY(1)
+  ) u_data_div (
+      .i_clk      (i_clk),
+      .i_enable   (advance),
+      .i_dividend (walk_dividend),
+      .i_shift    (walk_div_shift),
+      .o_quotient (fig_words),
+      .o_remainder(fig_fill)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fig_valid_r <= 1'b0;
       fig_last_r  <= 1'b0;
-    end else begin
+    end else if (advance) begin
       fig_valid_r <= walk_r;
       fig_last_r  <= walk_r && (walk_index_r == LAST_ONU);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    fig_onu_r <= walk_onu_r;
-    fig_holds_r <= work_read_holds;
-    fig_records_r <= work_read.records_slot;
-    fig_profile_r <= layout_cfg.profile;
-    fig_ploam_r <= layout_cfg.ploam_request;
-    fig_gap_r <= walk_gap;
-    fig_burst_r <= walk_burst;
-    fig_head_r <= walk_head;
+    if (advance) begin
+      fig_onu_r <= walk_onu_r;
+      fig_holds_r <= work_read_holds;
+      fig_records_r <= work_read.records_slot;
+      fig_profile_r <= layout_profile_r;
+      fig_ploam_r <= layout_ploam_r;
+      fig_shift_r <= walk_shift;
+      fig_fec_r <= walk_fec;
+      fig_gap_r <= walk_gap;
+      fig_data_r <= SUM_W'(walk_data);
+      fig_base_r <= walk_base;
+      fig_head_r <= walk_head;
+    end
+  end
+
+  // Add the parity, ceil(D / K) x P
+  always_comb begin
+    fig_parity = '0;
+    if (fig_fec_r) begin
+      fig_parity = BURST_W'(((BURST_W'(fig_words) + BURST_W'(fig_fill != '0)) * BURST_W'(PARITY_BASE))
+          << fig_shift_r);
+    end
+    fig_burst = fig_base_r + fig_parity;
   end
 
   // Turn the burst into limits on the cursor
-  assign fig_late_end = (BURST_W + 1)'(quiet_end_r) + (BURST_W + 1)'(fig_burst_r);
+  assign fig_late_end = (BURST_W + 1)'(quiet_end_r) + (BURST_W + 1)'(fig_burst);
   assign fig_late_head_end = (SUM_W + 1)'(quiet_end_r) + (SUM_W + 1)'(fig_head_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lim_valid_r <= 1'b0;
       lim_last_r  <= 1'b0;
-    end else begin
+    end else if (advance) begin
       lim_valid_r <= fig_valid_r;
       lim_last_r  <= fig_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    lim_onu_r <= fig_onu_r;
-    lim_holds_r <= fig_holds_r;
-    lim_records_r <= fig_records_r;
-    lim_profile_r <= fig_profile_r;
-    lim_ploam_r <= fig_ploam_r;
-    lim_gap_r <= fig_gap_r;
-    lim_burst_r <= fig_burst_r;
-    lim_cross_any_r <= fig_burst_r > BURST_W'(quiet_start_r);
-    lim_cross_limit_r <= quiet_start_r - fig_burst_r[UNIT_W-1:0];
-    lim_frame_ok_r <= fig_burst_r <= BURST_W'(FRAME_UNITS);
-    lim_frame_limit_r <= FRAME_UNITS - fig_burst_r[UNIT_W-1:0];
-    lim_late_fits_r <= fig_late_end <= (BURST_W + 1)'(FRAME_UNITS);
-    lim_late_end_r <= fig_late_end[UNIT_W-1:0];
-    lim_head_ok_r <= fig_head_r < SUM_W'(FRAME_UNITS);
-    lim_head_limit_r <= FRAME_UNITS - fig_head_r[UNIT_W-1:0];
-    lim_late_head_fits_r <= fig_late_head_end < (SUM_W + 1)'(FRAME_UNITS);
+    if (advance) begin
+      lim_onu_r <= fig_onu_r;
+      lim_holds_r <= fig_holds_r;
+      lim_records_r <= fig_records_r;
+      lim_profile_r <= fig_profile_r;
+      lim_ploam_r <= fig_ploam_r;
+      lim_shift_r <= fig_shift_r;
+      lim_fec_r <= fig_fec_r;
+      lim_gap_r <= fig_gap_r;
+      lim_data_r <= fig_data_r;
+      lim_burst_r <= fig_burst;
+      lim_cross_any_r <= fig_burst > BURST_W'(quiet_start_r);
+      lim_cross_limit_r <= quiet_start_r - fig_burst[UNIT_W-1:0];
+      lim_frame_ok_r <= fig_burst <= BURST_W'(FRAME_UNITS);
+      lim_frame_limit_r <= FRAME_UNITS - fig_burst[UNIT_W-1:0];
+      lim_late_fits_r <= fig_late_end <= (BURST_W + 1)'(FRAME_UNITS);
+      lim_late_end_r <= fig_late_end[UNIT_W-1:0];
+      lim_head_ok_r <= fig_head_r < SUM_W'(FRAME_UNITS);
+      lim_head_limit_r <= FRAME_UNITS - fig_head_r[UNIT_W-1:0];
+      lim_late_head_fits_r <= fig_late_head_end < (SUM_W + 1)'(FRAME_UNITS);
+    end
   end
 
   // Place, trim or defer one burst per clock cycle
@@ -545,14 +674,21 @@ module cq_burst_packer
     loop_place = lim_valid_r && lim_holds_r && loop_fits_frame && loop_fits_records;
     loop_defer = lim_valid_r && lim_holds_r && !(loop_fits_frame && loop_fits_records);
     loop_start = loop_crosses ? quiet_end_r : cursor_r;
+    loop_room = FRAME_UNITS - loop_start - lim_gap_r;
+    trim_fec = loop_place && !loop_fits_whole && lim_fec_r;
+    advance = !(trim_fec && (trim_step_r != 2'(TRIM_CYCLES)));
+    loop_data_limit = lim_data_r;
+    if (!loop_fits_whole) begin
+      loop_data_limit = lim_fec_r ? trim_fit : SUM_W'(loop_room);
+    end
     cursor_nxt = cursor_r;
     used_nxt = used_r;
     if (i_layout_start) begin
       cursor_nxt = spill_r;
       used_nxt   = '0;
-    end else if (loop_place) begin
+    end else if (loop_place && advance) begin
       if (!loop_fits_whole) begin
-        cursor_nxt = FRAME_UNITS;
+        cursor_nxt = lim_fec_r ? trim_end : FRAME_UNITS;
       end else if (loop_crosses) begin
         cursor_nxt = lim_late_end_r;
       end else begin
@@ -579,11 +715,56 @@ module cq_burst_packer
       if (i_layout_start) begin
         deferred_count_r <= '0;
         gap_total_r <= '0;
-      end else if (lim_valid_r && lim_holds_r) begin
+      end else if (lim_valid_r && lim_holds_r && advance) begin
         deferred_count_r <= deferred_count_r + COUNT_W'(loop_defer);
         gap_total_r <= gap_total_r + TOTAL_W'(lim_gap_r);
       end
     end
+  end
+
+  // Fit the data of a trimmed burst with FEC, holding the layout for TRIM_CYCLES
+  // The room R = FRAME - start - gap holds n = floor(R / (K + P)) whole codewords and m units
+  // more. The data limit is n x K + max(m - P, 0), and the burst ends m units before the frame
+  // end when m <= P and at the frame end otherwise.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trim_step_r <= '0;
+    end else if (trim_fec && advance) begin
+      trim_step_r <= '0;
+    end else if (trim_fec) begin
+      trim_step_r <= trim_step_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (trim_step_r == '0) begin
+      trim_room_r <= loop_room;
+    end
+  end
+
+  assign trim_div_shift = DIV_SHIFT_W'(lim_shift_r);
+
+  cq_fec_divmod #(
+      .WIDTH  (UNIT_W),
+      .DIVISOR(WORD_BASE),
+      .SHIFT_W(DIV_SHIFT_W),
+      .LATENCY(2)
+  ) u_word_div (
+      .i_clk      (i_clk),
+      .i_enable   (1'b1),
+      .i_dividend (trim_room_r),
+      .i_shift    (trim_div_shift),
+      .o_quotient (trim_words),
+      .o_remainder(trim_rest)
+  );
+
+  always_comb begin
+    trim_parity = UNIT_W'(PARITY_BASE) << lim_shift_r;
+    trim_fit = SUM_W'((SUM_W'(trim_words) * SUM_W'(DATA_BASE)) << lim_shift_r);
+    if (UNIT_W'(trim_rest) > trim_parity) begin
+      trim_fit += SUM_W'(trim_rest) - SUM_W'(trim_parity);
+    end
+    trim_end = (UNIT_W'(trim_rest) <= trim_parity) ? FRAME_UNITS - UNIT_W'(trim_rest) : FRAME_UNITS;
   end
 
   // Write the burst back to its ONU
@@ -593,7 +774,7 @@ module cq_burst_packer
       put_last_r <= 1'b0;
       layout_done_r <= 1'b0;
     end else begin
-      put_valid_r <= lim_valid_r;
+      put_valid_r <= lim_valid_r && advance;
       put_last_r <= lim_last_r;
       layout_done_r <= put_valid_r && put_last_r;
     end
@@ -608,6 +789,9 @@ module cq_burst_packer
     put_base_r <= used_r;
     put_profile_r <= lim_profile_r;
     put_ploam_r <= lim_ploam_r;
+    put_shift_r <= lim_shift_r;
+    put_fec_r <= lim_fec_r;
+    put_room_r <= loop_data_limit;
   end
 
   always_comb begin
@@ -617,6 +801,9 @@ module cq_burst_packer
     put_entry.deferred = put_defer_r;
     put_entry.ploam_owed = put_ploam_r;
     put_entry.profile = put_profile_r;
+    put_entry.room = put_room_r;
+    put_entry.shift = put_shift_r;
+    put_entry.fec = put_fec_r;
   end
 
   assign o_layout_done = layout_done_r;
@@ -715,18 +902,32 @@ module cq_burst_packer
   logic [UNIT_W-1:0] check_burst_first[ONUS_PER_PORT];
   logic [BURST_W:0] check_burst_end[ONUS_PER_PORT];
   logic [COUNT_W:0] check_slot_end[ONUS_PER_PORT];
+  logic [UNIT_W-1:0] check_parity[ONUS_PER_PORT];
+  logic [UNIT_W-1:0] check_data_unit[ONUS_PER_PORT];
+  logic [BURST_W:0] check_record_end[ONUS_PER_PORT];
+  logic [UNIT_W-1:0] check_record_size[ONUS_PER_PORT];
+  logic [OIDX_W-1:0] check_rec_onu_r;
+  logic check_place;
   logic [BURST_W:0] loop_end;
   logic [BURST_W:0] loop_placed_end;
   logic [BURST_W:0] loop_head_end;
+  logic [UNIT_W-1:0] loop_parity;
   logic [BURST_W:0] rec_end;
+  logic [BURST_W:0] rec_space;
   logic [BURST_W:0] check_previous_end_r;
+  int check_layout_cycles_r;
+  int check_hold_cycles_r;
+  logic check_layout_r;
 
+  assign check_place = loop_place && advance;
+  assign loop_parity = lim_fec_r ? UNIT_W'(PARITY_BASE) << lim_shift_r : '0;
   assign loop_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_burst_r);
-  assign loop_placed_end = (loop_end > (BURST_W + 1)'(FRAME_UNITS)) ? (BURST_W + 1)'(FRAME_UNITS)
-      : loop_end;
+  assign loop_placed_end = loop_fits_whole ? loop_end
+      : (BURST_W + 1)'(lim_fec_r ? trim_end : FRAME_UNITS);
   assign loop_head_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_gap_r) +
-      (lim_ploam_r ? (BURST_W + 1)'(PLOAM_UNITS) : '0);
+      (lim_ploam_r ? (BURST_W + 1)'(PLOAM_UNITS) << lim_shift_r : '0) + (BURST_W + 1)'(loop_parity);
   assign rec_end = (BURST_W + 1)'(o_rec.start) + (BURST_W + 1)'(o_rec.size);
+  assign rec_space = (BURST_W + 1)'(o_rec.start) - check_record_end[check_rec_onu_r];
 
   // Hold the end of the last placed burst, the spill before the first
   always_ff @(posedge i_clk) begin
@@ -734,16 +935,48 @@ module cq_burst_packer
       check_previous_end_r <= '0;
     end else if (i_layout_start) begin
       check_previous_end_r <= (BURST_W + 1)'(spill_r);
-    end else if (loop_place) begin
+    end else if (check_place) begin
       check_previous_end_r <= loop_placed_end;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (loop_place) begin
+    if (check_place) begin
       check_burst_first[lim_onu_r] <= loop_start + lim_gap_r;
       check_burst_end[lim_onu_r] <= loop_placed_end;
       check_slot_end[lim_onu_r] <= used_sum;
+      check_parity[lim_onu_r] <= loop_parity;
+      check_data_unit[lim_onu_r] <= UNIT_W'(DATA_BASE) << lim_shift_r;
+      check_record_end[lim_onu_r] <= (BURST_W + 1)'(loop_start + lim_gap_r);
+      check_record_size[lim_onu_r] <= '0;
+    end
+    if (o_rec_valid) begin
+      check_record_end[check_rec_onu_r] <= rec_end;
+      check_record_size[check_rec_onu_r] <= o_rec.size;
+    end
+  end
+
+  // Follow the ONU of the records leaving
+  always_ff @(posedge i_clk) begin
+    if (place_read && place_open) begin
+      check_rec_onu_r <= place_onu;
+    end
+  end
+
+  // Count the layout's clock cycles and the trim holds in it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_layout_r <= 1'b0;
+      check_layout_cycles_r <= 0;
+      check_hold_cycles_r <= 0;
+    end else if (i_layout_start) begin
+      check_layout_r <= 1'b1;
+      check_layout_cycles_r <= 0;
+      check_hold_cycles_r <= 0;
+    end else if (check_layout_r) begin
+      check_layout_cycles_r <= check_layout_cycles_r + 1;
+      check_hold_cycles_r <= check_hold_cycles_r + int'(!advance);
+      check_layout_r <= !o_layout_done;
     end
   end
 
@@ -760,19 +993,20 @@ module cq_burst_packer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       place_read && work_read_holds |-> ploam_read_r == work_r[read_onu_r].ploam_owed);
 
-  // The config read ahead is the walked ONU's config
-  cq_onu_cfg_t layout_live;
+  // The profile and PLOAM request read ahead are the walked ONU's
+  logic [PROFILE_W-1:0] layout_live;
 
   always_comb begin
     layout_live = '0;
     for (int port = 0; port < PPE; port++) begin
       if (port_r == PIE_W'(port)) begin
-        layout_live = onu_cfg_r[port][walk_onu_r];
+        layout_live = onu_cfg_r[port][walk_onu_r].profile;
       end
     end
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_r |-> layout_cfg == layout_live);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      walk_r |-> (layout_profile_r == layout_live) && (layout_ploam_r == ploam_r[walk_onu_r]));
 
   // The forward select is the held write's ONU against the read address
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -794,35 +1028,48 @@ module cq_burst_packer
       (i_layout_start | i_comp_start) |-> !acc_valid_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_comp_start |-> {1'b0, i_port} < PORT_END);
+
+  // The layout takes its stated length, and only a trim with FEC holds it
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_layout_start |-> ##(ONUS_PER_PORT + LAYOUT_TURNAROUND) o_layout_done);
+      o_layout_done |-> check_layout_r && (check_layout_cycles_r + 1 ==
+      ONUS_PER_PORT + LAYOUT_TURNAROUND + check_hold_cycles_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !advance |-> trim_fec);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trim_fec && (trim_step_r == '0) |-> !advance [* TRIM_CYCLES] ##1 advance);
 
   // Surplus units without records go to an ONU that holds records
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       acc_valid_r && (acc_records_r == '0) |-> work_read_holds);
 
-  // A trimmed grant ends its burst at the frame end
+  // A trimmed grant ends its burst at the frame end, or with FEC less than a parity before it
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_trimmed |-> check_burst_end[place_onu] == (BURST_W + 1)'(FRAME_UNITS));
+      place_trimmed |-> (check_burst_end[place_onu] <= (BURST_W + 1)'(FRAME_UNITS)) &&
+      (check_burst_end[place_onu] + (BURST_W + 1)'(check_parity[place_onu]) >=
+      (BURST_W + 1)'(FRAME_UNITS)));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       place_write && (work_read.units_cursor == SUM_W'(check_burst_first[place_onu])) |-> place_open);
 
-  // Placed bursts do not overlap, stay in bounds and keep room for the head
+  // Placed bursts do not overlap, end at or before the frame end and keep room for the head
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      loop_place |-> (loop_start >= cursor_r) && (cursor_r >= spill_r));
+      check_place |-> (loop_start >= cursor_r) && (cursor_r >= spill_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      loop_place |-> (BURST_W + 1)'(cursor_nxt) == loop_placed_end);
+      check_place |-> ((BURST_W + 1)'(cursor_nxt) == loop_placed_end) &&
+      (loop_placed_end <= (BURST_W + 1)'(FRAME_UNITS)));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      loop_place |-> (loop_end <= (BURST_W + 1)'(FRAME_UNITS)) ||
+      check_place |-> (loop_end <= (BURST_W + 1)'(FRAME_UNITS)) ||
       (loop_head_end < (BURST_W + 1)'(FRAME_UNITS)));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       loop_defer && loop_fits_records |->
       (loop_end > (BURST_W + 1)'(FRAME_UNITS)) && (loop_head_end >= (BURST_W + 1)'(FRAME_UNITS)));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      loop_place |-> !((loop_start < quiet_end_r) && (loop_placed_end > (BURST_W + 1)'(quiet_start_r))));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) loop_place |-> used_sum <= RECORD_LIMIT);
+      check_place |-> !((loop_start < quiet_end_r) && (loop_placed_end > (BURST_W + 1)'(quiet_start_r))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_place |-> used_sum <= RECORD_LIMIT);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      loop_place |-> (BURST_W + 1)'(loop_start) >= check_previous_end_r);
+      check_place |-> (BURST_W + 1)'(loop_start) >= check_previous_end_r);
+
+  // A trimmed burst with FEC keeps more data than its PLOAMu
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_place && trim_fec |-> trim_fit > (lim_ploam_r ? SUM_W'(PLOAM_UNITS) << lim_shift_r : '0));
 
   // Records stay inside their burst and slot range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -831,25 +1078,37 @@ module cq_burst_packer
       ((BURST_W + 1)'(place_entry.units_cursor) <= check_burst_end[place_onu]) &&
       ((COUNT_W + 1)'(place_entry.records_slot) <= check_slot_end[place_onu]));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rec_valid |-> (o_rec.size != '0) && (rec_end <= (BURST_W + 1)'(FRAME_UNITS)));
+      o_rec_valid |-> (o_rec.size != '0) && (rec_end <= (BURST_W + 1)'(FRAME_UNITS)) &&
+      (rec_end <= check_burst_end[check_rec_onu_r]));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid |-> o_rec.start >= spill_r);
+
+  // Records of a burst do not overlap, and only the parity of the codewords that the previous
+  // record completed lies between them
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rec_valid |-> ((BURST_W + 1)'(o_rec.start) >= check_record_end[check_rec_onu_r]) &&
+      (32'(rec_space) * 32'(check_data_unit[check_rec_onu_r]) <=
+      (32'(check_record_size[check_rec_onu_r]) + 32'(check_data_unit[check_rec_onu_r]) - 32'd1) *
+      32'(check_parity[check_rec_onu_r])));
 `endif
 
 `ifdef FORMAL
   // Start from reset and keep the computation order
   logic formal_started_r = 1'b0;
   logic formal_layout_busy;
+  logic formal_place;
   logic [BURST_W:0] formal_whole_end;
   logic [BURST_W:0] formal_end;
   logic [BURST_W:0] formal_head_end;
   logic [BURST_W:0] formal_previous_end_r;
 
   assign formal_layout_busy = walk_r | fig_valid_r | lim_valid_r | put_valid_r;
+  assign formal_place = loop_place && advance;
   assign formal_whole_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_burst_r);
-  assign formal_end = (formal_whole_end > (BURST_W + 1)'(FRAME_UNITS)) ?
-      (BURST_W + 1)'(FRAME_UNITS) : formal_whole_end;
+  assign formal_end = loop_fits_whole ? formal_whole_end
+      : (BURST_W + 1)'(lim_fec_r ? trim_end : FRAME_UNITS);
   assign formal_head_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_gap_r) +
-      (lim_ploam_r ? (BURST_W + 1)'(PLOAM_UNITS) : '0);
+      (lim_ploam_r ? (BURST_W + 1)'(PLOAM_UNITS) << lim_shift_r : '0) +
+      (lim_fec_r ? (BURST_W + 1)'(UNIT_W'(PARITY_BASE) << lim_shift_r) : '0);
 
   always_ff @(posedge i_clk) begin
     formal_started_r <= 1'b1;
@@ -870,17 +1129,18 @@ module cq_burst_packer
       formal_previous_end_r <= '0;
     end else if (i_layout_start) begin
       formal_previous_end_r <= (BURST_W + 1)'(spill_r);
-    end else if (loop_place) begin
+    end else if (formal_place) begin
       formal_previous_end_r <= formal_end;
     end
   end
 
   // Single-expression forms of the non-overlap and bounds checks
   always_ff @(posedge i_clk) begin
-    if (formal_started_r && i_rst_n && loop_place) begin
+    if (formal_started_r && i_rst_n && formal_place) begin
       assert (loop_start >= cursor_r);
       assert ((BURST_W + 1)'(loop_start) >= formal_previous_end_r);
       assert ((BURST_W + 1)'(cursor_nxt) == formal_end);
+      assert (formal_end <= (BURST_W + 1)'(FRAME_UNITS));
       assert ((formal_whole_end <= (BURST_W + 1)'(FRAME_UNITS)) ||
               (formal_head_end < (BURST_W + 1)'(FRAME_UNITS)));
       assert (!((loop_start < quiet_end_r) && (formal_end > (BURST_W + 1)'(quiet_start_r))));

@@ -43,20 +43,15 @@ module cq_burst_place
   // Record k of a placed T-CONT leaves PLACE_LATENCY + k clock cycles after
   // its i_place_valid, and o_granted_units counts it one clock cycle later.
   localparam int SUM_W = WORK_UNITS_W;
-  localparam logic [UNIT_W-1:0] FRAME_UNITS = UNIT_W'(frame_units(VARIANT));
-  localparam logic [UNIT_W-1:0] PLOAM_UNITS = UNIT_W'(ploamu_units(VARIANT));
+  localparam int SHIFTS = rate_shift_max(VARIANT) + 1;
+  localparam int DIV_SHIFT_W = 1;
   localparam logic [UNIT_W-1:0] SPLIT_UNITS = UNIT_W'(split_units(VARIANT));
   localparam logic [UNIT_W:0] TWO_SPLITS = (UNIT_W + 1)'(2 * split_units(VARIANT));
-  localparam int ROOM_END = frame_units(VARIANT);
-  localparam int ROOM_END_PLOAM = frame_units(VARIANT) - ploamu_units(VARIANT);
-  localparam int WHOLE_W = SUM_W + 2;
-
-  // Cursor bound below which more than splits records of SPLIT fit
-  function automatic logic [SUM_W-1:0] room_limit(input int room_end, input int splits);
-    int limit;
-    limit = room_end - splits * split_units(VARIANT);
-    return (limit > 0) ? SUM_W'(limit) : '0;
-  endfunction
+  localparam int DATA_BASE = fec_data(VARIANT, 0);
+  localparam int PARITY_BASE = fec_parity(VARIANT, 0);
+  localparam int GRANT_Q_W = $clog2(((1 << UNIT_W) - 1) / DATA_BASE + 1);
+  localparam int GRANT_R_W = $clog2(DATA_BASE) + (1 << DIV_SHIFT_W) - 1;
+  localparam int FILL_W = FEC_REM_W + 2;
 
   // Units in all but the last of a grant's records
   function automatic logic [UNIT_W:0] split_total(input logic [1:0] records);
@@ -67,32 +62,48 @@ module cq_burst_place
     endcase
   endfunction
 
+  // Codewords that a record of SPLIT units, and one with the PLOAMu, fills at a shift
+  function automatic int split_words(input int shift, input bit ploam);
+    return (split_units(VARIANT) + (ploam ? ploamu_at(VARIANT, shift) : 0)) /
+        fec_data(VARIANT, shift);
+  endfunction
+
+  function automatic int split_fill(input int shift, input bit ploam);
+    return (split_units(VARIANT) + (ploam ? ploamu_at(VARIANT, shift) : 0)) %
+        fec_data(VARIANT, shift);
+  endfunction
+
   // Placement stage
   logic place_valid_r;
   logic [OIDX_W-1:0] place_onu_r;
   logic [UNIT_W-1:0] place_units_r;
-  logic [SUM_W-1:0] place_units_ploam_r;
+  logic [SUM_W-1:0] place_units_ploam_r[SHIFTS];
   logic [1:0] place_records_r;
   logic [ALLOC_ID_W-1:0] place_alloc_id_r;
   logic place_dbru_r;
   logic [UNIT_W-1:0] place_first_r;
-  logic [UNIT_W-1:0] place_first_ploam_r;
+  logic [UNIT_W-1:0] place_first_ploam_r[SHIFTS];
   logic [UNIT_W-1:0] place_last_r;
-  logic [WHOLE_W-1:0] place_room_r;
-  logic [WHOLE_W-1:0] place_room_ploam_r;
   logic [UNIT_W-1:0] input_first;
   logic [UNIT_W-1:0] input_split_total;
-  logic [WHOLE_W-1:0] input_room;
+  logic [GRANT_Q_W-1:0] grant_words_base;
+  logic [GRANT_R_W-1:0] grant_fill_base;
+
+  // Figures of the ONU's profile
+  logic [SHIFT_W-1:0] entry_shift;
+  logic [UNIT_W-1:0] entry_data;
+  logic [UNIT_W-1:0] entry_ploam_units;
+
+  // Whole or trimmed grant
   logic place_burst;
   logic place_open;
-  logic [UNIT_W-1:0] place_ploam_units;
-  logic [UNIT_W-1:0] place_first_size;
-  logic [SUM_W-1:0] place_end_plain;
-  logic [SUM_W-1:0] place_end_ploam;
-  logic [SUM_W-1:0] place_whole_end;
+  logic [UNIT_W-1:0] place_first_units;
+  logic [SUM_W-1:0] place_need;
+  logic [SUM_W-1:0] place_need_ploam;
+  logic [UNIT_W-1:0] place_first_ploam;
   logic place_whole;
-  logic [UNIT_W-1:0] room_one_limit;
-  logic room_one;
+  logic [UNIT_W-1:0] place_first_size;
+  logic [SUM_W-1:0] trim_room;
   logic room_two;
   logic room_three;
   logic [1:0] trim_records;
@@ -108,6 +119,15 @@ module cq_burst_place
   logic [COUNT_W-1:0] place_slot_trim;
   cq_work_entry_t place_entry;
 
+  // Codewords the whole grant completes
+  logic [GRANT_Q_W-1:0] grant_words;
+  logic [FILL_W-1:0] grant_fill;
+  logic [FILL_W-1:0] fill_sum;
+  logic [1:0] fill_carry;
+  logic [FILL_W-1:0] fill_left;
+  logic [SUM_W-1:0] parity_passed;
+  logic [SUM_W-1:0] place_whole_end;
+
   // Record output
   logic place_done_r;
   logic place_deferred_r;
@@ -120,10 +140,18 @@ module cq_burst_place
   cq_record_t rec_nxt;
   logic [1:0] extra_r;
   logic [1:0] extra_nxt;
+  logic [FEC_REM_W-1:0] rec_fill_r;
+  logic [FEC_REM_W-1:0] rec_fill_nxt;
+  logic [SHIFT_W-1:0] rec_shift_r;
+  logic [SHIFT_W-1:0] rec_shift_nxt;
+  logic rec_fec_r;
+  logic rec_fec_nxt;
+  logic [FILL_W-1:0] split_fill_sum;
+  logic split_carry;
+  logic [UNIT_W-1:0] split_parity;
   logic last_whole_r;
   logic [UNIT_W-1:0] last_whole_size_r;
-  logic [UNIT_W-1:0] last_cursor_r;
-  logic last_ploam_r;
+  logic [UNIT_W-1:0] last_trim_units_r;
   logic last_three_r;
   logic [UNIT_W-1:0] last_size;
   logic [TOTAL_W-1:0] granted_r;
@@ -137,86 +165,103 @@ module cq_burst_place
     end
   end
 
-  // Size the records and the room for the whole grant ahead of the read
-  // The work table read leaves no time to add the grant to the cursor, so the sums are taken
-  // on the placement inputs and only compared with the cursor after the read.
+  // Size the first and last records ahead of the read
   always_comb begin
     input_first = (i_place_records > 2'd1) ? SPLIT_UNITS : i_place_units;
     input_split_total = UNIT_W'(split_total(i_place_records));
-    input_room = WHOLE_W'(FRAME_UNITS) - WHOLE_W'(i_place_units);
   end
 
   always_ff @(posedge i_clk) begin
     if (i_place_valid) begin
       place_onu_r <= i_place_onu;
       place_units_r <= i_place_units;
-      place_units_ploam_r <= SUM_W'(i_place_units) + SUM_W'(PLOAM_UNITS);
       place_records_r <= i_place_records;
       place_alloc_id_r <= i_place_alloc_id;
       place_dbru_r <= i_place_dbru;
       place_first_r <= input_first;
-      place_first_ploam_r <= input_first + PLOAM_UNITS;
       place_last_r <= i_place_units - input_split_total;
-      place_room_r <= input_room;
-      place_room_ploam_r <= input_room - WHOLE_W'(PLOAM_UNITS);
+      for (int shift = 0; shift < SHIFTS; shift++) begin
+        place_units_ploam_r[shift] <= SUM_W'(i_place_units) + SUM_W'(ploamu_at(VARIANT, shift));
+        place_first_ploam_r[shift] <= input_first + UNIT_W'(ploamu_at(VARIANT, shift));
+      end
     end
   end
 
-  // Check whether the whole grant fits before the frame end
+  // Divide the grant by the codeword data of the smallest shift
+  // The product is taken on the input and corrected beside the work table read.
+  cq_fec_divmod #(
+      .WIDTH  (UNIT_W),
+      .DIVISOR(DATA_BASE),
+      .SHIFT_W(DIV_SHIFT_W),
+      .LATENCY(1)
+  ) u_grant_div (
+      .i_clk      (i_clk),
+      .i_enable   (i_place_valid),
+      .i_dividend (i_place_units),
+      .i_shift    (1'b0),
+      .o_quotient (grant_words_base),
+      .o_remainder(grant_fill_base)
+  );
+
+  // Pick the figures of the ONU's shift
   always_comb begin
-    place_burst = i_work_holds && !i_work_read.deferred && (place_records_r != '0);
-    place_ploam_units = i_work_read.ploam_owed ? PLOAM_UNITS : '0;
-    place_first_size = i_work_read.ploam_owed ? place_first_ploam_r : place_first_r;
-    // Add and compare both ways, then pick by the PLOAMu owed, which arrives with the cursor
-    place_end_plain = i_work_read.units_cursor + SUM_W'(place_units_r);
-    place_end_ploam = i_work_read.units_cursor + place_units_ploam_r;
-    place_whole_end = i_work_read.ploam_owed ? place_end_ploam : place_end_plain;
-    place_whole = i_work_read.ploam_owed
-        ? !place_room_ploam_r[WHOLE_W-1]
-          && (WHOLE_W'(i_work_read.units_cursor) <= place_room_ploam_r)
-        : !place_room_r[WHOLE_W-1] && (WHOLE_W'(i_work_read.units_cursor) <= place_room_r);
+    entry_shift = (SHIFTS > 1) ? i_work_read.shift : '0;
+    entry_data = UNIT_W'(fec_data(VARIANT, 0)) << entry_shift;
+    entry_ploam_units = UNIT_W'(ploamu_at(VARIANT, 0)) << entry_shift;
   end
 
-  // Compare the cursor with the room left before the frame end
+  // Check whether the whole grant fits in the room of the burst
   always_comb begin
-    room_one_limit = i_work_read.ploam_owed ? UNIT_W'(ROOM_END_PLOAM) : UNIT_W'(ROOM_END);
-    room_one = i_work_read.ploam_owed ? (i_work_read.units_cursor < SUM_W'(ROOM_END_PLOAM))
-        : (i_work_read.units_cursor < SUM_W'(ROOM_END));
-    room_two = i_work_read.ploam_owed ? (i_work_read.units_cursor < room_limit(ROOM_END_PLOAM, 1)) :
-        (i_work_read.units_cursor < room_limit(ROOM_END, 1));
-    room_three = i_work_read.ploam_owed ? (i_work_read.units_cursor < room_limit(ROOM_END_PLOAM, 2))
-        : (i_work_read.units_cursor < room_limit(ROOM_END, 2));
+    place_burst = i_work_holds && !i_work_read.deferred && (place_records_r != '0);
+    place_first_units = i_work_read.ploam_owed ? entry_ploam_units : '0;
+    place_need_ploam = place_units_ploam_r[0];
+    place_first_ploam = place_first_ploam_r[0];
+    for (int shift = 1; shift < SHIFTS; shift++) begin
+      if (entry_shift == SHIFT_W'(shift)) begin
+        place_need_ploam = place_units_ploam_r[shift];
+        place_first_ploam = place_first_ploam_r[shift];
+      end
+    end
+    place_need = i_work_read.ploam_owed ? place_need_ploam : SUM_W'(place_units_r);
+    place_first_size = i_work_read.ploam_owed ? place_first_ploam : place_first_r;
+    place_whole = place_need <= i_work_read.room;
+    trim_room = i_work_read.room - SUM_W'(place_first_units);
   end
 
   // Size the records of a trimmed grant
   always_comb begin
+    room_two = trim_room > SUM_W'(SPLIT_UNITS);
+    room_three = trim_room > SUM_W'(TWO_SPLITS);
     trim_records = room_three ? 2'd3 : (room_two ? 2'd2 : 2'd1);
-    trim_units = room_one_limit - i_work_read.units_cursor[UNIT_W-1:0];
-    trim_first_size = room_two ? SPLIT_UNITS + place_ploam_units
-        : FRAME_UNITS - i_work_read.units_cursor[UNIT_W-1:0];
+    trim_units = UNIT_W'(trim_room);
+    trim_first_size = room_two ? SPLIT_UNITS + place_first_units : UNIT_W'(i_work_read.room);
   end
 
-  // Size the last record of a split grant from the figures kept at its placement
-  // The last record leaves a clock cycle or more after the table read, so its size is formed
-  // then and stays off the read path.
+  // Count the codewords that the whole grant and the PLOAMu complete
+  // floor(g / (K x 2^s)) is floor(g / K) >> s, and the bits shifted out return K each to the
+  // remainder. The fill of the open codeword, the remainder and the PLOAMu are each below
+  // K x 2^s, so at most two more codewords complete.
   always_comb begin
-    if (last_ploam_r) begin
-      trim_last_size = UNIT_W'(ROOM_END_PLOAM - split_units(VARIANT)) - last_cursor_r;
-      if (last_three_r) begin
-        trim_last_size = UNIT_W'(ROOM_END_PLOAM - 2 * split_units(VARIANT)) - last_cursor_r;
-      end
-    end else begin
-      trim_last_size = UNIT_W'(ROOM_END - split_units(VARIANT)) - last_cursor_r;
-      if (last_three_r) begin
-        trim_last_size = UNIT_W'(ROOM_END - 2 * split_units(VARIANT)) - last_cursor_r;
+    grant_words = grant_words_base >> entry_shift;
+    grant_fill = FILL_W'(grant_fill_base);
+    for (int bit_index = 0; bit_index < SHIFT_W; bit_index++) begin
+      if ((bit_index < int'(entry_shift)) && grant_words_base[bit_index]) begin
+        grant_fill += FILL_W'(DATA_BASE << bit_index);
       end
     end
-    last_size = last_whole_r ? last_whole_size_r : trim_last_size;
+    fill_sum = FILL_W'(i_work_read.codeword_fill) + grant_fill + FILL_W'(place_first_units);
+    fill_carry = {1'b0, fill_sum >= FILL_W'(entry_data)} +
+        {1'b0, fill_sum >= (FILL_W'(entry_data) << 1)};
+    fill_left = fill_sum - ((fill_carry == 2'd2) ? (FILL_W'(entry_data) << 1) :
+        ((fill_carry == 2'd1) ? FILL_W'(entry_data) : '0));
+    parity_passed = i_work_read.fec
+        ? ((SUM_W'(grant_words) + SUM_W'(fill_carry)) * SUM_W'(PARITY_BASE)) << entry_shift : '0;
+    place_whole_end = i_work_read.units_cursor + place_need + parity_passed;
   end
 
   // Place the whole grant or what fits of it
   always_comb begin
-    place_open = place_burst && room_one;
+    place_open = place_burst && (i_work_read.room > SUM_W'(place_first_units));
     place_records = '0;
     place_units = '0;
     if (place_open) begin
@@ -230,9 +275,12 @@ module cq_burst_place
     place_slot_three = i_work_read.records_slot + COUNT_W'(3);
     place_slot_trim = room_three ? place_slot_three : (room_two ? place_slot_two : place_slot_one);
     place_entry = i_work_read;
-    place_entry.units_cursor = place_whole ? place_whole_end : SUM_W'(FRAME_UNITS);
+    place_entry.units_cursor = place_whole ? place_whole_end
+        : i_work_read.units_cursor + i_work_read.room;
     place_entry.records_slot = place_whole ? place_slot_whole
-        : (room_one ? place_slot_trim : i_work_read.records_slot);
+        : (place_open ? place_slot_trim : i_work_read.records_slot);
+    place_entry.room = place_whole ? i_work_read.room - place_need : '0;
+    place_entry.codeword_fill = place_whole ? FEC_REM_W'(fill_left) : i_work_read.codeword_fill;
     place_entry.ploam_owed = 1'b0;
   end
 
@@ -245,12 +293,48 @@ module cq_burst_place
   assign o_open = place_open;
   assign o_trimmed = place_valid_r & place_burst & ~place_whole;
 
+  // Find the parity between a split record and the next
+  // A record followed by another is SPLIT units, plus the PLOAMu when it carries it.
+  always_comb begin
+    split_fill_sum = FILL_W'(rec_fill_r);
+    split_parity = '0;
+    for (int shift = 0; shift < SHIFTS; shift++) begin
+      if (rec_shift_r == SHIFT_W'(shift)) begin
+        split_fill_sum = FILL_W'(rec_fill_r) + (rec_r.ploam ? FILL_W'(split_fill(shift, 1'b1))
+            : FILL_W'(split_fill(shift, 1'b0)));
+        split_parity = rec_r.ploam ? UNIT_W'(split_words(shift, 1'b1) * fec_parity(VARIANT, shift))
+            : UNIT_W'(split_words(shift, 1'b0) * fec_parity(VARIANT, shift));
+      end
+    end
+    split_carry = split_fill_sum >= FILL_W'(fec_data(VARIANT, 0) << rec_shift_r);
+    if (split_carry) begin
+      split_parity += UNIT_W'(fec_parity(VARIANT, 0)) << rec_shift_r;
+    end
+    if (!rec_fec_r) begin
+      split_parity = '0;
+    end
+  end
+
+  // Size the last record of a split grant from the figures kept at its placement
+  // The last record leaves a clock cycle or more after the table read, so its size is formed
+  // then and stays off the read path.
+  always_comb begin
+    trim_last_size = last_trim_units_r - SPLIT_UNITS;
+    if (last_three_r) begin
+      trim_last_size = last_trim_units_r - UNIT_W'(TWO_SPLITS);
+    end
+    last_size = last_whole_r ? last_whole_size_r : trim_last_size;
+  end
+
   // Emit the first record, then the split records
   always_comb begin
     rec_valid_nxt = 1'b0;
     rec_slot_nxt = rec_slot_r;
     rec_nxt = rec_r;
     extra_nxt = '0;
+    rec_fill_nxt = rec_fill_r;
+    rec_shift_nxt = rec_shift_r;
+    rec_fec_nxt = rec_fec_r;
     if (place_valid_r && place_open) begin
       rec_valid_nxt = 1'b1;
       rec_slot_nxt = i_work_read.records_slot[SLOT_W-1:0];
@@ -262,14 +346,19 @@ module cq_burst_place
       rec_nxt.ploam = i_work_read.ploam_owed;
       rec_nxt.profile = i_work_read.profile;
       extra_nxt = place_records - 2'd1;
+      rec_fill_nxt = i_work_read.codeword_fill;
+      rec_shift_nxt = entry_shift;
+      rec_fec_nxt = i_work_read.fec;
     end else if (extra_r != '0) begin
       rec_valid_nxt = 1'b1;
       rec_slot_nxt = rec_slot_r + 1'b1;
-      rec_nxt.start = rec_r.start + rec_r.size;
+      rec_nxt.start = rec_r.start + rec_r.size + split_parity;
       rec_nxt.size = (extra_r > 2'd1) ? SPLIT_UNITS : last_size;
       rec_nxt.dbru = 1'b0;
       rec_nxt.ploam = 1'b0;
       extra_nxt = extra_r - 2'd1;
+      rec_fill_nxt = FEC_REM_W'(split_carry ? split_fill_sum - FILL_W'(fec_data(VARIANT, 0) << rec_shift_r)
+          : split_fill_sum);
     end
   end
 
@@ -292,6 +381,9 @@ module cq_burst_place
   always_ff @(posedge i_clk) begin
     rec_slot_r <= rec_slot_nxt;
     rec_r <= rec_nxt;
+    rec_fill_r <= rec_fill_nxt;
+    rec_shift_r <= rec_shift_nxt;
+    rec_fec_r <= rec_fec_nxt;
   end
 
   // Keep the figures of the last record
@@ -299,8 +391,7 @@ module cq_burst_place
     if (place_valid_r && place_open) begin
       last_whole_r <= place_whole;
       last_whole_size_r <= place_last_r;
-      last_cursor_r <= i_work_read.units_cursor[UNIT_W-1:0];
-      last_ploam_r <= i_work_read.ploam_owed;
+      last_trim_units_r <= trim_units;
       last_three_r <= room_three;
     end
   end
@@ -349,6 +440,15 @@ module cq_burst_place
       place_valid_r && place_open |->
       ({1'b0, place_units} > check_split_total) &&
       ({1'b0, place_units} <= check_split_total + (UNIT_W + 1)'(SPLIT_UNITS)));
+
+  // The open codeword stays below K, and a burst without FEC adds no parity
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_valid_r && place_burst |-> (SUM_W'(i_work_read.codeword_fill) < SUM_W'(entry_data)) &&
+      (FILL_W'(fill_left) < FILL_W'(entry_data)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_valid_r && place_burst && !i_work_read.fec |-> parity_passed == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rec_valid_r && (extra_r != '0) && !rec_fec_r |-> split_parity == '0);
 `endif
 
 endmodule

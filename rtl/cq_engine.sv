@@ -171,6 +171,10 @@ module cq_engine
   logic charge_en;
   logic [OIDX_W-1:0] charge_onu;
   logic [CHARGE_W-1:0] charge;
+  // The profile index and FEC enable of the view are for the exact charges
+  /* verilator lint_off UNUSEDSIGNAL */
+  cq_onu_view_t onu_view;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic est_take;
   logic [OIDX_W-1:0] est_take_onu;
   logic [UNIT_W-1:0] est_take_units;
@@ -685,15 +689,18 @@ module cq_engine
       .i_onu_wdata     (i_onu_wdata),
       .o_onu_rdata     (o_onu_rdata),
       .i_comp_start    (comp_start),
+      .i_commit        (req.commit),
       .i_port          (pie),
       .i_gap           (req.cfg.gap),
+      .i_shift         (req.cfg.shift),
+      .i_fec           (req.cfg.fec),
       .i_quiet_start   (req.quiet_start),
       .i_quiet_end     (req.quiet_end),
       .i_spill         (req.spill),
       .i_onu_start     (onu_start),
       .i_charge_en     (charge_en),
       .i_charge_onu    (charge_onu),
-      .o_charge        (charge),
+      .o_onu_view      (onu_view),
       .i_acc_valid     (packer_acc),
       .i_acc_onu       (packer_acc_onu),
       .i_acc_units     (packer_acc_units),
@@ -718,6 +725,10 @@ module cq_engine
       .o_rec           (packer_rec),
       .o_granted_units (packer_granted)
   );
+
+  // Charge the gap and the PLOAMu of the ONU's profile
+  assign charge = CHARGE_W'(onu_view.gap) + (onu_view.ploam_request
+      ? CHARGE_W'(ploamu_at(VARIANT, 0)) << onu_view.shift : '0);
 
   // Pass records to the list buffer and count them
   cq_list_stage #(

@@ -68,6 +68,7 @@ module cq_fec_calc
       .LATENCY(2)
   ) u_data_div (
       .i_clk      (i_clk),
+      .i_enable   (1'b1),
       .i_dividend (i_units),
       .i_shift    (div_shift),
       .o_quotient (data_quotient),
@@ -81,6 +82,7 @@ module cq_fec_calc
       .LATENCY(2)
   ) u_word_div (
       .i_clk      (i_clk),
+      .i_enable   (1'b1),
       .i_dividend (i_units),
       .i_shift    (div_shift),
       .o_quotient (word_quotient),

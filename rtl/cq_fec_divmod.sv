@@ -10,8 +10,9 @@ module cq_fec_divmod #(
     localparam int REMAINDER_W = $clog2(DIVISOR) + SHIFT_MAX
 ) (
     input logic i_clk,
+    input logic i_enable,
 
-    // Dividend x and the divisor's shift s, the divisor being DIVISOR x 2^s
+    // Dividend x and the shift s of the divisor DIVISOR x 2^s, registered while i_enable is high
     input logic [  WIDTH-1:0] i_dividend,
     input logic [SHIFT_W-1:0] i_shift,
 
@@ -54,10 +55,12 @@ module cq_fec_divmod #(
 
   if (LATENCY >= 1) begin : g_product_reg
     always_ff @(posedge i_clk) begin
-      scaled_p <= scaled;
-      estimate_p <= estimate;
-      shift_p <= i_shift;
-      low_bits_p <= (SHIFT_MAX + 1)'(i_dividend);
+      if (i_enable) begin
+        scaled_p <= scaled;
+        estimate_p <= estimate;
+        shift_p <= i_shift;
+        low_bits_p <= (SHIFT_MAX + 1)'(i_dividend);
+      end
     end
   end else begin : g_product_wire
     assign scaled_p = scaled;
@@ -87,8 +90,10 @@ module cq_fec_divmod #(
 
   if (LATENCY >= 2) begin : g_result_reg
     always_ff @(posedge i_clk) begin
-      o_quotient  <= quotient;
-      o_remainder <= remainder;
+      if (i_enable) begin
+        o_quotient  <= quotient;
+        o_remainder <= remainder;
+      end
     end
   end else begin : g_result_wire
     assign o_quotient  = quotient;

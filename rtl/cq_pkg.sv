@@ -289,8 +289,13 @@ package cq_pkg;
 
   // Burst packer work entry of one ONU, sums until the layout and placement state after
   localparam int WORK_UNITS_W = 17;
+  localparam int FEC_REM_W = 9;
 
   typedef struct packed {
+    logic [WORK_UNITS_W-1:0] room;
+    logic [FEC_REM_W-1:0]    codeword_fill;
+    logic [SHIFT_W-1:0]      shift;
+    logic                    fec;
     logic [WORK_UNITS_W-1:0] units_cursor;
     logic [COUNT_W-1:0]      records_slot;
     logic                    deferred;

@@ -4,11 +4,12 @@ from dataclasses import dataclass, field
 
 VARIANT_XGS = 0
 VARIANT_GPON = 1
+VARIANT_50G = 2
 RECORDS_PER_FRAME = 512
 
 
 def frame_units(variant):
-    return 19440 if variant == VARIANT_GPON else 38880
+    return {VARIANT_GPON: 19440, VARIANT_50G: 48600}.get(variant, 38880)
 
 
 def max_grant(variant):
@@ -21,6 +22,43 @@ def ploamu_units(variant):
 
 def split_units(variant):
     return max_grant(variant) - ploamu_units(variant)
+
+
+def rate_shift_max(variant):
+    return 2 if variant == VARIANT_50G else 0
+
+
+def ploamu_at(variant, shift):
+    """PLOAMU_o of an ONU at a rate shift."""
+    return 3 << shift if variant == VARIANT_50G else ploamu_units(variant)
+
+
+def codeword(variant, shift):
+    """Codeword data K and parity P at a rate shift."""
+    if variant == VARIANT_GPON:
+        return 239, 16
+    if variant == VARIANT_50G:
+        return 114 << shift, 21 << shift
+    return 54, 8
+
+
+def fec_length(x, data, parity, fec):
+    """L(x) = x + ceil(x / K) x P with FEC, x without."""
+    return x + -(-x // data) * parity if fec else x
+
+
+def fec_fit(room, data, parity, fec):
+    """FIT(R), the largest x >= 0 with L(x) <= R."""
+    if not fec:
+        return room
+    words = room // (data + parity)
+    rest = room - words * (data + parity)
+    return words * data + max(rest - parity, 0)
+
+
+def fec_position(x, data, parity, fec):
+    """Offset from the end of the gap of the data unit x, with the parity of the codewords before it."""
+    return x + (x // data) * parity if fec else x
 
 
 def records_needed(grant, variant):
@@ -45,6 +83,8 @@ class Request:
     quiet_end: int
     spill: int
     onu_start: int
+    shifts: list = field(default_factory=lambda: [0] * 4)
+    fecs: list = field(default_factory=lambda: [False] * 4)
 
 
 @dataclass
@@ -55,9 +95,15 @@ class Burst:
     gap: int
     profile: int
     ploam: bool
+    first: int = 0
+    data: int = 0
+    shift: int = 0
+    fec: bool = False
+    codeword: tuple = (1, 0)
     start: int = 0
     end: int = 0
     base: int = 0
+    limit: int = 0
     deferred: bool = False
     trimmed: bool = False
     placed: int = 0
@@ -96,15 +142,15 @@ class Result:
 def compute(variant, onus_per_port, request, onu_config, tconts):
     """Lay out and place one computation.
 
-    onu_config maps an ONU to (profile, ploam_request); tconts lists the
-    T-CONTs that took records, in visiting order.
+    onu_config maps an ONU to (active profile, ploam_request); tconts lists the
+    T-CONTs that took records, in visiting order. The profile's rate shift and
+    FEC enable come from the request.
     """
     frame = frame_units(variant)
-    ploamu = ploamu_units(variant)
     split = split_units(variant)
     result = Result()
 
-    # Burst length and record count of every ONU that holds records
+    # Data total, burst length and record count of every ONU that holds records
     units = {}
     counts = {}
     for tcont in tconts:
@@ -115,8 +161,15 @@ def compute(variant, onus_per_port, request, onu_config, tconts):
     for onu, total in units.items():
         profile, ploam = onu_config.get(onu, (0, False))
         gap = request.gaps[profile]
-        length = gap + total + (ploamu if ploam else 0)
-        result.bursts[onu] = Burst(onu, length, counts[onu], gap, profile, ploam)
+        shift = request.shifts[profile] if variant == VARIANT_50G else 0
+        fec = bool(request.fecs[profile])
+        first = ploamu_at(variant, shift) if ploam else 0
+        data, parity = codeword(variant, shift)
+        length = gap + fec_length(first + total, data, parity, fec)
+        result.bursts[onu] = Burst(
+            onu, length, counts[onu], gap, profile, ploam, first=first, data=first + total, shift=shift, fec=fec,
+            codeword=(data, parity),
+        )
 
     # Burst layout in ONU order from onu_start
     cursor = request.spill
@@ -126,43 +179,50 @@ def compute(variant, onus_per_port, request, onu_config, tconts):
         burst = result.bursts.get(onu)
         if burst is None:
             continue
+        data, parity = burst.codeword
         result.layout_order.append(onu)
         result.gap_total += burst.gap
         start = cursor
         if start < request.quiet_end and start + burst.length > request.quiet_start:
             start = request.quiet_end
             result.moved_count += 1
-        head = burst.gap + (ploamu if burst.ploam else 0)
-        past_end = start + burst.length > frame
-        if used + burst.count > RECORDS_PER_FRAME or (past_end and frame - start <= head):
+        limit = burst.data
+        deferred = used + burst.count > RECORDS_PER_FRAME
+        if not deferred and start + burst.length > frame:
+            room = frame - start - burst.gap
+            limit = fec_fit(room, data, parity, burst.fec) if room >= 0 else 0
+            deferred = limit <= burst.first
+        if deferred:
             burst.deferred = True
             result.deferred_count += 1
             continue
         burst.start = start
-        burst.end = min(start + burst.length, frame)
-        burst.trimmed = burst.end < start + burst.length
+        burst.limit = limit
+        burst.trimmed = start + burst.length > frame
+        burst.end = start + burst.gap + fec_length(limit, data, parity, burst.fec)
         result.trimmed_count += burst.trimmed
         burst.base = used
         used += burst.count
         cursor = burst.end
     result.records_used = used
 
-    # Placement in T-CONT visiting order, each T-CONT gets what fits before the burst end
+    # Placement in T-CONT visiting order, each T-CONT gets what fits of the burst's data limit
     next_slot = {onu: burst.base for onu, burst in result.bursts.items()}
-    next_start = {onu: burst.start + burst.gap for onu, burst in result.bursts.items()}
+    placed_data = {onu: 0 for onu in result.bursts}
     ploam_owed = {onu: burst.ploam for onu, burst in result.bursts.items()}
     first_tcont = {onu: True for onu in result.bursts}
     for tcont in tconts:
         if tcont.records == 0:
             continue
         burst = result.bursts[tcont.onu]
+        data, parity = burst.codeword
         result.tcont_deferred.append(burst.deferred)
         if burst.deferred:
             result.tcont_placed.append(0)
             result.tcont_records.append(0)
             continue
-        head = ploamu if ploam_owed[tcont.onu] else 0
-        placed = max(0, min(tcont.grant, burst.end - next_start[tcont.onu] - head))
+        head = burst.first if first_tcont[tcont.onu] else 0
+        placed = max(0, min(tcont.grant, burst.limit - placed_data[tcont.onu] - head))
         if first_tcont[tcont.onu] and placed == 0:
             raise AssertionError(f"ONU {tcont.onu}: the first T-CONT of a placed burst got nothing")
         first_tcont[tcont.onu] = False
@@ -177,13 +237,14 @@ def compute(variant, onus_per_port, request, onu_config, tconts):
                 size = placed - split * (count - 1)
             ploam = False
             if ploam_owed[tcont.onu]:
-                size += ploamu
+                size += burst.first
                 ploam = True
                 ploam_owed[tcont.onu] = False
+            x = placed_data[tcont.onu]
             record = Record(
                 slot=next_slot[tcont.onu],
                 alloc_id=tcont.alloc_id,
-                start=next_start[tcont.onu],
+                start=burst.start + burst.gap + fec_position(x, data, parity, burst.fec),
                 size=size,
                 dbru=tcont.dbru and index == 0,
                 ploam=ploam,
@@ -192,7 +253,7 @@ def compute(variant, onus_per_port, request, onu_config, tconts):
             result.records.append(record)
             result.granted_units += size
             next_slot[tcont.onu] += 1
-            next_start[tcont.onu] += size
+            placed_data[tcont.onu] += size
     return result
 
 
@@ -229,15 +290,22 @@ def check_list(variant, request, result):
         if not own:
             problems.append(f"ONU {burst.onu} is placed without records")
             continue
+        # Each record starts after the data before it and the parity of the codewords that data completed
+        data, parity = burst.codeword
         burst_start = own[0].start - burst.gap
-        position = own[0].start
+        placed_data = 0
         for record in own:
+            position = burst_start + burst.gap + fec_position(placed_data, data, parity, burst.fec)
             if record.start != position:
                 problems.append(
                     f"ONU {burst.onu} slot {record.slot} starts at {record.start}, not {position}"
                 )
-            position = record.start + record.size
-        span = min(burst.length, frame - burst_start)
+            placed_data += record.size
+        position = burst_start + burst.gap + fec_length(placed_data, data, parity, burst.fec)
+        if burst.fec:
+            span = burst.gap + fec_length(burst.limit, data, parity, True)
+        else:
+            span = min(burst.length, frame - burst_start)
         if position - burst_start != span:
             problems.append(f"ONU {burst.onu} burst spans {position - burst_start}, not {span}")
         if burst_start < previous_end:

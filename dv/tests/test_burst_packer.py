@@ -10,8 +10,10 @@ import packer_ref as ref
 
 CLOCK_NS = 10
 PLACE_LATENCY = 2
-# The packer states o_layout_done ONUS_PER_PORT + 4 clock cycles after the start
+# The packer states o_layout_done ONUS_PER_PORT + 4 clock cycles after the start, plus 3 for
+# every burst with FEC that is trimmed
 LAYOUT_TURNAROUND = 4
+TRIM_CYCLES = 3
 WATCHDOG_MS = 40
 
 
@@ -35,6 +37,9 @@ class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
+        # Stimulus added with burst profiles draws from its own generator, so the scenarios of the
+        # other tests stay as they were
+        self.aux_rng = random.Random(seed + 1)
         self.variant = int(dut.VARIANT.value)
         self.ppe = int(dut.PPE.value)
         self.onus = int(dut.ONUS_PER_PORT.value)
@@ -44,6 +49,7 @@ class Bench:
         self.ploamu = ref.ploamu_units(self.variant)
         self.alloc_id_mask = (1 << (12 if self.variant == ref.VARIANT_GPON else 14)) - 1
         self.config = {}
+        self.active = {}
         self.cycle = 0
         self.records = []
         self.place_out = []
@@ -61,8 +67,8 @@ class Bench:
 
     def idle_inputs(self):
         dut = self.dut
-        for name in ("i_onu_we", "i_onu_re", "i_comp_start", "i_acc_valid", "i_acc_surplus", "i_charge_en",
-                     "i_layout_start", "i_place_valid"):
+        for name in ("i_onu_we", "i_onu_re", "i_comp_start", "i_commit", "i_acc_valid", "i_acc_surplus",
+                     "i_charge_en", "i_layout_start", "i_place_valid"):
             getattr(dut, name).value = 0
 
     def sample(self):
@@ -94,30 +100,51 @@ class Bench:
         for _ in range(cycles):
             await self.tick()
 
-    # ONU config port
-    async def write_config(self, port, onu, profile, ploam):
+    # ONU config port, cq_onu_cfg_t: [4:3] shadow profile, [2:1] active profile, [0] PLOAM request
+    async def write_config(self, port, onu, profile, ploam, active_bits=None):
+        """Write the shadow profile and PLOAM request; the active bits of the write are ignored."""
         dut = self.dut
         dut.i_onu_we.value = 1
         dut.i_onu_addr.value = (port << (self.onus.bit_length() - 1)) | onu
-        dut.i_onu_wdata.value = (profile << 1) | int(ploam)
+        if active_bits is None:
+            active_bits = self.aux_rng.randrange(4)
+        dut.i_onu_wdata.value = (profile << 3) | (active_bits << 1) | int(ploam)
         if port < self.ppe:
             self.config[(port, onu)] = (profile, ploam)
         await self.tick()
 
     async def read_config(self, port, onu):
+        """Return (shadow profile, PLOAM request) and the active profile."""
         dut = self.dut
         dut.i_onu_re.value = 1
         dut.i_onu_addr.value = (port << (self.onus.bit_length() - 1)) | onu
         await self.tick()
         value = int(dut.o_onu_rdata.value)
-        return (value >> 1) & 3, bool(value & 1)
+        return ((value >> 3) & 3, bool(value & 1)), (value >> 1) & 3
+
+    def commit(self, port):
+        for onu in range(self.onus):
+            self.active[(port, onu)] = self.config.get((port, onu), (0, False))[0]
 
     def port_config(self, port):
-        return {onu: self.config.get((port, onu), (0, False)) for onu in range(self.onus)}
+        return {
+            onu: (self.active.get((port, onu), 0), self.config.get((port, onu), (0, False))[1])
+            for onu in range(self.onus)
+        }
+
+    def expected_view(self, port, request, onu):
+        """cq_onu_view_t: [21:20] profile, [19:4] gap, [3:2] shift, [1] FEC, [0] PLOAM request."""
+        profile, ploam = self.port_config(port)[onu]
+        return (
+            (profile << 20) | (request.gaps[profile] << 4) | (request.shifts[profile] << 2)
+            | (int(request.fecs[profile]) << 1) | int(ploam)
+        )
 
     # One computation, checked against the reference
-    async def computation(self, port, request, tconts, label):
+    async def computation(self, port, request, tconts, label, commit=True):
         dut = self.dut
+        if commit:
+            self.commit(port)
         expected = ref.compute(self.variant, self.onus, request, self.port_config(port), tconts)
         self.records = []
         self.place_out = []
@@ -125,8 +152,11 @@ class Bench:
 
         # Start with the request figures
         dut.i_comp_start.value = 1
+        dut.i_commit.value = int(commit)
         dut.i_port.value = port
         dut.i_gap.value = sum(gap << (16 * profile) for profile, gap in enumerate(request.gaps))
+        dut.i_shift.value = sum(shift << (2 * profile) for profile, shift in enumerate(request.shifts))
+        dut.i_fec.value = sum(int(fec) << profile for profile, fec in enumerate(request.fecs))
         dut.i_quiet_start.value = request.quiet_start
         dut.i_quiet_end.value = request.quiet_end
         dut.i_spill.value = request.spill
@@ -135,6 +165,17 @@ class Bench:
         dut.i_port.value = self.rng.randrange(1 << self.port_bits)
         dut.i_spill.value = self.rng.randrange(1 << 16)
         dut.i_quiet_end.value = self.rng.randrange(1 << 16)
+        dut.i_fec.value = self.aux_rng.randrange(16)
+
+        # Look up the figures in force of a few ONUs, answered one clock cycle later
+        for _ in range(3):
+            onu = self.aux_rng.randrange(self.onus)
+            dut.i_charge_en.value = 1
+            dut.i_charge_onu.value = onu
+            await self.tick()
+            got = int(dut.o_onu_view.value)
+            want = self.expected_view(port, request, onu)
+            assert got == want, f"{label}: ONU {onu} view {got:#x}, expected {want:#x}"
 
         # Accumulate one T-CONT per clock cycle, refused ones included
         estimate = list(tconts)
@@ -156,7 +197,7 @@ class Bench:
         # Lay out the bursts
         dut.i_layout_start.value = 1
         layout_cycle = self.cycle
-        limit = 2 * self.onus + 16
+        limit = 2 * self.onus + 64
         for _ in range(limit):
             await self.tick()
             if self.layout_done:
@@ -164,10 +205,9 @@ class Bench:
         assert self.layout_done, f"{label}: no o_layout_done within {limit} clock cycles"
         done_cycle, deferred_count, gap_total, records_used = self.layout_done[0]
         took = done_cycle - layout_cycle
-        assert took <= 2 * self.onus + LAYOUT_TURNAROUND, f"{label}: layout took {took} clock cycles"
-        assert took == self.onus + LAYOUT_TURNAROUND, (
-            f"{label}: layout took {took} clock cycles, stated {self.onus + LAYOUT_TURNAROUND}"
-        )
+        fec_trims = sum(burst.trimmed and burst.fec for burst in expected.bursts.values() if not burst.deferred)
+        stated = self.onus + LAYOUT_TURNAROUND + TRIM_CYCLES * fec_trims
+        assert took == stated, f"{label}: layout took {took} clock cycles, stated {stated}"
         assert deferred_count == expected.deferred_count, (
             f"{label}: deferred count {deferred_count}, expected {expected.deferred_count}"
         )
@@ -300,24 +340,40 @@ def seed_of(name):
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def test_onu_config(dut):
-    """Reset values, writes and read-back of the ONU config table."""
+    """Reset values, shadow writes, read-back and the commit that makes the shadow profiles active."""
     bench = Bench(dut, seed_of("config"))
     await bench.start()
     ports = 1 << bench.port_bits
     for port in range(ports):
         for onu in range(bench.onus):
             got = await bench.read_config(port, onu)
-            assert got == (0, False), f"config ({port}, {onu}) reads {got} after reset"
+            assert got == ((0, False), 0), f"config ({port}, {onu}) reads {got} after reset"
     for port in range(ports):
         for onu in range(bench.onus):
             await bench.write_config(port, onu, bench.rng.randrange(4), bench.rng.random() < 0.5)
-    for _ in range(4 * bench.onus):
-        port = bench.rng.randrange(ports)
-        onu = bench.rng.randrange(bench.onus)
-        got = await bench.read_config(port, onu)
-        want = bench.config.get((port, onu), (0, False))
-        assert got == want, f"config ({port}, {onu}) reads {got}, expected {want}"
-    dut._log.info("config table of %d ports x %d ONUs checked", bench.ppe, bench.onus)
+
+    async def check_all(when):
+        for _ in range(4 * bench.onus):
+            port = bench.rng.randrange(ports)
+            onu = bench.rng.randrange(bench.onus)
+            got = await bench.read_config(port, onu)
+            want = (bench.config.get((port, onu), (0, False)), bench.active.get((port, onu), 0))
+            assert got == want, f"{when}: config ({port}, {onu}) reads {got}, expected {want}"
+
+    # Writes change only the shadow index and the PLOAM request
+    await check_all("before any commit")
+
+    # A computation without commit leaves the active indices, one with commit takes the port's shadow
+    request = ref.Request([0, 0, 0, 0], 0, 0, 0, 0)
+    await bench.computation(0, request, [], "no commit", commit=False)
+    await check_all("after a computation without commit")
+    for port in range(bench.ppe):
+        await bench.computation(port, request, [], f"commit of port {port}", commit=True)
+        await check_all(f"after the commit of port {port}")
+        for onu in range(bench.onus):
+            await bench.write_config(port, onu, bench.rng.randrange(4), bench.rng.random() < 0.5)
+        await check_all(f"after new shadow writes of port {port}")
+    dut._log.info("config table of %d ports x %d ONUs checked through %d commits", bench.ppe, bench.onus, bench.ppe)
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS * 10, timeout_unit="ms")
@@ -517,7 +573,7 @@ async def test_trimmed_bursts(dut):
     await bench.start()
     frame = bench.frame
     split = bench.split
-    ploamu = bench.ploamu
+    ploamu = ref.ploamu_at(bench.variant, 0)
     gaps = [40, 64, 96, 128]
     port = bench.ppe - 1
 
@@ -576,3 +632,116 @@ async def test_trimmed_bursts(dut):
                 assert result.tcont_placed == [room, 0], f"{label}: case built wrong, placed {result.tcont_placed}"
                 checked += ref.records_needed(room, bench.variant) < tconts[0].records
     assert checked > 0, "no split grant was trimmed to fewer records"
+
+
+def random_profiles(bench, fec_share=0.6):
+    """Rate shifts and FEC enables of the four profiles."""
+    shifts = [bench.rng.randrange(ref.rate_shift_max(bench.variant) + 1) for _ in range(4)]
+    fecs = [bench.rng.random() < fec_share for _ in range(4)]
+    return shifts, fecs
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 10, timeout_unit="ms")
+async def test_fec_frames(dut):
+    """Random frames with FEC on some profiles and, in the 25G/50G variant, every rate shift."""
+    bench = Bench(dut, seed_of("fec frames"))
+    await bench.start()
+    await bench.random_config(range(bench.ppe))
+    spill = 0
+    seen = {"fec placed": 0, "fec trimmed": 0, "fec deferred": 0, "parity between records": 0,
+            "fec split": 0, "fec ploam": 0, "plain placed": 0}
+    for frame in range(60):
+        port = bench.rng.randrange(bench.ppe)
+        gaps = bench.random_gaps(large=frame % 5 == 4)
+        shifts, fecs = random_profiles(bench)
+        quiet_start, quiet_end, next_spill = bench.random_quiet(spill)
+        request = ref.Request(gaps, quiet_start, quiet_end, spill, bench.rng.randrange(bench.onus), shifts, fecs)
+        pool = bench.rng.sample(range(bench.onus), bench.rng.randrange(1, min(bench.onus, 40) + 1))
+        tconts = bench.random_tconts(gaps, bench.rng.randrange(10, 60), pool, mix=0.2)
+        result = await bench.computation(port, request, tconts, f"FEC frame {frame}")
+        for burst in result.bursts.values():
+            if not burst.fec:
+                seen["plain placed"] += not burst.deferred
+                continue
+            seen["fec deferred"] += burst.deferred
+            seen["fec placed"] += not burst.deferred
+            seen["fec trimmed"] += burst.trimmed and not burst.deferred
+        records = sorted(result.records, key=lambda record: record.slot)
+        for previous, record in zip(records, records[1:]):
+            seen["parity between records"] += record.start > previous.start + previous.size
+        by_profile = {onu: burst for onu, burst in result.bursts.items()}
+        for record in records:
+            burst = next(b for b in by_profile.values() if b.base <= record.slot < b.base + b.count and not b.deferred)
+            if burst.fec:
+                seen["fec split"] += record.size == bench.split
+                seen["fec ploam"] += record.ploam
+        spill = next_spill
+        if frame % 6 == 5:
+            await bench.random_config([port])
+    dut._log.info("cases reached: %s", seen)
+    needed = ["fec placed", "fec trimmed", "fec deferred", "parity between records", "fec ploam", "plain placed"]
+    if bench.variant != ref.VARIANT_GPON:
+        needed.append("fec split")
+    for case in needed:
+        assert seen[case] > 0, f"no frame reached the {case} case"
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 10, timeout_unit="ms")
+async def test_fec_trim_edges(dut):
+    """A burst with FEC trimmed at rooms around each multiple of K + P, and the burst after it."""
+    bench = Bench(dut, seed_of("fec trim"))
+    await bench.start()
+    frame = bench.frame
+    port = 0
+    gaps = [30, 44, 1, 70]
+    trimmed = 0
+    deferred = 0
+    followed = 0
+    for shift in range(ref.rate_shift_max(bench.variant) + 1):
+        data, parity = ref.codeword(bench.variant, shift)
+        for ploam in (False, True):
+            first = ref.ploamu_at(bench.variant, shift) if ploam else 0
+            await bench.write_config(port, 1, 1, ploam)
+            await bench.write_config(port, 2, 2, False)
+            rooms = {first + parity, first + parity + 1}
+            for words in (0, 1, 3):
+                for rest in (0, 1, parity - 1, parity, parity + 1, parity + 2, data + parity - 1):
+                    rooms.add(words * (data + parity) + rest)
+            for room in sorted(rooms):
+                if room <= 0:
+                    continue
+                shifts = [0, shift, 0, 0]
+                request = ref.Request(gaps, 0, 0, frame - gaps[1] - room, 1, shifts, [False, True, False, True])
+                tconts = [
+                    ref.TCont(1, 3000, 1, bench.rng.randrange(bench.alloc_id_mask + 1), True),
+                    ref.TCont(2, 1, 1, bench.rng.randrange(bench.alloc_id_mask + 1), False),
+                ]
+                label = f"FEC trim, shift {shift}, PLOAM {int(ploam)}, room {room}"
+                result = await bench.computation(port, request, tconts, label)
+                burst = result.bursts[1]
+                trimmed += burst.trimmed and not burst.deferred
+                deferred += burst.deferred
+                followed += not burst.deferred and not result.bursts[2].deferred
+    dut._log.info("%d trimmed, %d deferred, %d followed by a burst", trimmed, deferred, followed)
+    assert trimmed > 0 and deferred > 0 and followed > 0, "the trim cases were built wrong"
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def test_fec_trim_slot_hole(dut):
+    """A burst placed after a trimmed burst with FEC that leaves record slots unused."""
+    bench = Bench(dut, seed_of("fec hole"))
+    await bench.start()
+    data, parity = ref.codeword(bench.variant, 0)
+    gaps = [30, 44, 1, 70]
+    await bench.write_config(0, 1, 1, False)
+    await bench.write_config(0, 2, 2, False)
+
+    # The trimmed burst ends P - 1 units before the frame end, where a burst of 2 units fits
+    room = 2 * (data + parity) + parity - 1
+    request = ref.Request(gaps, 0, 0, bench.frame - gaps[1] - room, 1, [0] * 4, [False, True, False, False])
+    tconts = [
+        ref.TCont(1, 3000, 1, 11, True),
+        ref.TCont(2, 1, 1, 12, False),
+        ref.TCont(1, 500, 1, 13, False),
+    ]
+    await bench.computation(0, request, tconts, "slot after a trimmed burst")
