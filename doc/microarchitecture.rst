@@ -87,6 +87,12 @@ between units; the behaviour seen outside is in the interface specification.
    * - ``cq_burst_place``
      - per engine
      - record placement inside the packer
+   * - ``cq_fec_divmod``
+     - in the packer and ``cq_fec_calc``
+     - division by a constant codeword size, with a correction step
+   * - ``cq_fec_calc``
+     - unit-tested alone
+     - ``L_o(x)``, ``floor(x / K_o) x P_o`` and ``FIT_o(R)`` of one profile
    * - ``cq_list_buf``
      - per port
      - double-buffered list and record stream
@@ -348,7 +354,9 @@ takes a slot read and a slot write. ``i_shadow_busy[P]`` from
 ONU config lives in the packer. The table engine writes it with
 ``o_onu_we[2]``, ``o_onu_addr`` (``{port in engine, ONU}``) and
 ``o_onu_wdata`` (``cq_onu_cfg_t``), and reads it with ``o_onu_re[2]`` and
-``i_onu_rdata[2]``, valid one clock cycle after the read.
+``i_onu_rdata[2]``, valid one clock cycle after the read. A write sets the
+shadow profile index and the PLOAM request and leaves the active index as it
+is. A read returns all three fields.
 
 SLA control
 -----------
@@ -687,8 +695,11 @@ The engine pops a request and pulses ``o_list_start`` two clock cycles
 later. The pass lengths for ``T`` T-CONTs are in the table below. From
 ``o_list_start`` to ``o_list_done`` a computation takes ``2T +
 ONUS_PER_PORT + 46 + R x (T + 35)`` clock cycles for ``R`` running rounds
-(0 to 4), plus one per extra record and one per software slot granted in the
-estimate or placement pass, and the next request starts three clock cycles
+(0 to 4), plus one per extra record, one per software slot granted in the
+estimate or placement pass and three per burst with FEC that the layout trims
+(at most three a list in the 25G/50G variant and one in the others, because
+each needs more room than the parity of the previous one left), and the next
+request starts three clock cycles
 after ``o_list_done``. With every round running this is ``6T +
 ONUS_PER_PORT + 186``: 6,586 clock cycles for an XGS-PON port and 3,386 for
 a GPON port. An engine serves ``PPE`` ports one after the other, so at full
@@ -723,7 +734,8 @@ deadline itself.
      - ``C = 0`` or ``W = 0``
    * - layout
      - ``ONUS_PER_PORT + 5``
-     - one to start, then the packer's walk and turnaround
+     - one to start, then the packer's walk and turnaround, plus 3 for every
+       burst with FEC that is trimmed
    * - placement pass
      - ``T + 7``
      - plus one per extra record of a split grant, then two to finish
@@ -845,14 +857,23 @@ Burst packer
 the software port) and the ONU work table of the current port (flops with a
 valid vector that clears in one clock cycle at ``i_comp_start``).
 
+* Computation start: ``i_comp_start`` samples the request's gaps, rate
+  shifts and FEC enables of the four profiles (``i_gap``, ``i_shift``,
+  ``i_fec``), the quiet window, the spill and the ONU start. With
+  ``i_commit`` set, every ONU of ``i_port`` copies its shadow profile index
+  to its active index in the same clock cycle. The PLOAM requests of the port
+  are copied into a flop per ONU, so the estimate pass and the layout use the
+  same requests whatever software writes during the computation.
+* ONU view: ``i_charge_en`` with ``i_charge_onu`` gives the ONU's
+  ``cq_onu_view_t`` on ``o_onu_view`` one clock cycle later, held while
+  ``i_charge_en`` is low: the active profile index, that profile's gap, rate
+  shift and FEC enable, and the PLOAM request taken at the computation start.
+  The estimate pass forms the charges from it.
 * Accumulate, during the estimate pass: ``i_acc_valid``, ``i_acc_onu``,
   ``i_acc_units`` (``g``), ``i_acc_records`` (``r``), one per clock cycle.
   An accumulate without records is ignored unless ``i_acc_surplus`` is set,
   which the surplus rounds do for units given inside records the ONU
   already holds.
-* Charge: ``i_charge_en`` with ``i_charge_onu`` gives the ONU's
-  ``gap[profile]`` plus ``PLOAMU`` when its PLOAM request is set on
-  ``o_charge`` one clock cycle later, held while ``i_charge_en`` is low.
 * ``i_comp_start`` and ``i_layout_start`` never come in the same clock cycle;
   the layout starts at least one clock cycle after the computation.
 * An accumulation is read in the clock cycle after ``i_acc_valid`` and added
@@ -863,9 +884,10 @@ valid vector that clears in one clock cycle at ``i_comp_start``).
   The engine meets the spacing without an idle clock cycle, because the round
   end (or the capacity steps after the estimate pass) lies between the last
   write-back and the layout start.
-* Layout: ``i_layout_start``, then ``o_layout_done`` after at most two clock
-  cycles per ONU plus a fixed turnaround, with ``o_deferred_count``,
-  ``o_gap_total`` and ``o_records_used``.
+* Layout: ``i_layout_start``, then ``o_layout_done`` with
+  ``o_deferred_count``, ``o_gap_total`` and ``o_records_used`` exactly
+  ``ONUS_PER_PORT + 4`` clock cycles later, plus 3 for every burst with FEC
+  that is trimmed. Without FEC the layout never holds.
 * Placement: ``i_place_valid``, ``i_place_onu``, ``i_place_units``,
   ``i_place_records``, ``i_place_alloc_id``, ``i_place_dbru``. The engine
   leaves ``r - 1`` idle clock cycles after a T-CONT with ``r`` records. The
@@ -875,6 +897,69 @@ valid vector that clears in one clock cycle at ``i_comp_start``).
   clock cycle after the read, and a read of the same ONU in that clock cycle
   takes the held entry.
 * ``o_granted_units`` is the sum of the placed record sizes.
+
+The layout walks one ONU per clock cycle through four stages: the work table
+read, the burst figures, the limits and the loop. The walk stage adds the
+PLOAMu to the ONU's granted units (``D = d0 + sum of Gt``) and multiplies
+``D`` by the reciprocal of the variant's smallest ``K``. The figures stage
+corrects the quotient and forms ``B = gap + D + ceil(D / K) x P`` and the
+head, ``gap + d0``, plus one parity when the profile has FEC. A burst that
+does not fit whole is placed when its start lies before ``FRAME - head``,
+which is ``FIT(FRAME - start - gap) > d0`` without a division in the loop. A
+trimmed burst without FEC ends at the frame end. A trimmed burst with FEC
+needs ``FIT`` of a room that depends on the cursor, so the loop holds the walk
+for three clock cycles while ``cq_fec_divmod`` divides the room by ``K + P``
+(one clock cycle to register the room, one for the product, one for the
+correction), and then sets the cursor to the burst's end ``E``. The write-back
+stores in the ONU's work entry the first record's start (the burst start plus
+the gap), its record base, the burst's data limit ``Dl``, the rate shift and
+the FEC enable.
+
+The placement keeps, per ONU, the start of the next record including the
+parity of the codewords already completed, the data still allowed (``Dl - x``)
+and the fill of the open codeword (``x mod K``). A whole grant that is followed
+by another T-CONT of the same ONU in the next clock cycle needs the next start
+from the work table read alone, so the grant is divided by ``K`` on its input
+(product) and beside the table read (correction), and the read only adds the
+fill, compares it with ``K`` and ``2K`` and adds the parity of the codewords
+completed. In the 25G/50G variant ``floor(g / (K x 2^s))`` is the quotient of
+the smallest ``K`` shifted right by ``s``, and the bits shifted out return to
+the remainder. Split records take the codewords of ``SPLIT`` units (with or
+without the PLOAMu) from constants of each rate shift. Record timing and
+``PLACE_LATENCY`` are those of release 1.1.
+
+.. list-table:: FEC arithmetic in the packer
+   :header-rows: 1
+
+   * - Figure
+     - Where
+     - Divider
+   * - ``ceil(D / K) x P`` of the burst length
+     - walk and figures stages of the layout
+     - by ``K``, product in the walk stage, correction in the figures stage
+   * - ``FIT(FRAME - start - gap)`` and ``E`` of a trimmed burst with FEC
+     - loop, with the layout held for 3 clock cycles
+     - by ``K + P``, one stage each for the product and the correction
+   * - codewords completed by a whole grant
+     - placement, input and read stages
+     - by ``K``, product on the input, correction beside the table read
+
+``cq_fec_divmod #(WIDTH, DIVISOR, SHIFT_W, LATENCY)`` gives ``floor(x /
+(DIVISOR x 2^s))`` and the remainder. It multiplies ``x >> s`` by
+``floor(2^WIDTH / DIVISOR)``, which gives the quotient or one less, and
+corrects it with one compare against the divisor. ``LATENCY`` 0, 1 or 2
+places no register, one after the product, or one after the product and one
+after the correction. ``i_enable`` loads its registers. The commit check can
+use it with ``SHIFT_W = 1`` and the shift tied to 0.
+
+``cq_fec_calc #(VARIANT, WIDTH)`` takes ``i_units``, ``i_shift`` and ``i_fec``
+and gives ``o_length`` (``L(x)``, ``WIDTH + 1`` bits), ``o_parity``
+(``floor(x / K) x P``) and ``o_fit`` (``FIT(x)``) three clock cycles later
+with ``o_valid``. Its unit testbench (``make test T=fec_calc_xgs``,
+``fec_calc_gpon``, ``fec_calc_50g``, ``fec_calc_50g_w16``) compares it with
+the profile figures at every rate shift, FEC on and off, for every ``x`` of
+the first three codewords and every neighbour of a multiple of ``K`` and of
+``K + P`` up to ``2^WIDTH - 1``.
 
 Statistics
 ----------
@@ -1173,11 +1258,12 @@ freshness, and the second clamps and picks the demand.
 ``cq_burst_packer #(VARIANT, PPE, ONUS_PER_PORT)``: ONU config port
 ``i_onu_we``, ``i_onu_re``, ``i_onu_addr`` [``PIE_W + OIDX_W``],
 ``i_onu_wdata``, ``o_onu_rdata`` (``cq_onu_cfg_t``, one clock cycle after
-``i_onu_re``); computation ``i_comp_start``, ``i_port`` [``PIE_W``],
-``i_gap`` [``NUM_PROFILES``][``UNIT_W``], ``i_quiet_start``,
-``i_quiet_end``, ``i_spill`` [``UNIT_W``], ``i_onu_start`` [``OIDX_W``];
-charge ``i_charge_en``, ``i_charge_onu`` [``OIDX_W``], ``o_charge``
-[``UNIT_W + 1``]; accumulate ``i_acc_valid``, ``i_acc_onu`` [``OIDX_W``],
+``i_onu_re``); computation ``i_comp_start``, ``i_commit``, ``i_port``
+[``PIE_W``], ``i_gap`` [``NUM_PROFILES``][``UNIT_W``], ``i_shift``
+[``NUM_PROFILES``][``SHIFT_W``], ``i_fec`` [``NUM_PROFILES``],
+``i_quiet_start``, ``i_quiet_end``, ``i_spill`` [``UNIT_W``], ``i_onu_start``
+[``OIDX_W``]; ONU view ``i_charge_en``, ``i_charge_onu`` [``OIDX_W``],
+``o_onu_view`` (``cq_onu_view_t``); accumulate ``i_acc_valid``, ``i_acc_onu`` [``OIDX_W``],
 ``i_acc_units`` [``UNIT_W``], ``i_acc_records`` [2], ``i_acc_surplus``; layout ``i_layout_start``,
 ``o_layout_done``, ``o_deferred_count`` [``COUNT_W``], ``o_gap_total`` [24],
 ``o_records_used`` [``COUNT_W``]; placement ``i_place_valid``,

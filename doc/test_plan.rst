@@ -70,7 +70,16 @@ Unit tests
    * - Burst packer
      - ``burst_packer_*``
      - exact records, quiet windows and spill, deferral, splits, PLOAM and
-       DBRu flags, list invariants
+       DBRu flags, list invariants; shadow profile writes, the commit that
+       makes them active and the ONU view; bursts with FEC at every rate
+       shift, with record starts after the parity, trims at rooms around each
+       multiple of ``K + P`` and the burst after a trim
+   * - FEC arithmetic
+     - ``fec_calc_*``
+     - ``L(x)``, ``floor(x / K) x P`` and ``FIT(R)`` against the profile
+       figures for every ``x`` of the first codewords and every neighbour of a
+       multiple of ``K`` and ``K + P``, at every rate shift with FEC on and off,
+       in each variant
    * - Engine
      - ``engine*``
      - lists and state against a compact reference, copy-back, slots racing

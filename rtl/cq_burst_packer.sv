@@ -1134,6 +1134,14 @@ module cq_burst_packer
     end
   end
 
+  // The cursor is the end of the last placed burst, which the induction cannot see through a
+  // long run of ONUs without records or a trim hold
+  always_ff @(posedge i_clk) begin
+    if (formal_started_r && i_rst_n) begin
+      assert ((BURST_W + 1)'(cursor_r) == formal_previous_end_r);
+    end
+  end
+
   // Single-expression forms of the non-overlap and bounds checks
   always_ff @(posedge i_clk) begin
     if (formal_started_r && i_rst_n && formal_place) begin
