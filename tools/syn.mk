@@ -7,8 +7,10 @@ SYN_ENV = SRC_ROOT=$(abspath $(SRC_ROOT)) RTL_F=$(RTL_F) THREADS=$(JOBS)
 SYN_UNITS = $(filter-out cq_pkg cq_dba_top,$(basename $(notdir $(shell \
 	sed -e 's://.*$$::' $(SRC_ROOT)/$(RTL_F)))))
 
-# The packer's ONU work table is a register array by design, 7,936 bits at XGS-PON size
-MEMORY_MAX_BITS_xgs := 8192
+# The packer's ONU work table is a register array by design, 15,360 bits at XGS-PON size
+# and 7,680 at GPON size
+MEMORY_MAX_BITS_xgs := 16384
+MEMORY_MAX_BITS_gpon := 8192
 SYN_MEMORY = $(if $(MEMORY_MAX_BITS_$(BUILD)),MEMORY_MAX_BITS=$(MEMORY_MAX_BITS_$(BUILD)))
 
 # Synthesis of one build or unit
