@@ -696,7 +696,7 @@ later. The pass lengths for ``T`` T-CONTs are in the table below. From
 ``o_list_start`` to ``o_list_done`` a computation takes ``2T +
 ONUS_PER_PORT + 46 + R x (T + 35)`` clock cycles for ``R`` running rounds
 (0 to 4), plus one per extra record, one per software slot granted in the
-estimate or placement pass and three per burst with FEC that the layout trims
+estimate or placement pass and four per burst with FEC that the layout trims
 (at most three a list in the 25G/50G variant and one in the others, because
 each needs more room than the parity of the previous one left), and the next
 request starts three clock cycles
@@ -734,7 +734,7 @@ deadline itself.
      - ``C = 0`` or ``W = 0``
    * - layout
      - ``ONUS_PER_PORT + 5``
-     - one to start, then the packer's walk and turnaround, plus 3 for every
+     - one to start, then the packer's walk and turnaround, plus 4 for every
        burst with FEC that is trimmed
    * - placement pass
      - ``T + 7``
@@ -886,8 +886,9 @@ valid vector that clears in one clock cycle at ``i_comp_start``).
   write-back and the layout start.
 * Layout: ``i_layout_start``, then ``o_layout_done`` with
   ``o_deferred_count``, ``o_gap_total`` and ``o_records_used`` exactly
-  ``ONUS_PER_PORT + 4`` clock cycles later, plus 3 for every burst with FEC
-  that is trimmed. Without FEC the layout never holds.
+  ``ONUS_PER_PORT + 4`` clock cycles later, plus 4 for every burst with FEC
+  that is trimmed. Without FEC the layout never holds. The last work entry
+  is written in the clock cycle of ``o_layout_done``.
 * Placement: ``i_place_valid``, ``i_place_onu``, ``i_place_units``,
   ``i_place_records``, ``i_place_alloc_id``, ``i_place_dbru``. The engine
   leaves ``r - 1`` idle clock cycles after a T-CONT with ``r`` records. The
@@ -898,22 +899,29 @@ valid vector that clears in one clock cycle at ``i_comp_start``).
   takes the held entry.
 * ``o_granted_units`` is the sum of the placed record sizes.
 
-The layout walks one ONU per clock cycle through four stages: the work table
-read, the burst figures, the limits and the loop. The walk stage adds the
-PLOAMu to the ONU's granted units (``D = d0 + sum of Gt``) and multiplies
-``D`` by the reciprocal of the variant's smallest ``K``. The figures stage
-corrects the quotient and forms ``B = gap + D + ceil(D / K) x P`` and the
-head, ``gap + d0``, plus one parity when the profile has FEC. A burst that
+The layout walks one ONU per clock cycle through five stages: the work table
+read, the multiply, the burst figures, the loop and the write-back. The read
+stage adds the PLOAMu to the ONU's granted units (``D = d0 + sum of Gt``),
+and the multiply stage multiplies ``D`` by the reciprocal of the variant's
+smallest ``K``, which kept on the read stage missed the clock by the
+synthesis estimate. The figures stage corrects the quotient and forms ``B =
+gap + D + ceil(D / K) x P`` and the head, ``gap + d0``, plus one parity when
+the profile has FEC, and turns them into limits on the cursor. A burst that
 does not fit whole is placed when its start lies before ``FRAME - head``,
 which is ``FIT(FRAME - start - gap) > d0`` without a division in the loop. A
-trimmed burst without FEC ends at the frame end. A trimmed burst with FEC
-needs ``FIT`` of a room that depends on the cursor, so the loop holds the walk
-for three clock cycles while ``cq_fec_divmod`` divides the room by ``K + P``
-(one clock cycle to register the room, one for the product, one for the
-correction), and then sets the cursor to the burst's end ``E``. The write-back
-stores in the ONU's work entry the first record's start (the burst start plus
-the gap), its record base, the burst's data limit ``Dl``, the rate shift and
-the FEC enable.
+trimmed burst without FEC ends at the frame end.
+
+A trimmed burst with FEC needs ``FIT`` of a room that depends on the cursor,
+so the loop holds it for four clock cycles while ``cq_fec_divmod`` divides
+the room by ``K + P`` (the room, the product, the correction, then the limit
+``Dl`` and the end ``E`` are registered one after the other) and applies it
+in the fifth. The walk does not wait for the loop, because that would put the
+loop's decision on the work table's read address. The trim flushes the stages
+behind the loop instead and rewinds the walk to the next ONU, whose figures
+reach the loop as the trim is applied, so a trim costs exactly four clock
+cycles. The write-back stores in the ONU's work entry the first record's
+start (the burst start plus the gap), its record base, the burst's data limit
+``Dl``, the rate shift and the FEC enable.
 
 The placement keeps, per ONU, the start of the next record including the
 parity of the codewords already completed, the data still allowed (``Dl - x``)
@@ -935,10 +943,11 @@ without the PLOAMu) from constants of each rate shift. Record timing and
      - Where
      - Divider
    * - ``ceil(D / K) x P`` of the burst length
-     - walk and figures stages of the layout
-     - by ``K``, product in the walk stage, correction in the figures stage
+     - multiply and figures stages of the layout
+     - by ``K``, product in the multiply stage, correction in the figures
+       stage
    * - ``FIT(FRAME - start - gap)`` and ``E`` of a trimmed burst with FEC
-     - loop, with the layout held for 3 clock cycles
+     - loop, held for 4 clock cycles
      - by ``K + P``, one stage each for the product and the correction
    * - codewords completed by a whole grant
      - placement, input and read stages

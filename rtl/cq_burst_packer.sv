@@ -72,10 +72,11 @@ module cq_burst_packer
 
   // o_layout_done comes ONUS_PER_PORT + LAYOUT_TURNAROUND clock cycles after
   // i_layout_start, plus TRIM_CYCLES for every burst with FEC that is trimmed.
+  // The last work table write lands in the clock cycle of o_layout_done.
   // Record k of a placed T-CONT leaves PLACE_LATENCY + k clock cycles after
   // its i_place_valid, and o_granted_units counts it one clock cycle later.
   localparam int LAYOUT_TURNAROUND = 4;
-  localparam int TRIM_CYCLES = 3;
+  localparam int TRIM_CYCLES = 4;
 
   localparam int CFG_ADDR_W = PIE_W + OIDX_W;
   localparam int SUM_W = WORK_UNITS_W;
@@ -172,10 +173,30 @@ module cq_burst_packer
 
   // Layout walk
   logic advance;
+  logic rewind;
   logic walk_r;
+  logic walk_read;
+  logic restart_r;
   logic [OIDX_W-1:0] walk_index_r;
   logic [OIDX_W-1:0] walk_onu_r;
   logic [OIDX_W-1:0] walk_onu_nxt;
+
+  // Layout burst size
+  logic size_valid_r;
+  logic size_last_r;
+  logic [OIDX_W-1:0] size_onu_r;
+  logic size_holds_r;
+  logic [COUNT_W-1:0] size_records_r;
+  logic [PROFILE_W-1:0] size_profile_r;
+  logic size_ploam_r;
+  logic [SHIFT_W-1:0] size_shift_r;
+  logic size_fec_r;
+  logic [UNIT_W-1:0] size_gap_r;
+  logic [SUM_W-1:0] size_data_r;
+  logic [BURST_W-1:0] size_base_r;
+  logic [SUM_W-1:0] size_head_r;
+  logic [UNIT_W-1:0] size_dividend_r;
+  logic [DIV_SHIFT_W-1:0] size_div_shift;
 
   // Layout burst figures
   logic fig_valid_r;
@@ -199,7 +220,6 @@ module cq_burst_packer
   logic [SUM_W-1:0] walk_head;
   logic [DATA_W-1:0] walk_data;
   logic [UNIT_W-1:0] walk_dividend;
-  logic [DIV_SHIFT_W-1:0] walk_div_shift;
   logic [BURST_W-1:0] walk_base;
   logic [DATA_Q_W-1:0] fig_words;
   logic [DATA_R_W-1:0] fig_fill;
@@ -253,7 +273,7 @@ module cq_burst_packer
 
   // Trim of a burst with FEC
   logic trim_fec;
-  logic [1:0] trim_step_r;
+  logic [2:0] trim_step_r;
   logic [UNIT_W-1:0] trim_room_r;
   logic [DIV_SHIFT_W-1:0] trim_div_shift;
   logic [WORD_Q_W-1:0] trim_words;
@@ -261,10 +281,11 @@ module cq_burst_packer
   logic [UNIT_W-1:0] trim_parity;
   logic [SUM_W-1:0] trim_fit;
   logic [UNIT_W-1:0] trim_end;
+  logic [SUM_W-1:0] trim_fit_r;
+  logic [UNIT_W-1:0] trim_end_r;
 
   // Layout write-back
   logic put_valid_r;
-  logic put_last_r;
   logic [OIDX_W-1:0] put_onu_r;
   logic put_holds_r;
   logic put_defer_r;
@@ -403,14 +424,14 @@ module cq_burst_packer
   // The address is formed a clock cycle early from the inputs of the placement, walk and
   // accumulate registers, so the table's read mux starts at a register. The phases never
   // overlap, and the accumulate ONU holds the port whenever no placement or walk runs. A walk
-  // held by a trim reads its ONU again.
+  // rewound by a trim reads its ONU in the clock cycle after the rewind.
   always_comb begin
     read_onu_nxt = i_acc_valid ? i_acc_onu : acc_onu_r;
     if (i_place_valid) begin
       read_onu_nxt = i_place_onu;
     end else if (i_layout_start) begin
       read_onu_nxt = onu_start_r;
-    end else if (walk_r && !advance) begin
+    end else if (walk_r && restart_r) begin
       read_onu_nxt = walk_onu_r;
     end else if (walk_r && (walk_index_r != LAST_ONU)) begin
       read_onu_nxt = walk_onu_nxt;
@@ -528,11 +549,13 @@ module cq_burst_packer
   end
 
   // Walk the ONUs of the port
+  // A trim with FEC rewinds the walk to the ONU after the trimmed one, whose figures reach the
+  // loop again as the trim ends. The read address never waits on the loop.
   always_comb begin
     walk_onu_nxt = walk_onu_r;
     if (i_layout_start) begin
       walk_onu_nxt = onu_start_r;
-    end else if (walk_r && advance) begin
+    end else if (walk_r && !restart_r) begin
       walk_onu_nxt = walk_onu_r + 1'b1;
     end
   end
@@ -542,16 +565,27 @@ module cq_burst_packer
       walk_r <= 1'b0;
       walk_index_r <= '0;
       walk_onu_r <= '0;
+      restart_r <= 1'b0;
     end else if (i_layout_start) begin
       walk_r <= 1'b1;
       walk_index_r <= '0;
       walk_onu_r <= onu_start_r;
-    end else if (walk_r && advance) begin
+      restart_r <= 1'b0;
+    end else if (rewind) begin
+      walk_r <= !lim_last_r;
+      walk_index_r <= lim_onu_r - onu_start_r + 1'b1;
+      walk_onu_r <= lim_onu_r + 1'b1;
+      restart_r <= 1'b1;
+    end else if (restart_r) begin
+      restart_r <= 1'b0;
+    end else if (walk_r) begin
       walk_r <= walk_index_r != LAST_ONU;
       walk_index_r <= walk_index_r + 1'b1;
       walk_onu_r <= walk_onu_r + 1'b1;
     end
   end
+
+  assign walk_read = walk_r && !restart_r;
 
   // Size the burst without its parity
   // The head is the gap, the PLOAMu and, with FEC, one parity: a burst whose start leaves no
@@ -566,12 +600,38 @@ module cq_burst_packer
     walk_data = DATA_W'(work_read.units_cursor) + DATA_W'(walk_first);
     walk_base = BURST_W'(walk_gap) + BURST_W'(walk_data);
     walk_dividend = (walk_data > DATA_W'({UNIT_W{1'b1}})) ? '1 : UNIT_W'(walk_data);
-    walk_div_shift = DIV_SHIFT_W'(walk_shift);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      size_valid_r <= 1'b0;
+      size_last_r  <= 1'b0;
+    end else begin
+      size_valid_r <= walk_read && !rewind;
+      size_last_r  <= walk_read && (walk_index_r == LAST_ONU);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    size_onu_r <= walk_onu_r;
+    size_holds_r <= work_read_holds;
+    size_records_r <= work_read.records_slot;
+    size_profile_r <= layout_profile_r;
+    size_ploam_r <= layout_ploam_r;
+    size_shift_r <= walk_shift;
+    size_fec_r <= walk_fec;
+    size_gap_r <= walk_gap;
+    size_data_r <= SUM_W'(walk_data);
+    size_base_r <= walk_base;
+    size_head_r <= walk_head;
+    size_dividend_r <= walk_dividend;
   end
 
   // Count the codewords of the burst's data
-  // The multiply runs on the table read and the correction in the next stage. Data above
+  // The multiply runs a stage after the table read and the correction in the next. Data above
   // 65,535 units is divided as 65,535, whose burst is already longer than a frame.
+  assign size_div_shift = DIV_SHIFT_W'(size_shift_r);
+
   cq_fec_divmod #(
       .WIDTH  (UNIT_W),
       .DIVISOR(DATA_BASE),
@@ -579,9 +639,9 @@ module cq_burst_packer
       .LATENCY(1)
   ) u_data_div (
       .i_clk      (i_clk),
-      .i_enable   (advance),
-      .i_dividend (walk_dividend),
-      .i_shift    (walk_div_shift),
+      .i_enable   (1'b1),
+      .i_dividend (size_dividend_r),
+      .i_shift    (size_div_shift),
       .o_quotient (fig_words),
       .o_remainder(fig_fill)
   );
@@ -590,26 +650,24 @@ module cq_burst_packer
     if (!i_rst_n) begin
       fig_valid_r <= 1'b0;
       fig_last_r  <= 1'b0;
-    end else if (advance) begin
-      fig_valid_r <= walk_r;
-      fig_last_r  <= walk_r && (walk_index_r == LAST_ONU);
+    end else begin
+      fig_valid_r <= size_valid_r && !rewind;
+      fig_last_r  <= size_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (advance) begin
-      fig_onu_r <= walk_onu_r;
-      fig_holds_r <= work_read_holds;
-      fig_records_r <= work_read.records_slot;
-      fig_profile_r <= layout_profile_r;
-      fig_ploam_r <= layout_ploam_r;
-      fig_shift_r <= walk_shift;
-      fig_fec_r <= walk_fec;
-      fig_gap_r <= walk_gap;
-      fig_data_r <= SUM_W'(walk_data);
-      fig_base_r <= walk_base;
-      fig_head_r <= walk_head;
-    end
+    fig_onu_r <= size_onu_r;
+    fig_holds_r <= size_holds_r;
+    fig_records_r <= size_records_r;
+    fig_profile_r <= size_profile_r;
+    fig_ploam_r <= size_ploam_r;
+    fig_shift_r <= size_shift_r;
+    fig_fec_r <= size_fec_r;
+    fig_gap_r <= size_gap_r;
+    fig_data_r <= size_data_r;
+    fig_base_r <= size_base_r;
+    fig_head_r <= size_head_r;
   end
 
   // Add the parity, ceil(D / K) x P
@@ -676,10 +734,11 @@ module cq_burst_packer
     loop_start = loop_crosses ? quiet_end_r : cursor_r;
     loop_room = FRAME_UNITS - loop_start - lim_gap_r;
     trim_fec = loop_place && !loop_fits_whole && lim_fec_r;
-    advance = !(trim_fec && (trim_step_r != 2'(TRIM_CYCLES)));
+    advance = !(trim_fec && (trim_step_r != 3'(TRIM_CYCLES)));
+    rewind = trim_fec && (trim_step_r == '0);
     loop_data_limit = lim_data_r;
     if (!loop_fits_whole) begin
-      loop_data_limit = lim_fec_r ? trim_fit : SUM_W'(loop_room);
+      loop_data_limit = lim_fec_r ? trim_fit_r : SUM_W'(loop_room);
     end
     cursor_nxt = cursor_r;
     used_nxt = used_r;
@@ -688,7 +747,7 @@ module cq_burst_packer
       used_nxt   = '0;
     end else if (loop_place && advance) begin
       if (!loop_fits_whole) begin
-        cursor_nxt = lim_fec_r ? trim_end : FRAME_UNITS;
+        cursor_nxt = lim_fec_r ? trim_end_r : FRAME_UNITS;
       end else if (loop_crosses) begin
         cursor_nxt = lim_late_end_r;
       end else begin
@@ -722,10 +781,12 @@ module cq_burst_packer
     end
   end
 
-  // Fit the data of a trimmed burst with FEC, holding the layout for TRIM_CYCLES
+  // Fit the data of a trimmed burst with FEC, holding the loop for TRIM_CYCLES
   // The room R = FRAME - start - gap holds n = floor(R / (K + P)) whole codewords and m units
   // more. The data limit is n x K + max(m - P, 0), and the burst ends m units before the frame
-  // end when m <= P and at the frame end otherwise.
+  // end when m <= P and at the frame end otherwise. The room is registered in the first clock
+  // cycle, multiplied in the second, corrected in the third and turned into the limit and the
+  // end in the fourth, which the fifth applies.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trim_step_r <= '0;
@@ -767,16 +828,19 @@ module cq_burst_packer
     trim_end = (UNIT_W'(trim_rest) <= trim_parity) ? FRAME_UNITS - UNIT_W'(trim_rest) : FRAME_UNITS;
   end
 
+  always_ff @(posedge i_clk) begin
+    trim_fit_r <= trim_fit;
+    trim_end_r <= trim_end;
+  end
+
   // Write the burst back to its ONU
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       put_valid_r <= 1'b0;
-      put_last_r <= 1'b0;
       layout_done_r <= 1'b0;
     end else begin
       put_valid_r <= lim_valid_r && advance;
-      put_last_r <= lim_last_r;
-      layout_done_r <= put_valid_r && put_last_r;
+      layout_done_r <= lim_valid_r && lim_last_r && advance;
     end
   end
 
@@ -918,12 +982,14 @@ module cq_burst_packer
   int check_layout_cycles_r;
   int check_hold_cycles_r;
   logic check_layout_r;
+  logic layout_busy;
 
   assign check_place = loop_place && advance;
+  assign layout_busy = walk_r | size_valid_r | fig_valid_r | lim_valid_r | put_valid_r;
   assign loop_parity = lim_fec_r ? UNIT_W'(PARITY_BASE) << lim_shift_r : '0;
   assign loop_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_burst_r);
   assign loop_placed_end = loop_fits_whole ? loop_end
-      : (BURST_W + 1)'(lim_fec_r ? trim_end : FRAME_UNITS);
+      : (BURST_W + 1)'(lim_fec_r ? trim_end_r : FRAME_UNITS);
   assign loop_head_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_gap_r) +
       (lim_ploam_r ? (BURST_W + 1)'(PLOAM_UNITS) << lim_shift_r : '0) + (BURST_W + 1)'(loop_parity);
   assign rec_end = (BURST_W + 1)'(o_rec.start) + (BURST_W + 1)'(o_rec.size);
@@ -982,12 +1048,12 @@ module cq_burst_packer
 
   // The early read address is the ONU of the phase that reads
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (acc_valid_r | place_read | walk_r) |-> work_read_onu == (place_read ? place_onu
-      : (walk_r ? walk_onu_r : acc_onu_r)));
+      (acc_valid_r | place_read | walk_read) |-> work_read_onu == (place_read ? place_onu
+      : (walk_read ? walk_onu_r : acc_onu_r)));
 
   // The one-hot select matches the read address
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (acc_valid_r | place_read | walk_r) |-> read_select_r == ONUS_PER_PORT'(1) << read_onu_r);
+      (acc_valid_r | place_read | walk_read) |-> read_select_r == ONUS_PER_PORT'(1) << read_onu_r);
 
   // The PLOAMu owed read ahead is the table's, where a placement reads an ONU that holds records
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1006,7 +1072,7 @@ module cq_burst_packer
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      walk_r |-> (layout_profile_r == layout_live) && (layout_ploam_r == ploam_r[walk_onu_r]));
+      walk_read |-> (layout_profile_r == layout_live) && (layout_ploam_r == ploam_r[walk_onu_r]));
 
   // The forward select is the held write's ONU against the read address
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1018,10 +1084,10 @@ module cq_burst_packer
 
   // One phase uses the work table at a time
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {acc_valid_r | add_valid_r, place_read, walk_r | fig_valid_r | lim_valid_r | put_valid_r}
+      {acc_valid_r | add_valid_r, place_read, layout_busy}
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_layout_start | i_comp_start) |-> !(walk_r | fig_valid_r | lim_valid_r | put_valid_r));
+      (i_layout_start | i_comp_start) |-> !layout_busy);
 
   // The last accumulation is written before the walk reads the table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1069,7 +1135,7 @@ module cq_burst_packer
 
   // A trimmed burst with FEC keeps more data than its PLOAMu
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      check_place && trim_fec |-> trim_fit > (lim_ploam_r ? SUM_W'(PLOAM_UNITS) << lim_shift_r : '0));
+      check_place && trim_fec |-> trim_fit_r > (lim_ploam_r ? SUM_W'(PLOAM_UNITS) << lim_shift_r : '0));
 
   // Records stay inside their burst and slot range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1101,11 +1167,11 @@ module cq_burst_packer
   logic [BURST_W:0] formal_head_end;
   logic [BURST_W:0] formal_previous_end_r;
 
-  assign formal_layout_busy = walk_r | fig_valid_r | lim_valid_r | put_valid_r;
+  assign formal_layout_busy = walk_r | size_valid_r | fig_valid_r | lim_valid_r | put_valid_r;
   assign formal_place = loop_place && advance;
   assign formal_whole_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_burst_r);
   assign formal_end = loop_fits_whole ? formal_whole_end
-      : (BURST_W + 1)'(lim_fec_r ? trim_end : FRAME_UNITS);
+      : (BURST_W + 1)'(lim_fec_r ? trim_end_r : FRAME_UNITS);
   assign formal_head_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_gap_r) +
       (lim_ploam_r ? (BURST_W + 1)'(PLOAM_UNITS) << lim_shift_r : '0) +
       (lim_fec_r ? (BURST_W + 1)'(UNIT_W'(PARITY_BASE) << lim_shift_r) : '0);

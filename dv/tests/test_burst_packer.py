@@ -10,10 +10,10 @@ import packer_ref as ref
 
 CLOCK_NS = 10
 PLACE_LATENCY = 2
-# The packer states o_layout_done ONUS_PER_PORT + 4 clock cycles after the start, plus 3 for
+# The packer states o_layout_done ONUS_PER_PORT + 4 clock cycles after the start, plus 4 for
 # every burst with FEC that is trimmed
 LAYOUT_TURNAROUND = 4
-TRIM_CYCLES = 3
+TRIM_CYCLES = 4
 WATCHDOG_MS = 40
 
 
