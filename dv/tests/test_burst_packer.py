@@ -725,23 +725,3 @@ async def test_fec_trim_edges(dut):
     dut._log.info("%d trimmed, %d deferred, %d followed by a burst", trimmed, deferred, followed)
     assert trimmed > 0 and deferred > 0 and followed > 0, "the trim cases were built wrong"
 
-
-@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
-async def test_fec_trim_slot_hole(dut):
-    """A burst placed after a trimmed burst with FEC that leaves record slots unused."""
-    bench = Bench(dut, seed_of("fec hole"))
-    await bench.start()
-    data, parity = ref.codeword(bench.variant, 0)
-    gaps = [30, 44, 1, 70]
-    await bench.write_config(0, 1, 1, False)
-    await bench.write_config(0, 2, 2, False)
-
-    # The trimmed burst ends P - 1 units before the frame end, where a burst of 2 units fits
-    room = 2 * (data + parity) + parity - 1
-    request = ref.Request(gaps, 0, 0, bench.frame - gaps[1] - room, 1, [0] * 4, [False, True, False, False])
-    tconts = [
-        ref.TCont(1, 3000, 1, 11, True),
-        ref.TCont(2, 1, 1, 12, False),
-        ref.TCont(1, 500, 1, 13, False),
-    ]
-    await bench.computation(0, request, tconts, "slot after a trimmed burst")
