@@ -36,7 +36,7 @@ module cq_burst_packer
     input logic [      OIDX_W-1:0]              i_onu_start,
 
     // Figures in force of an ONU
-    input  logic                       i_charge_en,
+    input  logic                      i_charge_en,
     input  logic         [OIDX_W-1:0] i_charge_onu,
     output cq_onu_view_t              o_onu_view,
 
@@ -329,7 +329,7 @@ module cq_burst_packer
         end
         if (i_onu_we && (cfg_access_port == PIE_W'(port))) begin
           onu_cfg_r[port][cfg_access_onu].shadow_profile <= i_onu_wdata.shadow_profile;
-          onu_cfg_r[port][cfg_access_onu].ploam_request <= i_onu_wdata.ploam_request;
+          onu_cfg_r[port][cfg_access_onu].ploam_request  <= i_onu_wdata.ploam_request;
         end
       end
     end
@@ -741,7 +741,7 @@ module cq_burst_packer
       loop_data_limit = lim_fec_r ? trim_fit_r : SUM_W'(loop_room);
     end
     cursor_nxt = cursor_r;
-    used_nxt = used_r;
+    used_nxt   = used_r;
     if (i_layout_start) begin
       cursor_nxt = spill_r;
       used_nxt   = '0;
@@ -836,10 +836,10 @@ module cq_burst_packer
   // Write the burst back to its ONU
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      put_valid_r <= 1'b0;
+      put_valid_r   <= 1'b0;
       layout_done_r <= 1'b0;
     end else begin
-      put_valid_r <= lim_valid_r && advance;
+      put_valid_r   <= lim_valid_r && advance;
       layout_done_r <= lim_valid_r && lim_last_r && advance;
     end
   end
@@ -1017,7 +1017,7 @@ module cq_burst_packer
       check_record_size[lim_onu_r] <= '0;
     end
     if (o_rec_valid) begin
-      check_record_end[check_rec_onu_r] <= rec_end;
+      check_record_end[check_rec_onu_r]  <= rec_end;
       check_record_size[check_rec_onu_r] <= o_rec.size;
     end
   end

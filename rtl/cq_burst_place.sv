@@ -218,7 +218,7 @@ module cq_burst_place
     place_first_ploam = place_first_ploam_r[0];
     for (int shift = 1; shift < SHIFTS; shift++) begin
       if (entry_shift == SHIFT_W'(shift)) begin
-        place_need_ploam = place_units_ploam_r[shift];
+        place_need_ploam  = place_units_ploam_r[shift];
         place_first_ploam = place_first_ploam_r[shift];
       end
     end
@@ -243,7 +243,7 @@ module cq_burst_place
   // K x 2^s, so at most two more codewords complete.
   always_comb begin
     grant_words = grant_words_base >> entry_shift;
-    grant_fill = FILL_W'(grant_fill_base);
+    grant_fill  = FILL_W'(grant_fill_base);
     for (int bit_index = 0; bit_index < SHIFT_W; bit_index++) begin
       if ((bit_index < int'(entry_shift)) && grant_words_base[bit_index]) begin
         grant_fill += FILL_W'(DATA_BASE << bit_index);
@@ -297,11 +297,11 @@ module cq_burst_place
   // A record followed by another is SPLIT units, plus the PLOAMu when it carries it.
   always_comb begin
     split_fill_sum = FILL_W'(rec_fill_r);
-    split_parity = '0;
+    split_parity   = '0;
     for (int shift = 0; shift < SHIFTS; shift++) begin
       if (rec_shift_r == SHIFT_W'(shift)) begin
-        split_fill_sum = FILL_W'(rec_fill_r) + (rec_r.ploam ? FILL_W'(split_fill(shift, 1'b1))
-            : FILL_W'(split_fill(shift, 1'b0)));
+        split_fill_sum = FILL_W'(rec_fill_r) +
+            (rec_r.ploam ? FILL_W'(split_fill(shift, 1'b1)) : FILL_W'(split_fill(shift, 1'b0)));
         split_parity = rec_r.ploam ? UNIT_W'(split_words(shift, 1'b1) * fec_parity(VARIANT, shift))
             : UNIT_W'(split_words(shift, 1'b0) * fec_parity(VARIANT, shift));
       end
@@ -357,8 +357,8 @@ module cq_burst_place
       rec_nxt.dbru = 1'b0;
       rec_nxt.ploam = 1'b0;
       extra_nxt = extra_r - 2'd1;
-      rec_fill_nxt = FEC_REM_W'(split_carry ? split_fill_sum - FILL_W'(fec_data(VARIANT, 0) << rec_shift_r)
-          : split_fill_sum);
+      rec_fill_nxt = FEC_REM_W'(split_carry ? split_fill_sum -
+                                FILL_W'(fec_data(VARIANT, 0) << rec_shift_r) : split_fill_sum);
     end
   end
 

@@ -727,8 +727,12 @@ module cq_engine
   );
 
   // Charge the gap and the PLOAMu of the ONU's profile
-  assign charge = CHARGE_W'(onu_view.gap) + (onu_view.ploam_request
-      ? CHARGE_W'(ploamu_at(VARIANT, 0)) << onu_view.shift : '0);
+  always_comb begin
+    charge = CHARGE_W'(onu_view.gap);
+    if (onu_view.ploam_request) begin
+      charge += CHARGE_W'(ploamu_at(VARIANT, 0)) << onu_view.shift;
+    end
+  end
 
   // Pass records to the list buffer and count them
   cq_list_stage #(

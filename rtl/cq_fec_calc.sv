@@ -4,7 +4,7 @@ module cq_fec_calc
   import cq_pkg::*;
 #(
     parameter int VARIANT = VARIANT_XGS,
-    parameter int WIDTH = WORK_UNITS_W
+    parameter int WIDTH   = WORK_UNITS_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,7 +17,7 @@ module cq_fec_calc
 
     // L(x), floor(x / K) x P and FIT(R), LATENCY clock cycles after the input
     output logic             o_valid,
-    output logic [WIDTH:0]   o_length,
+    output logic [  WIDTH:0] o_length,
     output logic [WIDTH-1:0] o_parity,
     output logic [WIDTH-1:0] o_fit
 );

@@ -49,8 +49,8 @@ module cq_fec_divmod #(
   end
 
   // Scale down by the shift and multiply by the reciprocal
-  assign scaled = i_dividend >> i_shift;
-  assign product = PRODUCT_W'(scaled) * PRODUCT_W'(RECIPROCAL);
+  assign scaled   = i_dividend >> i_shift;
+  assign product  = PRODUCT_W'(scaled) * PRODUCT_W'(RECIPROCAL);
   assign estimate = QUOTIENT_W'(product >> WIDTH);
 
   if (LATENCY >= 1) begin : g_product_reg
