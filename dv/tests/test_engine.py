@@ -50,7 +50,7 @@ STATS_LANE_W = 64
 FIGURE_MASK = (1 << 32) - 1
 RECORD_FIELDS = (("alloc_id", 14), ("start", 16), ("size", 16), ("dbru", 1), ("ploam", 1),
                  ("profile", 2))
-CFG_FIELDS = (("surplus_reserve", 10), ("gap0", 16), ("gap1", 16), ("gap2", 16), ("gap3", 16),
+CFG_FIELDS = (("surplus_reserve", 10), ("fec", 4), ("shift", 8), ("gap0", 16), ("gap1", 16), ("gap2", 16), ("gap3", 16),
               ("stale_limit", 4), ("poll_interval", 8), ("poll_size", 16), ("ki", 16),
               ("kp", 16), ("saturation_setpoint", 16), ("idle_setpoint", 16),
               ("cycle_log2", 2), ("enable", 1))
@@ -575,7 +575,9 @@ class Bench:
         self.obs_count = 1
         self.reports = [(0, 0)] * self.tconts
         self.report_reads = 0
+        # Active profile and PLOAM request of each ONU, and the shadow profile a commit makes active
         self.onu_cfg = [(0, 0)] * self.onus
+        self.onu_shadow = [0] * self.onus
         self.cycle = 0
         self.events = []
         self.lists = []
@@ -744,14 +746,16 @@ class Bench:
                 self.lists.append(self.current)
 
     async def write_onu(self, onu, profile, ploam):
+        """Write the shadow profile ([4:3]) and the PLOAM request ([0]) of an ONU."""
         dut = self.dut
         await RisingEdge(dut.i_clk)
         dut.i_onu_we.value = 1
         dut.i_onu_addr.value = onu
-        dut.i_onu_wdata.value = (profile << 1) | ploam
+        dut.i_onu_wdata.value = (profile << 3) | ploam
         await RisingEdge(dut.i_clk)
         dut.i_onu_we.value = 0
-        self.onu_cfg[onu] = (profile, ploam)
+        self.onu_shadow[onu] = profile
+        self.onu_cfg[onu] = (self.onu_cfg[onu][0], ploam)
 
     def request(self, frame, opens_cycle=0, commit=0, scale=65536, quiet=(0, 0), spill=0,
                 gaps=(0, 0, 0, 0), reserve=32, kp=0x0400, ki=0x0800, idle_sp=0x0080,
@@ -793,6 +797,9 @@ class Bench:
         assert len(self.lists) > done_before, f"list of frame {req['frame']} never finished"
         await FallingEdge(dut.i_clk)
         result = self.lists[-1]
+        # A commit makes every ONU's shadow profile active when its computation starts
+        if req["commit"]:
+            self.onu_cfg = [(self.onu_shadow[onu], ploam) for onu, (_, ploam) in enumerate(self.onu_cfg)]
         expected = self.model.compute(req, active, obs, self.obs_count, self.onu_cfg, reports,
                                       calendar)
         self.history.append([encoded(st) for st in self.model.estimated])
