@@ -903,8 +903,9 @@ The layout walks one ONU per clock cycle through five stages: the work table
 read, the multiply, the burst figures, the loop and the write-back. The read
 stage adds the PLOAMu to the ONU's granted units (``D = d0 + sum of Gt``),
 and the multiply stage multiplies ``D`` by the reciprocal of the variant's
-smallest ``K``, which kept on the read stage missed the clock by the
-synthesis estimate. The figures stage corrects the quotient and forms ``B =
+smallest ``K``. Kept on the read stage, the multiply left 0 ps to spare by the
+layout estimate at 32 ONUs (``make synth BUILD=small TOP=cq_burst_packer``),
+and the read grows with the ONUs. The figures stage corrects the quotient and forms ``B =
 gap + D + ceil(D / K) x P`` and the head, ``gap + d0``, plus one parity when
 the profile has FEC, and turns them into limits on the cursor. A burst that
 does not fit whole is placed when its start lies before ``FRAME - head``,
@@ -935,6 +936,13 @@ the smallest ``K`` shifted right by ``s``, and the bits shifted out return to
 the remainder. Split records take the codewords of ``SPLIT`` units (with or
 without the PLOAMu) from constants of each rate shift. Record timing and
 ``PLACE_LATENCY`` are those of release 1.1.
+
+The packer at full XGS-PON size meets the 2,353 ps clock by the layout
+estimate with 22 ps to spare (``make synth BUILD=xgs TOP=cq_burst_packer``),
+and so does the 25G/50G variant (``PARAMS=VARIANT=2`` with the same target).
+Its worst path is the placement's read of a forwarded work entry through the
+codeword count to the held write. The work table holds 60 bits per ONU
+(15,360 bits at 256 ONUs).
 
 .. list-table:: FEC arithmetic in the packer
    :header-rows: 1
