@@ -3,8 +3,8 @@
 FORMAL_OUT = $(OUT)/formal
 
 # Proofs as sby file and task
-FORMAL_PROOFS := obs_store.prove obs_store.prove_8 obs_store.prove_16 packer.xgs packer.gpon \
-	packer_prove.xgs packer_prove.gpon packer_prove.xgs_wide frame_seq.prove \
+FORMAL_PROOFS := obs_store.prove obs_store.prove_8 obs_store.prove_16 packer.xgs packer.gpon packer.hs \
+	packer_prove.xgs packer_prove.gpon packer_prove.hs packer_prove.xgs_wide frame_seq.prove \
 	forecast.conserve forecast.place forecast.read
 
 # Planted faults, each must give a counterexample
