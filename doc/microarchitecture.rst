@@ -905,9 +905,9 @@ stage adds the PLOAMu to the ONU's granted units (``D = d0 + sum of Gt``),
 and the multiply stage multiplies ``D`` by the reciprocal of the variant's
 smallest ``K``. Kept on the read stage, the multiply left 0 ps to spare by the
 layout estimate at 32 ONUs (``make synth BUILD=small TOP=cq_burst_packer``),
-and the read grows with the ONUs. The figures stage corrects the quotient and forms ``B =
-gap + D + ceil(D / K) x P`` and the head, ``gap + d0``, plus one parity when
-the profile has FEC, and turns them into limits on the cursor. A burst that
+and the read grows with the ONUs. The figures stage corrects the quotient,
+forms ``B = gap + D + ceil(D / K) x P`` and the head, ``gap + d0``, plus one
+parity when the profile has FEC, and turns them into limits on the cursor. A burst that
 does not fit whole is placed when its start lies before ``FRAME - head``,
 which is ``FIT(FRAME - start - gap) > d0`` without a division in the loop. A
 trimmed burst without FEC ends at the frame end.
