@@ -1,10 +1,25 @@
 """List invariants that hold whatever the estimates are."""
 
+from cqmodel import fec
 
-def list_violations(frame_list, params, gaps, onu_of, quiet_start=0, quiet_end=0, spill=0):
-    """Return a list of messages, one per broken invariant of one streamed list."""
+
+def burst_profiles(gaps, profiles=None):
+    """(gap, shift, fec) of the four profiles, from `profiles` or from plain gaps."""
+    if profiles is not None:
+        return [tuple(profile) for profile in profiles]
+    return [tuple(gap) if isinstance(gap, tuple) else (gap, 0, 0) for gap in gaps]
+
+
+def list_violations(frame_list, params, gaps, onu_of, quiet_start=0, quiet_end=0, spill=0,
+                    profiles=None):
+    """Return a list of messages, one per broken invariant of one streamed list.
+
+    `profiles` gives the (gap, shift, fec) of each profile in force for the list; without it
+    `gaps` gives the gaps and no profile has FEC.
+    """
     problems = []
     records = frame_list.records
+    figures = burst_profiles(gaps, profiles)
     if len(records) > params.records:
         problems.append(f"{len(records)} records, more than {params.records}")
     if frame_list.missed and records:
@@ -14,7 +29,7 @@ def list_violations(frame_list, params, gaps, onu_of, quiet_start=0, quiet_end=0
         hit_window = quiet_end > quiet_start and start < quiet_end and end > quiet_start
         return hit_window or start < spill
 
-    # Every grant on its own
+    # Every grant on its own, data units only
     for number, record in enumerate(records):
         if not 0 < record.size <= params.max_grant:
             problems.append(f"record {number} size {record.size} outside 1..{params.max_grant}")
@@ -26,7 +41,7 @@ def list_violations(frame_list, params, gaps, onu_of, quiet_start=0, quiet_end=0
             problems.append(f"record {number} starts at {record.start} before the end "
                             f"{records[number - 1].end} of the previous one")
 
-    # Bursts: one run per ONU, contiguous grants, one gap ahead
+    # Bursts: one run per ONU, one gap ahead, records after the parity of each codeword
     seen = set()
     previous_end = spill
     number = 0
@@ -34,8 +49,6 @@ def list_violations(frame_list, params, gaps, onu_of, quiet_start=0, quiet_end=0
         onu = onu_of(records[number].alloc_id)
         first = number
         while number + 1 < len(records) and onu_of(records[number + 1].alloc_id) == onu:
-            if records[number + 1].start != records[number].end:
-                problems.append(f"ONU {onu} grants not contiguous at record {number + 1}")
             number += 1
         last = number
         number += 1
@@ -47,11 +60,27 @@ def list_violations(frame_list, params, gaps, onu_of, quiet_start=0, quiet_end=0
             problems.append(f"ONU {onu} records carry different profiles")
         if any(records[index].ploam for index in range(first + 1, last + 1)):
             problems.append(f"ONU {onu} PLOAM flag after the first record of its burst")
-        burst_start = records[first].start - gaps[profile]
+        gap, shift, fec_on = figures[profile]
+
+        # Record starts: burst start + gap + x + floor(x / K) x P
+        burst_start = records[first].start - gap
+        placed = 0
+        for index in range(first, last + 1):
+            expected = fec.record_start(params.variant, shift, fec_on, burst_start, gap, placed)
+            if index > first and records[index].start != expected:
+                problems.append(f"ONU {onu} record {index} starts at {records[index].start}, "
+                                f"not {expected} after {placed} data units of its burst")
+            placed += records[index].size
+        burst_end = burst_start + fec.burst_length(params.variant, shift, fec_on, gap, placed)
+
+        # The burst with its gap and parity
         if burst_start < previous_end:
             problems.append(f"ONU {onu} burst at {records[first].start} lacks its gap of "
-                            f"{gaps[profile]} after {previous_end}")
-        if gaps[profile] and quiet_overlap(burst_start, records[first].start):
-            problems.append(f"ONU {onu} gap [{burst_start}, {records[first].start}) in the quiet region")
-        previous_end = records[last].end
+                            f"{gap} after {previous_end}")
+        if burst_end > params.frame:
+            problems.append(f"ONU {onu} burst [{burst_start}, {burst_end}) leaves the frame")
+        if (gap or fec_on) and quiet_overlap(burst_start, burst_end):
+            problems.append(f"ONU {onu} burst [{burst_start}, {burst_end}) with its gap and "
+                            f"parity in the quiet region")
+        previous_end = burst_end
     return problems

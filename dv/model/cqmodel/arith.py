@@ -101,3 +101,28 @@ def pi_update(integral, demand, low, high, data, idle, invalid, frames,
 
 def records_needed(grant, split):
     return -(-grant // split)
+
+
+# Rate-change rescale: the state fields in units per frame and their widths
+RESCALED_UNSIGNED = (("demand", 16), ("carry", 16), ("unserved", 16), ("backlog", 16),
+                     ("integral", 24), ("remaining", 24))
+RESCALED_SIGNED = ("deficit_na", "deficit_be")
+
+
+def scale_by_shift(value, factor, low, high):
+    """value x 2^factor: a left shift saturates to [low, high], a right shift drops the bits
+    shifted out (floor, so signed values round down)."""
+    if factor >= 0:
+        return clamp(value << factor, low, high)
+    return value >> -factor
+
+
+def rescale(state, shift):
+    """Rescale a valid state from its rate_shift to `shift` and set rescale_hold."""
+    factor = shift - state.rate_shift
+    for name, width in RESCALED_UNSIGNED:
+        setattr(state, name, scale_by_shift(getattr(state, name), factor, 0, (1 << width) - 1))
+    for name in RESCALED_SIGNED:
+        setattr(state, name, scale_by_shift(getattr(state, name), factor, -ERROR_MAX - 1, ERROR_MAX))
+    state.rate_shift = shift
+    state.rescale_hold = 1

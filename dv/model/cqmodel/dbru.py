@@ -1,6 +1,7 @@
 """DBRu intake, report store and demand from reports."""
 
 from .arith import clamp
+from .fec import GPON, HIGH_SPEED, words_to_quanta
 
 SEQUENCE_MODULO = 16
 AGE_MAX = 15
@@ -68,8 +69,9 @@ class ReportStore:
 
 
 def occupancy_units(params, occupancy):
-    """Stored occupancy in grant units: words unchanged, GPON 48-byte blocks in bytes."""
-    if params.variant:
+    """Stored occupancy: words unchanged, GPON 48-byte blocks in bytes. The 25G/50G variant
+    stores words and converts them to quanta when the estimate pass reads them."""
+    if params.variant == GPON:
         return min(occupancy * GPON_BLOCK_BYTES, OCCUPANCY_MAX)
     return min(occupancy, OCCUPANCY_MAX)
 
@@ -144,8 +146,9 @@ class ReportModel:
     def _report_pass_start(self, port, start_low, finish_high):
         self.report_store(port).start_pass(start_low, finish_high)
 
-    def _report_demand(self, port, index, sla, state, initialized, request, low, high):
-        """Report fields and reported demand of an active T-CONT after its PI update."""
+    def _report_demand(self, port, index, sla, state, initialized, request, low, high, shift=0):
+        """Report fields and reported demand of an active T-CONT after its PI update; `shift` is
+        the rate shift of its ONU, at which the 25G/50G variant reads the stored words."""
         store = self.report_store(port)
         start_low, _, used = store.last_pass
         ambiguous = []
@@ -154,6 +157,8 @@ class ReportModel:
             raise _errors()[0](f"port {port.number} report for index {index} at cycle "
                                f"{ambiguous[0]['cycle']} meets the pass from {start_low}")
         used.add(index)
+        if self.params.variant == HIGH_SPEED:
+            occupancy = words_to_quanta(shift, occupancy)
         report_demand(state, sla.reporting, initialized, request.opens_cycle,
                       request.cfg["stale_limit"], sequence, occupancy, low, high)
 

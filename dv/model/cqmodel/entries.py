@@ -82,6 +82,8 @@ class StateEntry:
     fc_last: int = 0
     fc_cycle: int = 0
     fc_edge: int = 0
+    rate_shift: int = 0
+    rescale_hold: int = 0
 
     LAYOUT = (
         ("last_grant", 0, 16),
@@ -105,9 +107,11 @@ class StateEntry:
         ("fc_last", 223, 1),
         ("fc_cycle", 224, 1),
         ("fc_edge", 225, 1),
+        ("rate_shift", 226, 2),
+        ("rescale_hold", 228, 1),
     )
     SIGNED = ("deficit_be", "deficit_na")
-    WIDTH = 226
+    WIDTH = 229
     VALID_BIT = 131
 
     def pack(self):

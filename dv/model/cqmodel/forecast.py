@@ -2,6 +2,8 @@
 
 from collections import namedtuple
 
+from .fec import GPON, HIGH_SPEED, forecast_blocks
+
 FRAME_MODULO = 1 << 16
 COLUMNS = 32
 UNITS_MAX = 0xFFFF
@@ -39,8 +41,13 @@ def distance(frame, counter):
 
 
 def forecast_units(variant, nbytes):
-    """Bytes as grant units: 4-byte words rounded up for XGS-PON, bytes for GPON."""
-    return nbytes if variant else -(-nbytes // 4)
+    """Bytes as calendar units: 4-byte words rounded up for XGS-PON, bytes for GPON and 16-byte
+    blocks rounded up for 25G/50G."""
+    if variant == GPON:
+        return nbytes
+    if variant == HIGH_SPEED:
+        return forecast_blocks(nbytes)
+    return -(-nbytes // 4)
 
 
 def slot_shares(variant, slot_log2, epoch, overhead, slot, nbytes):

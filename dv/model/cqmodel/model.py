@@ -1,15 +1,19 @@
 """Transaction-level reference model of the whole block."""
 
 import copy
+from collections import namedtuple
 
-from .arith import FRAME_COUNT_MAX, OBS_MAX, UNIT_MAX, figures, pi_update, records_needed
+from . import fec
+from .arith import FRAME_COUNT_MAX, OBS_MAX, UNIT_MAX, figures, pi_update, records_needed, rescale
+from .charges import OnuBurst
 from .dbru import ReportModel
-from .guarantee import check_port, commit_overhead
+from .guarantee import check_port, commit_overhead, onu_sums
 from .stats import UTILIZATION_BASE, StatsModel
 from .entries import FrameList, Record, SlaEntry, StateEntry
 from .forecast import (FC_COUNTERS, IRQ_FORECAST_DROP, IRQ_FORECAST_LATE, FcConfig, ForecastModel,
                        ForecastPort)
 from .params import Params
+from . import regs
 from .regs import ID_VALUE
 from .surplus import BE, DEFICIT_ONE, NA, TIERS, Claim, saturate, surplus_rounds
 
@@ -24,6 +28,12 @@ UNIT_SCALE_ONE = 65536
 CYCLE_UNITS_MAX = (1 << 20) - 1
 CARRY_WINDOW = 8
 TABLE_WORDS = 8
+PROFILE_COUNT = 4
+PROFILE_BITS = 4
+PROFILES_MASK = 0x7777
+ONU_ENTRY_MASK = 0x37
+STATE_FIELD_MAX = 0xFFFF
+OCCUPANCY_FIELD_MAX = (1 << 24) - 1
 
 # Table result codes
 DONE = 0
@@ -59,6 +69,18 @@ class ModelAmbiguity(Exception):
 
 class ModelError(Exception):
     """The stimulus needs a value the model does not know."""
+
+
+# One burst profile: overhead gap, rate shift and FEC enable
+Profile = namedtuple("Profile", "gap shift fec")
+
+
+def profile_set(gaps01, gaps23, profiles):
+    """The four profiles of a port from its GAPS01, GAPS23 and PROFILES values."""
+    gaps = (gaps01 & 0xFFFF, gaps01 >> 16, gaps23 & 0xFFFF, gaps23 >> 16)
+    return [Profile(gaps[number], (profiles >> (PROFILE_BITS * number)) & 3,
+                    (profiles >> (PROFILE_BITS * number + 2)) & 1)
+            for number in range(PROFILE_COUNT)]
 
 
 class Request:
@@ -101,12 +123,15 @@ class Computation:
         self.dropped = 0
         self.forecast = {}
         self.fc_dropped = 0
+        self.onus = {}
+        self.rescaled = set()
 
 
 class Allocation:
-    def __init__(self, alloc_id, index):
+    def __init__(self, alloc_id, index, profile=0):
         self.alloc_id = alloc_id
         self.index = index
+        self.profile = profile
         self.data = 0
         self.idle = 0
         self.invalid = 0
@@ -190,6 +215,7 @@ class PortModel:
         self.poll = 0x04080000
         self.gaps01 = 0
         self.gaps23 = 0
+        self.profiles = 0
         self.guarantee = (32 << 16) | frame
         self.quiet_frame = 0
         self.quiet_window = 0
@@ -204,8 +230,10 @@ class PortModel:
         self.unknown_counters = set()
         self.latency_bound = 0
 
-        # Commit
+        # Commit, and the profile set in force
         self.pending_scale = UNIT_SCALE_ONE
+        self.active_profiles = profile_set(0, 0, 0)
+        self.pending_profiles = self.active_profiles
         self.armed_at = None
         self.commit_busy = False
         self.checking = False
@@ -220,7 +248,9 @@ class PortModel:
         self.shadow = [None] * tconts
         self.active = [None] * tconts
         self.state = [None] * tconts
-        self.onu_cfg = [None] * params.onus
+        self.onu_shadow = [0] * params.onus
+        self.onu_ploam = [None] * params.onus
+        self.onu_active = [0] * params.onus
         self.alloc_map = AllocMap(params)
         self.start_pointer = 0
         self.surplus_pointers = [0, 0]
@@ -232,6 +262,7 @@ class PortModel:
         self.banks = [ObsBank(tconts), ObsBank(tconts)]
         self.open_bank = 0
         self.allocation = None
+        self.burst_profile = 0
 
         # Forecast intake and calendar
         self.fc = ForecastPort(params.fc_channels)
@@ -246,7 +277,15 @@ class PortModel:
         return (self.ctrl >> 4) & 3
 
     def gaps(self):
-        return [self.gaps01 & 0xFFFF, self.gaps01 >> 16, self.gaps23 & 0xFFFF, self.gaps23 >> 16]
+        """Gaps of the shadow profile set."""
+        return [profile.gap for profile in self.shadow_profiles()]
+
+    def shadow_profiles(self):
+        return profile_set(self.gaps01, self.gaps23, self.profiles)
+
+    def onu_cfg(self, onu):
+        """(active profile index, PLOAM request) of an ONU; the request is None until written."""
+        return self.onu_active[onu], self.onu_ploam[onu]
 
     def snapshot_cfg(self):
         return {
@@ -255,7 +294,8 @@ class PortModel:
             "saturation_setpoint": self.setpoints >> 16,
             "kp": self.gains & 0xFFFF,
             "ki": self.gains >> 16,
-            "gaps": self.gaps(),
+            "gaps": [profile.gap for profile in self.active_profiles],
+            "profiles": list(self.active_profiles),
             "surplus_reserve": (self.guarantee >> 16) & 0x3FF,
             "poll_size": self.poll & 0xFFFF,
             "poll_interval": (self.poll >> 16) & 0xFF,
@@ -299,6 +339,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         self.irq_status = 0
         self.irq_enable = 0
         self.overflow_sticky = 0
+        self.profile_refused = 0
         self.tbl_data = [0] * TABLE_WORDS
         self.tbl_data_mask = [MASK32] * TABLE_WORDS
         self.tbl_result = 0
@@ -322,6 +363,8 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
     # Time
     def advance(self, cycle):
         self.now = max(self.now, cycle)
+        if self.check is not None and self.check["results"] is None and cycle > self.check["start"]:
+            self._check_profiles()
         if self.check is not None and cycle >= self.check["end"]:
             self._finish_check()
         self._fc_settle(cycle)
@@ -351,7 +394,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             return self._write_global(address, data, mask, cycle)
         if 0x100 <= address < 0x500:
             port, offset = divmod(address - 0x100, 0x40)
-            if port >= params.num_ports or offset > 0x2C:
+            if port >= params.num_ports or offset > regs.PROFILES:
                 return 2
             self._write_port(self.ports[port], offset, data, mask)
             self._fc_config_write(self.ports[port], cycle, self.ports[port].fc_config())
@@ -388,6 +431,9 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             return 0
         if address == 0x018:
             self.overflow_sticky &= ~(data & mask)
+            return 0
+        if address == regs.PROFILE_REFUSED:
+            self.profile_refused &= ~(data & mask)
             return 0
         if address == 0x020:
             self._table_command(data & mask, cycle)
@@ -428,6 +474,13 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             port.fc.forecast = _merge(port.fc.forecast, data, mask) & 0xFFFF0031
         elif offset == 0x2C:
             port.fc.slot_epoch = _merge(port.fc.slot_epoch, data, mask) & 0xFFFF
+        elif offset == regs.PROFILES:
+            value = _merge(port.profiles, data, mask) & PROFILES_MASK
+            if any(profile.shift > self.params.shift_max
+                   for profile in profile_set(0, 0, value)):
+                self.profile_refused |= 1 << port.number
+            else:
+                port.profiles = value
 
     def axi_read(self, address, cycle):
         """Return (response, value, compare mask) expected for a read."""
@@ -438,7 +491,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             return self._read_global(address, cycle)
         if 0x100 <= address < 0x500:
             port_number, offset = divmod(address - 0x100, 0x40)
-            if port_number >= params.num_ports or offset > 0x2C:
+            if port_number >= params.num_ports or offset > regs.PROFILES:
                 return 2, 0, MASK32
             port = self.ports[port_number]
             values = {
@@ -446,7 +499,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
                 0x10: port.gaps01, 0x14: port.gaps23, 0x18: port.guarantee,
                 0x1C: port.quiet_frame, 0x20: port.quiet_window,
                 0x24: port.quiet_armed | port.quiet_applied << 1 | port.quiet_late << 2,
-                0x28: port.fc.forecast, 0x2C: port.fc.slot_epoch,
+                0x28: port.fc.forecast, 0x2C: port.fc.slot_epoch, regs.PROFILES: port.profiles,
             }
             return 0, values[offset], MASK32
         if 0x800 <= address < 0xC00:
@@ -486,6 +539,8 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             return 0, self.irq_enable, MASK32
         if address == 0x018:
             return 0, self.overflow_sticky, MASK32
+        if address == regs.PROFILE_REFUSED:
+            return 0, self.profile_refused, MASK32
         if address in (0x020, 0x040):
             return 0, 0, MASK32
         if address == 0x024:
@@ -565,15 +620,18 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         elif (table, operation) == (3, 2):
             result = port.alloc_map.delete(alloc_id)
         elif (table, operation) == (4, 0):
-            config = port.onu_cfg[index]
-            if config is None:
-                self.tbl_data_mask = [0] * TABLE_WORDS
-            else:
-                self.tbl_data[0] = config[0] | config[1] << 2
-                self.tbl_data_mask[0] = 0x7
+            ploam = port.onu_ploam[index]
+            value = port.onu_shadow[index] | (ploam or 0) << 2 | port.onu_active[index] << 4
+            self.tbl_data = [value] + [0] * (TABLE_WORDS - 1)
+            self.tbl_data_mask = [MASK32 & ~(0 if ploam is not None else 1 << 2)] + \
+                [MASK32] * (TABLE_WORDS - 1)
         elif (table, operation) == (4, 1):
-            value = self.tbl_data[0]
-            port.onu_cfg[index] = (value & 3, (value >> 2) & 1)
+            if port.commit_busy:
+                result = BUSY
+            else:
+                value = self.tbl_data[0]
+                port.onu_shadow[index] = value & 3
+                port.onu_ploam[index] = (value >> 2) & 1
         elif (table, operation) == (5, 1):
             result = self.deactivate(port_number, index, alloc_id)
         elif table == 6:
@@ -621,21 +679,37 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
     def _commit(self, port_set, cycle):
         if self.check is not None:
             return
-        results = {}
+        taken = {}
         for port in self.ports:
             if not port_set >> port.number & 1:
                 continue
-            capacity = port.guarantee & 0xFFFF
             fixed_sum, assured_sum = self.shadow_sums(port)
-            overhead = commit_overhead(port, self.params)
-            results[port.number] = check_port(capacity, fixed_sum, assured_sum, overhead, UNIT_SCALE_ONE)
+            taken[port.number] = dict(capacity=port.guarantee & 0xFFFF, fixed_sum=fixed_sum,
+                                      assured_sum=assured_sum,
+                                      sums=onu_sums(port.shadow, self.params.onus),
+                                      indices=list(port.onu_shadow))
             port.commit_busy = True
             port.checking = True
-        self.check = {"end": cycle + self.params.check_cycles, "results": results}
+        self.check = {"start": cycle, "end": cycle + self.params.check_cycles, "taken": taken,
+                      "results": None}
+
+    def _check_profiles(self):
+        """Cycle 1 of the check: take each port's shadow profile set and decide the check."""
+        results = {}
+        for number, taken in self.check["taken"].items():
+            port = self.ports[number]
+            profiles = port.shadow_profiles()
+            overhead = commit_overhead(port, self.params, profiles, taken["sums"], taken["indices"])
+            outcome = check_port(taken["capacity"], taken["fixed_sum"], taken["assured_sum"],
+                                 overhead, UNIT_SCALE_ONE)
+            results[number] = (outcome, profiles, overhead)
+        self.check["results"] = results
 
     def _finish_check(self):
         end = self.check["end"]
-        for number, (outcome, scale) in self.check["results"].items():
+        if self.check["results"] is None:
+            self._check_profiles()
+        for number, ((outcome, scale), profiles, _) in self.check["results"].items():
             port = self.ports[number]
             port.checking = False
             bit = 1 << number
@@ -651,6 +725,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
                 self.commit_scaled |= bit
                 self.irq_status |= IRQ_ASSURED_SCALED
             port.pending_scale = scale
+            port.pending_profiles = profiles
             port.armed_at = end
         self.check = None
 
@@ -715,6 +790,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         if opens_cycle and port.armed_at is not None and port.armed_at <= cycle:
             commit = True
             port.counters["ASSURED_SCALE"] = port.pending_scale
+            port.active_profiles = list(port.pending_profiles)
             port.armed_at = None
 
         # Quiet window and spill
@@ -767,16 +843,19 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
 
     # Burst accounting
     def descriptor(self, port_number, cycle, alloc_id, length, idle=0, header_error=0,
-                   burst_start=0, burst_end=0, lost=0):
+                   burst_start=0, burst_end=0, lost=0, profile=0):
+        """One descriptor; `profile` is the burst profile index, read with `burst_start`."""
         self.advance(cycle)
         if not self.init_done:
             return
         port = self.ports[port_number]
         allocation = port.allocation
+        if burst_start:
+            port.burst_profile = profile & 3
         if allocation is None or allocation.alloc_id != alloc_id or burst_start:
             if allocation is not None:
                 self._close(port, allocation)
-            allocation = Allocation(alloc_id, port.alloc_map.lookup(alloc_id))
+            allocation = Allocation(alloc_id, port.alloc_map.lookup(alloc_id), port.burst_profile)
             port.allocation = allocation
         if header_error:
             allocation.invalid = 1
@@ -799,8 +878,15 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             return
         bank = port.banks[port.open_bank]
         index = allocation.index
-        bank.data[index] = min(bank.data[index] + allocation.data, OBS_MAX)
-        bank.idle[index] = min(bank.idle[index] + allocation.idle, OBS_MAX)
+        data, idle = allocation.data, allocation.idle
+
+        # Words to quanta at the rate of the burst's profile in force now
+        if self.params.variant == fec.HIGH_SPEED:
+            shift = port.active_profiles[allocation.profile].shift
+            data = fec.words_to_quanta(shift, data)
+            idle = fec.words_to_quanta(shift, idle)
+        bank.data[index] = min(bank.data[index] + data, OBS_MAX)
+        bank.idle[index] = min(bank.idle[index] + idle, OBS_MAX)
         bank.invalid[index] |= allocation.invalid
 
     # Computation
@@ -809,6 +895,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         port = self.ports[request.port]
         if request.commit:
             port.active = [None if entry is None else entry.copy() for entry in port.shadow]
+            port.onu_active = list(port.onu_shadow)
             port.commit_busy = False
         order = [(port.start_pointer + step) % params.tconts for step in range(params.tconts)]
         work = Computation(request, order)
@@ -844,18 +931,38 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
                         f"{request}")
         return result
 
-    def _onu_config(self, port, onu):
+    def _onu_profile(self, port, request, onu):
+        """Active profile index and profile of `onu` in the computation of `request`."""
         if onu >= self.params.onus:
             raise ModelError(f"port {port.number} ONU {onu} outside the build")
-        config = port.onu_cfg[onu]
-        if config is None:
-            raise ModelError(f"port {port.number} ONU {onu} holds records but its config was never written")
-        return config
+        index = port.onu_active[onu]
+        return index, request.cfg["profiles"][index]
 
-    def _onu_charge(self, port, request, onu):
-        """Gap and PLOAMu of a burst of `onu`."""
-        profile, ploam = self._onu_config(port, onu)
-        return request.cfg["gaps"][profile] + (self.params.ploamu if ploam else 0)
+    def _onu_shift(self, port, request, onu):
+        """Rate shift s_o of `onu`; always 0 outside the 25G/50G variant."""
+        if self.params.shift_max == 0:
+            return 0
+        return self._onu_profile(port, request, onu)[1].shift
+
+    def _onu_burst(self, port, request, work, onu):
+        """The ONU's OnuBurst of this computation, with its running data total."""
+        burst = work.onus.get(onu)
+        if burst is None:
+            index, profile = self._onu_profile(port, request, onu)
+            ploam = port.onu_ploam[onu]
+            if ploam is None:
+                raise ModelError(f"port {port.number} ONU {onu} holds records but its config was "
+                                 f"never written")
+            burst = OnuBurst(self.params.variant, index, profile.gap, profile.shift, profile.fec,
+                             ploam)
+            work.onus[onu] = burst
+        return burst
+
+    def _onu_factor(self, port, request, onu):
+        """Cost factor cf_o of the ONU's weights."""
+        if onu >= self.params.onus:
+            return fec.WEIGHT_ONE
+        return fec.cost_factor(self.params.variant, self._onu_profile(port, request, onu)[1].fec)
 
     def _carry(self, work, units):
         """Carry capped at FRAME; the units the cap removes are dropped guaranteed units."""
@@ -876,7 +983,8 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         polling = poll_size > 0 and poll_interval > 0
         first_refused = None
         records_taken = 0
-        granted = 0
+        overhead = 0
+        charged = 0
         for index in work.order:
             if request.opens_cycle:
                 self._stats_cycle(port, index, closed_bank)
@@ -889,24 +997,34 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
                     closed_bank.clear_entry(index)
                 continue
             _, assured_scaled, low, high = figures(sla, request.assured_scale)
+            shift = self._onu_shift(port, request, sla.onu)
             state = port.state[index]
             initialized = state is None or not state.valid
+            rescaled = False
             if initialized:
-                state = StateEntry(integral=low << 8, demand=low, valid=1)
+                state = StateEntry(integral=low << 8, demand=low, valid=1, rate_shift=shift)
             else:
                 state = state.copy()
+                if state.rate_shift != shift:
+                    rescale(state, shift)
+                    work.rescaled.add(index)
+                    rescaled = True
             units = self._fc_read(port, request, index, sla)
             forecast = units is not None
+            if forecast and params.variant == fec.HIGH_SPEED:
+                units = fec.forecast_quanta(shift, units)
             if request.opens_cycle:
-                # A forecast since the last boundary but one holds the PI loop
-                hold = state.fc_cycle or state.fc_edge
+                # A forecast since the last boundary but one holds the PI loop, as does a rescale
+                hold = state.fc_cycle or state.fc_edge or state.rescale_hold
+                if state.rescale_hold and not rescaled:
+                    state.rescale_hold = 0
                 state.integral, state.demand, state.climb, state.settle = pi_update(
                     state.integral, state.demand, low, high, closed_bank.data[index],
                     closed_bank.idle[index], closed_bank.invalid[index] or hold, closed_bank.count,
                     cfg["idle_setpoint"], cfg["saturation_setpoint"], cfg["kp"], cfg["ki"],
-                    state.climb, state.settle, self.params.header)
+                    state.climb, state.settle, params.header_of(shift))
                 state.cycle_granted = 0
-            self._report_demand(port, index, sla, state, initialized, request, low, high)
+            self._report_demand(port, index, sla, state, initialized, request, low, high, shift)
 
             # Forecast flags
             was_last = state.fc_last
@@ -981,7 +1099,11 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
                     budget -= needed
                     records = needed
                     records_taken += needed
-                    granted += grant
+                    burst = self._onu_burst(port, request, work, sla.onu)
+                    if sla.onu not in work.holding:
+                        overhead += burst.open()
+                    charged += burst.cost(grant)
+                    burst.grow(grant)
                     work.holding.add(sla.onu)
                     state.carry = self._carry(work, total - grant)
                     state.last_grant = grant
@@ -1002,6 +1124,8 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             nonassured = min(sla.nonassured, need)
             claim = Claim(index, sla.onu, sla.weight, grant if records else 0, records,
                           (nonassured, need - nonassured), (state.deficit_na, state.deficit_be))
+            if claim.hungry[NA] or claim.hungry[BE]:
+                claim.factor = self._onu_factor(port, request, sla.onu)
             for tier in TIERS:
                 if not claim.hungry[tier]:
                     claim.deficit[tier] = 0
@@ -1016,17 +1140,16 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             closed_bank.unread = 0
 
         # Capacity and records left for the surplus
-        overhead = sum(self._onu_charge(port, request, onu) for onu in work.holding)
         quiet = request.quiet_end - request.quiet_start
-        work.capacity = max(params.frame - request.spill - quiet - overhead - granted, 0)
+        work.capacity = max(params.frame - request.spill - quiet - overhead - charged, 0)
         work.free = params.records - records_taken
 
     def _surplus(self, port, request, work):
         params = self.params
         capacity, free, pointers, outcomes = surplus_rounds(
             work.claims, work.capacity, work.free, port.surplus_pointers, work.holding,
-            lambda onu: self._onu_charge(port, request, onu), params.split, params.tconts,
-            port.surplus_charges)
+            None, params.split, params.tconts, port.surplus_charges,
+            lambda onu: self._onu_burst(port, request, work, onu))
         port.surplus_pointers = pointers
         port.surplus_charges = [outcomes[0].charged, outcomes[2].charged]
         work.capacity_left = capacity
@@ -1035,7 +1158,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
 
     def _layout(self, port, request, work):
         params = self.params
-        gaps = request.cfg["gaps"]
+        frame_units = params.frame
         cursor = request.spill
         used = 0
         by_onu = {}
@@ -1046,25 +1169,33 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             onu = (port.onu_start + step) % params.onus
             if onu not in work.holding:
                 continue
-            profile, ploam = self._onu_config(port, onu)
-            gap = gaps[profile]
+            burst = self._onu_burst(port, request, work, onu)
+            gap = burst.gap
             work.gap_sum += gap
-            ploam_units = params.ploamu if ploam else 0
             members = by_onu.get(onu, [])
-            burst = gap + sum(claim.grant for claim in members) + ploam_units
+            data = burst.first + sum(claim.grant for claim in members)
+            length = gap + burst.length(data)
             count = sum(claim.records for claim in members)
             start = cursor
-            if start < request.quiet_end and start + burst > request.quiet_start:
+            if start < request.quiet_end and start + length > request.quiet_start:
                 start = request.quiet_end
 
-            # Defer, or place and trim at the frame end
-            no_room = start + burst > params.frame and params.frame - start <= gap + ploam_units
-            if used + count > params.records or no_room:
+            # Defer, or place and trim to the data that fits before the frame end
+            limit = data
+            if used + count > params.records:
+                deferred = True
+            elif start + length > frame_units:
+                limit = burst.fit(frame_units - start - gap) if frame_units - start >= gap else 0
+                deferred = limit <= burst.first
+            else:
+                deferred = False
+            if deferred:
                 port.count("DEFERRED_BURSTS")
                 continue
-            end = min(start + burst, params.frame)
-            work.bursts[onu] = {"cursor": start + gap, "end": end, "slot": used, "first": True,
-                                "profile": profile, "ploam": ploam}
+            end = start + gap + burst.length(limit)
+            work.bursts[onu] = {"start": start, "gap": gap, "limit": limit, "placed": 0,
+                                "end": end, "slot": used, "first": True,
+                                "profile": burst.profile, "ploam": burst.ploam, "onu": burst}
             used += count
             cursor = end
         work.slots = used
@@ -1100,11 +1231,8 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
                 work.fc_dropped += wanted - state.backlog
                 forecast["placed_surplus"] = placed_surplus
 
-        # Drop the unused slots of a trimmed burst
-        records = [record for record in slots if record is not None]
-        if any(record is None for record in slots[:len(records)]):
-            raise ModelError(f"port {port.number} list {request.frame} has unused slots before placed ones")
-        return records
+        # Drop the unused slots of trimmed bursts; with FEC a later burst can follow one
+        return [record for record in slots if record is not None]
 
     def _place(self, port, work, claim, sla, state, slots, returns=True):
         """Place one T-CONT's grant in its burst; return the placed units and the shortfall
@@ -1116,8 +1244,8 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         # Placed grant
         placed = 0
         if burst is not None:
-            first_ploam = params.ploamu if burst["first"] and burst["ploam"] else 0
-            placed = max(min(grant, burst["end"] - burst["cursor"] - first_ploam), 0)
+            first_data = burst["onu"].first if burst["first"] else 0
+            placed = max(min(grant, burst["limit"] - burst["placed"] - first_data), 0)
             if burst["first"] and placed == 0:
                 raise ModelError(f"port {port.number} ONU {claim.onu} placed with no room for its first T-CONT")
 
@@ -1133,21 +1261,23 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         if placed == 0:
             return 0, returned
 
-        # Records at the ONU's next slots
+        # Records at the ONU's next slots, after the parity of every codeword completed before
         pieces = records_needed(placed, params.split)
+        onu_burst = burst["onu"]
         for piece in range(pieces):
             size = params.split if piece < pieces - 1 else placed - (pieces - 1) * params.split
             ploam_flag = 0
             if burst["first"]:
                 burst["first"] = False
                 if burst["ploam"]:
-                    size += params.ploamu
+                    size += onu_burst.ploamu
                     ploam_flag = 1
             dbru = 1 if (sla.reporting and piece == 0) else 0
-            slots[burst["slot"]] = Record(sla.alloc_id, burst["cursor"], size, dbru, ploam_flag,
+            start = burst["start"] + burst["gap"] + onu_burst.record_offset(burst["placed"])
+            slots[burst["slot"]] = Record(sla.alloc_id, start, size, dbru, ploam_flag,
                                           burst["profile"])
             burst["slot"] += 1
-            burst["cursor"] += size
+            burst["placed"] += size
         return placed, returned
 
     # Helpers for tests

@@ -1,25 +1,39 @@
 """Build parameters and derived figures."""
 
+from . import fec
+
 RECORDS_PER_FRAME = 512
 CHECK_CYCLES_PER_PORT = 24
 FC_COLUMNS = 32
 
+# Figures per variant: XGS-PON, GPON, 25G/50G
+DEFAULT_PORTS = (8, 16, 8)
+DEFAULT_TCONTS = (1024, 512, 1024)
+DEFAULT_ONUS = (256, 128, 256)
+DEFAULT_FC_CHANNELS = (64, 32, 64)
+ID_WIDTH = (14, 12, 14)
+FRAME_UNITS = (38880, 19440, 48600)
+MAX_GRANT = (16383, 19440, 16383)
+
 
 class Params:
     def __init__(self, variant=0, num_ports=None, tconts=None, onus=None, fc_channels=None):
+        if variant not in fec.VARIANTS:
+            raise ValueError(f"variant {variant} is not 0, 1 or 2")
         self.variant = variant
-        self.num_ports = num_ports if num_ports else (16 if variant else 8)
-        self.tconts = tconts if tconts else (512 if variant else 1024)
-        self.onus = onus if onus else (128 if variant else 256)
-        self.id_w = 12 if variant else 14
-        self.frame = 19440 if variant else 38880
-        self.max_grant = 19440 if variant else 16383
-        self.ploamu = 13 if variant else 12
-        self.header = 5 if variant else 2
-        self.fc_channels = fc_channels if fc_channels else (32 if variant else 64)
+        self.num_ports = num_ports if num_ports else DEFAULT_PORTS[variant]
+        self.tconts = tconts if tconts else DEFAULT_TCONTS[variant]
+        self.onus = onus if onus else DEFAULT_ONUS[variant]
+        self.id_w = ID_WIDTH[variant]
+        self.frame = FRAME_UNITS[variant]
+        self.max_grant = MAX_GRANT[variant]
+        self.ploamu = fec.PLOAMU[variant]
+        self.header = fec.header_units(variant, 0)
+        self.shift_max = fec.SHIFT_MAX[variant]
+        self.fc_channels = fc_channels if fc_channels else DEFAULT_FC_CHANNELS[variant]
         self.split = self.max_grant - self.ploamu
         self.records = RECORDS_PER_FRAME
-        self.check_cycles = CHECK_CYCLES_PER_PORT * self.num_ports
+        self.check_cycles = self.num_ports * (self.onus + CHECK_CYCLES_PER_PORT)
 
     @classmethod
     def from_generics(cls, generics):
@@ -39,6 +53,14 @@ class Params:
 
     def engine_of(self, port):
         return 0 if port < self.num_ports // 2 else 1
+
+    def ploamu_of(self, shift=0):
+        """PLOAMU_o of an ONU at rate shift `shift`."""
+        return fec.ploamu(self.variant, shift)
+
+    def header_of(self, shift=0):
+        """XGEM header allowance H of the PI update at rate shift `shift`."""
+        return fec.header_units(self.variant, shift)
 
     def __repr__(self):
         return (f"Params(variant={self.variant}, num_ports={self.num_ports}, "

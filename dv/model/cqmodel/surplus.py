@@ -1,5 +1,7 @@
 """Surplus rounds of one computation."""
 
+from .charges import PlainCharge
+
 NA = 0
 BE = 1
 TIERS = (NA, BE)
@@ -9,6 +11,7 @@ DEFICIT_W = 24
 DEFICIT_MIN = -(1 << (DEFICIT_W - 1))
 DEFICIT_MAX = (1 << (DEFICIT_W - 1)) - 1
 DEFICIT_ONE = 256
+WEIGHT_ONE = 256
 
 
 def saturate(value):
@@ -35,6 +38,7 @@ class Claim:
         self.unmet = [False, False]
         self.refused = [False, False]
         self.active = True
+        self.factor = WEIGHT_ONE
 
     def room(self, split):
         """Units that fit the records it holds."""
@@ -47,11 +51,12 @@ class Claim:
 
 class RoundOutcome:
     def __init__(self, ran, capacity, free, later_weight=0, first_unmet=None, quantum=0,
-                 charged=0):
+                 charged=0, later_factored=0):
         self.ran = ran
         self.capacity = capacity
         self.free = free
         self.later_weight = later_weight
+        self.later_factored = later_factored
         self.first_unmet = first_unmet
         self.quantum = quantum
         self.charged = charged
@@ -62,7 +67,10 @@ class RoundOutcome:
                 f"charged={self.charged})")
 
 
-def quantum_of(capacity, weight_sum):
+def quantum_of(capacity, weight_sum, factored=False):
+    """q of a round; a factored weight sum is in 1/256 weight units."""
+    if factored:
+        return capacity * DEFICIT_ONE * WEIGHT_ONE // weight_sum
     return capacity * DEFICIT_ONE // weight_sum
 
 
@@ -71,11 +79,13 @@ class Round:
 
     `holding` is the set of ONUs holding records and grows with every taking;
     `charge(onu)` is the gap and PLOAMu an ONU adds when it first takes a record.
+    `bursts(onu)`, when given, replaces it with the ONU's OnuBurst, whose open
+    charge, cost and AFFORD follow its profile and running data total.
     `charged` sums the charges of a first round's takings, `fraction` is a
     later round's running remainder.
     """
 
-    def __init__(self, tier, later, capacity, free, quantum, holding, charge, split):
+    def __init__(self, tier, later, capacity, free, quantum, holding, charge, split, bursts=None):
         self.tier = tier
         self.later = later
         self.capacity = capacity
@@ -85,10 +95,20 @@ class Round:
         self.charge = charge
         self.split = split
         self.later_weight = 0
+        self.later_factored = 0
         self.first_unmet = None
         self.branch = None
         self.charged = 0
         self.fraction = 0
+        self.bursts = bursts
+        self.plain = {}
+
+    def burst(self, onu):
+        if self.bursts is not None:
+            return self.bursts(onu)
+        if onu not in self.plain:
+            self.plain[onu] = PlainCharge(self.charge, onu)
+        return self.plain[onu]
 
     def visit(self, claim):
         """Handle one T-CONT; return its given units (0 when the round passes it over)."""
@@ -108,27 +128,33 @@ class Round:
         credit = claim.deficit[tier] + self.quantum * claim.weight
         want = min(max(credit, 0) >> 8, residual, 3 * split - claim.grant)
         extra = records_for(claim.grant + want, split) - claim.records
-        onu_charge = 0 if claim.onu in self.holding else self.charge(claim.onu)
 
         # Take records, fill held records, or refuse
         if want == 0:
             given = 0
             self.branch = "want_zero"
-        elif extra <= self.free and self.capacity > onu_charge:
-            given = min(want, self.capacity - onu_charge)
-            self.capacity -= onu_charge + given
-            self.charged += onu_charge
-            self.free -= extra
-            self.holding.add(claim.onu)
-            self.branch = "took"
-        elif claim.records > 0:
-            given = min(want, claim.room(split), self.capacity)
-            self.capacity -= given
-            self.branch = "filled"
         else:
-            given = 0
-            claim.refused[tier] = True
-            self.branch = "refused_records" if extra > self.free else "refused_charge"
+            burst = self.burst(claim.onu)
+            onu_charge = 0 if claim.onu in self.holding else burst.open()
+            allowance = self.capacity - onu_charge
+            affordable = burst.afford(allowance) if allowance >= 0 else 0
+            if extra <= self.free and affordable > 0:
+                given = min(want, affordable)
+                self.capacity = allowance - burst.cost(given)
+                burst.grow(given)
+                self.charged += onu_charge
+                self.free -= extra
+                self.holding.add(claim.onu)
+                self.branch = "took"
+            elif claim.records > 0:
+                given = min(want, claim.room(split), burst.afford(self.capacity))
+                self.capacity -= burst.cost(given)
+                burst.grow(given)
+                self.branch = "filled"
+            else:
+                given = 0
+                claim.refused[tier] = True
+                self.branch = "refused_records" if extra > self.free else "refused_charge"
 
         # Book the units
         claim.grant += given
@@ -147,6 +173,7 @@ class Round:
         # Candidate of the later round
         if claim.records > 0 and claim.residual[tier] > 0 and claim.grant < claim.records * split:
             self.later_weight += claim.weight
+            self.later_factored += claim.weight * claim.factor
         return given
 
     def _later(self, claim):
@@ -157,9 +184,11 @@ class Round:
             return 0
         share = self.fraction + self.quantum * claim.weight
         self.fraction = share & (DEFICIT_ONE - 1)
-        given = min(share >> 8, residual, claim.room(self.split), self.capacity)
+        burst = self.burst(claim.onu)
+        given = min(share >> 8, residual, claim.room(self.split), burst.afford(self.capacity))
         self.branch = "later"
-        self.capacity -= given
+        self.capacity -= burst.cost(given)
+        burst.grow(given)
         claim.grant += given
         claim.residual[tier] = residual - given
         claim.given[tier] += given
@@ -171,32 +200,35 @@ class Round:
 
 
 def run_round(claims, tier, later, capacity, free, weight_sum, holding, charge, split,
-              last_charges=0):
+              last_charges=0, bursts=None, factored=False):
     """Run one round over `claims` in visiting order if it runs (C > 0 and W > 0).
 
     A first round's quantum leaves out `last_charges`, the charges of the tier's
-    first round in the port's previous computation.
+    first round in the port's previous computation. With `factored` the weight sum
+    carries the cost factors, in 1/256 weight units.
     """
     if capacity <= 0 or weight_sum <= 0:
         return RoundOutcome(False, capacity, free)
     base = capacity if later else max(capacity - last_charges, 0)
-    quantum = quantum_of(base, weight_sum)
-    step = Round(tier, later, capacity, free, quantum, holding, charge, split)
+    quantum = quantum_of(base, weight_sum, factored)
+    step = Round(tier, later, capacity, free, quantum, holding, charge, split, bursts)
     for claim in claims:
         step.visit(claim)
     return RoundOutcome(True, step.capacity, step.free, step.later_weight, step.first_unmet,
-                        quantum, step.charged)
+                        quantum, step.charged, step.later_factored)
 
 
-def first_round(claims, tier, capacity, free, weight_sum, holding, charge, split, last_charges=0):
+def first_round(claims, tier, capacity, free, weight_sum, holding, charge, split, last_charges=0,
+                bursts=None, factored=False):
     """Run NA1 or BE1 over `claims` in visiting order."""
     return run_round(claims, tier, False, capacity, free, weight_sum, holding, charge, split,
-                     last_charges)
+                     last_charges, bursts, factored)
 
 
-def later_round(claims, tier, capacity, free, weight_sum, split):
+def later_round(claims, tier, capacity, free, weight_sum, split, bursts=None, factored=False):
     """Run NA2 or BE2 over `claims` in visiting order; it fills held records only."""
-    return run_round(claims, tier, True, capacity, free, weight_sum, set(), None, split)
+    return run_round(claims, tier, True, capacity, free, weight_sum, set(), None, split,
+                     bursts=bursts, factored=factored)
 
 
 def visiting_order(claims, pointer, tconts):
@@ -206,27 +238,30 @@ def visiting_order(claims, pointer, tconts):
 
 
 def surplus_rounds(claims, capacity, free, pointers, holding, charge, split, tconts,
-                   last_charges=(0, 0)):
+                   last_charges=(0, 0), bursts=None):
     """Run NA1, NA2, BE1 and BE2; return (C, Fr, new pointers, outcomes of the four rounds).
 
     `claims` maps local index to Claim, `pointers` holds the NA and BE start pointers and
     `last_charges` the charges of each tier's first round in the port's previous computation.
-    The charges of this computation are in the outcomes of the first rounds.
+    The charges of this computation are in the outcomes of the first rounds. The weight sums
+    carry each claim's cost factor, and `bursts(onu)` gives the ONU's OnuBurst when the
+    charges follow its profile.
     """
     pointers = list(pointers)
     outcomes = []
     for tier in TIERS:
-        weight_sum = sum(claim.weight for claim in claims.values() if claim.hungry[tier])
+        weight_sum = sum(claim.weight * claim.factor for claim in claims.values()
+                         if claim.hungry[tier])
         order = visiting_order(claims, pointers[tier], tconts)
         first = first_round(order, tier, capacity, free, weight_sum, holding, charge, split,
-                            last_charges[tier])
+                            last_charges[tier], bursts, True)
         capacity, free = first.capacity, first.free
         if first.first_unmet is not None:
             pointers[tier] = first.first_unmet
 
         # The later round visits from the pointer the first round left
         order = visiting_order(claims, pointers[tier], tconts)
-        later = later_round(order, tier, capacity, free, first.later_weight, split)
+        later = later_round(order, tier, capacity, free, first.later_factored, split, bursts, True)
         capacity = later.capacity
         outcomes.extend([first, later])
     return capacity, free, pointers, outcomes

@@ -459,12 +459,12 @@ def test_sync_clears_the_column_of_its_frame():
 def test_forecast_registers_counters_and_identification():
     bench = bound_bench()
     model = bench.model
-    assert bench.read(regs.ID) == 0x43510101
+    assert bench.read(regs.ID) == 0x43510102
     bench.port(0, regs.FORECAST, 0xFFFFFFFF)
     assert bench.read(regs.port_register(0, regs.FORECAST)) == 0xFFFF0031
     bench.port(0, regs.SLOT_EPOCH, 0xFFFFFFFF)
     assert bench.read(regs.port_register(0, regs.SLOT_EPOCH)) == 0xFFFF
-    assert model.axi_read(regs.port_register(0, 0x30), bench.tick())[0] == 2
+    assert model.axi_read(regs.port_register(0, 0x34), bench.tick())[0] == 2
     bench.port(0, regs.FORECAST, 0)
     bench.record(100, 4)
     assert bench.read(regs.utilization_register(0, regs.FC_REFUSED_DISABLED)) == 1

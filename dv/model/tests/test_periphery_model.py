@@ -27,13 +27,16 @@ def test_example_of_the_specification():
     bench = make_bench()
     bench.port(0, regs.GAPS01, 300 << 16 | 100)
     bench.port(0, regs.GAPS23, 50 << 16 | 200)
+    bench.onu(0, 1, profile=1)
+    bench.onu(0, 2, profile=1)
     bench.shadow(0, 0, fixed_entry(0x10, 0, 16000))
     bench.shadow(0, 1, fixed_entry(0x11, 1, 14000))
     bench.shadow(0, 2, fixed_entry(0x12, 2, 0, assured=6000))
     bench.shadow(0, 3, fixed_entry(0x13, 2, 0, assured=4000))
     bench.commit(1)
-    # OH = 3 x (300 + 12) = 936, scale = floor(7944 x 65536 / 10000)
-    assert outcome(bench) == ("scaled", 52061)
+    # Each ONU is charged its own gap: OH = 112 + 312 + 312 = 736,
+    # scale = floor(8144 x 65536 / 10000)
+    assert outcome(bench) == ("scaled", 53372)
     assert bench.read(regs.IRQ_STATUS) & 1 << 4
 
 
@@ -84,6 +87,7 @@ def test_deactivation_takes_its_onu_out():
 def test_gpon_charges_its_ploamu():
     bench = make_bench(variant=1)
     bench.port(0, regs.GAPS23, 64 << 16)
+    bench.onu(0, 0, profile=3)
     bench.shadow(0, 0, fixed_entry(0x40, 0, 0, assured=19440 - 77))
     bench.commit(1)
     # OH = 64 + 13 = 77 on a frame of 19,440 bytes
