@@ -75,6 +75,16 @@ class ModelError(Exception):
 Profile = namedtuple("Profile", "gap shift fec")
 
 
+def placed_grant(params, record, profiles=None):
+    """A record's grant without the PLOAMu it carries: its size less PLOAMU_o on a record with
+    the PLOAM flag, with the rate shift of its profile in `profiles` (a request's
+    ``cfg["profiles"]``, shift 0 when not given)."""
+    if not record.ploam:
+        return record.size
+    shift = 0 if profiles is None else profiles[record.profile][1]
+    return record.size - params.ploamu_of(shift)
+
+
 def profile_set(gaps01, gaps23, profiles):
     """The four profiles of a port from its GAPS01, GAPS23 and PROFILES values."""
     gaps = (gaps01 & 0xFFFF, gaps01 >> 16, gaps23 & 0xFFFF, gaps23 >> 16)

@@ -446,3 +446,36 @@ def test_rate_change_rescale_and_two_pi_holds():
     bench.sync(0)
     running = state(1)
     assert (running.demand, running.integral, running.climb) == (1627, 6912 + 409600, 2)
+
+
+def test_forecast_blocks_read_at_the_onu_rate():
+    from test_forecast_model import ALLOC, bound_bench
+
+    # 100 bytes are ceil(100 / 16) = 7 blocks, read as 7 quanta at s = 0
+    bench = bound_bench(variant=2)
+    frame = bench.counter_now + 1
+    bench.record(frame, 100)
+    assert bench.units(frame) == 7
+    bench.frame()
+    assert bench.frame().records == [Record(ALLOC, 0, 7)]
+
+    # After a commit that moves profile 0 to s = 1, 1000 bytes are 63 blocks and 126 quanta
+    bench.port(0, regs.PROFILES, profiles((1, 0)))
+    bench.commit(1)
+    frame = bench.counter_now + 1
+    bench.record(frame, 1000)
+    assert bench.units(frame) == 63
+    bench.frame()
+    assert bench.model.state_of(0, 3).rate_shift == 1
+    assert bench.frame().records == [Record(ALLOC, 0, 126)]
+
+
+def test_placed_grant_leaves_out_the_onu_ploamu():
+    from cqmodel import Profile, placed_grant
+
+    params = Params(2, 2, 64, 16)
+    figures = [Profile(0, 0, 0), Profile(20, 1, 1), Profile(0, 2, 0), Profile(0, 0, 0)]
+    assert placed_grant(params, Record(1, 20, 228, ploam=1, profile=1), figures) == 222
+    assert placed_grant(params, Record(1, 20, 228, ploam=1, profile=2), figures) == 216
+    assert placed_grant(params, Record(1, 20, 228, profile=1), figures) == 228
+    assert placed_grant(Params(0, 2, 64, 16), Record(1, 0, 100, ploam=1)) == 88
