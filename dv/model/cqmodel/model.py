@@ -1184,6 +1184,9 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             work.gap_sum += gap
             members = by_onu.get(onu, [])
             data = burst.first + sum(claim.grant for claim in members)
+            if data != burst.total:
+                raise ModelError(f"port {port.number} ONU {onu} data total {burst.total} after the "
+                                 f"rounds, {data} in its T-CONTs")
             length = gap + burst.length(data)
             count = sum(claim.records for claim in members)
             start = cursor
