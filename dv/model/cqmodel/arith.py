@@ -123,6 +123,7 @@ def rescale(state, shift):
     for name, width in RESCALED_UNSIGNED:
         setattr(state, name, scale_by_shift(getattr(state, name), factor, 0, (1 << width) - 1))
     for name in RESCALED_SIGNED:
-        setattr(state, name, scale_by_shift(getattr(state, name), factor, -ERROR_MAX - 1, ERROR_MAX))
+        value = scale_by_shift(getattr(state, name), factor, -ERROR_MAX - 1, ERROR_MAX)
+        setattr(state, name, value)
     state.rate_shift = shift
     state.rescale_hold = 1

@@ -44,6 +44,10 @@ def test_length_and_fit_at_codeword_boundaries():
         [0, 9, 61, 62, 71, 124, 133]
     assert fec.length(0, 0, 0, 109) == 109
 
+    # GPON RS(255,239) in bytes, 25G/50G LDPC at s = 2 in quanta
+    assert [fec.length(1, 0, 1, x) for x in (239, 240)] == [255, 272]
+    assert [fec.length(2, 2, 1, x) for x in (456, 457)] == [540, 625]
+
     # FIT(R) = n x 54 + max(m - 8, 0) with n = R // 62
     assert [fec.fit(0, 0, 1, room) for room in (0, 8, 9, 61, 62, 70, 71, 190)] == \
         [0, 0, 1, 53, 54, 54, 55, 162]

@@ -224,7 +224,8 @@ def test_record_starts_across_codeword_boundaries():
     ]
     figures = [(5, 0, 0), (20, 1, 1), (0, 0, 0), (0, 0, 0)]
     onu_of = {0x50: 0, 0x51: 0, 0x52: 0, 0x53: 1}.get
-    assert list_violations(listed, bench.model.params, [5, 20, 0, 0], onu_of, profiles=figures) == []
+    params = bench.model.params
+    assert list_violations(listed, params, [5, 20, 0, 0], onu_of, profiles=figures) == []
 
     # A record one quantum early, or a burst placed into the one before, is caught
     moved = type(listed)(listed.frame, 0, list(listed.records))
