@@ -15,9 +15,15 @@ def list_violations(frame_list, params, gaps, onu_of, quiet_start=0, quiet_end=0
     """Return a list of messages, one per broken invariant of one streamed list.
 
     `profiles` gives the (gap, shift, fec) of each profile in force for the list; without it
-    `gaps` gives the gaps and no profile has FEC.
+    `gaps` gives the gaps and no profile has FEC. `onu_of` may give the SLA entry's ONU field,
+    which names ONU ``field mod ONUS_PER_PORT``.
     """
     problems = []
+
+    def onu_named(alloc_id):
+        onu = onu_of(alloc_id)
+        return onu % params.onus if isinstance(onu, int) else onu
+
     records = frame_list.records
     figures = burst_profiles(gaps, profiles)
     if len(records) > params.records:
@@ -46,9 +52,9 @@ def list_violations(frame_list, params, gaps, onu_of, quiet_start=0, quiet_end=0
     previous_end = spill
     number = 0
     while number < len(records):
-        onu = onu_of(records[number].alloc_id)
+        onu = onu_named(records[number].alloc_id)
         first = number
-        while number + 1 < len(records) and onu_of(records[number + 1].alloc_id) == onu:
+        while number + 1 < len(records) and onu_named(records[number + 1].alloc_id) == onu:
             number += 1
         last = number
         number += 1
