@@ -259,7 +259,7 @@ class PortModel:
         self.active = [None] * tconts
         self.state = [None] * tconts
         self.onu_shadow = [0] * params.onus
-        self.onu_ploam = [None] * params.onus
+        self.onu_ploam = [0] * params.onus
         self.onu_active = [0] * params.onus
         self.alloc_map = AllocMap(params)
         self.start_pointer = 0
@@ -294,7 +294,7 @@ class PortModel:
         return profile_set(self.gaps01, self.gaps23, self.profiles)
 
     def onu_cfg(self, onu):
-        """(active profile index, PLOAM request) of an ONU; the request is None until written."""
+        """(active profile index, PLOAM request) of an ONU."""
         return self.onu_active[onu], self.onu_ploam[onu]
 
     def snapshot_cfg(self):
@@ -630,11 +630,10 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         elif (table, operation) == (3, 2):
             result = port.alloc_map.delete(alloc_id)
         elif (table, operation) == (4, 0):
-            ploam = port.onu_ploam[index]
-            value = port.onu_shadow[index] | (ploam or 0) << 2 | port.onu_active[index] << 4
+            value = (port.onu_shadow[index] | port.onu_ploam[index] << 2
+                     | port.onu_active[index] << 4)
             self.tbl_data = [value] + [0] * (TABLE_WORDS - 1)
-            self.tbl_data_mask = [MASK32 & ~(0 if ploam is not None else 1 << 2)] + \
-                [MASK32] * (TABLE_WORDS - 1)
+            self.tbl_data_mask = [MASK32] * TABLE_WORDS
         elif (table, operation) == (4, 1):
             if port.commit_busy:
                 result = BUSY
@@ -942,9 +941,8 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         return result
 
     def _onu_profile(self, port, request, onu):
-        """Active profile index and profile of `onu` in the computation of `request`."""
-        if onu >= self.params.onus:
-            raise ModelError(f"port {port.number} ONU {onu} outside the build")
+        """Active profile index and profile of `onu` (the SLA field modulo ONUS_PER_PORT) in the
+        computation of `request`."""
         index = port.onu_active[onu]
         return index, request.cfg["profiles"][index]
 
@@ -959,19 +957,13 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         burst = work.onus.get(onu)
         if burst is None:
             index, profile = self._onu_profile(port, request, onu)
-            ploam = port.onu_ploam[onu]
-            if ploam is None:
-                raise ModelError(f"port {port.number} ONU {onu} holds records but its config was "
-                                 f"never written")
             burst = OnuBurst(self.params.variant, index, profile.gap, profile.shift, profile.fec,
-                             ploam)
+                             port.onu_ploam[onu])
             work.onus[onu] = burst
         return burst
 
     def _onu_factor(self, port, request, onu):
         """Cost factor cf_o of the ONU's weights."""
-        if onu >= self.params.onus:
-            return fec.WEIGHT_ONE
         return fec.cost_factor(self.params.variant, self._onu_profile(port, request, onu)[1].fec)
 
     def _carry(self, work, units):
@@ -1007,7 +999,8 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
                     closed_bank.clear_entry(index)
                 continue
             _, assured_scaled, low, high = figures(sla, request.assured_scale)
-            shift = self._onu_shift(port, request, sla.onu)
+            onu = sla.onu % params.onus
+            shift = self._onu_shift(port, request, onu)
             state = port.state[index]
             initialized = state is None or not state.valid
             rescaled = False
@@ -1109,12 +1102,12 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
                     budget -= needed
                     records = needed
                     records_taken += needed
-                    burst = self._onu_burst(port, request, work, sla.onu)
-                    if sla.onu not in work.holding:
+                    burst = self._onu_burst(port, request, work, onu)
+                    if onu not in work.holding:
                         overhead += burst.open()
                     charged += burst.cost(grant)
                     burst.grow(grant)
-                    work.holding.add(sla.onu)
+                    work.holding.add(onu)
                     state.carry = self._carry(work, total - grant)
                     state.last_grant = grant
                 else:
@@ -1132,10 +1125,10 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             else:
                 need = min(max(state.demand - low, 0) + state.unserved, UNIT_MAX)
             nonassured = min(sla.nonassured, need)
-            claim = Claim(index, sla.onu, sla.weight, grant if records else 0, records,
+            claim = Claim(index, onu, sla.weight, grant if records else 0, records,
                           (nonassured, need - nonassured), (state.deficit_na, state.deficit_be))
             if claim.hungry[NA] or claim.hungry[BE]:
-                claim.factor = self._onu_factor(port, request, sla.onu)
+                claim.factor = self._onu_factor(port, request, onu)
             for tier in TIERS:
                 if not claim.hungry[tier]:
                     claim.deficit[tier] = 0
@@ -1205,12 +1198,15 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             if deferred:
                 port.count("DEFERRED_BURSTS")
                 continue
+            trimmed = limit < data
             end = start + gap + burst.length(limit)
             work.bursts[onu] = {"start": start, "gap": gap, "limit": limit, "placed": 0,
                                 "end": end, "slot": used, "first": True,
                                 "profile": burst.profile, "ploam": burst.ploam, "onu": burst}
             used += count
-            cursor = end
+
+            # Defer every later burst after a trimmed one, so its unused slots stay last
+            cursor = frame_units if trimmed else end
         work.slots = used
 
     def _placement_pass(self, port, request, work):
@@ -1244,7 +1240,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
                 work.fc_dropped += wanted - state.backlog
                 forecast["placed_surplus"] = placed_surplus
 
-        # Drop the unused slots of trimmed bursts; with FEC a later burst can follow one
+        # Drop the unused slots of a trimmed burst, the last ones of the list
         return [record for record in slots if record is not None]
 
     def _place(self, port, work, claim, sla, state, slots, returns=True):

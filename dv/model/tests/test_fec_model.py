@@ -155,7 +155,7 @@ def test_first_round_shortfall_with_afford():
 
 # Burst layout and placement
 
-def test_trimmed_fec_burst_and_the_burst_after_it():
+def test_trimmed_fec_burst_defers_the_burst_after_it():
     bench = make_bench()
     bench.port(0, regs.PROFILES, profiles((0, 0), (0, 1)))
     bench.port(0, regs.GUARANTEE, 32 << 16 | 65535)
@@ -163,7 +163,7 @@ def test_trimmed_fec_burst_and_the_burst_after_it():
     bench.onu(0, 1, profile=0)
     for index, size in enumerate((16000, 16000, 6866, 500)):
         provision(bench, index, entry(0x40 + index, 0, fixed=size))
-    provision(bench, 4, entry(0x44, 1, fixed=10))
+    provision(bench, 4, entry(0x44, 1, fixed=6))
     bench.commit(1)
 
     # ONU 0 carries 39366 = 729 x 54 words: OH_0 = 12 + 8 + ceil(39378 x 8 / 54) = 5854
@@ -172,8 +172,8 @@ def test_trimmed_fec_burst_and_the_burst_after_it():
     bench.sync(0)
     model = bench.model
     carries = [model.state_of(0, index).carry for index in range(5)]
-    assert bench.read(regs.counter_register(0, regs.DEFERRED_BURSTS)) == 0
-    assert bench.read(regs.counter_register(0, regs.GRANTED_UNITS)) == 33864
+    assert bench.read(regs.counter_register(0, regs.DEFERRED_BURSTS)) == 1
+    assert bench.read(regs.counter_register(0, regs.GRANTED_UNITS)) == 33858
     listed = bench.sync(0)
 
     # B = L(39366) = 45198 > 38880: Dl = FIT(38880) = 627 x 54 + max(6 - 8, 0) = 33858,
@@ -181,15 +181,15 @@ def test_trimmed_fec_burst_and_the_burst_after_it():
     assert fec_length(39366, 54, 8) == 45198
     assert fec_length(33858, 54, 8) == 38874
 
-    # Records after 0, 16000 and 32000 words: 296 and 592 codewords of parity before them;
-    # index 3 gets nothing, and ONU 1 fits 6 of its 10 words after the trimmed burst
+    # Records after 0, 16000 and 32000 words: 296 and 592 codewords of parity before them.
+    # Index 3 gets nothing, and ONU 1 is deferred although its 6 words would fit before the
+    # frame end, because the cursor is FRAME after a trimmed burst
     assert listed.records == [
         Record(0x40, 0, 16000, profile=1),
         Record(0x41, 16000 + 296 * 8, 16000, profile=1),
         Record(0x42, 32000 + 592 * 8, 33858 - 32000, profile=1),
-        Record(0x44, 38874, 6),
     ]
-    assert carries == [0, 0, 6866 - 1858, 500, 4]
+    assert carries == [0, 0, 6866 - 1858, 500, 6]
 
     # The list checker finds it clean with the profiles and flags the same list without FEC
     gaps = [0, 0, 0, 0]
@@ -197,6 +197,20 @@ def test_trimmed_fec_burst_and_the_burst_after_it():
     figures = [(0, 0, 0), (0, 0, 1), (0, 0, 0), (0, 0, 0)]
     assert list_violations(listed, model.params, gaps, onu_of, profiles=figures) == []
     assert list_violations(listed, model.params, gaps, onu_of)
+
+    # Next frame ONU 1 leads with 6 + 6 words. ONU 0 wants 16000 + 16000 + (6866 + 5008) +
+    # (500 + 500) = 44874 = 831 x 54 words, L = 51522 from 12, so Dl = FIT(38868) =
+    # 626 x 54 + (56 - 8) = 33852
+    assert fec_length(44874, 54, 8) == 51522
+    assert bench.sync(0).records == [
+        Record(0x44, 0, 12),
+        Record(0x40, 12, 16000, profile=1),
+        Record(0x41, 12 + 16000 + 296 * 8, 16000, profile=1),
+        Record(0x42, 12 + 32000 + 592 * 8, 33852 - 32000, profile=1),
+    ]
+
+    # The list after it starts its layout at ONU 2, so ONU 0 is trimmed ahead of ONU 1 again
+    assert bench.read(regs.counter_register(0, regs.DEFERRED_BURSTS)) == 2
 
 
 def test_record_starts_across_codeword_boundaries():
@@ -480,3 +494,121 @@ def test_placed_grant_leaves_out_the_onu_ploamu():
     assert placed_grant(params, Record(1, 20, 228, ploam=1, profile=2), figures) == 216
     assert placed_grant(params, Record(1, 20, 228, profile=1), figures) == 228
     assert placed_grant(Params(0, 2, 64, 16), Record(1, 0, 100, ploam=1)) == 88
+
+
+# Reset values, register strobes, wrapped ONU fields and the grant cap
+
+def test_onu_config_after_reset():
+    bench = make_bench()
+    model = bench.model
+
+    # Shadow and active index 0 and no PLOAM request, all of it known
+    assert bench.command(regs.TABLE_ONU, regs.OP_READ, 0, 5) == 0
+    assert model.axi_read(regs.TBL_DATA[0], bench.tick()) == (0, 0, 0xFFFFFFFF)
+
+    # An ONU never written sends its burst on profile 0 without the PLOAMu
+    bench.port(0, regs.GAPS01, 40 << 16 | 30)
+    provision(bench, 0, entry(0xA0, 5, fixed=100))
+    bench.commit(1)
+    bench.port(0, regs.PORT_CTRL, 1)
+    bench.sync(0)
+    assert bench.sync(0).records == [Record(0xA0, 30, 100)]
+    assert bench.read(regs.counter_register(0, regs.CAPACITY_UNITS)) == XGS_FRAME - 30
+
+
+def test_profiles_write_checked_after_its_strobes():
+    bench = make_bench(variant=2)
+    address = regs.port_register(0, regs.PROFILES)
+    bench.write(address, 0x21)
+
+    # Byte 1 would hold shift 3 for profile 2, but only byte 0 is written
+    assert bench.write(address, 0x0300, strobe=0x1) == 0
+    assert (bench.read(address), bench.read(regs.PROFILE_REFUSED)) == (0x00, 0)
+    bench.write(address, 0x21)
+
+    # Byte 0 would hold shift 3 for profile 0, but only byte 1 is written, as 0
+    assert bench.write(address, 0x0033, strobe=0x2) == 0
+    assert (bench.read(address), bench.read(regs.PROFILE_REFUSED)) == (0x21, 0)
+
+    # Byte 1 written with shift 3 for profile 2 is refused, and with shift 2 and FEC it is taken
+    assert bench.write(address, 0x0733, strobe=0x2) == 0
+    assert (bench.read(address), bench.read(regs.PROFILE_REFUSED)) == (0x21, 1)
+    bench.write(regs.PROFILE_REFUSED, 1)
+    assert bench.write(address, 0x0600, strobe=0x2) == 0
+    assert (bench.read(address), bench.read(regs.PROFILE_REFUSED)) == (0x621, 0)
+
+
+def test_onu_field_wraps_in_the_burst_and_the_check():
+    bench = make_bench()
+    bench.port(0, regs.GAPS01, 50 << 16)
+    bench.port(0, regs.PROFILES, profiles((0, 0), (0, 0)))
+    bench.onu(0, 3, profile=1, ploam=1)
+
+    # ONU fields 3 and 19 both name ONU 3 of 16: one guaranteed ONU with OH = 50 + 12
+    provision(bench, 0, entry(0xB0, 3, fixed=100))
+    provision(bench, 1, entry(0xB1, 19, fixed=200))
+    bench.port(0, regs.GUARANTEE, 32 << 16 | (300 + 62 - 1))
+    bench.commit(1)
+    assert outcome(bench) == ("refused", None)
+    bench.port(0, regs.GUARANTEE, 32 << 16 | (300 + 62))
+    bench.commit(1)
+    assert outcome(bench) == ("plain", 65536)
+
+    # One burst with one gap: the PLOAMu on the first record, then the T-CONT of field 19
+    bench.port(0, regs.PORT_CTRL, 1)
+    bench.sync(0)
+    listed = bench.sync(0)
+    assert listed.records == [Record(0xB0, 50, 112, ploam=1, profile=1),
+                              Record(0xB1, 162, 200, profile=1)]
+    assert bench.read(regs.counter_register(0, regs.CAPACITY_UNITS)) == XGS_FRAME - 50
+
+    # The list checker takes the ONU fields modulo ONUS_PER_PORT as well
+    figures = [(0, 0, 0), (50, 0, 0), (0, 0, 0), (0, 0, 0)]
+    onu_of = {0xB0: 3, 0xB1: 19}.get
+    assert list_violations(listed, bench.model.params, [0, 50, 0, 0], onu_of,
+                           profiles=figures) == []
+
+
+def test_grant_cap_takes_the_variant_ploamu():
+    bench = make_bench(variant=2)
+    bench.port(0, regs.GAPS01, 100 << 16 | 20)
+    bench.port(0, regs.GUARANTEE, 32 << 16 | 65535)
+    provision(bench, 0, entry(0xC0, 0, assured=60000))
+    bench.commit(1)
+    assert outcome(bench) == ("plain", 65536)
+    bench.port(0, regs.PORT_CTRL, 1)
+    bench.sync(0)
+
+    # ONU 0 at s = 0 has PLOAMU_o = 3, but the cap is 48600 - 100 - 12 = 48488, not 48497.
+    # It takes ceil(48488 / 16371) = 3 records and carries 60000 - 48488 = 11512.
+    # C = 48600 - 20 - 48488 = 92
+    model = bench.model
+    assert model.state_of(0, 0).carry == 11512
+    assert model.ports[0].last_computation.capacity == 92
+    assert bench.sync(0).records == [Record(0xC0, 20, 16371), Record(0xC0, 20 + 16371, 16371),
+                                     Record(0xC0, 20 + 32742, 48488 - 32742)]
+
+
+def test_profile_after_a_burst_end_is_the_last_burst_start():
+    bench = make_bench(variant=2)
+    model = bench.model
+    bench.port(0, regs.PROFILES, profiles((1, 0), (0, 0), (2, 0)))
+    for index in range(4):
+        provision(bench, index, entry(0xD0 + index, index, weight=1, maximum=10000))
+    bench.commit(1)
+    bench.port(0, regs.PORT_CTRL, 1)
+    bench.sync(0)
+
+    # No burst start since reset: profile 0 at s = 1 gives ceil(1001 / 2) = 501 quanta
+    model.descriptor(0, bench.tick(), 0xD0, 1001, burst_end=1)
+
+    # A burst on profile 1 (s = 0), then an allocation opened after its end keeps profile 1
+    model.descriptor(0, bench.tick(), 0xD1, 1001, burst_start=1, burst_end=1, profile=1)
+    model.descriptor(0, bench.tick(), 0xD2, 1001, burst_end=1)
+
+    # Likewise after a burst on profile 2 (s = 2), whose words are quanta already
+    model.descriptor(0, bench.tick(), 0xD1, 8, burst_start=1, burst_end=1, profile=2)
+    model.descriptor(0, bench.tick(), 0xD3, 1001, burst_end=1, profile=1)
+    bench.tick(20)
+    bench.sync(0)
+    assert [stats_entry(bench, index)[1] for index in range(4)] == [501, 251 + 8, 251, 1001]
