@@ -9,7 +9,10 @@ from pyuvm import uvm_component
 
 from cqmodel import FrameList
 
+from .profiles import VARIANT_50G
+
 DESCRIPTOR_SPACING = 3
+PROFILE_W = 2
 
 
 def _pack(values, width):
@@ -285,12 +288,20 @@ class DeframerAgent(uvm_component):
             self.sent[port] = 0
         self.next_free = {port: 0 for port in range(params.num_ports)}
         self.widths = {"valid": 1, "alloc_id": self.id_w, "length": 16, "idle": 1,
-                       "header_error": 1, "burst_start": 1, "burst_end": 1, "lost": 1}
+                       "header_error": 1, "burst_start": 1, "burst_end": 1, "lost": 1,
+                       "profile": PROFILE_W}
+
+        # The XGS-PON and GPON variants ignore the profile input, so their rows also run on a
+        # design without it
+        self.has_profile = hasattr(dut, "i_desc_profile")
+        if not self.has_profile:
+            del self.widths["profile"]
+            scoreboard.check(params.variant != VARIANT_50G,
+                             "the design has no i_desc_profile input, which the 25G/50G variant reads")
         ticker.schedule(self._due, drivers=[self._drive])
         self.handles = {}
         self.driven = {}
-        for name in ("valid", "alloc_id", "length", "idle", "header_error", "burst_start",
-                     "burst_end", "lost"):
+        for name in self.widths:
             self.handles[name] = getattr(dut, "i_desc_" + name)
             self.handles[name].value = 0
             self.driven[name] = 0
@@ -302,6 +313,9 @@ class DeframerAgent(uvm_component):
     def population(self, port):
         return self.populations[port]
 
+    def ploamu_of(self, port, profile):
+        return self.profiles.ploamu(port, profile)
+
     def lose_burst(self, port, frame, onu, allocation=0, before=1):
         """Cut off the burst of `onu` in `frame` at its allocation number `allocation`."""
         self.losses[(port, frame, onu)] = (allocation, before)
@@ -312,14 +326,16 @@ class DeframerAgent(uvm_component):
     def unmapped_allocation(self, port, frame, alloc_id, units):
         self.extra_allocations.setdefault((port, frame), []).append((alloc_id, units))
 
-    def send_burst(self, port, allocations, first_cycle):
-        """Send one burst of [(alloc_id, units)] at the stated rate, independent of any list."""
+    def send_burst(self, port, allocations, first_cycle, profile=0):
+        """Send one burst of [(alloc_id, units)] at the stated rate, independent of any list; the
+        units are the ONU's own (4-byte words in the 25G/50G variant)."""
         population = self.populations[port]
         descriptors = []
         for alloc_id, units in allocations:
             pieces = population.fill(alloc_id, units, self.rng, 3)
             descriptors.extend(dict(alloc_id=alloc_id, length=length, idle=idle) for length, idle in pieces)
         descriptors[0]["burst_start"] = 1
+        descriptors[0]["profile"] = profile
         descriptors[-1]["burst_end"] = 1
         for number, descriptor in enumerate(descriptors):
             descriptor["cycle"] = first_cycle + DESCRIPTOR_SPACING * number
@@ -347,22 +363,26 @@ class DeframerAgent(uvm_component):
         deadline = (self.sync_agent.upcoming(port) or end_cycle + 4000) - self.margin
         first = max(end_cycle + 4, (sync_cycle or 0) + self.start_delay[port])
 
-        # Bursts and their allocations
+        # Bursts and their allocations, each sent with the profile of its grants; in the 25G/50G
+        # variant a quantum of the ONU's rate carries 2^(2 - s) words
         bursts = []
         for record in frame_list.records:
             onu = population.onu_of(record.alloc_id)
             if not bursts or bursts[-1]["onu"] != onu:
-                bursts.append({"onu": onu, "allocations": []})
+                bursts.append({"onu": onu, "profile": record.profile, "allocations": []})
             burst = bursts[-1]
             allocations = burst["allocations"]
+            data = record.size - (self.ploamu_of(port, record.profile) if record.ploam else 0)
+            if self.params.variant == VARIANT_50G:
+                data <<= 2 - self.profiles.shift(port, record.profile)
             if not allocations or allocations[-1]["alloc_id"] != record.alloc_id:
-                units = record.size - (population.ploamu if record.ploam else 0) \
-                    - (population.dbru_units if record.dbru else 0)
+                units = data - (population.dbru_units if record.dbru else 0)
                 allocations.append({"alloc_id": record.alloc_id, "units": units})
             else:
-                allocations[-1]["units"] += record.size
+                allocations[-1]["units"] += data
         for alloc_id, units in self.extra_allocations.pop((port, frame_list.frame), []):
-            bursts.append({"onu": None, "allocations": [{"alloc_id": alloc_id, "units": units}]})
+            bursts.append({"onu": None, "profile": 0,
+                           "allocations": [{"alloc_id": alloc_id, "units": units}]})
 
         # Descriptor budget
         allocation_count = sum(len(burst["allocations"]) for burst in bursts)
@@ -396,6 +416,7 @@ class DeframerAgent(uvm_component):
                 burst_descriptors.extend(entries)
             if burst_descriptors:
                 burst_descriptors[0]["burst_start"] = 1
+                burst_descriptors[0]["profile"] = burst["profile"]
                 if loss is None:
                     burst_descriptors[-1]["burst_end"] = 1
             descriptors.extend(burst_descriptors)

@@ -108,12 +108,13 @@ class AveragingWindow:
         self.carried = Counter()
         self.dropped = Counter()
 
-    def on_list(self, port, expected, actual):
+    def on_list(self, port, expected, actual, ploamu_of=None):
         """Add one streamed list; return the broken carry age limit of its computation and the
-        broken limits of a window that it closes."""
+        broken limits of a window that it closes. `ploamu_of(record)` gives the PLOAMu of the
+        record's ONU, the variant's PLOAMu when omitted."""
         facts = getattr(expected, "window", None)
         self.last_facts[port] = facts
-        return self._carry_age(port, facts) + self._window(port, facts, actual)
+        return self._carry_age(port, facts) + self._window(port, facts, actual, ploamu_of)
 
     def _carry_age(self, port, facts):
         """Follow, per T-CONT, how many consecutive computations ended with its carry above 0.
@@ -157,7 +158,7 @@ class AveragingWindow:
                     f"the next computation dropped {facts.dropped}: " + "; ".join(aged[:4])]
         return []
 
-    def _window(self, port, facts, actual):
+    def _window(self, port, facts, actual, ploamu_of=None):
         frame = actual.frame
         run = self.runs.get(port)
         window = None if facts is None else facts.window
@@ -175,7 +176,7 @@ class AveragingWindow:
         granted = run["granted"]
         ploamu = self.params.ploamu
         for record in actual.records:
-            units = record.size - (ploamu if record.ploam else 0)
+            units = record.size - ((ploamu_of(record) if ploamu_of else ploamu) if record.ploam else 0)
             granted[record.alloc_id] = granted.get(record.alloc_id, 0) + units
         run["facts"] = facts
         run["last"] = frame

@@ -87,12 +87,16 @@ class CqEnv(uvm_env):
             self.forecasts.attach(dut, ticker, seed + 3, self.scoreboard)
         self.scoreboard.deframer = self.deframer
         self.scoreboard.framer = self.framer
+        self.deframer.profiles = self.scoreboard.profiles
         self.sync.listeners.append(self.scoreboard.on_sync)
         self.framer.listeners.append(self.scoreboard.on_list)
-        header_units = 5 if params.variant else 2
+
+        # ONUs count GPON bytes, and 4-byte words in the other variants
+        gpon = params.variant == 1
+        header_units = 5 if gpon else 2
         for port in range(params.num_ports):
             self.deframer.populations[port] = OnuPopulation(header_units, 2, params.ploamu,
-                                                              params.variant)
+                                                              1 if gpon else 0)
 
 
 class CqBaseTest(uvm_test):
@@ -179,9 +183,13 @@ class CqBaseTest(uvm_test):
 
     # Provisioning
     async def configure_port(self, port, cycle_log2=0, gaps=(0, 0, 0, 0), reserve=32,
-                             capacity=None, setpoints=None, gains=None):
-        await self.regs.write_port(port, regs.GAPS01, gaps[0] | gaps[1] << 16)
-        await self.regs.write_port(port, regs.GAPS23, gaps[2] | gaps[3] << 16)
+                             capacity=None, setpoints=None, gains=None, profiles=None):
+        """Write the port's parameters; `profiles` gives four (rate shift, FEC enable) pairs, which
+        take effect with the port's next commit, as the gaps do."""
+        await self.regs.write_gaps(port, gaps)
+        if profiles is not None:
+            response, _ = await self.regs.write_profiles(port, profiles)
+            self.scoreboard.check(response == 0, f"port {port} PROFILES write answered {response}")
         capacity = self.params.frame if capacity is None else capacity
         await self.regs.write_port(port, regs.GUARANTEE, capacity | reserve << 16)
         if setpoints is not None:

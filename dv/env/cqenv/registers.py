@@ -9,6 +9,8 @@ from pyuvm import uvm_component
 from cqmodel import SlaEntry, StateEntry
 from cqmodel import regs
 
+from .profiles import PROFILES, pack_profiles
+
 OUTPUTS = ("awready", "wready", "bresp", "bvalid", "arready", "rdata", "rresp", "rvalid")
 INPUTS = ("awaddr", "awvalid", "wdata", "wstrb", "wvalid", "bready", "araddr", "arvalid", "rready")
 RESPONSE_NAMES = {0: "OKAY", 1: "EXOKAY", 2: "SLVERR", 3: "DECERR"}
@@ -218,6 +220,21 @@ class RegisterAgent(uvm_component):
         result, _ = await self.command(regs.TABLE_ONU, regs.OP_WRITE, port, onu,
                                        [profile | ploam << 2, None, None, None])
         return result
+
+    async def onu_read(self, port, onu):
+        """Return the ONU's (shadow profile, PLOAM request, active profile), checked against the model."""
+        _, words = await self.command(regs.TABLE_ONU, regs.OP_READ, port, onu)
+        return words[0] & 3, words[0] >> 2 & 1, words[0] >> 4 & 3
+
+    async def write_profiles(self, port, profiles):
+        """Write PROFILES with four (rate shift, FEC enable) pairs; return (response, cycle)."""
+        return await self.write_port(port, PROFILES, pack_profiles(profiles))
+
+    async def write_gaps(self, port, gaps):
+        """Write GAPS01 and GAPS23; return the handshake cycle of the second."""
+        await self.write_port(port, regs.GAPS01, gaps[0] | gaps[1] << 16)
+        _, cycle = await self.write_port(port, regs.GAPS23, gaps[2] | gaps[3] << 16)
+        return cycle
 
     async def deactivate(self, port, index, alloc_id):
         result, _ = await self.command(regs.TABLE_DEACTIVATE, regs.OP_DEACTIVATE, port, index,

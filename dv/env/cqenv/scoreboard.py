@@ -1,5 +1,6 @@
 """Scoreboard: the reference model, exact list comparison and list invariants."""
 
+import inspect
 import pickle
 from collections import deque
 
@@ -9,6 +10,7 @@ from cqmodel import FrameList
 
 from .averaging import AveragingWindow, WindowModel
 from .invariants import list_violations
+from .profiles import VARIANT_50G, ProfileTracker
 
 
 class Scoreboard(uvm_component):
@@ -37,6 +39,12 @@ class Scoreboard(uvm_component):
         self.params = params
         self.models = [WindowModel(params, latency_min, latency_max)]
         self.window = AveragingWindow(params, self.logger)
+        self.profiles = ProfileTracker(params)
+
+        # A burst's profile reaches the model in every variant where the model takes it; only
+        # the 25G/50G variant reads it, so an older model is still right for the other variants
+        accepts = "profile" in inspect.signature(self.models[0].descriptor).parameters
+        self.pass_profile = accepts or params.variant == VARIANT_50G
         for port in range(params.num_ports):
             self.expected[port] = deque()
             self.lists_checked[port] = 0
@@ -59,6 +67,7 @@ class Scoreboard(uvm_component):
 
     # Model inputs
     def axi_write(self, address, data, strobe, cycle):
+        self.profiles.write(address, data, strobe, cycle)
         responses = []
         for branch, model in enumerate(self.models):
             skip = self.skip_commands.get(branch)
@@ -75,11 +84,12 @@ class Scoreboard(uvm_component):
         return results[0]
 
     def descriptor(self, port, cycle, descriptor):
+        extra = {"profile": descriptor.get("profile", 0)} if self.pass_profile else {}
         for model in self.models:
             model.descriptor(port, cycle, descriptor["alloc_id"], descriptor.get("length", 0),
                              descriptor.get("idle", 0), descriptor.get("header_error", 0),
                              descriptor.get("burst_start", 0), descriptor.get("burst_end", 0),
-                             descriptor.get("lost", 0))
+                             descriptor.get("lost", 0), **extra)
 
     def report(self, port, cycle, report):
         """Feed a report to every branch. A report with `fork_unmapped` meets a map delete, so
@@ -167,6 +177,7 @@ class Scoreboard(uvm_component):
             self.models.remove(model)
         self.model.reset()
         self.window.reset()
+        self.profiles.reset()
         for port in self.expected:
             self.expected[port].clear()
             self.lists_checked[port] = 0
@@ -234,17 +245,20 @@ class Scoreboard(uvm_component):
             self.logger.info(f"port {port} list {actual.frame} kept model branches {matching} "
                              f"of {len(outcomes)}")
 
-        # Invariants of the list itself
+        # Invariants of the list itself; bursts with FEC or at a lower rate need the profile set
         context = getattr(expected, "context", None)
+        profiles = self.profiles.take(port, context)
         gaps = context.cfg["gaps"] if context is not None else [0, 0, 0, 0]
         population = self.deframer.populations.get(port) if self.deframer else None
         onu_of = population.onu_of if population is not None else (lambda alloc_id: alloc_id)
+        extra = {} if profiles.plain() else {"profiles": profiles}
         problems = list_violations(actual, self.params, gaps, onu_of,
                                    context.quiet_start if context else 0,
                                    context.quiet_end if context else 0,
-                                   context.spill if context else 0)
+                                   context.spill if context else 0, **extra)
         self.check(not problems, f"port {port} list {actual.frame}: " + "; ".join(problems))
-        problems = self.window.on_list(port, expected, actual)
+        problems = self.window.on_list(port, expected, actual,
+                                       lambda record: self.profiles.ploamu(port, record.profile))
         self.check(not problems, f"port {port} averaging window to list {actual.frame}: "
                                  + "; ".join(problems))
         self.lists_checked[port] += 1
