@@ -1,0 +1,96 @@
+"""ONUs at the three rates of the 25G/50G variant, with and without FEC."""
+
+import pyuvm
+
+from cqenv import CqBaseTest
+from cqenv.profiles import PROFILE_REFUSED, PROFILES, pack_profiles
+from cqmodel import regs
+
+from top.profilecommon import BurstWatch, profile_port, require_profile_input, scale_sources
+from top.topcommon import check_states, random_population
+
+PERIOD = 4000
+ONUS = 12
+
+# Every pair of rate shift and FEC enable appears on one of the two ports
+SETUPS = {
+    0: dict(profiles=[(0, 0), (1, 0), (2, 0), (2, 1)], gaps=(12, 20, 28, 36), ploam=(1, 3, 6)),
+    1: dict(profiles=[(0, 1), (1, 1), (2, 1), (1, 0)], gaps=(16, 16, 24, 24), ploam=(0, 2, 7)),
+}
+
+
+@pyuvm.test()
+class HsLists(CqBaseTest):
+    """Two ports, one per engine, with ONUs at rate shifts 0, 1 and 2 with and without FEC, PLOAM
+    requests on some of them, random guaranteed and surplus T-CONTs whose ONUs send words at
+    their rate, and DBRu reports in words. Every list is compared with the model."""
+
+    SEED = 411
+    WATCHDOG_CYCLES = 250000
+    FRAMES = 12
+
+    async def body(self):
+        require_profile_input(self)
+        params = self.params
+        onus = min(ONUS, params.onus)
+        onu_profiles = {onu: onu % 4 for onu in range(onus)}
+        population = {}
+        for port, setup in SETUPS.items():
+            specs = random_population(self.rng, params, min(40, params.tconts), onus=onus, load=0.4,
+                                      first_alloc_id=0x100 + 0x400 * port)
+            shifts = [shift for shift, _ in setup["profiles"]]
+            scale_sources(params, specs, lambda onu: shifts[onu_profiles.get(onu, 0)])
+            await profile_port(self, port, specs, setup["profiles"], setup["gaps"], onu_profiles,
+                               ploam=setup["ploam"], cycle_log2=port)
+            population[port] = specs
+        watch = BurstWatch(self, SETUPS)
+        self.start_syncs({port: PERIOD for port in SETUPS}, {1: PERIOD // 2})
+        for frame in range(self.FRAMES):
+            await self.frames_all(list(SETUPS), 1)
+            if frame == 4:
+                self.send_reports(population)
+            self.logger.info(f"{frame + 1} of {self.FRAMES} frames: shifts {sorted(watch.shifts)}, "
+                             f"FEC bursts {watch.fec_bursts}, records after parity "
+                             f"{watch.parity_records}")
+        watch.reached("rate shifts 0, 1 and 2", watch.shifts == {0, 1, 2})
+        watch.reached("a record placed after a whole codeword", watch.parity_records > 0)
+        watch.reached("a PLOAMu in a FEC burst", watch.fec_ploam > 0)
+        for port in SETUPS:
+            await check_states(self, port, range(0, 40, 5))
+            await self.check_counters(port)
+
+    def send_reports(self, population):
+        """Report the queue of every status-reporting T-CONT in 4-byte words."""
+        for port, specs in population.items():
+            queues = self.env.deframer.population(port).tconts
+            first = self.ticker.cycle + 50
+            reports = [(spec.alloc_id, queues[spec.alloc_id].queue, 0)
+                       for spec in specs if spec.entry.reporting]
+            self.env.reports.send_many(port, reports, first)
+            self.logger.info(f"port {port}: {len(reports)} DBRu reports in words")
+
+
+@pyuvm.test()
+class HsRegisters(CqBaseTest):
+    """ID and CONFIG0 of the 25G/50G variant, rate shifts up to 2 accepted and read back, a
+    shift of 3 refused with PROFILE_REFUSED set and cleared."""
+
+    SEED = 412
+    WATCHDOG_CYCLES = 60000
+
+    async def body(self):
+        require_profile_input(self)
+        config = await self.regs.read(regs.CONFIG0)
+        self.scoreboard.check(config & 3 == 2, f"CONFIG0 {config:#x}, variant field not 2")
+        await self.regs.read(regs.ID)
+        for port in range(self.params.num_ports):
+            value = pack_profiles([(2, 1), (1, 0), (0, 1), (2, 0)])
+            await self.regs.write_port(port, PROFILES, value)
+            seen = await self.regs.read_port(port, PROFILES)
+            self.scoreboard.check(seen == value, f"port {port} PROFILES {seen:#x}, written {value:#x}")
+        await self.regs.write_port(0, PROFILES, pack_profiles([(0, 0), (3, 1), (0, 0), (0, 0)]))
+        await self.regs.read_port(0, PROFILES)
+        flags = await self.regs.read(PROFILE_REFUSED)
+        self.scoreboard.check(flags == 1, f"PROFILE_REFUSED {flags:#x}, want port 0 only")
+        await self.regs.write(PROFILE_REFUSED, 1)
+        await self.regs.read(PROFILE_REFUSED)
