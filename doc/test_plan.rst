@@ -90,7 +90,7 @@ Unit tests
 Top-level tests
 ---------------
 
-The top-level rows run on eight builds, so that the coverage step builds
+The top-level rows run on nine builds, so that the coverage step builds
 few models. Each row takes the build nearest to the size that it tests, and
 its frame periods and watchdogs come from that build's longest computation.
 
@@ -100,7 +100,11 @@ its frame periods and watchdogs come from that build's longest computation.
    * - Build
      - Rows
    * - 2 ports of 64 T-CONTs and 16 ONUs, XGS-PON and GPON
-     - most rows of the in-service and closed-loop cases
+     - most rows of the in-service and closed-loop cases, ``top_fec_smoke*``
+       and ``top_profiles``
+   * - 2 ports of 64 T-CONTs and 16 ONUs, 25G/50G
+     - ``top_smoke_hs``, ``top_hs_smoke``, ``top_fec_utilization`` and
+       ``top_rate_move``
    * - 2 ports of 1,024 T-CONTs and 256 ONUs, XGS-PON
      - ``top_main``, ``top_deactivate``, ``top_replace``, the full-port rows
        of guarantees, tiers, utilization, best effort, records out and the
@@ -278,6 +282,41 @@ checks the part it streams.
    * - ``top_deadline_xgs``, ``top_deadline_gpon``
      - the deadline case with a forecast on every channel of every port in
        every frame, every record counted and none late or refused
+   * - ``top_fec_smoke``, ``top_fec_smoke_gpon``
+     - FEC on two profiles of one port and on all four of the other, PLOAM
+       requests on FEC ONUs, random guaranteed and surplus T-CONTs, one- and
+       two-frame DBA cycles; ``PROFILES`` read back, a rate shift refused
+       with ``PROFILE_REFUSED`` set and cleared, the ONU table's shadow and
+       active profile index around a commit
+   * - ``top_hs_smoke``, ``top_smoke_hs``
+     - ONUs at rate shifts 0, 1 and 2, each with and without FEC, PLOAM
+       requests, DBRu reports in words; ``CONFIG0``, shifts up to 2 read
+       back and a shift of 3 refused; the smoke cases on the 25G/50G build
+   * - ``top_profiles``
+     - a profile set written before a commit taken at its boundary and one
+       written after cycle 1 of the check kept for the next commit, lists
+       on the old set until the boundary, a set written without a commit
+       kept out over two boundaries and seen by the next check, ONU table
+       writes answering busy in the commit window and writing neither
+       field; commit checks of ONUs on FEC and plain profiles with the
+       capacity at the edges of fits, scaled (down to a scale of 0) and
+       refused, before and after ONUs move between profiles
+   * - ``top_fec_utilization``
+     - every T-CONT backlogged with every ONU at 49.7664 Gb/s with FEC,
+       24.8832 Gb/s with FEC, 12.4416 Gb/s with FEC, and mixed rates with
+       and without FEC: ``GRANTED_UNITS`` at least 95% of ``CAPACITY_UNITS``
+       less the parity of the list's bursts in every list after the fourth,
+       printed per list
+   * - ``top_rate_move``
+     - an ONU with a fixed, an assured and an estimated T-CONT moved from
+       49.7664 Gb/s with FEC to 12.4416 Gb/s through a new profile index,
+       to 24.8832 Gb/s through a new rate shift of its profile and back to
+       49.7664 Gb/s without FEC, with the moved T-CONTs' states after each
+       move; every ONU on a FEC profile with its PLOAM request set in full
+       frames, every assured figure met in every list and every fixed size
+       in every run of its interval, no guarantee drop; a quiet window
+       spilling into the next frame with FEC bursts on both sides; FEC
+       bursts at shifts 0 and 2 lost at their start and after an allocation
 
 Measured with ``make test`` on the deadline rows, where the latency is the
 largest ``LATENCY_MAX`` of any port over nine frames and the utilization the
@@ -336,8 +375,8 @@ frame:
      - 1,500
      - 576
 
-Sizes are rounded up to whole 4-byte words for XGS-PON and taken in bytes
-for GPON. The ONU sends one XGEM frame, with its own header (2 units for
+Sizes are rounded up to whole 4-byte words for XGS-PON and the 25G/50G
+variant and taken in bytes for GPON. The ONU sends one XGEM frame, with its own header (2 units for
 XGS-PON, 5 for GPON), for every SDU, and splits the SDU that does not fit
 at the end of the allocation. A rest too short for a header and one unit of
 data is sent as idle. The header count therefore follows the traffic and
@@ -345,7 +384,14 @@ not the grant. The offered rate that a settling band is drawn around is the
 units the ONU sends per frame for its SDUs, headers included. Where an
 allocation holds more XGEM frames than the descriptor stream can carry in
 the short test frame, neighbouring frames share one descriptor, which
-leaves every unit count as it was. The builds are reduced (64 T-CONTs and 16 ONUs a
+leaves every unit count as it was. In the 25G/50G variant the ONU counts
+its queue, its headers and its DBRu reports in 4-byte words and fills a
+grant of ``g`` quanta with ``g x 2^(2 - s)`` words at the rate shift ``s``
+of the grant's profile, after the PLOAMu, and every burst's first
+descriptor carries that profile. The sources of these rows are given in
+quanta at the ONU's rate and sent as words, except those of the ONU that
+``top_rate_move`` moves, which keep sending the same words at every rate.
+The builds are reduced (64 T-CONTs and 16 ONUs a
 port, or 1,024 and 256 for ``top_records_out``) and DBA cycles are one frame
 long. ``top_loop`` and ``top_idle`` program the recommended gains and
 setpoints of the interface specification (PI update), and the other rows
@@ -630,10 +676,50 @@ The start pointer, the grant cap, the carry, the PI clamp and the shares of
 against the reference model. They have no cover property, because the
 engine's internal names are not stable enough to bind to.
 
+Burst profiles and FEC
+~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench follows each port's profile set on its own, from the register
+writes: the shadow set, the set that a commit check takes in its cycle 1, and
+the active set from the list whose request took the commit. It uses that set
+to fill grants at the ONU's rate, to take the PLOAMu of the ONU's rate out of
+a record in the averaging window, and to pass the set to the list invariants
+of every list whose set has FEC or a rate shift. The FEC rows also check on
+every list that each record of a FEC burst starts after the parity of every
+codeword completed before it, and that every burst, with its parity, lies in
+the frame, after the previous one and outside the quiet region. They work out
+the commit check's overhead from the profile figures and compare the outcome
+with ``COMMIT_REFUSED`` and ``COMMIT_SCALED``, besides the model. Each row
+confirms that its stimulus reached its case (records after a whole codeword,
+a PLOAMu in a FEC burst, the rate shifts in use, a spill, full frames, a lost
+descriptor) and fails if it did not.
+
+The utilization of ``top_fec_utilization`` is measured on the reduced 25G/50G
+build, 2 ports of 64 T-CONTs and 16 ONUs. The full-population run is
+``top_fec_utilization_full`` in ``dv/tests/long.tsv``, outside CI (``make
+test REGISTRY=dv/tests/long.tsv T=top_fec_utilization_full``).
+
 Not covered yet
 ---------------
 
-Every case above has a row. ``top_mixed_full`` runs only through ``make
+The rows of burst profiles, FEC and the 25G/50G variant (``top_fec_smoke*``,
+``top_smoke_hs``, ``top_hs_smoke``, ``top_profiles``, ``top_fec_utilization``,
+``top_fec_utilization_full`` and ``top_rate_move``) have been written from the
+interface specification but not yet run against the release 1.2 RTL and
+model, so no figure of theirs is given. The following are not covered by any
+top-level row yet:
+
+* forecasts in the 25G/50G variant (16-byte blocks, read at ``x 2^s``), and
+  a rate move of a T-CONT with a forecast backlog,
+* DBRu reports going stale across a rate move, and the remaining reported
+  occupancy rescaled by a move,
+* a rate move of a T-CONT that is sure to hold a carry, unserved demand or a
+  negative deficit at the move,
+* reset in mid-traffic and from random initial values on the 25G/50G build,
+* cover properties of FEC bursts, rate shifts, ``PROFILE_REFUSED`` and the
+  ONU table's busy answer.
+
+Every other case above has a row. ``top_mixed_full`` runs only through ``make
 fairness-full``, outside CI. ``top_forecast_wrap`` runs only through ``make
 test REGISTRY=dv/tests/long.tsv T=top_forecast_wrap``, outside CI, because
 it takes about 30 minutes, so ``c_fc_frame_wrap`` is hit by no CI row. Its

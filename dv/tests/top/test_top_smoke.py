@@ -4,6 +4,7 @@ import cocotb
 import pyuvm
 
 from cqenv import CqBaseTest
+from cqenv.profiles import PROFILE_REFUSED, PROFILES
 from cqmodel import regs
 
 ACCESS_FREE = (0x000, 0x004, 0x008, 0x00C, 0x014)
@@ -43,12 +44,12 @@ class SmokeReset(CqBaseTest):
 
         # Identification and reset values
         for address in (regs.ID, regs.CONFIG0, regs.CONFIG1, regs.IRQ_STATUS, regs.OVERFLOW_STICKY,
-                        regs.COMMIT_PENDING, regs.COMMIT_REFUSED, regs.COMMIT_SCALED):
+                        PROFILE_REFUSED, regs.COMMIT_PENDING, regs.COMMIT_REFUSED, regs.COMMIT_SCALED):
             await self.regs.read(address)
         await self.wait_init()
         await self.regs.read(regs.STATUS)
         for port in range(self.params.num_ports):
-            for offset in range(0, 0x28, 4):
+            for offset in range(0, PROFILES + 4, 4):
                 await self.regs.read_port(port, offset)
             await self.check_counters(port)
         self.logger.info("reset values match")
@@ -63,7 +64,7 @@ class SmokeAddressMap(CqBaseTest):
 
     async def body(self):
         ports = self.params.num_ports
-        unmapped = [0x01C, 0x028, 0x02C, 0x060, 0x0FC, 0x100 + 0x28, 0x100 + 0x3C, 0x800 + 0x3C,
+        unmapped = [0x028, 0x02C, 0x060, 0x0FC, 0x100 + 0x28, 0x100 + 0x34, 0x100 + 0x3C, 0x800 + 0x3C,
                     0x500, 0x7FC, 0xC08, 0xFFC]
 
         # Blocks of the ports that the build does not have
@@ -93,7 +94,7 @@ class SmokeAddressMap(CqBaseTest):
         # Write and read back every read-write port register on the first and the last port
         for port in sorted({0, ports - 1}):
             for offset in (regs.SETPOINTS, regs.GAINS, regs.POLL, regs.GAPS01, regs.GAPS23,
-                           regs.GUARANTEE, regs.QUIET_FRAME, regs.QUIET_WINDOW):
+                           regs.GUARANTEE, regs.QUIET_FRAME, regs.QUIET_WINDOW, PROFILES):
                 await self.regs.write_port(port, offset, self.rng.getrandbits(32))
                 await self.regs.read_port(port, offset)
 
