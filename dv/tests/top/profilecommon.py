@@ -36,9 +36,9 @@ def require_profile_input(test):
 
 
 async def profile_port(test, port, specs, profiles, gaps, onu_profiles, ploam=(), cycle_log2=0,
-                       capacity=None, reserve=32, gains=None, expect="fits"):
+                       capacity=None, reserve=32, gains=None, expect=None):
     """Configure a port with a profile set, provision its ONUs and T-CONTs, commit and enable it.
-    `expect` names the outcome of the commit check the stimulus was built for."""
+    `expect` names the outcome of the commit check the stimulus was built for, if it needs one."""
     await test.configure_port(port, cycle_log2=cycle_log2, gaps=gaps, reserve=reserve,
                               capacity=capacity, gains=gains, profiles=profiles)
     await test.provision(port, specs, onu_profiles=onu_profiles, ploam=ploam)
@@ -75,7 +75,7 @@ async def check_outcome(test, port, expect, specs, onu_profiles, capacity):
                      f"profiles {profiles}")
     test.scoreboard.check(outcome == worked, f"port {port} commit check {outcome}, the profile "
                                              f"figures give {worked} (OH {overhead})")
-    test.scoreboard.check(outcome == expect,
+    test.scoreboard.check(expect is None or outcome == expect,
                           f"stimulus: port {port} commit check {outcome}, built for {expect}")
     return scale
 

@@ -66,11 +66,11 @@ class ProfilesCommitWindow(ProfileTest):
         onu_profiles = {onu: onu % 4 for onu in range(ONUS)}
         specs = random_population(self.rng, params, min(32, params.tconts), onus=ONUS, load=0.3)
         await profile_port(self, port, specs, PLAIN, (16, 16, 16, 16), onu_profiles,
-                           ploam=(1,), cycle_log2=CYCLE_LOG2)
-        switches = ProfileSwitches(self, port)
+                           ploam=(1,), cycle_log2=CYCLE_LOG2, expect="fits")
         watch = BurstWatch(self, [port])
         self.start_syncs({port: PERIOD}, {})
         await self.frames(port, 3)
+        switches = ProfileSwitches(self, port)
 
         # Write a set before the commit and another one right after it
         await self.after_boundary(port)
@@ -169,7 +169,7 @@ class ProfilesCheckOverhead(ProfileTest):
                                    interval=1 + index % 4, assured=150 + 53 * index,
                                    maximum=2000 + 53 * index, weight=1 + index))
         await profile_port(self, port, specs, FEC_MIDDLE, gaps, onu_profiles, ploam=(2, 5),
-                           cycle_log2=CYCLE_LOG2)
+                           cycle_log2=CYCLE_LOG2, expect="fits")
         self.start_syncs({port: PERIOD}, {})
         await self.frames(port, 2)
         fixed = sum(spec.entry.fixed_size for spec in specs)

@@ -81,7 +81,6 @@ class RateMoveInService(RateTest):
             if new_profiles is not None:
                 response, _ = await self.regs.write_profiles(port, new_profiles)
                 self.scoreboard.check(response == 0, f"PROFILES write answered {response}")
-                profiles = new_profiles
             await self.commit_at_boundary(port, specs, onu_profiles)
             self.logger.info(f"ONU 1 moves: {what}, commit taken at the next boundary")
             await self.frames(port, (1 << CYCLE_LOG2) + 1)
@@ -119,7 +118,7 @@ class PloamFecFullFrames(RateTest):
                 spec.entry.assured = 0
         scale_sources(params, specs, lambda onu: profiles[onu_profiles[onu]][0])
         await profile_port(self, port, specs, profiles, GAPS, onu_profiles,
-                           ploam=range(params.onus), gains=FAST_GAINS)
+                           ploam=range(params.onus), gains=FAST_GAINS, expect="fits")
         granted = {}
         full = []
 
