@@ -58,6 +58,10 @@ class ProfileSet:
     def copy(self):
         return ProfileSet(self.gaps, self.shifts, self.fec)
 
+    def figures(self):
+        """(gap, shift, fec) of each profile."""
+        return list(zip(self.gaps, self.shifts, self.fec))
+
     def plain(self):
         """No FEC and every shift 0, where every list is one of release 1.1."""
         return not any(self.fec) and not any(self.shifts)

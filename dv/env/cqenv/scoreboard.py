@@ -34,6 +34,7 @@ class Scoreboard(uvm_component):
         self.branch_requests = {}
         self.skip_commands = {}
         self.table_requests = {}
+        self.contexts = {}
 
     def attach(self, params, latency_min, latency_max):
         self.params = params
@@ -247,11 +248,12 @@ class Scoreboard(uvm_component):
 
         # Invariants of the list itself; bursts with FEC or at a lower rate need the profile set
         context = getattr(expected, "context", None)
+        self.contexts[port] = context
         profiles = self.profiles.take(port, context)
         gaps = context.cfg["gaps"] if context is not None else [0, 0, 0, 0]
         population = self.deframer.populations.get(port) if self.deframer else None
         onu_of = population.onu_of if population is not None else (lambda alloc_id: alloc_id)
-        extra = {} if profiles.plain() else {"profiles": profiles}
+        extra = {} if profiles.plain() else {"profiles": profiles.figures()}
         problems = list_violations(actual, self.params, gaps, onu_of,
                                    context.quiet_start if context else 0,
                                    context.quiet_end if context else 0,

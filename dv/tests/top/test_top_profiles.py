@@ -3,7 +3,7 @@
 import pyuvm
 
 from cqenv import CqBaseTest, TcontSpec
-from cqenv.profiles import PROFILES, pack_profiles
+from cqenv.profiles import PROFILE_REFUSED, PROFILES, pack_profiles, shift_max
 from cqmodel import regs
 
 from top.profilecommon import (BurstWatch, check_figures, check_outcome, profile_port,
@@ -52,9 +52,10 @@ class ProfileTest(CqBaseTest):
 @pyuvm.test()
 class ProfilesCommitWindow(ProfileTest):
     """A profile set written before a commit takes effect at its boundary and one written after
-    cycle 1 of its check does not; lists keep the old set until that boundary. A set written
-    without a commit never takes effect, and the next check sees it. ONU table writes answer busy
-    inside the commit window and write neither field."""
+    cycle 1 of its check does not; lists keep the old set until that boundary. A rate shift is
+    refused with PROFILE_REFUSED set. A set written without a commit never takes effect, and the
+    next check sees it. ONU table writes answer busy inside the commit window and write neither
+    field."""
 
     SEED = 421
     WATCHDOG_CYCLES = 400000
@@ -84,6 +85,17 @@ class ProfilesCommitWindow(ProfileTest):
         self.scoreboard.check(late_cycle - commit_cycle > 1,
                               f"stimulus: the later PROFILES write landed in cycle "
                               f"{late_cycle - commit_cycle} of the check")
+
+        # A refused set leaves the shadow set as it was
+        too_high = shift_max(params.variant) + 1
+        await self.regs.write_profiles(port, [(too_high, 1), (0, 0), (0, 0), (0, 0)])
+        flags = await self.regs.read(PROFILE_REFUSED)
+        self.scoreboard.check(flags == 1 << port, f"PROFILE_REFUSED {flags:#x} after a shift of "
+                                                  f"{too_high}")
+        seen = await self.regs.read_port(port, PROFILES)
+        self.scoreboard.check(seen == pack_profiles(FEC_ALL), f"shadow PROFILES {seen:#x} after "
+                                                              f"the refused write")
+        await self.regs.write(PROFILE_REFUSED, 1 << port)
 
         # Table 4 answers busy in the window and writes nothing
         result = await self.regs.onu_write(port, 5, profile=3, ploam=1)
