@@ -291,7 +291,9 @@ checks the part it streams.
    * - ``top_hs_smoke``, ``top_smoke_hs``
      - ONUs at rate shifts 0, 1 and 2, each with and without FEC, PLOAM
        requests, DBRu reports in words; ``CONFIG0``, shifts up to 2 read
-       back and a shift of 3 refused; the smoke cases on the 25G/50G build
+       back and a shift of 3 refused; reset while those bursts run, with a
+       ``PROFILES`` write taken in the first clock cycle after it; the smoke
+       cases on the 25G/50G build
    * - ``top_profiles``
      - a profile set written before a commit taken at its boundary and one
        written after cycle 1 of the check kept for the next commit, lists
@@ -715,7 +717,7 @@ top-level row yet:
   occupancy rescaled by a move,
 * a rate move of a T-CONT that is sure to hold a carry, unserved demand or a
   negative deficit at the move,
-* reset in mid-traffic and from random initial values on the 25G/50G build,
+* reset from random initial values on the 25G/50G build,
 * cover properties of FEC bursts, rate shifts, ``PROFILE_REFUSED`` and the
   ONU table's busy answer.
 

@@ -1,5 +1,6 @@
 """ONUs at the three rates of the 25G/50G variant, with and without FEC."""
 
+import cocotb
 import pyuvm
 
 from cqenv import CqBaseTest
@@ -94,3 +95,57 @@ class HsRegisters(CqBaseTest):
         self.scoreboard.check(flags == 1, f"PROFILE_REFUSED {flags:#x}, want port 0 only")
         await self.regs.write(PROFILE_REFUSED, 1)
         await self.regs.read(PROFILE_REFUSED)
+
+
+@pyuvm.test()
+class HsResetMidTraffic(CqBaseTest):
+    """Reset while ONUs at every rate send FEC bursts, with a PROFILES write presented through
+    the release and taken in the first cycle after it; the profile registers, the ONU table and
+    the active profiles return to their reset values, and a fresh provisioning's lists match."""
+
+    SEED = 413
+    WATCHDOG_CYCLES = 250000
+
+    async def body(self):
+        require_profile_input(self)
+        params = self.params
+        onus = min(ONUS, params.onus)
+        onu_profiles = {onu: onu % 4 for onu in range(onus)}
+        for round_number in range(2):
+            for port, setup in SETUPS.items():
+                specs = random_population(self.rng, params, min(30, params.tconts), onus=onus,
+                                          load=0.4, first_alloc_id=0x100 + 0x400 * port)
+                shifts = [shift for shift, _ in setup["profiles"]]
+                scale_sources(params, specs, lambda onu: shifts[onu_profiles.get(onu, 0)])
+                await profile_port(self, port, specs, setup["profiles"], setup["gaps"],
+                                   onu_profiles, ploam=setup["ploam"], cycle_log2=round_number)
+            self.start_syncs({port: PERIOD for port in SETUPS}, {1: 1300})
+            await self.frames_all(list(SETUPS), 3)
+            if round_number:
+                break
+
+            # Reset in the middle of a frame, with a write presented through the release
+            await self.wait_sync(0, 30)
+            self.dut.i_rst_n.value = 0
+            self.stop_agents()
+            self.logger.info(f"reset asserted at cycle {self.ticker.cycle}")
+            await self.ticker.wait(3)
+            self.scoreboard.reset()
+            value = pack_profiles([(1, 1), (2, 0), (0, 1), (2, 1)])
+            write = cocotb.start_soon(self.regs.write_port(1, PROFILES, value))
+            await self.ticker.wait(3)
+            self.dut.i_rst_n.value = 1
+            self.reset_release = self.ticker.cycle
+            _, cycle = await write
+            self.logger.info(f"PROFILES write taken {cycle - self.reset_release} cycles after release")
+            seen = await self.regs.read_port(1, PROFILES)
+            self.scoreboard.check(seen == value, f"PROFILES {seen:#x} after the write in the first "
+                                                 f"cycle, written {value:#x}")
+            await self.regs.read_port(0, PROFILES)
+            await self.regs.read(PROFILE_REFUSED)
+            await self.wait_init()
+            for port in SETUPS:
+                await self.check_counters(port)
+                for onu in range(0, onus, 3):
+                    await self.regs.onu_read(port, onu)
+        self.logger.info("traffic after reset matches the model")
