@@ -696,6 +696,12 @@ confirms that its stimulus reached its case (records after a whole codeword,
 a PLOAMu in a FEC burst, the rate shifts in use, a spill, full frames, a lost
 descriptor) and fails if it did not.
 
+A commit taken at the first computation of an averaging window may move an
+ONU to another rate, and that computation rescales the T-CONT's carry,
+unserved demand and forecast backlog. The window check takes those figures
+rescaled into the new rate, as the state holds them, and so does the carry
+age limit for a carry that ages across a move.
+
 The utilization of ``top_fec_utilization`` is measured on the reduced 25G/50G
 build, 2 ports of 64 T-CONTs and 16 ONUs. The full-population run is
 ``top_fec_utilization_full`` in ``dv/tests/long.tsv``, outside CI (``make

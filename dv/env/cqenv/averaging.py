@@ -7,6 +7,7 @@ from cqmodel.arith import figures
 
 WINDOW_FRAMES = 8
 CARRY_WINDOW = 8
+UNIT_MAX = 0xFFFF
 
 
 class OpenWindow:
@@ -126,7 +127,7 @@ class AveragingWindow:
         if facts is None:
             return []
         if facts.sequence == 1:
-            track = {"sequence": 0, "runs": {}, "carries": {}}
+            track = {"sequence": 0, "runs": {}, "carries": {}, "shifts": {}}
         follow = track is not None and facts.sequence == track["sequence"] + 1
         runs = {}
         owed = 0
@@ -140,7 +141,8 @@ class AveragingWindow:
             if index in facts.fresh:
                 run = 0
             if run == CARRY_WINDOW:
-                carry = track["carries"][index]
+                carry = _rescaled(track["carries"][index], getattr(state, "rate_shift", 0)
+                                  - track["shifts"].get(index, 0))
                 owed += carry
                 aged.append(f"index {index} alloc-ID {sla.alloc_id} carry {carry}")
                 run = 0
@@ -151,7 +153,9 @@ class AveragingWindow:
         self.carry_runs[port] = {
             "sequence": facts.sequence, "runs": runs,
             "carries": {index: state.carry for index, state in enumerate(facts.states)
-                        if state is not None}}
+                        if state is not None},
+            "shifts": {index: getattr(state, "rate_shift", 0) for index, state in enumerate(facts.states)
+                       if state is not None}}
         self.aged[port] += owed
         if owed > facts.dropped:
             return [f"carries held at the end of {CARRY_WINDOW} computations hold {owed} units, "
@@ -214,6 +218,13 @@ class AveragingWindow:
             if start is not None and start.valid:
                 carry_in, unserved_in, countdown = start.carry, start.unserved, start.countdown
                 backlog_in = start.backlog
+
+                # A commit at the window's first computation may move the ONU to another rate, and
+                # that computation rescales what the window starts owing into the new rate's quanta
+                moved = getattr(end[index], "rate_shift", 0) - getattr(start, "rate_shift", 0)
+                if moved:
+                    carry_in, unserved_in, backlog_in = (_rescaled(value, moved) for value in
+                                                         (carry_in, unserved_in, backlog_in))
             carry_out = end[index].carry
             _, assured, low, high = figures(sla, window.scale)
             services = 0
@@ -266,3 +277,10 @@ class AveragingWindow:
         return {port: (self.windows[port], self.tcont_windows[port], self.carried[port],
                        self.dropped[port], self.aged[port])
                 for port in sorted(set(self.windows) | set(self.aged))}
+
+
+def _rescaled(value, shift):
+    """A 16-bit state figure at a rate `shift` steps lower (left, saturating) or higher (right)."""
+    if shift > 0:
+        return min(value << shift, UNIT_MAX)
+    return value >> -shift
