@@ -92,6 +92,7 @@ class ProfileTracker:
         self.shadow_gaps = [[0, 0, 0, 0] for _ in range(ports)]
         self.shadow_profiles = [0] * ports
         self.pending = [ProfileSet() for _ in range(ports)]
+        self.armed = [[] for _ in range(ports)]
         self.active = [ProfileSet() for _ in range(ports)]
         self.check_end = None
         self.refused_writes = 0
@@ -113,6 +114,7 @@ class ProfileTracker:
             for port in range(self.params.num_ports):
                 if (data & mask) >> port & 1:
                     self.pending[port] = self.shadow(port)
+                    self.armed[port].append((self.check_end, self.pending[port]))
             return
         if not regs.PORT_BASE <= address < regs.PORT_BASE + regs.PORT_STRIDE * self.params.num_ports:
             return
@@ -135,10 +137,15 @@ class ProfileTracker:
         return self.params.num_ports * (self.params.onus + 24)
 
     def take(self, port, context):
-        """A streamed list of `port` computed from request `context`: a request that took the
-        commit brings the set its check took."""
+        """A streamed list of `port` computed from request `context`. A request that took a
+        commit brings the set of the last check whose results appeared by its sync, because a
+        later check may already run while that list is computed."""
         if context is not None and getattr(context, "commit", False):
-            self.active[port] = self.pending[port].copy()
+            armed = [figures for end, figures in self.armed[port] if end <= context.sync_cycle]
+            if armed:
+                self.active[port] = armed[-1].copy()
+            self.armed[port] = [(end, figures) for end, figures in self.armed[port]
+                                if end > context.sync_cycle]
         return self.active[port]
 
     def plain(self, port):

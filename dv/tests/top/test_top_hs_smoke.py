@@ -49,7 +49,7 @@ class HsLists(CqBaseTest):
         for frame in range(self.FRAMES):
             await self.frames_all(list(SETUPS), 1)
             if frame == 4:
-                self.send_reports(population)
+                await self.send_reports(population)
             self.logger.info(f"{frame + 1} of {self.FRAMES} frames: shifts {sorted(watch.shifts)}, "
                              f"FEC bursts {watch.fec_bursts}, records after parity "
                              f"{watch.parity_records}")
@@ -60,11 +60,13 @@ class HsLists(CqBaseTest):
             await check_states(self, port, range(0, 40, 5))
             await self.check_counters(port)
 
-    def send_reports(self, population):
-        """Report the queue of every status-reporting T-CONT in 4-byte words."""
+    async def send_reports(self, population):
+        """Report the queue of every status-reporting T-CONT in 4-byte words, between two
+        computations of its port."""
         for port, specs in population.items():
+            await self.settle(port)
             queues = self.env.deframer.population(port).tconts
-            first = self.ticker.cycle + 50
+            first = self.ticker.cycle + 10
             reports = [(spec.alloc_id, queues[spec.alloc_id].queue, 0)
                        for spec in specs if spec.entry.reporting]
             self.env.reports.send_many(port, reports, first)

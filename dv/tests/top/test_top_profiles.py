@@ -68,16 +68,17 @@ class ProfilesCommitWindow(ProfileTest):
         specs = random_population(self.rng, params, min(32, params.tconts), onus=ONUS, load=0.3)
         await profile_port(self, port, specs, PLAIN, (16, 16, 16, 16), onu_profiles,
                            ploam=(1,), cycle_log2=CYCLE_LOG2, expect="fits")
+        switches = ProfileSwitches(self, port)
         watch = BurstWatch(self, [port])
         self.start_syncs({port: PERIOD}, {})
         await self.frames(port, 3)
-        switches = ProfileSwitches(self, port)
 
         # Write a set before the commit and another one right after it
         await self.after_boundary(port)
         await self.regs.write_profiles(port, FEC_MIDDLE)
         await self.regs.write_gaps(port, (20, 30, 40, 50))
         commit_cycle = await self.regs.commit(1 << port, wait=False)
+        commit_frame = self.model.ports[port].frame_counter
         _, late_cycle = await self.regs.write_profiles(port, FEC_ALL)
         await self.regs.write_gaps(port, (60, 70, 80, 90))
         self.logger.info(f"commit at cycle {commit_cycle}, later PROFILES write in cycle "
@@ -110,10 +111,12 @@ class ProfilesCommitWindow(ProfileTest):
         # The old set holds until the boundary
         await self.frames(port, 1 << CYCLE_LOG2)
         await self.frames(port, 2)
-        self.logger.info(f"active set changed at lists {switches.frames}")
-        self.scoreboard.check(len(switches.frames) == 1
-                              and switches.frames[0] % (1 << CYCLE_LOG2) == 0,
-                              f"profile set switched at lists {switches.frames}, want one boundary")
+        later = [frame for frame in switches.frames if frame > commit_frame]
+        self.logger.info(f"active set changed at lists {switches.frames}, the commit written in "
+                         f"frame {commit_frame}")
+        self.scoreboard.check(len(later) == 1 and later[0] % (1 << CYCLE_LOG2) == 0,
+                              f"profile set switched at lists {later} after the commit, want one "
+                              f"boundary")
         active = self.scoreboard.profiles.active[port]
         self.scoreboard.check(active.gaps == [20, 30, 40, 50] and active.fec == [0, 1, 1, 0],
                               f"the commit took {active}, not the set written before it")
@@ -127,9 +130,11 @@ class ProfilesCommitWindow(ProfileTest):
 
         # A set written without a commit stays in the shadow over two boundaries
         fec_seen = watch.fec_bursts
+        switched = len(switches.frames)
         await self.frames(port, 2 << CYCLE_LOG2)
-        self.scoreboard.check(len(switches.frames) == 1,
-                              f"profile set switched without a commit at lists {switches.frames[1:]}")
+        self.scoreboard.check(len(switches.frames) == switched,
+                              f"profile set switched without a commit at lists "
+                              f"{switches.frames[switched:]}")
         self.scoreboard.check(watch.fec_bursts > fec_seen, "stimulus: no FEC burst without a commit")
         seen = await self.regs.read_port(port, PROFILES)
         self.scoreboard.check(seen == pack_profiles(FEC_ALL), f"shadow PROFILES {seen:#x}")
@@ -153,7 +158,8 @@ class ProfilesCommitWindow(ProfileTest):
         await check_outcome(self, port, "scaled", specs, onu_profiles, capacity)
         await self.frames(port, (1 << CYCLE_LOG2) + 1)
         await self.regs.read_counter(port, regs.ASSURED_SCALE)
-        self.scoreboard.check(len(switches.frames) == 2, f"profile set switches at {switches.frames}")
+        self.scoreboard.check(len(switches.frames) == switched + 1,
+                              f"profile set switches at {switches.frames}")
         await self.check_counters(port)
 
 
