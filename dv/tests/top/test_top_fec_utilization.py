@@ -22,13 +22,23 @@ MIXED = [(0, 1), (1, 1), (2, 1), (1, 0)]
 class FecUtilization(CqBaseTest):
     """Every T-CONT of two ports (one per engine) backlogged, with the profile sets of SETS, a
     third of them with assured figures, non-assured figures on many, weights 1 to 255 and polls
-    to start the T-CONTs without a guarantee. After the first four lists every list grants at
-    least 95% of its CAPACITY_UNITS less the parity of its bursts."""
+    to start the T-CONTs without a guarantee; on a reduced build every maximum lies 2 to 6 frame
+    shares above the assured figure, so the maxima sum to several frames as they do at full
+    population. After the first four lists every list grants at least 95% of its
+    CAPACITY_UNITS less the parity of its bursts."""
 
     WATCHDOG_CYCLES = 3000000
     LISTS = 12
     WARMUP = 4
     SETS = {}
+
+    @staticmethod
+    def headroom(params):
+        """Maxima whose sum is several times the frame, also on a reduced build."""
+        if params.tconts >= 1024:
+            return None
+        share = params.frame // params.tconts
+        return (2 * share, 6 * share)
 
     async def body(self):
         require_profile_input(self)
@@ -40,7 +50,8 @@ class FecUtilization(CqBaseTest):
         for port, name in zip(ports, self.SETS):
             profiles = self.SETS[name]
             onu_profiles = {onu: onu % 4 for onu in range(params.onus)}
-            specs = backlogged_population(self.rng, params, params.tconts, load=0.4)
+            specs = backlogged_population(self.rng, params, params.tconts, load=0.4,
+                                          headroom=self.headroom(params))
             scale_sources(params, specs, lambda onu: profiles[onu_profiles[onu]][0])
             await self.regs.write_port(port, regs.POLL, POLL_INTERVAL << 16 | POLL_SIZE)
             await profile_port(self, port, specs, profiles, GAPS, onu_profiles, gains=FAST_GAINS)

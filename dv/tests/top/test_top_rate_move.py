@@ -110,7 +110,9 @@ class PloamFecFullFrames(RateTest):
         port = params.num_ports - 1
         profiles = [(0, 1), (1, 1), (2, 1), (1, 1)]
         onu_profiles = {onu: onu % 4 for onu in range(params.onus)}
-        specs = backlogged_population(self.rng, params, params.tconts, load=0.35)
+        share = params.frame // params.tconts
+        specs = backlogged_population(self.rng, params, params.tconts, load=0.35,
+                                      headroom=(2 * share, 6 * share))
         for number, spec in enumerate(specs[:params.tconts // 4]):
             if number % 2:
                 spec.entry.fixed_size = spec.entry.assured or 400
@@ -132,7 +134,7 @@ class PloamFecFullFrames(RateTest):
             granted[frame_list.frame] = units
             last = watch.bursts(port, frame_list)[-1][1] if frame_list.records else None
             if last:
-                full.append(last[-1].end >= params.frame - 2 * max(GAPS) - 200)
+                full.append(last[-1].end >= params.frame - params.frame // 50)
 
         self.scoreboard.list_hooks.append(collect)
         watch = BurstWatch(self, [port])
@@ -154,7 +156,7 @@ class PloamFecFullFrames(RateTest):
                                           f"fixed T-CONT {entry.alloc_id} (fixed {entry.fixed_size} "
                                           f"every {interval}) got {run} in lists "
                                           f"{frames[first]}..{frames[first + interval - 1]}")
-        self.logger.info(f"{sum(full)} of {len(full)} lists filled to the frame end")
+        self.logger.info(f"{sum(full)} of {len(full)} lists filled to within 2% of the frame end")
         self.scoreboard.check(sum(full) * 2 >= len(full), "stimulus: frames not full")
         watch.reached("a PLOAMu in a FEC burst", watch.fec_ploam > 0)
         drops = await self.regs.read_counter(port, regs.GUARANTEE_DROPS)

@@ -76,15 +76,20 @@ def grants_by_frame(test, port):
 
 
 def backlogged_population(rng, params, count, first_alloc_id=0x100, guaranteed_share=0.3,
-                          load=0.5):
+                          load=0.5, headroom=None):
     """Every T-CONT backlogged: sources far above their maximum, mixed guaranteed, non-assured and
-    best-effort figures, weights 1 to 255; guarantees sum to about `load` of a frame."""
+    best-effort figures, weights 1 to 255; guarantees sum to about `load` of a frame. `headroom`
+    (lowest, highest) draws each maximum's part above the assured figure instead of the mix of
+    small and large ones."""
     budget = params.frame * load / (count * guaranteed_share)
     alloc_ids = rng.sample(range(first_alloc_id, (1 << params.id_w) - 64), count)
     specs = []
     for index in range(count):
         assured = int(budget * rng.uniform(0.5, 1.5)) if rng.random() < guaranteed_share else 0
-        maximum = assured + rng.choice((50, rng.randint(50, 400), rng.randint(400, 3000)))
+        if headroom is None:
+            maximum = assured + rng.choice((50, rng.randint(50, 400), rng.randint(400, 3000)))
+        else:
+            maximum = assured + rng.randint(*headroom)
         nonassured = rng.choice((0, rng.randint(0, maximum - assured)))
         specs.append(TcontSpec(index, alloc_ids[index], index % params.onus, assured=assured,
                                maximum=maximum, nonassured=nonassured, weight=rng.randint(1, 255),
