@@ -683,7 +683,8 @@ Burst profiles and FEC
 
 The testbench follows each port's profile set on its own, from the register
 writes: the shadow set, the set that a commit check takes in its cycle 1, and
-the active set from the list whose request took the commit. It uses that set
+the active set, which a request that takes a commit brings from the last check
+whose results appeared by its sync. It uses that set
 to fill grants at the ONU's rate, to take the PLOAMu of the ONU's rate out of
 a record in the averaging window, and to pass the set to the list invariants
 of every list whose set has FEC or a rate shift. The FEC rows also check on
@@ -703,7 +704,11 @@ rescaled into the new rate, as the state holds them, and so does the carry
 age limit for a carry that ages across a move.
 
 The utilization of ``top_fec_utilization`` is measured on the reduced 25G/50G
-build, 2 ports of 64 T-CONTs and 16 ONUs. The full-population run is
+build, 2 ports of 64 T-CONTs and 16 ONUs, and its log labels the figure as
+reduced-size. So that the maxima sum to several frames, as they do at full
+population, each maximum on the reduced build lies 2 to 6 frame shares
+(``FRAME / TCONTS_PER_PORT``) above its assured figure, and the full frames of
+``top_rate_move`` are drawn the same way. The full-population run is
 ``top_fec_utilization_full`` in ``dv/tests/long.tsv``, outside CI (``make
 test REGISTRY=dv/tests/long.tsv T=top_fec_utilization_full``).
 
