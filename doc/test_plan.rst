@@ -314,7 +314,8 @@ checks the part it streams.
        49.7664 Gb/s with FEC to 12.4416 Gb/s through a new profile index,
        to 24.8832 Gb/s through a new rate shift of its profile and back to
        49.7664 Gb/s without FEC, with the moved T-CONTs' states after each
-       move; every ONU on a FEC profile with its PLOAM request set in full
+       move and a status-reporting T-CONT whose report in words is read at
+       each rate, rescaled by each move and left to go stale; every ONU on a FEC profile with its PLOAM request set in full
        frames, every assured figure met in every list and every fixed size
        in every run of its interval, no guarantee drop; a quiet window
        spilling into the next frame with FEC bursts on both sides; FEC
@@ -724,8 +725,6 @@ top-level row yet:
 
 * forecasts in the 25G/50G variant (16-byte blocks, read at ``x 2^s``), and
   a rate move of a T-CONT with a forecast backlog,
-* DBRu reports going stale across a rate move, and the remaining reported
-  occupancy rescaled by a move,
 * a rate move of a T-CONT that is sure to hold a carry, unserved demand or a
   negative deficit at the move,
 * reset from random initial values on the 25G/50G build,

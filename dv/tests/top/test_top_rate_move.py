@@ -22,6 +22,13 @@ class RateTest(CqBaseTest):
             if self.model.ports[port].frame_counter % (1 << CYCLE_LOG2) == 0:
                 return
 
+    async def report_queue(self, port, spec):
+        """Report the T-CONT's queue in 4-byte words between two computations of its port."""
+        await self.settle(port)
+        words = self.env.deframer.population(port).tconts[spec.alloc_id].queue
+        self.env.reports.send(port, spec.alloc_id, min(words, (1 << 24) - 1), self.ticker.cycle + 10)
+        self.logger.info(f"port {port} alloc-ID {spec.alloc_id} reports {words} words")
+
     async def commit_at_boundary(self, port, specs, onu_profiles):
         """Commit right after a boundary sync, so the commit is taken at the next one."""
         await self.after_boundary(port)
@@ -35,7 +42,8 @@ class RateMoveInService(RateTest):
     """ONU 1 carries a fixed, an assured and an estimated T-CONT and moves from 49.7664 Gb/s with
     FEC to 12.4416 Gb/s with FEC through a new profile index, to 24.8832 Gb/s through a new rate
     shift of its profile, and back to 49.7664 Gb/s without FEC, each at a commit. Its sources
-    keep sending the same words. Every list is compared with the model across every boundary,
+    keep sending the same words, and a status-reporting T-CONT reports its backlog in words
+    before each move. Every list is compared with the model across every boundary,
     and the moved T-CONTs' states, rescaled figures and holds included, after each move."""
 
     SEED = 441
@@ -53,7 +61,7 @@ class RateMoveInService(RateTest):
             TcontSpec(1, 0x301, 1, assured=500, maximum=1400, weight=8, source=CbrSource(6000)),
             TcontSpec(2, 0x302, 1, maximum=2500, nonassured=400, weight=20,
                       source=OnOffSource(5000, 4, 3)),
-            TcontSpec(3, 0x303, 1, maximum=900, weight=4, reporting=1, source=CbrSource(2000)),
+            TcontSpec(3, 0x303, 1, maximum=900, weight=4, reporting=1, source=CbrSource(8000)),
         ]
         others = random_population(self.rng, params, 28, onus=ONUS, load=0.3, first_alloc_id=0x400)
         others = [spec for spec in others if spec.onu != 1]
@@ -81,6 +89,7 @@ class RateMoveInService(RateTest):
             if new_profiles is not None:
                 response, _ = await self.regs.write_profiles(port, new_profiles)
                 self.scoreboard.check(response == 0, f"PROFILES write answered {response}")
+            await self.report_queue(port, moved[3])
             await self.commit_at_boundary(port, specs, onu_profiles)
             self.logger.info(f"ONU 1 moves: {what}, commit taken at the next boundary")
             await self.frames(port, (1 << CYCLE_LOG2) + 1)
