@@ -724,7 +724,9 @@ model, so no figure of theirs is given. The following are not covered by any
 top-level row yet:
 
 * forecasts in the 25G/50G variant (16-byte blocks, read at ``x 2^s``), and
-  a rate move of a T-CONT with a forecast backlog,
+  a rate move of a T-CONT with a forecast backlog; the testbench's mobile
+  scheduler still counts a forecast in the units of the ONU queue, which
+  the 25G/50G variant keeps in words,
 * a rate move of a T-CONT that is sure to hold a carry, unserved demand or a
   negative deficit at the move,
 * reset from random initial values on the 25G/50G build,

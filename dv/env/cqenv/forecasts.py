@@ -218,10 +218,7 @@ class MobileScheduler:
         return (self.epoch + slot * self.length) % FRAME_MODULO
 
     def units(self, nbytes):
-        # Count GPON bytes, XGS-PON words and 25G/50G 16-byte blocks
-        if self.params.variant == 1:
-            return nbytes
-        return -(-nbytes // (16 if self.params.variant == 2 else 4))
+        return nbytes if self.params.variant else -(-nbytes // 4)
 
     def shares(self, slot, nbytes):
         """Data units of each frame of a slot, without the overhead."""
