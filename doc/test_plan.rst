@@ -103,7 +103,7 @@ its frame periods and watchdogs come from that build's longest computation.
      - most rows of the in-service and closed-loop cases, ``top_fec_smoke*``
        and ``top_profiles``
    * - 2 ports of 64 T-CONTs and 16 ONUs, 25G/50G
-     - ``top_smoke_hs``, ``top_hs_smoke``, ``top_fec_utilization`` and
+     - ``top_smoke_hs``, ``top_hs_smoke*``, ``top_fec_utilization`` and
        ``top_rate_move``
    * - 2 ports of 1,024 T-CONTs and 256 ONUs, XGS-PON
      - ``top_main``, ``top_deactivate``, ``top_replace``, the full-port rows
@@ -288,12 +288,12 @@ checks the part it streams.
        two-frame DBA cycles; ``PROFILES`` read back, a rate shift refused
        with ``PROFILE_REFUSED`` set and cleared, the ONU table's shadow and
        active profile index around a commit
-   * - ``top_hs_smoke``, ``top_smoke_hs``
+   * - ``top_hs_smoke*``, ``top_smoke_hs``
      - ONUs at rate shifts 0, 1 and 2, each with and without FEC, PLOAM
        requests, DBRu reports in words; ``CONFIG0``, shifts up to 2 read
        back and a shift of 3 refused; reset while those bursts run, with a
-       ``PROFILES`` write taken in the first clock cycle after it; the smoke
-       cases on the 25G/50G build
+       ``PROFILES`` write taken in the first clock cycle after it, also from
+       random initial values; the smoke cases on the 25G/50G build
    * - ``top_profiles``
      - a profile set written before a commit taken at its boundary and one
        written after cycle 1 of the check kept for the next commit, lists
@@ -717,7 +717,7 @@ Not covered yet
 ---------------
 
 The rows of burst profiles, FEC and the 25G/50G variant (``top_fec_smoke*``,
-``top_smoke_hs``, ``top_hs_smoke``, ``top_profiles``, ``top_fec_utilization``,
+``top_smoke_hs``, ``top_hs_smoke*``, ``top_profiles``, ``top_fec_utilization``,
 ``top_fec_utilization_full`` and ``top_rate_move``) have been written from the
 interface specification but not yet run against the release 1.2 RTL and
 model, so no figure of theirs is given. The following are not covered by any
@@ -729,7 +729,6 @@ top-level row yet:
   the 25G/50G variant keeps in words,
 * a rate move of a T-CONT that is sure to hold a carry, unserved demand or a
   negative deficit at the move,
-* reset from random initial values on the 25G/50G build,
 * cover properties of FEC bursts, rate shifts, ``PROFILE_REFUSED`` and the
   ONU table's busy answer.
 
