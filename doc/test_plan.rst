@@ -319,7 +319,10 @@ checks the part it streams.
        frames, every assured figure met in every list and every fixed size
        in every run of its interval, no guarantee drop; a quiet window
        spilling into the next frame with FEC bursts on both sides; FEC
-       bursts at shifts 0 and 2 lost at their start and after an allocation
+       bursts at shifts 0 and 2 lost at their start and after an allocation;
+       forecast links on ONUs at every rate, their shares in 16-byte blocks
+       granted at the ONU's rate in their frames with every forecast ONU
+       queue empty after them, through a move of one ONU at a commit
 
 Measured with ``make test`` on the deadline rows, where the latency is the
 largest ``LATENCY_MAX`` of any port over nine frames and the utilization the
@@ -387,7 +390,10 @@ not the grant. The offered rate that a settling band is drawn around is the
 units the ONU sends per frame for its SDUs, headers included. Where an
 allocation holds more XGEM frames than the descriptor stream can carry in
 the short test frame, neighbouring frames share one descriptor, which
-leaves every unit count as it was. In the 25G/50G variant the ONU counts
+leaves every unit count as it was. In the 25G/50G variant a mobile
+scheduler's link forecasts ``ceil(bytes / 16)`` blocks per slot, and its ONU
+queue receives the slot's ``ceil(bytes / 4)`` words, each frame at most the
+words of its share of blocks. In that variant the ONU counts
 its queue, its headers and its DBRu reports in 4-byte words and fills a
 grant of ``g`` quanta with ``g x 2^(2 - s)`` words at the rate shift ``s``
 of the grant's profile, after the PLOAMu, and every burst's first
@@ -723,10 +729,8 @@ interface specification but not yet run against the release 1.2 RTL and
 model, so no figure of theirs is given. The following are not covered by any
 top-level row yet:
 
-* forecasts in the 25G/50G variant (16-byte blocks, read at ``x 2^s``), and
-  a rate move of a T-CONT with a forecast backlog; the testbench's mobile
-  scheduler still counts a forecast in the units of the ONU queue, which
-  the 25G/50G variant keeps in words,
+* forecast errors, slot lengths other than two frames and the forecast
+  backlog across a rate move in the 25G/50G variant,
 * a rate move of a T-CONT that is sure to hold a carry, unserved demand or a
   negative deficit at the move,
 * cover properties of FEC bursts, rate shifts, ``PROFILE_REFUSED`` and the

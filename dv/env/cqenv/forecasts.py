@@ -218,7 +218,10 @@ class MobileScheduler:
         return (self.epoch + slot * self.length) % FRAME_MODULO
 
     def units(self, nbytes):
-        return nbytes if self.params.variant else -(-nbytes // 4)
+        """Forecast units of a slot's bytes: GPON bytes, XGS-PON words, 25G/50G 16-byte blocks."""
+        if self.params.variant == 1:
+            return nbytes
+        return -(-nbytes // (16 if self.params.variant == 2 else 4))
 
     def shares(self, slot, nbytes):
         """Data units of each frame of a slot, without the overhead."""
@@ -228,6 +231,21 @@ class MobileScheduler:
         first = self.slot_frame(slot)
         return [((first + step) % FRAME_MODULO, even + (rest if step == 0 else 0))
                 for step in range(self.length)]
+
+    def arrival_shares(self, slot, nbytes):
+        """Units that the link's ONU queue receives in each frame of a slot: the forecast shares,
+        except in the 25G/50G variant, where the queue counts 4-byte words and each frame takes
+        the words that its share of blocks carries."""
+        shares = self.shares(slot, nbytes)
+        if self.params.variant != 2:
+            return shares
+        words = -(-nbytes // 4)
+        arrivals = []
+        for frame, blocks in shares:
+            part = min(4 * blocks, words)
+            words -= part
+            arrivals.append((frame, part))
+        return arrivals
 
     def start(self, counter, first_slot=None):
         """Start every link from the frame counter `counter`. With `first_slot`, the epoch is set
@@ -279,8 +297,9 @@ class MobileScheduler:
         nbytes = link.draw(self.rng) if nbytes is None else nbytes
         record = self.agent.send(self.port, link.channel, slot, nbytes, at=at, **options)
         for frame, units in self.shares(slot, nbytes):
-            link.arrivals[frame] = link.arrivals.get(frame, 0) + units
             link.forecast[frame] = link.forecast.get(frame, 0) + units + self.overhead
+        for frame, units in self.arrival_shares(slot, nbytes):
+            link.arrivals[frame] = link.arrivals.get(frame, 0) + units
         link.sent.append(record)
         self.records.append(record)
         return record

@@ -125,15 +125,21 @@ class ForecastBench:
         scheduler = self.schedulers.get(port)
         if scheduler is None or frame_list.missed or not self.checking:
             return
-        ploamu = self.test.params.ploamu
+        profiles = self.test.scoreboard.profiles
         granted = {}
+        shifts = {}
         for record in frame_list.records:
-            size = record.size - (ploamu if record.ploam else 0)
+            size = record.size - (profiles.ploamu(port, record.profile) if record.ploam else 0)
             granted[record.alloc_id] = granted.get(record.alloc_id, 0) + size
+            shifts[record.alloc_id] = profiles.shift(port, record.profile)
         for link in scheduler.links.values():
             units = link.forecast.get(frame_list.frame)
             if units is None:
                 continue
+
+            # Read a 25G/50G forecast in quanta at the rate of the T-CONT's ONU
+            if self.test.params.variant == 2:
+                units = min(units << shifts.get(link.alloc_id, 0), 0xFFFF)
             spec = self.specs[(port, link.alloc_id)]
             wanted = min(self.floor(spec, units), spec.entry.maximum)
             seen = granted.get(link.alloc_id, 0)

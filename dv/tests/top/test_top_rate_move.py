@@ -5,6 +5,7 @@ import pyuvm
 from cqenv import CbrSource, CqBaseTest, OnOffSource, TcontSpec
 from cqmodel import regs
 
+from top.forecastcommon import ForecastBench, forecast_spec, read_fc_counters
 from top.profilecommon import BurstWatch, profile_port, require_profile_input, scale_sources
 from top.topcommon import FAST_GAINS, backlogged_population, check_states, random_population
 
@@ -238,4 +239,72 @@ class LostFecBurst(RateTest):
         self.scoreboard.check(lost > 0, "stimulus: no lost descriptor sent")
         watch.reached("FEC bursts at shifts 0 and 2", {0, 2} <= watch.shifts)
         await check_states(self, port, range(32))
+        await self.check_counters(port)
+
+
+@pyuvm.test()
+class ForecastsAtEveryRate(RateTest):
+    """Links of a mobile scheduler bound to T-CONTs of ONUs at rate shifts 0, 1 and 2, with FEC on
+    most of them, in slots of two frames: shares counted in 16-byte blocks and read at the ONU's
+    rate, every forecast granted in its frame and every forecast ONU queue empty after it. One
+    ONU then moves from 49.7664 to 12.4416 Gb/s at a commit while its link keeps forecasting."""
+
+    SEED = 445
+    WATCHDOG_CYCLES = 600000
+    LINK_BYTES = 6000
+    FRAMES = 10
+
+    async def body(self):
+        require_profile_input(self)
+        params = self.params
+        port = 0
+        profiles = [(0, 1), (1, 1), (2, 1), (2, 0)]
+        onu_profiles = {onu: onu % 4 for onu in range(ONUS)}
+        channels = min(4, params.fc_channels)
+        links = [forecast_spec(number, 0x500 + number, number, channel=number,
+                               assured=50 + 20 * number, maximum=8000)
+                 for number in range(channels)]
+        others = [TcontSpec(channels + number, 0x540 + number, 4 + number % 4, assured=100,
+                            maximum=1500, nonassured=800, weight=2,
+                            source=CbrSource(400 + 100 * number))
+                  for number in range(8)]
+        scale_sources(params, others, lambda onu: profiles[onu_profiles[onu]][0])
+        await profile_port(self, port, links + others, profiles, GAPS, onu_profiles, ploam=(1,),
+                           cycle_log2=CYCLE_LOG2)
+        bench = ForecastBench(self)
+        scheduler = bench.scheduler(port, slot_log2=1)
+        for number, spec in enumerate(links):
+            bench.link(port, spec, 2 + 3 * number, self.LINK_BYTES)
+        watch = BurstWatch(self, [port])
+        self.start_syncs({port: PERIOD}, {})
+        await self.frames(port, 3)
+        await self.wait_sync(port, 8)
+        await bench.program(port)
+        await self.frames(port, self.FRAMES)
+        self.logger.info(f"{len(scheduler.records)} records, {bench.checked.get(port, 0)} forecast "
+                         f"frames checked, shifts {sorted(watch.shifts)}")
+
+        # Move ONU 0 to 12.4416 Gb/s with its link running
+        result = await self.regs.onu_write(port, 0, profile=2, ploam=0)
+        self.scoreboard.check(result == 0, f"ONU 0 write answered {result}")
+        onu_profiles[0] = 2
+        await self.commit_at_boundary(port, links + others, onu_profiles)
+        await self.frames(port, self.FRAMES)
+        await check_states(self, port, range(channels))
+        await bench.stop([port])
+        await self.frames(port, 3)
+        checked = bench.checked.get(port, 0)
+        self.logger.info(f"{len(scheduler.records)} records, {checked} forecast frames checked, "
+                         f"{bench.queue_checks} ONU queues checked empty, ONU 0 at shifts "
+                         f"{sorted(watch.onu_shifts.get((port, 0), ()))}")
+        self.scoreboard.check(checked >= channels * self.FRAMES,
+                              f"stimulus: only {checked} forecast frames checked")
+        watch.reached("ONU 0 at shifts 0 and 2", watch.onu_shifts.get((port, 0)) == {0, 2})
+        values = await read_fc_counters(self, port)
+        self.logger.info(f"port {port} forecast counters {values}")
+        self.scoreboard.check(values["FC_RECORDS"] == len(scheduler.records),
+                              f"FC_RECORDS {values['FC_RECORDS']}, {len(scheduler.records)} sent")
+        for name in ("FC_LATE_SHARES", "FC_REFUSED_OLD", "FC_REFUSED_HORIZON", "FC_REFUSED_UNBOUND",
+                     "FC_REFUSED_DISABLED", "FC_DROPPED_UNITS"):
+            self.scoreboard.check(values[name] == 0, f"{name} {values[name]}, expected 0")
         await self.check_counters(port)
