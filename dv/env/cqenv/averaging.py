@@ -7,6 +7,7 @@ from cqmodel.arith import figures
 
 WINDOW_FRAMES = 8
 CARRY_WINDOW = 8
+UNIT_MAX = 0xFFFF
 
 
 class OpenWindow:
@@ -108,12 +109,13 @@ class AveragingWindow:
         self.carried = Counter()
         self.dropped = Counter()
 
-    def on_list(self, port, expected, actual):
+    def on_list(self, port, expected, actual, ploamu_of=None):
         """Add one streamed list; return the broken carry age limit of its computation and the
-        broken limits of a window that it closes."""
+        broken limits of a window that it closes. `ploamu_of(record)` gives the PLOAMu of the
+        record's ONU, the variant's PLOAMu when omitted."""
         facts = getattr(expected, "window", None)
         self.last_facts[port] = facts
-        return self._carry_age(port, facts) + self._window(port, facts, actual)
+        return self._carry_age(port, facts) + self._window(port, facts, actual, ploamu_of)
 
     def _carry_age(self, port, facts):
         """Follow, per T-CONT, how many consecutive computations ended with its carry above 0.
@@ -125,7 +127,7 @@ class AveragingWindow:
         if facts is None:
             return []
         if facts.sequence == 1:
-            track = {"sequence": 0, "runs": {}, "carries": {}}
+            track = {"sequence": 0, "runs": {}, "carries": {}, "shifts": {}}
         follow = track is not None and facts.sequence == track["sequence"] + 1
         runs = {}
         owed = 0
@@ -139,7 +141,8 @@ class AveragingWindow:
             if index in facts.fresh:
                 run = 0
             if run == CARRY_WINDOW:
-                carry = track["carries"][index]
+                carry = _rescaled(track["carries"][index], getattr(state, "rate_shift", 0)
+                                  - track["shifts"].get(index, 0))
                 owed += carry
                 aged.append(f"index {index} alloc-ID {sla.alloc_id} carry {carry}")
                 run = 0
@@ -150,14 +153,16 @@ class AveragingWindow:
         self.carry_runs[port] = {
             "sequence": facts.sequence, "runs": runs,
             "carries": {index: state.carry for index, state in enumerate(facts.states)
-                        if state is not None}}
+                        if state is not None},
+            "shifts": {index: getattr(state, "rate_shift", 0) for index, state in enumerate(facts.states)
+                       if state is not None}}
         self.aged[port] += owed
         if owed > facts.dropped:
             return [f"carries held at the end of {CARRY_WINDOW} computations hold {owed} units, "
                     f"the next computation dropped {facts.dropped}: " + "; ".join(aged[:4])]
         return []
 
-    def _window(self, port, facts, actual):
+    def _window(self, port, facts, actual, ploamu_of=None):
         frame = actual.frame
         run = self.runs.get(port)
         window = None if facts is None else facts.window
@@ -175,7 +180,7 @@ class AveragingWindow:
         granted = run["granted"]
         ploamu = self.params.ploamu
         for record in actual.records:
-            units = record.size - (ploamu if record.ploam else 0)
+            units = record.size - ((ploamu_of(record) if ploamu_of else ploamu) if record.ploam else 0)
             granted[record.alloc_id] = granted.get(record.alloc_id, 0) + units
         run["facts"] = facts
         run["last"] = frame
@@ -213,6 +218,13 @@ class AveragingWindow:
             if start is not None and start.valid:
                 carry_in, unserved_in, countdown = start.carry, start.unserved, start.countdown
                 backlog_in = start.backlog
+
+                # A commit at the window's first computation may move the ONU to another rate, and
+                # that computation rescales what the window starts owing into the new rate's quanta
+                moved = getattr(end[index], "rate_shift", 0) - getattr(start, "rate_shift", 0)
+                if moved:
+                    carry_in, unserved_in, backlog_in = (_rescaled(value, moved) for value in
+                                                         (carry_in, unserved_in, backlog_in))
             carry_out = end[index].carry
             _, assured, low, high = figures(sla, window.scale)
             services = 0
@@ -265,3 +277,10 @@ class AveragingWindow:
         return {port: (self.windows[port], self.tcont_windows[port], self.carried[port],
                        self.dropped[port], self.aged[port])
                 for port in sorted(set(self.windows) | set(self.aged))}
+
+
+def _rescaled(value, shift):
+    """A 16-bit state figure at a rate `shift` steps lower (left, saturating) or higher (right)."""
+    if shift > 0:
+        return min(value << shift, UNIT_MAX)
+    return value >> -shift
