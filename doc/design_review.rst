@@ -121,8 +121,10 @@ First review
        ONU and has no fitting macro.
      - medium
      - Flop array with a valid vector cleared in one clock cycle.
-     - ``make synth BUILD=xgs``: the 7,936-bit table is built from registers
-       and the build meets the clock by the synthesis estimate
+     - ``make synth BUILD=xgs``: the table of each engine, 60 bits per ONU
+       with the FEC fields and 15,360 bits at 256 ONUs (30,720 bits for the
+       two engines of the XGS-PON build), is built from registers and the
+       build meets the clock by the synthesis estimate
    * - 13
      - The budget undercounted the GPON turnaround and the DBRu stalls.
      - low

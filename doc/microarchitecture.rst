@@ -696,13 +696,11 @@ later. The pass lengths for ``T`` T-CONTs are in the table below. From
 ``o_list_start`` to ``o_list_done`` a computation takes ``2T +
 ONUS_PER_PORT + 46 + R x (T + 35)`` clock cycles for ``R`` running rounds
 (0 to 4), plus one per extra record, one per software slot granted in the
-estimate or placement pass and four per burst with FEC that the layout trims
-(at most three a list in the 25G/50G variant and one in the others, because
-each needs more room than the parity of the previous one left), and the next
-request starts three clock cycles
-after ``o_list_done``. With every round running this is ``6T +
-ONUS_PER_PORT + 186``: 6,586 clock cycles for an XGS-PON port and 3,386 for
-a GPON port. An engine serves ``PPE`` ports one after the other, so at full
+estimate or placement pass and four when the layout trims a burst with FEC
+(at most once a list, because a trim moves the layout's cursor to the frame
+end), and the next request starts three clock cycles after ``o_list_done``.
+With every round running this is ``6T + ONUS_PER_PORT + 186``: 6,586 clock
+cycles for an XGS-PON port and 3,386 for a GPON port. An engine serves ``PPE`` ports one after the other, so at full
 population with every round running, 512 extra records per list and the
 slot rate at its bound (one in 16 clock cycles of the two passes), the last
 list of an engine is complete about 28,900 (XGS-PON) and 31,700 (GPON)
@@ -734,8 +732,8 @@ deadline itself.
      - ``C = 0`` or ``W = 0``
    * - layout
      - ``ONUS_PER_PORT + 5``
-     - one to start, then the packer's walk and turnaround, plus 4 for every
-       burst with FEC that is trimmed
+     - one to start, then the packer's walk and turnaround, plus 4 when a
+       burst with FEC is trimmed
    * - placement pass
      - ``T + 7``
      - plus one per extra record of a split grant, then two to finish
@@ -886,9 +884,9 @@ valid vector that clears in one clock cycle at ``i_comp_start``).
   write-back and the layout start.
 * Layout: ``i_layout_start``, then ``o_layout_done`` with
   ``o_deferred_count``, ``o_gap_total`` and ``o_records_used`` exactly
-  ``ONUS_PER_PORT + 4`` clock cycles later, plus 4 for every burst with FEC
-  that is trimmed. Without FEC the layout never holds. The last work entry
-  is written in the clock cycle of ``o_layout_done``.
+  ``ONUS_PER_PORT + 4`` clock cycles later, plus 4 when a burst with FEC is
+  trimmed, which happens at most once a layout. The last work entry is
+  written in the clock cycle of ``o_layout_done``.
 * Placement: ``i_place_valid``, ``i_place_onu``, ``i_place_units``,
   ``i_place_records``, ``i_place_alloc_id``, ``i_place_dbru``. The engine
   leaves ``r - 1`` idle clock cycles after a T-CONT with ``r`` records. The
@@ -909,20 +907,24 @@ and the read grows with the ONUs. The figures stage corrects the quotient,
 forms ``B = gap + D + ceil(D / K) x P`` and the head, ``gap + d0``, plus one
 parity when the profile has FEC, and turns them into limits on the cursor. A burst that
 does not fit whole is placed when its start lies before ``FRAME - head``,
-which is ``FIT(FRAME - start - gap) > d0`` without a division in the loop. A
-trimmed burst without FEC ends at the frame end.
+which is ``FIT(FRAME - start - gap) > d0`` without a division in the loop.
+Every trim moves the cursor to the frame end, so every later burst of the
+frame is deferred and the record slots that the trimmed burst leaves unused
+are the last ones of the list. A trimmed burst without FEC ends at the frame
+end and takes the room after its gap as its data limit.
 
-A trimmed burst with FEC needs ``FIT`` of a room that depends on the cursor,
-so the loop holds it for four clock cycles while ``cq_fec_divmod`` divides
-the room by ``K + P`` (the room, the product, the correction, then the limit
-``Dl`` and the end ``E`` are registered one after the other) and applies it
-in the fifth. The walk does not wait for the loop, because that would put the
-loop's decision on the work table's read address. The trim flushes the stages
-behind the loop instead and rewinds the walk to the next ONU, whose figures
-reach the loop as the trim is applied, so a trim costs exactly four clock
-cycles. The write-back stores in the ONU's work entry the first record's
-start (the burst start plus the gap), its record base, the burst's data limit
-``Dl``, the rate shift and the FEC enable.
+A trimmed burst with FEC needs ``FIT`` of a room that depends on the cursor.
+The cursor does not wait for it, so the loop keeps its pace of one ONU per
+clock cycle. The trim registers the room and the rate shift, and
+``cq_fec_divmod`` divides the room by ``K + P`` (the product, the
+correction, then the limit ``Dl`` are registered one after the other), so
+``Dl`` is ready four clock cycles after the trim. The trimmed ONU's entry is
+kept in a register instead of being written back, and is written with ``Dl``
+four clock cycles after the walk's last write-back, in the clock cycle of
+``o_layout_done``. Because only one burst a layout can be trimmed, one set of
+these registers serves. The write-back stores in the ONU's work entry the
+first record's start (the burst start plus the gap), its record base, the
+burst's data limit ``Dl``, the rate shift and the FEC enable.
 
 The placement keeps, per ONU, the start of the next record including the
 parity of the codewords already completed, the data still allowed (``Dl - x``)
@@ -954,8 +956,8 @@ codeword count to the held write. The work table holds 60 bits per ONU
      - multiply and figures stages of the layout
      - by ``K``, product in the multiply stage, correction in the figures
        stage
-   * - ``FIT(FRAME - start - gap)`` and ``E`` of a trimmed burst with FEC
-     - loop, held for 4 clock cycles
+   * - ``FIT(FRAME - start - gap)`` of a trimmed burst with FEC
+     - beside the loop, ready 4 clock cycles after the trim
      - by ``K + P``, one stage each for the product and the correction
    * - codewords completed by a whole grant
      - placement, input and read stages

@@ -71,8 +71,8 @@ module cq_burst_packer
 );
 
   // o_layout_done comes ONUS_PER_PORT + LAYOUT_TURNAROUND clock cycles after
-  // i_layout_start, plus TRIM_CYCLES for every burst with FEC that is trimmed.
-  // The last work table write lands in the clock cycle of o_layout_done.
+  // i_layout_start, plus TRIM_CYCLES when a burst with FEC is trimmed, which happens at most
+  // once a layout. The last work table write lands in the clock cycle of o_layout_done.
   // Record k of a placed T-CONT leaves PLACE_LATENCY + k clock cycles after
   // its i_place_valid, and o_granted_units counts it one clock cycle later.
   localparam int LAYOUT_TURNAROUND = 4;
@@ -172,11 +172,7 @@ module cq_burst_packer
   cq_work_entry_t acc_entry;
 
   // Layout walk
-  logic advance;
-  logic rewind;
   logic walk_r;
-  logic walk_read;
-  logic restart_r;
   logic [OIDX_W-1:0] walk_index_r;
   logic [OIDX_W-1:0] walk_onu_r;
   logic [OIDX_W-1:0] walk_onu_nxt;
@@ -273,19 +269,24 @@ module cq_burst_packer
 
   // Trim of a burst with FEC
   logic trim_fec;
-  logic [2:0] trim_step_r;
+  logic trim_seen_r;
   logic [UNIT_W-1:0] trim_room_r;
+  logic [SHIFT_W-1:0] trim_shift_r;
   logic [DIV_SHIFT_W-1:0] trim_div_shift;
   logic [WORD_Q_W-1:0] trim_words;
   logic [WORD_R_W-1:0] trim_rest;
   logic [UNIT_W-1:0] trim_parity;
   logic [SUM_W-1:0] trim_fit;
-  logic [UNIT_W-1:0] trim_end;
   logic [SUM_W-1:0] trim_fit_r;
-  logic [UNIT_W-1:0] trim_end_r;
+  logic [OIDX_W-1:0] trim_onu_r;
+  cq_work_entry_t trim_entry_r;
+  cq_work_entry_t trim_write_entry;
+  logic [2:0] tail_count_r;
+  logic trim_write_r;
 
   // Layout write-back
   logic put_valid_r;
+  logic put_trim_r;
   logic [OIDX_W-1:0] put_onu_r;
   logic put_holds_r;
   logic put_defer_r;
@@ -423,16 +424,13 @@ module cq_burst_packer
   // Share one work table read port between the phases
   // The address is formed a clock cycle early from the inputs of the placement, walk and
   // accumulate registers, so the table's read mux starts at a register. The phases never
-  // overlap, and the accumulate ONU holds the port whenever no placement or walk runs. A walk
-  // rewound by a trim reads its ONU in the clock cycle after the rewind.
+  // overlap, and the accumulate ONU holds the port whenever no placement or walk runs.
   always_comb begin
     read_onu_nxt = i_acc_valid ? i_acc_onu : acc_onu_r;
     if (i_place_valid) begin
       read_onu_nxt = i_place_onu;
     end else if (i_layout_start) begin
       read_onu_nxt = onu_start_r;
-    end else if (walk_r && restart_r) begin
-      read_onu_nxt = walk_onu_r;
     end else if (walk_r && (walk_index_r != LAST_ONU)) begin
       read_onu_nxt = walk_onu_nxt;
     end
@@ -549,13 +547,11 @@ module cq_burst_packer
   end
 
   // Walk the ONUs of the port
-  // A trim with FEC rewinds the walk to the ONU after the trimmed one, whose figures reach the
-  // loop again as the trim ends. The read address never waits on the loop.
   always_comb begin
     walk_onu_nxt = walk_onu_r;
     if (i_layout_start) begin
       walk_onu_nxt = onu_start_r;
-    end else if (walk_r && !restart_r) begin
+    end else if (walk_r) begin
       walk_onu_nxt = walk_onu_r + 1'b1;
     end
   end
@@ -565,27 +561,16 @@ module cq_burst_packer
       walk_r <= 1'b0;
       walk_index_r <= '0;
       walk_onu_r <= '0;
-      restart_r <= 1'b0;
     end else if (i_layout_start) begin
       walk_r <= 1'b1;
       walk_index_r <= '0;
       walk_onu_r <= onu_start_r;
-      restart_r <= 1'b0;
-    end else if (rewind) begin
-      walk_r <= !lim_last_r;
-      walk_index_r <= lim_onu_r - onu_start_r + 1'b1;
-      walk_onu_r <= lim_onu_r + 1'b1;
-      restart_r <= 1'b1;
-    end else if (restart_r) begin
-      restart_r <= 1'b0;
     end else if (walk_r) begin
       walk_r <= walk_index_r != LAST_ONU;
       walk_index_r <= walk_index_r + 1'b1;
       walk_onu_r <= walk_onu_r + 1'b1;
     end
   end
-
-  assign walk_read = walk_r && !restart_r;
 
   // Size the burst without its parity
   // The head is the gap, the PLOAMu and, with FEC, one parity: a burst whose start leaves no
@@ -607,8 +592,8 @@ module cq_burst_packer
       size_valid_r <= 1'b0;
       size_last_r  <= 1'b0;
     end else begin
-      size_valid_r <= walk_read && !rewind;
-      size_last_r  <= walk_read && (walk_index_r == LAST_ONU);
+      size_valid_r <= walk_r;
+      size_last_r  <= walk_r && (walk_index_r == LAST_ONU);
     end
   end
 
@@ -651,7 +636,7 @@ module cq_burst_packer
       fig_valid_r <= 1'b0;
       fig_last_r  <= 1'b0;
     end else begin
-      fig_valid_r <= size_valid_r && !rewind;
+      fig_valid_r <= size_valid_r;
       fig_last_r  <= size_last_r;
     end
   end
@@ -688,34 +673,32 @@ module cq_burst_packer
     if (!i_rst_n) begin
       lim_valid_r <= 1'b0;
       lim_last_r  <= 1'b0;
-    end else if (advance) begin
+    end else begin
       lim_valid_r <= fig_valid_r;
       lim_last_r  <= fig_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (advance) begin
-      lim_onu_r <= fig_onu_r;
-      lim_holds_r <= fig_holds_r;
-      lim_records_r <= fig_records_r;
-      lim_profile_r <= fig_profile_r;
-      lim_ploam_r <= fig_ploam_r;
-      lim_shift_r <= fig_shift_r;
-      lim_fec_r <= fig_fec_r;
-      lim_gap_r <= fig_gap_r;
-      lim_data_r <= fig_data_r;
-      lim_burst_r <= fig_burst;
-      lim_cross_any_r <= fig_burst > BURST_W'(quiet_start_r);
-      lim_cross_limit_r <= quiet_start_r - fig_burst[UNIT_W-1:0];
-      lim_frame_ok_r <= fig_burst <= BURST_W'(FRAME_UNITS);
-      lim_frame_limit_r <= FRAME_UNITS - fig_burst[UNIT_W-1:0];
-      lim_late_fits_r <= fig_late_end <= (BURST_W + 1)'(FRAME_UNITS);
-      lim_late_end_r <= fig_late_end[UNIT_W-1:0];
-      lim_head_ok_r <= fig_head_r < SUM_W'(FRAME_UNITS);
-      lim_head_limit_r <= FRAME_UNITS - fig_head_r[UNIT_W-1:0];
-      lim_late_head_fits_r <= fig_late_head_end < (SUM_W + 1)'(FRAME_UNITS);
-    end
+    lim_onu_r <= fig_onu_r;
+    lim_holds_r <= fig_holds_r;
+    lim_records_r <= fig_records_r;
+    lim_profile_r <= fig_profile_r;
+    lim_ploam_r <= fig_ploam_r;
+    lim_shift_r <= fig_shift_r;
+    lim_fec_r <= fig_fec_r;
+    lim_gap_r <= fig_gap_r;
+    lim_data_r <= fig_data_r;
+    lim_burst_r <= fig_burst;
+    lim_cross_any_r <= fig_burst > BURST_W'(quiet_start_r);
+    lim_cross_limit_r <= quiet_start_r - fig_burst[UNIT_W-1:0];
+    lim_frame_ok_r <= fig_burst <= BURST_W'(FRAME_UNITS);
+    lim_frame_limit_r <= FRAME_UNITS - fig_burst[UNIT_W-1:0];
+    lim_late_fits_r <= fig_late_end <= (BURST_W + 1)'(FRAME_UNITS);
+    lim_late_end_r <= fig_late_end[UNIT_W-1:0];
+    lim_head_ok_r <= fig_head_r < SUM_W'(FRAME_UNITS);
+    lim_head_limit_r <= FRAME_UNITS - fig_head_r[UNIT_W-1:0];
+    lim_late_head_fits_r <= fig_late_head_end < (SUM_W + 1)'(FRAME_UNITS);
   end
 
   // Place, trim or defer one burst per clock cycle
@@ -734,20 +717,18 @@ module cq_burst_packer
     loop_start = loop_crosses ? quiet_end_r : cursor_r;
     loop_room = FRAME_UNITS - loop_start - lim_gap_r;
     trim_fec = loop_place && !loop_fits_whole && lim_fec_r;
-    advance = !(trim_fec && (trim_step_r != 3'(TRIM_CYCLES)));
-    rewind = trim_fec && (trim_step_r == '0);
     loop_data_limit = lim_data_r;
     if (!loop_fits_whole) begin
-      loop_data_limit = lim_fec_r ? trim_fit_r : SUM_W'(loop_room);
+      loop_data_limit = SUM_W'(loop_room);
     end
     cursor_nxt = cursor_r;
     used_nxt   = used_r;
     if (i_layout_start) begin
       cursor_nxt = spill_r;
       used_nxt   = '0;
-    end else if (loop_place && advance) begin
+    end else if (loop_place) begin
       if (!loop_fits_whole) begin
-        cursor_nxt = lim_fec_r ? trim_end_r : FRAME_UNITS;
+        cursor_nxt = FRAME_UNITS;
       end else if (loop_crosses) begin
         cursor_nxt = lim_late_end_r;
       end else begin
@@ -774,36 +755,36 @@ module cq_burst_packer
       if (i_layout_start) begin
         deferred_count_r <= '0;
         gap_total_r <= '0;
-      end else if (lim_valid_r && lim_holds_r && advance) begin
+      end else if (lim_valid_r && lim_holds_r) begin
         deferred_count_r <= deferred_count_r + COUNT_W'(loop_defer);
         gap_total_r <= gap_total_r + TOTAL_W'(lim_gap_r);
       end
     end
   end
 
-  // Fit the data of a trimmed burst with FEC, holding the loop for TRIM_CYCLES
+  // Fit the data of a trimmed burst with FEC while the walk goes on
   // The room R = FRAME - start - gap holds n = floor(R / (K + P)) whole codewords and m units
-  // more. The data limit is n x K + max(m - P, 0), and the burst ends m units before the frame
-  // end when m <= P and at the frame end otherwise. The room is registered in the first clock
-  // cycle, multiplied in the second, corrected in the third and turned into the limit and the
-  // end in the fourth, which the fifth applies.
+  // more, and the data limit is n x K + max(m - P, 0). A trim moves the cursor to the frame end,
+  // so every later burst is deferred without the limit and at most one trim runs in a layout.
+  // The limit is ready four clock cycles after the trim.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      trim_step_r <= '0;
-    end else if (trim_fec && advance) begin
-      trim_step_r <= '0;
+      trim_seen_r <= 1'b0;
+    end else if (i_comp_start || i_layout_start) begin
+      trim_seen_r <= 1'b0;
     end else if (trim_fec) begin
-      trim_step_r <= trim_step_r + 1'b1;
+      trim_seen_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (trim_step_r == '0) begin
-      trim_room_r <= loop_room;
+    if (trim_fec) begin
+      trim_room_r  <= loop_room;
+      trim_shift_r <= lim_shift_r;
     end
   end
 
-  assign trim_div_shift = DIV_SHIFT_W'(lim_shift_r);
+  assign trim_div_shift = DIV_SHIFT_W'(trim_shift_r);
 
   cq_fec_divmod #(
       .WIDTH  (UNIT_W),
@@ -820,27 +801,38 @@ module cq_burst_packer
   );
 
   always_comb begin
-    trim_parity = UNIT_W'(PARITY_BASE) << lim_shift_r;
-    trim_fit = SUM_W'((SUM_W'(trim_words) * SUM_W'(DATA_BASE)) << lim_shift_r);
+    trim_parity = UNIT_W'(PARITY_BASE) << trim_shift_r;
+    trim_fit = SUM_W'((SUM_W'(trim_words) * SUM_W'(DATA_BASE)) << trim_shift_r);
     if (UNIT_W'(trim_rest) > trim_parity) begin
       trim_fit += SUM_W'(trim_rest) - SUM_W'(trim_parity);
     end
-    trim_end = (UNIT_W'(trim_rest) <= trim_parity) ? FRAME_UNITS - UNIT_W'(trim_rest) : FRAME_UNITS;
   end
 
   always_ff @(posedge i_clk) begin
     trim_fit_r <= trim_fit;
-    trim_end_r <= trim_end;
   end
 
   // Write the burst back to its ONU
+  // The entry of a burst with FEC that is trimmed waits for its data limit and is written
+  // TRIM_CYCLES clock cycles after the walk's last write-back.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       put_valid_r   <= 1'b0;
+      put_trim_r    <= 1'b0;
+      tail_count_r  <= '0;
+      trim_write_r  <= 1'b0;
       layout_done_r <= 1'b0;
     end else begin
-      put_valid_r   <= lim_valid_r && advance;
-      layout_done_r <= lim_valid_r && lim_last_r && advance;
+      put_valid_r  <= lim_valid_r;
+      put_trim_r   <= trim_fec;
+      trim_write_r <= tail_count_r == 3'd1;
+      if (lim_valid_r && lim_last_r && (trim_seen_r || trim_fec)) begin
+        tail_count_r <= 3'(TRIM_CYCLES);
+      end else if (tail_count_r != '0) begin
+        tail_count_r <= tail_count_r - 1'b1;
+      end
+      layout_done_r <= (lim_valid_r && lim_last_r && !(trim_seen_r || trim_fec)) ||
+          (tail_count_r == 3'd1);
     end
   end
 
@@ -856,6 +848,13 @@ module cq_burst_packer
     put_shift_r <= lim_shift_r;
     put_fec_r <= lim_fec_r;
     put_room_r <= loop_data_limit;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (put_trim_r) begin
+      trim_onu_r   <= put_onu_r;
+      trim_entry_r <= put_entry;
+    end
   end
 
   always_comb begin
@@ -925,6 +924,12 @@ module cq_burst_packer
     end
   end
 
+  // Put the data limit into the trimmed burst's entry
+  always_comb begin
+    trim_write_entry = trim_entry_r;
+    trim_write_entry.room = trim_fit_r;
+  end
+
   // Pick the one work table writer of this clock cycle
   always_comb begin
     work_write = 1'b0;
@@ -938,8 +943,12 @@ module cq_burst_packer
       work_write = 1'b1;
       work_write_onu = place_write_onu_r;
       work_write_data = place_write_entry_r;
+    end else if (trim_write_r) begin
+      work_write = 1'b1;
+      work_write_onu = trim_onu_r;
+      work_write_data = trim_write_entry;
     end else if (put_valid_r) begin
-      work_write = put_holds_r;
+      work_write = put_holds_r && !put_trim_r;
     end
   end
 
@@ -979,23 +988,27 @@ module cq_burst_packer
   logic [BURST_W:0] rec_end;
   logic [BURST_W:0] rec_space;
   logic [BURST_W:0] check_previous_end_r;
+  logic [BURST_W:0] check_trim_end;
   int check_layout_cycles_r;
-  int check_hold_cycles_r;
   logic check_layout_r;
   logic layout_busy;
 
-  assign check_place = loop_place && advance;
-  assign layout_busy = walk_r | size_valid_r | fig_valid_r | lim_valid_r | put_valid_r;
+  assign check_place = loop_place;
+  assign layout_busy = walk_r | size_valid_r | fig_valid_r | lim_valid_r | put_valid_r |
+      (tail_count_r != '0) | trim_write_r;
   assign loop_parity = lim_fec_r ? UNIT_W'(PARITY_BASE) << lim_shift_r : '0;
   assign loop_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_burst_r);
-  assign loop_placed_end = loop_fits_whole ? loop_end
-      : (BURST_W + 1)'(lim_fec_r ? trim_end_r : FRAME_UNITS);
+  assign loop_placed_end = loop_fits_whole ? loop_end : (BURST_W + 1)'(FRAME_UNITS);
   assign loop_head_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_gap_r) +
       (lim_ploam_r ? (BURST_W + 1)'(PLOAM_UNITS) << lim_shift_r : '0) + (BURST_W + 1)'(loop_parity);
   assign rec_end = (BURST_W + 1)'(o_rec.start) + (BURST_W + 1)'(o_rec.size);
   assign rec_space = (BURST_W + 1)'(o_rec.start) - check_record_end[check_rec_onu_r];
 
-  // Hold the end of the last placed burst, the spill before the first
+  // End a trimmed burst with FEC m units before the frame end when m <= P
+  assign check_trim_end = (UNIT_W'(trim_rest) <= trim_parity) ?
+      (BURST_W + 1)'(FRAME_UNITS) - (BURST_W + 1)'(trim_rest) : (BURST_W + 1)'(FRAME_UNITS);
+
+  // Hold the cursor after the last placed burst, the spill before the first
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_comp_start) begin
       check_previous_end_r <= '0;
@@ -1016,6 +1029,9 @@ module cq_burst_packer
       check_record_end[lim_onu_r] <= (BURST_W + 1)'(loop_start + lim_gap_r);
       check_record_size[lim_onu_r] <= '0;
     end
+    if (trim_write_r) begin
+      check_burst_end[trim_onu_r] <= check_trim_end;
+    end
     if (o_rec_valid) begin
       check_record_end[check_rec_onu_r]  <= rec_end;
       check_record_size[check_rec_onu_r] <= o_rec.size;
@@ -1029,31 +1045,28 @@ module cq_burst_packer
     end
   end
 
-  // Count the layout's clock cycles and the trim holds in it
+  // Count the layout's clock cycles
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       check_layout_r <= 1'b0;
       check_layout_cycles_r <= 0;
-      check_hold_cycles_r <= 0;
     end else if (i_layout_start) begin
       check_layout_r <= 1'b1;
       check_layout_cycles_r <= 0;
-      check_hold_cycles_r <= 0;
     end else if (check_layout_r) begin
       check_layout_cycles_r <= check_layout_cycles_r + 1;
-      check_hold_cycles_r <= check_hold_cycles_r + int'(!advance);
       check_layout_r <= !o_layout_done;
     end
   end
 
   // The early read address is the ONU of the phase that reads
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (acc_valid_r | place_read | walk_read) |-> work_read_onu == (place_read ? place_onu
-      : (walk_read ? walk_onu_r : acc_onu_r)));
+      (acc_valid_r | place_read | walk_r) |-> work_read_onu == (place_read ? place_onu
+      : (walk_r ? walk_onu_r : acc_onu_r)));
 
   // The one-hot select matches the read address
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (acc_valid_r | place_read | walk_read) |-> read_select_r == ONUS_PER_PORT'(1) << read_onu_r);
+      (acc_valid_r | place_read | walk_r) |-> read_select_r == ONUS_PER_PORT'(1) << read_onu_r);
 
   // The PLOAMu owed read ahead is the table's, where a placement reads an ONU that holds records
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1072,15 +1085,17 @@ module cq_burst_packer
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      walk_read |-> (layout_profile_r == layout_live) && (layout_ploam_r == ploam_r[walk_onu_r]));
+      walk_r |-> (layout_profile_r == layout_live) && (layout_ploam_r == ploam_r[walk_onu_r]));
 
   // The forward select is the held write's ONU against the read address
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       place_forward_r == (place_write_r && (place_write_onu_r == work_read_onu)));
 
-  // A held placement write meets no other writer
+  // A held placement write and the trimmed burst's write meet no other writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_write_r |-> !add_valid_r && !put_valid_r);
+      place_write_r |-> !add_valid_r && !put_valid_r && !trim_write_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trim_write_r |-> !add_valid_r && !put_valid_r && trim_seen_r);
 
   // One phase uses the work table at a time
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -1095,13 +1110,14 @@ module cq_burst_packer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_comp_start |-> {1'b0, i_port} < PORT_END);
 
-  // The layout takes its stated length, and only a trim with FEC holds it
+  // The layout takes its stated length, longer only after a trim with FEC
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_layout_done |-> check_layout_r && (check_layout_cycles_r + 1 ==
-      ONUS_PER_PORT + LAYOUT_TURNAROUND + check_hold_cycles_r));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !advance |-> trim_fec);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      trim_fec && (trim_step_r == '0) |-> !advance [* TRIM_CYCLES] ##1 advance);
+      ONUS_PER_PORT + LAYOUT_TURNAROUND + (trim_seen_r ? TRIM_CYCLES : 0)));
+
+  // A trim leaves the cursor at the frame end, so no later burst is trimmed
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_seen_r |-> cursor_r == FRAME_UNITS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_fec |-> !trim_seen_r);
 
   // Surplus units without records go to an ONU that holds records
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1135,7 +1151,8 @@ module cq_burst_packer
 
   // A trimmed burst with FEC keeps more data than its PLOAMu
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      check_place && trim_fec |-> trim_fit_r > (lim_ploam_r ? SUM_W'(PLOAM_UNITS) << lim_shift_r : '0));
+      trim_write_r |-> trim_fit_r >
+      (trim_entry_r.ploam_owed ? SUM_W'(PLOAM_UNITS) << trim_entry_r.shift : '0));
 
   // Records stay inside their burst and slot range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1167,11 +1184,11 @@ module cq_burst_packer
   logic [BURST_W:0] formal_head_end;
   logic [BURST_W:0] formal_previous_end_r;
 
-  assign formal_layout_busy = walk_r | size_valid_r | fig_valid_r | lim_valid_r | put_valid_r;
-  assign formal_place = loop_place && advance;
+  assign formal_layout_busy = walk_r | size_valid_r | fig_valid_r | lim_valid_r | put_valid_r |
+      (tail_count_r != '0) | trim_write_r;
+  assign formal_place = loop_place;
   assign formal_whole_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_burst_r);
-  assign formal_end = loop_fits_whole ? formal_whole_end
-      : (BURST_W + 1)'(lim_fec_r ? trim_end_r : FRAME_UNITS);
+  assign formal_end = loop_fits_whole ? formal_whole_end : (BURST_W + 1)'(FRAME_UNITS);
   assign formal_head_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_gap_r) +
       (lim_ploam_r ? (BURST_W + 1)'(PLOAM_UNITS) << lim_shift_r : '0) +
       (lim_fec_r ? (BURST_W + 1)'(UNIT_W'(PARITY_BASE) << lim_shift_r) : '0);
@@ -1189,7 +1206,7 @@ module cq_burst_packer
     end
   end
 
-  // Hold the end of the last placed burst, the spill before the first
+  // Hold the cursor after the last placed burst, the spill before the first
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_comp_start) begin
       formal_previous_end_r <= '0;
@@ -1200,11 +1217,29 @@ module cq_burst_packer
     end
   end
 
-  // The cursor is the end of the last placed burst, which the induction cannot see through a
-  // long run of ONUs without records or a trim hold
+  // The cursor is the end of the last placed burst, or the frame end after a trim, which the
+  // induction cannot see through a long run of ONUs without records
   always_ff @(posedge i_clk) begin
     if (formal_started_r && i_rst_n) begin
       assert ((BURST_W + 1)'(cursor_r) == formal_previous_end_r);
+      if (trim_seen_r) begin
+        assert (cursor_r == FRAME_UNITS);
+      end
+    end
+  end
+
+  // At most one burst with FEC is trimmed in a layout, and its entry is written alone
+  always_ff @(posedge i_clk) begin
+    if (formal_started_r && i_rst_n) begin
+      if (trim_fec) begin
+        assert (!trim_seen_r);
+      end
+      if (trim_write_r) begin
+        assert (trim_seen_r && !put_valid_r && !lim_valid_r);
+      end
+      if (tail_count_r != '0) begin
+        assert (trim_seen_r && !walk_r && !size_valid_r && !fig_valid_r && !lim_valid_r);
+      end
     end
   end
 

@@ -203,7 +203,8 @@ def compute(variant, onus_per_port, request, onu_config, tconts):
         result.trimmed_count += burst.trimmed
         burst.base = used
         used += burst.count
-        cursor = burst.end
+        # Move the cursor to the frame end after a trim, so every later burst is deferred
+        cursor = frame if burst.trimmed else burst.end
     result.records_used = used
 
     # Placement in T-CONT visiting order, each T-CONT gets what fits of the burst's data limit

@@ -10,8 +10,8 @@ import packer_ref as ref
 
 CLOCK_NS = 10
 PLACE_LATENCY = 2
-# The packer states o_layout_done ONUS_PER_PORT + 4 clock cycles after the start, plus 4 for
-# every burst with FEC that is trimmed
+# The packer states o_layout_done ONUS_PER_PORT + 4 clock cycles after the start, plus 4 when a
+# burst with FEC is trimmed
 LAYOUT_TURNAROUND = 4
 TRIM_CYCLES = 4
 WATCHDOG_MS = 40
@@ -688,7 +688,7 @@ async def test_fec_frames(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_MS * 10, timeout_unit="ms")
 async def test_fec_trim_edges(dut):
-    """A burst with FEC trimmed at rooms around each multiple of K + P, and the burst after it."""
+    """A burst with FEC trimmed at rooms around each multiple of K + P, and the burst after it deferred."""
     bench = Bench(dut, seed_of("fec trim"))
     await bench.start()
     frame = bench.frame
@@ -696,7 +696,7 @@ async def test_fec_trim_edges(dut):
     gaps = [30, 44, 1, 70]
     trimmed = 0
     deferred = 0
-    followed = 0
+    deferred_after = 0
     for shift in range(ref.rate_shift_max(bench.variant) + 1):
         data, parity = ref.codeword(bench.variant, shift)
         for ploam in (False, True):
@@ -721,7 +721,9 @@ async def test_fec_trim_edges(dut):
                 burst = result.bursts[1]
                 trimmed += burst.trimmed and not burst.deferred
                 deferred += burst.deferred
-                followed += not burst.deferred and not result.bursts[2].deferred
-    dut._log.info("%d trimmed, %d deferred, %d followed by a burst", trimmed, deferred, followed)
-    assert trimmed > 0 and deferred > 0 and followed > 0, "the trim cases were built wrong"
+                if burst.trimmed and not burst.deferred:
+                    assert result.bursts[2].deferred, f"{label}: the burst after the trim was placed"
+                    deferred_after += 1
+    dut._log.info("%d trimmed, %d deferred, %d bursts deferred after a trim", trimmed, deferred, deferred_after)
+    assert trimmed > 0 and deferred > 0 and deferred_after > 0, "the trim cases were built wrong"
 
