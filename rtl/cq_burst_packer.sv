@@ -850,6 +850,7 @@ module cq_burst_packer
     put_room_r <= loop_data_limit;
   end
 
+  // Keep the trimmed burst's entry until its data limit is ready
   always_ff @(posedge i_clk) begin
     if (put_trim_r) begin
       trim_onu_r   <= put_onu_r;
