@@ -940,10 +940,10 @@ without the PLOAMu) from constants of each rate shift. Record timing and
 ``PLACE_LATENCY`` are those of release 1.1.
 
 The packer at full XGS-PON size meets the 2,353 ps clock by the layout
-estimate with 22 ps to spare (``make synth BUILD=xgs TOP=cq_burst_packer``),
-and so does the 25G/50G variant (``PARAMS=VARIANT=2`` with the same target).
-Its worst path is the placement's read of a forwarded work entry through the
-codeword count to the held write. The work table holds 60 bits per ONU
+estimate with 34 ps to spare (``make synth BUILD=xgs TOP=cq_burst_packer``),
+and the 25G/50G variant with 59 ps (``PARAMS=VARIANT=2`` with the same
+target). In both the worst path is the placement's read of a work entry
+through the codeword count to the held write. The work table holds 60 bits per ONU
 (15,360 bits at 256 ONUs).
 
 .. list-table:: FEC arithmetic in the packer
