@@ -8,8 +8,7 @@ module cq_burst_packer
     parameter int ONUS_PER_PORT = 256,
     localparam int PIE_W = (PPE > 1) ? $clog2(PPE) : 1,
     localparam int OIDX_W = $clog2(ONUS_PER_PORT),
-    localparam int TOTAL_W = 24,
-    localparam int CHARGE_W = UNIT_W + 1
+    localparam int TOTAL_W = 24
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -22,18 +21,20 @@ module cq_burst_packer
     output cq_onu_cfg_t                    o_onu_rdata,
 
     // Computation parameters
-    input logic                                i_comp_start,
-    input logic [       PIE_W-1:0]             i_port,
-    input logic [NUM_PROFILES-1:0][UNIT_W-1:0] i_gap,
-    input logic [      UNIT_W-1:0]             i_quiet_start,
-    input logic [      UNIT_W-1:0]             i_quiet_end,
-    input logic [      UNIT_W-1:0]             i_spill,
-    input logic [      OIDX_W-1:0]             i_onu_start,
+    input logic                                 i_comp_start,
+    input logic [       PIE_W-1:0]              i_port,
+    input logic [NUM_PROFILES-1:0][ UNIT_W-1:0] i_gap,
+    input logic [NUM_PROFILES-1:0][SHIFT_W-1:0] i_shift,
+    input logic [NUM_PROFILES-1:0]              i_fec,
+    input logic [      UNIT_W-1:0]              i_quiet_start,
+    input logic [      UNIT_W-1:0]              i_quiet_end,
+    input logic [      UNIT_W-1:0]              i_spill,
+    input logic [      OIDX_W-1:0]              i_onu_start,
 
-    // Charge of an ONU
-    input  logic                i_charge_en,
-    input  logic [  OIDX_W-1:0] i_charge_onu,
-    output logic [CHARGE_W-1:0] o_charge,
+    // Figures of an ONU in force
+    input  logic                      i_charge_en,
+    input  logic         [OIDX_W-1:0] i_charge_onu,
+    output cq_onu_view_t              o_charge,
 
     // Accumulate
     input logic              i_acc_valid,
@@ -100,11 +101,13 @@ module cq_burst_packer
   cq_onu_cfg_t layout_cfg_r;
   cq_onu_cfg_t layout_cfg;
   cq_onu_cfg_t charge_cfg;
-  logic [CHARGE_W-1:0] charge_r;
+  cq_onu_view_t charge_r;
 
   // Computation parameters
   logic [PIE_W-1:0] port_r;
   logic [NUM_PROFILES-1:0][UNIT_W-1:0] gap_r;
+  logic [NUM_PROFILES-1:0][SHIFT_W-1:0] shift_r;
+  logic [NUM_PROFILES-1:0] fec_r;
   logic [UNIT_W-1:0] quiet_start_r;
   logic [UNIT_W-1:0] quiet_end_r;
   logic [UNIT_W-1:0] spill_r;
@@ -295,6 +298,8 @@ module cq_burst_packer
     if (!i_rst_n) begin
       port_r <= '0;
       gap_r <= '0;
+      shift_r <= '0;
+      fec_r <= '0;
       quiet_start_r <= '0;
       quiet_end_r <= '0;
       spill_r <= '0;
@@ -302,6 +307,8 @@ module cq_burst_packer
     end else if (i_comp_start) begin
       port_r <= i_port;
       gap_r <= i_gap;
+      shift_r <= i_shift;
+      fec_r <= i_fec;
       quiet_start_r <= i_quiet_start;
       quiet_end_r <= i_quiet_end;
       spill_r <= i_spill;
@@ -309,13 +316,16 @@ module cq_burst_packer
     end
   end
 
-  // Look up the gap and PLOAMu an ONU adds to the frame
+  // Look up the figures of the ONU's active profile and its PLOAM request
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       charge_r <= '0;
     end else if (i_charge_en) begin
-      charge_r <= CHARGE_W'(gap_r[charge_cfg.profile])
-          + (charge_cfg.ploam_request ? CHARGE_W'(PLOAM_UNITS) : '0);
+      charge_r.profile <= charge_cfg.profile;
+      charge_r.gap <= gap_r[charge_cfg.profile];
+      charge_r.shift <= shift_r[charge_cfg.profile];
+      charge_r.fec <= fec_r[charge_cfg.profile];
+      charge_r.ploam_request <= charge_cfg.ploam_request;
     end
   end
 

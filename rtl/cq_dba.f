@@ -21,6 +21,9 @@ rtl/cq_frame_seq.sv
 rtl/cq_pi_lane.sv
 rtl/cq_stats.sv
 rtl/cq_guar_alloc.sv
+rtl/cq_codeword_div.sv
+rtl/cq_charge_calc.sv
+rtl/cq_onu_totals.sv
 rtl/cq_surplus_alloc.sv
 rtl/cq_est_pipe.sv
 rtl/cq_round_pipe.sv

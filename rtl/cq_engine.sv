@@ -112,6 +112,7 @@ module cq_engine
   localparam int EST_WRITE_STAGE = EST_GUAR_STAGE + GUAR_LATENCY;
   localparam int FEED_STAGE = RAM_LATENCY + 1;
   localparam int ROUND_WRITE_STAGE = FEED_STAGE + SURPLUS_LATENCY;
+  localparam int ROUND_LEAD = FEED_STAGE + 1;
   localparam int PLACE_WRITE_STAGE = FEED_STAGE + PLACE_LATENCY + 2;
   localparam int EST_FIFO_DEPTH = EST_READ_STAGE;
   localparam int PLACE_FIFO_DEPTH = FEED_STAGE + 1;
@@ -170,18 +171,20 @@ module cq_engine
   cq_scratch_t est_scratch;
   logic charge_en;
   logic [OIDX_W-1:0] charge_onu;
-  logic [CHARGE_W-1:0] charge;
+  cq_onu_view_t charge;
   logic est_take;
   logic [OIDX_W-1:0] est_take_onu;
   logic [UNIT_W-1:0] est_take_units;
   logic [RECORDS_W-1:0] est_take_records;
   logic [CHARGE_W-1:0] est_take_charge;
+  logic est_take_fec;
+  logic [SHIFT_W-1:0] est_take_shift;
+  logic est_take_ploam;
   logic refused_any;
   logic [LIDX_W-1:0] first_refused;
-  logic [FIGURE_W-1:0] granted_sum;
   logic [COUNT_W-1:0] records_taken;
-  logic [WEIGHT_SUM_W-1:0] weight_na;
-  logic [WEIGHT_SUM_W-1:0] weight_be;
+  logic [COST_SUM_W-1:0] weight_na;
+  logic [COST_SUM_W-1:0] weight_be;
   logic [FIGURE_W-1:0] est_dropped;
   logic [FIGURE_W-1:0] est_fc_dropped;
 
@@ -193,7 +196,8 @@ module cq_engine
   logic round_later;
   logic round_tier_be;
   logic [QUANTUM_W-1:0] quantum;
-  logic [TOTAL_W-1:0] overhead;
+  logic [FIGURE_W-1:0] charges;
+  logic round_hold;
   logic round_consume;
   logic feed_valid;
   logic [LOCAL_W-1:0] feed_index;
@@ -205,6 +209,9 @@ module cq_engine
   logic [RECORDS_W-1:0] feed_records;
   logic [OIDX_W-1:0] feed_onu;
   logic [CHARGE_W-1:0] feed_charge;
+  logic feed_fec;
+  logic [SHIFT_W-1:0] feed_shift;
+  logic feed_ploam;
   logic decided_valid;
   logic [LOCAL_W-1:0] decided_index;
   logic [UNIT_W-1:0] decided_given;
@@ -221,7 +228,7 @@ module cq_engine
   logic [LOCAL_W-1:0] first_unmet;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [UNIT_W-1:0] capacity_left;
-  logic [WEIGHT_SUM_W-1:0] later_weight;
+  logic [COST_SUM_W-1:0] later_weight;
   logic unmet_any;
   logic [UNIT_W-1:0] round_charged;
   logic round_wb;
@@ -291,7 +298,8 @@ module cq_engine
       .ONUS_PER_PORT    (ONUS_PER_PORT),
       .EST_WRITE_STAGE  (EST_WRITE_STAGE),
       .PLACE_WRITE_STAGE(PLACE_WRITE_STAGE),
-      .ROUND_WRITE_STAGE(ROUND_WRITE_STAGE)
+      .ROUND_WRITE_STAGE(ROUND_WRITE_STAGE),
+      .ROUND_LEAD       (ROUND_LEAD)
   ) u_pass_ctrl (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -316,8 +324,7 @@ module cq_engine
       .i_refused_any     (refused_any),
       .i_first_refused   (first_refused),
       .o_est_done        (est_done),
-      .i_overhead        (FIGURE_W'(overhead)),
-      .i_granted_sum     (granted_sum),
+      .i_charges         (charges),
       .i_records_taken   (records_taken),
       .i_weight_na       (weight_na),
       .i_weight_be       (weight_be),
@@ -330,6 +337,7 @@ module cq_engine
       .o_round_tier_be   (round_tier_be),
       .o_quantum         (quantum),
       .o_round_running   (round_running),
+      .i_round_hold      (round_hold),
       .i_later_weight    (later_weight),
       .i_unmet_any       (unmet_any),
       .i_first_unmet     (first_unmet[LIDX_W-1:0]),
@@ -515,9 +523,11 @@ module cq_engine
       .o_take_units   (est_take_units),
       .o_take_records (est_take_records),
       .o_take_charge  (est_take_charge),
+      .o_take_fec     (est_take_fec),
+      .o_take_shift   (est_take_shift),
+      .o_take_ploam   (est_take_ploam),
       .o_refused_any  (refused_any),
       .o_first_refused(first_refused),
-      .o_granted_sum  (granted_sum),
       .o_records_taken(records_taken),
       .o_weight_na    (weight_na),
       .o_weight_be    (weight_be),
@@ -560,6 +570,7 @@ module cq_engine
   ) u_round_pipe (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_stall         (round_hold),
       .i_issue         (round_running & issue),
       .i_issue_index   (issue_index),
       .i_tier_be       (round_tier_be),
@@ -575,6 +586,9 @@ module cq_engine
       .o_alloc_records (feed_records),
       .o_alloc_onu     (feed_onu),
       .o_alloc_charge  (feed_charge),
+      .o_alloc_fec     (feed_fec),
+      .o_alloc_shift   (feed_shift),
+      .o_alloc_ploam   (feed_ploam),
       .i_alloc_valid   (decided_valid),
       .i_alloc_index   (decided_index),
       .i_alloc_given   (decided_given),
@@ -600,8 +614,12 @@ module cq_engine
       .i_comp_start  (comp_start),
       .i_mark_valid  (est_take),
       .i_mark_onu    (est_take_onu),
+      .i_mark_units  (est_take_units),
       .i_mark_charge (est_take_charge),
-      .o_overhead    (overhead),
+      .i_mark_fec    (est_take_fec),
+      .i_mark_shift  (est_take_shift),
+      .i_mark_ploam  (est_take_ploam),
+      .o_charges     (charges),
       .i_load        (alloc_load),
       .i_capacity    (alloc_capacity),
       .i_free_records(alloc_free_records),
@@ -609,6 +627,7 @@ module cq_engine
       .i_later       (round_later),
       .i_quantum     (quantum),
       .i_stall       (1'b0),
+      .o_hold        (round_hold),
       .i_valid       (feed_valid),
       .i_index       (feed_index),
       .i_active      (feed_active),
@@ -619,6 +638,9 @@ module cq_engine
       .i_records     (feed_records),
       .i_onu         (feed_onu),
       .i_charge      (feed_charge),
+      .i_fec         (feed_fec),
+      .i_shift       (feed_shift),
+      .i_ploam       (feed_ploam),
       .o_valid       (decided_valid),
       .o_index       (decided_index),
       .o_given       (decided_given),
@@ -687,6 +709,8 @@ module cq_engine
       .i_comp_start    (comp_start),
       .i_port          (pie),
       .i_gap           (req.cfg.gap),
+      .i_shift         (req.cfg.shift),
+      .i_fec           (req.cfg.fec),
       .i_quiet_start   (req.quiet_start),
       .i_quiet_end     (req.quiet_end),
       .i_spill         (req.spill),

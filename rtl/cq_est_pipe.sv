@@ -45,10 +45,13 @@ module cq_est_pipe
     input  logic                    i_fc_rd_hit,
     input  logic [      UNIT_W-1:0] i_fc_rd_units,
 
-    // ONU charge lookup, answered one clock cycle after an enabled lookup
-    output logic                o_charge_en,
-    output logic [  OIDX_W-1:0] o_charge_onu,
-    input  logic [CHARGE_W-1:0] i_charge,
+    // ONU figures lookup, answered one clock cycle after an enabled lookup
+    output logic                      o_charge_en,
+    output logic         [OIDX_W-1:0] o_charge_onu,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The profile index is not needed for the charges
+    input  cq_onu_view_t              i_charge,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Write-back
     output logic                     o_wb,
@@ -62,16 +65,18 @@ module cq_est_pipe
     output logic [   UNIT_W-1:0] o_take_units,
     output logic [RECORDS_W-1:0] o_take_records,
     output logic [ CHARGE_W-1:0] o_take_charge,
+    output logic                 o_take_fec,
+    output logic [  SHIFT_W-1:0] o_take_shift,
+    output logic                 o_take_ploam,
 
     // Figures of the pass, held until the next computation
-    output logic                    o_refused_any,
-    output logic [      LIDX_W-1:0] o_first_refused,
-    output logic [    FIGURE_W-1:0] o_granted_sum,
-    output logic [     COUNT_W-1:0] o_records_taken,
-    output logic [WEIGHT_SUM_W-1:0] o_weight_na,
-    output logic [WEIGHT_SUM_W-1:0] o_weight_be,
-    output logic [    FIGURE_W-1:0] o_dropped,
-    output logic [    FIGURE_W-1:0] o_fc_dropped
+    output logic                  o_refused_any,
+    output logic [    LIDX_W-1:0] o_first_refused,
+    output logic [   COUNT_W-1:0] o_records_taken,
+    output logic [COST_SUM_W-1:0] o_weight_na,
+    output logic [COST_SUM_W-1:0] o_weight_be,
+    output logic [  FIGURE_W-1:0] o_dropped,
+    output logic [  FIGURE_W-1:0] o_fc_dropped
 );
 
   localparam int INTERVAL_W = 3;
@@ -84,6 +89,11 @@ module cq_est_pipe
   localparam int FC_DEPTH = FC_READ_LATENCY + 1;
   localparam int BACKLOG_W = UNIT_W + 1;
   localparam int FC_SUM_W = UNIT_W + 2;
+  localparam int WEIGHTED_W = WEIGHT_W + COST_W;
+  localparam int PARITY_BASE = fec_parity(VARIANT, 0);
+  localparam int PLOAM_BASE = ploamu_at(VARIANT, 0);
+  localparam logic [COST_W-1:0] FACTOR_PLAIN = COST_W'(1 << COST_FRAC);
+  localparam logic [COST_W-1:0] FACTOR_FEC = COST_W'((1 << COST_FRAC) + fec_cost(VARIANT));
 
   if (WRITE_STAGE != GUAR_STAGE + GUAR_LATENCY || GUAR_STAGE != DBRU_STAGE + DBRU_LATENCY
       || DBRU_STAGE != READ_STAGE + PI_LATENCY || DBRU_LATENCY < 2)
@@ -119,6 +129,14 @@ module cq_est_pipe
     logic [UNIT_W-1:0] amount;
   } fc_answer_t;
 
+  // ONU figures in force, from the lookup to the write stage
+  typedef struct packed {
+    logic [CHARGE_W-1:0] open;
+    logic [SHIFT_W-1:0]  shift;
+    logic                fec;
+    logic                ploam;
+  } onu_figures_t;
+
   // Report tracking and PI climb fields, from the demand stage to the write stage
   typedef struct packed {
     logic [SEQ_W-1:0]       seq;
@@ -132,7 +150,9 @@ module cq_est_pipe
   logic valid_r[1:WRITE_STAGE];
   logic [LIDX_W-1:0] index_r[1:WRITE_STAGE];
   side_t side_r[READ_STAGE+1:WRITE_STAGE];
-  logic [CHARGE_W-1:0] charge_r[CHARGE_STAGE+1:WRITE_STAGE];
+  onu_figures_t charge_r[CHARGE_STAGE+1:WRITE_STAGE];
+  onu_figures_t charge_figures;
+  logic [CHARGE_W-1:0] burst_start;
   logic [INTEGRAL_W-1:0] integral_r[GUAR_STAGE+1:WRITE_STAGE];
   logic [UNIT_W-1:0] demand_r[GUAR_STAGE+1:WRITE_STAGE];
   logic [UNIT_W-1:0] need_r[GUAR_STAGE+1:WRITE_STAGE];
@@ -217,10 +237,10 @@ module cq_est_pipe
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Pass figures
-  logic [FIGURE_W-1:0] granted_sum_r;
   logic [COUNT_W-1:0] records_taken_r;
-  logic [WEIGHT_SUM_W-1:0] weight_na_r;
-  logic [WEIGHT_SUM_W-1:0] weight_be_r;
+  logic [COST_SUM_W-1:0] weight_na_r;
+  logic [COST_SUM_W-1:0] weight_be_r;
+  logic [WEIGHTED_W-1:0] weighted;
   logic [FIGURE_W-1:0] dropped_r;
 
   // Advance the pipeline
@@ -247,7 +267,7 @@ module cq_est_pipe
       for (int stage = READ_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
         side_r[stage] <= side_r[stage-1];
       end
-      charge_r[CHARGE_STAGE+1] <= i_charge;
+      charge_r[CHARGE_STAGE+1] <= charge_figures;
       for (int stage = CHARGE_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
         charge_r[stage] <= charge_r[stage-1];
       end
@@ -383,9 +403,25 @@ module cq_est_pipe
   // Hold the PI update after a forecast frame in this or the last DBA cycle
   assign pi_hold = side.state.fc_cycle | side.state.fc_edge;
 
-  // Look up the ONU's charge one stage after the read
+  // Look up the ONU's figures one stage after the read
   assign o_charge_en = ~i_hold;
   assign o_charge_onu = side_r[READ_STAGE+1].onu;
+
+  // Charge an ONU that first holds records its gap and the FEC length of its PLOAMu
+  // The PLOAMu fills less than one codeword, so it opens exactly one.
+  always_comb begin
+    burst_start = '0;
+    if (i_charge.ploam_request) begin
+      burst_start = CHARGE_W'(PLOAM_BASE) << i_charge.shift;
+      if (i_charge.fec) begin
+        burst_start = burst_start + (CHARGE_W'(PARITY_BASE) << i_charge.shift);
+      end
+    end
+    charge_figures.open  = CHARGE_W'(i_charge.gap) + burst_start;
+    charge_figures.shift = i_charge.shift;
+    charge_figures.fec   = i_charge.fec;
+    charge_figures.ploam = i_charge.ploam_request;
+  end
 
   // Sum the closed observation
   always_comb begin
@@ -407,6 +443,7 @@ module cq_est_pipe
       .i_init               (init),
       .i_update             (i_sla.active & i_req.opens_cycle),
       .i_freeze             (i_req.opens_cycle & (i_obs.invalid | pi_hold)),
+      .i_shift              (i_charge.shift),
       .i_gsum               (gsum),
       .i_isum               (isum),
       .i_count              (i_obs_count),
@@ -560,7 +597,10 @@ module cq_est_pipe
     o_scratch.active = last.active;
     o_scratch.hungry = hungry_na_r | hungry_be_r;
     o_scratch.weight = last.weight;
-    o_scratch.charge = charge_r[WRITE_STAGE];
+    o_scratch.charge = charge_r[WRITE_STAGE].open;
+    o_scratch.shift = charge_r[WRITE_STAGE].shift;
+    o_scratch.fec = charge_r[WRITE_STAGE].fec;
+    o_scratch.ploam = charge_r[WRITE_STAGE].ploam;
     o_scratch.need = need_r[WRITE_STAGE];
     o_scratch.grant = guar_took ? guar_grant : '0;
     o_scratch.records = guar_took ? guar_records : '0;
@@ -575,12 +615,18 @@ module cq_est_pipe
   assign o_take_onu = last.onu;
   assign o_take_units = guar_grant;
   assign o_take_records = guar_records;
-  assign o_take_charge = charge_r[WRITE_STAGE];
+  assign o_take_charge = charge_r[WRITE_STAGE].open;
+  assign o_take_fec = charge_r[WRITE_STAGE].fec;
+  assign o_take_shift = charge_r[WRITE_STAGE].shift;
+  assign o_take_ploam = charge_r[WRITE_STAGE].ploam;
+
+  // Weigh a hungry T-CONT with its ONU's cost factor
+  assign weighted = WEIGHTED_W'(last.weight)
+      * WEIGHTED_W'(charge_r[WRITE_STAGE].fec ? FACTOR_FEC : FACTOR_PLAIN);
 
   // Sum the figures of the pass
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      granted_sum_r <= '0;
       records_taken_r <= '0;
       weight_na_r <= '0;
       weight_be_r <= '0;
@@ -588,21 +634,19 @@ module cq_est_pipe
       fc_dropped_r <= '0;
     end else if (i_comp_start) begin
       fc_dropped_r <= '0;
-      granted_sum_r <= '0;
       records_taken_r <= '0;
       weight_na_r <= '0;
       weight_be_r <= '0;
       dropped_r <= '0;
     end else if (o_wb) begin
       if (guar_took) begin
-        granted_sum_r   <= granted_sum_r + FIGURE_W'(guar_grant);
         records_taken_r <= records_taken_r + COUNT_W'(guar_records);
       end
       if (hungry_na_r) begin
-        weight_na_r <= weight_na_r + WEIGHT_SUM_W'(last.weight);
+        weight_na_r <= weight_na_r + COST_SUM_W'(weighted);
       end
       if (hungry_be_r) begin
-        weight_be_r <= weight_be_r + WEIGHT_SUM_W'(last.weight);
+        weight_be_r <= weight_be_r + COST_SUM_W'(weighted);
       end
       dropped_r <= dropped_r + FIGURE_W'(guar_dropped);
       if (last.active && fc_hit_r[WRITE_STAGE]) begin
@@ -612,7 +656,6 @@ module cq_est_pipe
   end
 
   assign o_first_refused = first_refused[LIDX_W-1:0];
-  assign o_granted_sum = granted_sum_r;
   assign o_records_taken = records_taken_r;
   assign o_weight_na = weight_na_r;
   assign o_weight_be = weight_be_r;

@@ -10,7 +10,8 @@ module cq_pass_ctrl
     parameter int ONUS_PER_PORT = 256,
     parameter int EST_WRITE_STAGE = 25,
     parameter int PLACE_WRITE_STAGE = 7,
-    parameter int ROUND_WRITE_STAGE = 9,
+    parameter int ROUND_WRITE_STAGE = 13,
+    parameter int ROUND_LEAD = 4,
     localparam int PPE = NUM_PORTS / 2,
     localparam int PIE_W = (PPE > 1) ? $clog2(PPE) : 1,
     localparam int LIDX_W = $clog2(TCONTS_PER_PORT),
@@ -49,24 +50,24 @@ module cq_pass_ctrl
     output logic              o_est_done,
 
     // Surplus rounds
-    input  logic [  CAPACITY_W-1:0] i_overhead,
-    input  logic [  CAPACITY_W-1:0] i_granted_sum,
-    input  logic [     COUNT_W-1:0] i_records_taken,
-    input  logic [WEIGHT_SUM_W-1:0] i_weight_na,
-    input  logic [WEIGHT_SUM_W-1:0] i_weight_be,
-    output logic                    o_alloc_load,
-    output logic [      UNIT_W-1:0] o_capacity,
-    output logic [     COUNT_W-1:0] o_free_records,
-    input  logic [      UNIT_W-1:0] i_capacity_left,
-    output logic                    o_round_start,
-    output logic                    o_round_later,
-    output logic                    o_round_tier_be,
-    output logic [   QUANTUM_W-1:0] o_quantum,
-    output logic                    o_round_running,
-    input  logic [WEIGHT_SUM_W-1:0] i_later_weight,
-    input  logic                    i_unmet_any,
-    input  logic [      LIDX_W-1:0] i_first_unmet,
-    input  logic [      UNIT_W-1:0] i_charged,
+    input  logic [CAPACITY_W-1:0] i_charges,
+    input  logic [   COUNT_W-1:0] i_records_taken,
+    input  logic [COST_SUM_W-1:0] i_weight_na,
+    input  logic [COST_SUM_W-1:0] i_weight_be,
+    output logic                  o_alloc_load,
+    output logic [    UNIT_W-1:0] o_capacity,
+    output logic [   COUNT_W-1:0] o_free_records,
+    input  logic [    UNIT_W-1:0] i_capacity_left,
+    output logic                  o_round_start,
+    output logic                  o_round_later,
+    output logic                  o_round_tier_be,
+    output logic [ QUANTUM_W-1:0] o_quantum,
+    output logic                  o_round_running,
+    input  logic                  i_round_hold,
+    input  logic [COST_SUM_W-1:0] i_later_weight,
+    input  logic                  i_unmet_any,
+    input  logic [    LIDX_W-1:0] i_first_unmet,
+    input  logic [    UNIT_W-1:0] i_charged,
 
     output logic       o_layout_start,
     input  logic       i_layout_done,
@@ -93,7 +94,11 @@ module cq_pass_ctrl
   localparam logic [TICK_W-1:0] ROUND_DEPTH = TICK_W'(ROUND_WRITE_STAGE);
   localparam logic [TICK_W-1:0] ROUND_LAST = TICK_W'(TCONTS_PER_PORT + ROUND_WRITE_STAGE - 1);
   localparam logic [COUNT_W-1:0] RECORDS_ALL = COUNT_W'(RECORDS_PER_FRAME);
-  localparam int DIVIDEND_W = UNIT_W + DEFICIT_FRAC;
+  localparam int QUANTUM_SCALE = DEFICIT_FRAC + COST_FRAC;
+  localparam int DIVIDEND_W = UNIT_W + QUANTUM_SCALE;
+  localparam int DIVIDE_STEPS = QUANTUM_W + 1;
+  localparam int WAIT_W = $clog2(DIVIDE_STEPS);
+  localparam logic [WAIT_W-1:0] DIVIDE_WAIT = WAIT_W'(DIVIDE_STEPS - ROUND_LEAD - 1);
   localparam logic [1:0] ROUND_LAST_INDEX = 2'd3;
   localparam logic [UNIT_W:0] GRANT_ROOM = (UNIT_W + 1)'(frame_units(
       VARIANT
@@ -144,11 +149,11 @@ module cq_pass_ctrl
   logic [PORT_ENTRIES-1:0][UNIT_W-1:0] be_charged_r;
 
   // Surplus rounds
-  logic [CAPACITY_W-1:0] used_r;
   logic [UNIT_W-1:0] capacity;
   logic [1:0] round_r;
-  logic [WEIGHT_SUM_W-1:0] later_weight_r;
-  logic [WEIGHT_SUM_W-1:0] round_weight;
+  logic [COST_SUM_W-1:0] later_weight_r;
+  logic [COST_SUM_W-1:0] round_weight;
+  logic [WAIT_W-1:0] divide_wait_r;
   logic [UNIT_W-1:0] last_charged;
   logic [UNIT_W-1:0] round_base;
   logic round_runs;
@@ -220,7 +225,7 @@ module cq_pass_ctrl
           state_nxt = ST_LAYOUT_GO;
         end
       end
-      ST_DIVIDE: if (divide_done) state_nxt = ST_ROUND;
+      ST_DIVIDE: if (divide_wait_r == '0) state_nxt = ST_ROUND;
       ST_ROUND: if (pass_end) state_nxt = ST_ROUND_END;
       ST_ROUND_END: state_nxt = round_last ? ST_LAYOUT_GO : ST_PICK;
       ST_LAYOUT_GO: state_nxt = ST_LAYOUT;
@@ -310,16 +315,10 @@ module cq_pass_ctrl
   end
 
   // Size the capacity and records left for surplus
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      used_r <= '0;
-    end else if (state_r == ST_SUM) begin
-      used_r <= i_overhead + i_granted_sum;
-    end
-  end
-
-  assign capacity = (capacity_base_r[CAPACITY_W-1] || (capacity_base_r <= used_r)) ? '0
-      : UNIT_W'(capacity_base_r - used_r);
+  // The charges of the last takings settle in ST_SUM, so the capacity is formed from them as it
+  // is loaded.
+  assign capacity = (capacity_base_r[CAPACITY_W-1] || (capacity_base_r <= i_charges)) ? '0
+      : UNIT_W'(capacity_base_r - i_charges);
 
   // Pick the round's weight, skip a round with no capacity or weight
   always_comb begin
@@ -384,15 +383,27 @@ module cq_pass_ctrl
     end
   end
 
+  // Issue the round's first T-CONTs in the last clock cycles of the division
+  // They reach the quantum's product only after the quotient is loaded.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      divide_wait_r <= '0;
+    end else if (divide_start) begin
+      divide_wait_r <= DIVIDE_WAIT;
+    end else if (divide_wait_r != '0) begin
+      divide_wait_r <= divide_wait_r - 1'b1;
+    end
+  end
+
   cq_div_serial #(
       .NUM_W(DIVIDEND_W),
-      .DEN_W(WEIGHT_SUM_W),
+      .DEN_W(COST_SUM_W),
       .QUO_W(QUANTUM_W)
   ) u_quantum_div (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_start   (divide_start),
-      .i_num     ({round_base, DEFICIT_FRAC'(0)}),
+      .i_num     ({round_base, QUANTUM_SCALE'(0)}),
       .i_den     (round_weight),
       .o_busy    (divide_busy),
       .o_done    (divide_done),
@@ -403,10 +414,10 @@ module cq_pass_ctrl
   assign round_visit = round_r[1] ? be_start_r[pie_r] : na_start_r[pie_r];
   assign next_visit = (state_r == ST_DIVIDE) ? round_visit : visit_start_r;
 
-  // Count the cycles of a pass, rounds never freeze
+  // Count the cycles of a pass; rounds hold only for the allocator
   assign pass_running = (state_r == ST_EST) | (state_r == ST_PLACE);
   assign running = pass_running | (state_r == ST_ROUND);
-  assign advance = pass_running ? ~o_freeze : running;
+  assign advance = pass_running ? ~o_freeze : running & ~i_round_hold;
 
   always_comb begin
     write_depth = PLACE_DEPTH;
@@ -521,7 +532,7 @@ module cq_pass_ctrl
   assign o_alloc_load = state_r == ST_LOAD;
   assign o_capacity = capacity;
   assign o_free_records = RECORDS_ALL - i_records_taken;
-  assign o_round_start = (state_r == ST_DIVIDE) & divide_done;
+  assign o_round_start = divide_done;
   assign o_round_later = round_r[0];
   assign o_round_tier_be = round_r[1];
   assign o_quantum = quotient;
@@ -561,6 +572,12 @@ module cq_pass_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_LOAD |-> i_records_taken <= RECORDS_ALL);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_DIVIDE |-> !divide_start);
+
+  // The quotient arrives in the round's first clock cycles, before any hold
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      divide_done |-> state_r == ST_ROUND && tick_r == TICK_W'(ROUND_LEAD - 1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_round_hold |-> state_r == ST_ROUND && tick_r >= TICK_W'(ROUND_LEAD));
 
   // Placement spacing respected
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_place_feed |-> !o_freeze);

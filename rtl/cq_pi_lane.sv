@@ -29,6 +29,7 @@ module cq_pi_lane
     input  logic       [     UNIT_W-1:0] i_demand,
     input  logic       [    CLIMB_W-1:0] i_climb,
     input  cq_settle_t                   i_settle,
+    input  logic       [    SHIFT_W-1:0] i_shift,
     output logic                         o_valid,
     output logic       [ INTEGRAL_W-1:0] o_integral,
     output logic       [     UNIT_W-1:0] o_demand,
@@ -79,9 +80,11 @@ module cq_pi_lane
   localparam int INTEGRAL_SUM_W = INTEGRAL_W + 3;
   localparam int LAST = PI_LATENCY - 1;
 
-  // One XGEM header in units, and the idle allowance one unit above it
-  localparam int HEADER_UNITS = (VARIANT == VARIANT_GPON) ? 5 : 2;
-  localparam int IDLE_ALLOWANCE = HEADER_UNITS + 1;
+  // One XGEM header in units at each rate shift, and the idle allowance one unit above it
+  localparam int HEADER_W = 3;
+  localparam logic [HEADER_W-1:0] HEADER_AT_0 = HEADER_W'(header_units(VARIANT, 0));
+  localparam logic [HEADER_W-1:0] HEADER_AT_1 = HEADER_W'(header_units(VARIANT, 1));
+  localparam logic [HEADER_W-1:0] HEADER_AT_2 = HEADER_W'(header_units(VARIANT, 2));
 
   // Increment bounds, past which the clamped integral no longer changes
   localparam logic signed [INCREMENT_W-1:0] INCREMENT_MAX = INCREMENT_W'(1 << INTEGRAL_W);
@@ -171,6 +174,7 @@ module cq_pi_lane
     sum_part_t [2*SUM_PARTS-1:0]        gsum_part;
     sum_part_t [2*SUM_PARTS-1:0]        isum_part;
     // stage 2
+    logic [HEADER_W-1:0]                header;
     logic [RATE_W-1:0]                  fixed_rate;
     logic [RATE_W-1:0]                  assured_full;
     logic [AVERAGE_W-1:0]               received_full;
@@ -298,7 +302,14 @@ module cq_pi_lane
 
     // Sum the partial products of F, As, G and I
     stage_nxt[2] = stage_r[1];
-    fixed_product = '0;
+
+    // Take the header size at the ONU's rate shift, which arrives with the T-CONT in stage 1
+    case (i_shift)
+      2'd0: stage_nxt[2].header = HEADER_AT_0;
+      2'd1: stage_nxt[2].header = HEADER_AT_1;
+      default: stage_nxt[2].header = HEADER_AT_2;
+    endcase
+    fixed_product   = '0;
     assured_product = '0;
     for (int half = 0; half < 2; half++) begin
       fixed_product = fixed_product +
@@ -355,7 +366,7 @@ module cq_pi_lane
         // Take a single fully used reading as SDU jitter, the plain PI with no idle
         stage_nxt[3].climb_next  = CLIMB_W'(1);
         stage_nxt[3].settle_next = SETTLE_NONE;
-      end else if (stage_r[2].idle_full <= AVERAGE_W'(HEADER_UNITS)) begin
+      end else if (stage_r[2].idle_full <= AVERAGE_W'(stage_r[2].header)) begin
         // Idle of at most one header pads a backlogged allocation, so hold it during a climb
         stage_nxt[3].hold = stage_r[2].climb != '0;
         stage_nxt[3].settle_next = SETTLE_NONE;
@@ -376,7 +387,8 @@ module cq_pi_lane
     stage_nxt[4].lo = (|stage_r[3].lo_sum[LO_SUM_W-1:UNIT_W]) ? '1 : stage_r[3].lo_sum[UNIT_W-1:0];
     stage_nxt[4].rate = stage_r[3].received - stage_r[3].idle;
     stage_nxt[4].factor = stage_r[3].snap ? stage_nxt[4].rate : stage_r[3].received;
-    stage_nxt[4].idle_less = $signed({1'b0, stage_r[3].idle}) - IDLE_LESS_W'(IDLE_ALLOWANCE);
+    stage_nxt[4].idle_less = $signed({1'b0, stage_r[3].idle}) - IDLE_LESS_W'(stage_r[3].header) -
+        1'b1;
 
     // Find hi, apply the init values, start s x G or s x D two bits of the factor at a time
     stage_nxt[5] = stage_r[4];
@@ -421,7 +433,7 @@ module cq_pi_lane
       stage_nxt[8].error = idle_error;
     end
     stage_nxt[8].snap_sum = SNAP_W'(stage_r[7].rate) + SNAP_W'(stage_r[7].target) +
-        SNAP_W'(IDLE_ALLOWANCE);
+        SNAP_W'(stage_r[7].header) + 1'b1;
 
     // Clamp the snap grant, triple the error
     stage_nxt[9] = stage_r[8];

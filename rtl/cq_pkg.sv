@@ -73,6 +73,9 @@ package cq_pkg;
   localparam int COST_W = 9;
   localparam int COST_FRAC = 8;
 
+  // Weight sums with the cost factor, in 1/256 weight units
+  localparam int COST_SUM_W = WEIGHT_SUM_W + COST_W;
+
   // Forecasts
   localparam int FC_CHANNEL_W = 6;
   localparam int FC_COLUMNS = 32;
@@ -129,7 +132,7 @@ package cq_pkg;
   localparam int DBRU_LATENCY = 2;
   localparam int PLACE_LATENCY = 2;
   localparam int STATS_LATENCY = 3;
-  localparam int SURPLUS_LATENCY = 6;
+  localparam int SURPLUS_LATENCY = 10;
   localparam int CHECK_CYCLES_PER_PORT = 24;
   localparam int QUEUE_DEPTH = 8;
 
@@ -274,6 +277,9 @@ package cq_pkg;
     logic                        hungry;
     logic [WEIGHT_W-1:0]         weight;
     logic [UNIT_W:0]             charge;
+    logic [SHIFT_W-1:0]          shift;
+    logic                        fec;
+    logic                        ploam;
     logic [UNIT_W-1:0]           need;
     logic [UNIT_W-1:0]           grant;
     logic [1:0]                  records;

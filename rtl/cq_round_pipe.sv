@@ -14,7 +14,8 @@ module cq_round_pipe
     input logic i_clk,
     input logic i_rst_n,
 
-    // Issue and landed scratch entry
+    // Issue and landed scratch entry, held while the allocator holds
+    input  logic                     i_stall,
     input  logic                     i_issue,
     input  logic        [LIDX_W-1:0] i_issue_index,
     input  logic                     i_tier_be,
@@ -32,6 +33,9 @@ module cq_round_pipe
     output logic        [RECORDS_W-1:0] o_alloc_records,
     output logic        [   OIDX_W-1:0] o_alloc_onu,
     output logic        [     UNIT_W:0] o_alloc_charge,
+    output logic                        o_alloc_fec,
+    output logic        [  SHIFT_W-1:0] o_alloc_shift,
+    output logic                        o_alloc_ploam,
     input  logic                        i_alloc_valid,
     input  logic        [  LOCAL_W-1:0] i_alloc_index,
     input  logic        [   UNIT_W-1:0] i_alloc_given,
@@ -56,7 +60,7 @@ module cq_round_pipe
     $error("cq_round_pipe write-back distance must be odd");
   end
 
-  // Pipeline, never stalled because rounds share no RAM with software slots
+  // Pipeline, held only by the allocator, because rounds share no RAM with software slots
   logic valid_r[1:WRITE_STAGE];
   logic [LIDX_W-1:0] index_r[1:WRITE_STAGE];
   cq_scratch_t entry_r[FEED_STAGE+1:WRITE_STAGE];
@@ -67,7 +71,7 @@ module cq_round_pipe
       for (int stage = 1; stage <= WRITE_STAGE; stage++) begin
         valid_r[stage] <= 1'b0;
       end
-    end else begin
+    end else if (!i_stall) begin
       valid_r[1] <= i_issue;
       for (int stage = 2; stage <= WRITE_STAGE; stage++) begin
         valid_r[stage] <= valid_r[stage-1];
@@ -76,18 +80,20 @@ module cq_round_pipe
   end
 
   always_ff @(posedge i_clk) begin
-    index_r[1] <= i_issue_index;
-    for (int stage = 2; stage <= WRITE_STAGE; stage++) begin
-      index_r[stage] <= index_r[stage-1];
-    end
-    entry_r[FEED_STAGE+1] <= i_scratch;
-    for (int stage = FEED_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
-      entry_r[stage] <= entry_r[stage-1];
+    if (!i_stall) begin
+      index_r[1] <= i_issue_index;
+      for (int stage = 2; stage <= WRITE_STAGE; stage++) begin
+        index_r[stage] <= index_r[stage-1];
+      end
+      entry_r[FEED_STAGE+1] <= i_scratch;
+      for (int stage = FEED_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
+        entry_r[stage] <= entry_r[stage-1];
+      end
     end
   end
 
   // Feed the tier's figures to the allocator
-  assign o_consume = valid_r[FEED_STAGE];
+  assign o_consume = valid_r[FEED_STAGE] & ~i_stall;
   assign o_alloc_valid = valid_r[FEED_STAGE];
   assign o_alloc_index = LOCAL_W'(index_r[FEED_STAGE]);
   assign o_alloc_active = i_scratch.active;
@@ -98,10 +104,13 @@ module cq_round_pipe
   assign o_alloc_records = i_scratch.records;
   assign o_alloc_onu = OIDX_W'(i_scratch.onu);
   assign o_alloc_charge = i_scratch.charge;
+  assign o_alloc_fec = i_scratch.fec;
+  assign o_alloc_shift = i_scratch.shift;
+  assign o_alloc_ploam = i_scratch.ploam;
 
   // Write the round's results back
   assign last = entry_r[WRITE_STAGE];
-  assign o_wb = valid_r[WRITE_STAGE];
+  assign o_wb = valid_r[WRITE_STAGE] & ~i_stall;
   assign o_wb_index = index_r[WRITE_STAGE];
 
   always_comb begin
@@ -126,7 +135,10 @@ module cq_round_pipe
   assign o_acc_records = i_alloc_records - last.records;
 
 `ifndef SYNTHESIS
-  // The allocator keeps its fixed latency
+  // Nothing is issued while the allocator holds
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stall |-> !i_issue);
+
+  // The allocator keeps its fixed latency in the clock cycles it advances
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid == valid_r[WRITE_STAGE]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_valid |-> i_alloc_index == LOCAL_W'(index_r[WRITE_STAGE]));

@@ -8,17 +8,21 @@ module cq_surplus_alloc
     localparam int OIDX_W = $clog2(ONUS_PER_PORT),
     localparam int CHARGE_W = UNIT_W + 1,
     localparam int RECORDS_W = 2,
-    localparam int TOTAL_W = 24
+    localparam int FIGURE_W = 32
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Computation and estimate-pass marks
+    // Computation and estimate-pass takings
     input  logic                i_comp_start,
     input  logic                i_mark_valid,
     input  logic [  OIDX_W-1:0] i_mark_onu,
+    input  logic [  UNIT_W-1:0] i_mark_units,
     input  logic [CHARGE_W-1:0] i_mark_charge,
-    output logic [ TOTAL_W-1:0] o_overhead,
+    input  logic                i_mark_fec,
+    input  logic [ SHIFT_W-1:0] i_mark_shift,
+    input  logic                i_mark_ploam,
+    output logic [FIGURE_W-1:0] o_charges,
 
     // Round control
     input logic                 i_load,
@@ -28,18 +32,22 @@ module cq_surplus_alloc
     input logic                 i_later,
     input logic [QUANTUM_W-1:0] i_quantum,
 
-    // One T-CONT per clock cycle
-    input logic                        i_stall,
-    input logic                        i_valid,
-    input logic        [  LOCAL_W-1:0] i_index,
-    input logic                        i_active,
-    input logic        [ WEIGHT_W-1:0] i_weight,
-    input logic        [   UNIT_W-1:0] i_residual,
-    input logic signed [DEFICIT_W-1:0] i_deficit,
-    input logic        [   UNIT_W-1:0] i_grant,
-    input logic        [RECORDS_W-1:0] i_records,
-    input logic        [   OIDX_W-1:0] i_onu,
-    input logic        [ CHARGE_W-1:0] i_charge,
+    // One T-CONT per clock cycle, taken while neither stall is high
+    input  logic                        i_stall,
+    output logic                        o_hold,
+    input  logic                        i_valid,
+    input  logic        [  LOCAL_W-1:0] i_index,
+    input  logic                        i_active,
+    input  logic        [ WEIGHT_W-1:0] i_weight,
+    input  logic        [   UNIT_W-1:0] i_residual,
+    input  logic signed [DEFICIT_W-1:0] i_deficit,
+    input  logic        [   UNIT_W-1:0] i_grant,
+    input  logic        [RECORDS_W-1:0] i_records,
+    input  logic        [   OIDX_W-1:0] i_onu,
+    input  logic        [ CHARGE_W-1:0] i_charge,
+    input  logic                        i_fec,
+    input  logic        [  SHIFT_W-1:0] i_shift,
+    input  logic                        i_ploam,
 
     // Results
     output logic                        o_valid,
@@ -52,12 +60,12 @@ module cq_surplus_alloc
     output logic                        o_unmet,
 
     // Held figures
-    output logic [      UNIT_W-1:0] o_capacity,
-    output logic [     COUNT_W-1:0] o_free_records,
-    output logic [WEIGHT_SUM_W-1:0] o_later_weight,
-    output logic                    o_unmet_any,
-    output logic [     LOCAL_W-1:0] o_first_unmet,
-    output logic [      UNIT_W-1:0] o_charged
+    output logic [    UNIT_W-1:0] o_capacity,
+    output logic [   COUNT_W-1:0] o_free_records,
+    output logic [COST_SUM_W-1:0] o_later_weight,
+    output logic                  o_unmet_any,
+    output logic [   LOCAL_W-1:0] o_first_unmet,
+    output logic [    UNIT_W-1:0] o_charged
 );
 
   // Operand widths
@@ -67,9 +75,26 @@ module cq_surplus_alloc
   localparam int CREDIT_W = PRODUCT_W + 2;
   localparam int CREDIT_UNITS_W = CREDIT_W - DEFICIT_FRAC;
   localparam int SHARE_W = PRODUCT_W - DEFICIT_FRAC;
-  localparam int NEED_W = CHARGE_W + 1;
   localparam int SPEND_W = DEFICIT_W + 11;
   localparam int LAST = SURPLUS_LATENCY - 1;
+  localparam int GRANTED_W = UNIT_W + 1;
+  localparam int SPEC_W = GRANTED_W + 2;
+  localparam int DATA_W = UNIT_W + 2;
+  localparam int COST_FIG_W = UNIT_W + 1;
+  localparam int ROOM_W = 9;
+  localparam int LIMIT_W = UNIT_W + 3;
+  localparam int WEIGHTED_W = WEIGHT_W + COST_W;
+
+  // Stages of the charge: prediction, running total, the calculator's two stages, decision
+  localparam int PREDICT_STAGE = 4;
+  localparam int TOTAL_STAGE = 5;
+  localparam int DECIDE_STAGE = 7;
+  localparam int GIVEN_STAGE = DECIDE_STAGE + 1;
+  localparam int CALC_LATENCY = 2;
+
+  if (LAST != GIVEN_STAGE + 1 || DECIDE_STAGE != TOTAL_STAGE + CALC_LATENCY) begin : g_stage_check
+    $error("cq_surplus_alloc stages do not match SURPLUS_LATENCY");
+  end
 
   // Grant steps of one, two and three records
   localparam logic [UNIT_W:0] SPLIT = (UNIT_W + 1)'(split_units(VARIANT));
@@ -77,6 +102,14 @@ module cq_surplus_alloc
   localparam logic [UNIT_W:0] SPLIT_THRICE = (UNIT_W + 1)'(3 * split_units(VARIANT));
   localparam logic signed [SPEND_W-1:0] DEFICIT_MAX = SPEND_W'((1 << (DEFICIT_W - 1)) - 1);
   localparam logic signed [SPEND_W-1:0] DEFICIT_MIN = -SPEND_W'(1 << (DEFICIT_W - 1));
+
+  // Codeword figures at rate shift 0
+  localparam int DATA_BASE = fec_data(VARIANT, 0);
+  localparam int PARITY_BASE = fec_parity(VARIANT, 0);
+  localparam int PLOAM_BASE = ploamu_at(VARIANT, 0);
+  localparam logic [COST_W-1:0] FACTOR_PLAIN = COST_W'(1 << COST_FRAC);
+  localparam logic [COST_W-1:0] FACTOR_FEC = COST_W'((1 << COST_FRAC) + fec_cost(VARIANT));
+  localparam logic [DATA_W-1:0] DATA_MAX = '1;
 
   // Records that a grant needs
   function automatic logic [RECORDS_W-1:0] records_for(input logic [UNIT_W:0] amount);
@@ -103,6 +136,12 @@ module cq_surplus_alloc
     return ({1'b0, grant} < top) ? UNIT_W'(top - {1'b0, grant}) : '0;
   endfunction
 
+  // Data units an ONU's burst starts with
+  function automatic logic [DATA_W-1:0] start_data(input logic ploam,
+                                                   input logic [SHIFT_W-1:0] shift);
+    return ploam ? DATA_W'(PLOAM_BASE) << shift : '0;
+  endfunction
+
   // Pipeline payload, grouped by the stage that first sets each field
   typedef struct packed {
     logic [LOCAL_W-1:0]          index;
@@ -114,6 +153,9 @@ module cq_surplus_alloc
     logic [RECORDS_W-1:0]        records;
     logic [OIDX_W-1:0]           onu;
     logic [CHARGE_W-1:0]         charge;
+    logic                        fec;
+    logic [SHIFT_W-1:0]          shift;
+    logic                        ploam;
     // stage 1
     logic [PART_W-1:0]           part_low;
     logic [PART_W-1:0]           part_high;
@@ -132,12 +174,19 @@ module cq_surplus_alloc
     // stage 3
     logic [UNIT_W-1:0]           want;
     logic [RECORDS_W-1:0]        extra;
-    logic [NEED_W-1:0]           want_charge;
     logic [UNIT_W-1:0]           keep;
-    logic                        holds;
     // stage 4
-    logic [UNIT_W-1:0]           given;
+    logic [UNIT_W-1:0]           predicted;
     // stage 5
+    logic [SPEC_W-1:0]           granted;
+    // stage 7
+    logic                        holds;
+    logic                        spent;
+    logic                        shut;
+    logic                        stale;
+    // stage 8
+    logic [UNIT_W-1:0]           given;
+    // stage 9
     logic                        unmet;
   } stage_t;
 
@@ -148,24 +197,19 @@ module cq_surplus_alloc
   logic [UNIT_W-1:0] capacity_nxt;
   logic [COUNT_W-1:0] free_r;
   logic [COUNT_W-1:0] free_nxt;
-  logic [WEIGHT_SUM_W-1:0] later_weight_r;
+  logic [COST_SUM_W-1:0] later_weight_r;
   logic unmet_any_r;
   logic [LOCAL_W-1:0] first_unmet_r;
   logic [UNIT_W-1:0] charged_r;
   logic [DEFICIT_FRAC-1:0] fraction_r;
 
-  // ONU flags and overhead
-  logic [ONUS_PER_PORT-1:0] holds_r;
-  logic mark_new_r;
-  logic [CHARGE_W-1:0] mark_charge_r;
-  logic [TOTAL_W-1:0] overhead_r;
-
   // Pipeline
+  logic hold;
   logic [LAST:0] valid_r;
   stage_t stage_r[SURPLUS_LATENCY];
   stage_t stage_nxt[SURPLUS_LATENCY];
 
-  // Stage 1 to 5 working values
+  // Stage 1 to 3 working values
   logic [UNIT_W-1:0] headroom;
   // The product's top bits above the credit range are always zero
   logic [PRODUCT_W-1:0] product;
@@ -179,16 +223,73 @@ module cq_surplus_alloc
   logic [RECORDS_W-1:0] credit_records;
   logic [RECORDS_W-1:0] want_records;
 
+  // Running data totals
+  logic [GRANTED_W-1:0] spec_granted;
+  logic [SPEC_W-1:0] spec_sum;
+  logic [SPEC_W-1:0] spec_data;
+  logic [GRANTED_W-1:0] check_granted;
+  logic check_holds;
+  logic check_spent;
+  logic check_shut;
+  logic [SPEC_W-1:0] check_sum;
+  logic decided_same;
+  logic [GRANTED_W-1:0] repair_granted;
+  logic [DATA_W-1:0] repair_data;
+
+  // Charges of the T-CONT in the decision stage
+  logic [ROOM_W-1:0] prep_room;
+  logic [COST_FIG_W-1:0] prep_cost_want;
+  logic [COST_FIG_W-1:0] prep_cost_keep;
+  logic [COST_FIG_W-1:0] prep_cost_first;
+  logic [ROOM_W-1:0] repair_room;
+  logic [COST_FIG_W-1:0] repair_cost_want;
+  logic [COST_FIG_W-1:0] repair_cost_keep;
+  logic [COST_FIG_W-1:0] repair_cost_first;
+  logic [ROOM_W-1:0] fig_room;
+  logic [COST_FIG_W-1:0] fig_cost_want;
+  logic [COST_FIG_W-1:0] fig_cost_keep;
+  logic [COST_FIG_W-1:0] fig_cost_first;
+  logic [1:0] repair_count_r;
+  logic [1:0] fit_count_r;
+  logic repair_ready;
+  logic fit_ready;
+
   // Decision
+  stage_t decide;
+  logic [ROOM_W-1:0] block;
+  logic [ROOM_W-1:0] parity;
+  logic [LIMIT_W-1:0] capacity_wide;
   logic [CHARGE_W-1:0] charge_due;
-  logic [NEED_W-1:0] take_need;
-  logic fits;
+  logic [LIMIT_W-1:0] limit_first;
+  logic [LIMIT_W-1:0] limit_want;
+  logic [LIMIT_W-1:0] limit_keep;
+  logic [LIMIT_W-1:0] limit_room;
+  logic [LIMIT_W-1:0] limit_pad;
+  logic [LIMIT_W-1:0] limit_big;
+  logic [CHARGE_W-1:0] short_base;
+  logic live;
+  logic records_fit;
   logic takes;
   logic keeps;
-  logic [NEED_W-1:0] capacity_wide;
-  logic [UNIT_W-1:0] capacity_after_take;
-  logic [UNIT_W-1:0] capacity_after_keep;
-  logic [NEED_W-1:0] left_after_charge;
+  logic full;
+  logic short;
+  logic refused;
+  logic spent;
+  logic shut;
+  logic need_repair;
+  logic need_fit;
+  logic [UNIT_W-1:0] short_given;
+  logic [UNIT_W-1:0] short_capacity;
+  logic [UNIT_W-1:0] given_now;
+
+  // Fit of a large shortfall
+  logic [UNIT_W-1:0] fit_excess;
+  logic [UNIT_W-1:0] fit_blocks;
+  logic [UNIT_W-1:0] fit_excess_r;
+  logic [UNIT_W-1:0] fit_blocks_r;
+  logic [LIMIT_W-1:0] fit_rest;
+  logic [UNIT_W-1:0] fit_given_r;
+  logic [UNIT_W-1:0] fit_capacity_r;
 
   // Results
   logic [UNIT_W:0] grant_after;
@@ -197,6 +298,10 @@ module cq_surplus_alloc
   logic signed [SPEND_W-1:0] deficit_spent;
   logic signed [DEFICIT_W-1:0] deficit_after;
   logic later_add;
+  logic [WEIGHTED_W-1:0] weighted;
+
+  assign hold   = i_stall | o_hold;
+  assign decide = stage_r[DECIDE_STAGE];
 
   always_comb begin
     // Register the inputs
@@ -210,6 +315,9 @@ module cq_surplus_alloc
     stage_nxt[0].records = i_records;
     stage_nxt[0].onu = i_onu;
     stage_nxt[0].charge = i_charge;
+    stage_nxt[0].fec = i_fec;
+    stage_nxt[0].shift = i_shift;
+    stage_nxt[0].ploam = i_ploam;
 
     // Start q x w, find the room left in the records and the reach of a grant
     stage_nxt[1] = stage_r[0];
@@ -280,33 +388,57 @@ module cq_surplus_alloc
     end
     stage_nxt[3].want = want;
     stage_nxt[3].extra = want_records - stage_r[2].records;
-    stage_nxt[3].want_charge = NEED_W'(want) + NEED_W'(stage_r[2].charge);
     stage_nxt[3].keep = (stage_r[2].room < want) ? stage_r[2].room : want;
 
-    // A taking in this clock cycle reaches the T-CONT behind it here
-    stage_nxt[3].holds = holds_r[stage_r[2].onu] | (takes & (stage_r[2].onu == stage_r[3].onu));
+    // Predict what the T-CONT is given when the capacity lasts
+    // The records left only fall, so too few records now are too few at the decision.
+    stage_nxt[PREDICT_STAGE] = stage_r[3];
+    stage_nxt[PREDICT_STAGE].predicted = '0;
+    if (stage_r[3].handled) begin
+      if (later_r || (COUNT_W'(stage_r[3].extra) <= free_r)) begin
+        stage_nxt[PREDICT_STAGE].predicted = stage_r[3].want;
+      end else if (stage_r[3].records != '0) begin
+        stage_nxt[PREDICT_STAGE].predicted = stage_r[3].keep;
+      end
+    end
+
+    // Add the predictions of older T-CONTs of the same ONU to its committed total
+    stage_nxt[TOTAL_STAGE] = stage_r[PREDICT_STAGE];
+    spec_sum = SPEC_W'(spec_granted);
+    for (int stage = TOTAL_STAGE; stage <= DECIDE_STAGE; stage++) begin
+      if (valid_r[stage] && stage_r[stage].onu == stage_r[PREDICT_STAGE].onu) begin
+        spec_sum = spec_sum + SPEC_W'(stage_r[stage].predicted);
+      end
+    end
+    stage_nxt[TOTAL_STAGE].granted = spec_sum;
+
+    stage_nxt[TOTAL_STAGE+1] = stage_r[TOTAL_STAGE];
+
+    // Take the ONU's flags and compare the predicted total with the committed one
+    // The T-CONT in the decision stage reaches the one behind it through the forwarding here.
+    stage_nxt[DECIDE_STAGE] = stage_r[DECIDE_STAGE-1];
+    check_sum = SPEC_W'(check_granted) + (decided_same ? SPEC_W'(given_now) : '0);
+    stage_nxt[DECIDE_STAGE].holds = check_holds | (decided_same & takes);
+    stage_nxt[DECIDE_STAGE].spent = check_spent | (decided_same & spent);
+    stage_nxt[DECIDE_STAGE].shut = check_shut | (decided_same & shut);
+    stage_nxt[DECIDE_STAGE].stale = stage_r[DECIDE_STAGE-1].granted != check_sum;
 
     // Keep the decision, pick the figure the taking is spent from
-    // From stage 4 on the credit field holds the deficit in a later round, so the spend in the
+    // From here on the credit field holds the deficit in a later round, so the spend in the
     // next stage does not wait on the round flag.
-    stage_nxt[4] = stage_r[3];
+    stage_nxt[GIVEN_STAGE] = decide;
     if (later_r) begin
-      stage_nxt[4].credit = CREDIT_W'(stage_r[3].deficit);
+      stage_nxt[GIVEN_STAGE].credit = CREDIT_W'(decide.deficit);
     end
-    stage_nxt[4].given = '0;
-    if (takes) begin
-      stage_nxt[4].given = (NEED_W'(stage_r[3].want) < left_after_charge) ? stage_r[3].want
-          : UNIT_W'(left_after_charge);
-    end else if (keeps) begin
-      stage_nxt[4].given = (stage_r[3].keep < capacity_r) ? stage_r[3].keep : capacity_r;
-    end
+    stage_nxt[GIVEN_STAGE].given = given_now;
 
     // Update the T-CONT's figures
-    stage_nxt[5] = stage_r[4];
-    grant_after = {1'b0, stage_r[4].grant} + {1'b0, stage_r[4].given};
-    residual_after = stage_r[4].residual - stage_r[4].given;
-    deficit_base = SPEND_W'(stage_r[4].credit);
-    deficit_spent = deficit_base - $signed(SPEND_W'({stage_r[4].given, DEFICIT_FRAC'(0)}));
+    stage_nxt[LAST] = stage_r[GIVEN_STAGE];
+    grant_after = {1'b0, stage_r[GIVEN_STAGE].grant} + {1'b0, stage_r[GIVEN_STAGE].given};
+    residual_after = stage_r[GIVEN_STAGE].residual - stage_r[GIVEN_STAGE].given;
+    deficit_base = SPEND_W'(stage_r[GIVEN_STAGE].credit);
+    deficit_spent = deficit_base -
+        $signed(SPEND_W'({stage_r[GIVEN_STAGE].given, DEFICIT_FRAC'(0)}));
     if (deficit_spent > DEFICIT_MAX) begin
       deficit_after = DEFICIT_MAX[DEFICIT_W-1:0];
     end else if (deficit_spent < DEFICIT_MIN) begin
@@ -314,41 +446,212 @@ module cq_surplus_alloc
     end else begin
       deficit_after = deficit_spent[DEFICIT_W-1:0];
     end
-    if (stage_r[4].handled) begin
-      stage_nxt[5].grant = grant_after[UNIT_W-1:0];
-      stage_nxt[5].records = records_for(grant_after);
-      stage_nxt[5].residual = residual_after;
-      stage_nxt[5].deficit = (residual_after == '0) ? '0 : deficit_after;
+    if (stage_r[GIVEN_STAGE].handled) begin
+      stage_nxt[LAST].grant = grant_after[UNIT_W-1:0];
+      stage_nxt[LAST].records = records_for(grant_after);
+      stage_nxt[LAST].residual = residual_after;
+      stage_nxt[LAST].deficit = (residual_after == '0) ? '0 : deficit_after;
     end
-    stage_nxt[5].unmet = stage_r[4].handled & ~later_r & (stage_r[4].given < stage_r[4].want);
-    later_add = stage_r[4].handled & ~later_r & (residual_after != '0)
+    stage_nxt[LAST].unmet = stage_r[GIVEN_STAGE].handled & ~later_r
+        & (stage_r[GIVEN_STAGE].given < stage_r[GIVEN_STAGE].want);
+    later_add = stage_r[GIVEN_STAGE].handled & ~later_r & (residual_after != '0)
         & (grant_after != '0) & (grant_after != SPLIT) & (grant_after != SPLIT_TWICE)
         & (grant_after != SPLIT_THRICE);
   end
 
-  // Decide one T-CONT against the remaining capacity and records
-  assign charge_due = stage_r[3].holds ? '0 : stage_r[3].charge;
-  assign take_need = stage_r[3].holds ? NEED_W'(stage_r[3].want) : stage_r[3].want_charge;
-  assign capacity_wide = NEED_W'(capacity_r);
-  assign fits = (COUNT_W'(stage_r[3].extra) <= free_r) & (capacity_wide > NEED_W'(charge_due));
-  assign takes = valid_r[3] & stage_r[3].handled & ~later_r & (stage_r[3].want != '0) & fits;
-  assign keeps = valid_r[3] & stage_r[3].handled & ~takes
-      & (later_r | ((stage_r[3].want != '0) & (stage_r[3].records != '0)));
-  assign left_after_charge = capacity_wide - NEED_W'(charge_due);
+  // Weigh a later round's candidate with its ONU's cost factor
+  assign weighted = WEIGHTED_W'(stage_r[GIVEN_STAGE].weight)
+      * WEIGHTED_W'(stage_r[GIVEN_STAGE].fec ? FACTOR_FEC : FACTOR_PLAIN);
 
-  // The capacity loop closes on a saturating subtract of prepared figures
-  assign capacity_after_take = (capacity_wide > take_need) ? UNIT_W'(capacity_wide - take_need)
-      : '0;
-  assign capacity_after_keep = (capacity_r > stage_r[3].keep) ? capacity_r - stage_r[3].keep : '0;
+  // Calculate the charges from the predicted total
+  // A total beyond the data width was predicted wrong, and the stale flag catches it.
+  assign spec_data = SPEC_W'(start_data(
+      stage_r[TOTAL_STAGE].ploam, stage_r[TOTAL_STAGE].shift
+  )) + stage_r[TOTAL_STAGE].granted;
+
+  cq_charge_calc #(
+      .VARIANT(VARIANT)
+  ) u_prep (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_enable    (~hold),
+      .i_data      ((spec_data > SPEC_W'(DATA_MAX)) ? DATA_MAX : DATA_W'(spec_data)),
+      .i_want      (stage_r[TOTAL_STAGE].want),
+      .i_keep      (stage_r[TOTAL_STAGE].keep),
+      .i_fec       (stage_r[TOTAL_STAGE].fec),
+      .i_shift     (stage_r[TOTAL_STAGE].shift),
+      .o_room      (prep_room),
+      .o_cost_want (prep_cost_want),
+      .o_cost_keep (prep_cost_keep),
+      .o_cost_first(prep_cost_first)
+  );
+
+  // Committed totals and flags, and the recalculation of a stale T-CONT
+  assign decided_same = valid_r[DECIDE_STAGE] & (decide.onu == stage_r[DECIDE_STAGE-1].onu);
+  assign repair_data  = start_data(decide.ploam, decide.shift) + DATA_W'(repair_granted);
+
+  cq_onu_totals #(
+      .VARIANT      (VARIANT),
+      .ONUS_PER_PORT(ONUS_PER_PORT)
+  ) u_totals (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_comp_start       (i_comp_start),
+      .i_round_start      (i_round_start),
+      .i_mark_valid       (i_mark_valid),
+      .i_mark_onu         (i_mark_onu),
+      .i_mark_units       (i_mark_units),
+      .i_mark_charge      (i_mark_charge),
+      .i_mark_fec         (i_mark_fec),
+      .i_mark_shift       (i_mark_shift),
+      .i_mark_ploam       (i_mark_ploam),
+      .o_charges          (o_charges),
+      .i_spec_onu         (stage_r[PREDICT_STAGE].onu),
+      .o_spec_granted     (spec_granted),
+      .i_check_onu        (stage_r[DECIDE_STAGE-1].onu),
+      .o_check_granted    (check_granted),
+      .o_check_holds      (check_holds),
+      .o_check_spent      (check_spent),
+      .o_check_shut       (check_shut),
+      .i_repair_onu       (decide.onu),
+      .o_repair_granted   (repair_granted),
+      .i_decide           (live & ~hold),
+      .i_decide_onu       (decide.onu),
+      .i_decide_given     (given_now),
+      .i_decide_take      (takes),
+      .i_decide_spent     (spent),
+      .i_decide_shut      (shut),
+      .i_repair_data      (repair_data),
+      .i_repair_want      (decide.want),
+      .i_repair_keep      (decide.keep),
+      .i_repair_fec       (decide.fec),
+      .i_repair_shift     (decide.shift),
+      .o_repair_room      (repair_room),
+      .o_repair_cost_want (repair_cost_want),
+      .o_repair_cost_keep (repair_cost_keep),
+      .o_repair_cost_first(repair_cost_first)
+  );
+
+  // Take the recalculated charges once they are through the calculator
+  assign repair_ready = repair_count_r == 2'(CALC_LATENCY);
+  assign fit_ready = fit_count_r == 2'(CALC_LATENCY);
+  assign fig_room = repair_ready ? repair_room : prep_room;
+  assign fig_cost_want = repair_ready ? repair_cost_want : prep_cost_want;
+  assign fig_cost_keep = repair_ready ? repair_cost_keep : prep_cost_keep;
+  assign fig_cost_first = repair_ready ? repair_cost_first : prep_cost_first;
+
+  // Form the limits the capacity is compared with
+  assign block = ROOM_W'(DATA_BASE) << decide.shift;
+  assign parity = ROOM_W'(PARITY_BASE) << decide.shift;
+  assign capacity_wide = LIMIT_W'(capacity_r);
+  assign charge_due = decide.holds ? '0 : decide.charge;
+  assign limit_first = LIMIT_W'(charge_due) + LIMIT_W'(fig_cost_first);
+  assign limit_want = LIMIT_W'(charge_due) + LIMIT_W'(fig_cost_want);
+  assign limit_keep = LIMIT_W'(fig_cost_keep);
+  assign short_base = takes ? charge_due : '0;
+  assign limit_room = LIMIT_W'(short_base) + LIMIT_W'(fig_room);
+  assign limit_pad = limit_room + LIMIT_W'(parity);
+  assign limit_big = limit_pad + LIMIT_W'(block);
+
+  // Decide one T-CONT against the remaining capacity and records
+  // A T-CONT with records has its ONU holding records, so the fill of held records pays no
+  // charge. An ONU that came short in this round stays short, because C never grows and the
+  // next unit of the ONU costs more than the C left, so its later T-CONTs get nothing. An ONU
+  // refused for its charge alone stays shut to T-CONTs without records.
+  assign live = valid_r[DECIDE_STAGE] & decide.handled & (decide.want != '0) & ~decide.spent
+      & ~(decide.shut & (decide.records == '0));
+  assign records_fit = COUNT_W'(decide.extra) <= free_r;
+  assign takes = live & ~later_r & records_fit & (capacity_wide >= limit_first);
+  assign keeps = live & ~takes & (later_r | (decide.records != '0));
+  assign full = takes ? (capacity_wide >= limit_want) : (capacity_wide >= limit_keep);
+  assign short = (takes | keeps) & ~full;
+  assign refused = live & ~later_r & records_fit & ~takes;
+  assign spent = short | (refused & decide.holds);
+  assign shut = refused & ~decide.holds;
+
+  // Hold for a recalculation of a stale T-CONT, then for the fit of a large shortfall
+  assign need_repair = live & decide.fec & decide.stale & ~repair_ready;
+  assign need_fit = short & decide.fec & (capacity_wide >= limit_big);
+  assign o_hold = need_repair | (need_fit & ~fit_ready);
+
+  // Give what a shortfall affords below one more codeword
+  always_comb begin
+    short_given = UNIT_W'(capacity_wide - LIMIT_W'(short_base));
+    short_capacity = '0;
+    if (decide.fec && (capacity_wide > limit_pad)) begin
+      short_given = UNIT_W'(capacity_wide - LIMIT_W'(short_base) - LIMIT_W'(parity));
+    end else if (decide.fec && (capacity_wide > limit_room)) begin
+      short_given = UNIT_W'(fig_room);
+      short_capacity = UNIT_W'(capacity_wide - limit_room);
+    end
+    if (need_fit) begin
+      short_given = fit_given_r;
+      short_capacity = fit_capacity_r;
+    end
+  end
 
   always_comb begin
+    given_now = '0;
     capacity_nxt = capacity_r;
     free_nxt = free_r;
+    if (full && takes) begin
+      given_now = decide.want;
+      capacity_nxt = UNIT_W'(capacity_wide - limit_want);
+    end else if (full && keeps) begin
+      given_now = decide.keep;
+      capacity_nxt = UNIT_W'(capacity_wide - limit_keep);
+    end else if (short) begin
+      given_now = short_given;
+      capacity_nxt = short_capacity;
+    end
     if (takes) begin
-      capacity_nxt = capacity_after_take;
-      free_nxt = free_r - COUNT_W'(stage_r[3].extra);
-    end else if (keeps) begin
-      capacity_nxt = capacity_after_keep;
+      free_nxt = free_r - COUNT_W'(decide.extra);
+    end
+  end
+
+  // Fit the data of a large shortfall, FIT(L(d) + A) - d, beyond the open codeword
+  assign fit_excess = UNIT_W'(capacity_wide - limit_room);
+
+  cq_codeword_div #(
+      .DIVISOR(DATA_BASE + PARITY_BASE),
+      .IN_W   (UNIT_W)
+  ) u_fit_div (
+      .i_value   (fit_excess),
+      .i_shift   (decide.shift),
+      .o_quotient(fit_blocks)
+  );
+
+  assign fit_rest = LIMIT_W'(fit_excess_r)
+      - ((LIMIT_W'(fit_blocks_r) * LIMIT_W'(DATA_BASE + PARITY_BASE)) << decide.shift);
+
+  always_ff @(posedge i_clk) begin
+    if (fit_count_r == 2'd0) begin
+      fit_excess_r <= fit_excess;
+      fit_blocks_r <= fit_blocks;
+    end
+    if (fit_count_r == 2'd1) begin
+      fit_given_r <= UNIT_W'(LIMIT_W'(fig_room)
+          + ((LIMIT_W'(fit_blocks_r) * LIMIT_W'(DATA_BASE)) << decide.shift)
+          + ((fit_rest > LIMIT_W'(parity)) ? fit_rest - LIMIT_W'(parity) : '0));
+      fit_capacity_r <= (fit_rest > LIMIT_W'(parity)) ? '0 : UNIT_W'(fit_rest);
+    end
+  end
+
+  // Count the clock cycles of each hold
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      repair_count_r <= '0;
+      fit_count_r <= '0;
+    end else if (!hold) begin
+      repair_count_r <= '0;
+      fit_count_r <= '0;
+    end else begin
+      if (need_repair) begin
+        repair_count_r <= repair_count_r + 1'b1;
+      end
+      if (!need_repair && need_fit && !fit_ready) begin
+        fit_count_r <= fit_count_r + 1'b1;
+      end
     end
   end
 
@@ -367,7 +670,7 @@ module cq_surplus_alloc
       if (i_load) begin
         capacity_r <= i_capacity;
         free_r <= i_free_records;
-      end else if (!i_stall) begin
+      end else if (!hold) begin
         capacity_r <= capacity_nxt;
         free_r <= free_nxt;
       end
@@ -380,7 +683,7 @@ module cq_surplus_alloc
       charged_r <= '0;
     end else if (i_round_start) begin
       charged_r <= '0;
-    end else if (!i_stall && takes) begin
+    end else if (!hold && takes) begin
       charged_r <= charged_r + UNIT_W'(charge_due);
     end
   end
@@ -392,7 +695,7 @@ module cq_surplus_alloc
       fraction_r <= '0;
     end else if (i_round_start) begin
       fraction_r <= '0;
-    end else if (!i_stall && valid_r[1] && later_r && stage_nxt[2].handled) begin
+    end else if (!hold && valid_r[1] && later_r && stage_nxt[2].handled) begin
       fraction_r <= product_share[DEFICIT_FRAC-1:0];
     end
   end
@@ -407,39 +710,13 @@ module cq_surplus_alloc
       later_weight_r <= '0;
       unmet_any_r <= 1'b0;
       first_unmet_r <= '0;
-    end else if (!i_stall && valid_r[4]) begin
+    end else if (!hold && valid_r[GIVEN_STAGE]) begin
       if (later_add) begin
-        later_weight_r <= later_weight_r + WEIGHT_SUM_W'(stage_r[4].weight);
+        later_weight_r <= later_weight_r + COST_SUM_W'(weighted);
       end
-      if (stage_nxt[5].unmet && !unmet_any_r) begin
+      if (stage_nxt[LAST].unmet && !unmet_any_r) begin
         unmet_any_r   <= 1'b1;
-        first_unmet_r <= stage_r[4].index;
-      end
-    end
-  end
-
-  // Mark ONUs, in the estimate pass and by each taking
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      holds_r <= '0;
-      mark_new_r <= 1'b0;
-      mark_charge_r <= '0;
-      overhead_r <= '0;
-    end else if (i_comp_start) begin
-      holds_r <= '0;
-      mark_new_r <= 1'b0;
-      overhead_r <= '0;
-    end else begin
-      mark_new_r <= i_mark_valid & ~holds_r[i_mark_onu];
-      mark_charge_r <= i_mark_charge;
-      if (i_mark_valid) begin
-        holds_r[i_mark_onu] <= 1'b1;
-      end
-      if (!i_stall && takes) begin
-        holds_r[stage_r[3].onu] <= 1'b1;
-      end
-      if (mark_new_r) begin
-        overhead_r <= overhead_r + TOTAL_W'(mark_charge_r);
+        first_unmet_r <= stage_r[GIVEN_STAGE].index;
       end
     end
   end
@@ -448,21 +725,20 @@ module cq_surplus_alloc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
-    end else if (!i_stall) begin
+    end else if (!hold) begin
       valid_r <= {valid_r[LAST-1:0], i_valid};
     end
   end
 
   // Advance the payload
   always_ff @(posedge i_clk) begin
-    if (!i_stall) begin
+    if (!hold) begin
       for (int stage = 0; stage < SURPLUS_LATENCY; stage++) begin
         stage_r[stage] <= stage_nxt[stage];
       end
     end
   end
 
-  assign o_overhead = overhead_r;
   assign o_valid = valid_r[LAST];
   assign o_index = stage_r[LAST].index;
   assign o_given = stage_r[LAST].given;
@@ -481,15 +757,16 @@ module cq_surplus_alloc
 `ifndef SYNTHESIS
   // No unknown control
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_stall, i_valid, i_comp_start, i_mark_valid, i_load, i_round_start}
+      {i_stall, i_valid, i_comp_start, i_mark_valid, i_load, i_round_start, o_hold}
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
-      {i_active, i_weight, i_residual, i_grant, i_records, i_onu}
+      {i_active, i_weight, i_residual, i_grant, i_records, i_onu, i_fec, i_shift, i_ploam}
   ));
 
-  // Control only while no T-CONT is inside
+  // Control only while no T-CONT is inside; the next round's first T-CONT may wait at the input
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_comp_start || i_load || i_round_start || i_mark_valid |-> !i_valid && valid_r == '0);
+      i_comp_start || i_load || i_mark_valid |-> !i_valid && valid_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_round_start |-> valid_r == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_comp_start |-> !i_load && !i_round_start && !i_mark_valid);
 
@@ -498,18 +775,48 @@ module cq_surplus_alloc
       capacity_r
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_load |=> free_r <= $past(free_r));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      takes |-> COUNT_W'(stage_r[3].extra) <= free_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) takes |-> COUNT_W'(decide.extra) <= free_r);
 
-  // A taking pays the charge, nothing exceeds C or the want
+  // A taking pays its charge and its cost from C and never leaves C below 0
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      takes |-> capacity_wide >= NEED_W'(charge_due) + NEED_W'(stage_nxt[4].given));
+      takes && full |-> capacity_wide >= limit_want);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[3] && !i_stall |-> stage_nxt[4].given <= stage_r[3].want);
+      takes && !hold |-> capacity_wide >= LIMIT_W'(charge_due) + LIMIT_W'(capacity_nxt));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[3] && !i_stall |-> stage_nxt[4].given <= capacity_r);
+      short && !need_fit |-> capacity_wide >= LIMIT_W'(short_base) + LIMIT_W'(short_given)
+      + LIMIT_W'(short_capacity));
+
+  // Nothing exceeds the want, a shortfall gives less than its target
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[3] && !i_stall |-> capacity_r - capacity_nxt >= stage_nxt[4].given);
+      valid_r[DECIDE_STAGE] && !hold |-> given_now <= decide.want);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      short && !hold |-> given_now < (takes ? decide.want : decide.keep));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[DECIDE_STAGE] && !hold |-> capacity_r - capacity_nxt >= given_now);
+
+  // Without FEC the charge of a unit is the unit, and a shortfall leaves no capacity
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[DECIDE_STAGE] && !decide.fec |-> fig_cost_want == COST_FIG_W'(decide.want)
+      && fig_cost_keep == COST_FIG_W'(decide.keep) && fig_cost_first == COST_FIG_W'(1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      short && !decide.fec |-> capacity_nxt == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> decide.fec);
+
+  // A large shortfall comes once: after any shortfall the capacity is below one codeword
+  logic fitted_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_comp_start) begin
+      fitted_r <= 1'b0;
+    end else if (need_fit && !hold) begin
+      fitted_r <= 1'b1;
+    end
+  end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      short && !hold && decide.fec |-> capacity_nxt <= UNIT_W'(parity));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) need_fit |-> !fitted_r);
+
+  // Each hold ends within the calculator's latency
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> ##[1:2*CALC_LATENCY] !o_hold);
 
   // Records only grow and cover the grant
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -523,7 +830,7 @@ module cq_surplus_alloc
 
   // A later round gives only inside the records held
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && later_r |-> !o_unmet);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[3] && later_r |-> !takes);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) later_r |-> !takes);
 
   // A first round carries no remainder
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !later_r |-> fraction_r == '0);

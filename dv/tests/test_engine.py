@@ -50,7 +50,9 @@ STATS_LANE_W = 64
 FIGURE_MASK = (1 << 32) - 1
 RECORD_FIELDS = (("alloc_id", 14), ("start", 16), ("size", 16), ("dbru", 1), ("ploam", 1),
                  ("profile", 2))
-CFG_FIELDS = (("surplus_reserve", 10), ("gap0", 16), ("gap1", 16), ("gap2", 16), ("gap3", 16),
+CFG_FIELDS = (("surplus_reserve", 10), ("fec0", 1), ("fec1", 1), ("fec2", 1), ("fec3", 1),
+              ("shift0", 2), ("shift1", 2), ("shift2", 2), ("shift3", 2),
+              ("gap0", 16), ("gap1", 16), ("gap2", 16), ("gap3", 16),
               ("stale_limit", 4), ("poll_interval", 8), ("poll_size", 16), ("ki", 16),
               ("kp", 16), ("saturation_setpoint", 16), ("idle_setpoint", 16),
               ("cycle_log2", 2), ("enable", 1))

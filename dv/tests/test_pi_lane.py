@@ -415,6 +415,8 @@ class LaneBench:
         dut.i_rst_n.value = 0
         dut.i_stall.value = 0
         dut.i_valid.value = 0
+        # Rate shift 0, the only one of the XGS-PON and GPON variants
+        dut.i_shift.value = 0
         self.drive(random_item(self.rng))
         for _ in range(3):
             await RisingEdge(dut.i_clk)

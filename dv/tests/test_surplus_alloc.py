@@ -9,12 +9,12 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from cqmodel.surplus import BE, DEFICIT_MAX, DEFICIT_MIN, Claim, Round, records_for
 
-SURPLUS_LATENCY = 6
+SURPLUS_LATENCY = 10
 SEEDS = (5, 23, 97)
 UNIT_MAX = 65535
 
 # Variant figures: FRAME, SPLIT
-VARIANTS = {0: (38880, 16371), 1: (19440, 19427)}
+VARIANTS = {0: (38880, 16371), 1: (19440, 19427), 2: (48600, 16371)}
 
 OUTPUTS = ("given", "grant", "records", "residual", "deficit", "unmet")
 
@@ -32,7 +32,8 @@ def signed(value, width):
 class Tcont:
     """One T-CONT as the unit sees it in one round."""
 
-    def __init__(self, index, active, weight, residual, deficit, grant, onu, charge):
+    def __init__(self, index, active, weight, residual, deficit, grant, onu, charge, fec=0,
+                 shift=0, ploam=0):
         self.index = index
         self.active = active
         self.weight = weight
@@ -41,6 +42,9 @@ class Tcont:
         self.grant = grant
         self.onu = onu
         self.charge = charge
+        self.fec = fec
+        self.shift = shift
+        self.ploam = ploam
 
     def __repr__(self):
         return (f"Tcont(index={self.index}, active={self.active}, w={self.weight}, "
@@ -78,8 +82,8 @@ class SurplusBench:
         dut = self.dut
         for name in ("comp_start", "mark_valid", "load", "round_start", "later", "stall", "valid"):
             getattr(dut, "i_" + name).value = 0
-        dut.i_mark_onu.value = 0
-        dut.i_mark_charge.value = 0
+        for name in ("onu", "units", "charge", "fec", "shift", "ploam"):
+            getattr(dut, "i_mark_" + name).value = 0
         dut.i_capacity.value = 0
         dut.i_free_records.value = 0
         dut.i_quantum.value = 0
@@ -96,6 +100,9 @@ class SurplusBench:
         dut.i_records.value = records_for(tcont.grant, self.split)
         dut.i_onu.value = tcont.onu
         dut.i_charge.value = tcont.charge
+        dut.i_fec.value = tcont.fec
+        dut.i_shift.value = tcont.shift
+        dut.i_ploam.value = tcont.ploam
 
     async def reset(self):
         dut = self.dut
@@ -186,8 +193,10 @@ class SurplusBench:
             first = int(dut.o_first_unmet.value)
             assert first == step.first_unmet, f"o_first_unmet {first}, expected {step.first_unmet}"
         if not step.later:
+            # Without FEC every weight carries the cost factor 256/256
             weight = int(dut.o_later_weight.value)
-            assert weight == step.later_weight, f"o_later_weight {weight}, expected {step.later_weight}"
+            assert weight == 256 * step.later_weight, \
+                f"o_later_weight {weight}, expected 256 x {step.later_weight}"
             charged = int(dut.o_charged.value)
             assert charged == step.charged, f"o_charged {charged}, expected {step.charged}"
 
@@ -249,6 +258,8 @@ class SurplusBench:
     # One clock cycle; the model takes the T-CONT that enters the pipeline
     async def clock(self, stall, entry):
         dut = self.dut
+        hold = int(dut.o_hold.value)
+        assert not hold, "o_hold without FEC"
         await RisingEdge(dut.i_clk)
         if not stall:
             leaving = self.stage[-1]
@@ -277,14 +288,17 @@ class SurplusBench:
         await self.control(comp_start=1)
         for onu in marks:
             charge = self.charges[onu]
-            await self.control(mark_valid=1, mark_onu=onu, mark_charge=charge)
+            units = self.rng.choice((0, self.rng.randint(1, 3 * self.split)))
+            await self.control(mark_valid=1, mark_onu=onu, mark_units=units, mark_charge=charge)
             if onu not in self.holding:
                 self.holding.add(onu)
                 self.overhead += charge
+            # Without FEC a taking costs its units
+            self.overhead += units
         await self.control()
         await self.control()
-        overhead = int(self.dut.o_overhead.value)
-        assert overhead == self.overhead, f"o_overhead {overhead}, expected {self.overhead}"
+        charges = int(self.dut.o_charges.value)
+        assert charges == self.overhead, f"o_charges {charges}, expected {self.overhead}"
 
     async def load(self, capacity, free):
         await self.control(load=1, capacity=capacity, free_records=free)
@@ -426,3 +440,331 @@ async def test_later_round_remainder(dut):
     assert [bench.granted[index] - tcont.grant for index, tcont in zip(range(10, 14), tconts)] \
         == [28, 0, 29, 42]
     assert bench.round.capacity == 1
+
+
+# FEC charges, written from the interface specification's Burst profiles and FEC
+
+# Codeword data K and parity P at rate shift 0, the cost COST and the PLOAMu, per variant
+FEC_FIGURES = {0: (54, 8, 38, 12), 1: (239, 16, 17, 13), 2: (114, 21, 47, 3)}
+SPLITS = {0: 16371, 1: 19427, 2: 16371}
+FRAMES = {0: 38880, 1: 19440, 2: 48600}
+
+
+class Profile:
+    """The figures of one ONU: FEC enable, rate shift, PLOAM request and gap."""
+
+    def __init__(self, variant, fec, shift, ploam, gap):
+        data, parity, cost, ploamu = FEC_FIGURES[variant]
+        self.fec = fec
+        self.shift = shift
+        self.ploam = ploam
+        self.data = data << shift
+        self.parity = parity << shift
+        self.factor = 256 + cost if fec else 256
+        ploamu = ploamu << shift if variant == 2 else ploamu
+        self.start = ploamu if ploam else 0
+        self.open = gap + self.length(self.start)
+
+    def length(self, units):
+        """L(x): the units plus the parity of every codeword they open."""
+        if not self.fec:
+            return units
+        return units + -(-units // self.data) * self.parity
+
+    def fit(self, room):
+        """FIT(R): the most data whose length fits R units."""
+        if not self.fec:
+            return room
+        blocks, rest = divmod(room, self.data + self.parity)
+        return blocks * self.data + max(rest - self.parity, 0)
+
+    def cost(self, total, units):
+        return self.length(total + units) - self.length(total)
+
+    def afford(self, total, capacity):
+        return self.fit(self.length(total) + capacity) - total
+
+
+def check_profile_arithmetic():
+    """FIT against a search over L, for every variant and shift, before it is trusted."""
+    for variant in FEC_FIGURES:
+        for shift in range(3 if variant == 2 else 1):
+            profile = Profile(variant, 1, shift, 0, 0)
+            lengths = [profile.length(units) for units in range(2000)]
+            for room in range(1500):
+                best = max(units for units in range(2000) if lengths[units] <= room)
+                assert profile.fit(room) == best, f"FIT({room}) at variant {variant} shift {shift}"
+
+
+class FecRound:
+    """One round of the surplus rounds with the exact charges of FEC profiles."""
+
+    def __init__(self, bench, later, quantum):
+        self.bench = bench
+        self.later = later
+        self.quantum = quantum
+        self.fraction = 0
+        self.later_weight = 0
+        self.first_unmet = None
+        self.charged = 0
+        self.shortfalls = 0
+        self.fits = 0
+
+    def visit(self, tcont):
+        bench = self.bench
+        split = bench.split
+        profile = bench.profiles[tcont.onu]
+        records = records_for(tcont.grant, split)
+        result = dict(given=0, grant=tcont.grant, records=records, residual=tcont.residual,
+                      deficit=tcont.deficit, unmet=0)
+        room = records * split - tcont.grant
+        total = bench.totals[tcont.onu]
+        if self.later:
+            if not tcont.active or tcont.weight == 0 or records == 0 or tcont.residual == 0 \
+                    or room == 0:
+                return result
+            share = self.fraction + self.quantum * tcont.weight
+            self.fraction = share & 255
+            want = min(share >> 8, tcont.residual, room)
+            given = min(want, profile.afford(total, bench.capacity))
+            self.note_shortfall(profile, total, bench.capacity, want, given)
+            bench.capacity -= profile.cost(total, given)
+            credit = tcont.deficit
+        else:
+            if not tcont.active or tcont.weight == 0 or tcont.residual == 0:
+                return result
+            credit = tcont.deficit + self.quantum * tcont.weight
+            want = min(max(credit, 0) >> 8, tcont.residual, 3 * split - tcont.grant)
+            extra = records_for(tcont.grant + want, split) - records
+            charge = 0 if tcont.onu in bench.holding else profile.open
+            given = 0
+            if want:
+                spare = bench.capacity - charge
+                if extra <= bench.free and spare >= 0 and profile.afford(total, spare) > 0:
+                    given = min(want, profile.afford(total, spare))
+                    self.note_shortfall(profile, total, spare, want, given)
+                    bench.capacity = spare - profile.cost(total, given)
+                    bench.free -= extra
+                    bench.holding.add(tcont.onu)
+                    self.charged += charge
+                elif records:
+                    target = min(want, room)
+                    given = min(target, profile.afford(total, bench.capacity))
+                    self.note_shortfall(profile, total, bench.capacity, target, given)
+                    bench.capacity -= profile.cost(total, given)
+        bench.trace.append((tcont.index, tcont.onu, profile.fec, profile.shift, total, given,
+                            bench.capacity, bench.free))
+        bench.totals[tcont.onu] = total + given
+        grant = tcont.grant + given
+        bench.granted[tcont.index] = grant
+        residual = tcont.residual - given
+        deficit = 0 if residual == 0 else min(max(credit - given * 256, DEFICIT_MIN), DEFICIT_MAX)
+        unmet = int(not self.later and given < want)
+        if unmet and self.first_unmet is None:
+            self.first_unmet = tcont.index
+        records = records_for(grant, split)
+        if not self.later and records and residual and grant < records * split:
+            self.later_weight += tcont.weight * profile.factor
+        result.update(given=given, grant=grant, records=records, residual=residual,
+                      deficit=deficit, unmet=unmet)
+        return result
+
+    def note_shortfall(self, profile, total, capacity, target, given):
+        """Count the shortfalls, and those beyond one codeword past the open one."""
+        if given < target:
+            self.shortfalls += 1
+            room = -(-total // profile.data) * profile.data - total if profile.fec else 0
+            if profile.fec and capacity - room >= profile.data + profile.parity:
+                self.fits += 1
+
+
+class FecBench(SurplusBench):
+    """The allocator with FEC profiles, against FecRound, holds included."""
+
+    def __init__(self, dut, rng):
+        super().__init__(dut, rng)
+        self.split = SPLITS[self.variant]
+        self.frame = FRAMES[self.variant]
+        self.profiles = {}
+        self.totals = {}
+        self.capacity = 0
+        self.free = 0
+        self.step = None
+        self.holds = 0
+        self.events = Counter()
+        self.trace = []
+
+    def new_profiles(self, fec_share):
+        rng = self.rng
+        shifts = 3 if self.variant == 2 else 1
+        self.profiles = {onu: Profile(self.variant, int(rng.random() < fec_share),
+                                      rng.randrange(shifts), int(rng.random() < 0.3),
+                                      rng.choice((0, 1, 8, 40, 200)))
+                         for onu in range(self.onus)}
+        self.totals = {onu: profile.start for onu, profile in self.profiles.items()}
+
+    def fec_tcont(self, index, onu, grant, residual, deficit, weight, active=True):
+        profile = self.profiles[onu]
+        return Tcont(index, active, weight, residual, deficit, grant, onu, profile.open,
+                     profile.fec, profile.shift, profile.ploam)
+
+    async def clock(self, stall, entry):
+        """One clock cycle; a hold of the allocator stalls the model as an input stall does."""
+        dut = self.dut
+        hold = int(dut.o_hold.value)
+        self.holds += hold
+        stall = stall or hold
+        await RisingEdge(dut.i_clk)
+        if not stall:
+            self.result = self.stage[-1]
+            self.stage = [None if entry is None else (entry, self.step.visit(entry))] \
+                + self.stage[:-1]
+        await FallingEdge(dut.i_clk)
+        self.check_outputs(not stall)
+        return not stall
+
+    async def fec_computation(self, tconts):
+        """Clear the ONU figures, then take the guaranteed grants of `tconts` as marks."""
+        self.holding = set()
+        charges = 0
+        await self.control(comp_start=1)
+        for tcont in tconts:
+            if tcont.grant == 0:
+                continue
+            profile = self.profiles[tcont.onu]
+            await self.control(mark_valid=1, mark_onu=tcont.onu, mark_units=tcont.grant,
+                               mark_charge=profile.open, mark_fec=profile.fec,
+                               mark_shift=profile.shift, mark_ploam=profile.ploam)
+            if tcont.onu not in self.holding:
+                self.holding.add(tcont.onu)
+                charges += profile.open
+            charges += profile.cost(self.totals[tcont.onu], tcont.grant)
+            self.totals[tcont.onu] += tcont.grant
+        await self.control()
+        await self.control()
+        got = int(self.dut.o_charges.value)
+        assert got == charges, f"o_charges {got}, expected {charges}"
+        return charges
+
+    async def fec_load(self, capacity, free):
+        await self.control(load=1, capacity=capacity, free_records=free)
+        self.capacity = capacity
+        self.free = free
+
+    async def fec_round(self, later, quantum, tconts, stall_rate=0.0):
+        """One round over `tconts`, presenting each T-CONT until the allocator takes it."""
+        dut = self.dut
+        self.step = FecRound(self, later, quantum)
+        await self.control(round_start=1, later=int(later), quantum=quantum)
+        pending = list(tconts)
+        while pending:
+            stall = self.rng.random() < stall_rate
+            dut.i_stall.value = int(stall)
+            dut.i_valid.value = 1
+            self.drive(pending[0])
+            if await self.clock(stall, None if stall else pending[0]):
+                pending.pop(0)
+        dut.i_stall.value = 0
+        dut.i_valid.value = 0
+        for _ in range(SURPLUS_LATENCY + 8):
+            await self.clock(False, None)
+        step = self.step
+        checks = dict(o_capacity=self.capacity, o_free_records=self.free,
+                      o_unmet_any=int(step.first_unmet is not None))
+        if not later:
+            checks.update(o_later_weight=step.later_weight, o_charged=step.charged)
+        if step.first_unmet is not None:
+            checks["o_first_unmet"] = step.first_unmet
+        for name, want in checks.items():
+            got = int(getattr(dut, name).value)
+            if got != want:
+                for line in self.trace[-len(tconts):]:
+                    dut._log.info("trace %s", line)
+            assert got == want, f"{name} {got}, expected {want} after the round"
+        self.events.update(shortfalls=step.shortfalls, fits=step.fits)
+        for tcont in tconts:
+            tcont.grant = self.granted.get(tcont.index, tcont.grant)
+
+
+async def fec_start(dut, seed):
+    bench = FecBench(dut, random.Random(seed))
+    await bench.reset()
+    return bench
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_fec_directed(dut):
+    """Exact FEC charges on hand-made rounds: a large shortfall, the codeword room after it, a
+    T-CONT whose older sibling was refused a record, and a mix of profiles."""
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    check_profile_arithmetic()
+    bench = await fec_start(dut, 11)
+    variant = bench.variant
+    data, parity, _, _ = FEC_FIGURES[variant]
+    onus = min(bench.onus, 4)
+
+    # One ONU with FEC: 1000 units of capacity buy less than the 2000 wanted
+    bench.new_profiles(0.0)
+    bench.profiles[0] = Profile(variant, 1, 0, 1, 8)
+    bench.totals[0] = bench.profiles[0].start
+    first = [bench.fec_tcont(0, 0, 0, 2000, 0, 1), bench.fec_tcont(1, 0, 0, 300, 0, 1)]
+    await bench.fec_computation(first)
+    await bench.fec_load(1000, 10)
+    await bench.fec_round(False, 4000 * 256, first)
+    got = [bench.granted[0], bench.granted[1]]
+    spare = 1000 - bench.profiles[0].open
+    dut._log.info("large shortfall: %s of 2000 and 300, capacity left %d", got, bench.capacity)
+    assert got[0] < 2000 and got[1] == 0 and got[0] == bench.profiles[0].afford(
+        bench.profiles[0].start, spare)
+
+    # A record refused to the first T-CONT of ONU 1 leaves its sibling's predicted total stale
+    bench.new_profiles(1.0)
+    tconts = [bench.fec_tcont(10, 0, 0, 100, 0, 1), bench.fec_tcont(11, 1, 0, 100, 0, 1),
+              bench.fec_tcont(12, 1, 0, 100, 0, 1), bench.fec_tcont(13, 1, 0, 100, 0, 1),
+              bench.fec_tcont(14, 2 % onus, 0, 100, 0, 1)]
+    await bench.fec_computation(tconts)
+    await bench.fec_load(5000, 1)
+    holds = bench.holds
+    await bench.fec_round(False, 150 * 256, tconts)
+    dut._log.info("record refusal: grants %s, %d hold cycles",
+                  [bench.granted[index] for index in range(10, 15)], bench.holds - holds)
+
+    # Random rounds of mixed profiles, with the marks of their guaranteed grants
+    for number in range(40):
+        rng = bench.rng
+        bench.new_profiles(rng.choice((0.5, 1.0)))
+        count = rng.randint(4, 40)
+        tconts = []
+        granted = {onu: 0 for onu in range(onus)}
+        for index in range(count):
+            onu = rng.randrange(onus)
+            grant = rng.choice((0, 0, rng.randint(1, 300), rng.randint(1, 3000)))
+            granted[onu] += grant
+            tconts.append(bench.fec_tcont(index, onu, grant, rng.randint(1, 3000),
+                                          rng.randint(-3000, 3000), rng.randint(0, 8),
+                                          rng.random() < 0.95))
+
+        # The estimate pass leaves the bursts of the ONUs with records inside the frame and C
+        # below what they leave, and a T-CONT with records has its ONU holding records
+        used = sum(bench.profiles[onu].open + bench.profiles[onu].length(
+            bench.profiles[onu].start + units) - bench.profiles[onu].length(
+            bench.profiles[onu].start) for onu, units in granted.items() if units)
+        if used >= bench.frame:
+            continue
+        charges = await bench.fec_computation(tconts)
+        assert charges == used
+        free = rng.choice((0, 1, 2, 5, 40))
+        left = bench.frame - used
+        await bench.fec_load(rng.choice((rng.randint(1, min(400, left)), rng.randint(1, left))),
+                             free)
+        for number in range(4):
+            later = number % 2 == 1
+            quantum = rng.randint(0, 2000) * 256 // 7
+            await bench.fec_round(later, quantum, tconts, stall_rate=0.2 * (number % 2))
+            for tcont in tconts:
+                tcont.residual = rng.randint(0, 3000)
+                tcont.deficit = rng.randint(-3000, 3000)
+    dut._log.info("variant %d: %d T-CONTs checked, %d hold cycles, %s", variant, bench.checked,
+                  bench.holds, dict(bench.events))
+    assert bench.events["fits"] > 0 and bench.events["shortfalls"] > bench.events["fits"]
+    assert bench.holds > 0

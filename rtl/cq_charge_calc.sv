@@ -1,0 +1,149 @@
+// FEC charge calculator
+
+module cq_charge_calc
+  import cq_pkg::*;
+#(
+    parameter int VARIANT = VARIANT_XGS,
+    localparam int DATA_W = UNIT_W + 2,
+    localparam int COST_FIG_W = UNIT_W + 1,
+    localparam int ROOM_W = 9
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_enable,
+
+    // Running data total and the two amounts it may grow by
+    input logic [ DATA_W-1:0] i_data,
+    input logic [ UNIT_W-1:0] i_want,
+    input logic [ UNIT_W-1:0] i_keep,
+    input logic               i_fec,
+    input logic [SHIFT_W-1:0] i_shift,
+
+    // Results, two enabled clock cycles later
+    output logic [    ROOM_W-1:0] o_room,
+    output logic [COST_FIG_W-1:0] o_cost_want,
+    output logic [COST_FIG_W-1:0] o_cost_keep,
+    output logic [COST_FIG_W-1:0] o_cost_first
+);
+
+  localparam int SUM_W = DATA_W + 1;
+  localparam int CODEWORDS_W = SUM_W - 5;
+  localparam int DATA_BASE = fec_data(VARIANT, 0);
+  localparam int PARITY_BASE = fec_parity(VARIANT, 0);
+  localparam int BLOCK_W = $clog2((DATA_BASE << rate_shift_max(VARIANT)) + 1);
+  localparam int PARITY_W = $clog2((PARITY_BASE << rate_shift_max(VARIANT)) + 1);
+  localparam int EXTRA_W = COST_FIG_W;
+
+  if (ROOM_W < BLOCK_W || DATA_BASE < 32) begin : g_width_check
+    $error("cq_charge_calc widths do not hold a codeword");
+  end
+
+  // First stage
+  logic [BLOCK_W-1:0] block;
+  logic [SUM_W-1:0] top_data;
+  logic [SUM_W-1:0] top_want;
+  logic [SUM_W-1:0] top_keep;
+  logic [CODEWORDS_W-1:0] count_data;
+  logic [CODEWORDS_W-1:0] count_want;
+  logic [CODEWORDS_W-1:0] count_keep;
+  logic [CODEWORDS_W-1:0] count_data_r;
+  logic [CODEWORDS_W-1:0] count_want_r;
+  logic [CODEWORDS_W-1:0] count_keep_r;
+  logic [DATA_W-1:0] data_r;
+  logic [UNIT_W-1:0] want_r;
+  logic [UNIT_W-1:0] keep_r;
+  logic fec_r;
+  logic [SHIFT_W-1:0] shift_r;
+
+  // Second stage
+  logic [BLOCK_W-1:0] block_r;
+  logic [PARITY_W-1:0] parity_r;
+  logic [SUM_W-1:0] data_end;
+  logic [ROOM_W-1:0] room;
+  logic [EXTRA_W-1:0] extra_want;
+  logic [EXTRA_W-1:0] extra_keep;
+  logic [ROOM_W-1:0] room_r;
+  logic [COST_FIG_W-1:0] cost_want_r;
+  logic [COST_FIG_W-1:0] cost_keep_r;
+  logic [COST_FIG_W-1:0] cost_first_r;
+
+  // Size the codeword at the ONU's rate shift
+  assign block = BLOCK_W'(DATA_BASE) << i_shift;
+
+  // Count the codewords that each total opens, ceil(x / K) = floor((x + K - 1) / K)
+  assign top_data = SUM_W'(i_data) + SUM_W'(block) - 1'b1;
+  assign top_want = SUM_W'(i_data) + SUM_W'(i_want) + SUM_W'(block) - 1'b1;
+  assign top_keep = SUM_W'(i_data) + SUM_W'(i_keep) + SUM_W'(block) - 1'b1;
+
+  cq_codeword_div #(
+      .DIVISOR(DATA_BASE),
+      .IN_W   (SUM_W),
+      .OUT_W  (CODEWORDS_W)
+  ) u_count_data (
+      .i_value   (top_data),
+      .i_shift   (i_shift),
+      .o_quotient(count_data)
+  );
+
+  cq_codeword_div #(
+      .DIVISOR(DATA_BASE),
+      .IN_W   (SUM_W),
+      .OUT_W  (CODEWORDS_W)
+  ) u_count_want (
+      .i_value   (top_want),
+      .i_shift   (i_shift),
+      .o_quotient(count_want)
+  );
+
+  cq_codeword_div #(
+      .DIVISOR(DATA_BASE),
+      .IN_W   (SUM_W),
+      .OUT_W  (CODEWORDS_W)
+  ) u_count_keep (
+      .i_value   (top_keep),
+      .i_shift   (i_shift),
+      .o_quotient(count_keep)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      count_data_r <= count_data;
+      count_want_r <= count_want;
+      count_keep_r <= count_keep;
+      data_r <= i_data;
+      want_r <= i_want;
+      keep_r <= i_keep;
+      fec_r <= i_fec;
+      shift_r <= i_shift;
+    end
+  end
+
+  // Find the room left in the open codeword and the parity of the codewords each amount opens
+  assign block_r = BLOCK_W'(DATA_BASE) << shift_r;
+  assign parity_r = PARITY_W'(PARITY_BASE) << shift_r;
+  assign data_end = (SUM_W'(count_data_r) * SUM_W'(DATA_BASE)) << shift_r;
+  assign room = ROOM_W'(data_end - SUM_W'(data_r));
+  assign extra_want = (EXTRA_W'(count_want_r - count_data_r) * EXTRA_W'(PARITY_BASE)) << shift_r;
+  assign extra_keep = (EXTRA_W'(count_keep_r - count_data_r) * EXTRA_W'(PARITY_BASE)) << shift_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      room_r <= fec_r ? room : '0;
+      cost_want_r <= COST_FIG_W'(want_r) + (fec_r ? extra_want : '0);
+      cost_keep_r <= COST_FIG_W'(keep_r) + (fec_r ? extra_keep : '0);
+      cost_first_r <= COST_FIG_W'(1) + ((fec_r && room == '0) ? COST_FIG_W'(parity_r) : '0);
+    end
+  end
+
+  assign o_room = room_r;
+  assign o_cost_want = cost_want_r;
+  assign o_cost_keep = cost_keep_r;
+  assign o_cost_first = cost_first_r;
+
+`ifndef SYNTHESIS
+  // The open codeword never holds a whole codeword of room
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enable && fec_r |-> room < ROOM_W'(block_r));
+`endif
+
+endmodule
