@@ -636,21 +636,25 @@ an odd, fixed number of clock cycles earlier, so the read and the write fall
 on different halves. The estimate pass writes the state and one scratch
 entry per T-CONT with its per-frame figures: ``Gt``, ``Rt``, the residuals,
 the deficits (cleared for a tier where it is not hungry), the weight, the
-ONU's charge, the need, the surplus given per tier, and the forecast flag
-and ``hi`` of a forecast frame. The surplus rounds
+ONU's opening charge ``open_o``, rate shift, FEC enable and PLOAM request,
+the need, the surplus given per tier, and the forecast flag and ``hi`` of a
+forecast frame. The surplus rounds
 read and write only the scratch RAM, so they never touch the state or SLA
 RAMs, never freeze and hold no software slot. The placement pass reads the
 state and the scratch entry and writes the state of every T-CONT. A slot
 freezes the estimate and placement pipelines for one clock cycle.
 
-Between the estimate pass and the layout ``cq_pass_ctrl`` sums the
-overhead and the guaranteed grants into ``C`` and loads ``C`` and ``Fr``
-into the surplus allocator. Each round then starts the quantum division on
-``cq_div_serial`` (24 quotient bits) or, when ``C = 0`` or ``W = 0``, is
-passed over in one clock cycle. A later round divides ``C x 256`` and a
-first round ``max(C - K, 0) x 256``, with ``K`` the tier's charges of the
-port's last computation, subtracted in the clock cycle that starts the
-division. At the end of a first round it moves the tier's start pointer to
+Between the estimate pass and the layout ``cq_pass_ctrl`` forms ``C`` from
+the charges that the surplus allocator summed over the pass's takings and
+loads ``C`` and ``Fr`` into the allocator. Each round then starts the
+quantum division on ``cq_div_serial`` (24 quotient bits) or, when ``C = 0``
+or ``W = 0``, is passed over in one clock cycle. A later round divides ``C
+x 65536`` and a first round ``max(C - K, 0) x 65536`` by ``W`` in 1/256
+weight units (27 bits), with ``K`` the tier's charges of the port's last
+computation, subtracted in the clock cycle that starts the division. The
+round issues its first four T-CONTs in the division's last four clock
+cycles, because they reach the product ``q x w`` only after the quotient is
+loaded. At the end of a first round it moves the tier's start pointer to
 the first unmet T-CONT, keeps the weight of the later round and stores the
 round's charges (``o_charged``) as the tier's ``K``. A first round that is
 passed over stores 0. Every surplus taking is added to the
@@ -687,9 +691,10 @@ The engine pops a request and pulses ``o_list_start`` two clock cycles
 later. The pass lengths for ``T`` T-CONTs are in the table below. From
 ``o_list_start`` to ``o_list_done`` a computation takes ``2T +
 ONUS_PER_PORT + 46 + R x (T + 35)`` clock cycles for ``R`` running rounds
-(0 to 4), plus one per extra record and one per software slot granted in the
-estimate or placement pass, and the next request starts three clock cycles
-after ``o_list_done``. With every round running this is ``6T +
+(0 to 4), plus one per extra record, one per software slot granted in the
+estimate or placement pass and the surplus allocator's holds (only with FEC,
+at most 74, see Surplus allocator), and the next request starts three clock
+cycles after ``o_list_done``. With every round running this is ``6T +
 ONUS_PER_PORT + 186``: 6,586 clock cycles for an XGS-PON port and 3,386 for
 a GPON port. An engine serves ``PPE`` ports one after the other, so at full
 population with every round running, 512 extra records per list and the
@@ -713,11 +718,13 @@ deadline itself.
        two in the reported-demand stage, two in the allocator
    * - capacity
      - 3
-     - end of the pass, sum of the overhead and grants, load of ``C`` and ``Fr``
+     - end of the pass, two for the charges of the last takings to settle,
+       load of ``C`` and ``Fr``
    * - running round
      - ``T + 36``
-     - one to pick the round, 25 for the division, ``T + 9`` for the pass
-       (read, landing, six in the allocator), one to finish
+     - one to pick the round, 21 for the division alone, ``T + 13`` for the
+       pass (read, landing, ten in the allocator) whose first four overlap
+       the division, one to finish, plus the allocator's holds
    * - round passed over
      - 1
      - ``C = 0`` or ``W = 0``
@@ -754,7 +761,10 @@ multiplier forms ``Ssat x G``, ``Sidle x G`` and ``Sidle x D``, because its
 factor (``D`` for a snap, ``G`` otherwise) is selected in stage 4, a stage
 ahead of the first partial products. The header size ``H`` (2 units for
 XGS-PON and 5 for GPON) and the idle allowance ``A = H + 1`` are constants
-of ``VARIANT``.
+of ``VARIANT``. In the 25G/50G variant ``H`` is 1, 1 or 2 quanta by the rate
+shift of the T-CONT's ONU, which the estimate pass looks up one stage after
+the read, so the lane takes ``i_shift`` two clock cycles after ``i_valid``,
+with the T-CONT in stage 1, and carries ``H`` and ``A`` from stage 2.
 
 .. list-table:: PI lane stages
    :header-rows: 1
@@ -827,16 +837,89 @@ Surplus allocator
 ``cq_surplus_alloc`` makes the decision of one surplus round for one T-CONT
 per clock cycle, for the first and the later rounds alike. It keeps the
 remaining capacity ``C`` and the free records ``Fr`` from one round to the
-next, and one flag per ONU of the port that tells whether the ONU holds
-records. The estimate pass sets the flags of the ONUs whose T-CONTs take
-guaranteed records, and a taking in a round sets its ONU's flag for every
-T-CONT behind it, including T-CONTs already inside the unit. Besides ``C``
-and ``Fr`` it carries two figures from T-CONT to T-CONT: the charges paid by
-the takings of a first round, added in the decision stage beside ``C``, and
-the 8-bit remainder of a later round's shares. The remainder is added to
-``q x w`` in stage 2. Its loop closes on an 8-bit add, because the low
-bits of ``q x w`` come from the low half-product alone. The pipeline is
-described in the module.
+next. Besides ``C`` and ``Fr`` it carries two figures from T-CONT to
+T-CONT: the charges paid by the takings of a first round, added in the
+decision stage beside ``C``, and the 8-bit remainder of a later round's
+shares. The remainder is added to ``q x w`` in stage 2. Its loop closes on
+an 8-bit add, because the low bits of ``q x w`` come from the low
+half-product alone.
+
+``cq_onu_totals`` inside it keeps, per ONU of the port, the data granted in
+the computation (``d_o - d0_o``, 17 bits, saturating), a flag that the ONU
+holds records, and two flags of the running round: spent (the ONU can get
+nothing more) and shut (it cannot open a burst). The estimate pass's
+takings (``i_mark_*``) add their grant and set the holds flag. Each taking
+is charged ``cost_o(g)`` and, when it first marks its ONU, ``open_o``. A
+calculator (``cq_charge_calc``) forms the cost two clock cycles after the
+taking and ``o_charges`` (``OH + CG``) adds it in the third, so the charges
+of the last taking are final in the clock cycle that loads ``C``. No loop
+runs over the capacity in the estimate pass.
+
+In a round the capacity recurrence stays one compare and one subtract per
+clock cycle. Everything else about a T-CONT's charge is prepared in the
+stages before the decision:
+
+.. list-table:: Surplus allocator stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0 to 3
+     - ``q x w``, credit, ``want``, ``extra`` and ``keep = min(want, Rt x
+       SPLIT - Gt)``
+   * - 4
+     - predicted ``given``: ``want`` in a later round or when ``extra`` fits
+       ``Fr`` now, else ``keep`` with records, else 0
+   * - 5
+     - predicted total: the ONU's committed total plus the predictions of
+       the older T-CONTs of the same ONU in stages 5 to 7
+   * - 6, 7
+     - ``cq_charge_calc``: ``ceil(x / K_o)`` of the total, the total plus
+       ``want`` and plus ``keep``, then ``cost_o(want)``, ``cost_o(keep)``,
+       the cost of one unit and the room ``r = K_o x ceil(d / K_o) - d`` in
+       the open codeword. Stage 7 also takes the ONU's flags and compares
+       the prediction with the committed total, both forwarded from the
+       decision in stage 7.
+   * - 7
+     - decision against ``C`` and ``Fr``, writes the ONU's total and flags
+   * - 8, 9
+     - ``given``, then the T-CONT's new figures
+
+``ceil(x / K)`` multiplies by an exact reciprocal of ``K`` at rate shift 0
+(``floor(x / (K x 2^s)) = floor((x >> s) / K)``), chosen at elaboration so
+that no correction step is needed for any input of its width
+(``cq_codeword_div``). With ``A = C - charge(o)`` the decision is: a taking
+or fill whose whole cost fits gives its ``want`` or ``keep`` and subtracts
+its cost. A shortfall gives ``AFFORD_o(A)``, which below one codeword past
+the open one has the closed form ``A`` (``A <= r``), ``A - P`` (``A - r >
+P``, ``C`` becomes 0) or ``r`` (``C`` becomes ``A - r``). After a
+shortfall ``C`` is below the cost of the ONU's next unit and never grows, so
+the ONU is marked spent and its later T-CONTs in the round get nothing,
+whatever their prepared figures say. An ONU refused for its opening charge
+is marked shut and its later T-CONTs without records get nothing. Without
+FEC ``cost_o(g) = g`` and ``AFFORD_o(A) = A``, and the decisions are those of
+release 1.1.
+
+The allocator holds (``o_hold``) in two cases, and the round pipeline and
+the pass counter hold with it:
+
+* The predicted total of a T-CONT of an ONU with FEC differs from the
+  committed one, because an older T-CONT of its ONU was given less than
+  predicted for lack of records. The shared calculator in
+  ``cq_onu_totals`` forms the charges again from the committed total, which
+  takes 2 clock cycles.
+* A shortfall of an ONU with FEC whose ``A`` reaches ``r + K_o + P_o``
+  needs ``FIT`` with its division by ``K_o + P_o``, which takes 2 clock
+  cycles. After it ``C`` is at most ``P_o``, below ``K + P`` of every
+  profile, so this happens at most once per computation (asserted).
+
+A prediction is wrong only when ``Fr`` falls below a T-CONT's ``extra``
+between its stages 4 and 7. ``Fr`` only falls, and ``extra`` is at most 3,
+so at most 12 T-CONTs per computation are predicted wrong, and each makes at
+most the 3 younger T-CONTs of its ONU in stages 4 to 6 recalculate. The
+holds therefore add at most ``12 x 3 x 2 + 2 = 74`` clock cycles to a
+computation. Without FEC the unit never holds, and the pass lengths are
+those of the table above.
 
 Burst packer
 ~~~~~~~~~~~~
@@ -850,9 +933,11 @@ valid vector that clears in one clock cycle at ``i_comp_start``).
   An accumulate without records is ignored unless ``i_acc_surplus`` is set,
   which the surplus rounds do for units given inside records the ONU
   already holds.
-* Charge: ``i_charge_en`` with ``i_charge_onu`` gives the ONU's
-  ``gap[profile]`` plus ``PLOAMU`` when its PLOAM request is set on
-  ``o_charge`` one clock cycle later, held while ``i_charge_en`` is low.
+* Charge: ``i_charge_en`` with ``i_charge_onu`` gives the ONU's figures in
+  force on ``o_charge`` (``cq_onu_view_t``: the active profile's index, gap,
+  rate shift and FEC enable and the PLOAM request) one clock cycle later,
+  held while ``i_charge_en`` is low. The estimate pass forms ``open_o`` and
+  the cost factor from it.
 * ``i_comp_start`` and ``i_layout_start`` never come in the same clock cycle;
   the layout starts at least one clock cycle after the computation.
 * An accumulation is read in the clock cycle after ``i_acc_valid`` and added
@@ -1131,7 +1216,8 @@ named in capitals come from ``cq_pkg``; ``LIDX_W = $clog2(TCONTS_PER_PORT)``,
 ``i_scale`` [``SCALE_W``]; ``i_idle_setpoint``, ``i_saturation_setpoint``
 [``SETPOINT_W``]; ``i_kp``, ``i_ki`` [``GAIN_W``]; ``i_integral``
 [``INTEGRAL_W``], ``i_demand`` [``UNIT_W``], ``i_climb`` [``CLIMB_W``],
-``i_settle`` [``SETTLE_W``]. Outputs after exactly ``PI_LATENCY`` (16)
+``i_settle`` [``SETTLE_W``]; ``i_shift`` [``SHIFT_W``], two clock cycles
+after the rest. Outputs after exactly ``PI_LATENCY`` (16)
 unstalled clock cycles: ``o_valid``, ``o_integral``, ``o_demand``,
 ``o_climb``, ``o_settle``, ``o_assured_scaled``, ``o_lo``, ``o_hi``.
 ``i_stall`` holds every stage, valid included.
@@ -1174,10 +1260,11 @@ freshness, and the second clamps and picks the demand.
 ``i_onu_we``, ``i_onu_re``, ``i_onu_addr`` [``PIE_W + OIDX_W``],
 ``i_onu_wdata``, ``o_onu_rdata`` (``cq_onu_cfg_t``, one clock cycle after
 ``i_onu_re``); computation ``i_comp_start``, ``i_port`` [``PIE_W``],
-``i_gap`` [``NUM_PROFILES``][``UNIT_W``], ``i_quiet_start``,
-``i_quiet_end``, ``i_spill`` [``UNIT_W``], ``i_onu_start`` [``OIDX_W``];
-charge ``i_charge_en``, ``i_charge_onu`` [``OIDX_W``], ``o_charge``
-[``UNIT_W + 1``]; accumulate ``i_acc_valid``, ``i_acc_onu`` [``OIDX_W``],
+``i_gap`` [``NUM_PROFILES``][``UNIT_W``], ``i_shift``
+[``NUM_PROFILES``][``SHIFT_W``], ``i_fec`` [``NUM_PROFILES``],
+``i_quiet_start``, ``i_quiet_end``, ``i_spill`` [``UNIT_W``],
+``i_onu_start`` [``OIDX_W``]; charge ``i_charge_en``, ``i_charge_onu``
+[``OIDX_W``], ``o_charge`` (``cq_onu_view_t``); accumulate ``i_acc_valid``, ``i_acc_onu`` [``OIDX_W``],
 ``i_acc_units`` [``UNIT_W``], ``i_acc_records`` [2], ``i_acc_surplus``; layout ``i_layout_start``,
 ``o_layout_done``, ``o_deferred_count`` [``COUNT_W``], ``o_gap_total`` [24],
 ``o_records_used`` [``COUNT_W``]; placement ``i_place_valid``,
@@ -1193,11 +1280,11 @@ apart.
 
 ``cq_surplus_alloc #(VARIANT, ONUS_PER_PORT)`` has the ports below (besides
 ``i_clk`` and ``i_rst_n``), with ``CHARGE_W = UNIT_W + 1``. The charge of an
-ONU is ``gap[profile]`` plus ``PLOAMU`` when its PLOAM request is set.
-``i_comp_start``, ``i_load`` and ``i_round_start`` come only while no T-CONT
-is inside the unit, and marks come only between ``i_comp_start`` and the
-first ``i_load``. The held outputs are final in the clock cycle after the
-last T-CONT's ``o_valid``.
+ONU is ``open_o = gap_o + L_o(d0_o)``. ``i_comp_start`` and ``i_load`` come
+only while no T-CONT is inside the unit and ``i_round_start`` while none has
+passed stage 0, and marks come only between ``i_comp_start`` and the first
+``i_load``. The held outputs are final in the clock cycle after the last
+T-CONT's ``o_valid``.
 
 .. list-table:: ``cq_surplus_alloc`` ports
    :header-rows: 1
@@ -1209,7 +1296,7 @@ last T-CONT's ``o_valid``.
    * - ``i_comp_start``
      - in
      - 1
-     - clears every ONU flag and ``o_overhead``
+     - clears every ONU total and flag and ``o_charges``
    * - ``i_mark_valid``
      - in
      - 1
@@ -1218,15 +1305,23 @@ last T-CONT's ``o_valid``.
      - in
      - ``OIDX_W``
      - its ONU, whose flag is set
+   * - ``i_mark_units``
+     - in
+     - ``UNIT_W``
+     - its grant ``g``
    * - ``i_mark_charge``
      - in
      - ``CHARGE_W``
-     - the charge of that ONU
-   * - ``o_overhead``
+     - ``open_o`` of that ONU
+   * - ``i_mark_fec``, ``i_mark_shift`` [``SHIFT_W``], ``i_mark_ploam``
+     - in
+     - 1, 2, 1
+     - the ONU's FEC enable, rate shift and PLOAM request
+   * - ``o_charges``
      - out
-     - 24
-     - sum of the charges of the ONUs marked since ``i_comp_start``, two
-       clock cycles after the mark
+     - 32
+     - ``OH + CG`` of the takings since ``i_comp_start``, three clock cycles
+       after the mark
    * - ``i_load``
      - in
      - 1
@@ -1256,6 +1351,10 @@ last T-CONT's ``o_valid``.
      - in
      - 1
      - holds every stage, valid included
+   * - ``o_hold``
+     - out
+     - 1
+     - the unit holds every stage and takes no T-CONT, as for ``i_stall``
    * - ``i_valid``
      - in
      - 1
@@ -1295,11 +1394,16 @@ last T-CONT's ``o_valid``.
    * - ``i_charge``
      - in
      - ``CHARGE_W``
-     - the charge of its ONU
+     - ``open_o`` of its ONU
+   * - ``i_fec``, ``i_shift`` [``SHIFT_W``], ``i_ploam``
+     - in
+     - 1, 2, 1
+     - its ONU's FEC enable, rate shift and PLOAM request
    * - ``o_valid``
      - out
      - 1
-     - exactly ``SURPLUS_LATENCY`` (6) unstalled clock cycles after ``i_valid``
+     - exactly ``SURPLUS_LATENCY`` (10) clock cycles with neither stall nor
+       hold after ``i_valid``
    * - ``o_index``
      - out
      - ``LOCAL_W``
@@ -1338,8 +1442,9 @@ last T-CONT's ``o_valid``.
      - ``Fr`` now, held
    * - ``o_later_weight``
      - out
-     - ``WEIGHT_SUM_W``
-     - ``W`` of the later round, summed by the running first round, held
+     - ``COST_SUM_W``
+     - ``W`` of the later round in 1/256 weight units (``w x cf_o``),
+       summed by the running first round, held
    * - ``o_unmet_any``
      - out
      - 1

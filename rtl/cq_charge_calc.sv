@@ -4,7 +4,7 @@ module cq_charge_calc
   import cq_pkg::*;
 #(
     parameter int VARIANT = VARIANT_XGS,
-    localparam int DATA_W = UNIT_W + 2,
+    localparam int TOP_W = UNIT_W + 3,
     localparam int COST_FIG_W = UNIT_W + 1,
     localparam int ROOM_W = 9
 ) (
@@ -12,8 +12,10 @@ module cq_charge_calc
     input logic i_rst_n,
     input logic i_enable,
 
-    // Running data total and the two amounts it may grow by
-    input logic [ DATA_W-1:0] i_data,
+    // Running data total d and the two amounts it may grow by, each sum as x + K - 1
+    input logic [  TOP_W-1:0] i_top_data,
+    input logic [  TOP_W-1:0] i_top_want,
+    input logic [  TOP_W-1:0] i_top_keep,
     input logic [ UNIT_W-1:0] i_want,
     input logic [ UNIT_W-1:0] i_keep,
     input logic               i_fec,
@@ -26,12 +28,10 @@ module cq_charge_calc
     output logic [COST_FIG_W-1:0] o_cost_first
 );
 
-  localparam int SUM_W = DATA_W + 1;
-  localparam int CODEWORDS_W = SUM_W - 5;
+  localparam int CODEWORDS_W = TOP_W - 5;
   localparam int DATA_BASE = fec_data(VARIANT, 0);
   localparam int PARITY_BASE = fec_parity(VARIANT, 0);
   localparam int BLOCK_W = $clog2((DATA_BASE << rate_shift_max(VARIANT)) + 1);
-  localparam int PARITY_W = $clog2((PARITY_BASE << rate_shift_max(VARIANT)) + 1);
   localparam int EXTRA_W = COST_FIG_W;
 
   if (ROOM_W < BLOCK_W || DATA_BASE < 32) begin : g_width_check
@@ -39,17 +39,13 @@ module cq_charge_calc
   end
 
   // First stage
-  logic [BLOCK_W-1:0] block;
-  logic [SUM_W-1:0] top_data;
-  logic [SUM_W-1:0] top_want;
-  logic [SUM_W-1:0] top_keep;
   logic [CODEWORDS_W-1:0] count_data;
   logic [CODEWORDS_W-1:0] count_want;
   logic [CODEWORDS_W-1:0] count_keep;
   logic [CODEWORDS_W-1:0] count_data_r;
   logic [CODEWORDS_W-1:0] count_want_r;
   logic [CODEWORDS_W-1:0] count_keep_r;
-  logic [DATA_W-1:0] data_r;
+  logic [TOP_W-1:0] top_data_r;
   logic [UNIT_W-1:0] want_r;
   logic [UNIT_W-1:0] keep_r;
   logic fec_r;
@@ -57,8 +53,7 @@ module cq_charge_calc
 
   // Second stage
   logic [BLOCK_W-1:0] block_r;
-  logic [PARITY_W-1:0] parity_r;
-  logic [SUM_W-1:0] data_end;
+  logic [TOP_W-1:0] data_end;
   logic [ROOM_W-1:0] room;
   logic [EXTRA_W-1:0] extra_want;
   logic [EXTRA_W-1:0] extra_keep;
@@ -67,40 +62,33 @@ module cq_charge_calc
   logic [COST_FIG_W-1:0] cost_keep_r;
   logic [COST_FIG_W-1:0] cost_first_r;
 
-  // Size the codeword at the ONU's rate shift
-  assign block = BLOCK_W'(DATA_BASE) << i_shift;
-
   // Count the codewords that each total opens, ceil(x / K) = floor((x + K - 1) / K)
-  assign top_data = SUM_W'(i_data) + SUM_W'(block) - 1'b1;
-  assign top_want = SUM_W'(i_data) + SUM_W'(i_want) + SUM_W'(block) - 1'b1;
-  assign top_keep = SUM_W'(i_data) + SUM_W'(i_keep) + SUM_W'(block) - 1'b1;
-
   cq_codeword_div #(
       .DIVISOR(DATA_BASE),
-      .IN_W   (SUM_W),
+      .IN_W   (TOP_W),
       .OUT_W  (CODEWORDS_W)
   ) u_count_data (
-      .i_value   (top_data),
+      .i_value   (i_top_data),
       .i_shift   (i_shift),
       .o_quotient(count_data)
   );
 
   cq_codeword_div #(
       .DIVISOR(DATA_BASE),
-      .IN_W   (SUM_W),
+      .IN_W   (TOP_W),
       .OUT_W  (CODEWORDS_W)
   ) u_count_want (
-      .i_value   (top_want),
+      .i_value   (i_top_want),
       .i_shift   (i_shift),
       .o_quotient(count_want)
   );
 
   cq_codeword_div #(
       .DIVISOR(DATA_BASE),
-      .IN_W   (SUM_W),
+      .IN_W   (TOP_W),
       .OUT_W  (CODEWORDS_W)
   ) u_count_keep (
-      .i_value   (top_keep),
+      .i_value   (i_top_keep),
       .i_shift   (i_shift),
       .o_quotient(count_keep)
   );
@@ -110,7 +98,7 @@ module cq_charge_calc
       count_data_r <= count_data;
       count_want_r <= count_want;
       count_keep_r <= count_keep;
-      data_r <= i_data;
+      top_data_r <= i_top_data;
       want_r <= i_want;
       keep_r <= i_keep;
       fec_r <= i_fec;
@@ -119,10 +107,10 @@ module cq_charge_calc
   end
 
   // Find the room left in the open codeword and the parity of the codewords each amount opens
+  // The room is K x ceil(d / K) - d, and the sum of the data total already holds K - 1.
   assign block_r = BLOCK_W'(DATA_BASE) << shift_r;
-  assign parity_r = PARITY_W'(PARITY_BASE) << shift_r;
-  assign data_end = (SUM_W'(count_data_r) * SUM_W'(DATA_BASE)) << shift_r;
-  assign room = ROOM_W'(data_end - SUM_W'(data_r));
+  assign data_end = (TOP_W'(count_data_r) * TOP_W'(DATA_BASE)) << shift_r;
+  assign room = ROOM_W'(data_end + TOP_W'(block_r) - 1'b1 - top_data_r);
   assign extra_want = (EXTRA_W'(count_want_r - count_data_r) * EXTRA_W'(PARITY_BASE)) << shift_r;
   assign extra_keep = (EXTRA_W'(count_keep_r - count_data_r) * EXTRA_W'(PARITY_BASE)) << shift_r;
 
@@ -131,7 +119,8 @@ module cq_charge_calc
       room_r <= fec_r ? room : '0;
       cost_want_r <= COST_FIG_W'(want_r) + (fec_r ? extra_want : '0);
       cost_keep_r <= COST_FIG_W'(keep_r) + (fec_r ? extra_keep : '0);
-      cost_first_r <= COST_FIG_W'(1) + ((fec_r && room == '0) ? COST_FIG_W'(parity_r) : '0);
+      cost_first_r <= COST_FIG_W'(1)
+          + ((fec_r && room == '0) ? COST_FIG_W'(PARITY_BASE) << shift_r : '0);
     end
   end
 

@@ -241,6 +241,8 @@ module cq_est_pipe
   logic [COST_SUM_W-1:0] weight_na_r;
   logic [COST_SUM_W-1:0] weight_be_r;
   logic [WEIGHTED_W-1:0] weighted;
+  logic [WEIGHTED_W-1:0] weighted_na_r;
+  logic [WEIGHTED_W-1:0] weighted_be_r;
   logic [FIGURE_W-1:0] dropped_r;
 
   // Advance the pipeline
@@ -316,8 +318,16 @@ module cq_est_pipe
           & (residual_na != '0);
       hungry_be_r <= side_r[NEED_STAGE].active & (side_r[NEED_STAGE].weight != '0)
           & (need_r[NEED_STAGE] != residual_na);
+
+      weighted_na_r <= (side_r[NEED_STAGE].active & (residual_na != '0)) ? weighted : '0;
+      weighted_be_r <= (side_r[NEED_STAGE].active & (need_r[NEED_STAGE] != residual_na))
+          ? weighted : '0;
     end
   end
+
+  // Weigh the T-CONT with its ONU's cost factor
+  assign weighted = WEIGHTED_W'(side_r[NEED_STAGE].weight)
+      * WEIGHTED_W'(charge_r[NEED_STAGE].fec ? FACTOR_FEC : FACTOR_PLAIN);
 
   // Take the SLA entry, state and observation of one T-CONT
   assign o_consume = valid_r[READ_STAGE] & ~i_hold;
@@ -620,10 +630,6 @@ module cq_est_pipe
   assign o_take_shift = charge_r[WRITE_STAGE].shift;
   assign o_take_ploam = charge_r[WRITE_STAGE].ploam;
 
-  // Weigh a hungry T-CONT with its ONU's cost factor
-  assign weighted = WEIGHTED_W'(last.weight)
-      * WEIGHTED_W'(charge_r[WRITE_STAGE].fec ? FACTOR_FEC : FACTOR_PLAIN);
-
   // Sum the figures of the pass
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -642,13 +648,9 @@ module cq_est_pipe
       if (guar_took) begin
         records_taken_r <= records_taken_r + COUNT_W'(guar_records);
       end
-      if (hungry_na_r) begin
-        weight_na_r <= weight_na_r + COST_SUM_W'(weighted);
-      end
-      if (hungry_be_r) begin
-        weight_be_r <= weight_be_r + COST_SUM_W'(weighted);
-      end
-      dropped_r <= dropped_r + FIGURE_W'(guar_dropped);
+      weight_na_r <= weight_na_r + COST_SUM_W'(weighted_na_r);
+      weight_be_r <= weight_be_r + COST_SUM_W'(weighted_be_r);
+      dropped_r   <= dropped_r + FIGURE_W'(guar_dropped);
       if (last.active && fc_hit_r[WRITE_STAGE]) begin
         fc_dropped_r <= fc_dropped_r + FIGURE_W'(fc_drop_r[WRITE_STAGE]);
       end

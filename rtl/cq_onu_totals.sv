@@ -8,9 +8,9 @@ module cq_onu_totals
     localparam int OIDX_W = $clog2(ONUS_PER_PORT),
     localparam int CHARGE_W = UNIT_W + 1,
     localparam int GRANTED_W = UNIT_W + 1,
-    localparam int DATA_W = UNIT_W + 2,
     localparam int COST_FIG_W = UNIT_W + 1,
     localparam int ROOM_W = 9,
+    localparam int START_W = 4,
     localparam int FIGURE_W = 32
 ) (
     input logic i_clk,
@@ -38,8 +38,6 @@ module cq_onu_totals
     output logic                 o_check_holds,
     output logic                 o_check_spent,
     output logic                 o_check_shut,
-    input  logic [   OIDX_W-1:0] i_repair_onu,
-    output logic [GRANTED_W-1:0] o_repair_granted,
 
     // Decisions of the surplus rounds
     input logic              i_decide,
@@ -49,8 +47,8 @@ module cq_onu_totals
     input logic              i_decide_spent,
     input logic              i_decide_shut,
 
-    // Recalculation of one T-CONT's charges, outside the estimate pass
-    input  logic [    DATA_W-1:0] i_repair_data,
+    // Recalculation of the charges of the T-CONT in the decision stage, from its ONU's total
+    input  logic [   START_W-1:0] i_repair_start,
     input  logic [    UNIT_W-1:0] i_repair_want,
     input  logic [    UNIT_W-1:0] i_repair_keep,
     input  logic                  i_repair_fec,
@@ -61,8 +59,10 @@ module cq_onu_totals
     output logic [COST_FIG_W-1:0] o_repair_cost_first
 );
 
+  localparam int TOP_W = UNIT_W + 3;
   localparam logic [GRANTED_W-1:0] GRANTED_MAX = '1;
-  localparam int CALC_LATENCY = 2;
+  localparam int DATA_BASE = fec_data(VARIANT, 0);
+  localparam int PLOAM_BASE = ploamu_at(VARIANT, 0);
 
   // Data granted to each ONU in this computation, PLOAMu excluded, and its flags
   logic [GRANTED_W-1:0] granted_r[ONUS_PER_PORT];
@@ -73,19 +73,36 @@ module cq_onu_totals
   // Estimate-pass charges
   logic [GRANTED_W-1:0] mark_granted;
   logic [GRANTED_W:0] mark_sum;
-  logic [DATA_W-1:0] mark_data;
-  logic [CALC_LATENCY-1:0] mark_valid_r;
-  logic [CHARGE_W-1:0] open_r[CALC_LATENCY];
+  logic [START_W-1:0] mark_start;
+  logic [TOP_W-1:0] mark_top;
+  logic [TOP_W-1:0] mark_top_r;
+  logic [TOP_W-1:0] mark_top_want_r;
+  logic [UNIT_W-1:0] mark_units_r;
+  logic mark_fec_r;
+  logic [SHIFT_W-1:0] mark_shift_r;
+  logic [2:0] mark_valid_r;
+  logic [CHARGE_W-1:0] open_r;
   logic [FIGURE_W-1:0] charges_r;
+  logic [FIGURE_W-1:0] pending;
   logic [GRANTED_W:0] decide_sum;
 
   // Shared calculator inputs
-  logic [DATA_W-1:0] calc_data;
+  logic [TOP_W-1:0] repair_top;
+  logic [TOP_W-1:0] calc_top_data;
+  logic [TOP_W-1:0] calc_top_want;
+  logic [TOP_W-1:0] calc_top_keep;
   logic [UNIT_W-1:0] calc_want;
   logic [UNIT_W-1:0] calc_keep;
   logic calc_fec;
   logic [SHIFT_W-1:0] calc_shift;
   logic [COST_FIG_W-1:0] calc_cost_want;
+
+  // Sum of a total and the codeword data less one, the first operand of ceil(x / K)
+  function automatic logic [TOP_W-1:0] top_of(input logic [GRANTED_W-1:0] granted,
+                                              input logic [START_W-1:0] start,
+                                              input logic [SHIFT_W-1:0] shift);
+    return TOP_W'(granted) + TOP_W'(start) + (TOP_W'(DATA_BASE) << shift) - 1'b1;
+  endfunction
 
   // Read the totals
   assign o_spec_granted = granted_r[i_spec_onu];
@@ -93,7 +110,6 @@ module cq_onu_totals
   assign o_check_holds = holds_r[i_check_onu];
   assign o_check_spent = spent_r[i_check_onu];
   assign o_check_shut = shut_r[i_check_onu];
-  assign o_repair_granted = granted_r[i_repair_onu];
 
   // Grow the totals, saturating, by estimate-pass takings and round decisions
   // A total at its largest value already costs more than a frame, so the capacity is 0 then.
@@ -144,24 +160,38 @@ module cq_onu_totals
     end
   end
 
-  // Start the ONU's burst with its PLOAMu
-  assign mark_data = DATA_W'(mark_granted) + (i_mark_ploam ? DATA_W'(ploamu_at(
-      VARIANT, 0
-  )) << i_mark_shift : '0);
+  // Register a taking's totals, its burst starting with the PLOAMu
+  assign mark_start = i_mark_ploam ? START_W'(PLOAM_BASE) << i_mark_shift : '0;
+  assign mark_top   = top_of(mark_granted, mark_start, i_mark_shift);
+
+  always_ff @(posedge i_clk) begin
+    mark_top_r <= mark_top;
+    mark_top_want_r <= TOP_W'(mark_granted) + TOP_W'(i_mark_units) + TOP_W'(mark_start)
+        + (TOP_W'(DATA_BASE) << i_mark_shift) - 1'b1;
+    mark_units_r <= i_mark_units;
+    mark_fec_r <= i_mark_fec;
+    mark_shift_r <= i_mark_shift;
+  end
 
   // Share the calculator between the estimate pass and the rounds' recalculations
+  assign repair_top = top_of(granted_r[i_decide_onu], i_repair_start, i_repair_shift);
+
   always_comb begin
-    calc_data  = i_repair_data;
-    calc_want  = i_repair_want;
-    calc_keep  = i_repair_keep;
-    calc_fec   = i_repair_fec;
+    calc_top_data = repair_top;
+    calc_top_want = repair_top + TOP_W'(i_repair_want);
+    calc_top_keep = repair_top + TOP_W'(i_repair_keep);
+    calc_want = i_repair_want;
+    calc_keep = i_repair_keep;
+    calc_fec = i_repair_fec;
     calc_shift = i_repair_shift;
-    if (i_mark_valid) begin
-      calc_data  = mark_data;
-      calc_want  = i_mark_units;
-      calc_keep  = '0;
-      calc_fec   = i_mark_fec;
-      calc_shift = i_mark_shift;
+    if (mark_valid_r[0]) begin
+      calc_top_data = mark_top_r;
+      calc_top_want = mark_top_want_r;
+      calc_top_keep = mark_top_r;
+      calc_want = mark_units_r;
+      calc_keep = '0;
+      calc_fec = mark_fec_r;
+      calc_shift = mark_shift_r;
     end
   end
 
@@ -171,7 +201,9 @@ module cq_onu_totals
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_enable    (1'b1),
-      .i_data      (calc_data),
+      .i_top_data  (calc_top_data),
+      .i_top_want  (calc_top_want),
+      .i_top_keep  (calc_top_keep),
       .i_want      (calc_want),
       .i_keep      (calc_keep),
       .i_fec       (calc_fec),
@@ -185,32 +217,37 @@ module cq_onu_totals
   assign o_repair_cost_want = calc_cost_want;
 
   // Sum the charges of the takings, each ONU's opening charge once
+  // The opening charge is added a clock cycle after the taking and the cost, two clock cycles
+  // later, on the way out, so the sum is complete three clock cycles after the taking.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mark_valid_r <= '0;
     end else begin
-      mark_valid_r <= {mark_valid_r[CALC_LATENCY-2:0], i_mark_valid};
+      mark_valid_r <= {mark_valid_r[1:0], i_mark_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    open_r[0] <= holds_r[i_mark_onu] ? '0 : i_mark_charge;
-    for (int stage = 1; stage < CALC_LATENCY; stage++) begin
-      open_r[stage] <= open_r[stage-1];
+    if (!i_rst_n) begin
+      open_r <= '0;
+    end else begin
+      open_r <= (i_mark_valid && !holds_r[i_mark_onu]) ? i_mark_charge : '0;
     end
   end
+
+  assign pending = mark_valid_r[2] ? FIGURE_W'(calc_cost_want) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       charges_r <= '0;
     end else if (i_comp_start) begin
       charges_r <= '0;
-    end else if (mark_valid_r[CALC_LATENCY-1]) begin
-      charges_r <= charges_r + FIGURE_W'(open_r[CALC_LATENCY-1]) + FIGURE_W'(calc_cost_want);
+    end else begin
+      charges_r <= charges_r + FIGURE_W'(open_r) + pending;
     end
   end
 
-  assign o_charges = charges_r;
+  assign o_charges = charges_r + pending;
 
 `ifndef SYNTHESIS
   // The estimate pass and the rounds never write in one clock cycle
@@ -230,8 +267,9 @@ module cq_onu_totals
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       check_valid_r |-> granted_r[check_onu_r] >= check_before_r);
 
-  // Charges are summed before the capacity is read
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_comp_start |-> mark_valid_r == '0);
+  // The charges of the estimate pass are summed before a round needs the calculator
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_comp_start || i_round_start |-> mark_valid_r == '0);
 `endif
 
 endmodule

@@ -175,6 +175,7 @@ module cq_pi_lane
     sum_part_t [2*SUM_PARTS-1:0]        isum_part;
     // stage 2
     logic [HEADER_W-1:0]                header;
+    logic [HEADER_W-1:0]                allowance;
     logic [RATE_W-1:0]                  fixed_rate;
     logic [RATE_W-1:0]                  assured_full;
     logic [AVERAGE_W-1:0]               received_full;
@@ -309,7 +310,8 @@ module cq_pi_lane
       2'd1: stage_nxt[2].header = HEADER_AT_1;
       default: stage_nxt[2].header = HEADER_AT_2;
     endcase
-    fixed_product   = '0;
+    stage_nxt[2].allowance = stage_nxt[2].header + 1'b1;
+    fixed_product = '0;
     assured_product = '0;
     for (int half = 0; half < 2; half++) begin
       fixed_product = fixed_product +
@@ -387,8 +389,7 @@ module cq_pi_lane
     stage_nxt[4].lo = (|stage_r[3].lo_sum[LO_SUM_W-1:UNIT_W]) ? '1 : stage_r[3].lo_sum[UNIT_W-1:0];
     stage_nxt[4].rate = stage_r[3].received - stage_r[3].idle;
     stage_nxt[4].factor = stage_r[3].snap ? stage_nxt[4].rate : stage_r[3].received;
-    stage_nxt[4].idle_less = $signed({1'b0, stage_r[3].idle}) - IDLE_LESS_W'(stage_r[3].header) -
-        1'b1;
+    stage_nxt[4].idle_less = $signed({1'b0, stage_r[3].idle}) - IDLE_LESS_W'(stage_r[3].allowance);
 
     // Find hi, apply the init values, start s x G or s x D two bits of the factor at a time
     stage_nxt[5] = stage_r[4];
@@ -433,7 +434,7 @@ module cq_pi_lane
       stage_nxt[8].error = idle_error;
     end
     stage_nxt[8].snap_sum = SNAP_W'(stage_r[7].rate) + SNAP_W'(stage_r[7].target) +
-        SNAP_W'(stage_r[7].header) + 1'b1;
+        SNAP_W'(stage_r[7].allowance);
 
     // Clamp the snap grant, triple the error
     stage_nxt[9] = stage_r[8];

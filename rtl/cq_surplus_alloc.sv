@@ -79,11 +79,12 @@ module cq_surplus_alloc
   localparam int LAST = SURPLUS_LATENCY - 1;
   localparam int GRANTED_W = UNIT_W + 1;
   localparam int SPEC_W = GRANTED_W + 2;
-  localparam int DATA_W = UNIT_W + 2;
   localparam int COST_FIG_W = UNIT_W + 1;
   localparam int ROOM_W = 9;
   localparam int LIMIT_W = UNIT_W + 3;
   localparam int WEIGHTED_W = WEIGHT_W + COST_W;
+  localparam int START_W = 4;
+  localparam int TOP_W = UNIT_W + 3;
 
   // Stages of the charge: prediction, running total, the calculator's two stages, decision
   localparam int PREDICT_STAGE = 4;
@@ -109,7 +110,6 @@ module cq_surplus_alloc
   localparam int PLOAM_BASE = ploamu_at(VARIANT, 0);
   localparam logic [COST_W-1:0] FACTOR_PLAIN = COST_W'(1 << COST_FRAC);
   localparam logic [COST_W-1:0] FACTOR_FEC = COST_W'((1 << COST_FRAC) + fec_cost(VARIANT));
-  localparam logic [DATA_W-1:0] DATA_MAX = '1;
 
   // Records that a grant needs
   function automatic logic [RECORDS_W-1:0] records_for(input logic [UNIT_W:0] amount);
@@ -137,9 +137,9 @@ module cq_surplus_alloc
   endfunction
 
   // Data units an ONU's burst starts with
-  function automatic logic [DATA_W-1:0] start_data(input logic ploam,
-                                                   input logic [SHIFT_W-1:0] shift);
-    return ploam ? DATA_W'(PLOAM_BASE) << shift : '0;
+  function automatic logic [START_W-1:0] start_data(input logic ploam,
+                                                    input logic [SHIFT_W-1:0] shift);
+    return ploam ? START_W'(PLOAM_BASE) << shift : '0;
   endfunction
 
   // Pipeline payload, grouped by the stage that first sets each field
@@ -179,6 +179,9 @@ module cq_surplus_alloc
     logic [UNIT_W-1:0]           predicted;
     // stage 5
     logic [SPEC_W-1:0]           granted;
+    logic [TOP_W-1:0]            top_data;
+    logic [TOP_W-1:0]            top_want;
+    logic [TOP_W-1:0]            top_keep;
     // stage 7
     logic                        holds;
     logic                        spent;
@@ -226,15 +229,13 @@ module cq_surplus_alloc
   // Running data totals
   logic [GRANTED_W-1:0] spec_granted;
   logic [SPEC_W-1:0] spec_sum;
-  logic [SPEC_W-1:0] spec_data;
   logic [GRANTED_W-1:0] check_granted;
   logic check_holds;
   logic check_spent;
   logic check_shut;
-  logic [SPEC_W-1:0] check_sum;
+  logic [SPEC_W-1:0] check_gap;
   logic decided_same;
-  logic [GRANTED_W-1:0] repair_granted;
-  logic [DATA_W-1:0] repair_data;
+  logic [TOP_W-1:0] top_base;
 
   // Charges of the T-CONT in the decision stage
   logic [ROOM_W-1:0] prep_room;
@@ -263,10 +264,12 @@ module cq_surplus_alloc
   logic [LIMIT_W-1:0] limit_first;
   logic [LIMIT_W-1:0] limit_want;
   logic [LIMIT_W-1:0] limit_keep;
-  logic [LIMIT_W-1:0] limit_room;
-  logic [LIMIT_W-1:0] limit_pad;
-  logic [LIMIT_W-1:0] limit_big;
-  logic [CHARGE_W-1:0] short_base;
+  logic [1:0][LIMIT_W-1:0] limit_room;
+  logic [1:0][LIMIT_W-1:0] limit_trim;
+  logic [1:0] within_room;
+  logic [1:0] past_pad;
+  logic [1:0] past_big;
+  logic short_form;
   logic live;
   logic records_fit;
   logic takes;
@@ -412,16 +415,26 @@ module cq_surplus_alloc
     end
     stage_nxt[TOTAL_STAGE].granted = spec_sum;
 
+    // Form each total plus K - 1 for the calculator's ceil(x / K)
+    // A total beyond the width was predicted wrong, and the stale flag catches it.
+    top_base = TOP_W'(start_data(stage_r[PREDICT_STAGE].ploam, stage_r[PREDICT_STAGE].shift)) +
+        (TOP_W'(DATA_BASE) << stage_r[PREDICT_STAGE].shift) - 1'b1;
+    stage_nxt[TOTAL_STAGE].top_data = TOP_W'(spec_sum) + top_base;
+    stage_nxt[TOTAL_STAGE].top_want = TOP_W'(spec_sum) + top_base
+        + TOP_W'(stage_r[PREDICT_STAGE].want);
+    stage_nxt[TOTAL_STAGE].top_keep = TOP_W'(spec_sum) + top_base
+        + TOP_W'(stage_r[PREDICT_STAGE].keep);
+
     stage_nxt[TOTAL_STAGE+1] = stage_r[TOTAL_STAGE];
 
     // Take the ONU's flags and compare the predicted total with the committed one
     // The T-CONT in the decision stage reaches the one behind it through the forwarding here.
     stage_nxt[DECIDE_STAGE] = stage_r[DECIDE_STAGE-1];
-    check_sum = SPEC_W'(check_granted) + (decided_same ? SPEC_W'(given_now) : '0);
+    check_gap = stage_r[DECIDE_STAGE-1].granted - SPEC_W'(check_granted);
     stage_nxt[DECIDE_STAGE].holds = check_holds | (decided_same & takes);
     stage_nxt[DECIDE_STAGE].spent = check_spent | (decided_same & spent);
     stage_nxt[DECIDE_STAGE].shut = check_shut | (decided_same & shut);
-    stage_nxt[DECIDE_STAGE].stale = stage_r[DECIDE_STAGE-1].granted != check_sum;
+    stage_nxt[DECIDE_STAGE].stale = check_gap != (decided_same ? SPEC_W'(given_now) : '0);
 
     // Keep the decision, pick the figure the taking is spent from
     // From here on the credit field holds the deficit in a later round, so the spend in the
@@ -464,10 +477,6 @@ module cq_surplus_alloc
       * WEIGHTED_W'(stage_r[GIVEN_STAGE].fec ? FACTOR_FEC : FACTOR_PLAIN);
 
   // Calculate the charges from the predicted total
-  // A total beyond the data width was predicted wrong, and the stale flag catches it.
-  assign spec_data = SPEC_W'(start_data(
-      stage_r[TOTAL_STAGE].ploam, stage_r[TOTAL_STAGE].shift
-  )) + stage_r[TOTAL_STAGE].granted;
 
   cq_charge_calc #(
       .VARIANT(VARIANT)
@@ -475,7 +484,9 @@ module cq_surplus_alloc
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_enable    (~hold),
-      .i_data      ((spec_data > SPEC_W'(DATA_MAX)) ? DATA_MAX : DATA_W'(spec_data)),
+      .i_top_data  (stage_r[TOTAL_STAGE].top_data),
+      .i_top_want  (stage_r[TOTAL_STAGE].top_want),
+      .i_top_keep  (stage_r[TOTAL_STAGE].top_keep),
       .i_want      (stage_r[TOTAL_STAGE].want),
       .i_keep      (stage_r[TOTAL_STAGE].keep),
       .i_fec       (stage_r[TOTAL_STAGE].fec),
@@ -488,7 +499,6 @@ module cq_surplus_alloc
 
   // Committed totals and flags, and the recalculation of a stale T-CONT
   assign decided_same = valid_r[DECIDE_STAGE] & (decide.onu == stage_r[DECIDE_STAGE-1].onu);
-  assign repair_data  = start_data(decide.ploam, decide.shift) + DATA_W'(repair_granted);
 
   cq_onu_totals #(
       .VARIANT      (VARIANT),
@@ -513,15 +523,13 @@ module cq_surplus_alloc
       .o_check_holds      (check_holds),
       .o_check_spent      (check_spent),
       .o_check_shut       (check_shut),
-      .i_repair_onu       (decide.onu),
-      .o_repair_granted   (repair_granted),
       .i_decide           (live & ~hold),
       .i_decide_onu       (decide.onu),
       .i_decide_given     (given_now),
       .i_decide_take      (takes),
       .i_decide_spent     (spent),
       .i_decide_shut      (shut),
-      .i_repair_data      (repair_data),
+      .i_repair_start     (start_data(decide.ploam, decide.shift)),
       .i_repair_want      (decide.want),
       .i_repair_keep      (decide.keep),
       .i_repair_fec       (decide.fec),
@@ -540,7 +548,9 @@ module cq_surplus_alloc
   assign fig_cost_keep = repair_ready ? repair_cost_keep : prep_cost_keep;
   assign fig_cost_first = repair_ready ? repair_cost_first : prep_cost_first;
 
-  // Form the limits the capacity is compared with
+  // Form the limits the capacity is compared with, from registers alone
+  // A taking pays the ONU's charge and a fill of held records does not, so every limit comes in
+  // both forms and the decision picks one after the compares, off the capacity's path.
   assign block = ROOM_W'(DATA_BASE) << decide.shift;
   assign parity = ROOM_W'(PARITY_BASE) << decide.shift;
   assign capacity_wide = LIMIT_W'(capacity_r);
@@ -548,10 +558,19 @@ module cq_surplus_alloc
   assign limit_first = LIMIT_W'(charge_due) + LIMIT_W'(fig_cost_first);
   assign limit_want = LIMIT_W'(charge_due) + LIMIT_W'(fig_cost_want);
   assign limit_keep = LIMIT_W'(fig_cost_keep);
-  assign short_base = takes ? charge_due : '0;
-  assign limit_room = LIMIT_W'(short_base) + LIMIT_W'(fig_room);
-  assign limit_pad = limit_room + LIMIT_W'(parity);
-  assign limit_big = limit_pad + LIMIT_W'(block);
+  assign limit_room[0] = LIMIT_W'(fig_room);
+  assign limit_room[1] = LIMIT_W'(charge_due) + LIMIT_W'(fig_room);
+  assign limit_trim[0] = LIMIT_W'(parity);
+  assign limit_trim[1] = LIMIT_W'(charge_due) + LIMIT_W'(parity);
+
+  // Compare the capacity with every limit at once
+  always_comb begin
+    for (int form = 0; form < 2; form++) begin
+      within_room[form] = capacity_wide <= limit_room[form];
+      past_pad[form] = capacity_wide > limit_room[form] + LIMIT_W'(parity);
+      past_big[form] = capacity_wide >= limit_room[form] + LIMIT_W'(parity) + LIMIT_W'(block);
+    end
+  end
 
   // Decide one T-CONT against the remaining capacity and records
   // A T-CONT with records has its ONU holding records, so the fill of held records pays no
@@ -568,21 +587,22 @@ module cq_surplus_alloc
   assign refused = live & ~later_r & records_fit & ~takes;
   assign spent = short | (refused & decide.holds);
   assign shut = refused & ~decide.holds;
+  assign short_form = takes;
 
   // Hold for a recalculation of a stale T-CONT, then for the fit of a large shortfall
   assign need_repair = live & decide.fec & decide.stale & ~repair_ready;
-  assign need_fit = short & decide.fec & (capacity_wide >= limit_big);
+  assign need_fit = short & decide.fec & past_big[short_form];
   assign o_hold = need_repair | (need_fit & ~fit_ready);
 
   // Give what a shortfall affords below one more codeword
   always_comb begin
-    short_given = UNIT_W'(capacity_wide - LIMIT_W'(short_base));
+    short_given = UNIT_W'(capacity_wide - LIMIT_W'(short_form ? charge_due : '0));
     short_capacity = '0;
-    if (decide.fec && (capacity_wide > limit_pad)) begin
-      short_given = UNIT_W'(capacity_wide - LIMIT_W'(short_base) - LIMIT_W'(parity));
-    end else if (decide.fec && (capacity_wide > limit_room)) begin
+    if (decide.fec && past_pad[short_form]) begin
+      short_given = UNIT_W'(capacity_wide - limit_trim[short_form]);
+    end else if (decide.fec && !within_room[short_form]) begin
       short_given = UNIT_W'(fig_room);
-      short_capacity = UNIT_W'(capacity_wide - limit_room);
+      short_capacity = UNIT_W'(capacity_wide - limit_room[short_form]);
     end
     if (need_fit) begin
       short_given = fit_given_r;
@@ -610,7 +630,7 @@ module cq_surplus_alloc
   end
 
   // Fit the data of a large shortfall, FIT(L(d) + A) - d, beyond the open codeword
-  assign fit_excess = UNIT_W'(capacity_wide - limit_room);
+  assign fit_excess = UNIT_W'(capacity_wide - limit_room[short_form]);
 
   cq_codeword_div #(
       .DIVISOR(DATA_BASE + PARITY_BASE),
@@ -783,8 +803,8 @@ module cq_surplus_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       takes && !hold |-> capacity_wide >= LIMIT_W'(charge_due) + LIMIT_W'(capacity_nxt));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      short && !need_fit |-> capacity_wide >= LIMIT_W'(short_base) + LIMIT_W'(short_given)
-      + LIMIT_W'(short_capacity));
+      short && !need_fit |-> capacity_wide >= LIMIT_W'(short_form ? charge_due : '0)
+      + LIMIT_W'(short_given) + LIMIT_W'(short_capacity));
 
   // Nothing exceeds the want, a shortfall gives less than its target
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -814,6 +834,18 @@ module cq_surplus_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       short && !hold && decide.fec |-> capacity_nxt <= UNIT_W'(parity));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) need_fit |-> !fitted_r);
+
+  // The holds of a computation stay within their bound
+  localparam int HOLD_BOUND = 74;
+  int hold_count_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_comp_start) begin
+      hold_count_r <= 0;
+    end else if (o_hold) begin
+      hold_count_r <= hold_count_r + 1;
+    end
+  end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_count_r <= HOLD_BOUND);
 
   // Each hold ends within the calculator's latency
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> ##[1:2*CALC_LATENCY] !o_hold);
