@@ -16,6 +16,9 @@ FC_COLUMNS = 32
 
 # Variant figures: FRAME, MAX_GRANT, PLOAMU
 VARIANTS = {0: (38880, 16383, 12), 1: (19440, 19440, 13)}
+
+# FEC codeword data K, parity P and weight cost COST of the variant, from Burst profiles and FEC
+FEC_FIGURES = {0: (54, 8, 38), 1: (239, 16, 17)}
 RECORDS_PER_FRAME = 512
 UNIT_MAX = 0xFFFF
 
@@ -118,6 +121,7 @@ class EngineModel:
 
     def __init__(self, variant, tconts, onus):
         self.frame, max_grant, self.ploamu = VARIANTS[variant]
+        self.codeword, self.parity, self.fec_cost = FEC_FIGURES[variant]
         self.split = max_grant - self.ploamu
         self.header = pi_ref.HEADER_UNITS[variant]
         self.tconts = tconts
@@ -210,9 +214,35 @@ class EngineModel:
         first_refused = None
         dropped = 0
 
-        def charge(onu):
+        # FEC charges: L(x), cost(g) = L(d + g) - L(d), AFFORD(A) = FIT(L(d) + A) - d
+        def fec_of(onu):
+            return cfg.get(f"fec{onu_cfg[onu][0]}", 0)
+
+        def length(onu, units):
+            if not fec_of(onu):
+                return units
+            return units + -(-units // self.codeword) * self.parity
+
+        def fit(onu, room):
+            if not fec_of(onu):
+                return room
+            blocks, rest = divmod(room, self.codeword + self.parity)
+            return blocks * self.codeword + max(rest - self.parity, 0)
+
+        def open_charge(onu):
             profile, ploam = onu_cfg[onu]
-            return gaps[profile] + (self.ploamu if ploam else 0)
+            return gaps[profile] + length(onu, self.ploamu if ploam else 0)
+
+        def cost(onu, units):
+            return length(onu, totals[onu] + units) - length(onu, totals[onu])
+
+        def afford(onu, room):
+            return fit(onu, length(onu, totals[onu]) + room) - totals[onu]
+
+        def factor(onu):
+            return 256 + self.fec_cost if fec_of(onu) else 256
+
+        totals = {onu: self.ploamu if onu_cfg[onu][1] else 0 for onu in range(self.onus)}
 
         # Estimate pass
         for index in order:
@@ -327,23 +357,31 @@ class EngineModel:
         self.bindings = read_pairs
         self.estimated = [dict(st) for st in self.state]
 
-        # Capacity and records left for surplus
-        holds = {s["onu"] for s in scratch.values() if s["records"]}
-        overhead = sum(charge(onu) for onu in holds)
+        # Capacity and records left for surplus, the takings charged in visiting order
+        holds = set()
+        overhead = 0
+        for s in scratch.values():
+            if s["records"]:
+                if s["onu"] not in holds:
+                    holds.add(s["onu"])
+                    overhead += open_charge(s["onu"])
+                overhead += cost(s["onu"], s["grant"])
+                totals[s["onu"]] += s["grant"]
         capacity = max(self.frame - req["spill"] - (req["quiet_end"] - req["quiet_start"])
-                       - overhead - sum(s["grant"] for s in scratch.values()), 0)
+                       - overhead, 0)
         free = RECORDS_PER_FRAME - sum(s["records"] for s in scratch.values())
 
         # Surplus rounds, first and later round of each tier
         top = 3 * self.split
         rounds_before = self.rounds
         for tier in ("na", "be"):
-            weight = sum(s["weight"] for s in scratch.values() if s["hungry"][tier])
+            weight = sum(s["weight"] * factor(s["onu"]) for s in scratch.values()
+                         if s["hungry"][tier])
             later_weight = 0
             charged = 0
             if capacity > 0 and weight > 0:
                 self.rounds += 1
-                quantum = max(capacity - self.tier_charges[tier], 0) * 256 // weight
+                quantum = max(capacity - self.tier_charges[tier], 0) * 65536 // weight
                 first_unmet = None
                 for k in range(self.tconts):
                     index = (self.tier_start[tier] + k) % self.tconts
@@ -353,21 +391,23 @@ class EngineModel:
                     credit = s["deficit"][tier] + quantum * s["weight"]
                     want = min(max(credit, 0) >> 8, s["residual"][tier], top - s["grant"])
                     extra = -(-(s["grant"] + want) // self.split) - s["records"]
-                    due = 0 if s["onu"] in holds else charge(s["onu"])
+                    due = 0 if s["onu"] in holds else open_charge(s["onu"])
                     if want == 0:
                         given = 0
-                    elif extra <= free and capacity > due:
-                        given = min(want, capacity - due)
-                        capacity -= due + given
+                    elif extra <= free and capacity >= due and afford(s["onu"], capacity - due):
+                        given = min(want, afford(s["onu"], capacity - due))
+                        capacity -= due + cost(s["onu"], given)
                         charged += due
                         free -= extra
                         holds.add(s["onu"])
                         self.takings += 1
                     elif s["records"] > 0:
-                        given = min(want, s["records"] * self.split - s["grant"], capacity)
-                        capacity -= given
+                        given = min(want, s["records"] * self.split - s["grant"],
+                                    afford(s["onu"], capacity))
+                        capacity -= cost(s["onu"], given)
                     else:
                         given = 0
+                    totals[s["onu"]] += given
                     s["grant"] += given
                     s["records"] = -(-s["grant"] // self.split)
                     s["residual"][tier] -= given
@@ -377,13 +417,13 @@ class EngineModel:
                         first_unmet = index
                     if s["records"] > 0 and s["residual"][tier] > 0 \
                             and s["grant"] < s["records"] * self.split:
-                        later_weight += s["weight"]
+                        later_weight += s["weight"] * factor(s["onu"])
                 if first_unmet is not None:
                     self.tier_start[tier] = first_unmet
             self.tier_charges[tier] = charged
             if capacity > 0 and later_weight > 0:
                 self.rounds += 1
-                quantum = capacity * 256 // later_weight
+                quantum = capacity * 65536 // later_weight
                 fraction = 0
                 for k in range(self.tconts):
                     index = (self.tier_start[tier] + k) % self.tconts
@@ -395,8 +435,9 @@ class EngineModel:
                     share = fraction + quantum * s["weight"]
                     fraction = share & 255
                     given = min(share >> 8, s["residual"][tier],
-                                s["records"] * self.split - s["grant"], capacity)
-                    capacity -= given
+                                s["records"] * self.split - s["grant"], afford(s["onu"], capacity))
+                    capacity -= cost(s["onu"], given)
+                    totals[s["onu"]] += given
                     s["grant"] += given
                     s["residual"][tier] -= given
                     s["given"][tier] += given
@@ -586,6 +627,8 @@ class Bench:
         self.obs_cleared = set()
         self.pops = 0
         self.lengths_checked = 0
+        self.fec_mode = False
+        self.held = 0
         self.history = [[new_state() for _ in range(self.tconts)]] * 2
         self.stats_history = [list(self.model.stats)]
         self.calendar = CalendarStandIn(random.Random(7))
@@ -837,6 +880,11 @@ class Bench:
                 f"frame {frame}: {name} {result[name]} != expected {expected[name]}"
         assert sorted(result["records"]) == sorted(expected["records"]), \
             f"frame {frame}: slots {sorted(result['records'])} != {sorted(expected['records'])}"
+        if self.fec_mode:
+            # The packer places bursts with FEC on its own, so start times are not the model's
+            for slot, record in expected["records"].items():
+                record.pop("start")
+                result["records"][slot].pop("start")
         for slot, record in expected["records"].items():
             if result["records"][slot] != record:
                 for number in sorted(expected["records"]):
@@ -850,11 +898,17 @@ class Bench:
             frame, result["count"], result["granted"], result["capacity"], result["deferred"],
             expected["rounds"], cycles)
 
-        # Pass lengths: 2T + ONUS_PER_PORT + 46 + R(T + 35) plus one per extra record
+        # Pass lengths: 2T + ONUS_PER_PORT + 46 + R(T + 35) plus one per extra record, and with
+        # FEC the surplus allocator's holds, at most 74
         if not result.get("slots"):
             length = (2 * self.tconts + self.onus + 46 + expected["rounds"] * (self.tconts + 35)
                       + expected["extra"])
-            assert cycles == length, f"frame {frame}: {cycles} cycles, expected {length}"
+            if self.fec_mode:
+                assert length <= cycles <= length + 74, \
+                    f"frame {frame}: {cycles} cycles, expected {length} plus at most 74"
+                self.held += cycles - length
+            else:
+                assert cycles == length, f"frame {frame}: {cycles} cycles, expected {length}"
             self.lengths_checked += 1
 
     async def slot(self, op, index, shadow=0, wdata=0):
@@ -1022,6 +1076,42 @@ async def test_surplus_rounds(dut):
         if frame % 8 == 0:
             await bench.check_state()
     report_surplus(bench)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_fec_charges(dut):
+    """Surplus rounds with FEC profiles: exact charges, cost-weighted quanta and the allocator's
+    holds. No spill and no quiet window, so every burst fits with or without its parity."""
+    bench, rng = await setup(dut, 53)
+    bench.fec_mode = True
+    gaps = (30, 200, 60, 900)
+    for index in range(bench.tconts):
+        assured = rng.choice([0, rng.randint(50, 1500)])
+        bench.banks[0][index] = {
+            "weight": rng.choice([1, rng.randint(1, 255), 255]),
+            "maximum": assured + rng.randint(2000, 30000),
+            "nonassured": rng.choice([0, rng.randint(100, 3000), 60000]),
+            "assured": assured, "fixed_size": rng.choice([0, 0, 0, rng.randint(1, 3000)]),
+            "fixed_interval": rng.randint(0, 3), "reporting": rng.randint(0, 1),
+            "onu": index % bench.onus if index % 3 else rng.randrange(bench.onus),
+            "alloc_id": 3000 + index, "active": 1, "channel_valid": 0, "channel": 0}
+    for frame in range(1, 25):
+        opens = int(frame % 4 != 3)
+        if opens:
+            for index in range(bench.tconts):
+                bench.obs[index] = {"data": rng.randint(1000, 60000),
+                                    "idle": rng.choice([0, 0, rng.randint(0, 500)]),
+                                    "invalid": 0}
+            bench.obs_count = rng.randint(1, 4)
+            dut.i_obs_count.value = bench.obs_count
+        req = bench.request(frame, opens_cycle=opens, gaps=gaps,
+                            reserve=rng.choice([32, 500, 505, 509]), kp=0x2000, ki=0x1000)
+        req["cfg"].update({f"fec{profile}": int(profile != 0 or frame % 2 == 0)
+                           for profile in range(4)})
+        await bench.run(req)
+    report_surplus(bench)
+    dut._log.info("FEC: %d lists, %d hold cycles", bench.lengths_checked, bench.held)
+    assert bench.lengths_checked > 0
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
