@@ -78,6 +78,15 @@ between units; the behaviour seen outside is in the interface specification.
    * - ``cq_surplus_alloc``
      - per engine
      - surplus round decisions, remaining capacity and free records
+   * - ``cq_onu_totals``
+     - per engine (in ``cq_surplus_alloc``)
+     - each ONU's data total and flags, the estimate pass's charges
+   * - ``cq_charge_calc``
+     - 2 per engine
+     - FEC costs and codeword room of a data total, two stages
+   * - ``cq_codeword_div``
+     - 
+     - division by a constant codeword size, exact reciprocal multiply
    * - ``cq_burst_packer``
      - per engine
      - ONU config and work tables, burst layout

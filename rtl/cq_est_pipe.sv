@@ -153,6 +153,7 @@ module cq_est_pipe
   onu_figures_t charge_r[CHARGE_STAGE+1:WRITE_STAGE];
   onu_figures_t charge_figures;
   logic [CHARGE_W-1:0] burst_start;
+  logic [SHIFT_W-1:0] charge_shift;
   logic [INTEGRAL_W-1:0] integral_r[GUAR_STAGE+1:WRITE_STAGE];
   logic [UNIT_W-1:0] demand_r[GUAR_STAGE+1:WRITE_STAGE];
   logic [UNIT_W-1:0] need_r[GUAR_STAGE+1:WRITE_STAGE];
@@ -417,18 +418,21 @@ module cq_est_pipe
   assign o_charge_en = ~i_hold;
   assign o_charge_onu = side_r[READ_STAGE+1].onu;
 
+  // Take the rate shift only in the variant that has rates
+  assign charge_shift = (VARIANT == VARIANT_50G) ? i_charge.shift : '0;
+
   // Charge an ONU that first holds records its gap and the FEC length of its PLOAMu
   // The PLOAMu fills less than one codeword, so it opens exactly one.
   always_comb begin
     burst_start = '0;
     if (i_charge.ploam_request) begin
-      burst_start = CHARGE_W'(PLOAM_BASE) << i_charge.shift;
+      burst_start = CHARGE_W'(PLOAM_BASE) << charge_shift;
       if (i_charge.fec) begin
-        burst_start = burst_start + (CHARGE_W'(PARITY_BASE) << i_charge.shift);
+        burst_start = burst_start + (CHARGE_W'(PARITY_BASE) << charge_shift);
       end
     end
     charge_figures.open  = CHARGE_W'(i_charge.gap) + burst_start;
-    charge_figures.shift = i_charge.shift;
+    charge_figures.shift = charge_shift;
     charge_figures.fec   = i_charge.fec;
     charge_figures.ploam = i_charge.ploam_request;
   end
@@ -453,7 +457,7 @@ module cq_est_pipe
       .i_init               (init),
       .i_update             (i_sla.active & i_req.opens_cycle),
       .i_freeze             (i_req.opens_cycle & (i_obs.invalid | pi_hold)),
-      .i_shift              (i_charge.shift),
+      .i_shift              (charge_shift),
       .i_gsum               (gsum),
       .i_isum               (isum),
       .i_count              (i_obs_count),
