@@ -858,11 +858,11 @@ the computation (``d_o - d0_o``, 17 bits, saturating), a flag that the ONU
 holds records, and two flags of the running round: spent (the ONU can get
 nothing more) and shut (it cannot open a burst). The estimate pass's
 takings (``i_mark_*``) add their grant and set the holds flag. Each taking
-is charged ``cost_o(g)`` and, when it first marks its ONU, ``open_o``. A
-calculator (``cq_charge_calc``) forms the cost two clock cycles after the
-taking and ``o_charges`` (``OH + CG``) adds it in the third, so the charges
-of the last taking are final in the clock cycle that loads ``C``. No loop
-runs over the capacity in the estimate pass.
+is charged ``cost_o(g)`` and, when it first marks its ONU, ``open_o``. The
+taking's totals are registered, a calculator (``cq_charge_calc``) forms its
+cost in the next two clock cycles, and ``o_charges`` (``OH + CG``) includes
+it in the third clock cycle after the taking, the one that loads ``C``. No
+loop runs over the capacity in the estimate pass.
 
 In a round the capacity recurrence stays one compare and one subtract per
 clock cycle. Everything else about a T-CONT's charge is prepared in the
@@ -880,15 +880,15 @@ stages before the decision:
      - predicted ``given``: ``want`` in a later round or when ``extra`` fits
        ``Fr`` now, else ``keep`` with records, else 0
    * - 5
-     - predicted total: the ONU's committed total plus the predictions of
-       the older T-CONTs of the same ONU in stages 5 to 7
+     - predicted total ``d``: the ONU's committed total plus the predictions
+       of the older T-CONTs of the same ONU in stages 5 to 7, and ``d + K_o -
+       1`` alone, with ``want`` and with ``keep``
    * - 6, 7
-     - ``cq_charge_calc``: ``ceil(x / K_o)`` of the total, the total plus
-       ``want`` and plus ``keep``, then ``cost_o(want)``, ``cost_o(keep)``,
-       the cost of one unit and the room ``r = K_o x ceil(d / K_o) - d`` in
-       the open codeword. Stage 7 also takes the ONU's flags and compares
-       the prediction with the committed total, both forwarded from the
-       decision in stage 7.
+     - ``cq_charge_calc``: the three quotients by ``K_o`` (stage 6), then
+       ``cost_o(want)``, ``cost_o(keep)``, the cost of one unit and the room
+       ``r = K_o x ceil(d / K_o) - d`` in the open codeword (stage 7). Stage
+       7 also takes the ONU's flags and compares the prediction with the
+       committed total, both forwarded from the decision in stage 7.
    * - 7
      - decision against ``C`` and ``Fr``, writes the ONU's total and flags
    * - 8, 9
@@ -923,9 +923,11 @@ the pass counter hold with it:
   profile, so this happens at most once per computation (asserted).
 
 A prediction is wrong only when ``Fr`` falls below a T-CONT's ``extra``
-between its stages 4 and 7. ``Fr`` only falls, and ``extra`` is at most 3,
-so at most 12 T-CONTs per computation are predicted wrong, and each makes at
-most the 3 younger T-CONTs of its ONU in stages 4 to 6 recalculate. The
+between the clock cycle that forms it and the decision. ``Fr`` only falls,
+and ``extra`` is at most 3, so at most 4 T-CONTs for each value of
+``extra``, 12 per computation, are predicted wrong, and each makes at most
+the 3 younger T-CONTs of its ONU that formed their totals behind it
+recalculate. The
 holds therefore add at most ``12 x 3 x 2 + 2 = 74`` clock cycles to a
 computation. Without FEC the unit never holds, and the pass lengths are
 those of the table above.
