@@ -702,7 +702,7 @@ later. The pass lengths for ``T`` T-CONTs are in the table below. From
 ONUS_PER_PORT + 46 + R x (T + 35)`` clock cycles for ``R`` running rounds
 (0 to 4), plus one per extra record, one per software slot granted in the
 estimate or placement pass and the surplus allocator's holds (only with FEC,
-at most 74, see Surplus allocator), and the next request starts three clock
+at most 111, see Surplus allocator), and the next request starts three clock
 cycles after ``o_list_done``. With every round running this is ``6T +
 ONUS_PER_PORT + 186``: 6,586 clock cycles for an XGS-PON port and 3,386 for
 a GPON port. An engine serves ``PPE`` ports one after the other, so at full
@@ -916,9 +916,9 @@ the pass counter hold with it:
   committed one, because an older T-CONT of its ONU was given less than
   predicted for lack of records. The shared calculator in
   ``cq_onu_totals`` forms the charges again from the committed total, which
-  takes 2 clock cycles.
+  it registers first, in 3 clock cycles.
 * A shortfall of an ONU with FEC whose ``A`` reaches ``r + K_o + P_o``
-  needs ``FIT`` with its division by ``K_o + P_o``, which takes 2 clock
+  needs ``FIT`` with its division by ``K_o + P_o``, which takes 3 clock
   cycles. After it ``C`` is at most ``P_o``, below ``K + P`` of every
   profile, so this happens at most once per computation (asserted).
 
@@ -928,8 +928,8 @@ and ``extra`` is at most 3, so at most 4 T-CONTs for each value of
 ``extra``, 12 per computation, are predicted wrong, and each makes at most
 the 3 younger T-CONTs of its ONU that formed their totals behind it
 recalculate. The
-holds therefore add at most ``12 x 3 x 2 + 2 = 74`` clock cycles to a
-computation. Without FEC the unit never holds, and the pass lengths are
+holds therefore add at most ``12 x 3 x 3 + 3 = 111`` clock cycles to a
+computation (asserted). Without FEC the unit never holds, and the pass lengths are
 those of the table above.
 
 Burst packer

@@ -4,7 +4,7 @@ module cq_charge_calc
   import cq_pkg::*;
 #(
     parameter int VARIANT = VARIANT_XGS,
-    localparam int TOP_W = UNIT_W + 3,
+    localparam int TOP_W = UNIT_W + 2,
     localparam int COST_FIG_W = UNIT_W + 1,
     localparam int ROOM_W = 9
 ) (
@@ -20,6 +20,9 @@ module cq_charge_calc
     input logic [ UNIT_W-1:0] i_keep,
     input logic               i_fec,
     input logic [SHIFT_W-1:0] i_shift,
+
+    // The cost of the want one clock cycle earlier, unregistered
+    output logic [COST_FIG_W-1:0] o_cost_want_next,
 
     // Results, two enabled clock cycles later
     output logic [    ROOM_W-1:0] o_room,
@@ -39,6 +42,7 @@ module cq_charge_calc
   end
 
   // First stage
+  logic [SHIFT_W-1:0] shift;
   logic [CODEWORDS_W-1:0] count_data;
   logic [CODEWORDS_W-1:0] count_want;
   logic [CODEWORDS_W-1:0] count_keep;
@@ -57,10 +61,14 @@ module cq_charge_calc
   logic [ROOM_W-1:0] room;
   logic [EXTRA_W-1:0] extra_want;
   logic [EXTRA_W-1:0] extra_keep;
+  logic [COST_FIG_W-1:0] cost_want;
   logic [ROOM_W-1:0] room_r;
   logic [COST_FIG_W-1:0] cost_want_r;
   logic [COST_FIG_W-1:0] cost_keep_r;
   logic [COST_FIG_W-1:0] cost_first_r;
+
+  // Take the rate shift only in the variant that has rates
+  assign shift = (VARIANT == VARIANT_50G) ? i_shift : '0;
 
   // Count the codewords that each total opens, ceil(x / K) = floor((x + K - 1) / K)
   cq_codeword_div #(
@@ -69,7 +77,7 @@ module cq_charge_calc
       .OUT_W  (CODEWORDS_W)
   ) u_count_data (
       .i_value   (i_top_data),
-      .i_shift   (i_shift),
+      .i_shift   (shift),
       .o_quotient(count_data)
   );
 
@@ -79,7 +87,7 @@ module cq_charge_calc
       .OUT_W  (CODEWORDS_W)
   ) u_count_want (
       .i_value   (i_top_want),
-      .i_shift   (i_shift),
+      .i_shift   (shift),
       .o_quotient(count_want)
   );
 
@@ -89,7 +97,7 @@ module cq_charge_calc
       .OUT_W  (CODEWORDS_W)
   ) u_count_keep (
       .i_value   (i_top_keep),
-      .i_shift   (i_shift),
+      .i_shift   (shift),
       .o_quotient(count_keep)
   );
 
@@ -102,7 +110,7 @@ module cq_charge_calc
       want_r <= i_want;
       keep_r <= i_keep;
       fec_r <= i_fec;
-      shift_r <= i_shift;
+      shift_r <= shift;
     end
   end
 
@@ -114,16 +122,19 @@ module cq_charge_calc
   assign extra_want = (EXTRA_W'(count_want_r - count_data_r) * EXTRA_W'(PARITY_BASE)) << shift_r;
   assign extra_keep = (EXTRA_W'(count_keep_r - count_data_r) * EXTRA_W'(PARITY_BASE)) << shift_r;
 
+  assign cost_want = COST_FIG_W'(want_r) + (fec_r ? extra_want : '0);
+
   always_ff @(posedge i_clk) begin
     if (i_enable) begin
       room_r <= fec_r ? room : '0;
-      cost_want_r <= COST_FIG_W'(want_r) + (fec_r ? extra_want : '0);
+      cost_want_r <= cost_want;
       cost_keep_r <= COST_FIG_W'(keep_r) + (fec_r ? extra_keep : '0);
       cost_first_r <= COST_FIG_W'(1)
           + ((fec_r && room == '0) ? COST_FIG_W'(PARITY_BASE) << shift_r : '0);
     end
   end
 
+  assign o_cost_want_next = cost_want;
   assign o_room = room_r;
   assign o_cost_want = cost_want_r;
   assign o_cost_keep = cost_keep_r;

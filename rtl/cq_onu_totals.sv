@@ -47,7 +47,8 @@ module cq_onu_totals
     input logic              i_decide_spent,
     input logic              i_decide_shut,
 
-    // Recalculation of the charges of the T-CONT in the decision stage, from its ONU's total
+    // Recalculation of the charges of the T-CONT in the decision stage, from its ONU's total,
+    // three clock cycles later
     input  logic [   START_W-1:0] i_repair_start,
     input  logic [    UNIT_W-1:0] i_repair_want,
     input  logic [    UNIT_W-1:0] i_repair_keep,
@@ -59,7 +60,7 @@ module cq_onu_totals
     output logic [COST_FIG_W-1:0] o_repair_cost_first
 );
 
-  localparam int TOP_W = UNIT_W + 3;
+  localparam int TOP_W = UNIT_W + 2;
   localparam logic [GRANTED_W-1:0] GRANTED_MAX = '1;
   localparam int DATA_BASE = fec_data(VARIANT, 0);
   localparam int PLOAM_BASE = ploamu_at(VARIANT, 0);
@@ -75,27 +76,22 @@ module cq_onu_totals
   logic [GRANTED_W:0] mark_sum;
   logic [START_W-1:0] mark_start;
   logic [TOP_W-1:0] mark_top;
-  logic [TOP_W-1:0] mark_top_r;
-  logic [TOP_W-1:0] mark_top_want_r;
-  logic [UNIT_W-1:0] mark_units_r;
-  logic mark_fec_r;
-  logic [SHIFT_W-1:0] mark_shift_r;
-  logic [2:0] mark_valid_r;
+  logic [1:0] mark_valid_r;
   logic [CHARGE_W-1:0] open_r;
   logic [FIGURE_W-1:0] charges_r;
   logic [FIGURE_W-1:0] pending;
   logic [GRANTED_W:0] decide_sum;
 
-  // Shared calculator inputs
+  // Shared calculator operands
   logic [TOP_W-1:0] repair_top;
-  logic [TOP_W-1:0] calc_top_data;
-  logic [TOP_W-1:0] calc_top_want;
-  logic [TOP_W-1:0] calc_top_keep;
-  logic [UNIT_W-1:0] calc_want;
-  logic [UNIT_W-1:0] calc_keep;
-  logic calc_fec;
-  logic [SHIFT_W-1:0] calc_shift;
-  logic [COST_FIG_W-1:0] calc_cost_want;
+  logic [TOP_W-1:0] calc_top_data_r;
+  logic [TOP_W-1:0] calc_top_want_r;
+  logic [TOP_W-1:0] calc_top_keep_r;
+  logic [UNIT_W-1:0] calc_want_r;
+  logic [UNIT_W-1:0] calc_keep_r;
+  logic calc_fec_r;
+  logic [SHIFT_W-1:0] calc_shift_r;
+  logic [COST_FIG_W-1:0] calc_cost_want_next;
 
   // Sum of a total and the codeword data less one, the first operand of ceil(x / K)
   function automatic logic [TOP_W-1:0] top_of(input logic [GRANTED_W-1:0] granted,
@@ -160,70 +156,63 @@ module cq_onu_totals
     end
   end
 
-  // Register a taking's totals, its burst starting with the PLOAMu
+  // Register the calculator's operands: a taking's totals in the estimate pass, its burst
+  // starting with the PLOAMu, else those of the T-CONT in the decision stage for a
+  // recalculation
   assign mark_start = i_mark_ploam ? START_W'(PLOAM_BASE) << i_mark_shift : '0;
   assign mark_top   = top_of(mark_granted, mark_start, i_mark_shift);
-
-  always_ff @(posedge i_clk) begin
-    mark_top_r <= mark_top;
-    mark_top_want_r <= TOP_W'(mark_granted) + TOP_W'(i_mark_units) + TOP_W'(mark_start)
-        + (TOP_W'(DATA_BASE) << i_mark_shift) - 1'b1;
-    mark_units_r <= i_mark_units;
-    mark_fec_r <= i_mark_fec;
-    mark_shift_r <= i_mark_shift;
-  end
-
-  // Share the calculator between the estimate pass and the rounds' recalculations
   assign repair_top = top_of(granted_r[i_decide_onu], i_repair_start, i_repair_shift);
 
-  always_comb begin
-    calc_top_data = repair_top;
-    calc_top_want = repair_top + TOP_W'(i_repair_want);
-    calc_top_keep = repair_top + TOP_W'(i_repair_keep);
-    calc_want = i_repair_want;
-    calc_keep = i_repair_keep;
-    calc_fec = i_repair_fec;
-    calc_shift = i_repair_shift;
-    if (mark_valid_r[0]) begin
-      calc_top_data = mark_top_r;
-      calc_top_want = mark_top_want_r;
-      calc_top_keep = mark_top_r;
-      calc_want = mark_units_r;
-      calc_keep = '0;
-      calc_fec = mark_fec_r;
-      calc_shift = mark_shift_r;
+  always_ff @(posedge i_clk) begin
+    if (i_mark_valid) begin
+      calc_top_data_r <= mark_top;
+      calc_top_want_r <= TOP_W'(mark_granted) + TOP_W'(i_mark_units) + TOP_W'(mark_start)
+          + (TOP_W'(DATA_BASE) << i_mark_shift) - 1'b1;
+      calc_top_keep_r <= mark_top;
+      calc_want_r <= i_mark_units;
+      calc_keep_r <= '0;
+      calc_fec_r <= i_mark_fec;
+      calc_shift_r <= i_mark_shift;
+    end else begin
+      calc_top_data_r <= repair_top;
+      calc_top_want_r <= repair_top + TOP_W'(i_repair_want);
+      calc_top_keep_r <= repair_top + TOP_W'(i_repair_keep);
+      calc_want_r <= i_repair_want;
+      calc_keep_r <= i_repair_keep;
+      calc_fec_r <= i_repair_fec;
+      calc_shift_r <= i_repair_shift;
     end
   end
 
   cq_charge_calc #(
       .VARIANT(VARIANT)
   ) u_calc (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_enable    (1'b1),
-      .i_top_data  (calc_top_data),
-      .i_top_want  (calc_top_want),
-      .i_top_keep  (calc_top_keep),
-      .i_want      (calc_want),
-      .i_keep      (calc_keep),
-      .i_fec       (calc_fec),
-      .i_shift     (calc_shift),
-      .o_room      (o_repair_room),
-      .o_cost_want (calc_cost_want),
-      .o_cost_keep (o_repair_cost_keep),
-      .o_cost_first(o_repair_cost_first)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_enable        (1'b1),
+      .i_top_data      (calc_top_data_r),
+      .i_top_want      (calc_top_want_r),
+      .i_top_keep      (calc_top_keep_r),
+      .i_want          (calc_want_r),
+      .i_keep          (calc_keep_r),
+      .i_fec           (calc_fec_r),
+      .i_shift         (calc_shift_r),
+      .o_room          (o_repair_room),
+      .o_cost_want_next(calc_cost_want_next),
+      .o_cost_want     (o_repair_cost_want),
+      .o_cost_keep     (o_repair_cost_keep),
+      .o_cost_first    (o_repair_cost_first)
   );
 
-  assign o_repair_cost_want = calc_cost_want;
 
   // Sum the charges of the takings, each ONU's opening charge once
-  // The opening charge is added a clock cycle after the taking and the cost, two clock cycles
-  // later, on the way out, so the sum is complete three clock cycles after the taking.
+  // The opening charge is added a clock cycle after the taking and the cost as the calculator
+  // forms it, so the sum is complete three clock cycles after the taking.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mark_valid_r <= '0;
     end else begin
-      mark_valid_r <= {mark_valid_r[1:0], i_mark_valid};
+      mark_valid_r <= {mark_valid_r[0], i_mark_valid};
     end
   end
 
@@ -235,7 +224,7 @@ module cq_onu_totals
     end
   end
 
-  assign pending = mark_valid_r[2] ? FIGURE_W'(calc_cost_want) : '0;
+  assign pending = mark_valid_r[1] ? FIGURE_W'(calc_cost_want_next) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -247,7 +236,7 @@ module cq_onu_totals
     end
   end
 
-  assign o_charges = charges_r + pending;
+  assign o_charges = charges_r;
 
 `ifndef SYNTHESIS
   // The estimate pass and the rounds never write in one clock cycle

@@ -84,7 +84,7 @@ module cq_surplus_alloc
   localparam int LIMIT_W = UNIT_W + 3;
   localparam int WEIGHTED_W = WEIGHT_W + COST_W;
   localparam int START_W = 4;
-  localparam int TOP_W = UNIT_W + 3;
+  localparam int TOP_W = UNIT_W + 2;
 
   // Stages of the charge: prediction, running total, the calculator's two stages, decision
   localparam int PREDICT_STAGE = 4;
@@ -92,6 +92,8 @@ module cq_surplus_alloc
   localparam int DECIDE_STAGE = 7;
   localparam int GIVEN_STAGE = DECIDE_STAGE + 1;
   localparam int CALC_LATENCY = 2;
+  localparam int REPAIR_LATENCY = CALC_LATENCY + 1;
+  localparam int FIT_LATENCY = 3;
 
   if (LAST != GIVEN_STAGE + 1 || DECIDE_STAGE != TOTAL_STAGE + CALC_LATENCY) begin : g_stage_check
     $error("cq_surplus_alloc stages do not match SURPLUS_LATENCY");
@@ -140,6 +142,11 @@ module cq_surplus_alloc
   function automatic logic [START_W-1:0] start_data(input logic ploam,
                                                     input logic [SHIFT_W-1:0] shift);
     return ploam ? START_W'(PLOAM_BASE) << shift : '0;
+  endfunction
+
+  // Saturate a codeword sum to the calculator's width
+  function automatic logic [TOP_W-1:0] top_sat(input logic [SPEC_W-1:0] sum);
+    return (sum > SPEC_W'({TOP_W{1'b1}})) ? '1 : TOP_W'(sum);
   endfunction
 
   // Pipeline payload, grouped by the stage that first sets each field
@@ -235,11 +242,15 @@ module cq_surplus_alloc
   logic check_shut;
   logic [SPEC_W-1:0] check_gap;
   logic decided_same;
-  logic [TOP_W-1:0] top_base;
+  logic [SPEC_W-1:0] top_base;
 
   // Charges of the T-CONT in the decision stage
   logic [ROOM_W-1:0] prep_room;
   logic [COST_FIG_W-1:0] prep_cost_want;
+  // The prepared charges are taken from the calculator's registers only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [COST_FIG_W-1:0] prep_cost_want_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [COST_FIG_W-1:0] prep_cost_keep;
   logic [COST_FIG_W-1:0] prep_cost_first;
   logic [ROOM_W-1:0] repair_room;
@@ -319,7 +330,7 @@ module cq_surplus_alloc
     stage_nxt[0].onu = i_onu;
     stage_nxt[0].charge = i_charge;
     stage_nxt[0].fec = i_fec;
-    stage_nxt[0].shift = i_shift;
+    stage_nxt[0].shift = (VARIANT == VARIANT_50G) ? i_shift : '0;
     stage_nxt[0].ploam = i_ploam;
 
     // Start q x w, find the room left in the records and the reach of a grant
@@ -415,15 +426,16 @@ module cq_surplus_alloc
     end
     stage_nxt[TOTAL_STAGE].granted = spec_sum;
 
-    // Form each total plus K - 1 for the calculator's ceil(x / K)
-    // A total beyond the width was predicted wrong, and the stale flag catches it.
-    top_base = TOP_W'(start_data(stage_r[PREDICT_STAGE].ploam, stage_r[PREDICT_STAGE].shift)) +
-        (TOP_W'(DATA_BASE) << stage_r[PREDICT_STAGE].shift) - 1'b1;
-    stage_nxt[TOTAL_STAGE].top_data = TOP_W'(spec_sum) + top_base;
-    stage_nxt[TOTAL_STAGE].top_want = TOP_W'(spec_sum) + top_base
-        + TOP_W'(stage_r[PREDICT_STAGE].want);
-    stage_nxt[TOTAL_STAGE].top_keep = TOP_W'(spec_sum) + top_base
-        + TOP_W'(stage_r[PREDICT_STAGE].keep);
+    // Form each total plus K - 1 for the calculator's ceil(x / K), saturating
+    // A predicted total is exact below 2^17 whenever the prediction holds, and the stale flag
+    // catches every other one.
+    top_base = SPEC_W'(start_data(stage_r[PREDICT_STAGE].ploam, stage_r[PREDICT_STAGE].shift)) +
+        (SPEC_W'(DATA_BASE) << stage_r[PREDICT_STAGE].shift) - 1'b1;
+    stage_nxt[TOTAL_STAGE].top_data = top_sat(spec_sum + top_base);
+    stage_nxt[TOTAL_STAGE].top_want =
+        top_sat(spec_sum + top_base + SPEC_W'(stage_r[PREDICT_STAGE].want));
+    stage_nxt[TOTAL_STAGE].top_keep =
+        top_sat(spec_sum + top_base + SPEC_W'(stage_r[PREDICT_STAGE].keep));
 
     stage_nxt[TOTAL_STAGE+1] = stage_r[TOTAL_STAGE];
 
@@ -481,20 +493,21 @@ module cq_surplus_alloc
   cq_charge_calc #(
       .VARIANT(VARIANT)
   ) u_prep (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_enable    (~hold),
-      .i_top_data  (stage_r[TOTAL_STAGE].top_data),
-      .i_top_want  (stage_r[TOTAL_STAGE].top_want),
-      .i_top_keep  (stage_r[TOTAL_STAGE].top_keep),
-      .i_want      (stage_r[TOTAL_STAGE].want),
-      .i_keep      (stage_r[TOTAL_STAGE].keep),
-      .i_fec       (stage_r[TOTAL_STAGE].fec),
-      .i_shift     (stage_r[TOTAL_STAGE].shift),
-      .o_room      (prep_room),
-      .o_cost_want (prep_cost_want),
-      .o_cost_keep (prep_cost_keep),
-      .o_cost_first(prep_cost_first)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_enable        (~hold),
+      .i_top_data      (stage_r[TOTAL_STAGE].top_data),
+      .i_top_want      (stage_r[TOTAL_STAGE].top_want),
+      .i_top_keep      (stage_r[TOTAL_STAGE].top_keep),
+      .i_want          (stage_r[TOTAL_STAGE].want),
+      .i_keep          (stage_r[TOTAL_STAGE].keep),
+      .i_fec           (stage_r[TOTAL_STAGE].fec),
+      .i_shift         (stage_r[TOTAL_STAGE].shift),
+      .o_cost_want_next(prep_cost_want_next),
+      .o_room          (prep_room),
+      .o_cost_want     (prep_cost_want),
+      .o_cost_keep     (prep_cost_keep),
+      .o_cost_first    (prep_cost_first)
   );
 
   // Committed totals and flags, and the recalculation of a stale T-CONT
@@ -541,8 +554,8 @@ module cq_surplus_alloc
   );
 
   // Take the recalculated charges once they are through the calculator
-  assign repair_ready = repair_count_r == 2'(CALC_LATENCY);
-  assign fit_ready = fit_count_r == 2'(CALC_LATENCY);
+  assign repair_ready = repair_count_r == 2'(REPAIR_LATENCY);
+  assign fit_ready = fit_count_r == 2'(FIT_LATENCY);
   assign fig_room = repair_ready ? repair_room : prep_room;
   assign fig_cost_want = repair_ready ? repair_cost_want : prep_cost_want;
   assign fig_cost_keep = repair_ready ? repair_cost_keep : prep_cost_keep;
@@ -636,7 +649,7 @@ module cq_surplus_alloc
       .DIVISOR(DATA_BASE + PARITY_BASE),
       .IN_W   (UNIT_W)
   ) u_fit_div (
-      .i_value   (fit_excess),
+      .i_value   (fit_excess_r),
       .i_shift   (decide.shift),
       .o_quotient(fit_blocks)
   );
@@ -647,9 +660,11 @@ module cq_surplus_alloc
   always_ff @(posedge i_clk) begin
     if (fit_count_r == 2'd0) begin
       fit_excess_r <= fit_excess;
-      fit_blocks_r <= fit_blocks;
     end
     if (fit_count_r == 2'd1) begin
+      fit_blocks_r <= fit_blocks;
+    end
+    if (fit_count_r == 2'd2) begin
       fit_given_r <= UNIT_W'(LIMIT_W'(fig_room)
           + ((LIMIT_W'(fit_blocks_r) * LIMIT_W'(DATA_BASE)) << decide.shift)
           + ((fit_rest > LIMIT_W'(parity)) ? fit_rest - LIMIT_W'(parity) : '0));
@@ -795,7 +810,8 @@ module cq_surplus_alloc
       capacity_r
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_load |=> free_r <= $past(free_r));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) takes |-> COUNT_W'(decide.extra) <= free_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      takes |-> COUNT_W'(decide.extra) <= free_r);
 
   // A taking pays its charge and its cost from C and never leaves C below 0
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -836,7 +852,7 @@ module cq_surplus_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) need_fit |-> !fitted_r);
 
   // The holds of a computation stay within their bound
-  localparam int HOLD_BOUND = 74;
+  localparam int HOLD_BOUND = 111;
   int hold_count_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_comp_start) begin
@@ -848,7 +864,8 @@ module cq_surplus_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_count_r <= HOLD_BOUND);
 
   // Each hold ends within the calculator's latency
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> ##[1:2*CALC_LATENCY] !o_hold);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hold |-> ##[1:REPAIR_LATENCY+FIT_LATENCY] !o_hold);
 
   // Records only grow and cover the grant
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -899,13 +899,13 @@ class Bench:
             expected["rounds"], cycles)
 
         # Pass lengths: 2T + ONUS_PER_PORT + 46 + R(T + 35) plus one per extra record, and with
-        # FEC the surplus allocator's holds, at most 74
+        # FEC the surplus allocator's holds, at most 111
         if not result.get("slots"):
             length = (2 * self.tconts + self.onus + 46 + expected["rounds"] * (self.tconts + 35)
                       + expected["extra"])
             if self.fec_mode:
-                assert length <= cycles <= length + 74, \
-                    f"frame {frame}: {cycles} cycles, expected {length} plus at most 74"
+                assert length <= cycles <= length + 111, \
+                    f"frame {frame}: {cycles} cycles, expected {length} plus at most 111"
                 self.held += cycles - length
             else:
                 assert cycles == length, f"frame {frame}: {cycles} cycles, expected {length}"
