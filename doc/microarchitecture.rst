@@ -897,7 +897,9 @@ stages before the decision:
 ``ceil(x / K)`` multiplies by an exact reciprocal of ``K`` at rate shift 0
 (``floor(x / (K x 2^s)) = floor((x >> s) / K)``), chosen at elaboration so
 that no correction step is needed for any input of its width
-(``cq_codeword_div``). With ``A = C - charge(o)`` the decision is: a taking
+(``cq_codeword_div``). The sums saturate at 18 bits, which a right
+prediction never reaches, because a round runs only while every ONU's burst
+fits the frame. With ``A = C - charge(o)`` the decision is: a taking
 or fill whose whole cost fits gives its ``want`` or ``keep`` and subtracts
 its cost. A shortfall gives ``AFFORD_o(A)``, which below one codeword past
 the open one has the closed form ``A`` (``A <= r``), ``A - P`` (``A - r >
