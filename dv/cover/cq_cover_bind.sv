@@ -87,6 +87,10 @@ module cq_top_cover
   logic [NUM_PORTS-1:0] event_header_error;
   logic [NUM_PORTS-1:0] event_lost_burst;
   logic [NUM_PORTS-1:0] event_crc_error;
+  logic [NUM_PORTS-1:0][SHIFT_W-1:0] record_shift;
+  logic [NUM_PORTS-1:0] record_fec;
+  logic [NUM_PORTS-1:0] profiles_changed;
+  cq_port_cfg_t [NUM_PORTS-1:0] port_cfg_r;
 
   // Track reset release, computations and list streams
   assign first_cycle = i_rst_n && !rst_r;
@@ -104,6 +108,10 @@ module cq_top_cover
       event_header_error[p] = i_events[p].header_error;
       event_lost_burst[p] = i_events[p].lost_burst;
       event_crc_error[p] = i_events[p].crc_error;
+      record_shift[p] = i_port_cfg[p].shift[record[p].profile];
+      record_fec[p] = i_port_cfg[p].fec[record[p].profile];
+      profiles_changed[p] = i_port_cfg[p].gap != port_cfg_r[p].gap
+          || i_port_cfg[p].shift != port_cfg_r[p].shift || i_port_cfg[p].fec != port_cfg_r[p].fec;
     end
     for (int e = 0; e < 2; e++) begin
       slot_sla[e] = cq_sla_t'(i_slot_wdata[e][SLA_W-1:0]);
@@ -112,6 +120,7 @@ module cq_top_cover
 
   always_ff @(posedge i_clk) begin
     rst_r <= i_rst_n;
+    port_cfg_r <= i_port_cfg;
     if (!i_rst_n) begin
       computing_r <= '0;
       ports_listed_r <= '0;
@@ -168,6 +177,15 @@ module cq_top_cover
   cover property (@(posedge i_clk) i_rst_n && |(beat & ~header_next_r & dbru_flags(record)));
   c_ploam_record :
   cover property (@(posedge i_clk) i_rst_n && |(beat & ~header_next_r & ploam_flags(record)));
+  c_rate_shift_0 :
+  cover property (@(posedge i_clk) i_rst_n && |(beat & ~header_next_r & shift_is(record_shift, 0)));
+  c_rate_shift_1 :
+  cover property (@(posedge i_clk) i_rst_n && |(beat & ~header_next_r & shift_is(record_shift, 1)));
+  c_rate_shift_2 :
+  cover property (@(posedge i_clk) i_rst_n && |(beat & ~header_next_r & shift_is(record_shift, 2)));
+  c_fec_record : cover property (@(posedge i_clk) i_rst_n && |(beat & ~header_next_r & record_fec));
+  c_plain_record : cover property (@(posedge i_clk) i_rst_n && |(beat & ~header_next_r & ~record_fec));
+  c_profile_commit : cover property (@(posedge i_clk) i_rst_n && rst_r && |profiles_changed);
   c_record_at_frame_end :
   cover property (@(posedge i_clk) i_rst_n && |(beat & ~header_next_r & ends_at_frame_end(record)));
   c_deferred :
@@ -243,6 +261,15 @@ module cq_top_cover
   function automatic logic [NUM_PORTS-1:0] ploam_flags(input cq_record_t [NUM_PORTS-1:0] records);
     logic [NUM_PORTS-1:0] bits;
     for (int p = 0; p < NUM_PORTS; p++) bits[p] = records[p].ploam;
+    return bits;
+  endfunction
+
+  function automatic logic [NUM_PORTS-1:0] shift_is(
+      input logic [NUM_PORTS-1:0][SHIFT_W-1:0] shifts, input int value);
+    logic [NUM_PORTS-1:0] bits;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bits[p] = shifts[p] == SHIFT_W'(value);
+    end
     return bits;
   endfunction
 
@@ -530,4 +557,21 @@ bind cq_dba_top cq_fc_stream_cover u_fc_stream_cover (
     .i_rst_n   (i_rst_n),
     .i_fc_valid(i_fc_valid),
     .i_fc_ready(o_fc_ready)
+);
+
+// Trim of a burst with FEC in the packer's layout
+module cq_packer_cover (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_trim_fec
+);
+
+  c_fec_trim : cover property (@(posedge i_clk) i_rst_n && i_trim_fec);
+
+endmodule
+
+bind cq_burst_packer cq_packer_cover u_packer_cover (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_trim_fec(trim_fec)
 );
