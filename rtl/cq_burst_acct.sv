@@ -3,34 +3,37 @@
 module cq_burst_acct
   import cq_pkg::*;
 #(
+    parameter int VARIANT = VARIANT_XGS,
     parameter int ID_W = 14
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_init_done,
-    input  logic                         i_desc_valid,
-    input  logic           [   ID_W-1:0] i_desc_alloc_id,
-    input  logic           [ UNIT_W-1:0] i_desc_length,
-    input  logic                         i_desc_idle,
-    input  logic                         i_desc_header_error,
-    input  logic                         i_desc_burst_start,
-    input  logic                         i_desc_burst_end,
-    input  logic                         i_desc_lost,
-    output logic                         o_lookup_valid,
-    output logic           [   ID_W-1:0] o_lookup_alloc_id,
-    input  logic                         i_lookup_ready,
-    input  logic                         i_lookup_valid,
-    input  logic                         i_lookup_found,
-    input  logic           [LOCAL_W-1:0] i_lookup_index,
-    output logic                         o_update_valid,
-    output cq_obs_update_t               o_update,
-    input  logic                         i_update_ready,
-    output logic                         o_overflow_sticky,
-    input  logic                         i_overflow_clear,
-    output logic                         o_fifo_overflow,
-    output logic                         o_unmapped,
-    output logic                         o_header_error,
-    output logic                         o_lost_burst
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_init_done,
+    input  logic                                           i_desc_valid,
+    input  logic           [        ID_W-1:0]              i_desc_alloc_id,
+    input  logic           [      UNIT_W-1:0]              i_desc_length,
+    input  logic                                           i_desc_idle,
+    input  logic                                           i_desc_header_error,
+    input  logic                                           i_desc_burst_start,
+    input  logic           [   PROFILE_W-1:0]              i_desc_profile,
+    input  logic                                           i_desc_burst_end,
+    input  logic                                           i_desc_lost,
+    input  logic           [NUM_PROFILES-1:0][SHIFT_W-1:0] i_profile_shift,
+    output logic                                           o_lookup_valid,
+    output logic           [        ID_W-1:0]              o_lookup_alloc_id,
+    input  logic                                           i_lookup_ready,
+    input  logic                                           i_lookup_valid,
+    input  logic                                           i_lookup_found,
+    input  logic           [     LOCAL_W-1:0]              i_lookup_index,
+    output logic                                           o_update_valid,
+    output cq_obs_update_t                                 o_update,
+    input  logic                                           i_update_ready,
+    output logic                                           o_overflow_sticky,
+    input  logic                                           i_overflow_clear,
+    output logic                                           o_fifo_overflow,
+    output logic                                           o_unmapped,
+    output logic                                           o_header_error,
+    output logic                                           o_lost_burst
 );
 
   // Allocations opened and not yet sent, which bounds both pairing queues
@@ -41,15 +44,16 @@ module cq_burst_acct
 
   // One queued descriptor
   typedef struct packed {
-    logic [ID_W-1:0]   alloc_id;
-    logic [UNIT_W-1:0] length;
-    logic              idle;
-    logic              header_error;
-    logic              burst_start;
-    logic              burst_end;
-    logic              lost;
-    logic              overflow_mark;
-    logic              same_id;
+    logic [ID_W-1:0]      alloc_id;
+    logic [UNIT_W-1:0]    length;
+    logic                 idle;
+    logic                 header_error;
+    logic                 burst_start;
+    logic [PROFILE_W-1:0] profile;
+    logic                 burst_end;
+    logic                 lost;
+    logic                 overflow_mark;
+    logic                 same_id;
   } descriptor_t;
 
   localparam int DESCRIPTOR_W = $bits(descriptor_t);
@@ -70,6 +74,16 @@ module cq_burst_acct
   } answer_t;
 
   localparam int ANSWER_W = $bits(answer_t);
+
+  // Words to quanta at a rate shift, rounded up
+  function automatic logic [UNIT_W-1:0] words_to_quanta(input logic [UNIT_W-1:0] words,
+                                                        input logic [SHIFT_W-1:0] shift);
+    case (shift)
+      2'd0: return UNIT_W'(({2'b00, words} + (UNIT_W + 2)'(3)) >> 2);
+      2'd1: return UNIT_W'(({1'b0, words} + (UNIT_W + 1)'(1)) >> 1);
+      default: return words;
+    endcase
+  endfunction
 
   // Descriptor queue
   descriptor_t queue_in;
@@ -103,6 +117,16 @@ module cq_burst_acct
   logic [UNIT_W:0] idle_wide;
   logic [UNIT_W-1:0] counted_data;
   logic [UNIT_W-1:0] counted_idle;
+
+  // Burst profile and the closing allocation's rate
+  logic [PROFILE_W-1:0] burst_profile_r;
+  logic [PROFILE_W-1:0] head_profile;
+  logic [PROFILE_W-1:0] closing_profile;
+  // Only the 25G/50G variant converts at a rate
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SHIFT_W-1:0] closing_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  closed_t closing;
 
   // Lookup and pairing
   logic [PENDING_W-1:0] pending_r;
@@ -139,6 +163,7 @@ module cq_burst_acct
           idle: i_desc_idle,
           header_error: i_desc_header_error,
           burst_start: i_desc_burst_start,
+          profile: i_desc_profile,
           burst_end: i_desc_burst_end,
           lost: i_desc_lost,
           overflow_mark: drop_pending_r,
@@ -248,6 +273,19 @@ module cq_burst_acct
     end
   end
 
+  // Keep the profile of the burst
+  // Only a burst start changes it, and a burst start always opens an allocation, so the open
+  // allocation's profile is the burst's.
+  assign head_profile = head.burst_start ? head.profile : burst_profile_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      burst_profile_r <= '0;
+    end else if (take && head.burst_start) begin
+      burst_profile_r <= head.profile;
+    end
+  end
+
   // Issue one lookup per allocation, held until the port takes it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -270,7 +308,20 @@ module cq_burst_acct
 
   // Queue closed allocations and lookup answers in allocation order
   assign closed_push = close_previous | close_own;
-  assign closed_in = close_previous ? open_sum_r : head_sum;
+  assign closing = close_previous ? open_sum_r : head_sum;
+  assign closing_profile = close_previous ? burst_profile_r : head_profile;
+  assign closing_shift = i_profile_shift[closing_profile];
+
+  // Convert the closing sums from words to quanta at the profile's rate
+  if (VARIANT == VARIANT_50G) begin : g_quanta
+    always_comb begin
+      closed_in = closing;
+      closed_in.data_units = words_to_quanta(closing.data_units, closing_shift);
+      closed_in.idle_units = words_to_quanta(closing.idle_units, closing_shift);
+    end
+  end else begin : g_units
+    assign closed_in = closing;
+  end
 
   cq_fifo #(
       .WIDTH(CLOSED_W),
@@ -374,6 +425,35 @@ module cq_burst_acct
 
   // Credits within the limit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= PENDING_FULL);
+
+  // An allocation closes at a rate of the variant and converts to the rounded-up quanta
+  if (VARIANT == VARIANT_50G) begin : g_quanta_check
+    logic [UNIT_W+1:0] data_back;
+    logic [UNIT_W+1:0] idle_back;
+    logic [1:0] shift_down;
+
+    assign shift_down = 2'd2 - closing_shift;
+    assign data_back  = (UNIT_W + 2)'(closed_in.data_units) << shift_down;
+    assign idle_back  = (UNIT_W + 2)'(closed_in.idle_units) << shift_down;
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        closed_push |-> int'(closing_shift) <= rate_shift_max(
+        VARIANT
+    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        closed_push |-> data_back >= (UNIT_W + 2)'(closing.data_units)
+        && data_back < (UNIT_W + 2)'(closing.data_units) + ((UNIT_W + 2)'(1) << shift_down));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        closed_push |-> idle_back >= (UNIT_W + 2)'(closing.idle_units)
+        && idle_back < (UNIT_W + 2)'(closing.idle_units) + ((UNIT_W + 2)'(1) << shift_down));
+  end else begin : g_units_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_push |-> closed_in == closing);
+  end
+
+  // An allocation keeps its burst's profile
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take && !head.burst_start |=> $stable(
+      burst_profile_r
+  ));
 `endif
 
 endmodule

@@ -36,14 +36,15 @@ module cq_dba_top
     input logic [NUM_PORTS-1:0] i_frame_sync,
 
     // Deframer descriptors
-    input logic [NUM_PORTS-1:0]             i_desc_valid,
-    input logic [NUM_PORTS-1:0][  ID_W-1:0] i_desc_alloc_id,
-    input logic [NUM_PORTS-1:0][UNIT_W-1:0] i_desc_length,
-    input logic [NUM_PORTS-1:0]             i_desc_idle,
-    input logic [NUM_PORTS-1:0]             i_desc_header_error,
-    input logic [NUM_PORTS-1:0]             i_desc_burst_start,
-    input logic [NUM_PORTS-1:0]             i_desc_burst_end,
-    input logic [NUM_PORTS-1:0]             i_desc_lost,
+    input logic [NUM_PORTS-1:0]                i_desc_valid,
+    input logic [NUM_PORTS-1:0][     ID_W-1:0] i_desc_alloc_id,
+    input logic [NUM_PORTS-1:0][   UNIT_W-1:0] i_desc_length,
+    input logic [NUM_PORTS-1:0]                i_desc_idle,
+    input logic [NUM_PORTS-1:0]                i_desc_header_error,
+    input logic [NUM_PORTS-1:0]                i_desc_burst_start,
+    input logic [NUM_PORTS-1:0][PROFILE_W-1:0] i_desc_profile,
+    input logic [NUM_PORTS-1:0]                i_desc_burst_end,
+    input logic [NUM_PORTS-1:0]                i_desc_lost,
 
     // DBRu reports
     input logic [NUM_PORTS-1:0]                  i_dbru_valid,
@@ -506,7 +507,8 @@ module cq_dba_top
     );
 
     cq_burst_acct #(
-        .ID_W(ID_W)
+        .VARIANT(VARIANT),
+        .ID_W   (ID_W)
     ) u_burst_acct (
         .i_clk              (i_clk),
         .i_rst_n            (i_rst_n),
@@ -517,8 +519,10 @@ module cq_dba_top
         .i_desc_idle        (i_desc_idle[p]),
         .i_desc_header_error(i_desc_header_error[p]),
         .i_desc_burst_start (i_desc_burst_start[p]),
+        .i_desc_profile     (i_desc_profile[p]),
         .i_desc_burst_end   (i_desc_burst_end[p]),
         .i_desc_lost        (i_desc_lost[p]),
+        .i_profile_shift    (port_cfg[p].shift),
         .o_lookup_valid     (acct_lookup_valid[p]),
         .o_lookup_alloc_id  (acct_lookup_alloc_id[p]),
         .i_lookup_ready     (acct_lookup_ready[p]),

@@ -1,4 +1,9 @@
-"""Burst accounting unit tests with a stub map and a descriptor-level reference."""
+"""Burst accounting unit tests with a stub map and a descriptor-level reference.
+
+In the 25G/50G variant a closed allocation's word sums are converted to quanta at the rate
+shift s of its burst's profile, ceil(words / 2^(2 - s)). The profile set only changes while no
+allocation is open or queued, so the set in force when an allocation closes is known here.
+"""
 
 import random
 
@@ -11,12 +16,18 @@ LOOKUP_LATENCY = 3
 UNIT_W = 16
 UNIT_MAX = (1 << UNIT_W) - 1
 LOCAL_W = 10
+PROFILE_W = 2
+NUM_PROFILES = 4
+SHIFT_W = 2
+VARIANT_50G = 2
 
 
 class Descriptor:
     def __init__(self, alloc_id, length, idle=0, header_error=0, burst_start=0, burst_end=0,
-                 lost=0):
+                 lost=0, profile=0):
         self.alloc_id = alloc_id
+        self.profile = profile
+        self.shifts = (0,) * NUM_PROFILES
         self.length = length
         self.idle = idle
         self.header_error = header_error
@@ -26,20 +37,31 @@ class Descriptor:
         self.marked = 0
 
 
+def words_to_quanta(words, shift):
+    """Quanta that carry the words at a rate shift, rounded up."""
+    per_quantum = 1 << (2 - shift)
+    return -(-words // per_quantum)
+
+
 class AcctReference:
     """Allocation rules of the descriptor stream, applied to the accepted descriptors."""
 
-    def __init__(self, mapping):
+    def __init__(self, mapping, variant):
         self.mapping = mapping
+        self.variant = variant
+        self.burst_profile = 0
         self.open = None
         self.updates = []
         self.unmapped = 0
         self.header_errors = 0
         self.lost = 0
 
-    def close(self):
-        alloc_id, data, idle, invalid = self.open
+    def close(self, shifts):
+        alloc_id, data, idle, invalid, profile = self.open
         self.open = None
+        if self.variant == VARIANT_50G:
+            data = words_to_quanta(data, shifts[profile])
+            idle = words_to_quanta(idle, shifts[profile])
         if alloc_id in self.mapping:
             self.updates.append((self.mapping[alloc_id], data, idle, invalid))
         else:
@@ -48,8 +70,10 @@ class AcctReference:
     def take(self, desc):
         if self.open is None or self.open[0] != desc.alloc_id or desc.burst_start:
             if self.open is not None:
-                self.close()
-            self.open = [desc.alloc_id, 0, 0, 0]
+                self.close(desc.shifts)
+            if desc.burst_start:
+                self.burst_profile = desc.profile
+            self.open = [desc.alloc_id, 0, 0, 0, self.burst_profile]
         allocation = self.open
         if desc.header_error:
             allocation[3] = 1
@@ -63,7 +87,7 @@ class AcctReference:
             field = 2 if desc.idle else 1
             allocation[field] = min(allocation[field] + desc.length, UNIT_MAX)
         if desc.burst_end or desc.lost:
-            self.close()
+            self.close(desc.shifts)
 
 
 def unpack_update(value):
@@ -82,6 +106,8 @@ class AcctBench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.id_w = id_w
+        self.variant = int(dut.VARIANT.value)
+        self.shifts = (0,) * NUM_PROFILES
         ids = self.rng.sample(range(1 << id_w), 48)
         self.mapping = {alloc_id: self.rng.randrange(1 << LOCAL_W) for alloc_id in ids[:32]}
         self.pool = ids
@@ -110,7 +136,8 @@ class AcctBench:
         dut.i_rst_n.value = 0
         for name in ("i_init_done", "i_desc_valid", "i_desc_alloc_id", "i_desc_length",
                      "i_desc_idle", "i_desc_header_error", "i_desc_burst_start",
-                     "i_desc_burst_end", "i_desc_lost", "i_lookup_ready", "i_lookup_valid",
+                     "i_desc_burst_end", "i_desc_lost", "i_desc_profile", "i_profile_shift",
+                     "i_lookup_ready", "i_lookup_valid",
                      "i_lookup_found",
                      "i_lookup_index", "i_update_ready", "i_overflow_clear"):
             getattr(dut, name).value = 0
@@ -180,11 +207,27 @@ class AcctBench:
                 dut.i_desc_burst_start.value = desc.burst_start
                 dut.i_desc_burst_end.value = desc.burst_end
                 dut.i_desc_lost.value = desc.lost
+                dut.i_desc_profile.value = desc.profile
+                desc.shifts = self.shifts
+            dut.i_profile_shift.value = sum(
+                shift << (SHIFT_W * k) for k, shift in enumerate(self.shifts))
             dut.i_overflow_clear.value = int(self.overflow_clear)
             self.overflow_clear = False
 
+    def set_shifts(self, shifts):
+        """Rate shifts of the four profiles, changed only with no allocation in flight."""
+        assert not self.schedule and not self.lookups
+        self.shifts = tuple(shifts)
+
+    def random_shifts(self):
+        top = 2 if self.variant == VARIANT_50G else 3
+        return [self.rng.randint(0, top) for _ in range(NUM_PROFILES)]
+
     def random_bursts(self, count, lost_probability=0.1):
-        """Descriptors of whole bursts; a lost burst sends lost descriptors from the cut on."""
+        """Descriptors of whole bursts; a lost burst sends lost descriptors from the cut on.
+
+        Every descriptor carries a random profile index, of which only the burst start's counts.
+        """
         rng = self.rng
         stream = []
         for _ in range(count):
@@ -202,6 +245,8 @@ class AcctBench:
                     burst.append(Descriptor(
                         alloc_id, rng.randrange(20000, 65536) if large else rng.randrange(1, 3000),
                         idle=int(rng.random() < 0.3), header_error=int(rng.random() < 0.05)))
+            for desc in burst:
+                desc.profile = rng.randrange(NUM_PROFILES)
             burst[0].burst_start = 1
             if not burst[-1].lost:
                 burst[-1].burst_end = 1
@@ -224,7 +269,7 @@ class AcctBench:
 
     def reference(self):
         """Apply the accepted descriptors, marking the one after each drop."""
-        ref = AcctReference(self.mapping)
+        ref = AcctReference(self.mapping, self.variant)
         dropped = set(self.dropped)
         mark = False
         for cycle in sorted(self.presented):
@@ -267,6 +312,7 @@ async def test_stream_rate(dut):
     """Bursts at one descriptor every three clock cycles, sink ready at least every other cycle."""
     bench = AcctBench(dut, 7, len(dut.i_desc_alloc_id))
     await bench.start(init_delay=60)
+    bench.set_shifts(bench.random_shifts())
     bench.ready_probability = 0.5
     early = bench.random_bursts(3)[:5]
     bench.queue_stream(early, jitter=False)
@@ -288,6 +334,7 @@ async def test_corner_sequences(dut):
     """Close and open in one descriptor, reopen by burst start, lost for another alloc-ID."""
     bench = AcctBench(dut, 8, len(dut.i_desc_alloc_id))
     await bench.start(init_delay=5)
+    bench.set_shifts((0, 1, 2, 0))
     mapped = list(bench.mapping)
     unmapped = [alloc_id for alloc_id in bench.pool if alloc_id not in bench.mapping]
     a, b, c = mapped[:3]
@@ -306,6 +353,9 @@ async def test_corner_sequences(dut):
         # saturation of one allocation
         Descriptor(b, 40000, burst_start=1), Descriptor(b, 40000), Descriptor(b, 65535, idle=1),
         Descriptor(b, 1, idle=1, burst_end=1),
+        # saturation at the slowest and the fastest rate of the variant
+        Descriptor(c, 65535, burst_start=1, profile=2), Descriptor(c, 3, burst_end=1),
+        Descriptor(c, 65535, idle=1, burst_start=1, profile=3), Descriptor(c, 2, burst_end=1),
     ]
     bench.queue_stream(stream, jitter=False)
     await bench.drain(2000)
@@ -317,6 +367,7 @@ async def test_overflow(dut):
     """A stalled sink backs the queue up; drops mark the next accepted descriptor's allocation."""
     bench = AcctBench(dut, 9, len(dut.i_desc_alloc_id))
     await bench.start()
+    bench.set_shifts(bench.random_shifts())
     bench.ready_probability = 0.0
     bench.ready_never_twice_low = False
     bench.queue_stream(bench.random_bursts(40, lost_probability=0.0), spacing=1, jitter=False)
@@ -332,4 +383,50 @@ async def test_overflow(dut):
     bench.queue_stream(bench.random_bursts(50), jitter=False)
     await bench.drain(5000)
     assert not int(dut.o_overflow_sticky.value)
+    bench.check()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_profile_rates(dut):
+    """Profiles taken at burst start, kept by later allocations, word sums rounded up to quanta."""
+    bench = AcctBench(dut, 10, len(dut.i_desc_alloc_id))
+    await bench.start(init_delay=5)
+    mapped = list(bench.mapping)
+    a, b, c = mapped[:3]
+
+    # Allocations before any burst start use profile 0, whatever their descriptors carry
+    bench.set_shifts((1, 2, 0, 2))
+    bench.queue_stream([
+        Descriptor(a, 7, profile=2), Descriptor(a, 2, idle=1, profile=3),
+        Descriptor(b, 5, profile=1, burst_end=1),
+    ], jitter=False)
+    await bench.drain(2000)
+
+    # Every length from 1 to 9 at each profile, later allocations of a burst keep its profile
+    for shifts in ((0, 1, 2, 0), (2, 0, 1, 1), (1, 2, 0, 2)):
+        bench.set_shifts(shifts)
+        stream = []
+        for profile in range(NUM_PROFILES):
+            for length in range(1, 10):
+                stream += [
+                    Descriptor(a, length, burst_start=1, profile=profile),
+                    Descriptor(a, length + 1, idle=1, profile=(profile + 1) % NUM_PROFILES),
+                    Descriptor(b, length + 2, profile=(profile + 2) % NUM_PROFILES),
+                    Descriptor(c, 4 * length, idle=1),
+                    Descriptor(c, length, burst_end=1, profile=(profile + 3) % NUM_PROFILES),
+                ]
+            # A burst start on the open alloc-ID reopens it at the new burst's profile
+            stream += [
+                Descriptor(b, 13, burst_start=1, profile=profile),
+                Descriptor(b, 17, burst_start=1, profile=(profile + 1) % NUM_PROFILES),
+                Descriptor(b, 19, lost=1),
+            ]
+        bench.queue_stream(stream, jitter=False)
+        await bench.drain(20000)
+
+    # Random bursts under random profile sets
+    for _ in range(4):
+        bench.set_shifts(bench.random_shifts())
+        bench.queue_stream(bench.random_bursts(60))
+        await bench.drain(20000)
     bench.check()
