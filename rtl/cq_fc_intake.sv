@@ -274,11 +274,11 @@ module cq_fc_intake
 
   // Form the slot's first frame and its shares
   always_comb begin
-    if (VARIANT == VARIANT_GPON) begin
-      units_a = rec_r.bytes;
-    end else begin
-      units_a = FC_BYTES_W'(({2'b00, rec_r.bytes} + (FC_BYTES_W + 2)'(3)) >> 2);
-    end
+    case (VARIANT)
+      VARIANT_GPON: units_a = rec_r.bytes;
+      VARIANT_50G: units_a = FC_BYTES_W'(({4'b0000, rec_r.bytes} + (FC_BYTES_W + 4)'(15)) >> 4);
+      default: units_a = FC_BYTES_W'(({2'b00, rec_r.bytes} + (FC_BYTES_W + 2)'(3)) >> 2);
+    endcase
     units_base_a = units_a >> cfg_a.slot_log2;
     units_rest_a = units_a[2:0] & ((3'b001 << cfg_a.slot_log2) - 3'b001);
     first_a = cfg_a.epoch + (rec_r.slot << cfg_a.slot_log2);
@@ -604,6 +604,17 @@ module cq_fc_intake
 
   // No unknown control
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_fc_valid, fifo_pop}));
+
+  // A record's bytes become whole 16-byte blocks in the 25G/50G variant
+  if (VARIANT == VARIANT_50G) begin : g_block_check
+    logic [FC_BYTES_W+4:0] block_bytes;
+
+    assign block_bytes = (FC_BYTES_W + 5)'(units_a) << 4;
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        check_a_r |-> block_bytes >= (FC_BYTES_W + 5)'(rec_r.bytes)
+        && block_bytes < (FC_BYTES_W + 5)'(rec_r.bytes) + (FC_BYTES_W + 5)'(16));
+  end
 `endif
 
 endmodule

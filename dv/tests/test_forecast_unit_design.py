@@ -49,7 +49,12 @@ class CalendarModel:
         self.running = [None] * ports
 
     def units(self, count):
-        return count if self.variant == 1 else (count + 3) // 4
+        """Bytes in the variant's forecast units: bytes, 4-byte words or 16-byte blocks."""
+        if self.variant == 1:
+            return count
+        if self.variant == 2:
+            return (count + 15) // 16
+        return (count + 3) // 4
 
     def place(self, port, frame):
         count = self.counter[port]
