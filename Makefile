@@ -33,9 +33,10 @@ CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RV
 NETLIST_F = $(OUT)/netlist/netlist.f
 
 # Shipped builds
-BUILDS := xgs gpon small
+BUILDS := xgs gpon hs small
 BUILD_xgs_PARAMS :=
 BUILD_gpon_PARAMS := -GVARIANT=1
+BUILD_hs_PARAMS := -GVARIANT=2
 BUILD_small_PARAMS := -GNUM_PORTS=2 -GTCONTS_PER_PORT=128 -GONUS_PER_PORT=32 -GFORECAST_CHANNELS=8
 
 FILE_LISTS = $(RTL_F) $(MACROS_F)
@@ -77,7 +78,7 @@ help:
 	@echo "  fairness-full  the mixed-tier fairness row at full population (about 25 minutes, not in CI)"
 	@echo "  format     Verible formatting of rtl/*.sv in place"
 	@echo "  formal     SymbiYosys proofs and their planted-fault runs"
-	@echo "  synth      synthesis of BUILD (xgs, gpon, small) or of one unit (TOP=name); synth-units for all"
+	@echo "  synth      synthesis of BUILD (xgs, gpon, hs, small) or of one unit (TOP=name); synth-units for all"
 	@echo "  pnr        layout of the small build, timing at both corners, equivalence of the routed netlist,"
 	@echo "             with netlist-test and netlist-reset beside the layout"
 	@echo "  netlist-test   the netlist registry rows on the small build's synthesized netlist"
