@@ -1,6 +1,6 @@
 # Synthesis, layout and equivalence targets
 
-# BUILD: xgs, gpon or small; TOP: cq_dba_top or one unit
+# BUILD: xgs, gpon, hs or small; TOP: cq_dba_top or one unit
 BUILD ?= small
 SYN_OUT = $(OUT)/syn
 SYN_ENV = SRC_ROOT=$(abspath $(SRC_ROOT)) RTL_F=$(RTL_F) THREADS=$(JOBS)
@@ -9,6 +9,7 @@ SYN_UNITS = $(filter-out cq_pkg cq_dba_top,$(basename $(notdir $(shell \
 
 # The packer's ONU work table is a register array by design, 7,936 bits at XGS-PON size
 MEMORY_MAX_BITS_xgs := 8192
+MEMORY_MAX_BITS_hs := 8192
 SYN_MEMORY = $(if $(MEMORY_MAX_BITS_$(BUILD)),MEMORY_MAX_BITS=$(MEMORY_MAX_BITS_$(BUILD)))
 
 # Synthesis of one build or unit

@@ -18,9 +18,10 @@ export FLOW_HOME
 case "$BUILD" in
   xgs) build_params="" ;;
   gpon) build_params="VARIANT=1" ;;
+  hs) build_params="VARIANT=2" ;;
   small) build_params="NUM_PORTS=2 TCONTS_PER_PORT=128 ONUS_PER_PORT=32 FORECAST_CHANNELS=8" ;;
   *)
-    echo "synth: unknown BUILD '$BUILD' (xgs, gpon or small)" >&2
+    echo "synth: unknown BUILD '$BUILD' (xgs, gpon, hs or small)" >&2
     exit 2
     ;;
 esac
