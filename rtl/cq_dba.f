@@ -22,6 +22,7 @@ rtl/cq_pi_lane.sv
 rtl/cq_stats.sv
 rtl/cq_guar_alloc.sv
 rtl/cq_surplus_alloc.sv
+rtl/cq_rescale.sv
 rtl/cq_est_pipe.sv
 rtl/cq_round_pipe.sv
 rtl/cq_place_pipe.sv

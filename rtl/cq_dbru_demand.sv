@@ -2,7 +2,9 @@
 
 module cq_dbru_demand
   import cq_pkg::*;
-(
+#(
+    parameter int VARIANT = VARIANT_XGS
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_stall,
@@ -19,6 +21,18 @@ module cq_dbru_demand
     input logic [      SEQ_W-1:0] i_dbru_seq,
     input logic [      AGE_W-1:0] i_dbru_age,
     input logic [OCCUPANCY_W-1:0] i_remaining,
+
+    // ONU rate, read in the 25G/50G variant only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [SHIFT_W-1:0] i_shift,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Rate freeze and the stored figures it holds
+    input logic                        i_freeze,
+    input logic       [    UNIT_W-1:0] i_stored_demand,
+    input logic       [INTEGRAL_W-1:0] i_stored_integral,
+    input logic       [   CLIMB_W-1:0] i_stored_climb,
+    input cq_settle_t                  i_stored_settle,
 
     // PI lane results
     input logic       [    UNIT_W-1:0] i_lo,
@@ -45,11 +59,36 @@ module cq_dbru_demand
 
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
+  // Settle after an update that skips its observation
+  function automatic cq_settle_t settle_stepped(input cq_settle_t settle);
+    case (settle)
+      SETTLE_FIRST: return SETTLE_DUE;
+      SETTLE_SECOND: return SETTLE_NONE;
+      default: return settle;
+    endcase
+  endfunction
+
+  // Words to quanta at a rate shift, rounded up
+  function automatic logic [OCCUPANCY_W-1:0] words_to_quanta(input logic [OCCUPANCY_W-1:0] words,
+                                                             input logic [SHIFT_W-1:0] shift);
+    case (shift)
+      2'd0: return OCCUPANCY_W'(({2'b00, words} + (OCCUPANCY_W + 2)'(3)) >> 2);
+      2'd1: return OCCUPANCY_W'(({1'b0, words} + (OCCUPANCY_W + 1)'(1)) >> 1);
+      default: return words;
+    endcase
+  endfunction
+
   // First stage
   logic new_report;
   logic [SEQ_W-1:0] seq;
   logic [AGE_W-1:0] age;
   logic [OCCUPANCY_W-1:0] remaining;
+  logic [OCCUPANCY_W-1:0] report_units;
+  logic update;
+  logic [UNIT_W-1:0] held_demand;
+  logic [INTEGRAL_W-1:0] held_integral;
+  logic [INTEGRAL_W-1:0] integral_lo;
+  logic [INTEGRAL_W-1:0] integral_hi;
   logic valid_r;
   logic fresh_r;
   logic [SEQ_W-1:0] seq_r;
@@ -81,6 +120,13 @@ module cq_dbru_demand
   // written before the activation never counts as new.
   assign new_report = i_report_seq != i_dbru_seq;
 
+  // Read the occupancy at the ONU's rate
+  if (VARIANT == VARIANT_50G) begin : g_quanta
+    assign report_units = words_to_quanta(i_report_occupancy, i_shift);
+  end else begin : g_units
+    assign report_units = i_report_occupancy;
+  end
+
   always_comb begin
     seq = i_dbru_seq;
     age = i_dbru_age;
@@ -92,7 +138,7 @@ module cq_dbru_demand
     end else if (i_active && new_report) begin
       seq = i_report_seq;
       age = '0;
-      remaining = i_report_occupancy;
+      remaining = report_units;
     end else if (i_active && i_opens_cycle && i_dbru_age != AGE_MAX) begin
       age = i_dbru_age + 1'b1;
     end
@@ -106,6 +152,28 @@ module cq_dbru_demand
     end
   end
 
+  // Hold the stored figures through a rate freeze, inside the bounds when the update runs
+  assign update = i_active & i_opens_cycle;
+  assign integral_lo = {i_lo, INTEGRAL_FRAC'(0)};
+  assign integral_hi = {i_hi, INTEGRAL_FRAC'(0)};
+
+  always_comb begin
+    held_demand   = i_stored_demand;
+    held_integral = i_stored_integral;
+    if (update) begin
+      if (i_stored_demand < i_lo) begin
+        held_demand = i_lo;
+      end else if (i_stored_demand > i_hi) begin
+        held_demand = i_hi;
+      end
+      if (i_stored_integral < integral_lo) begin
+        held_integral = integral_lo;
+      end else if (i_stored_integral > integral_hi) begin
+        held_integral = integral_hi;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_stall) begin
       fresh_r <= i_active & i_reporting & (age < i_stale_limit);
@@ -114,10 +182,12 @@ module cq_dbru_demand
       remaining_r <= remaining;
       lo_r <= i_lo;
       hi_r <= i_hi;
-      lane_demand_r <= i_demand;
-      lane_integral_r <= i_integral;
-      lane_climb_r <= i_climb;
-      lane_settle_r <= i_settle;
+      lane_demand_r <= i_freeze ? held_demand : i_demand;
+      lane_integral_r <= i_freeze ? held_integral : i_integral;
+      lane_climb_r <= i_freeze ? i_stored_climb : i_climb;
+      lane_settle_r <= i_freeze ? (update ? settle_stepped(
+          i_stored_settle
+      ) : i_stored_settle) : i_settle;
       forecast_r <= i_forecast;
       need_r <= i_need;
     end
@@ -199,6 +269,35 @@ module cq_dbru_demand
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && !i_stall && i_active && i_init |=> !fresh_r && remaining_r == '0);
+
+  // A rate freeze holds a valid state, inside the bounds when the update runs
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_freeze |-> i_active && !i_init);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_freeze && update |-> held_demand >= i_lo && held_demand <= i_hi
+      && held_integral >= integral_lo && held_integral <= integral_hi);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_freeze && !i_stall |=> lane_climb_r == $past(
+      i_stored_climb
+  ));
+
+  // A new report's occupancy becomes the rounded-up quanta of its words
+  if (VARIANT == VARIANT_50G) begin : g_quanta_check
+    logic [OCCUPANCY_W+1:0] words_back;
+    logic [1:0] shift_down;
+
+    assign shift_down = 2'd2 - i_shift;
+    assign words_back = (OCCUPANCY_W + 2)'(report_units) << shift_down;
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid && i_active |-> int'(i_shift) <= rate_shift_max(
+        VARIANT
+    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid && i_active && new_report |-> words_back >= (OCCUPANCY_W + 2)'(i_report_occupancy)
+        && words_back < (OCCUPANCY_W + 2)'(i_report_occupancy)
+        + ((OCCUPANCY_W + 2)'(1) << shift_down));
+  end
 `endif
 
 endmodule

@@ -171,6 +171,8 @@ module cq_engine
   logic charge_en;
   logic [OIDX_W-1:0] charge_onu;
   logic [CHARGE_W-1:0] charge;
+  cq_onu_view_t onu_view;
+  assign onu_view = '0;
   logic est_take;
   logic [OIDX_W-1:0] est_take_onu;
   logic [UNIT_W-1:0] est_take_units;
@@ -506,6 +508,7 @@ module cq_engine
       .o_charge_en    (charge_en),
       .o_charge_onu   (charge_onu),
       .i_charge       (charge),
+      .i_onu_view     (onu_view),
       .o_wb           (est_wb),
       .o_wb_index     (est_wb_index),
       .o_state        (est_state),

@@ -46,9 +46,13 @@ module cq_est_pipe
     input  logic [      UNIT_W-1:0] i_fc_rd_units,
 
     // ONU charge lookup, answered one clock cycle after an enabled lookup
-    output logic                o_charge_en,
-    output logic [  OIDX_W-1:0] o_charge_onu,
-    input  logic [CHARGE_W-1:0] i_charge,
+    output logic                        o_charge_en,
+    output logic         [  OIDX_W-1:0] o_charge_onu,
+    input  logic         [CHARGE_W-1:0] i_charge,
+    // The rescale reads only the rate shift of the view
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cq_onu_view_t                i_onu_view,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Write-back
     output logic                     o_wb,
@@ -84,11 +88,17 @@ module cq_est_pipe
   localparam int FC_DEPTH = FC_READ_LATENCY + 1;
   localparam int BACKLOG_W = UNIT_W + 1;
   localparam int FC_SUM_W = UNIT_W + 2;
+  localparam int RESCALE_STAGE = CHARGE_STAGE;
 
   if (WRITE_STAGE != GUAR_STAGE + GUAR_LATENCY || GUAR_STAGE != DBRU_STAGE + DBRU_LATENCY
       || DBRU_STAGE != READ_STAGE + PI_LATENCY || DBRU_LATENCY < 2)
   begin : g_stage_check
     $error("cq_est_pipe stages do not match the unit latencies");
+  end
+
+  // The rate of the state is settled before the calendar answer is taken
+  if (RESCALE_STAGE >= FC_STAGE) begin : g_rescale_stage_check
+    $error("cq_est_pipe rescales the state after the forecast stage");
   end
 
   // The need takes the two clock cycles of the report stage
@@ -109,6 +119,7 @@ module cq_est_pipe
     logic                  init;
     logic                  fc_read;
     logic [BACKLOG_W-1:0]  fc_backlog;
+    logic                  rate_freeze;
     cq_report_t            report;
     cq_state_t             state;
   } side_t;
@@ -174,6 +185,10 @@ module cq_est_pipe
   logic [UNIT_W-1:0] alloc_demand;
   logic [FIGURE_W-1:0] fc_dropped_r;
   side_t side;
+  side_t rescaled;
+  cq_state_t rescale_state;
+  logic rescale_freeze;
+  logic [UNIT_W-1:0] fc_amount;
   // The allocator inputs ride along to the write stage unused
   /* verilator lint_off UNUSEDSIGNAL */
   side_t last;
@@ -245,7 +260,7 @@ module cq_est_pipe
       end
       side_r[READ_STAGE+1] <= side;
       for (int stage = READ_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
-        side_r[stage] <= side_r[stage-1];
+        side_r[stage] <= (stage == RESCALE_STAGE + 1) ? rescaled : side_r[stage-1];
       end
       charge_r[CHARGE_STAGE+1] <= i_charge;
       for (int stage = CHARGE_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
@@ -320,11 +335,36 @@ module cq_est_pipe
       side.state = '0;
     end
 
-    // Add the last grant of a discarded list to the backlog
     side.fc_read = o_fc_rd_valid;
     side.fc_backlog = BACKLOG_W'(side.state.fc_backlog);
-    if (i_req.late && side.state.fc_last) begin
-      side.fc_backlog = BACKLOG_W'(side.state.fc_backlog) + BACKLOG_W'(side.state.last_grant);
+    side.rate_freeze = 1'b0;
+  end
+
+  // Rescale the state at its ONU's rate when the view arrives
+  cq_rescale #(
+      .VARIANT(VARIANT)
+  ) u_rescale (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (valid_r[RESCALE_STAGE] & ~i_hold),
+      .i_active     (side_r[RESCALE_STAGE].active),
+      .i_init       (side_r[RESCALE_STAGE].init),
+      .i_opens_cycle(i_req.opens_cycle),
+      .i_shift      (i_onu_view.shift),
+      .i_state      (side_r[RESCALE_STAGE].state),
+      .o_state      (rescale_state),
+      .o_freeze     (rescale_freeze)
+  );
+
+  // Add the last grant of a discarded list to the rescaled backlog
+  always_comb begin
+    rescaled = side_r[RESCALE_STAGE];
+    rescaled.state = rescale_state;
+    rescaled.rate_freeze = rescale_freeze;
+    rescaled.fc_backlog = BACKLOG_W'(rescale_state.fc_backlog);
+    if (i_req.late && rescale_state.fc_last) begin
+      rescaled.fc_backlog = BACKLOG_W'(rescale_state.fc_backlog)
+          + BACKLOG_W'(rescale_state.last_grant);
     end
   end
 
@@ -356,11 +396,20 @@ module cq_est_pipe
       .o_count(fc_count)
   );
 
+  // Read a forecast at the T-CONT's rate, min(amount x 2^s, 65535) in the 25G/50G variant
+  if (VARIANT == VARIANT_50G) begin : g_fc_rate
+    logic [UNIT_W+2:0] fc_raised;
+
+    assign fc_raised = (UNIT_W + 3)'(fc_head.amount) << side_r[FC_STAGE].state.rate_shift;
+    assign fc_amount = (fc_raised > (UNIT_W + 3)'(UNIT_MAX)) ? UNIT_MAX : fc_raised[UNIT_W-1:0];
+  end else begin : g_fc_units
+    assign fc_amount = fc_head.amount;
+  end
+
   // Take the answer and add the backlog to its units
   assign fc_pop = valid_r[FC_STAGE] & side_r[FC_STAGE].fc_read & ~i_hold;
   assign fc_hit = side_r[FC_STAGE].fc_read & fc_head.hit;
-  assign fc_sum = (fc_hit ? FC_SUM_W'(fc_head.amount) : '0)
-      + FC_SUM_W'(side_r[FC_STAGE].fc_backlog);
+  assign fc_sum = (fc_hit ? FC_SUM_W'(fc_amount) : '0) + FC_SUM_W'(side_r[FC_STAGE].fc_backlog);
 
   // Cap the need at hi and find what the fixed grant leaves, beside the report stage's first
   // clock cycle, which takes the lack to the allocator
@@ -433,7 +482,9 @@ module cq_est_pipe
       .o_hi                 (lane_hi)
   );
 
-  cq_dbru_demand u_dbru_demand (
+  cq_dbru_demand #(
+      .VARIANT(VARIANT)
+  ) u_dbru_demand (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_stall           (i_hold),
@@ -448,6 +499,12 @@ module cq_est_pipe
       .i_dbru_seq        (side_r[DBRU_STAGE].state.dbru_seq),
       .i_dbru_age        (side_r[DBRU_STAGE].state.dbru_age),
       .i_remaining       (side_r[DBRU_STAGE].state.remaining),
+      .i_shift           (side_r[DBRU_STAGE].state.rate_shift),
+      .i_freeze          (side_r[DBRU_STAGE].rate_freeze),
+      .i_stored_demand   (side_r[DBRU_STAGE].state.demand),
+      .i_stored_integral (side_r[DBRU_STAGE].state.integral),
+      .i_stored_climb    (side_r[DBRU_STAGE].state.climb),
+      .i_stored_settle   (side_r[DBRU_STAGE].state.settle),
       .i_lo              (lane_lo),
       .i_hi              (lane_hi),
       .i_demand          (lane_demand),

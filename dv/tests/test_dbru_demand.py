@@ -1,4 +1,9 @@
-"""Status-reporting demand stage against the reported-demand rule, with stalls."""
+"""Status-reporting demand stage against the reported-demand rule, with stalls.
+
+The stage also applies the freeze case of the PI update that a rate change asks for, and in the
+25G/50G variant reads a new report's occupancy in words as ceil(words / 2^(2 - s)) quanta at the
+ONU's rate shift s.
+"""
 
 import random
 
@@ -16,47 +21,77 @@ UNIT_MAX = 0xFFFF
 OCCUPANCY_MAX = (1 << 24) - 1
 INTEGRAL_MAX = (1 << 24) - 1
 INTEGRAL_FRAC = 8
+VARIANT_50G = 2
+SETTLE_STEPPED = {0: 0, 1: 1, 2: 1, 3: 0}
 
 INPUTS = ("i_valid", "i_active", "i_init", "i_reporting", "i_opens_cycle", "i_stale_limit",
           "i_report_seq", "i_report_occupancy", "i_dbru_seq", "i_dbru_age", "i_remaining", "i_lo",
-          "i_hi", "i_demand", "i_integral", "i_climb", "i_settle", "i_forecast", "i_need")
+          "i_hi", "i_demand", "i_integral", "i_climb", "i_settle", "i_forecast", "i_need",
+          "i_shift", "i_freeze", "i_stored_demand", "i_stored_integral", "i_stored_climb",
+          "i_stored_settle")
 OUTPUTS = ("o_demand", "o_integral", "o_dbru_seq", "o_dbru_age", "o_remaining", "o_climb",
            "o_settle", "o_alloc_demand")
 
 
-def model_demand(item):
+def occupancy_units(item, variant):
+    """A report's occupancy in the units the estimate pass reads."""
+    if variant != VARIANT_50G:
+        return item["i_report_occupancy"]
+    per_quantum = 1 << (2 - item["i_shift"])
+    return -(-item["i_report_occupancy"] // per_quantum)
+
+
+def pi_results(item, counts):
+    """Demand, integral, climb and settle after the PI update, a rate freeze holding the stored
+    figures: inside [lo, hi] with settle stepped when the update runs, unchanged otherwise."""
+    if not item["i_freeze"]:
+        return item["i_demand"], item["i_integral"], item["i_climb"], item["i_settle"]
+    lo, hi = item["i_lo"], item["i_hi"]
+    demand, integral = item["i_stored_demand"], item["i_stored_integral"]
+    climb, settle = item["i_stored_climb"], item["i_stored_settle"]
+    if item["i_active"] and item["i_opens_cycle"]:
+        counts["freeze_update"] += 1
+        demand = min(max(demand, lo), hi)
+        integral = min(max(integral, lo << INTEGRAL_FRAC), hi << INTEGRAL_FRAC)
+        settle = SETTLE_STEPPED[settle]
+    else:
+        counts["freeze_kept"] += 1
+    return demand, integral, climb, settle
+
+
+def model_demand(item, variant, counts):
     """The same fields from the reference model's reported-demand step, for an active T-CONT."""
+    demand, integral, climb, settle = pi_results(item, dict.fromkeys(counts, 0))
     state = StateEntry(dbru_seq=item["i_dbru_seq"], dbru_age=item["i_dbru_age"],
-                       remaining=item["i_remaining"], demand=item["i_demand"],
-                       integral=item["i_integral"], climb=item["i_climb"],
-                       settle=item["i_settle"], valid=1)
+                       remaining=item["i_remaining"], demand=demand,
+                       integral=integral, climb=climb,
+                       settle=settle, valid=1)
     report_demand(state, item["i_reporting"], item["i_init"], item["i_opens_cycle"],
-                  item["i_stale_limit"], item["i_report_seq"], item["i_report_occupancy"],
+                  item["i_stale_limit"], item["i_report_seq"], occupancy_units(item, variant),
                   item["i_lo"], item["i_hi"])
     return (state.demand, state.integral, state.dbru_seq, state.dbru_age, state.remaining,
             state.climb, state.settle)
 
 
-def reported_demand(item, counts):
+def reported_demand(item, counts, variant):
     """Reported demand of the estimate pass for one T-CONT; returns the output fields.
 
     The allocator's demand is the forecast need's lack in a forecast frame and the demand
     otherwise.
     """
-    fields = rule_demand(item, counts)
+    fields = rule_demand(item, counts, variant)
     if item["i_active"]:
-        assert fields == model_demand(item), \
-            f"rule {fields} and reference model {model_demand(item)} disagree for {item}"
+        model = model_demand(item, variant, counts)
+        assert fields == model, f"rule {fields} and reference model {model} disagree for {item}"
     if item.get("i_forecast"):
         counts["forecast"] += 1
     return (*fields, item["i_need"] if item.get("i_forecast") else fields[0])
 
 
-def rule_demand(item, counts):
+def rule_demand(item, counts, variant):
     """The reported-demand rule written out, with its branches counted."""
     seq, age, remaining = item["i_dbru_seq"], item["i_dbru_age"], item["i_remaining"]
-    demand, integral = item["i_demand"], item["i_integral"]
-    climb, settle = item["i_climb"], item["i_settle"]
+    demand, integral, climb, settle = pi_results(item, counts)
     if not item["i_active"]:
         counts["inactive"] += 1
         return demand, integral, seq, age, remaining, climb, settle
@@ -64,7 +99,7 @@ def rule_demand(item, counts):
         seq, age, remaining = item["i_report_seq"], AGE_MAX, 0
         counts["init"] += 1
     elif item["i_report_seq"] != seq:
-        seq, age, remaining = item["i_report_seq"], 0, item["i_report_occupancy"]
+        seq, age, remaining = item["i_report_seq"], 0, occupancy_units(item, variant)
         counts["new"] += 1
     elif item["i_opens_cycle"]:
         if age == AGE_MAX:
@@ -79,13 +114,14 @@ def rule_demand(item, counts):
     return demand, integral, seq, age, remaining, climb, settle
 
 
-def random_item(rng):
+def random_item(rng, variant):
     lo = rng.choice((0, rng.randrange(UNIT_MAX + 1), rng.randrange(2000)))
     hi = max(lo, rng.choice((UNIT_MAX, rng.randrange(UNIT_MAX + 1), lo + rng.randrange(3000))))
     hi = min(hi, UNIT_MAX)
     seq = rng.randrange(SEQ_MAX + 1)
     climb = rng.choice((0, 0, 1, 2))
-    return {
+    stored_climb = rng.choice((0, 0, 1, 2))
+    item = {
         "i_valid": 1,
         "i_active": int(rng.random() < 0.92),
         "i_init": int(rng.random() < 0.1),
@@ -107,7 +143,20 @@ def random_item(rng):
         "i_settle": rng.choice((1, 2, 3)) if climb == 0 and rng.random() < 0.6 else 0,
         "i_forecast": int(rng.random() < 0.25),
         "i_need": rng.randrange(UNIT_MAX + 1),
+        "i_shift": rng.randrange(3 if variant == VARIANT_50G else 4),
+        "i_freeze": int(rng.random() < 0.2),
+        "i_stored_demand": rng.choice((rng.randrange(UNIT_MAX + 1), rng.randrange(3000), 0,
+                                       UNIT_MAX)),
+        "i_stored_integral": rng.choice((rng.randrange(INTEGRAL_MAX + 1),
+                                         rng.randrange(3000 << INTEGRAL_FRAC), INTEGRAL_MAX)),
+        "i_stored_climb": stored_climb,
+        "i_stored_settle": rng.choice((1, 2, 3)) if stored_climb == 0 and rng.random() < 0.6
+        else 0,
     }
+    # A rate freeze holds a valid state only
+    if not item["i_active"] or item["i_init"]:
+        item["i_freeze"] = 0
+    return item
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -115,6 +164,7 @@ def random_item(rng):
 async def test_random_items(dut, seed):
     """Random T-CONTs through both stages, gaps and stalls, checked against the rule."""
     rng = random.Random(seed)
+    variant = int(dut.VARIANT.value)
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
     dut.i_rst_n.value = 0
     dut.i_stall.value = 0
@@ -125,7 +175,8 @@ async def test_random_items(dut, seed):
     dut.i_rst_n.value = 1
 
     counts = {key: 0 for key in ("inactive", "init", "new", "age_saturated", "clamp_lo",
-                                 "clamp_hi", "reported", "stale", "estimated", "forecast")}
+                                 "clamp_hi", "reported", "stale", "estimated", "forecast",
+                                 "freeze_update", "freeze_kept")}
     stages = [None, None]
     checked = 0
     errors = []
@@ -143,7 +194,7 @@ async def test_random_items(dut, seed):
 
         # Drive this clock cycle
         stall = int(rng.random() < 0.2)
-        item = random_item(rng) if rng.random() < 0.85 else None
+        item = random_item(rng, variant) if rng.random() < 0.85 else None
         dut.i_stall.value = stall
         if item is None:
             dut.i_valid.value = 0
@@ -151,7 +202,8 @@ async def test_random_items(dut, seed):
             for name in INPUTS:
                 getattr(dut, name).value = item[name]
         if not stall:
-            stages = [None if item is None else reported_demand(item, counts), stages[0]]
+            stages = [None if item is None else reported_demand(item, counts, variant),
+                      stages[0]]
         await FallingEdge(dut.i_clk)
 
     dut._log.info("seed %d: %d items checked, %s", seed, checked, counts)
@@ -165,6 +217,7 @@ async def test_random_items(dut, seed):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_report_lifetime(dut):
     """One T-CONT over DBA cycles: init, a report, ageing to stale, a new report, remaining kept."""
+    variant = int(dut.VARIANT.value)
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
     dut.i_rst_n.value = 0
     dut.i_stall.value = 0
@@ -175,7 +228,8 @@ async def test_report_lifetime(dut):
     dut.i_rst_n.value = 1
 
     counts = {key: 0 for key in ("inactive", "init", "new", "age_saturated", "clamp_lo",
-                                 "clamp_hi", "reported", "stale", "estimated")}
+                                 "clamp_hi", "reported", "stale", "estimated", "freeze_update",
+                                 "freeze_kept")}
     state = {"seq": 0, "age": 0, "remaining": 0, "demand": 100, "integral": 100 << 8}
     store_seq, store_occupancy = 5, 0
     limit, lo, hi = 3, 100, 9000
@@ -195,8 +249,10 @@ async def test_report_lifetime(dut):
                 "i_hi": hi, "i_demand": state["demand"], "i_integral": state["integral"],
                 "i_climb": len(log) % 3,
                 "i_settle": 1 + (len(log) // 3) % 3 if len(log) % 3 == 0 else 0,
-                "i_forecast": 0, "i_need": 0}
-        expected = reported_demand(item, counts)
+                "i_forecast": 0, "i_need": 0, "i_shift": 2, "i_freeze": 0,
+                "i_stored_demand": 0, "i_stored_integral": 0, "i_stored_climb": 0,
+                "i_stored_settle": 0}
+        expected = reported_demand(item, counts, variant)
         for name in INPUTS:
             getattr(dut, name).value = item[name]
         await FallingEdge(dut.i_clk)
@@ -220,3 +276,52 @@ async def test_report_lifetime(dut):
     assert log[5][1] == 3 and log[5][0] == log[4][0]
     assert log[6] == (lo, 0) and log[7] == (hi, 0)
     assert log[8][1] == 1
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_rates(dut):
+    """Reports read at every rate shift, and a rate freeze at and between DBA-cycle openings."""
+    variant = int(dut.VARIANT.value)
+    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
+    dut.i_rst_n.value = 0
+    dut.i_stall.value = 0
+    for name in INPUTS:
+        getattr(dut, name).value = 0
+    await ClockCycles(dut.i_clk, 3)
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+
+    counts = dict.fromkeys(("inactive", "init", "new", "age_saturated", "clamp_lo", "clamp_hi",
+                            "reported", "stale", "estimated", "freeze_update", "freeze_kept"), 0)
+    base = {"i_valid": 1, "i_active": 1, "i_init": 0, "i_reporting": 1, "i_opens_cycle": 0,
+            "i_stale_limit": 8, "i_dbru_seq": 0, "i_dbru_age": 0, "i_remaining": 0, "i_lo": 0,
+            "i_hi": UNIT_MAX, "i_demand": 77, "i_integral": 77 << INTEGRAL_FRAC, "i_climb": 1,
+            "i_settle": 0, "i_forecast": 0, "i_need": 0, "i_freeze": 0, "i_stored_demand": 0,
+            "i_stored_integral": 0, "i_stored_climb": 0, "i_stored_settle": 0}
+    cases = []
+    # Every rate with occupancies around the rounding steps and at the top of the range
+    for shift in (0, 1, 2):
+        for occupancy in (0, 1, 2, 3, 4, 5, 7, 8, 9, 1001, OCCUPANCY_MAX - 1, OCCUPANCY_MAX):
+            cases.append(dict(base, i_shift=shift, i_report_seq=1, i_report_occupancy=occupancy))
+    # A freeze with and without an update, stored figures outside and inside the bounds
+    for opens in (0, 1):
+        for stored_demand, stored_integral in ((50, 60000), (500, 500 << INTEGRAL_FRAC),
+                                               (9000, 100)):
+            for stored_settle in (0, 1, 2, 3):
+                cases.append(dict(base, i_shift=1, i_report_seq=0, i_report_occupancy=0,
+                                  i_reporting=0, i_opens_cycle=opens, i_lo=100, i_hi=4000,
+                                  i_demand=200, i_integral=200 << INTEGRAL_FRAC, i_freeze=1,
+                                  i_stored_demand=stored_demand,
+                                  i_stored_integral=stored_integral, i_stored_climb=0,
+                                  i_stored_settle=stored_settle))
+    for item in cases:
+        expected = reported_demand(item, counts, variant)
+        for name in INPUTS:
+            getattr(dut, name).value = item[name]
+        await FallingEdge(dut.i_clk)
+        dut.i_valid.value = 0
+        await FallingEdge(dut.i_clk)
+        got = tuple(int(getattr(dut, name).value) for name in OUTPUTS)
+        assert got == expected, f"{item}: got {got}, expected {expected}"
+    dut._log.info("%d cases in variant %d, %s", len(cases), variant, counts)
+    assert counts["freeze_update"] and counts["freeze_kept"] and counts["new"]
