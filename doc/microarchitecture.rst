@@ -69,9 +69,12 @@ between units; the behaviour seen outside is in the interface specification.
    * - ``cq_pi_lane``
      - per engine
      - per-T-CONT figures and PI update
+   * - ``cq_rescale``
+     - per engine (in ``cq_est_pipe``)
+     - rate-change rescale of the T-CONT state in the 25G/50G variant
    * - ``cq_dbru_demand``
      - per engine
-     - report sequence and age, demand of status-reporting T-CONTs
+     - report sequence and age, demand of status-reporting T-CONTs, rate freeze
    * - ``cq_guar_alloc``
      - per engine
      - fixed and assured grants, record budget
@@ -431,6 +434,16 @@ queue overflow, an unmapped allocation, a header error and a lost
 descriptor, and drives ``o_overflow_sticky`` set by overflow until
 ``i_overflow_clear``.
 
+Each descriptor carries ``i_desc_profile`` through the queue. A burst-start
+descriptor sets the unit's burst profile (0 after reset), and the open
+allocation always has that profile, because only a burst start changes it and
+a burst start always opens an allocation. In the 25G/50G variant
+(``VARIANT = 2``) the clock cycle that closes an allocation looks the profile
+up in ``i_profile_shift`` (the port's active set, ``o_port_cfg[p].shift``)
+and converts the saturated word sums to quanta, ``ceil(words / 2^(2 - s))``,
+on their way into the pairing queue. The other variants push the sums as
+they are and ignore the profile.
+
 Observation store
 -----------------
 
@@ -466,7 +479,10 @@ and odd by the lowest index bit. The sequences are also kept in a private
 RAM of ``TCONTS_PER_PORT / 2`` words of two sequences each, which the intake
 reads and writes back one higher for every accepted report. The intake
 therefore never reads the store and takes a store half only to write it. The init sweep clears both in
-``TCONTS_PER_PORT / 2`` clock cycles and then raises ``o_init_done``.
+``TCONTS_PER_PORT / 2`` clock cycles and then raises ``o_init_done``. The
+25G/50G variant stores the reported words unchanged, as XGS-PON does, and the
+estimate pass converts them at the ONU's rate (see Engine hookup of the report
+store).
 
 A report in clock cycle ``c`` is handled on this schedule. The engine side
 of the store sees it from the read the engine issues in clock cycle
@@ -629,7 +645,7 @@ packer's records on their way to the list buffer and counts them.
 ``cq_pass_ctrl`` keeps the per-port bank selects, the guaranteed, non-assured
 and best-effort start pointers, the ONU start pointers and each tier's
 first-round charges of the port's last computation. ``cq_est_pipe``
-holds ``cq_pi_lane``, ``cq_dbru_demand`` and ``cq_guar_alloc``.
+holds ``cq_pi_lane``, ``cq_rescale``, ``cq_dbru_demand`` and ``cq_guar_alloc``.
 
 Each pass issues one T-CONT per clock cycle and writes back the T-CONT issued
 an odd, fixed number of clock cycles earlier, so the read and the write fall
@@ -820,6 +836,65 @@ carry as dropped units. The zero test of the carry only selects the new age,
 so it stays off the adder's path. The aged units are added to the units that
 the carry cap drops after the output register, because the cap's compare
 chain already fills the second stage.
+
+Rate rescale
+~~~~~~~~~~~~
+
+``cq_rescale`` is combinational and sits in ``cq_est_pipe`` at
+``RESCALE_STAGE``, the clock cycle in which the packer's ONU lookup answers
+(``CHARGE_STAGE = EST_READ_STAGE + 2``). It takes the T-CONT's state from the
+side figures and the ONU's rate shift ``s`` from the lookup's
+``cq_onu_view_t``, and the pipeline writes its result into the side figures
+of the next stage, so every stage from ``RESCALE_STAGE + 1`` on sees the state
+at the ONU's rate. In the 25G/50G variant:
+
+* A state being initialized takes ``rate_shift = s``.
+* A valid state with ``rate_shift`` other than ``s`` has ``demand``,
+  ``carry``, ``unserved``, ``fc_backlog``, ``integral`` and ``remaining``
+  shifted by ``s - rate_shift`` bits (left with saturation, right with the
+  bits dropped) and both deficits shifted arithmetically with saturation to
+  24 signed bits. It takes ``rate_shift = s``, sets ``rescale_hold`` and
+  raises ``o_freeze``.
+* A valid state with ``rescale_hold`` set and no rate change raises
+  ``o_freeze`` and clears the hold when the request opens a DBA cycle.
+
+The other variants pass the state through with ``o_freeze`` low. The freeze
+rides in the side figures to ``EST_DBRU_STAGE``. The PI lane has by then run
+on the state as read, so ``cq_dbru_demand`` replaces the lane's demand,
+integral, climb and settle by the freeze case of the stored, rescaled
+figures: demand and integral clamped to the lane's ``[lo, hi]`` and settle
+stepped when the update runs, all four unchanged when it does not. The
+reported demand still takes precedence after that. The late-list addition
+to the forecast backlog, ``B + last_grant``, is made on the rescaled backlog
+at ``RESCALE_STAGE``.
+
+.. list-table:: ``cq_rescale`` ports besides clock and reset
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_valid``
+     - in
+     - 1
+     - a T-CONT advances in this clock cycle, for the assertions only
+   * - ``i_active``, ``i_init``, ``i_opens_cycle``
+     - in
+     - 1 each
+     - SLA entry active, state being initialized, request opens a DBA cycle
+   * - ``i_shift``
+     - in
+     - ``SHIFT_W``
+     - rate shift of the T-CONT's ONU
+   * - ``i_state``, ``o_state``
+     - in, out
+     - ``cq_state_t``
+     - state as read and at the ONU's rate
+   * - ``o_freeze``
+     - out
+     - 1
+     - the PI update of this T-CONT takes the freeze case
 
 Surplus allocator
 ~~~~~~~~~~~~~~~~~
@@ -1064,6 +1139,11 @@ The top level ANDs ``i_fc_valid`` and the unit's ready with ``init_done``,
 so the stream takes no record before every unit's init sweep has ended, as
 ``STATUS.init_done`` shows it.
 
+In the 25G/50G variant the intake counts a record's bytes in 16-byte blocks,
+``ceil(bytes / 16)``, in place of 4-byte words, and the calendar holds
+blocks. The estimate pass reads an entry as ``min(units x 2^s, 65535)``
+quanta at its ONU's rate shift ``s``.
+
 Engine hookup of the calendar
 -----------------------------
 
@@ -1087,10 +1167,12 @@ The need is formed beside the report stage, so no stage is added:
 
    * - Stage
      - Step
-   * - ``EST_READ_STAGE``
-     - ``B + last_grant`` when the request is late and ``fc_last`` is set
+   * - ``RESCALE_STAGE``
+     - ``B + last_grant`` when the request is late and ``fc_last`` is set,
+       on the rescaled ``B``
    * - ``EST_READ_STAGE + FC_READ_LATENCY + 1``
-     - pop the answer, ``U + B`` (0 units without a hit)
+     - pop the answer, ``U + B`` (0 units without a hit), ``U`` raised to
+       the ONU's rate in the 25G/50G variant
    * - ``EST_DBRU_STAGE``
      - ``N = min(U + B, hi)`` with the lane's ``hi``, the excess ``U + B - N``,
        and ``lack`` from the fixed grant that the allocator will give, which
@@ -1477,6 +1559,12 @@ figure and ``lo`` are delayed by ``DBRU_LATENCY`` registers that also hold on
 ``est_hold``. The written state takes its integral and demand from the
 unit, and its ``dbru_seq``, ``dbru_age``, ``remaining``, ``climb`` and
 ``settle`` from the unit's outputs carried to ``EST_WRITE_STAGE``.
+
+The unit also takes the rescaled state's ``rate_shift`` (``i_shift``), the
+freeze flag of ``cq_rescale`` (``i_freeze``) and the stored demand, integral,
+climb and settle (``i_stored_*``). In the 25G/50G variant a new report's
+occupancy becomes ``remaining = ceil(occupancy / 2^(2 - s))`` quanta as it is
+taken.
 
 The placement pass writes back every T-CONT, and its answer stage lowers
 ``remaining`` by the placed grant ``p``, saturating at zero.
