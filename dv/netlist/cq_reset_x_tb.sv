@@ -57,6 +57,7 @@ module cq_reset_x_tb
   logic [NUM_PORTS-1:0] i_desc_idle = '0;
   logic [NUM_PORTS-1:0] i_desc_header_error = '0;
   logic [NUM_PORTS-1:0] i_desc_burst_start = '0;
+  logic [NUM_PORTS-1:0][PROFILE_W-1:0] i_desc_profile = '0;
   logic [NUM_PORTS-1:0] i_desc_burst_end = '0;
   logic [NUM_PORTS-1:0] i_desc_lost = '0;
   logic [NUM_PORTS-1:0] i_dbru_valid = '0;
@@ -113,6 +114,7 @@ module cq_reset_x_tb
       .i_desc_idle        (i_desc_idle),
       .i_desc_header_error(i_desc_header_error),
       .i_desc_burst_start (i_desc_burst_start),
+      .i_desc_profile     (i_desc_profile),
       .i_desc_burst_end   (i_desc_burst_end),
       .i_desc_lost        (i_desc_lost),
       .i_dbru_valid       (i_dbru_valid),
