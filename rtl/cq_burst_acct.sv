@@ -127,6 +127,7 @@ module cq_burst_acct
   logic [SHIFT_W-1:0] closing_shift;
   /* verilator lint_on UNUSEDSIGNAL */
   closed_t closing;
+  logic closing_push;
 
   // Lookup and pairing
   logic [PENDING_W-1:0] pending_r;
@@ -307,20 +308,44 @@ module cq_burst_acct
   assign o_lookup_alloc_id = lookup_id_r;
 
   // Queue closed allocations and lookup answers in allocation order
-  assign closed_push = close_previous | close_own;
+  assign closing_push = close_previous | close_own;
   assign closing = close_previous ? open_sum_r : head_sum;
   assign closing_profile = close_previous ? burst_profile_r : head_profile;
   assign closing_shift = i_profile_shift[closing_profile];
 
   // Convert the closing sums from words to quanta at the profile's rate
+  // The conversion's carry chain does not fit behind the head sum's adder in one clock cycle, so
+  // the sums and the rate looked up at the close are registered and converted in the next one.
   if (VARIANT == VARIANT_50G) begin : g_quanta
+    logic closing_push_r;
+    closed_t converting;
+    logic [SHIFT_W-1:0] converting_shift;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        closing_push_r <= 1'b0;
+      end else begin
+        closing_push_r <= closing_push;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (closing_push) begin
+        converting <= closing;
+        converting_shift <= closing_shift;
+      end
+    end
+
+    assign closed_push = closing_push_r;
+
     always_comb begin
-      closed_in = closing;
-      closed_in.data_units = words_to_quanta(closing.data_units, closing_shift);
-      closed_in.idle_units = words_to_quanta(closing.idle_units, closing_shift);
+      closed_in = converting;
+      closed_in.data_units = words_to_quanta(converting.data_units, converting_shift);
+      closed_in.idle_units = words_to_quanta(converting.idle_units, converting_shift);
     end
   end else begin : g_units
-    assign closed_in = closing;
+    assign closed_push = closing_push;
+    assign closed_in   = closing;
   end
 
   cq_fifo #(
@@ -432,20 +457,22 @@ module cq_burst_acct
     logic [UNIT_W+1:0] idle_back;
     logic [1:0] shift_down;
 
-    assign shift_down = 2'd2 - closing_shift;
+    assign shift_down = 2'd2 - g_quanta.converting_shift;
     assign data_back  = (UNIT_W + 2)'(closed_in.data_units) << shift_down;
     assign idle_back  = (UNIT_W + 2)'(closed_in.idle_units) << shift_down;
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        closed_push |-> int'(closing_shift) <= rate_shift_max(
+        closed_push |-> int'(g_quanta.converting_shift) <= rate_shift_max(
         VARIANT
     ));
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        closed_push |-> data_back >= (UNIT_W + 2)'(closing.data_units)
-        && data_back < (UNIT_W + 2)'(closing.data_units) + ((UNIT_W + 2)'(1) << shift_down));
+        closed_push |-> data_back >= (UNIT_W + 2)'(g_quanta.converting.data_units)
+        && data_back < (UNIT_W + 2)'(g_quanta.converting.data_units)
+        + ((UNIT_W + 2)'(1) << shift_down));
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        closed_push |-> idle_back >= (UNIT_W + 2)'(closing.idle_units)
-        && idle_back < (UNIT_W + 2)'(closing.idle_units) + ((UNIT_W + 2)'(1) << shift_down));
+        closed_push |-> idle_back >= (UNIT_W + 2)'(g_quanta.converting.idle_units)
+        && idle_back < (UNIT_W + 2)'(g_quanta.converting.idle_units)
+        + ((UNIT_W + 2)'(1) << shift_down));
   end else begin : g_units_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_push |-> closed_in == closing);
   end

@@ -96,8 +96,8 @@ module cq_est_pipe
     $error("cq_est_pipe stages do not match the unit latencies");
   end
 
-  // The rate of the state is settled before the calendar answer is taken
-  if (RESCALE_STAGE >= FC_STAGE) begin : g_rescale_stage_check
+  // The rate and the backlog of the state are settled before the calendar answer is taken
+  if (RESCALE_STAGE + 2 > FC_STAGE) begin : g_rescale_stage_check
     $error("cq_est_pipe rescales the state after the forecast stage");
   end
 
@@ -186,6 +186,7 @@ module cq_est_pipe
   logic [FIGURE_W-1:0] fc_dropped_r;
   side_t side;
   side_t rescaled;
+  side_t backlogged;
   cq_state_t rescale_state;
   logic rescale_freeze;
   logic [UNIT_W-1:0] fc_amount;
@@ -260,7 +261,8 @@ module cq_est_pipe
       end
       side_r[READ_STAGE+1] <= side;
       for (int stage = READ_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
-        side_r[stage] <= (stage == RESCALE_STAGE + 1) ? rescaled : side_r[stage-1];
+        side_r[stage] <= (stage == RESCALE_STAGE + 1) ? rescaled
+            : (stage == RESCALE_STAGE + 2) ? backlogged : side_r[stage-1];
       end
       charge_r[CHARGE_STAGE+1] <= i_charge;
       for (int stage = CHARGE_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
@@ -356,15 +358,19 @@ module cq_est_pipe
       .o_freeze     (rescale_freeze)
   );
 
-  // Add the last grant of a discarded list to the rescaled backlog
   always_comb begin
     rescaled = side_r[RESCALE_STAGE];
     rescaled.state = rescale_state;
     rescaled.rate_freeze = rescale_freeze;
     rescaled.fc_backlog = BACKLOG_W'(rescale_state.fc_backlog);
-    if (i_req.late && rescale_state.fc_last) begin
-      rescaled.fc_backlog = BACKLOG_W'(rescale_state.fc_backlog)
-          + BACKLOG_W'(rescale_state.last_grant);
+  end
+
+  // Add the last grant of a discarded list to the rescaled backlog, a stage after the rescale
+  always_comb begin
+    backlogged = side_r[RESCALE_STAGE+1];
+    if (i_req.late && backlogged.state.fc_last) begin
+      backlogged.fc_backlog = BACKLOG_W'(backlogged.state.fc_backlog)
+          + BACKLOG_W'(backlogged.state.last_grant);
     end
   end
 

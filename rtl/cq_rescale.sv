@@ -27,7 +27,8 @@ module cq_rescale
   localparam int RAISED_UNITS_W = UNIT_W + STEP_MAX;
   localparam int RAISED_WIDE_W = OCCUPANCY_W + STEP_MAX;
   localparam int RAISED_DEFICIT_W = DEFICIT_W + STEP_MAX;
-  localparam logic signed [RAISED_DEFICIT_W-1:0] DEFICIT_MAX = RAISED_DEFICIT_W'((1 << (DEFICIT_W - 1)) - 1);
+  localparam logic signed [RAISED_DEFICIT_W-1:0] DEFICIT_MAX =
+      RAISED_DEFICIT_W'((1 << (DEFICIT_W - 1)) - 1);
   localparam logic signed [RAISED_DEFICIT_W-1:0] DEFICIT_MIN = -(DEFICIT_MAX + 1);
 
   if (INTEGRAL_W != OCCUPANCY_W) begin : g_width_check
