@@ -440,9 +440,11 @@ allocation always has that profile, because only a burst start changes it and
 a burst start always opens an allocation. In the 25G/50G variant
 (``VARIANT = 2``) the clock cycle that closes an allocation looks the profile
 up in ``i_profile_shift`` (the port's active set, ``o_port_cfg[p].shift``)
-and converts the saturated word sums to quanta, ``ceil(words / 2^(2 - s))``,
-on their way into the pairing queue. The other variants push the sums as
-they are and ignore the profile.
+and registers the shift with the saturated word sums. The next clock cycle
+converts the sums to quanta, ``ceil(words / 2^(2 - s))``, and pushes them
+into the pairing queue, because the conversion's carry chain does not fit
+behind the sums' adder. The other variants push the sums in the closing clock
+cycle and ignore the profile.
 
 Observation store
 -----------------
@@ -866,7 +868,8 @@ figures: demand and integral clamped to the lane's ``[lo, hi]`` and settle
 stepped when the update runs, all four unchanged when it does not. The
 reported demand still takes precedence after that. The late-list addition
 to the forecast backlog, ``B + last_grant``, is made on the rescaled backlog
-at ``RESCALE_STAGE``.
+at ``RESCALE_STAGE + 1``, so its adder does not follow the rescale in one
+clock cycle.
 
 .. list-table:: ``cq_rescale`` ports besides clock and reset
    :header-rows: 1
@@ -1167,7 +1170,7 @@ The need is formed beside the report stage, so no stage is added:
 
    * - Stage
      - Step
-   * - ``RESCALE_STAGE``
+   * - ``RESCALE_STAGE + 1``
      - ``B + last_grant`` when the request is late and ``fc_last`` is set,
        on the rescaled ``B``
    * - ``EST_READ_STAGE + FC_READ_LATENCY + 1``
