@@ -39,39 +39,44 @@ module cq_rescale
   function automatic logic [UNIT_W-1:0] scale_units(input logic [UNIT_W-1:0] value,
                                                     input logic signed [STEP_W-1:0] steps);
     logic [RAISED_UNITS_W-1:0] raised;
-    if (steps < 0) begin
-      return value >> unsigned'(-steps);
-    end
     raised = RAISED_UNITS_W'(value) << unsigned'(steps);
-    return (raised[RAISED_UNITS_W-1:UNIT_W] != '0) ? '1 : raised[UNIT_W-1:0];
+    if (steps < 0) begin
+      scale_units = value >> unsigned'(-steps);
+    end else if (raised[RAISED_UNITS_W-1:UNIT_W] != '0) begin
+      scale_units = '1;
+    end else begin
+      scale_units = raised[UNIT_W-1:0];
+    end
   endfunction
 
   // Scale a 24-bit figure by 2^steps, saturating upwards
   function automatic logic [OCCUPANCY_W-1:0] scale_wide(input logic [OCCUPANCY_W-1:0] value,
                                                         input logic signed [STEP_W-1:0] steps);
     logic [RAISED_WIDE_W-1:0] raised;
-    if (steps < 0) begin
-      return value >> unsigned'(-steps);
-    end
     raised = RAISED_WIDE_W'(value) << unsigned'(steps);
-    return (raised[RAISED_WIDE_W-1:OCCUPANCY_W] != '0) ? '1 : raised[OCCUPANCY_W-1:0];
+    if (steps < 0) begin
+      scale_wide = value >> unsigned'(-steps);
+    end else if (raised[RAISED_WIDE_W-1:OCCUPANCY_W] != '0) begin
+      scale_wide = '1;
+    end else begin
+      scale_wide = raised[OCCUPANCY_W-1:0];
+    end
   endfunction
 
   // Scale a signed deficit by 2^steps, flooring downwards and saturating upwards
   function automatic logic signed [DEFICIT_W-1:0] scale_deficit(
       input logic signed [DEFICIT_W-1:0] value, input logic signed [STEP_W-1:0] steps);
     logic signed [RAISED_DEFICIT_W-1:0] raised;
-    if (steps < 0) begin
-      return value >>> unsigned'(-steps);
-    end
     raised = RAISED_DEFICIT_W'(value) <<< unsigned'(steps);
-    if (raised > DEFICIT_MAX) begin
-      return DEFICIT_W'(DEFICIT_MAX);
+    if (steps < 0) begin
+      scale_deficit = value >>> unsigned'(-steps);
+    end else if (raised > DEFICIT_MAX) begin
+      scale_deficit = DEFICIT_W'(DEFICIT_MAX);
+    end else if (raised < DEFICIT_MIN) begin
+      scale_deficit = DEFICIT_W'(DEFICIT_MIN);
+    end else begin
+      scale_deficit = raised[DEFICIT_W-1:0];
     end
-    if (raised < DEFICIT_MIN) begin
-      return DEFICIT_W'(DEFICIT_MIN);
-    end
-    return raised[DEFICIT_W-1:0];
   endfunction
 
   logic signed [STEP_W-1:0] steps;
