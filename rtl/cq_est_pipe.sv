@@ -358,6 +358,7 @@ module cq_est_pipe
       .o_freeze     (rescale_freeze)
   );
 
+  // Carry the rescaled state and its freeze
   always_comb begin
     rescaled = side_r[RESCALE_STAGE];
     rescaled.state = rescale_state;
