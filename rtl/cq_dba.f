@@ -26,6 +26,7 @@ rtl/cq_codeword_div.sv
 rtl/cq_charge_calc.sv
 rtl/cq_onu_totals.sv
 rtl/cq_surplus_alloc.sv
+rtl/cq_rescale.sv
 rtl/cq_est_pipe.sv
 rtl/cq_round_pipe.sv
 rtl/cq_place_pipe.sv
