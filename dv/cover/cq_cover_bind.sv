@@ -575,3 +575,31 @@ bind cq_burst_packer cq_packer_cover u_packer_cover (
     .i_rst_n   (i_rst_n),
     .i_trim_fec(trim_fec)
 );
+
+// Rescale of a valid T-CONT's state at a new rate
+module cq_rescale_cover
+  import cq_pkg::*;
+(
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_valid,
+    input logic               i_active,
+    input logic               i_init,
+    input logic [SHIFT_W-1:0] i_shift,
+    input cq_state_t          i_state
+);
+
+  c_rate_rescale : cover property (@(posedge i_clk)
+      i_rst_n && i_valid && i_active && !i_init && i_state.valid && i_shift != i_state.rate_shift);
+
+endmodule
+
+bind cq_rescale cq_rescale_cover u_rescale_cover (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (i_valid),
+    .i_active(i_active),
+    .i_init  (i_init),
+    .i_shift (i_shift),
+    .i_state (i_state)
+);
