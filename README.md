@@ -2,8 +2,9 @@
 
 Casiquiare-DBA is the upstream dynamic bandwidth assignment engine of a PON
 OLT, delivered as SystemVerilog RTL with its testbench. It holds 8,192
-T-CONTs over 8 XGS-PON ports or 16 GPON ports and streams one allocation list
-per port every 125 us frame, on one clock near 425 MHz.
+T-CONTs over 8 XGS-PON ports, 16 GPON ports or 8 ports of a 25G/50G PON, and
+streams one allocation list per port every 125 us frame, on one clock near
+425 MHz.
 
 ```
              AXI4-Lite                                    frame syncs
@@ -27,15 +28,18 @@ per port every 125 us frame, on one clock near 425 MHz.
               +---------+
 ```
 
-This is release 1.1. The ID register reads 0x4351_0101, its low half giving
+This is release 1.2. The ID register reads 0x4351_0102, its low half giving
 the release as major and minor number (Casiquiare-DBA interface
-specification, Registers). Every unit of the requirements is built, and
-release 1.1 adds cooperative DBA: grants driven by a mobile scheduler's
-per-slot forecasts (interface specification, Forecasts). The measured results
-below name the make target that measured each, and the revision where it is
-not this one. Every target that is missed or measured only in part stands in
-the known issues with its best figure. None of the known issues is data
-corruption or a hang.
+specification, Registers). Every unit of the requirements is built. Release
+1.1 added cooperative DBA: grants driven by a mobile scheduler's per-slot
+forecasts (interface specification, Forecasts). Release 1.2 adds burst
+profiles with FEC in every variant and a third variant for 25G/50G PON ports
+whose ONUs send at 49.7664, 24.8832 or 12.4416 Gb/s (interface
+specification, Burst profiles and FEC, and 25G/50G variant). The measured
+results below name the make target that measured each, and the revision
+where it is not this one. Every target that is missed or measured only in
+part stands in the known issues with its best figure. None of the known
+issues is data corruption or a hang.
 
 The design is described in `doc/`:
 
@@ -54,18 +58,21 @@ Software sees the registers through `sw/cq_regs.h`.
 | --- | --- | --- | --- | --- | --- |
 | xgs | `VARIANT=0` | 8 | 1,024 | 256 | 64 |
 | gpon | `VARIANT=1` | 16 | 512 | 128 | 32 |
+| hs | `VARIANT=2` | 8 | 1,024 | 256 | 64 |
 | small | `NUM_PORTS=2 TCONTS_PER_PORT=128 ONUS_PER_PORT=32 FORECAST_CHANNELS=8` | 2 | 128 | 32 | 8 |
 
 The small build is the reduced size for layout (`make pnr`); the full builds
-are synthesized and timed (`make synth BUILD=xgs`, `BUILD=gpon`). The
+are synthesized and timed (`make synth BUILD=xgs`, `BUILD=gpon`, `BUILD=hs`). The
 figures and scripts are described in `syn/README.rst`.
 
 ## Features
 
 Only what works today is listed here.
 
-- Both variants from one RTL, selected by `VARIANT`, with reduced builds by
-  parameter.
+- Three variants from one RTL, selected by `VARIANT`, with reduced builds by
+  parameter. The 25G/50G variant counts time in quanta of 16 bytes at
+  49.7664 Gb/s (48,600 a frame) and keeps every per-T-CONT figure in quanta
+  at the rate of the T-CONT's ONU.
 - AXI4-Lite register file with per-port parameters, counters, interrupts and
   indirect access to the SLA banks, the T-CONT state, the alloc-ID map and the
   ONU configuration, and a one-command deactivation.
@@ -108,6 +115,20 @@ Only what works today is listed here.
   and DBRu flags.
 - Double-buffered list buffers streaming a header and the records, with
   missed and overrun handling.
+- Burst profiles with FEC. Each port has four profiles of gap, rate shift
+  and FEC enable, and each ONU names one. FEC uses the variant's code
+  (RS(248,216) for XGS-PON, RS(255,239) for GPON, LDPC (17280,14592) for
+  25G/50G). Each ONU's running data total gives every grant its exact burst
+  growth with parity in the estimate pass and the surplus rounds, the
+  surplus weights carry each ONU's FEC cost factor, and the packer lays
+  bursts out with their parity, start times that include the parity of
+  completed codewords, and a trim at the frame end that keeps the most data
+  that fits with its parity.
+- 25G/50G conversions at the edges: the burst-start descriptor names the
+  burst's profile and each allocation's words become quanta at its rate when
+  it closes, DBRu occupancy and forecasts are read at the ONU's rate, and a
+  T-CONT moved to another rate has its state rescaled and its PI update held
+  for two DBA-cycle openings.
 - Cooperative DBA. A valid-ready forecast stream takes one record per link
   and slot (port, channel, 16-bit slot number, bytes). The forecast unit maps
   slots of 1, 2, 4 or 8 frames to frames from the port's slot epoch, spreads
