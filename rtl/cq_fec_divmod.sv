@@ -102,9 +102,10 @@ module cq_fec_divmod #(
 
 `ifndef SYNTHESIS
   // The estimate is never above the quotient
+  // Checked ahead of the product registers, which start from any value after a random start.
   always_comb begin
-    if (!$isunknown(scaled_p)) begin
-      assert ((WIDTH + QUOTIENT_W)'(estimate_p) * DIVISOR <= (WIDTH + QUOTIENT_W)'(scaled_p));
+    if (!$isunknown(scaled)) begin
+      assert ((WIDTH + QUOTIENT_W)'(estimate) * DIVISOR <= (WIDTH + QUOTIENT_W)'(scaled));
     end
   end
 `endif
