@@ -40,8 +40,10 @@ BUILD_hs_PARAMS := -GVARIANT=2
 BUILD_small_PARAMS := -GNUM_PORTS=2 -GTCONTS_PER_PORT=128 -GONUS_PER_PORT=32 -GFORECAST_CHANNELS=8
 
 FILE_LISTS = $(RTL_F) $(MACROS_F)
+# Test harnesses, which registry rows compile beside the design and nothing else does
+HARNESS_F ?= dv/tests/harness/harness.f
 OUT := $(abspath $(BUILD_DIR))
-ROW_ENV = SRC_ROOT=$(abspath $(SRC_ROOT)) FILE_LISTS="$(FILE_LISTS)" \
+ROW_ENV = SRC_ROOT=$(abspath $(SRC_ROOT)) FILE_LISTS="$(FILE_LISTS) $(HARNESS_F)" \
 	PYTHONPATH=$(TEST_PYTHONPATH)$${PYTHONPATH:+:$$PYTHONPATH}
 REPORT = $(PYTHON) dv/registry_report.py
 

@@ -104,11 +104,8 @@ between units; the behaviour seen outside is in the interface specification.
      - per engine
      - record placement inside the packer
    * - ``cq_fec_divmod``
-     - in the packer and ``cq_fec_calc``
+     - 3 per engine (in ``cq_burst_packer``)
      - division by a constant codeword size, with a correction step
-   * - ``cq_fec_calc``
-     - unit-tested alone
-     - ``L_o(x)``, ``floor(x / K_o) x P_o`` and ``FIT_o(R)`` of one profile
    * - ``cq_list_buf``
      - per port
      - double-buffered list and record stream
@@ -1267,14 +1264,18 @@ places no register, one after the product, or one after the product and one
 after the correction. ``i_enable`` loads its registers. The commit check can
 use it with ``SHIFT_W = 1`` and the shift tied to 0.
 
-``cq_fec_calc #(VARIANT, WIDTH)`` takes ``i_units``, ``i_shift`` and ``i_fec``
-and gives ``o_length`` (``L(x)``, ``WIDTH + 1`` bits), ``o_parity``
-(``floor(x / K) x P``) and ``o_fit`` (``FIT(x)``) three clock cycles later
-with ``o_valid``. Its unit testbench (``make test T=fec_calc_xgs``,
-``fec_calc_gpon``, ``fec_calc_50g``, ``fec_calc_50g_w16``) compares it with
-the profile figures at every rate shift, FEC on and off, for every ``x`` of
-the first three codewords and every neighbour of a multiple of ``K`` and of
-``K + P`` up to ``2^WIDTH - 1``.
+The packer's FEC arithmetic is tested alone through a testbench harness,
+``cq_fec_calc_harness`` in ``dv/tests/harness``, which is not part of the
+design. It holds the three dividers of the table above with the packer's
+parameters (16 bits wide) and forms the burst length ``L(x)`` as the figures
+stage does, ``floor(x / K) x P`` as the placement does for an empty open
+codeword, and ``FIT(x)`` as the trim does. It takes ``i_units``, ``i_shift``
+and ``i_fec`` and gives ``o_length``, ``o_parity`` and ``o_fit`` three clock
+cycles later with ``o_valid``. Registry rows compile it from its own file list,
+``dv/tests/harness/harness.f``, which lint, synthesis lint and synthesis never
+read. The harness repeats the packer's expressions instead of instancing
+them, so a change to these figures in ``cq_burst_packer`` or
+``cq_burst_place`` must be made in the harness too.
 
 Statistics
 ----------

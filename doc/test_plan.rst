@@ -74,12 +74,15 @@ Unit tests
        makes them active and the ONU view; bursts with FEC at every rate
        shift, with record starts after the parity, trims at rooms around each
        multiple of ``K + P`` and the burst after a trim
-   * - FEC arithmetic
+   * - FEC arithmetic of the packer
      - ``fec_calc_*``
-     - ``L(x)``, ``floor(x / K) x P`` and ``FIT(R)`` against the profile
-       figures for every ``x`` of the first codewords and every neighbour of a
-       multiple of ``K`` and ``K + P``, at every rate shift with FEC on and off,
-       in each variant
+     - ``L(x)``, ``floor(x / K) x P`` and ``FIT(R)`` of the packer's dividers
+       and sums, through the harness ``cq_fec_calc_harness``, against the
+       profile figures for every ``x`` of the first three codewords and every
+       neighbour of a multiple of ``K`` and ``K + P`` up to 65,535, at every
+       rate shift with FEC on and off, in each variant, then 4,000 inputs whose
+       shift and FEC enable change on every clock cycle. ``fec_calc_50g_w16``
+       names the 16-bit width that ``fec_calc_50g`` already takes.
    * - Engine
      - ``engine*``
      - lists and state against a compact reference, copy-back, slots racing

@@ -1,0 +1,1 @@
+dv/tests/harness/cq_fec_calc_harness.sv
