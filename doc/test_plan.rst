@@ -66,7 +66,10 @@ Unit tests
      - first and later rounds against the round function of the reference
        model with random quanta, capacities, free records, deficits near both
        saturation limits and ONU charges, with stalls and bubbles; T-CONTs of
-       one ONU back to back after a taking; ONU marks and the overhead sum
+       one ONU back to back after a taking; ONU marks and the overhead sum;
+       FEC charges against their own computation from the profile figures,
+       and no hold in a round without a record shortage or a large shortfall,
+       also after an ONU is refused for its opening charge
    * - Burst packer
      - ``burst_packer_*``
      - exact records, quiet windows and spill, deferral, splits, PLOAM and

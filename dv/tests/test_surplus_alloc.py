@@ -509,6 +509,7 @@ class FecRound:
         self.charged = 0
         self.shortfalls = 0
         self.fits = 0
+        self.short_of_records = 0
 
     def visit(self, tcont):
         bench = self.bench
@@ -538,6 +539,8 @@ class FecRound:
             extra = records_for(tcont.grant + want, split) - records
             charge = 0 if tcont.onu in bench.holding else profile.open
             given = 0
+            if want and extra > bench.free:
+                self.short_of_records += 1
             if want:
                 spare = bench.capacity - charge
                 if extra <= bench.free and spare >= 0 and profile.afford(total, spare) > 0:
@@ -655,6 +658,7 @@ class FecBench(SurplusBench):
         """One round over `tconts`, presenting each T-CONT until the allocator takes it."""
         dut = self.dut
         self.step = FecRound(self, later, quantum)
+        holds = self.holds
         await self.control(round_start=1, later=int(later), quantum=quantum)
         pending = list(tconts)
         while pending:
@@ -681,6 +685,12 @@ class FecBench(SurplusBench):
                 for line in self.trace[-len(tconts):]:
                     dut._log.info("trace %s", line)
             assert got == want, f"{name} {got}, expected {want} after the round"
+
+        # Check that a round holds only after a T-CONT short of records or for a large shortfall
+        # Every other prediction is right, or its ONU gets nothing more in the round.
+        if step.short_of_records == 0 and step.fits == 0:
+            assert self.holds == holds, \
+                f"{self.holds - holds} hold cycles in a round with no record shortage or fit"
         self.events.update(shortfalls=step.shortfalls, fits=step.fits)
         for tcont in tconts:
             tcont.grant = self.granted.get(tcont.index, tcont.grant)
@@ -695,7 +705,8 @@ async def fec_start(dut, seed):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_fec_directed(dut):
     """Exact FEC charges on hand-made rounds: a large shortfall, the codeword room after it, a
-    T-CONT whose older sibling was refused a record, and a mix of profiles."""
+    T-CONT whose older sibling was refused a record, an ONU refused for its opening charge, and
+    a mix of profiles."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
     check_profile_arithmetic()
     bench = await fec_start(dut, 11)
@@ -728,6 +739,28 @@ async def test_fec_directed(dut):
     await bench.fec_round(False, 150 * 256, tconts)
     dut._log.info("record refusal: grants %s, %d hold cycles",
                   [bench.granted[index] for index in range(10, 15)], bench.holds - holds)
+
+    # An ONU refused for its opening charge leaves the predicted totals of its later T-CONTs
+    # stale, which the shut ONU must not wait for
+    bench.new_profiles(1.0)
+    bench.profiles[0] = Profile(variant, 1, 0, 0, 8)
+    bench.profiles[1] = Profile(variant, 1, 0, 1, 200)
+    bench.totals = {onu: profile.start for onu, profile in bench.profiles.items()}
+    tconts = [bench.fec_tcont(20, 1, 0, 100, 0, 1), bench.fec_tcont(21, 0, 0, 20, 0, 1),
+              bench.fec_tcont(22, 1, 0, 100, 0, 1), bench.fec_tcont(23, 0, 0, 20, 0, 1),
+              bench.fec_tcont(24, 1, 0, 100, 0, 1)]
+    await bench.fec_computation(tconts)
+    await bench.fec_load(150, 40)
+    holds = bench.holds
+    await bench.fec_round(False, 150 * 256, tconts)
+    got = [bench.granted[index] for index in range(20, 25)]
+    dut._log.info("opening charge refused: grants %s, %d hold cycles", got,
+                  bench.holds - holds)
+    # Check that the case met its conditions, then that it never held
+    assert bench.step.short_of_records == 0 and bench.step.fits == 0
+    assert bench.profiles[1].open > 150
+    assert got[0] == got[2] == got[4] == 0 and got[1] == got[3] == 20
+    assert bench.holds == holds
 
     # Random rounds of mixed profiles, with the marks of their guaranteed grants
     for number in range(40):
