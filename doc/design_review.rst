@@ -524,7 +524,14 @@ Burst profile and 25G/50G review
      - Each ONU keeps its running data total ``d``, and a grant is charged
        its exact burst growth ``L(d + g) - L(d)``. The capacity stage stays
        one compare and subtract, with the charge prepared ahead of it.
-     - not yet covered
+     - ``top_fec_utilization`` (every T-CONT backlogged on the reduced
+       25G/50G build of 2 ports of 64 T-CONTs and 16 ONUs, every ONU at 50G
+       with FEC on one port and 25G with FEC on the other, then 12.5G with
+       FEC and the rates and FEC mixed: every list against the model and at
+       least 95% of the quanta outside gaps, parity and quiet windows from the
+       fourth list on); ``surplus_alloc_*`` (``test_fec_directed``: charges,
+       a large shortfall through FIT and record refusals against the
+       specification's charges); ``engine`` (``test_fec_charges``)
    * - H2
      - Profiles 0 (50G, FEC) and 1 (12.5G FEC fallback), all 256 ONUs on
        profile 0 with assured 100. Charging every ONU the slowest profile's
@@ -534,7 +541,11 @@ Burst profile and 25G/50G review
      - The check charges each guaranteed ONU the gap, PLOAMu and parity of
        its own shadow profile, from per-ONU guaranteed sums, in a walk of the
        ports' ONUs of fixed length.
-     - not yet covered
+     - ``top_profiles`` (ProfilesCheckOverhead: ONUs on several profiles with
+       FEC on and off, a set that fits unscaled, one scaled and one refused,
+       each outcome against the model and the test's own overhead sum);
+       ``sla_ctrl_smoke*`` (every ONU of a port charged, sums just past a
+       codeword boundary, capacities at and one below the overhead)
    * - H3
      - 200 guaranteed ONUs with assured 180 passed the check at 43,000
        quanta. Setting FEC on profile 0 afterwards made their bursts 50,800
@@ -543,7 +554,11 @@ Burst profile and 25G/50G review
      - high
      - The profile set and each ONU's profile index are shadow figures that
        take effect only with the port's commit, with the set the check saw.
-     - not yet covered
+     - ``top_profiles`` (ProfilesCommitWindow: profile writes in cycle 0 of
+       the check, after cycle 1, between the check and the boundary and
+       without a commit; the active profiles change only at the boundary and
+       the check sees the set of cycle 1); ``regs_smoke``
+       (``test_profile_registers``)
    * - H4
      - DBA cycle of 8 frames, a fixed 500-quanta T-CONT moved from 50G to
        12.5G. The ONU write and the commit applied at different frames, and
@@ -555,7 +570,13 @@ Burst profile and 25G/50G review
        wrong way) and the PI update holds at the first two DBA-cycle
        openings, because the loop delay of two DBA cycles still brings
        observations of lists computed at the old rate (the plan held once).
-     - not yet covered
+     - ``top_rate_move`` (RateMoveInService: an ONU with fixed, assured,
+       estimated and status-reporting T-CONTs moved from 50G with FEC to
+       12.5G with FEC and to 25G, every list and the moved T-CONTs' states,
+       rescaled figures and holds against the model across each boundary);
+       ``rescale_xgs`` and ``rescale_hs`` (every field, both directions,
+       saturation). The estimated T-CONT's settling at its new rate within 16
+       DBA cycles is not measured (test plan)
    * - H5
      - A 12.5G FEC ONU with a PLOAM request and one grant of 456 quanta was
        charged gap + 624 while its exact burst is gap + 636, so bursts at
@@ -563,7 +584,10 @@ Burst profile and 25G/50G review
      - medium
      - The PLOAMu at the ONU's rate is charged with its gap, and ``d``
        starts at the PLOAMu size, so parity counts it.
-     - not yet covered
+     - ``top_rate_move`` (PloamFecFullFrames: every ONU on an FEC profile with
+       its PLOAM request set in full frames, no burst that carries a guarantee
+       trimmed, every assured and fixed grant in every list against the
+       model)
 
 Timing review
 -------------
