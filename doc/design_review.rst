@@ -529,7 +529,7 @@ Burst profile and 25G/50G review
        with FEC on one port and 25G with FEC on the other, then 12.5G with
        FEC and the rates and FEC mixed: every list against the model and at
        least 95% of the quanta outside gaps, parity and quiet windows from the
-       fourth list on); ``surplus_alloc_*`` (``test_fec_directed``: charges,
+       fifth list on); ``surplus_alloc_*`` (``test_fec_directed``: charges,
        a large shortfall through FIT and record refusals against the
        specification's charges); ``engine`` (``test_fec_charges``)
    * - H2
