@@ -115,8 +115,8 @@ its frame periods and watchdogs come from that build's longest computation.
      - most rows of the in-service and closed-loop cases, ``top_fec_smoke*``
        and ``top_profiles``
    * - 2 ports of 64 T-CONTs and 16 ONUs, 25G/50G
-     - ``top_smoke_hs``, ``top_hs_smoke*``, ``top_fec_utilization`` and
-       ``top_rate_move``
+     - ``top_smoke_hs``, ``top_hs_smoke*``, ``top_fec_utilization``,
+       ``top_rate_move``, ``top_loop_hs`` and ``top_fairness_hs``
    * - 2 ports of 1,024 T-CONTs and 256 ONUs, XGS-PON
      - ``top_main``, ``top_deactivate``, ``top_replace``, the full-port rows
        of guarantees, tiers, utilization, best effort, records out and the
@@ -204,11 +204,17 @@ checks the part it streams.
      - PI steps from 20% to 80% and from 80% to 20% of the maximum, and a
        step down after 100 DBA cycles on the maximum clamp, in closed loop
        against the floating-point loop model
+   * - ``top_loop_hs``
+     - the three PI steps of ``top_loop`` on a 12.4416 Gb/s ONU and on a
+       49.7664 Gb/s ONU with FEC, in quanta at the ONU's rate
    * - ``top_idle``
      - idle words with on-off sources once the loop has converged
    * - ``top_fairness``
      - fixed and assured figures met in every DBA cycle, best-effort shares
        with weights 1 to 8 under oversubscription
+   * - ``top_fairness_hs``
+     - the same on ONUs at 12.4416, 24.8832 and 49.7664 Gb/s with and
+       without FEC, shares of data quanta
    * - ``top_records_out``
      - 1,024 backlogged best-effort T-CONTs past the record limit, debt of
        slot holders, no starvation
@@ -469,6 +475,16 @@ not those of the requirements.
        over the run must not pass the maximum. PiLowRate must hold every
        grant of its last 20 DBA cycles inside the band around its final
        grant and grant more than 0 after the step.
+   * - The same on the 25G/50G rates
+     - ``top_loop_hs``: the probe and population of ``top_loop`` with figures
+       in quanta, the probe's ONU at 12.4416 Gb/s without FEC (shift 2) or at
+       49.7664 Gb/s with FEC (shift 0), the other ONUs spread over the
+       other profiles. The steps are 2,000 to 8,000 quanta per frame, 8,000
+       to 2,000, and 15,000 (100 DBA cycles on the clamp) to 2,000.
+     - as for ``top_loop``, with the header allowance of the PI update (1
+       quantum at shift 0, 2 at shift 2). The floating-point loop runs on a
+       copy of the ONU queue in words whose data and idle words are each
+       converted to quanta with a ceiling, as burst accounting does.
    * - Idle words at or below 10% of granted words with on-off sources once
        the loop has converged
      - ``top_idle``: 8 CBR T-CONTs whose assured figure equals their rate
@@ -497,6 +513,19 @@ not those of the requirements.
        after 48 lists of start-up. No T-CONT may wait more than twice the
        cycles that the free records need to go round the T-CONTs without a
        guaranteed record.
+   * - The same on the 25G/50G rates, with weights counted in data quanta
+     - ``top_fairness_hs``: the guaranteed T-CONTs of ``top_fairness`` and 8
+       backlogged best-effort T-CONTs with weights 1, 8, 2, 7, 3, 6, 4 and 5
+       (maximum 30,000 quanta), each on its own ONU. ONU ``n`` names profile
+       ``n mod 4``: 12.4416 Gb/s, 49.7664 Gb/s with FEC, 24.8832 Gb/s with
+       FEC and 49.7664 Gb/s without. The port polls as ``top_fairness``
+       does.
+     - each T-CONT's data quanta (grant sizes, parity excluded) over its
+       weight share, and each group of one profile over its weight share,
+       over 256 DBA cycles after 48 of start-up; every fixed and assured
+       figure in every DBA cycle; the row fails if a best-effort queue falls
+       below half its depth, which would mean the port is not
+       oversubscribed.
    * - Each T-CONT within 2% of its weight share inside its tier over 256
        DBA cycles, guarantees met in every DBA cycle, at full population
      - ``top_mixed_full``: non-assured T-CONTs on even indices (every second
@@ -536,6 +565,14 @@ Measured with ``make test`` on these rows, and with ``make model-check``:
        models. The level sweep settles every one of its 880 steps, worst 31
        DBA cycles (maximum 2,000, ``lo`` 0, 95% to 1%), and 53 steps with
        ``lo`` 0 pass through a grant of 0
+   * - ``top_loop_hs`` (``make coverage``)
+     - on the 12.4416 Gb/s ONU within 5% of the offered rate and of the
+       final grant after 16 DBA cycles for the step up, 8 for the step down
+       and 7 after the maximum clamp; on the 49.7664 Gb/s ONU with FEC after
+       16, 8 and 7. The floating-point loop settles after the same cycles in
+       each case, and the grant stays within 4.5 quanta of it. The grant
+       reaches the maximum of 10,000 quanta, never passes it, and sits on
+       it for the 100 DBA cycles before the step down in both cases
    * - ``top_idle``
      - 9.39% idle words in converged cycles on seed 133; 13.84% over every
        cycle, where the transients after each switch of a source count too;
@@ -548,6 +585,9 @@ Measured with ``make test`` on these rows, and with ``make model-check``:
    * - ``top_fairness``
      - every T-CONT and every weight group within 0.01% of its weight share;
        every guarantee met in every DBA cycle
+   * - ``top_fairness_hs`` (``make coverage``)
+     - best-effort T-CONTs from -0.26% to +0.13% of their weight share,
+       profile groups within 0.13%; every guarantee met in every DBA cycle
    * - ``top_records_out``
      - single T-CONTs from -1.03% to +0.50% of their weight share, weight
        groups within 0.15%; longest wait for surplus 15 DBA cycles (limit
