@@ -127,8 +127,8 @@ its frame periods and watchdogs come from that build's longest computation.
      - ``top_ports_four`` and the forecast rows
    * - 16 GPON ports of 16 T-CONTs and 4 ONUs
      - ``top_ports_sixteen``
-   * - full XGS-PON and full GPON
-     - ``top_deadline_xgs``, ``top_deadline_gpon``
+   * - full XGS-PON, full GPON and full 25G/50G
+     - ``top_deadline_xgs``, ``top_deadline_gpon``, ``top_deadline_hs``
 
 Every list that a top-level row streams is compared with the model and
 checked for the list invariants and for the averaging window (Casiquiare-DBA
@@ -184,7 +184,9 @@ checks the part it streams.
        reference model. Exact lists, no miss, ``LATENCY_MAX`` within the
        sync period, and ``GRANTED_UNITS`` at least 95% of ``CAPACITY_UNITS``
        after the fourth list. A second case on two ports has guarantees
-       that fill the frame at a raised guarantee capacity.
+       that fill the frame at a raised guarantee capacity. The testbench
+       waits for the commit check for the length that the specification
+       gives it, ``NUM_PORTS x (ONUS_PER_PORT + 24)`` clock cycles.
    * - ``top_surplus``
      - poll grants with their interval and countdown, polling turned off by
        a poll size or interval of 0, unserved demand carried into the next
@@ -291,9 +293,16 @@ checks the part it streams.
        cannot be set, so the row runs all 2^16 frames on the smallest
        four-port build, at a frame period of 306 clock cycles while the
        silent T-CONT is the only active one
-   * - ``top_deadline_xgs``, ``top_deadline_gpon``
+   * - ``top_deadline_xgs``, ``top_deadline_gpon``, ``top_deadline_hs``
      - the deadline case with a forecast on every channel of every port in
        every frame, every record counted and none late or refused
+   * - ``top_deadline_hs``
+     - the deadline case on the full 25G/50G build with FEC on every
+       profile of every port and the ONUs spread over rate shifts 0, 1 and
+       2, every list checked with the profiles in force, parity included.
+       The row runs only the deadline case, because utilization with FEC is
+       the subject of ``top_fec_utilization``, and prints its utilization
+       outside parity without a target
    * - ``top_fec_smoke``, ``top_fec_smoke_gpon``
      - FEC on two profiles of one port and on all four of the other, PLOAM
        requests on FEC ONUs, random guaranteed and surplus T-CONTs, one- and
@@ -356,6 +365,13 @@ placed bursts where that is smaller, of any list after the fourth:
    * - ``top_deadline_p2``
      - 6,590 clock cycles (12.4% of the frame)
      - 97.3%
+   * - ``top_deadline_hs``
+     - 26,357 clock cycles (49.6% of the frame)
+     - 94.2% of the capacity less parity, printed only
+
+The ``top_deadline_hs`` figures were measured with ``make coverage
+T=top_deadline_hs``. Its latency target is 75% of the frame (39,844 clock
+cycles), the same as for the other variants.
 
 Closed-loop targets
 -------------------

@@ -11,6 +11,7 @@ from cocotb.utils import get_sim_time
 
 from cqenv import build_params
 from cqenv.averaging import AveragingWindow, WindowModel
+from cqenv.profiles import PROFILES, pack_profiles, ploamu_at
 from cqenv.invariants import list_violations
 from cqmodel import FrameList, Header, SlaEntry
 from cqmodel import regs
@@ -171,6 +172,8 @@ class DeadlineBench:
         dut = self.dut
         for name in DRIVEN_INPUTS:
             getattr(dut, name).value = 0
+        if hasattr(dut, "i_desc_profile"):
+            dut.i_desc_profile.value = 0
         if self.forecasts:
             dut.i_fc_valid.value = 0
         dut.i_list_ready.value = (1 << self.ports) - 1
@@ -259,13 +262,16 @@ class DeadlineBench:
         return await self.command(regs.TABLE_ONU, regs.OP_WRITE, port, onu, [profile | ploam << 2])
 
     # Provisioning of every port
-    async def provision(self, specs, gaps, onu_config, capacity=None, poll=None):
+    async def provision(self, specs, gaps, onu_config, capacity=None, poll=None, profiles=None):
         """specs[port] lists (index, SlaEntry); onu_config[port] maps ONU to (profile, ploam).
         `capacity` replaces the reset guarantee capacity, the surplus reserve kept at 32, and
-        `poll` the reset POLL value."""
+        `poll` the reset POLL value. `profiles`, four (shift, fec) pairs, is written to PROFILES
+        of every port when given."""
         for port in range(self.ports):
             await self.write(regs.port_register(port, regs.GAPS01), gaps[0] | gaps[1] << 16)
             await self.write(regs.port_register(port, regs.GAPS23), gaps[2] | gaps[3] << 16)
+            if profiles is not None:
+                await self.write(regs.port_register(port, PROFILES), pack_profiles(profiles))
             if capacity is not None:
                 await self.write(regs.port_register(port, regs.GUARANTEE), capacity | 32 << 16)
             if poll is not None:
@@ -287,15 +293,18 @@ class DeadlineBench:
     async def commit_all(self):
         ports = (1 << self.ports) - 1
         await self.write(regs.COMMIT, ports)
-        limit = self.cycle() + 24 * self.ports + 64
-        await self.wait_cycles(24 * self.ports)
+        check_cycles = self.params.check_cycles
+        limit = self.cycle() + check_cycles + 64
+        await self.wait_cycles(check_cycles)
         while (await self.read(regs.COMMIT_PENDING)) >> 31 & 1:
-            if not self.check(self.cycle() <= limit, "commit check still running"):
+            if not self.check(self.cycle() <= limit, f"commit check still running "
+                                                     f"{check_cycles + 64} cycles after COMMIT"):
                 break
             await self.wait_cycles(8)
         refused = await self.read_checked(regs.COMMIT_REFUSED)
         scaled = await self.read_checked(regs.COMMIT_SCALED)
         self.log.info(f"commit: refused {refused:#06x}, scaled {scaled:#06x}")
+        return refused, scaled
 
     async def enable(self, ports, cycle_log2=0):
         for port in ports:
@@ -391,8 +400,10 @@ class DeadlineBench:
                                      f"sync at cycle {sync_cycle}")
         return sync_cycle, expected, beats
 
-    def check_list(self, port, sync_cycle, expected, beats, gaps, onu_of):
-        """Check one streamed list against the model and the list invariants; return it."""
+    def check_list(self, port, sync_cycle, expected, beats, gaps, onu_of, profiles=None):
+        """Check one streamed list against the model and the list invariants; return it.
+        `profiles` gives the (gap, shift, fec) of the four profiles in force, else `gaps` the
+        gaps of profiles without FEC."""
         where = f"port {port} sync at cycle {sync_cycle}"
         if not self.check(beats, f"{where}: no list streamed"):
             return None
@@ -420,9 +431,14 @@ class DeadlineBench:
         request = getattr(expected, "context", None)
         quiet = (0, 0, 0) if request is None else (request.quiet_start, request.quiet_end,
                                                    request.spill)
-        for problem in list_violations(streamed, self.params, gaps, onu_of, *quiet):
+        for problem in list_violations(streamed, self.params, gaps, onu_of, *quiet,
+                                       profiles=profiles):
             self.check(False, f"{where}: {problem}")
-        for problem in self.window.on_list(port, expected, streamed):
+        ploamu_of = None
+        if profiles is not None:
+            def ploamu_of(record):
+                return ploamu_at(self.params, profiles[record.profile][1])
+        for problem in self.window.on_list(port, expected, streamed, ploamu_of):
             self.check(False, f"{where}: averaging window: {problem}")
         return streamed
 
@@ -433,7 +449,9 @@ class DeadlineBench:
         entry.channel_valid = 1
         entry.channel = index
         units = entry.fixed_size + entry.assured + entry.nonassured + 64
-        self.forecast_bytes[port][index] = units if self.params.variant else 4 * units
+        # Size 25G/50G forecasts in 16-byte blocks, read as at least `units` quanta at any rate
+        bytes_per_unit = (4, 1, 16)[self.params.variant]
+        self.forecast_bytes[port][index] = bytes_per_unit * units
 
     async def send_forecasts(self, slot):
         dut = self.dut

@@ -1,7 +1,10 @@
 """Top-level deadline and utilization tests at full population."""
 
+import os
+
 import cocotb
 
+from cqenv.profiles import VARIANT_50G, codeword, fec_length, ploamu_at
 from cqmodel import regs
 from deadline_bench import (FRAME_CYCLES, REPORT_SPACING, DeadlineBench,
                             full_load_population, surplus_population)
@@ -20,6 +23,39 @@ OCCUPANCY = (1 << 24) - 1
 STALE_LIMIT = 15
 REPORTED_LIST = 2
 FIGURES_AHEAD = 1024
+# 25G/50G: FEC on every profile, ONUs spread over rate shifts 0, 1 and 2 by profile
+FEC_SHIFTS = (0, 1, 2, 1)
+
+
+def row_variant():
+    """VARIANT of the registry row, known before the design is reached."""
+    row = dict(pair.split("=", 1) for pair in os.environ.get("TEST_PARAMETERS", "").split())
+    return int(row.get("VARIANT", 0))
+
+
+def burst_profiles(params):
+    """(gap, shift, fec) of the four profiles: FEC and mixed rates on 25G/50G, else plain gaps."""
+    if params.variant == VARIANT_50G:
+        return [(gap, shift, 1) for gap, shift in zip(GAPS, FEC_SHIFTS)]
+    return None
+
+
+def guarantee_units(params, profiles, onus):
+    """Guaranteed units per port, GUARANTEED_SHARE of the frame less the charged overhead.
+
+    Without FEC every ONU is charged the largest gap and the PLOAMu. With FEC each ONU is charged
+    its own gap, PLOAMu and one codeword's parity, and the guarantees are scaled down by the
+    parity share of the codeword, so the commit check's rounding fits in the share left over."""
+    if profiles is None:
+        charged = params.onus * (max(GAPS) + params.ploamu)
+        return int(GUARANTEED_SHARE * (params.frame - charged)), charged
+    charged = 0
+    for profile, _ in onus.values():
+        gap, shift, _ = profiles[profile]
+        data, parity = codeword(params, shift)
+        charged += gap + ploamu_at(params, shift) + parity
+    data, parity = codeword(params, 0)
+    return int(GUARANTEED_SHARE * (params.frame - charged) * data / (data + parity)), charged
 
 
 def onu_configuration(params):
@@ -32,11 +68,12 @@ def watchdog_cycles(params, ports, frames):
     return commands * 200 + (frames + 3) * SYNC_PERIOD + 100000
 
 
-async def first_sync(bench, enabled, onu_of):
+async def first_sync(bench, enabled, onu_of, profiles=None):
     """List 0 was never requested, so it streams empty with missed set."""
     sync_cycle, expected, beats = await bench.sync_all(LIST_BEAT_LIMIT, enabled)
     for port in enabled:
-        bench.check_list(port, sync_cycle, expected[port], beats[port], GAPS, onu_of[port].get)
+        bench.check_list(port, sync_cycle, expected[port], beats[port], GAPS, onu_of[port].get,
+                         profiles)
         bench.check(beats[port][:1] == [1 << 26],
                     f"port {port}: first list {beats[port][:1]}, expected an empty missed list 0")
     return sync_cycle
@@ -45,7 +82,8 @@ async def first_sync(bench, enabled, onu_of):
 @cocotb.test()
 async def test_deadline(dut):
     """Lists of all ports complete within 75% of the frame with every surplus round running and
-    every forecast channel forecasting in every frame."""
+    every forecast channel forecasting in every frame. On 25G/50G every profile has FEC and the
+    ONUs are spread over rate shifts 0, 1 and 2."""
     bench = DeadlineBench(dut, SEED, forecasts=True)
     params = bench.params
     ports = list(range(params.num_ports))
@@ -53,21 +91,24 @@ async def test_deadline(dut):
 
     # Provision guarantees on part of every port, below the frame less the charged overhead
     onus = onu_configuration(params)
-    charged = params.onus * (max(GAPS) + params.ploamu)
-    guarantee = int(GUARANTEED_SHARE * (params.frame - charged))
+    profiles = burst_profiles(params)
+    guarantee, charged = guarantee_units(params, profiles, onus)
     populations = [surplus_population(bench.rng, params, guarantee, OCCUPANCY) for _ in ports]
     specs = [entries for entries, _ in populations]
-    await bench.provision(specs, GAPS, [onus for _ in ports], poll=STALE_LIMIT << 24)
-    await bench.commit_all()
+    await bench.provision(specs, GAPS, [onus for _ in ports], poll=STALE_LIMIT << 24,
+                          profiles=None if profiles is None else
+                          [(shift, fec) for _, shift, fec in profiles])
+    refused, _ = await bench.commit_all()
+    bench.check(refused == 0, f"stimulus: COMMIT_REFUSED {refused:#06x}, built to pass")
     await bench.enable(ports, cycle_log2=0)
     onu_of = [{entry.alloc_id: entry.onu for _, entry in specs[port]} for port in ports]
     bench.log.info(f"provisioned {params.num_ports} x {params.tconts} T-CONTs by cycle "
                    f"{bench.cycle()} in {bench.elapsed():.0f} s; guarantees of about {guarantee} "
-                   f"units per port, commit overhead {charged}")
+                   f"units per port, commit overhead {charged}, profiles {profiles or GAPS}")
 
     # First sync
     await bench.wait_cycles(256)
-    sync_cycle = await first_sync(bench, ports, onu_of)
+    sync_cycle = await first_sync(bench, ports, onu_of, profiles)
     frame_start = bench.elapsed()
 
     # Send one large report per T-CONT after the first computations. A report accepted before
@@ -90,7 +131,7 @@ async def test_deadline(dut):
         counts = []
         for port in ports:
             streamed = bench.check_list(port, sync_cycle, expected[port], beats[port], GAPS,
-                                        onu_of[port].get)
+                                        onu_of[port].get, profiles)
             if streamed is None:
                 continue
             bench.check(streamed.frame == number,
@@ -108,8 +149,9 @@ async def test_deadline(dut):
                                           f"GRANTED_UNITS {granted}")
             placed = {onu_of[port][record.alloc_id] for record in streamed.records}
             own_capacity = params.frame - sum(GAPS[onus[onu][0]] for onu in placed)
-            figures[port].append((number, granted / capacity if capacity else 0.0,
-                                  sizes / own_capacity))
+            parity = list_parity(params, profiles, streamed, onu_of[port])
+            figures[port].append((number, granted / (capacity - parity) if capacity else 0.0,
+                                  sizes / (own_capacity - parity)))
 
         # Count the rounds of the computations this sync queued, from the model
         bench.model.advance(bench.cycle())
@@ -162,12 +204,13 @@ async def test_deadline(dut):
     bench.log.info(f"LATENCY_MAX per port {latencies}; largest {worst} cycles, "
                    f"{100 * worst / FRAME_CYCLES:.1f}% of {FRAME_CYCLES}")
 
-    # Check utilization once the deficits have settled
+    # Check utilization once the deficits have settled. The requirements set no utilization
+    # target for the 25G/50G deadline row, where it is only printed, outside parity.
     lowest = []
     for port in ports:
         steady = [figure for figure in figures[port] if figure[0] > UTILIZATION_WARMUP]
         bench.check(steady, f"port {port}: no list after list {UTILIZATION_WARMUP} measured")
-        for number, share, own in steady:
+        for number, share, own in steady if profiles is None else ():
             bench.check(share >= UTILIZATION_TARGET and own >= UTILIZATION_TARGET,
                         f"port {port} list {number}: utilization {100 * share:.1f}% of "
                         f"CAPACITY_UNITS, {100 * own:.1f}% of the placed bursts' capacity, "
@@ -182,7 +225,27 @@ async def test_deadline(dut):
     bench.finish()
 
 
-@cocotb.test()
+def list_parity(params, profiles, frame_list, onu_of):
+    """Parity units of the bursts of a list, 0 without FEC."""
+    if profiles is None:
+        return 0
+    bursts = []
+    for record in frame_list.records:
+        onu = onu_of[record.alloc_id]
+        if not bursts or bursts[-1][0] != onu:
+            bursts.append((onu, record.profile, 0))
+        onu, profile, data = bursts[-1]
+        bursts[-1] = (onu, profile, data + record.size)
+    total = 0
+    for _, profile, data in bursts:
+        _, shift, fec = profiles[profile]
+        total += fec_length(params, shift, fec, data) - data
+    return total
+
+
+# The 25G/50G row measures the deadline with FEC on every profile; utilization with FEC and
+# mixed rates at full load is measured by top_fec_utilization.
+@cocotb.test(skip=row_variant() == VARIANT_50G)
 async def test_utilization(dut):
     """Granted units fill at least 95% of each list's capacity under full guaranteed load."""
     bench = DeadlineBench(dut, SEED + 1)
