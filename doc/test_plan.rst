@@ -308,7 +308,10 @@ checks the part it streams.
        requests on FEC ONUs, random guaranteed and surplus T-CONTs, one- and
        two-frame DBA cycles; ``PROFILES`` read back, a rate shift refused
        with ``PROFILE_REFUSED`` set and cleared, the ONU table's shadow and
-       active profile index around a commit
+       active profile index around a commit; an ONU on a FEC profile asking
+       for more than the frame, whose burst is trimmed to end at most
+       ``P_o`` units before the frame end and is the last of its list, with
+       the bursts behind it deferred and counted in ``DEFERRED_BURSTS``
    * - ``top_hs_smoke*``, ``top_smoke_hs``
      - ONUs at rate shifts 0, 1 and 2, each with and without FEC, PLOAM
        requests, DBRu reports in words; ``CONFIG0``, shifts up to 2 read
@@ -706,6 +709,8 @@ under the known issues with its reason.
        ``c_fc_record_at_pass_end``
    * - ``top_forecast_modes``
      - ``c_fc_offered_first_cycle``, ``c_fc_offered_in_reset``
+   * - ``top_fec_smoke*``
+     - ``c_fec_trim``
 
 The start pointer, the grant cap, the carry, the PI clamp and the shares of
 ``top_loop``, ``top_tiers``, ``top_utilization_*``, ``top_fairness`` and
@@ -729,8 +734,8 @@ the frame, after the previous one and outside the quiet region. They work out
 the commit check's overhead from the profile figures and compare the outcome
 with ``COMMIT_REFUSED`` and ``COMMIT_SCALED``, besides the model. Each row
 confirms that its stimulus reached its case (records after a whole codeword,
-a PLOAMu in a FEC burst, the rate shifts in use, a spill, full frames, a lost
-descriptor) and fails if it did not.
+a PLOAMu in a FEC burst, a trimmed FEC burst with a burst deferred behind it,
+the rate shifts in use, a spill, full frames, a lost descriptor) and fails if it did not.
 
 A commit taken at the first computation of an averaging window may move an
 ONU to another rate, and that computation rescales the T-CONT's carry,
