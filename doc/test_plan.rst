@@ -130,8 +130,8 @@ its frame periods and watchdogs come from that build's longest computation.
      - ``top_ports_four`` and the forecast rows
    * - 16 GPON ports of 16 T-CONTs and 4 ONUs
      - ``top_ports_sixteen``
-   * - full XGS-PON and full GPON
-     - ``top_deadline_xgs``, ``top_deadline_gpon``
+   * - full XGS-PON, full GPON and full 25G/50G
+     - ``top_deadline_xgs``, ``top_deadline_gpon``, ``top_deadline_hs``
 
 Every list that a top-level row streams is compared with the model and
 checked for the list invariants and for the averaging window (Casiquiare-DBA
@@ -187,7 +187,9 @@ checks the part it streams.
        reference model. Exact lists, no miss, ``LATENCY_MAX`` within the
        sync period, and ``GRANTED_UNITS`` at least 95% of ``CAPACITY_UNITS``
        after the fourth list. A second case on two ports has guarantees
-       that fill the frame at a raised guarantee capacity.
+       that fill the frame at a raised guarantee capacity. The testbench
+       waits for the commit check for the length that the specification
+       gives it, ``NUM_PORTS x (ONUS_PER_PORT + 24)`` clock cycles.
    * - ``top_surplus``
      - poll grants with their interval and countdown, polling turned off by
        a poll size or interval of 0, unserved demand carried into the next
@@ -300,15 +302,25 @@ checks the part it streams.
        cannot be set, so the row runs all 2^16 frames on the smallest
        four-port build, at a frame period of 306 clock cycles while the
        silent T-CONT is the only active one
-   * - ``top_deadline_xgs``, ``top_deadline_gpon``
+   * - ``top_deadline_xgs``, ``top_deadline_gpon``, ``top_deadline_hs``
      - the deadline case with a forecast on every channel of every port in
        every frame, every record counted and none late or refused
+   * - ``top_deadline_hs``
+     - the deadline case on the full 25G/50G build with FEC on every
+       profile of every port and the ONUs spread over rate shifts 0, 1 and
+       2, every list checked with the profiles in force, parity included.
+       The row runs only the deadline case, because utilization with FEC is
+       the subject of ``top_fec_utilization``, and prints its utilization
+       outside parity without a target
    * - ``top_fec_smoke``, ``top_fec_smoke_gpon``
      - FEC on two profiles of one port and on all four of the other, PLOAM
        requests on FEC ONUs, random guaranteed and surplus T-CONTs, one- and
        two-frame DBA cycles; ``PROFILES`` read back, a rate shift refused
        with ``PROFILE_REFUSED`` set and cleared, the ONU table's shadow and
-       active profile index around a commit
+       active profile index around a commit; an ONU on a FEC profile asking
+       for more than the frame, whose burst is trimmed to end at most
+       ``P_o`` units before the frame end and is the last of its list, with
+       the bursts behind it deferred and counted in ``DEFERRED_BURSTS``
    * - ``top_hs_smoke*``, ``top_smoke_hs``
      - ONUs at rate shifts 0, 1 and 2, each with and without FEC, PLOAM
        requests, DBRu reports in words; ``CONFIG0``, shifts up to 2 read
@@ -365,6 +377,13 @@ placed bursts where that is smaller, of any list after the fourth:
    * - ``top_deadline_p2``
      - 6,590 clock cycles (12.4% of the frame)
      - 97.3%
+   * - ``top_deadline_hs``
+     - 26,357 clock cycles (49.6% of the frame)
+     - 94.2% of the capacity less parity, printed only
+
+The ``top_deadline_hs`` figures were measured with ``make coverage
+T=top_deadline_hs``. Its latency target is 75% of the frame (39,844 clock
+cycles), the same as for the other variants.
 
 Closed-loop targets
 -------------------
@@ -733,6 +752,8 @@ under the known issues with its reason.
        ``c_fc_record_at_pass_end``
    * - ``top_forecast_modes``
      - ``c_fc_offered_first_cycle``, ``c_fc_offered_in_reset``
+   * - ``top_fec_smoke*``
+     - ``c_fec_trim``
 
 The start pointer, the grant cap, the carry, the PI clamp and the shares of
 ``top_loop``, ``top_tiers``, ``top_utilization_*``, ``top_fairness`` and
@@ -756,8 +777,8 @@ the frame, after the previous one and outside the quiet region. They work out
 the commit check's overhead from the profile figures and compare the outcome
 with ``COMMIT_REFUSED`` and ``COMMIT_SCALED``, besides the model. Each row
 confirms that its stimulus reached its case (records after a whole codeword,
-a PLOAMu in a FEC burst, the rate shifts in use, a spill, full frames, a lost
-descriptor) and fails if it did not.
+a PLOAMu in a FEC burst, a trimmed FEC burst with a burst deferred behind it,
+the rate shifts in use, a spill, full frames, a lost descriptor) and fails if it did not.
 
 A commit taken at the first computation of an averaging window may move an
 ONU to another rate, and that computation rescales the T-CONT's carry,
