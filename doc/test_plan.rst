@@ -753,7 +753,11 @@ under the known issues with its reason.
    * - ``top_forecast_modes``
      - ``c_fc_offered_first_cycle``, ``c_fc_offered_in_reset``
    * - ``top_fec_smoke*``
-     - ``c_fec_trim``
+     - ``c_fec_trim``, ``c_fec_record``, ``c_plain_record``,
+       ``c_profile_commit``
+   * - ``top_hs_smoke*``, ``top_rate_move``
+     - ``c_rate_shift_0``, ``c_rate_shift_1``, ``c_rate_shift_2``,
+       ``c_rate_rescale``
 
 The start pointer, the grant cap, the carry, the PI clamp and the shares of
 ``top_loop``, ``top_tiers``, ``top_utilization_*``, ``top_fairness`` and
@@ -798,19 +802,21 @@ test REGISTRY=dv/tests/long.tsv T=top_fec_utilization_full``).
 Not covered yet
 ---------------
 
-The rows of burst profiles, FEC and the 25G/50G variant (``top_fec_smoke*``,
-``top_smoke_hs``, ``top_hs_smoke*``, ``top_profiles``, ``top_fec_utilization``,
-``top_fec_utilization_full`` and ``top_rate_move``) have been written from the
-interface specification but not yet run against the release 1.2 RTL and
-model, so no figure of theirs is given. The following are not covered by any
+The rows of burst profiles, FEC and the 25G/50G variant ran against the
+release 1.2 RTL and model in ``make coverage`` and pass, apart from
+``top_fec_utilization_full`` in ``dv/tests/long.tsv``, which was run against
+the model alone and not against the RTL. The following are not covered by any
 top-level row yet:
 
 * forecast errors, slot lengths other than two frames and the forecast
   backlog across a rate move in the 25G/50G variant,
 * a rate move of a T-CONT that is sure to hold a carry, unserved demand or a
   negative deficit at the move,
-* cover properties of FEC bursts, rate shifts, ``PROFILE_REFUSED`` and the
-  ONU table's busy answer.
+* the settling of an estimated T-CONT within 16 DBA cycles after its ONU
+  moves to another rate (``top_rate_move`` checks every list and state of
+  the move against the model, and ``top_loop_hs`` the steps at one rate),
+* cover properties of ``PROFILE_REFUSED`` and the ONU table's busy answer
+  (both are checked by ``top_profiles`` and ``regs_smoke``).
 
 Every other case above has a row. ``top_mixed_full`` runs only through ``make
 fairness-full``, outside CI. ``top_forecast_wrap`` runs only through ``make
