@@ -305,6 +305,10 @@ out of the miter (`formal/README.rst`).
 | The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 300 to 65,535, `lo` at 0 and 5% of the maximum, DBA cycles of 1 to 8 frames | 16 DBA cycles | to within 5% of the final grant at most 16, 8 and 8 DBA cycles, 16, 8 and 7 for the `top_loop` probe; within 5% of the units sent 16, 8 and 8 from a maximum of 2,000 up (with 300 see the known issues). With a queue of 8 DBA cycles (information) at most 16, 8 and 14 | `make model-check` |
 | Steps between every two of 11 loads from 1% to 100% of the maximum on the bit-exact loop model, maxima 300 to 65,535, `lo` at 0 and 5% | every step settles (no limit cycle), worst settling reported | every one of the 880 steps settles into the 5% band around its final grant; worst 31 DBA cycles (2,000 units, `lo` 0, 95% to 1%), 25 for steps up, 11 for steps down to 10% or more | `make model-check` |
 | Queueing delay of forecast traffic: eight links of about 600 words a frame, slots of 1, 2, 4 and 8 frames, leads from 2 frames to the largest, beside the same traffic on a port with forecasts disabled | none set | with forecasts mean 0.00 frames and worst 0 (every unit leaves in the frame in which it reaches the ONU); estimator alone mean 0.39 frames and worst 4 frames | `make test T=top_forecast` |
+| Largest computation latency on the 25G/50G build, 8 ports of 1,024 T-CONTs and 256 ONUs, one-frame DBA cycle, all syncs aligned, all four surplus rounds running, FEC on every profile of every port and the ONUs spread over the three rates | 75% of the frame | 26,357 clock cycles (49.6%), no missed list over nine frames, every list against the model with parity in the invariants | `make test T=top_deadline_hs` |
+| Granted share of the quanta outside gaps, parity and quiet windows, every T-CONT backlogged, 2 ports of 1,024 T-CONTs on 256 ONUs each: every ONU at 50G with FEC, at 25G with FEC, at 12.5G with FEC, and the rates and FEC mixed | 95% | from the fifth list on at least 99.5% (50G FEC), 99.2% (25G FEC), 100.0% (12.5G FEC) and 99.4% (mixed), on revision 10555ba. On the reduced build of 2 ports of 64 T-CONTs and 16 ONUs, which CI runs: 97.1%, 99.1%, 99.6% and 99.2% | `make test REGISTRY=dv/tests/long.tsv T=top_fec_utilization_full`; `make test T=top_fec_utilization` |
+| PI steps on the RTL in closed loop on the reduced 25G/50G build, a 12.4416 Gb/s ONU and a 49.7664 Gb/s ONU with FEC, the ONU models sending at their profile's rate: 20% to 80% and 80% to 20% of the maximum, and a step down after 100 DBA cycles pinned at the maximum | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 16, 8 and 7 DBA cycles at both rates, the same as the floating-point loop; the grant never passes the maximum | `make test T=top_loop_hs` |
+| Best-effort shares over 256 DBA cycles, weights 1 to 8 on ONUs of four profiles (12.5G, 50G with FEC, 25G with FEC, 50G without), reduced 25G/50G build | within 2% of the weight ratios, guarantees met | every T-CONT within 0.26% of its weight share of data quanta, every fixed and assured figure met in every DBA cycle | `make test T=top_fairness_hs` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over the rows marked `verilator` (every top-level row and the engine's two unit rows), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | 95.0% of lines (5,065 of 5,329 points), 91.9% of branches (7,845 of 8,536) over 49 rows; 74 of the 75 cover points hit, `c_fc_frame_wrap` only by the frame-number wrap row outside CI (see the known issues) | `make coverage` |
 | Small build with 8 forecast channels laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +416.9 ps (slow), hold +13.9 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal; 356,749 cells and -11.7 ps netlist slack before repair in synthesis. Measured on the revision before the forecast intake's two timing repairs and the formatting of the RTL | `make pnr` |
@@ -328,7 +332,7 @@ microarchitecture, Scheduling engine).
 | Records-out and mixed-tier windows start after 48 lists | Every T-CONT starts from a poll at the same time, and the takings of free records settle into their turn after about 40 lists. The 48 lists were chosen after a first `top_records_out` run that measured from list 32 gave one T-CONT -2.27%. |
 | Mixed-tier row outside CI | `make fairness-full` runs `top_mixed_full` from `dv/tests/long.tsv`, which CI does not run. It took 2,658 s on a machine loaded by other simulations. The T-CONTs without a guarantee are brought up in batches of 224, because polling all 768 at once takes more records than the guaranteed budget leaves, and the reference model alone then refused some guarantees in the first lists. |
 | Best-effort shares in the mixed-tier row close to the target | With the estimator of this release the busy non-assured T-CONTs of `make fairness-full` get their whole need (+0.00%), so the surplus left over for the best-effort tier follows their PI demand, and the lowest single best-effort share is -1.82% off its weight share, inside the 2% target but near it (weight groups within 0.06%). |
-| Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants, the guaranteed record budget and a gap change after the check can leave guaranteed units in the carry. The carry is granted ahead of any surplus, and a carry held at the end of 8 consecutive computations is dropped by the next one and counted in `GUARANTEE_DROPS` with `IRQ.GUARANTEE_DROP`, as are the units past the carry cap (interface specification, Estimate pass and Guarantee drops). While a port's frames stay full a T-CONT can therefore still fall up to one frame of units behind its guarantee, but for no longer than an averaging window before the units are counted. The carry has one age, restarted only when it is empty, so units that join an aging carry are dropped with it although they waited less than a window, and `GUARANTEE_DROPS` counts more than a per-unit age would. `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame (no carry held over more than 2 lists in a row), and, when quiet windows leave no room for ten frames, 131,122 of the 229,468 dropped units counted from carries held through a whole window and no carry left at the end. |
+| Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants and the guaranteed record budget can leave guaranteed units in the carry, and so can the parity of an assured figure that the check charged unscaled and the commit then scaled down. Profile changes take effect only with a commit, after the check. The carry is granted ahead of any surplus, and a carry held at the end of 8 consecutive computations is dropped by the next one and counted in `GUARANTEE_DROPS` with `IRQ.GUARANTEE_DROP`, as are the units past the carry cap (interface specification, Estimate pass and Guarantee drops). While a port's frames stay full a T-CONT can therefore still fall up to one frame of units behind its guarantee, but for no longer than an averaging window before the units are counted. The carry has one age, restarted only when it is empty, so units that join an aging carry are dropped with it although they waited less than a window, and `GUARANTEE_DROPS` counts more than a per-unit age would. `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame (no carry held over more than 2 lists in a row), and, when quiet windows leave no room for ten frames, 131,122 of the 229,468 dropped units counted from carries held through a whole window and no carry left at the end. |
 | Frame-number wrap with forecasts outside CI | The frame counter cannot be set, so `top_forecast_wrap` runs all 65,536 frames, on the smallest four-port build (16 T-CONTs, 4 ONUs and 4 forecast channels per port), with a frame period of 306 clock cycles, the longest computation of that population. It took 1,656 s under Verilator with coverage on a machine loaded by other jobs (`make test REGISTRY=dv/tests/long.tsv T=top_forecast_wrap`, this revision's testbench and RTL), too long for CI, and passed: every list of every port matched the model (65,613 lists of port 0), the silent channel stayed silent from frame 41 to frame 76 after the wrap, so its T-CONT went 65,572 lists (more than 2^16 frames) without a forecast and no grant of it reached half its old forecast, and afterwards every record was counted, none late or refused, with the counters as the model's. The cover point `c_fc_frame_wrap` was hit in that run but by no CI row. The slot-number wrap is covered in CI by `top_forecast`, and the rebinding case of design review row C4 by `top_forecast_modes`. |
 | A forecast backlog that a frame without a forecast clears is not counted | The interface specification (Forecasts, Forecast need) clears the backlog in any computation without a forecast frame and hands the T-CONT back to its estimator or reports at once, so the units an isolated forecast frame could not place are left to the estimator, which sees them only through its loop delay, and `FC_DROPPED_UNITS` counts only what the backlog cap removes. Found by the top-level test writer while building `top_forecast_congestion`, whose stimulus keeps the forecasts running until the backlogs drain. Traffic that was queued at the ONU before its link starts forecasting is likewise asked for only by the estimator, which holds during the forecasts. |
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
