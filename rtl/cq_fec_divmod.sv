@@ -32,7 +32,7 @@ module cq_fec_divmod #(
   logic [WIDTH-1:0] scaled;
   logic [PRODUCT_W-1:0] product;
   logic [QUOTIENT_W-1:0] estimate;
-  logic [WIDTH-1:0] scaled_p;
+  logic [LOW_W-1:0] scaled_low_p;
   logic [QUOTIENT_W-1:0] estimate_p;
   logic [SHIFT_W-1:0] shift_p;
   logic [SHIFT_MAX:0] low_bits_p;
@@ -56,14 +56,14 @@ module cq_fec_divmod #(
   if (LATENCY >= 1) begin : g_product_reg
     always_ff @(posedge i_clk) begin
       if (i_enable) begin
-        scaled_p <= scaled;
+        scaled_low_p <= LOW_W'(scaled);
         estimate_p <= estimate;
         shift_p <= i_shift;
         low_bits_p <= (SHIFT_MAX + 1)'(i_dividend);
       end
     end
   end else begin : g_product_wire
-    assign scaled_p = scaled;
+    assign scaled_low_p = LOW_W'(scaled);
     assign estimate_p = estimate;
     assign shift_p = i_shift;
     assign low_bits_p = (SHIFT_MAX + 1)'(i_dividend);
@@ -72,7 +72,7 @@ module cq_fec_divmod #(
   // Correct the estimate by one divisor at most
   // Only the low bits of the difference are formed, because it lies below twice the divisor.
   always_comb begin
-    first_remainder = LOW_W'(scaled_p) - LOW_W'(WIDTH'(estimate_p) * WIDTH'(DIVISOR));
+    first_remainder = scaled_low_p - LOW_W'(WIDTH'(estimate_p) * WIDTH'(DIVISOR));
     over = first_remainder >= DIVISOR_LOW;
     quotient = estimate_p + QUOTIENT_W'(over);
     base_remainder = over ? first_remainder - DIVISOR_LOW : first_remainder;
