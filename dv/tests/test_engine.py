@@ -446,7 +446,7 @@ class EngineModel:
                     self.later_given += given > 0
         took = {index: (s["grant"], s["records"]) for index, s in scratch.items() if s["records"]}
 
-        # Burst layout
+        # Burst layout, each burst as long as its FEC length and trimmed to the data that fits
         bursts = {}
         for index in order:
             if index in took:
@@ -462,21 +462,27 @@ class EngineModel:
                 continue
             profile, ploam = onu_cfg[onu]
             gap_total += gaps[profile]
-            length = gaps[profile] + bursts[onu]["units"] + (self.ploamu if ploam else 0)
+            head = self.ploamu if ploam else 0
+            data = head + bursts[onu]["units"]
+            span = gaps[profile] + length(onu, data)
             start = cursor
-            if start < req["quiet_end"] and start + length > req["quiet_start"]:
+            if start < req["quiet_end"] and start + span > req["quiet_start"]:
                 start = req["quiet_end"]
-            head = gaps[profile] + (self.ploamu if ploam else 0)
-            too_late = start + length > self.frame and self.frame - start <= head
-            if too_late or used + bursts[onu]["count"] > RECORDS_PER_FRAME:
+            if used + bursts[onu]["count"] > RECORDS_PER_FRAME:
                 deferred += 1
                 continue
-            end = min(start + length, self.frame)
-            placed[onu] = {"cursor": start + gaps[profile], "slot": used, "first": True,
-                           "end": end}
-            self.trimmed += end < start + length
+            limit = data
+            if start + span > self.frame:
+                room = self.frame - start - gaps[profile]
+                limit = fit(onu, room) if room >= 0 else 0
+                if limit <= head:
+                    deferred += 1
+                    continue
+            placed[onu] = {"start": start + gaps[profile], "data": 0, "slot": used,
+                           "first": True, "limit": limit}
+            self.trimmed += limit < data
             used += bursts[onu]["count"]
-            cursor = end
+            cursor = start + span if limit == data else self.frame
 
         # Placement pass, each T-CONT gets what fits before its burst end
         records = {}
@@ -493,7 +499,7 @@ class EngineModel:
                 burst = placed.get(onu)
                 if burst is not None:
                     head = self.ploamu if burst["first"] and ploam else 0
-                    part = max(0, min(grant, burst["end"] - burst["cursor"] - head))
+                    part = max(0, min(grant, burst["limit"] - burst["data"] - head))
                 short = grant - part
                 back = min(short, s["given"]["na"] + s["given"]["be"])
                 back_be = min(back, s["given"]["be"])
@@ -514,12 +520,15 @@ class EngineModel:
                     first_of_burst = burst["first"] and ploam
                     if first_of_burst:
                         size += self.ploamu
+                    # A record starts after the parity of every codeword completed before it
+                    parity = burst["data"] // self.codeword * self.parity if fec_of(onu) else 0
                     records[burst["slot"]] = {
-                        "alloc_id": sla[index]["alloc_id"], "start": burst["cursor"],
+                        "alloc_id": sla[index]["alloc_id"],
+                        "start": burst["start"] + burst["data"] + parity,
                         "size": size, "dbru": int(k == 0 and sla[index]["reporting"]),
                         "ploam": int(bool(first_of_burst)), "profile": profile}
                     burst["first"] = False
-                    burst["cursor"] += size
+                    burst["data"] += size
                     burst["slot"] += 1
             st["deficit_na"] = s["deficit"]["na"]
             st["deficit_be"] = s["deficit"]["be"]
@@ -887,11 +896,6 @@ class Bench:
                 f"frame {frame}: {name} {result[name]} != expected {expected[name]}"
         assert sorted(result["records"]) == sorted(expected["records"]), \
             f"frame {frame}: slots {sorted(result['records'])} != {sorted(expected['records'])}"
-        if self.fec_mode:
-            # The packer places bursts with FEC on its own, so start times are not the model's
-            for slot, record in expected["records"].items():
-                record.pop("start")
-                result["records"][slot].pop("start")
         for slot, record in expected["records"].items():
             if result["records"][slot] != record:
                 for number in sorted(expected["records"]):
@@ -1088,7 +1092,7 @@ async def test_surplus_rounds(dut):
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_fec_charges(dut):
     """Surplus rounds with FEC profiles: exact charges, cost-weighted quanta and the allocator's
-    holds. No spill and no quiet window, so every burst fits with or without its parity."""
+    holds. Guarantees above the frame trim the last burst to the data that fits with its parity."""
     bench, rng = await setup(dut, 53)
     bench.fec_mode = True
     gaps = (30, 200, 60, 900)
@@ -1117,7 +1121,8 @@ async def test_fec_charges(dut):
                            for profile in range(4)})
         await bench.run(req)
     report_surplus(bench)
-    dut._log.info("FEC: %d lists, %d hold cycles", bench.lengths_checked, bench.held)
+    dut._log.info("FEC: %d lists, %d hold cycles, %d trimmed bursts", bench.lengths_checked,
+                  bench.held, bench.model.trimmed)
     assert bench.lengths_checked > 0
 
 
