@@ -1077,14 +1077,17 @@ stages before the decision:
      - Work
    * - 0 to 3
      - ``q x w``, credit, ``want``, ``extra`` and ``keep = min(want, Rt x
-       SPLIT - Gt)``
+       SPLIT - Gt)``. Stage 3 also reads the ONU's committed total.
    * - 4
      - predicted ``given``: ``want`` in a later round or when ``extra`` fits
-       ``Fr`` now, else ``keep`` with records, else 0
+       ``Fr`` now, else ``keep`` with records, else 0. The committed total
+       read in stage 3 plus the predictions of the older T-CONTs of the same
+       ONU that were in stages 4 to 6 and the ``given`` of one that was in
+       stage 8 as the T-CONT left stage 3, alone and with ``d0_o + K_o - 1``
    * - 5
-     - predicted total ``d``: the ONU's committed total plus the predictions
-       of the older T-CONTs of the same ONU in stages 5 to 7, and ``d + K_o -
-       1`` alone, with ``want`` and with ``keep``
+     - predicted total ``d``: the sums of stage 4 plus the ``given`` of the
+       T-CONT of the same ONU that stage 7 decided as this one entered stage
+       4, and ``d + K_o - 1`` alone, with ``want`` and with ``keep``
    * - 6, 7
      - ``cq_charge_calc``: the three quotients by ``K_o`` (stage 6), then
        ``cost_o(want)``, ``cost_o(keep)``, the cost of one unit and the room
@@ -1095,6 +1098,15 @@ stages before the decision:
      - decision against ``C`` and ``Fr``, writes the ONU's total and flags
    * - 8, 9
      - ``given``, then the T-CONT's new figures
+
+The predicted total is formed over three stages because the read of the
+ONU's total selects one of up to 256 entries, and in the 25G/50G build the
+select alone took about 1 ns of the 2,353 ps clock cycle, ahead of the adds
+(``make synth BUILD=hs``). The read therefore has stage 3 to itself and
+registers the total before any add. A T-CONT that was decided while the
+total was in flight is forwarded in the next stage (the one in stage 8), and
+the one decided after that in stage 5, so the total equals the one that a
+read in stage 4 would have given.
 
 ``ceil(x / K)`` multiplies by an exact reciprocal of ``K`` at rate shift 0
 (``floor(x / (K x 2^s)) = floor((x >> s) / K)``), chosen at elaboration so
@@ -1120,7 +1132,11 @@ the pass counter hold with it:
   committed one, because an older T-CONT of its ONU was given less than
   predicted for lack of records. The shared calculator in
   ``cq_onu_totals`` forms the charges again from the committed total, which
-  it registers first, in 3 clock cycles.
+  it registers first, in 3 clock cycles. The decision forms the limits and
+  compares ``C`` with them for the prepared and the recalculated charges
+  alike, and the flag that the recalculation is ready picks among the
+  compare results only, so its fan-out to every charge bit stays off the
+  path from ``C`` to the decision.
 * A shortfall of an ONU with FEC whose ``A`` reaches ``r + K_o + P_o``
   needs ``FIT`` with its division by ``K_o + P_o``, which takes 3 clock
   cycles. After it ``C`` is at most ``P_o``, below ``K + P`` of every

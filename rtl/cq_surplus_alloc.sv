@@ -86,7 +86,8 @@ module cq_surplus_alloc
   localparam int START_W = 4;
   localparam int TOP_W = UNIT_W + 2;
 
-  // Stages of the charge: prediction, running total, the calculator's two stages, decision
+  // Stages of the charge: total read at stage 3, prediction and forwarded sum, running total,
+  // the calculator's two stages, decision
   localparam int PREDICT_STAGE = 4;
   localparam int TOTAL_STAGE = 5;
   localparam int DECIDE_STAGE = 7;
@@ -144,6 +145,12 @@ module cq_surplus_alloc
     return ploam ? START_W'(PLOAM_BASE) << shift : '0;
   endfunction
 
+  // The burst's start data plus the codeword data less one, for the calculator's ceil(x / K)
+  function automatic logic [SPEC_W-1:0] top_base(input logic ploam,
+                                                 input logic [SHIFT_W-1:0] shift);
+    return SPEC_W'(start_data(ploam, shift)) + (SPEC_W'(DATA_BASE) << shift) - 1'b1;
+  endfunction
+
   // Saturate a codeword sum to the calculator's width
   function automatic logic [TOP_W-1:0] top_sat(input logic [SPEC_W-1:0] sum);
     return (sum > SPEC_W'({TOP_W{1'b1}})) ? '1 : TOP_W'(sum);
@@ -182,8 +189,12 @@ module cq_surplus_alloc
     logic [UNIT_W-1:0]           want;
     logic [RECORDS_W-1:0]        extra;
     logic [UNIT_W-1:0]           keep;
+    logic [GRANTED_W-1:0]        total;
     // stage 4
     logic [UNIT_W-1:0]           predicted;
+    logic [SPEC_W-1:0]           ahead;
+    logic [SPEC_W-1:0]           ahead_top;
+    logic                        behind;
     // stage 5
     logic [SPEC_W-1:0]           granted;
     logic [TOP_W-1:0]            top_data;
@@ -235,14 +246,15 @@ module cq_surplus_alloc
 
   // Running data totals
   logic [GRANTED_W-1:0] spec_granted;
-  logic [SPEC_W-1:0] spec_sum;
+  logic [SPEC_W-1:0] ahead_sum;
+  logic [SPEC_W-1:0] behind_given;
+  logic [SPEC_W-1:0] top_sum;
   logic [GRANTED_W-1:0] check_granted;
   logic check_holds;
   logic check_spent;
   logic check_shut;
   logic [SPEC_W-1:0] check_gap;
   logic decided_same;
-  logic [SPEC_W-1:0] top_base;
 
   // Charges of the T-CONT in the decision stage
   logic [ROOM_W-1:0] prep_room;
@@ -272,11 +284,27 @@ module cq_surplus_alloc
   logic [ROOM_W-1:0] parity;
   logic [LIMIT_W-1:0] capacity_wide;
   logic [CHARGE_W-1:0] charge_due;
-  logic [LIMIT_W-1:0] limit_first;
+  logic [1:0][ROOM_W-1:0] source_room;
+  logic [1:0][COST_FIG_W-1:0] source_cost_want;
+  logic [1:0][COST_FIG_W-1:0] source_cost_keep;
+  logic [1:0][COST_FIG_W-1:0] source_cost_first;
+  logic [1:0][LIMIT_W-1:0] source_limit_first;
+  logic [1:0][LIMIT_W-1:0] source_limit_want;
+  logic [1:0][LIMIT_W-1:0] source_limit_keep;
+  logic [1:0][1:0][LIMIT_W-1:0] source_limit_room;
+  logic [1:0] source_first_fits;
+  logic [1:0] source_want_fits;
+  logic [1:0] source_keep_fits;
+  logic [1:0][1:0] source_within_room;
+  logic [1:0][1:0] source_past_pad;
+  logic [1:0][1:0] source_past_big;
   logic [LIMIT_W-1:0] limit_want;
   logic [LIMIT_W-1:0] limit_keep;
   logic [1:0][LIMIT_W-1:0] limit_room;
   logic [1:0][LIMIT_W-1:0] limit_trim;
+  logic first_fits;
+  logic want_fits;
+  logic keep_fits;
   logic [1:0] within_room;
   logic [1:0] past_pad;
   logic [1:0] past_big;
@@ -404,6 +432,9 @@ module cq_surplus_alloc
     stage_nxt[3].extra = want_records - stage_r[2].records;
     stage_nxt[3].keep = (stage_r[2].room < want) ? stage_r[2].room : want;
 
+    // Read the ONU's committed total two stages ahead of the sum
+    stage_nxt[3].total = spec_granted;
+
     // Predict what the T-CONT is given when the capacity lasts
     // The records left only fall, so too few records now are too few at the decision.
     stage_nxt[PREDICT_STAGE] = stage_r[3];
@@ -416,26 +447,34 @@ module cq_surplus_alloc
       end
     end
 
-    // Add the predictions of older T-CONTs of the same ONU to its committed total
-    stage_nxt[TOTAL_STAGE] = stage_r[PREDICT_STAGE];
-    spec_sum = SPEC_W'(spec_granted);
-    for (int stage = TOTAL_STAGE; stage <= DECIDE_STAGE; stage++) begin
-      if (valid_r[stage] && stage_r[stage].onu == stage_r[PREDICT_STAGE].onu) begin
-        spec_sum = spec_sum + SPEC_W'(stage_r[stage].predicted);
+    // Add the predictions of older T-CONTs of the same ONU and the grant decided last
+    // The total was read before the T-CONT now in the given stage wrote its grant, and the
+    // T-CONT in the decision stage writes its own at this edge, so both are added here.
+    ahead_sum = '0;
+    for (int stage = PREDICT_STAGE; stage < DECIDE_STAGE; stage++) begin
+      if (valid_r[stage] && stage_r[stage].onu == stage_r[3].onu) begin
+        ahead_sum = ahead_sum + SPEC_W'(stage_r[stage].predicted);
       end
     end
-    stage_nxt[TOTAL_STAGE].granted = spec_sum;
+    if (valid_r[GIVEN_STAGE] && stage_r[GIVEN_STAGE].onu == stage_r[3].onu) begin
+      ahead_sum = ahead_sum + SPEC_W'(stage_r[GIVEN_STAGE].given);
+    end
+    stage_nxt[PREDICT_STAGE].ahead = SPEC_W'(stage_r[3].total) + ahead_sum;
+    stage_nxt[PREDICT_STAGE].ahead_top = SPEC_W'(stage_r[3].total) + ahead_sum +
+        top_base(stage_r[3].ploam, stage_r[3].shift);
+    stage_nxt[PREDICT_STAGE].behind = valid_r[DECIDE_STAGE]
+        & (stage_r[DECIDE_STAGE].onu == stage_r[3].onu);
 
-    // Form each total plus K - 1 for the calculator's ceil(x / K), saturating
+    // Add the grant decided behind the T-CONT, then form each total plus K - 1, saturating
     // A predicted total is exact below 2^17 whenever the prediction holds, and the stale flag
     // catches every other one.
-    top_base = SPEC_W'(start_data(stage_r[PREDICT_STAGE].ploam, stage_r[PREDICT_STAGE].shift)) +
-        (SPEC_W'(DATA_BASE) << stage_r[PREDICT_STAGE].shift) - 1'b1;
-    stage_nxt[TOTAL_STAGE].top_data = top_sat(spec_sum + top_base);
-    stage_nxt[TOTAL_STAGE].top_want =
-        top_sat(spec_sum + top_base + SPEC_W'(stage_r[PREDICT_STAGE].want));
-    stage_nxt[TOTAL_STAGE].top_keep =
-        top_sat(spec_sum + top_base + SPEC_W'(stage_r[PREDICT_STAGE].keep));
+    stage_nxt[TOTAL_STAGE] = stage_r[PREDICT_STAGE];
+    behind_given = stage_r[PREDICT_STAGE].behind ? SPEC_W'(stage_r[GIVEN_STAGE].given) : '0;
+    stage_nxt[TOTAL_STAGE].granted = stage_r[PREDICT_STAGE].ahead + behind_given;
+    top_sum = stage_r[PREDICT_STAGE].ahead_top + behind_given;
+    stage_nxt[TOTAL_STAGE].top_data = top_sat(top_sum);
+    stage_nxt[TOTAL_STAGE].top_want = top_sat(top_sum + SPEC_W'(stage_r[PREDICT_STAGE].want));
+    stage_nxt[TOTAL_STAGE].top_keep = top_sat(top_sum + SPEC_W'(stage_r[PREDICT_STAGE].keep));
 
     stage_nxt[TOTAL_STAGE+1] = stage_r[TOTAL_STAGE];
 
@@ -529,7 +568,7 @@ module cq_surplus_alloc
       .i_mark_shift       (i_mark_shift),
       .i_mark_ploam       (i_mark_ploam),
       .o_charges          (o_charges),
-      .i_spec_onu         (stage_r[PREDICT_STAGE].onu),
+      .i_spec_onu         (stage_r[2].onu),
       .o_spec_granted     (spec_granted),
       .i_check_onu        (stage_r[DECIDE_STAGE-1].onu),
       .o_check_granted    (check_granted),
@@ -568,22 +607,48 @@ module cq_surplus_alloc
   assign parity = ROOM_W'(PARITY_BASE) << decide.shift;
   assign capacity_wide = LIMIT_W'(capacity_r);
   assign charge_due = decide.holds ? '0 : decide.charge;
-  assign limit_first = LIMIT_W'(charge_due) + LIMIT_W'(fig_cost_first);
-  assign limit_want = LIMIT_W'(charge_due) + LIMIT_W'(fig_cost_want);
-  assign limit_keep = LIMIT_W'(fig_cost_keep);
-  assign limit_room[0] = LIMIT_W'(fig_room);
-  assign limit_room[1] = LIMIT_W'(charge_due) + LIMIT_W'(fig_room);
   assign limit_trim[0] = LIMIT_W'(parity);
   assign limit_trim[1] = LIMIT_W'(charge_due) + LIMIT_W'(parity);
 
-  // Compare the capacity with every limit at once
+  // Compare the capacity with every limit of both sets of charges at once
+  // The prepared and the recalculated charges each get their own limits and compares, and the
+  // recalculation's ready flag picks only the compare results, so its fan-out to every charge
+  // bit stays off the path from the capacity to the decision.
+  assign source_room = {repair_room, prep_room};
+  assign source_cost_want = {repair_cost_want, prep_cost_want};
+  assign source_cost_keep = {repair_cost_keep, prep_cost_keep};
+  assign source_cost_first = {repair_cost_first, prep_cost_first};
+
   always_comb begin
-    for (int form = 0; form < 2; form++) begin
-      within_room[form] = capacity_wide <= limit_room[form];
-      past_pad[form] = capacity_wide > limit_room[form] + LIMIT_W'(parity);
-      past_big[form] = capacity_wide >= limit_room[form] + LIMIT_W'(parity) + LIMIT_W'(block);
+    for (int source = 0; source < 2; source++) begin
+      source_limit_first[source] = LIMIT_W'(charge_due) + LIMIT_W'(source_cost_first[source]);
+      source_limit_want[source] = LIMIT_W'(charge_due) + LIMIT_W'(source_cost_want[source]);
+      source_limit_keep[source] = LIMIT_W'(source_cost_keep[source]);
+      source_limit_room[source][0] = LIMIT_W'(source_room[source]);
+      source_limit_room[source][1] = LIMIT_W'(charge_due) + LIMIT_W'(source_room[source]);
+      source_first_fits[source] = capacity_wide >= source_limit_first[source];
+      source_want_fits[source] = capacity_wide >= source_limit_want[source];
+      source_keep_fits[source] = capacity_wide >= source_limit_keep[source];
+      for (int form = 0; form < 2; form++) begin
+        source_within_room[source][form] = capacity_wide <= source_limit_room[source][form];
+        source_past_pad[source][form] =
+            capacity_wide > source_limit_room[source][form] + LIMIT_W'(parity);
+        source_past_big[source][form] = capacity_wide >=
+            source_limit_room[source][form] + LIMIT_W'(parity) + LIMIT_W'(block);
+      end
     end
   end
+
+  // Pick the charges in force
+  assign limit_want = source_limit_want[repair_ready];
+  assign limit_keep = source_limit_keep[repair_ready];
+  assign limit_room = source_limit_room[repair_ready];
+  assign first_fits = source_first_fits[repair_ready];
+  assign want_fits = source_want_fits[repair_ready];
+  assign keep_fits = source_keep_fits[repair_ready];
+  assign within_room = source_within_room[repair_ready];
+  assign past_pad = source_past_pad[repair_ready];
+  assign past_big = source_past_big[repair_ready];
 
   // Decide one T-CONT against the remaining capacity and records
   // A T-CONT with records has its ONU holding records, so the fill of held records pays no
@@ -593,9 +658,9 @@ module cq_surplus_alloc
   assign live = valid_r[DECIDE_STAGE] & decide.handled & (decide.want != '0) & ~decide.spent
       & ~(decide.shut & (decide.records == '0));
   assign records_fit = COUNT_W'(decide.extra) <= free_r;
-  assign takes = live & ~later_r & records_fit & (capacity_wide >= limit_first);
+  assign takes = live & ~later_r & records_fit & first_fits;
   assign keeps = live & ~takes & (later_r | (decide.records != '0));
-  assign full = takes ? (capacity_wide >= limit_want) : (capacity_wide >= limit_keep);
+  assign full = takes ? want_fits : keep_fits;
   assign short = (takes | keeps) & ~full;
   assign refused = live & ~later_r & records_fit & ~takes;
   assign spent = short | (refused & decide.holds);
@@ -790,6 +855,13 @@ module cq_surplus_alloc
   assign o_charged = charged_r;
 
 `ifndef SYNTHESIS
+  // The checked total and the calculator's totals come from one forwarded sum
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[TOTAL_STAGE] |-> stage_r[TOTAL_STAGE].top_data == top_sat(
+      stage_r[TOTAL_STAGE].granted + top_base(
+          stage_r[TOTAL_STAGE].ploam, stage_r[TOTAL_STAGE].shift)
+  ));
+
   // No unknown control
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_stall, i_valid, i_comp_start, i_mark_valid, i_load, i_round_start, o_hold}
