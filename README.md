@@ -334,4 +334,5 @@ microarchitecture, Scheduling engine).
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | CI time on two cores over 45 minutes | The two-core `.ci/run` of this release took 48 min 20 s against the aim of 45 minutes, after two rounds of changes (91 minutes before them). The coverage step alone takes 28 minutes: its long rows (`top_records_out`, the two full-size deadline rows) are bound by the simulated model, which spends three quarters of a deadline row in model evaluation, and of that about a fifth in assertion and cover property upkeep. A profile of the 2x1,024 build also found RTL blocks that Verilator evaluates several times a clock cycle (the PI lane's stage logic in the input region) or that read every entry of a table each cycle (the packer's work table), which cost up to 5% each and were left as they are. The next variant adds a third full build to the coverage step. |
+| Netlist slack negative in the full builds | At the 2,353 ps clock the netlists miss by 214.7 ps (25G/50G, `make synth BUILD=hs`), 96.9 ps (XGS-PON, `make synth BUILD=xgs`) and 35.3 ps (GPON, `make synth BUILD=gpon`), while the layout estimate meets the clock in all three. The paths left are the surplus allocator's recalculation read of the ONU total in the decision stage and its decision into the total's write (25G/50G, XGS-PON), the charge calculator's quotient after the predicted total (GPON), the burst packer's late-burst limit (25G/50G) and the SLA controller's RAM write data (25G/50G, XGS-PON). They have not been shortened yet. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
