@@ -423,12 +423,19 @@ A sum update (``i_sum_*``, the table engine's fields) is registered, and the
 port sums change in the next clock cycle. The ONU sums take a
 read-modify-write of at most two words: the first word (the old entry's ONU,
 or the new entry's when the old entry is not guaranteed) is read in the clock
-cycle of the update, the new entry's one clock cycle later, and each is
-written back two clock cycles after its read. Old and new ONUs in one word
+cycle of the update, the new entry's two clock cycles later, and each is
+written back three clock cycles after its read. Old and new ONUs in one word
 share one operation, and the same ONU on both sides adds the difference. The
 operation carries the two entries' sums of fixed size and assured figure, and
-nets them into each lane's change in the clock cycle between read and
-write-back, so no adder chain follows the update's inputs into the read. An
+nets them into each lane's change in the clock cycle after the read, so no
+adder chain follows the update's inputs into the read. In that clock cycle it
+also decodes the port and notes whether a write-back of the same word falls
+after the read. The lanes are added to the read word in the next clock cycle
+and the result is registered, so the RAM's write data comes from flops.
+Reads of one port are at least two clock cycles apart, so the only
+write-back a read can miss is that of the read two clock cycles before it.
+When that was the same word, a copy of the last word written replaces the
+RAM's data. An
 index update (``i_index_valid`` with ``i_index_port``, ``i_index_onu`` and
 ``i_index_profile``) is one word operation that replaces the ONU's index.
 Updates of both kinds must be four clock cycles apart (asserted).
@@ -479,8 +486,9 @@ keeps its pending set, so an armed port that is checked again and taken
 during the second check takes the figures of the first one.
 
 The check then walks the ports in order, one slot of ``ONUS_PER_PORT + 13``
-clock cycles each. In its slot a port of the set reads one word every other
-clock cycle, so its ONUs leave the RAM one per clock cycle for
+clock cycles each. In its slot a port of the set reads two words in
+back-to-back clock cycles out of every four, and the second word of a pair is
+held for one clock cycle, so its ONUs leave one per clock cycle for
 ``ONUS_PER_PORT`` clock cycles. The ONU's index selects a profile of the set
 taken in cycle 1, and ``cq_sla_charge`` computes ``OH_o`` in four pipelined
 steps:
@@ -511,9 +519,10 @@ capacities are read at the port's compare.
 
 A checked port takes no shadow write or index write after cycle 0, but
 deactivations still reach it during the walk. Their single word operation
-waits one clock cycle when the walk reads the port's RAM in its clock cycle
-or two clock cycles later, so that its read and write-back both fall between
-walk reads. The check of that port may then see the deactivation in the ONU
+waits while the walk reads the port's RAM in its clock cycle or three clock
+cycles later, so that its read takes the free clock cycle before a pair and
+its write-back the gap after the next pair. The wait is three clock cycles
+at most. The check of that port may then see the deactivation in the ONU
 sum, in the port sums, in both or in neither. Updates of ports outside the
 set use their own RAMs and never wait.
 

@@ -82,8 +82,8 @@ module cq_sla_ctrl
   localparam int OVERHEAD_W = CHARGE_W + OIDX_W;
   localparam int TOTAL_W = SUM_W + 2;
 
-  // Check walk: each port has a slot of ONUS_PER_PORT + WALK_GAP clock cycles and reads a word in
-  // every other one, so the RAM is free for a deactivation's update in between. A port's charges
+  // Check walk: each port has a slot of ONUS_PER_PORT + WALK_GAP clock cycles and reads two words
+  // in every four, so the RAM is free for a deactivation's update in between. A port's charges
   // leave the pipeline ONU_LATENCY clock cycles after its last word, then take the total, the
   // compare and the division. The first read is placed so that the last port's quotient lands in
   // the clock cycle before the results.
@@ -97,19 +97,20 @@ module cq_sla_ctrl
   localparam int FIRST_READ = CHECK_CYCLES - 1 - (NUM_PORTS - 1) * SLOT - (ONUS_PER_PORT - LANES) -
       TAIL;
   localparam int CYCLE_W = $clog2(CHECK_CYCLES + 1);
+  localparam int WALK_LEAD = 3;
   localparam int PHASE_W = $clog2(SLOT);
   localparam logic [CYCLE_W-1:0] CYCLE_CAPTURE = CYCLE_W'(1);
-  localparam logic [CYCLE_W-1:0] CYCLE_WALK = CYCLE_W'(FIRST_READ - 3);
+  localparam logic [CYCLE_W-1:0] CYCLE_WALK = CYCLE_W'(FIRST_READ - WALK_LEAD - 1);
   localparam logic [CYCLE_W-1:0] CYCLE_LAST = CYCLE_W'(CHECK_CYCLES - 1);
   localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(SLOT - 1);
-  localparam logic [PHASE_W-1:0] PHASE_READ_END = PHASE_W'(ONUS_PER_PORT);
-  localparam logic [PHASE_W-1:0] PHASE_READ_LAST = PHASE_W'(ONUS_PER_PORT - LANES);
+  localparam logic [PHASE_W-1:0] PHASE_READ_END = PHASE_W'(2 * WORDS - WORDS % 2);
+  localparam logic [PHASE_W-1:0] PHASE_READ_LAST = PHASE_W'(4 * ((WORDS - 1) / 2) + (WORDS - 1) % 2);
   localparam logic [PORT_W-1:0] PORT_LAST = PORT_W'(NUM_PORTS - 1);
 
   // Updates come at least four clock cycles apart, and one by cycle 1 of the check has written
-  // its words by cycle 4
+  // its words by cycle 6
   localparam int SUM_SPACING = 4;
-  localparam int UPDATE_LANDED = 5;
+  localparam int UPDATE_LANDED = 7;
 
   typedef logic [NUM_PROFILES-1:0][UNIT_W-1:0] gap_set_t;
   typedef logic [NUM_PROFILES-1:0][SHIFT_W-1:0] shift_set_t;
@@ -135,11 +136,20 @@ module cq_sla_ctrl
 
   typedef struct packed {
     logic                              valid;
+    logic [NUM_PORTS-1:0]              port_select;
+    logic                              from_written;
     logic [PORT_W-1:0]                 port;
     logic [WORD_ADDR_W-1:0]            word;
     logic [LANES-1:0][ONU_DELTA_W-1:0] delta;
     logic [LANES-1:0]                  set_profile;
     logic [PROFILE_W-1:0]              profile;
+  } word_change_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [PORT_W-1:0]      port;
+    logic [WORD_ADDR_W-1:0] word;
+    logic [WORD_W-1:0]      data;
   } word_write_t;
 
   // One step of the walk, from the read schedule to the RAM data
@@ -150,6 +160,7 @@ module cq_sla_ctrl
     logic [WORD_ADDR_W-1:0] word;
     logic                   first;
     logic                   last;
+    logic                   late;
   } walk_step_t;
 
   typedef struct packed {
@@ -185,15 +196,23 @@ module cq_sla_ctrl
   logic same_word;
   word_op_t first_op;
   word_op_t second_op;
+  word_op_t second_d1_r;
   word_op_t held_op_r;
   word_op_t read_op;
   word_op_t read_op_d1_r;
-  word_write_t write_nxt;
-  word_write_t write_op_r;
+  logic [NUM_PORTS-1:0] port_free;
+  logic first_free;
+  logic held_free;
+  logic issue_first;
+  logic issue_held;
   logic first_wait;
+  word_change_t change_nxt;
+  word_change_t change_r;
   logic [WORD_W-1:0] word_read;
   lane_t [LANES-1:0] old_lanes;
-  logic [WORD_W-1:0] word_updated;
+  word_write_t write_nxt;
+  word_write_t write_r;
+  logic [WORD_W-1:0] written_data_r;
 
   // Per-port RAMs
   logic sweep_r;
@@ -230,6 +249,7 @@ module cq_sla_ctrl
   logic [PHASE_W-1:0] walk_phase_r;
   walk_step_t walk_early;
   walk_step_t walk_d1_r;
+  walk_step_t walk_d2_r;
   walk_step_t walk_now_r;
   walk_step_t walk_d3_r;
   // The word address has been used by the time a step reaches its data
@@ -237,6 +257,12 @@ module cq_sla_ctrl
   walk_step_t walk_data_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [WORD_W-1:0] walk_word;
+  logic late_valid_r;
+  onu_tag_t late_tag_r;
+  logic [WORD_W-1:0] late_word_r;
+  logic lead_valid;
+  onu_tag_t lead_tag;
+  logic [WORD_W-1:0] lead_word;
   logic lane_high_r;
   onu_tag_t lane_high_tag_r;
   lane_t lane_high_r_data;
@@ -423,43 +449,77 @@ module cq_sla_ctrl
     second_op.add_lanes[add_onu[LANE_W-1:0]] = 1'b1;
   end
 
-  // Read the first word at once and the second one clock cycle later
-  // The first waits one clock cycle when the walk reads its port's RAM then or two clock cycles
-  // later, where its write-back would fall. The walk reads every other clock cycle, so the delayed
-  // read and write-back both fall between walk reads.
+  // Read the first word at once and the second one two clock cycles later
+  // A word is written back three clock cycles after its read. A read waits while its port's RAM
+  // takes a walk read or a write-back in its clock cycle, or a walk read in that of its own
+  // write-back. Only a deactivation's single operation meets the walk, and it waits at most three
+  // clock cycles.
   always_comb begin
-    first_wait = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (first_op.port == PORT_W'(p) && (walk_reads[p] || walk_reads_soon[p])) begin
-        first_wait = first_op.valid;
+      port_free[p] = !walk_reads[p] && !walk_reads_soon[p] && !op_writes[p];
+    end
+    first_free = 1'b0;
+    held_free  = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (first_op.port == PORT_W'(p)) first_free = port_free[p];
+      if (held_op_r.port == PORT_W'(p)) held_free = port_free[p];
+    end
+  end
+
+  assign issue_held  = held_op_r.valid & held_free;
+  assign issue_first = first_op.valid & ~held_op_r.valid & first_free;
+  assign first_wait  = first_op.valid & ~issue_first;
+
+  always_comb begin
+    read_op = '0;
+    if (issue_held) begin
+      read_op = held_op_r;
+    end else if (issue_first) begin
+      read_op = first_op;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      second_d1_r <= '0;
+      held_op_r   <= '0;
+    end else begin
+      second_d1_r <= second_op;
+      if (held_op_r.valid && !issue_held) begin
+        held_op_r <= held_op_r;
+      end else if (first_wait) begin
+        held_op_r <= first_op;
+      end else begin
+        held_op_r <= second_d1_r;
       end
     end
   end
 
-  assign read_op = (first_op.valid && !first_wait) ? first_op : held_op_r;
-
-  // Net the lanes' changes while the read is in flight
+  // Net the lanes' changes and match earlier write-backs of the word while the read is in flight
   always_comb begin
-    write_nxt.valid = read_op_d1_r.valid;
-    write_nxt.port = read_op_d1_r.port;
-    write_nxt.word = read_op_d1_r.word;
-    write_nxt.set_profile = read_op_d1_r.set_profile;
-    write_nxt.profile = read_op_d1_r.profile;
+    change_nxt.valid = read_op_d1_r.valid;
+    change_nxt.port = read_op_d1_r.port;
+    change_nxt.word = read_op_d1_r.word;
+    change_nxt.set_profile = read_op_d1_r.set_profile;
+    change_nxt.profile = read_op_d1_r.profile;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      change_nxt.port_select[p] = read_op_d1_r.port == PORT_W'(p);
+    end
+    change_nxt.from_written = write_r.valid && (write_r.port == read_op_d1_r.port) &&
+        (write_r.word == read_op_d1_r.word);
     for (int l = 0; l < LANES; l++) begin
-      write_nxt.delta[l] = (read_op_d1_r.add_lanes[l] ? ONU_DELTA_W'(read_op_d1_r.add_amount) : '0) -
+      change_nxt.delta[l] = (read_op_d1_r.add_lanes[l] ? ONU_DELTA_W'(read_op_d1_r.add_amount) : '0) -
           (read_op_d1_r.sub_lanes[l] ? ONU_DELTA_W'(read_op_d1_r.sub_amount) : '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_op_r    <= '0;
       read_op_d1_r <= '0;
-      write_op_r   <= '0;
+      change_r <= '0;
     end else begin
-      held_op_r    <= first_wait ? first_op : second_op;
       read_op_d1_r <= read_op;
-      write_op_r   <= write_nxt;
+      change_r <= change_nxt;
     end
   end
 
@@ -476,23 +536,47 @@ module cq_sla_ctrl
     end
   end
 
-  // Update the lanes of the word read two clock cycles ago
+  // Take the word read two clock cycles ago, or a write-back of it that the read missed
+  // Reads of one port are at least two clock cycles apart, so only the write-back of a read two
+  // clock cycles earlier can fall between a read and its data.
   always_comb begin
     word_read = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (write_op_r.port == PORT_W'(p)) word_read = ram_rdata[p];
+      word_read |= ram_rdata[p] & {WORD_W{change_r.port_select[p]}};
+    end
+    if (change_r.from_written) begin
+      word_read = written_data_r;
     end
   end
 
+  // Update the lanes and register the word for its write-back
   always_comb begin
     old_lanes = word_read;
+    write_nxt.valid = change_r.valid;
+    write_nxt.port = change_r.port;
+    write_nxt.word = change_r.word;
     for (int l = 0; l < LANES; l++) begin
       lane_t new_lane;
       new_lane.sum = old_lanes[l].sum + {
-        {(ONU_SUM_W - ONU_DELTA_W) {write_op_r.delta[l][ONU_DELTA_W-1]}}, write_op_r.delta[l]
+        {(ONU_SUM_W - ONU_DELTA_W) {change_r.delta[l][ONU_DELTA_W-1]}}, change_r.delta[l]
       };
-      new_lane.profile = write_op_r.set_profile[l] ? write_op_r.profile : old_lanes[l].profile;
-      word_updated[l*LANE_DATA_W+:LANE_DATA_W] = new_lane;
+      new_lane.profile = change_r.set_profile[l] ? change_r.profile : old_lanes[l].profile;
+      write_nxt.data[l*LANE_DATA_W+:LANE_DATA_W] = new_lane;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_r <= '0;
+    end else begin
+      write_r <= write_nxt;
+    end
+  end
+
+  // Keep the last word written for a read that missed it
+  always_ff @(posedge i_clk) begin
+    if (write_r.valid) begin
+      written_data_r <= write_r.data;
     end
   end
 
@@ -500,16 +584,16 @@ module cq_sla_ctrl
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       op_reads[p] = read_op.valid && (read_op.port == PORT_W'(p));
-      op_writes[p] = write_op_r.valid && (write_op_r.port == PORT_W'(p));
+      op_writes[p] = write_r.valid && (write_r.port == PORT_W'(p));
       walk_reads[p] = walk_now_r.read && (walk_now_r.port == PORT_W'(p));
       walk_reads_soon[p] = walk_early.valid && (walk_early.port == PORT_W'(p));
       ram_en[p] = sweep_r | op_reads[p] | op_writes[p] | walk_reads[p];
       ram_we[p] = sweep_r | op_writes[p];
-      ram_wdata[p] = sweep_r ? '0 : word_updated;
+      ram_wdata[p] = sweep_r ? '0 : write_r.data;
       if (sweep_r) begin
         ram_addr[p] = sweep_addr_r;
       end else if (op_writes[p]) begin
-        ram_addr[p] = write_op_r.word;
+        ram_addr[p] = write_r.word;
       end else if (op_reads[p]) begin
         ram_addr[p] = read_op.word;
       end else begin
@@ -572,7 +656,7 @@ module cq_sla_ctrl
     end
   end
 
-  // Step through the ports, one slot each, scheduling a read two clock cycles ahead
+  // Step through the ports, one slot each, scheduling a read WALK_LEAD clock cycles ahead
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       walk_on_r <= 1'b0;
@@ -595,15 +679,19 @@ module cq_sla_ctrl
     end
   end
 
+  // Read two words in four clock cycles, in back-to-back pairs
+  // The pairs leave every fourth clock cycle free for a read whose write-back falls into the next
+  // gap, which every-other-cycle reads would not allow with a three-cycle read-modify-write.
   always_comb begin
     walk_early = '0;
     walk_early.port = walk_port_r;
-    walk_early.word = walk_phase_r[LANE_W+:WORD_ADDR_W];
+    walk_early.word = WORD_ADDR_W'({walk_phase_r[PHASE_W-1:2], walk_phase_r[0]});
     walk_early.first = walk_phase_r == '0;
     walk_early.last = walk_phase_r == PHASE_READ_LAST;
+    walk_early.late = walk_phase_r[0];
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (walk_port_r == PORT_W'(p)) begin
-        walk_early.valid = walk_on_r && set_r[p] && !walk_phase_r[0] &&
+        walk_early.valid = walk_on_r && set_r[p] && !walk_phase_r[1] &&
             (walk_phase_r < PHASE_READ_END);
       end
     end
@@ -614,14 +702,17 @@ module cq_sla_ctrl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       walk_d1_r   <= '0;
+      walk_d2_r   <= '0;
       walk_now_r  <= '0;
       walk_d3_r   <= '0;
       walk_data_r <= '0;
     end else begin
       walk_d1_r <= walk_early;
       walk_d1_r.read <= walk_early.read & ~sweep_r;
-      walk_now_r <= walk_d1_r;
-      walk_now_r.read <= walk_d1_r.read & ~sweep_r;
+      walk_d2_r <= walk_d1_r;
+      walk_d2_r.read <= walk_d1_r.read & ~sweep_r;
+      walk_now_r <= walk_d2_r;
+      walk_now_r.read <= walk_d2_r.read & ~sweep_r;
       walk_d3_r <= walk_now_r;
       walk_data_r <= walk_d3_r;
     end
@@ -634,25 +725,50 @@ module cq_sla_ctrl
     end
   end
 
+  // Hold the second word of a pair while the first one's high lane goes out
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_valid_r <= 1'b0;
+    end else begin
+      late_valid_r <= walk_data_r.valid & walk_data_r.late;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    late_tag_r  <= '{port: walk_data_r.port, first: walk_data_r.first, last: walk_data_r.last};
+    late_word_r <= walk_word;
+  end
+
+  always_comb begin
+    lead_valid = (walk_data_r.valid & ~walk_data_r.late) | late_valid_r;
+    if (late_valid_r) begin
+      lead_tag  = late_tag_r;
+      lead_word = late_word_r;
+    end else begin
+      lead_tag  = '{port: walk_data_r.port, first: walk_data_r.first, last: walk_data_r.last};
+      lead_word = walk_word;
+    end
+  end
+
   // Hand the ONUs of a word to the charge one per clock cycle, the low lane first
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lane_high_r <= 1'b0;
     end else begin
-      lane_high_r <= walk_data_r.valid;
+      lane_high_r <= lead_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    lane_high_tag_r  <= '{port: walk_data_r.port, first: 1'b0, last: walk_data_r.last};
-    lane_high_r_data <= lane_t'(walk_word[LANE_DATA_W+:LANE_DATA_W]);
+    lane_high_tag_r  <= '{port: lead_tag.port, first: 1'b0, last: lead_tag.last};
+    lane_high_r_data <= lane_t'(lead_word[LANE_DATA_W+:LANE_DATA_W]);
   end
 
   always_comb begin
-    onu_valid = walk_data_r.valid | lane_high_r;
-    if (walk_data_r.valid) begin
-      onu_tag  = '{port: walk_data_r.port, first: walk_data_r.first, last: 1'b0};
-      onu_lane = lane_t'(walk_word[0+:LANE_DATA_W]);
+    onu_valid = lead_valid | lane_high_r;
+    if (lead_valid) begin
+      onu_tag  = '{port: lead_tag.port, first: lead_tag.first, last: 1'b0};
+      onu_lane = lane_t'(lead_word[0+:LANE_DATA_W]);
     end else begin
       onu_tag  = lane_high_tag_r;
       onu_lane = lane_high_r_data;
@@ -886,16 +1002,25 @@ module cq_sla_ctrl
     assign lane_result = $signed(
         {2'b00, old_lanes[l].sum}
     ) + (ONU_SUM_W + 2)'($signed(
-        write_op_r.delta[l]
+        change_r.delta[l]
     ));
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        write_op_r.valid |-> lane_result >= 0 && lane_result < (ONU_SUM_W + 2)'(1 << ONU_SUM_W));
+        change_r.valid |-> lane_result >= 0 && lane_result < (ONU_SUM_W + 2)'(1 << ONU_SUM_W));
   end
 
   // A shadow index or a shadow write never reaches a port whose ONUs the walk reads, so a
   // delayed word operation has no second one behind it
   assert property (@(posedge i_clk) disable iff (!i_rst_n) first_wait |-> !second_op.valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) first_wait |-> !i_index_valid);
+
+  // A waiting operation is never displaced, a second word is read two clock cycles after the
+  // first, and reads of one port are never in back-to-back clock cycles
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_op_r.valid && !issue_held |-> !first_op.valid && !second_d1_r.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_wait |-> ##[1:3] issue_held);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) second_d1_r.valid |=> issue_held);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_op.valid && read_op_d1_r.valid |-> read_op.port != read_op_d1_r.port);
 
   // After cycle 1 a checked port takes deactivations only, the table engine answering busy
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_window_checks
@@ -912,8 +1037,9 @@ module cq_sla_ctrl
     ));
   end
 
-  // Walk reads come every other clock cycle of a port, from cycle UPDATE_LANDED on
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_now_r.valid |=> !walk_now_r.valid);
+  // Walk reads come in pairs of two clock cycles at most, from cycle UPDATE_LANDED on
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      walk_now_r.valid ##1 walk_now_r.valid |=> !walk_now_r.valid ##1 !walk_now_r.valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       walk_now_r.valid |-> checking_r && cycle_r >= CYCLE_W'(UPDATE_LANDED));
 
