@@ -812,6 +812,14 @@ top-level row yet:
   backlog across a rate move in the 25G/50G variant,
 * a rate move of a T-CONT that is sure to hold a carry, unserved demand or a
   negative deficit at the move,
+* ``top_guarantee``, ``top_rules``, ``top_surplus`` and ``top_trim`` on the
+  25G/50G build: their stimulus and their own checks are sized for the
+  XGS-PON frame of 38,880 words, so they run on the XGS-PON and GPON builds
+  only. Eleven other rows of the reduced XGS-PON build run on the reduced
+  25G/50G build as well (``top_split_hs``, ``top_quiet_hs``, ``top_lost_hs``,
+  ``top_commit_hs``, ``top_reset_hs``, ``top_saturation_hs``,
+  ``top_stats_hs``, ``top_reset_reports_hs``, ``top_ports_hs``,
+  ``top_replace_hs`` and ``top_deactivate_hs``),
 * the settling of an estimated T-CONT within 16 DBA cycles after its ONU
   moves to another rate (``top_rate_move`` checks every list and state of
   the move against the model, and ``top_loop_hs`` the steps at one rate),
