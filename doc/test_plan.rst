@@ -105,7 +105,7 @@ Unit tests
 Top-level tests
 ---------------
 
-The top-level rows run on nine builds, so that the coverage step builds
+The top-level rows run on ten builds, so that the coverage step builds
 few models. Each row takes the build nearest to the size that it tests, and
 its frame periods and watchdogs come from that build's longest computation.
 
@@ -119,7 +119,8 @@ its frame periods and watchdogs come from that build's longest computation.
        and ``top_profiles``
    * - 2 ports of 64 T-CONTs and 16 ONUs, 25G/50G
      - ``top_smoke_hs``, ``top_hs_smoke*``, ``top_fec_utilization``,
-       ``top_rate_move``, ``top_loop_hs`` and ``top_fairness_hs``
+       ``top_rate_move``, ``top_loop_hs``, ``top_fairness_hs`` and the
+       eleven reduced-build rows that also run here (``*_hs``)
    * - 2 ports of 1,024 T-CONTs and 256 ONUs, XGS-PON
      - ``top_main``, ``top_deactivate``, ``top_replace``, the full-port rows
        of guarantees, tiers, utilization, best effort, records out and the

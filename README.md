@@ -167,7 +167,7 @@ with one `N passed, N failed` line. The coverage run judges the rows marked
 the top-level rows and the engine's two unit rows under Verilator with
 coverage, whose model is built once per parameter set and runs them faster,
 and the other unit rows on the simulator, which needs no model build. The
-top-level rows share eight builds, and a random start (`INIT=random:S`) is an
+top-level rows share ten builds, and a random start (`INIT=random:S`) is an
 option of the run under Verilator, so it shares the model of its parameters
 (Test plan, Top-level tests). `make test T=name` runs one row, and `SIM=simulator` or
 `SIM=verilator` the rows of one. Each row has a wall-clock limit (its fifth
@@ -258,22 +258,17 @@ observation store loses and duplicates nothing, that the packer's bursts stay
 inside the frame, outside the quiet region and apart, and that the frame
 sequencer serves requests oldest first (`make formal`, `formal/README.rst`).
 The mutants in `dv/mutants/mutants.tsv` are deliberate test bugs, applied to a
-copy of `rtl/` only. The table has 61 rows. One survivor is waived by
-reasoning, because it changes only a reset value that is never observed
-(`regs-02`). Three are proved equivalent (`surplus_alloc-02`,
-`pi_lane-01`, `forecast-04`). The forecast unit has 4 rows and the channel
-owner table 1, drawn in proportion to their lines against the rest of the
-table. `make mutants` on those two units alone kills `forecast-01`,
-`forecast-02` (a reset of one clock cycle right behind two hitting reads) and
-`channel_owners-01` with `forecast_small` and `regs_fc8`,
-kills `forecast-03` with `forecast_xgs` (a sync of frame 0 before the first
-pass after reset, whose held column clear passes the write bound only at 64
-channels), and repeats the proof of `forecast-04`. A fifth forecast row left
-the table because it only changed the unit's elaboration check on
-`FORECAST_CHANNELS`, and the copy does not build at 64 channels. The whole
-table was not run again after these rows were added, and of the other rows
-only the proofs of `pi_lane-01` and `surplus_alloc-02` were repeated after the
-proof script changed. For each equivalent row,
+copy of `rtl/` only. The table has 75 rows. Release 1.2 added 14, drawn with
+`dv/mutants/draw.sh -s` over the lines that changed since release 1.1 (the
+charge units, the commit check's charge, the rescale, burst accounting, the
+surplus allocator, the packer, the constant divider, the registers, the table
+engine, the estimate pass and the report demand), and moved the rows of
+earlier draws whose lines moved. Two survivors are waived by reasoning:
+`regs-02` changes only a reset value that is never observed, and
+`dbru_demand-03` differs only when `lo` lies above `hi`, which the estimate
+pass never gives but the unit's miter leaves free. Three are proved
+equivalent (`surplus_alloc-02`, `pi_lane-01`, `forecast-04`). MUTANTS_FIGURE
+For each equivalent row,
 `formal/equiv/prove_mutant.sh ID DIR` builds a miter of the unit and its
 mutant in which every register becomes a state input shared by both sides, and
 proves with Yosys that the outputs and the next state agree for every input and
@@ -310,12 +305,13 @@ out of the miter (`formal/README.rst`).
 | PI steps on the RTL in closed loop on the reduced 25G/50G build, a 12.4416 Gb/s ONU and a 49.7664 Gb/s ONU with FEC, the ONU models sending at their profile's rate: 20% to 80% and 80% to 20% of the maximum, and a step down after 100 DBA cycles pinned at the maximum | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 16, 8 and 7 DBA cycles at both rates, the same as the floating-point loop; the grant never passes the maximum | `make test T=top_loop_hs` |
 | Best-effort shares over 256 DBA cycles, weights 1 to 8 on ONUs of four profiles (12.5G, 50G with FEC, 25G with FEC, 50G without), reduced 25G/50G build | within 2% of the weight ratios, guarantees met | every T-CONT within 0.26% of its weight share of data quanta, every fixed and assured figure met in every DBA cycle | `make test T=top_fairness_hs` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
-| Line and branch coverage of the RTL over the rows marked `verilator` (every top-level row and the engine's two unit rows), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | 95.0% of lines (5,065 of 5,329 points), 91.9% of branches (7,845 of 8,536) over 49 rows; 74 of the 75 cover points hit, `c_fc_frame_wrap` only by the frame-number wrap row outside CI (see the known issues) | `make coverage` |
-| Small build with 8 forecast channels laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +416.9 ps (slow), hold +13.9 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal; 356,749 cells and -11.7 ps netlist slack before repair in synthesis. Measured on the revision before the forecast intake's two timing repairs and the formatting of the RTL | `make pnr` |
-| Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity), on the same revision as the layout | `make netlist-test` (run by `make pnr`) |
-| Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320), `o_fc_ready` low until then; on the same revision as the layout | `make netlist-reset` (run by `make pnr`) |
-| Full XGS-PON build with the forecast unit synthesized at 2,353 ps | timed, no negative slack | 564,295 cells, 358 macros, +81 ps by the synthesis estimate, +73.4 ps netlist slack before repair (PI lane, stage 11 to 12) | `make synth BUILD=xgs` |
-| Full GPON build with the forecast unit synthesized at 2,353 ps | timed, no negative slack | 667,785 cells, 490 macros, +37 ps by the synthesis estimate, +10.4 ps netlist slack before repair (forecast intake, share placement into its read stage), inside the synthesis variance (`syn/README.rst`) | `make synth BUILD=gpon` |
+| Line and branch coverage of the RTL over the rows marked `verilator` (every top-level row and the engine's two unit rows), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | COVERAGE_FIGURE | `make coverage` |
+| Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +323.1 ps (slow) and +669.6 ps (fast), hold +42.8 ps (slow) and +16.5 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal; 401,573 cells and -82.2 ps netlist slack before repair in synthesis. Measured on revision 10555ba, before the last timing repairs of the surplus allocator and the SLA control and the constant divider's register trim | `make pnr` |
+| Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | NETLIST_TEST_FIGURE | `make netlist-test` (run by `make pnr`) |
+| Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320); on the same revision as the layout | `make netlist-reset` (run by `make pnr`) |
+| Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack | 723,564 cells, 362 macros, +112 ps by the synthesis estimate, +88.0 ps netlist slack before repair (surplus allocator, stage 3 to 4) | `make synth BUILD=xgs` |
+| Full GPON build synthesized at 2,353 ps | timed, no negative slack | 983,804 cells, 486 macros, +11 ps by the synthesis estimate, -113.3 ps netlist slack before repair (surplus allocator's stage 7 into the packer's PLOAMu read), see the known issues | `make synth BUILD=gpon` |
+| Full 25G/50G build synthesized at 2,353 ps | timed, no negative slack | 735,482 cells, 362 macros, +40 ps by the synthesis estimate, -202.0 ps netlist slack before repair (the charge calculator of the ONU totals into their charge sum), see the known issues | `make synth BUILD=hs` |
 
 The deadline loads split no grant and grant no software slot, so the latency
 figures stay below the worst case of the budget (Casiquiare-DBA
@@ -338,5 +334,5 @@ microarchitecture, Scheduling engine).
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | CI time on two cores over 45 minutes | The two-core `.ci/run` of this release took 48 min 20 s against the aim of 45 minutes, after two rounds of changes (91 minutes before them). The coverage step alone takes 28 minutes: its long rows (`top_records_out`, the two full-size deadline rows) are bound by the simulated model, which spends three quarters of a deadline row in model evaluation, and of that about a fifth in assertion and cover property upkeep. A profile of the 2x1,024 build also found RTL blocks that Verilator evaluates several times a clock cycle (the PI lane's stage logic in the input region) or that read every entry of a table each cycle (the packer's work table), which cost up to 5% each and were left as they are. The next variant adds a third full build to the coverage step. |
-| Netlist slack negative in the full builds | At the 2,353 ps clock the netlists miss by 214.7 ps (25G/50G, `make synth BUILD=hs`), 96.9 ps (XGS-PON, `make synth BUILD=xgs`) and 35.3 ps (GPON, `make synth BUILD=gpon`), while the layout estimate meets the clock in all three. The paths left are the surplus allocator's recalculation read of the ONU total in the decision stage and its decision into the total's write (25G/50G, XGS-PON), the charge calculator's quotient after the predicted total (GPON), the burst packer's late-burst limit (25G/50G) and the SLA controller's RAM write data (25G/50G, XGS-PON). They have not been shortened yet. |
+| Netlist slack negative in the GPON and 25G/50G builds | On this release's RTL the netlists miss the 2,353 ps clock by 113.3 ps (GPON, `make synth BUILD=gpon`) and 202.0 ps (25G/50G, `make synth BUILD=hs`), while the XGS-PON netlist meets it with +88.0 ps and the layout estimate meets it in all three. Two rounds of repairs were made on each unit that missed: the surplus allocator's charge and total reads (25G/50G from -248.3 ps), and the SLA control's RAM write data (XGS-PON from -210.7 ps). The paths left run from the surplus allocator's FEC charge path: the charge calculator of the ONU totals into their charge sum (25G/50G), the allocator's stage 7 into the packer's PLOAMu read (GPON), and, in other runs, the packer's late-burst limit and the SLA check's reciprocal product. Between runs that change one unit, the worst slack of another moves by up to about 130 ps (the GPON build gave -35.3 ps on the revision before the SLA control repair), because synthesis spends on area what its estimate leaves (`syn/README.rst`). The small build meets the clock after layout. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
