@@ -255,7 +255,9 @@ statistics, engine) have testbenches of their own.
 
 SymbiYosys proves, at small sizes and without a depth bound, that the
 observation store loses and duplicates nothing, that the packer's bursts stay
-inside the frame, outside the quiet region and apart, and that the frame
+inside the frame, outside the quiet region and apart, with their FEC parity
+and every profile's FEC enable and rate shift left free, in each of the three
+variants, and that the frame
 sequencer serves requests oldest first (`make formal`, `formal/README.rst`).
 The mutants in `dv/mutants/mutants.tsv` are deliberate test bugs, applied to a
 copy of `rtl/` only. The table has 75 rows. Release 1.2 added 14, drawn with
