@@ -228,8 +228,9 @@ smoke test on the netlist, and `make netlist-reset` starts the netlist from
 unknown values and checks every valid, ready, interrupt and AXI response
 output in every clock cycle of reset, the init sweep, register accesses and
 three lists a port. `syn/README.rst` describes both. `make pnr JOBS=3` took about 70
-minutes on a machine loaded by other jobs. The netlist test ran for 66 of
-them (3,934 s), beside the layout, timing and equivalence proof.
+minutes on a machine loaded by other jobs (revision 10555ba). The netlist
+test ran for 70 of them (4,212 s), beside the layout, timing and equivalence
+proof.
 
 ## Verification
 
@@ -309,7 +310,7 @@ out of the miter (`formal/README.rst`).
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over the rows marked `verilator` (every top-level row and the engine's two unit rows), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | COVERAGE_FIGURE | `make coverage` |
 | Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +323.1 ps (slow) and +669.6 ps (fast), hold +42.8 ps (slow) and +16.5 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal; 401,573 cells and -82.2 ps netlist slack before repair in synthesis. Measured on revision 10555ba, before the last timing repairs of the surplus allocator and the SLA control and the constant divider's register trim | `make pnr` |
-| Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | NETLIST_TEST_FIGURE | `make netlist-test` (run by `make pnr`) |
+| Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity), on the same revision as the layout | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320); on the same revision as the layout | `make netlist-reset` (run by `make pnr`) |
 | Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack | 723,564 cells, 362 macros, +112 ps by the synthesis estimate, +88.0 ps netlist slack before repair (surplus allocator, stage 3 to 4) | `make synth BUILD=xgs` |
 | Full GPON build synthesized at 2,353 ps | timed, no negative slack | 983,804 cells, 486 macros, +11 ps by the synthesis estimate, -113.3 ps netlist slack before repair (surplus allocator's stage 7 into the packer's PLOAMu read), see the known issues | `make synth BUILD=gpon` |
