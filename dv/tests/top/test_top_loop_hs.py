@@ -21,6 +21,7 @@ XGEM_HEADER_WORDS = 2
 PROBE_PROFILES = {
     "12G": [(2, 0), (1, 0), (0, 1), (2, 1)],
     "50G FEC": [(0, 1), (1, 0), (2, 0), (0, 0)],
+    "50G FEC to 12G FEC": [(0, 1), (1, 0), (2, 0), (2, 1)],
 }
 ONU_PROFILES = {onu: onu % 4 for onu in range(8)}
 
@@ -92,7 +93,10 @@ class HsStepBase(CqBaseTest):
         traffic.source.source.rate = rate
         traffic.queue_limit = max(QUEUE_CYCLES * self.MAXIMUM, rate) * words
 
-    async def body(self):
+    async def bring_up(self, rate):
+        """Provision the port with its profile set, commit and enable it, offer the probe `rate`
+        quanta per frame and start the syncs; return the specs, the grant log, the probe's
+        traffic and its shift and words per quantum."""
         require_profile_input(self)
         params = self.params
         profiles = PROBE_PROFILES[self.RATE]
@@ -113,8 +117,12 @@ class HsStepBase(CqBaseTest):
         self.logger.info(f"probe on ONU 0 at rate shift {shift}, FEC {fec}, "
                          f"{words} words per quantum")
         probe = self.env.deframer.population(0).tconts[PROBE_ALLOC_ID]
-        self.offer(probe, self.LEVELS[0][0], words)
+        self.offer(probe, rate, words)
         self.start_syncs({0: PERIOD}, {})
+        return specs, grants, probe, shift, words
+
+    async def body(self):
+        _, grants, probe, shift, words = await self.bring_up(self.LEVELS[0][0])
         await self.frames(0, self.WARM)
 
         # Change the offered load ahead of the syncs that start each level
@@ -138,15 +146,18 @@ class HsStepBase(CqBaseTest):
         self.check_response(shift, words, measured, offered, step)
 
         # Check the maximum and the cycles pinned on it
-        largest = max(grants.grant(frame, PROBE_ALLOC_ID) for frame in grants.grants)
-        self.logger.info(f"largest probe grant {largest} quanta, maximum {self.MAXIMUM}")
-        self.scoreboard.check(largest <= self.MAXIMUM,
-                              f"probe granted {largest} quanta, maximum {self.MAXIMUM}")
+        self.check_maximum(grants)
         if self.PINNED:
             pinned = measured[step - self.PINNED:step]
             self.scoreboard.check(all(grant == self.MAXIMUM for grant in pinned),
                                   f"probe not pinned at its maximum for the {self.PINNED} "
                                   f"cycles before the step: {sorted(set(pinned))[:6]}")
+
+    def check_maximum(self, grants):
+        largest = max(grants.grant(frame, PROBE_ALLOC_ID) for frame in grants.grants)
+        self.logger.info(f"largest probe grant {largest} quanta, maximum {self.MAXIMUM}")
+        self.scoreboard.check(largest <= self.MAXIMUM,
+                              f"probe granted {largest} quanta, maximum {self.MAXIMUM}")
 
     def check_response(self, shift, words, measured, offered, step):
         """Settle within 5% of the offered rate and of the final grant within the target, following
@@ -259,3 +270,102 @@ class HsStepDownFromMaximum50GFec(HsStepBase):
     RATE = "50G FEC"
     LEVELS = ((2000, 4), (15000, 110), (2000, 30))
     PINNED = 100
+
+
+@pyuvm.test()
+class HsRateMoveSettle(HsStepBase):
+    """The probe's ONU offers 6,000 words per frame at 49.7664 Gb/s with FEC and moves through its
+    profile index to 12.4416 Gb/s with FEC at a commit, its bytes unchanged. From the first list
+    at the new rate the probe comes within 5% of the offered rate in quanta of that rate, with
+    the headers, in 16 DBA cycles and never passes its maximum."""
+
+    SEED = 177
+    WATCHDOG_CYCLES = 300000
+    RATE = "50G FEC to 12G FEC"
+    OFFERED_WORDS = 6000
+    WARM = 36
+    BEFORE = 6
+    AFTER = 30
+    MOVED_PROFILE = 3
+
+    async def body(self):
+        params = self.params
+        profiles = PROBE_PROFILES[self.RATE]
+        specs, grants, probe, old_shift, old_words = await self.bring_up(
+            self.OFFERED_WORDS // words_per_quantum(params, profiles[0][0]))
+        new_shift = profiles[self.MOVED_PROFILE][0]
+        new_words = words_per_quantum(params, new_shift)
+        shown = {}
+
+        def probe_profiles(port, frame_list, start_cycle=0, end_cycle=0):
+            if port == 0 and not frame_list.missed:
+                shown[frame_list.frame] = {record.profile for record in frame_list.records
+                                           if record.alloc_id == PROBE_ALLOC_ID}
+
+        self.scoreboard.list_hooks.append(probe_profiles)
+        await self.frames(0, self.WARM)
+
+        # Move the probe's ONU to the new profile and commit right after a sync
+        onu_profiles = dict(ONU_PROFILES)
+        onu_profiles[0] = self.MOVED_PROFILE
+        result = await self.regs.onu_write(0, 0, profile=self.MOVED_PROFILE, ploam=0)
+        self.scoreboard.check(result == 0, f"ONU 0 write answered {result}")
+        await self.wait_sync(0, 8)
+        await self.regs.commit(1)
+        await check_outcome(self, 0, "fits", specs, onu_profiles, params.frame)
+        self.logger.info(f"ONU 0 moves to profile {self.MOVED_PROFILE} (rate shift {new_shift}, "
+                         f"FEC {profiles[self.MOVED_PROFILE][1]}), commit written in frame "
+                         f"{self.model.ports[0].frame_counter}")
+
+        # Keep the words per frame and size the queue for the new rate
+        probe.source.words_per_unit = 1
+        self.offer(probe, self.OFFERED_WORDS, new_words)
+        await self.frames(0, self.AFTER + 2)
+        while not any(self.MOVED_PROFILE in shown.get(frame, ()) for frame in shown):
+            await self.frames(0, 1)
+        moved = min(frame for frame, seen in shown.items() if self.MOVED_PROFILE in seen)
+        frames = list(range(moved, moved + self.AFTER))
+        while not grants.has(frames):
+            await self.frames(0, 1)
+        self.check_move(grants, shown, moved, old_words, new_words)
+        self.check_maximum(grants)
+
+    def check_move(self, grants, shown, moved, old_words, new_words):
+        """Check the probe's profile around the move, that the loop had settled before it, and the
+        settling at the new rate."""
+        before = grants.series(PROBE_ALLOC_ID, range(moved - self.BEFORE, moved))
+        after = grants.series(PROBE_ALLOC_ID, range(moved, moved + self.AFTER))
+        old_sent = sent_quanta(self.OFFERED_WORDS // old_words, old_words)
+        new_sent = sent_quanta(self.OFFERED_WORDS // new_words, new_words)
+        late = [frame for frame in range(moved, moved + self.AFTER)
+                if shown.get(frame) != {self.MOVED_PROFILE}]
+        self.scoreboard.check(not late, f"probe not on profile {self.MOVED_PROFILE} in lists "
+                                        f"{late[:6]} after list {moved}")
+
+        # Print the grants around the move
+        self.logger.info(f"first list at the new rate {moved}; offered {old_sent:.1f} quanta per "
+                         f"frame with headers before, {new_sent:.1f} after")
+        self.logger.info("cycle  offered  measured")
+        for cycle, grant in enumerate(before + after):
+            sent = old_sent if cycle < self.BEFORE else new_sent
+            self.logger.info(f"{cycle - self.BEFORE:5d} {sent:8.1f} {grant:9d}")
+
+        # Check that the loop had settled at the old rate
+        outside = pi_loop.settling_cycles(np.array(before, dtype=float), old_sent)
+        self.scoreboard.check(outside == 0, f"stimulus: probe not within {SETTLE_BAND:.0%} of "
+                                            f"{old_sent:.1f} quanta in the {self.BEFORE} lists "
+                                            f"before the move: {before}")
+
+        # Check the settling at the new rate
+        settle = pi_loop.settling_cycles(np.array(after, dtype=float), new_sent)
+        self.logger.info(f"settled within {SETTLE_BAND:.0%} of the offered rate at the new rate "
+                         f"after {settle} DBA cycles, target {SETTLE_TARGET}")
+        if settle >= len(after):
+            self.scoreboard.check(False, f"probe not within {SETTLE_BAND:.0%} of {new_sent:.1f} "
+                                         f"quanta within the {len(after)} cycles run after the "
+                                         f"move")
+        else:
+            self.scoreboard.check(settle <= SETTLE_TARGET,
+                                  f"probe within {SETTLE_BAND:.0%} of {new_sent:.1f} quanta "
+                                  f"after {settle} DBA cycles at the new rate, target "
+                                  f"{SETTLE_TARGET}")
