@@ -575,8 +575,11 @@ Burst profile and 25G/50G review
        12.5G with FEC and to 25G, every list and the moved T-CONTs' states,
        rescaled figures and holds against the model across each boundary);
        ``rescale_xgs`` and ``rescale_hs`` (every field, both directions,
-       saturation). The estimated T-CONT's settling at its new rate within 16
-       DBA cycles is not measured (test plan)
+       saturation); ``top_loop_hs`` (HsRateMoveSettle: an estimated T-CONT
+       whose ONU sends 6,000 words per frame moved from 50G with FEC to 12.5G
+       with FEC, within 5% of the rate sent at 12.5G from the first list at
+       the new rate, 0 DBA cycles against the target of 16, measured with
+       ``make coverage``)
    * - H5
      - A 12.5G FEC ONU with a PLOAM request and one grant of 456 quanta was
        charged gap + 624 while its exact burst is gap + 636, so bursts at

@@ -212,7 +212,9 @@ checks the part it streams.
        against the floating-point loop model
    * - ``top_loop_hs``
      - the three PI steps of ``top_loop`` on a 12.4416 Gb/s ONU and on a
-       49.7664 Gb/s ONU with FEC, in quanta at the ONU's rate
+       49.7664 Gb/s ONU with FEC, in quanta at the ONU's rate, and the
+       settling of the probe after its ONU moves from 49.7664 Gb/s with FEC
+       to 12.4416 Gb/s with FEC in service
    * - ``top_idle``
      - idle words with on-off sources once the loop has converged
    * - ``top_fairness``
@@ -508,6 +510,21 @@ not those of the requirements.
        quantum at shift 0, 2 at shift 2). The floating-point loop runs on a
        copy of the ONU queue in words whose data and idle words are each
        converted to quanta with a ceiling, as burst accounting does.
+   * - An estimated T-CONT settles within 5% in 16 DBA cycles at the new
+       rate after its ONU moves to another rate, and the grant never exceeds
+       the maximum
+     - ``top_loop_hs`` (HsRateMoveSettle): the probe and population of
+       ``top_loop_hs``, the probe's ONU sending 6,000 words (24,000 bytes)
+       per frame. After 36 DBA cycles at 49.7664 Gb/s with FEC (profile 0,
+       shift 0) a commit moves the ONU through its profile index to
+       12.4416 Gb/s with FEC (profile 3, shift 2), its bytes unchanged, and
+       its queue is resized to 4 DBA cycles at the maximum at the new rate.
+     - settling, counted from the first list in which the probe's records
+       name the new profile, to within 5% of the units sent per frame at the
+       new rate (6,000 quanta of SDUs with their XGEM headers, counted as for
+       the steps). The probe must be within 5% of the units sent at the old
+       rate in the 6 lists before the move. The largest grant over the run
+       must not pass the maximum. Every list is compared with the model.
    * - Idle words at or below 10% of granted words with on-off sources once
        the loop has converged
      - ``top_idle``: 8 CBR T-CONTs whose assured figure equals their rate
@@ -595,7 +612,13 @@ Measured with ``make test`` on these rows, and with ``make model-check``:
        16, 8 and 7. The floating-point loop settles after the same cycles in
        each case, and the grant stays within 4.5 quanta of it. The grant
        reaches the maximum of 10,000 quanta, never passes it, and sits on
-       it for the 100 DBA cycles before the step down in both cases
+       it for the 100 DBA cycles before the step down in both cases.
+       HsRateMoveSettle is within 5% of the 6,067.2 quanta sent per frame at
+       12.4416 Gb/s from the first list at the new rate, so it settles after
+       0 DBA cycles (target 16), with grants of 6,263 to 6,271 quanta against
+       1,567 to 1,568 at 49.7664 Gb/s before the move. Its largest grant is
+       the maximum, reached in the warm-up at 49.7664 Gb/s, and never passes
+       it
    * - ``top_idle``
      - 9.39% idle words in converged cycles on seed 133; 13.84% over every
        cycle, where the transients after each switch of a source count too;
@@ -821,9 +844,6 @@ top-level row yet:
   ``top_commit_hs``, ``top_reset_hs``, ``top_saturation_hs``,
   ``top_stats_hs``, ``top_reset_reports_hs``, ``top_ports_hs``,
   ``top_replace_hs`` and ``top_deactivate_hs``),
-* the settling of an estimated T-CONT within 16 DBA cycles after its ONU
-  moves to another rate (``top_rate_move`` checks every list and state of
-  the move against the model, and ``top_loop_hs`` the steps at one rate),
 * cover properties of ``PROFILE_REFUSED`` and the ONU table's busy answer
   (both are checked by ``top_profiles`` and ``regs_smoke``).
 
