@@ -291,7 +291,7 @@ class HsRateMoveSettle(HsStepBase):
     async def body(self):
         params = self.params
         profiles = PROBE_PROFILES[self.RATE]
-        specs, grants, probe, old_shift, old_words = await self.bring_up(
+        specs, grants, probe, _, old_words = await self.bring_up(
             self.OFFERED_WORDS // words_per_quantum(params, profiles[0][0]))
         new_shift = profiles[self.MOVED_PROFILE][0]
         new_words = words_per_quantum(params, new_shift)
