@@ -315,7 +315,7 @@ out of the miter (`formal/README.rst`).
 | PI steps on the RTL in closed loop on the reduced 25G/50G build, a 12.4416 Gb/s ONU and a 49.7664 Gb/s ONU with FEC, the ONU models sending at their profile's rate: 20% to 80% and 80% to 20% of the maximum, and a step down after 100 DBA cycles pinned at the maximum | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 16, 8 and 7 DBA cycles at both rates, the same as the floating-point loop; the grant never passes the maximum | `make test T=top_loop_hs` |
 | Best-effort shares over 256 DBA cycles, weights 1 to 8 on ONUs of four profiles (12.5G, 50G with FEC, 25G with FEC, 50G without), reduced 25G/50G build | within 2% of the weight ratios, guarantees met | every T-CONT within 0.26% of its weight share of data quanta, every fixed and assured figure met in every DBA cycle | `make test T=top_fairness_hs` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
-| Line and branch coverage of the RTL over the rows marked `verilator` (every top-level row and the engine's two unit rows), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | 93.2% of lines (7,447 of 7,991 points), 90.1% of branches (11,039 of 12,252) over 83 rows, every cover point hit but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues). Merged from the rows of revision ea38e66 and the eleven 25G/50G repeats run on revision c0260a1, whose only RTL change between them is the SLA control's timing repair | `make coverage` |
+| Line and branch coverage of the RTL over the rows marked `verilator` (every top-level row and the engine's two unit rows), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | 93.2% of lines (7,447 of 7,991 points), 90.1% of branches (11,039 of 12,252) over 72 rows, every cover point hit but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues). Merged from the rows of revision ea38e66 and the eleven 25G/50G repeats run on revision c0260a1, whose only RTL change between them is the SLA control's timing repair | `make coverage` |
 | Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +323.1 ps (slow) and +669.6 ps (fast), hold +42.8 ps (slow) and +16.5 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal; 401,573 cells and -82.2 ps netlist slack before repair in synthesis. Measured on revision 10555ba, before the last timing repairs of the surplus allocator and the SLA control and the constant divider's register trim | `make pnr` |
 | Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity), on the same revision as the layout | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320); on the same revision as the layout | `make netlist-reset` (run by `make pnr`) |
