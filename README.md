@@ -194,8 +194,8 @@ steps it finished took:
 | Step | Two-core wall time, release 1.2 | Release 1.1 |
 | --- | --- | --- |
 | package installs, `make lint` and `make test SIM=simulator` | 11 min 27 s, all passed | 5 min 26 s |
-| `make coverage` | CI_COVERAGE_TIME | 28 min 13 s |
-| `make model-check` and `make elab` | not measured | 1 min 15 s |
+| `make coverage` | 50 min 49 s, 271 passed, 0 failed (one case skipped by design) | 28 min 13 s |
+| `make model-check` and `make elab` | 1 min 16 s, all passed | 1 min 15 s |
 | `make formal` | not measured | 6 min 11 s |
 | `make mutants` | not measured | 7 min 15 s |
 
@@ -323,7 +323,7 @@ out of the miter (`formal/README.rst`).
 | PI steps on the RTL in closed loop on the reduced 25G/50G build, a 12.4416 Gb/s ONU and a 49.7664 Gb/s ONU with FEC, the ONU models sending at their profile's rate: 20% to 80% and 80% to 20% of the maximum, and a step down after 100 DBA cycles pinned at the maximum | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 16, 8 and 7 DBA cycles at both rates, the same as the floating-point loop; the grant never passes the maximum | `make test T=top_loop_hs` |
 | Best-effort shares over 256 DBA cycles, weights 1 to 8 on ONUs of four profiles (12.5G, 50G with FEC, 25G with FEC, 50G without), reduced 25G/50G build | within 2% of the weight ratios, guarantees met | every T-CONT within 0.26% of its weight share of data quanta, every fixed and assured figure met in every DBA cycle | `make test T=top_fairness_hs` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
-| Line and branch coverage of the RTL over the rows marked `verilator` (every top-level row and the engine's two unit rows), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | 93.2% of lines (7,447 of 7,991 points), 90.1% of branches (11,039 of 12,252) over 72 rows, every cover point hit but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues). Merged from the rows of revision ea38e66 and the eleven 25G/50G repeats run on revision c0260a1, whose only RTL change between them is the SLA control's timing repair | `make coverage` |
+| Line and branch coverage of the RTL over the rows marked `verilator` (every top-level row and the engine's two unit rows), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | 93.0% of lines (7,288 of 7,835 points), 90.1% of branches (10,804 of 11,994) over 72 rows; every cover point hit but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues). From the two-core CI run of revision 4444d2b, whose RTL is this release's | `make coverage` |
 | Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +323.1 ps (slow) and +669.6 ps (fast), hold +42.8 ps (slow) and +16.5 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal; 401,573 cells and -82.2 ps netlist slack before repair in synthesis. Measured on revision 10555ba, before the last timing repairs of the surplus allocator and the SLA control and the constant divider's register trim | `make pnr` |
 | Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity), on the same revision as the layout | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320); on the same revision as the layout | `make netlist-reset` (run by `make pnr`) |
@@ -351,6 +351,6 @@ microarchitecture, Scheduling engine).
 | A forecast backlog that a frame without a forecast clears is not counted | The interface specification (Forecasts, Forecast need) clears the backlog in any computation without a forecast frame and hands the T-CONT back to its estimator or reports at once, so the units an isolated forecast frame could not place are left to the estimator, which sees them only through its loop delay, and `FC_DROPPED_UNITS` counts only what the backlog cap removes. Found by the top-level test writer while building `top_forecast_congestion`, whose stimulus keeps the forecasts running until the backlogs drain. Traffic that was queued at the ONU before its link starts forecasting is likewise asked for only by the estimator, which holds during the forecasts. |
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
-| CI time on two cores over 45 minutes | The two-core `.ci/run` of release 1.1 took 48 min 20 s against the aim of 45 minutes. Release 1.2 adds a third full build (the 25G/50G deadline row), a reduced 25G/50G build with 21 rows, the FEC unit rows and 14 mutant rows, and its two-core run was not measured to the end: lint and the simulator rows took 11 min 27 s and the coverage step CI_COVERAGE_NOTE. The coverage step's long rows (`top_records_out`, the three full-size deadline rows) are bound by the simulated model, which spends three quarters of a deadline row in model evaluation, and of that about a fifth in assertion and cover property upkeep. A profile of the 2x1,024 build also found RTL blocks that Verilator evaluates several times a clock cycle (the PI lane's stage logic in the input region) or that read every entry of a table each cycle (the packer's work table), which cost up to 5% each and were left as they are. Eleven of the 25G/50G rows repeat reduced-build rows to bring the branch coverage of the new build's parameter set above 90%. |
+| CI time on two cores over 45 minutes | The two-core `.ci/run` of release 1.1 took 48 min 20 s against the aim of 45 minutes. Release 1.2 adds a third full build (the 25G/50G deadline row), a reduced 25G/50G build with 21 rows, the FEC unit rows and 14 mutant rows, and its two-core run was not measured to the end: lint and the simulator rows took 11 min 27 s the coverage step 50 min 49 s, and model-check and elab 1 min 16 s, all passing; the formal and mutant steps were not timed to the end. The coverage step's long rows (`top_records_out`, the three full-size deadline rows) are bound by the simulated model, which spends three quarters of a deadline row in model evaluation, and of that about a fifth in assertion and cover property upkeep. A profile of the 2x1,024 build also found RTL blocks that Verilator evaluates several times a clock cycle (the PI lane's stage logic in the input region) or that read every entry of a table each cycle (the packer's work table), which cost up to 5% each and were left as they are. Eleven of the 25G/50G rows repeat reduced-build rows to bring the branch coverage of the new build's parameter set above 90%. |
 | Netlist slack negative in the GPON and 25G/50G builds | On this release's RTL the netlists miss the 2,353 ps clock by 113.3 ps (GPON, `make synth BUILD=gpon`) and 202.0 ps (25G/50G, `make synth BUILD=hs`), while the XGS-PON netlist meets it with +88.0 ps and the layout estimate meets it in all three. Two rounds of repairs were made on each unit that missed: the surplus allocator's charge and total reads (25G/50G from -248.3 ps), and the SLA control's RAM write data (XGS-PON from -210.7 ps). The paths left run from the surplus allocator's FEC charge path: the charge calculator of the ONU totals into their charge sum (25G/50G), the allocator's stage 7 into the packer's PLOAMu read (GPON), and, in other runs, the packer's late-burst limit and the SLA check's reciprocal product. Between runs that change one unit, the worst slack of another moves by up to about 130 ps (the GPON build gave -35.3 ps on the revision before the SLA control repair), because synthesis spends on area what its estimate leaves (`syn/README.rst`). The small build meets the clock after layout. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
