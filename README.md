@@ -187,16 +187,16 @@ are listed in `tools/README.rst`.
 `.ci/run` on a clean clone of revision 4444d2b of this release (which differs
 from this one only in documents and one unused name in a test) with an empty
 HOME, restricted to two cores (`taskset -c 0,1 .ci/run`) on an 8-core machine
-whose other cores ran the layout and synthesis jobs, did not finish within
-the session that built release 1.2, so its total time was not measured. The
-steps it finished took:
+whose other cores ran the layout and synthesis jobs, was still in its last
+step (mutants) when the session that built release 1.2 ended, so its total
+time was not measured. The steps it finished took 72 minutes:
 
 | Step | Two-core wall time, release 1.2 | Release 1.1 |
 | --- | --- | --- |
 | package installs, `make lint` and `make test SIM=simulator` | 11 min 27 s, all passed | 5 min 26 s |
 | `make coverage` | 50 min 49 s, 271 passed, 0 failed (one case skipped by design) | 28 min 13 s |
 | `make model-check` and `make elab` | 1 min 16 s, all passed | 1 min 15 s |
-| `make formal` | not measured | 6 min 11 s |
+| `make formal` | 8 min 20 s, 26 passed, 0 failed | 6 min 11 s |
 | `make mutants` | not measured | 7 min 15 s |
 
 Release 1.2 adds a third full build, a reduced 25G/50G build with 21 rows,
@@ -351,6 +351,6 @@ microarchitecture, Scheduling engine).
 | A forecast backlog that a frame without a forecast clears is not counted | The interface specification (Forecasts, Forecast need) clears the backlog in any computation without a forecast frame and hands the T-CONT back to its estimator or reports at once, so the units an isolated forecast frame could not place are left to the estimator, which sees them only through its loop delay, and `FC_DROPPED_UNITS` counts only what the backlog cap removes. Found by the top-level test writer while building `top_forecast_congestion`, whose stimulus keeps the forecasts running until the backlogs drain. Traffic that was queued at the ONU before its link starts forecasting is likewise asked for only by the estimator, which holds during the forecasts. |
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
-| CI time on two cores over 45 minutes | The two-core `.ci/run` of release 1.1 took 48 min 20 s against the aim of 45 minutes. Release 1.2 adds a third full build (the 25G/50G deadline row), a reduced 25G/50G build with 21 rows, the FEC unit rows and 14 mutant rows, and its two-core run was not measured to the end: lint and the simulator rows took 11 min 27 s the coverage step 50 min 49 s, and model-check and elab 1 min 16 s, all passing; the formal and mutant steps were not timed to the end. The coverage step's long rows (`top_records_out`, the three full-size deadline rows) are bound by the simulated model, which spends three quarters of a deadline row in model evaluation, and of that about a fifth in assertion and cover property upkeep. A profile of the 2x1,024 build also found RTL blocks that Verilator evaluates several times a clock cycle (the PI lane's stage logic in the input region) or that read every entry of a table each cycle (the packer's work table), which cost up to 5% each and were left as they are. Eleven of the 25G/50G rows repeat reduced-build rows on the new build, which brought the merged branch coverage from 89.8% to 90.1%, so its margin over the target is small. |
+| CI time on two cores over 45 minutes | The two-core `.ci/run` of release 1.1 took 48 min 20 s against the aim of 45 minutes. Release 1.2 adds a third full build (the 25G/50G deadline row), a reduced 25G/50G build with 21 rows, the FEC unit rows and 14 mutant rows, and its two-core run was not measured to the end: lint and the simulator rows took 11 min 27 s the coverage step 50 min 49 s, model-check and elab 1 min 16 s and formal 8 min 20 s, all passing; the mutant step was still running when the session ended. The coverage step's long rows (`top_records_out`, the three full-size deadline rows) are bound by the simulated model, which spends three quarters of a deadline row in model evaluation, and of that about a fifth in assertion and cover property upkeep. A profile of the 2x1,024 build also found RTL blocks that Verilator evaluates several times a clock cycle (the PI lane's stage logic in the input region) or that read every entry of a table each cycle (the packer's work table), which cost up to 5% each and were left as they are. Eleven of the 25G/50G rows repeat reduced-build rows on the new build, which brought the merged branch coverage from 89.8% to 90.1%, so its margin over the target is small. |
 | Netlist slack negative in the GPON and 25G/50G builds | On this release's RTL the netlists miss the 2,353 ps clock by 113.3 ps (GPON, `make synth BUILD=gpon`) and 202.0 ps (25G/50G, `make synth BUILD=hs`), while the XGS-PON netlist meets it with +88.0 ps and the layout estimate meets it in all three. Two rounds of repairs were made on each unit that missed: the surplus allocator's charge and total reads (25G/50G from -248.3 ps), and the SLA control's RAM write data (XGS-PON from -210.7 ps). The paths left run from the surplus allocator's FEC charge path: the charge calculator of the ONU totals into their charge sum (25G/50G), the allocator's stage 7 into the packer's PLOAMu read (GPON), and, in other runs, the packer's late-burst limit and the SLA check's reciprocal product. Between runs that change one unit, the worst slack of another moves by up to about 130 ps (the GPON build gave -35.3 ps on the revision before the SLA control repair), because synthesis spends on area what its estimate leaves (`syn/README.rst`). The small build meets the clock after layout. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
