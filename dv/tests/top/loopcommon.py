@@ -237,12 +237,12 @@ def idle_figures(grants, words, sources, frames, alloc_ids, hold):
 BE_WEIGHTS = (1, 3, 2, 6, 1, 8, 3, 1)
 
 
-def share_population():
+def share_population(weights=BE_WEIGHTS):
     """Eight guaranteed T-CONTs with fixed and assured figures and eight best-effort T-CONTs.
 
-    Every T-CONT is backlogged. The guaranteed ones have fixed intervals of 1 to
-    4 frames and a non-assured need of 500 units, the best-effort ones no
-    guarantee, a maximum of 16,000 and the weights of BE_WEIGHTS.
+    Every T-CONT is backlogged and on its own ONU. The guaranteed ones have
+    fixed intervals of 1 to 4 frames and a non-assured need of 500 units, the
+    best-effort ones no guarantee, a maximum of 30,000 and the given weights.
     """
     specs = []
     for index in range(8):
@@ -253,7 +253,7 @@ def share_population():
         specs.append(TcontSpec(index, 0x300 + index, index, fixed_size=fixed, interval=interval,
                                assured=assured, maximum=lo + 500, nonassured=500, weight=2,
                                source=CbrSource(20000)))
-    for number, weight in enumerate(BE_WEIGHTS):
+    for number, weight in enumerate(weights):
         index = 8 + number
         specs.append(TcontSpec(index, 0x300 + index, 8 + number, maximum=30000, weight=weight,
                                source=CbrSource(20000)))

@@ -2,11 +2,11 @@
 
 import pyuvm
 
-from cqenv import CbrSource, CqBaseTest, TcontSpec
+from cqenv import CqBaseTest
 from cqmodel import regs
 
 from top.loopcommon import (SHARE_TARGET, GrantLog, group_share_errors, guarantee_shortfalls,
-                            share_errors)
+                            share_errors, share_population)
 from top.profilecommon import check_outcome, require_profile_input, scale_sources
 
 PERIOD = 3000
@@ -24,29 +24,6 @@ ONU_PROFILES = {onu: onu % 4 for onu in range(16)}
 BE_WEIGHTS = (1, 8, 2, 7, 3, 6, 4, 5)
 
 
-def share_population():
-    """Eight guaranteed T-CONTs with fixed and assured figures and eight best-effort T-CONTs with
-    the weights of BE_WEIGHTS, all backlogged and each on its own ONU.
-
-    The guaranteed ones have fixed intervals of 1 to 4 frames and a non-assured need of 500
-    quanta, the best-effort ones no guarantee and a maximum of 30,000 quanta.
-    """
-    specs = []
-    for index in range(8):
-        interval = 1 + index % 4
-        fixed = 300 * interval
-        assured = 400 + 100 * index
-        lo = (fixed * (65536 // interval) >> 16) + assured
-        specs.append(TcontSpec(index, 0x300 + index, index, fixed_size=fixed, interval=interval,
-                               assured=assured, maximum=lo + 500, nonassured=500, weight=2,
-                               source=CbrSource(20000)))
-    for number, weight in enumerate(BE_WEIGHTS):
-        index = 8 + number
-        specs.append(TcontSpec(index, 0x300 + index, index, maximum=30000, weight=weight,
-                               source=CbrSource(20000)))
-    return specs
-
-
 @pyuvm.test()
 class HsWeightedShares(CqBaseTest):
     """Eight backlogged best-effort T-CONTs with weights 1 to 8 on ONUs at 12.4416, 24.8832 and
@@ -61,7 +38,7 @@ class HsWeightedShares(CqBaseTest):
     async def body(self):
         require_profile_input(self)
         params = self.params
-        specs = scale_sources(params, share_population(),
+        specs = scale_sources(params, share_population(BE_WEIGHTS),
                               lambda onu: PROFILES[ONU_PROFILES[onu]][0])
         grants = GrantLog(0, params.ploamu)
         self.scoreboard.list_hooks.append(grants.on_list)
