@@ -32,7 +32,10 @@ for list in $file_lists; do
   lists+=(-f "$list")
 done
 
-# Every model takes its start values at run time: zero, or random for INIT=random:S
+# Every model takes its start values at run time: zero, or random for INIT=random:S. A row with
+# COVERAGE=points counts its cover points only, which saves the line and branch counters in the
+# full-size builds whose rows run long.
+coverage=(--coverage-line --coverage-user)
 gparams=()
 run_args=()
 test_parameters=()
@@ -40,6 +43,10 @@ if [ "$params" != "-" ]; then
   for assignment in $params; do
     if [[ $assignment == INIT=random:* ]]; then
       run_args+=(+verilator+rand+reset+2 "+verilator+seed+${assignment#INIT=random:}")
+      continue
+    fi
+    if [ "$assignment" = COVERAGE=points ]; then
+      coverage=(--coverage-user)
       continue
     fi
     gparams+=("-G$assignment")
@@ -52,7 +59,11 @@ export TEST_PARAMETERS="${test_parameters[*]}"
 # source never runs on an old model
 sources=$(cd "$src_root" && cat $file_lists | grep -v '^\s*\(#\|//\|$\)' | xargs cat "$waivers" \
   "$repo_root/dv/cover/cq_cover_bind.sv" $file_lists | sha256sum | cut -c1-16)
-key=$(echo "$toplevel ${gparams[*]} $compiler $sources" | sha256sum | cut -c1-16)
+kind=
+if [ "${coverage[*]}" = --coverage-user ]; then
+  kind=points
+fi
+key=$(echo "$toplevel ${gparams[*]} $compiler $sources${kind:+ $kind}" | sha256sum | cut -c1-16)
 model=$out_base/models/$toplevel-$key
 runtime=$out_base/models/runtime
 mkdir -p "$out_base/models"
@@ -95,7 +106,7 @@ fi
         --vpi "${public[@]}" --prefix Vtop -o Vtop \
         -LDFLAGS "-Wl,-rpath,$libs_dir -L$libs_dir -lcocotbvpi_verilator" \
         --timescale 1ns/1ps --assert -Wno-fatal --x-initial unique --x-assign unique \
-        --coverage-line --coverage-user --output-split-cfuncs 2000 \
+        "${coverage[@]}" --output-split-cfuncs 2000 \
         "${gparams[@]}" "$main_cpp" "$waivers" "${lists[@]}" "${cover_files[@]}" &&
       { [ ! -d "$runtime" ] || cp "$runtime"/* "$model"/; } &&
       make -j "$build_jobs" -C "$model" -f Vtop.mk OPT_FAST=-O1 CXX="$compiler" LINK="$compiler") \
