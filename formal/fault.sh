@@ -63,6 +63,10 @@ for line in open(path).read().splitlines():
             lines.append("mode " + mode)
             if mode == "bmc":
                 lines.append("depth " + depth)
+            # Skip the waveform of an SMT counterexample, since only its failed assertion is
+            # checked; the other engines need the waveform to report that assertion
+            if engine.startswith("smtbmc"):
+                lines.append("vcd off")
         if section == "[engines]":
             lines.append(engine)
         continue
