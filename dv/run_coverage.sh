@@ -33,8 +33,8 @@ for list in $file_lists; do
 done
 
 # Every model takes its start values at run time: zero, or random for INIT=random:S. A row with
-# COVERAGE=points counts its cover points only, which saves the line and branch counters in the
-# full-size builds whose rows run long.
+# COVERAGE=points counts its cover points only: the builds of full-size ports run long rows, and
+# their lines and branches are those of the reduced builds.
 coverage=(--coverage-line --coverage-user)
 gparams=()
 run_args=()
