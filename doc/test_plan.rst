@@ -6,13 +6,15 @@ cycle watchdog. Expected values come from the reference model
 (``dv/model/cqmodel``) or, in unit tests, from a Python reference written
 from the interface specification. ``make test`` runs each row once, on the
 simulator or, where its last column says ``verilator``, under Verilator with
-coverage. Every top-level row and the two engine rows are marked
+coverage. Every top-level row but ``top_ports_sixteen`` is marked
 ``verilator``. ``make coverage`` runs the rows marked ``verilator`` and merges
 their coverage, so CI runs the simulator's rows in ``make test``, the others
 in ``make coverage``, and every row once. A parameter ``INIT=random:S`` starts
 every register and memory from random values of seed ``S``. On the simulator
 it is an option of the build, under Verilator an option of the run, so a
 random start shares its model with the rows of the same parameters.
+``COVERAGE=points``, an option of the run under Verilator, builds the model
+with the cover points only.
 
 Unit tests
 ----------
@@ -105,9 +107,13 @@ Unit tests
 Top-level tests
 ---------------
 
-The top-level rows run on ten builds, so that the coverage step builds
-few models. Each row takes the build nearest to the size that it tests, and
-its frame periods and watchdogs come from that build's longest computation.
+The top-level rows run on nine builds under Verilator, so that the coverage
+step builds few models, and ``top_ports_sixteen`` runs on the simulator, which
+needs no model build. Each row takes the build nearest to the size that it
+tests, and its frame periods and watchdogs come from that build's longest
+computation. The rows on the builds of full-size ports (512 T-CONTs a GPON
+port, 1,024 an XGS-PON or 25G/50G port) carry ``COVERAGE=points``: they count
+their cover points but not their lines and branches (see Coverage).
 
 .. list-table::
    :header-rows: 1
@@ -129,7 +135,7 @@ its frame periods and watchdogs come from that build's longest computation.
      - ``top_main_gpon``, ``top_utilization_gpon``
    * - 4 ports of 64 T-CONTs, 16 ONUs and 16 forecast channels
      - ``top_ports_four`` and the forecast rows
-   * - 16 GPON ports of 16 T-CONTs and 4 ONUs
+   * - 16 GPON ports of 16 T-CONTs and 4 ONUs, on the simulator
      - ``top_ports_sixteen``
    * - full XGS-PON, full GPON and full 25G/50G
      - ``top_deadline_xgs``, ``top_deadline_gpon``, ``top_deadline_hs``
@@ -671,10 +677,14 @@ Coverage
 
 ``make coverage`` runs the rows marked ``verilator`` with line, branch and
 user coverage, sharing one model between the rows of one toplevel and
-parameter set, and merges the data. The other unit rows run on the
-simulator, which counts no coverage, so their unit builds add no points and
-the units are counted inside the top-level builds and the engine's own
-builds. The report counts the line
+parameter set, and merges the data. The rows on the builds of full-size
+ports carry ``COVERAGE=points`` and are built with the cover points only.
+Their long rows run about a fifth faster that way, and their lines and
+branches are those of the reduced builds, so the line and branch figures
+come from the four reduced builds (two ports of 64 T-CONTs in each variant,
+and four ports with 16 forecast channels). The unit rows run on the
+simulator, which counts no coverage, so the units are counted inside the
+reduced top-level builds. The report counts the line
 and branch points of ``rtl/*.sv`` once per instance of each module and
 parameter set, as ``verilator_coverage`` does. The instances of one generate
 loop share their points, so a point of a port's unit counts as hit when any

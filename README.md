@@ -164,12 +164,14 @@ with one `N passed, N failed` line. The coverage run judges the rows marked
 `verilator`, so every row of the registry runs once.
 
 `make test` runs every row of `dv/tests/tests.tsv` once on its own simulator:
-the top-level rows and the engine's two unit rows under Verilator with
-coverage, whose model is built once per parameter set and runs them faster,
-and the other unit rows on the simulator, which needs no model build. The
-top-level rows share ten builds, and a random start (`INIT=random:S`) is an
-option of the run under Verilator, so it shares the model of its parameters
-(Test plan, Top-level tests). `make test T=name` runs one row, and `SIM=simulator` or
+the top-level rows under Verilator with coverage, whose model is built once
+per parameter set and runs them faster, and the unit rows and the
+sixteen-port row on the simulator, which needs no model build. The top-level
+rows under Verilator share nine builds. A random start (`INIT=random:S`) is
+an option of the run under Verilator, so it shares the model of its
+parameters, and so is `COVERAGE=points`, which the rows on the builds of
+full-size ports take: they count their cover points but no lines or branches
+(Test plan, Top-level tests and Coverage). `make test T=name` runs one row, and `SIM=simulator` or
 `SIM=verilator` the rows of one. Each row has a wall-clock limit (its fifth
 column) besides the cycle watchdog of its test. A failing case that stays in the suite is listed in
 `dv/tests/known_failures.txt` by its registry row and case, and is reported as
@@ -210,8 +212,9 @@ still runs:
 
 - The top-level rows share eight builds instead of seventeen parameter sets,
   and a random start is an option of the run under Verilator.
-- Each unit row runs once, on the simulator, apart from the engine's two unit
-  rows, which run under Verilator and count their coverage.
+- Each unit row runs once, on the simulator. (Release 1.1 ran the engine's two
+  unit rows under Verilator to count their coverage; release 1.2 moved them
+  back, see the list below.)
 - The Verilator models are built with clang 14 and their functions split at
   2,000 statements. This took the build of the two-port 64 T-CONT model from
   188 to 103 and 115 CPU seconds in two builds, and `top_fairness` from 95 to
