@@ -63,6 +63,9 @@ else \
 fi;
 endef
 
+# One check a line for dv/run_checks.sh, $(1): label, $(2): command
+check_line = printf '%s\t%s\n' '$(1)' '$(2)';
+
 COUNT_RESULT = echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 .PHONY: help
@@ -88,15 +91,14 @@ help:
 	@echo "  clean      remove $(BUILD_DIR)/"
 	@echo "Variables: T=name SIM=$(SIM) JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR) REGISTRY=$(REGISTRY) RTL_F=$(RTL_F)"
 
-# Lint every build with both tools
+# Lint every build with both tools, JOBS at a time
 .PHONY: lint
 lint:
-	@mkdir -p $(OUT)/lint; passed=0; failed=0; \
-	$(foreach b,$(BUILDS),$(call check,$(b).verilator,$(OUT)/lint,cd $(SRC_ROOT) && \
+	@{ $(foreach b,$(BUILDS),$(call check_line,$(b).verilator,cd $(SRC_ROOT) && \
 	  verilator --lint-only -Wall --top-module $(TOP) $(BUILD_$(b)_PARAMS) $(WAIVERS) $(addprefix -f ,$(FILE_LISTS)))) \
-	$(foreach b,$(BUILDS),$(call check,$(b).slang,$(OUT)/lint,cd $(SRC_ROOT) && \
-	  slang -Werror --top $(TOP) $(BUILD_$(b)_PARAMS) $(addprefix -f ,$(FILE_LISTS)))) \
-	$(COUNT_RESULT)
+	  $(foreach b,$(BUILDS),$(call check_line,$(b).slang,cd $(SRC_ROOT) && \
+	  slang -Werror --top $(TOP) $(BUILD_$(b)_PARAMS) $(addprefix -f ,$(FILE_LISTS)))) } | \
+	  dv/run_checks.sh $(OUT)/lint $(JOBS)
 
 # Run registry rows in parallel, each on its simulator, then summarize
 .PHONY: test

@@ -22,14 +22,12 @@ define formal_sim
 cd $(SRC_ROOT) && $(call SIM_PLAIN,$(FORMAL_SIM_$(1)) formal/cq_$(1)_prop.sv formal/cq_$(1)_prop_tb.sv,cq_$(1)_prop_tb)
 endef
 
-# One check a line for the parallel runner, $(1): label, $(2): command
-formal_line = printf '%s\t%s\n' '$(1)' '$(2)';
 
 .PHONY: formal
 formal:
-	@{ $(foreach p,$(FORMAL_PROOFS),$(call formal_line,$(p),cd $(SRC_ROOT)/formal && \
+	@{ $(foreach p,$(FORMAL_PROOFS),$(call check_line,$(p),cd $(SRC_ROOT)/formal && \
 	  sby -f -d $(FORMAL_OUT)/$(p) $(basename $(p)).sby $(patsubst .%,%,$(suffix $(p))))) \
-	  $(foreach f,$(FORMAL_FAULTS),$(call formal_line,fault.$(f),\
+	  $(foreach f,$(FORMAL_FAULTS),$(call check_line,fault.$(f),\
 	  $(SRC_ROOT)/formal/fault.sh $(FORMAL_OUT)/fault.$(f) $(f))) \
-	  $(foreach s,$(FORMAL_SIMS),$(call formal_line,sim.$(s),$(call formal_sim,$(s)))) } | \
+	  $(foreach s,$(FORMAL_SIMS),$(call check_line,sim.$(s),$(call formal_sim,$(s)))) } | \
 	  $(SRC_ROOT)/dv/run_checks.sh $(FORMAL_OUT) $(JOBS)
