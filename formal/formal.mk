@@ -2,10 +2,10 @@
 
 FORMAL_OUT = $(OUT)/formal
 
-# Proofs as sby file and task
-FORMAL_PROOFS := obs_store.prove obs_store.prove_8 obs_store.prove_16 packer.xgs packer.gpon packer.hs \
-	packer_prove.xgs packer_prove.gpon packer_prove.hs packer_prove.xgs_wide frame_seq.prove \
-	forecast.conserve forecast.place forecast.read
+# Proofs as sby file and task, the longest first
+FORMAL_PROOFS := forecast.place forecast.read forecast.conserve packer_prove.hs packer_prove.xgs_wide \
+	packer_prove.xgs packer_prove.gpon packer.hs obs_store.prove_16 packer.xgs packer.gpon \
+	obs_store.prove_8 obs_store.prove frame_seq.prove
 
 # Planted faults, each must give a counterexample
 FORMAL_FAULTS = $(shell cut -f 1 $(SRC_ROOT)/formal/faults.tsv | grep '^[a-z]')
@@ -25,9 +25,9 @@ endef
 
 .PHONY: formal
 formal:
-	@{ $(foreach p,$(FORMAL_PROOFS),$(call check_line,$(p),cd $(SRC_ROOT)/formal && \
-	  sby -f -d $(FORMAL_OUT)/$(p) $(basename $(p)).sby $(patsubst .%,%,$(suffix $(p))))) \
-	  $(foreach f,$(FORMAL_FAULTS),$(call check_line,fault.$(f),\
+	@{ $(foreach f,$(FORMAL_FAULTS),$(call check_line,fault.$(f),\
 	  $(SRC_ROOT)/formal/fault.sh $(FORMAL_OUT)/fault.$(f) $(f))) \
+	  $(foreach p,$(FORMAL_PROOFS),$(call check_line,$(p),cd $(SRC_ROOT)/formal && \
+	  sby -f -d $(FORMAL_OUT)/$(p) $(basename $(p)).sby $(patsubst .%,%,$(suffix $(p))))) \
 	  $(foreach s,$(FORMAL_SIMS),$(call check_line,sim.$(s),$(call formal_sim,$(s)))) } | \
 	  $(SRC_ROOT)/dv/run_checks.sh $(FORMAL_OUT) $(JOBS)
