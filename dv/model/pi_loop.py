@@ -2,7 +2,9 @@
 """Closed-loop step response of the PI demand loop, in floating point and bit-exact."""
 
 import argparse
+import os
 import sys
+from concurrent.futures import ProcessPoolExecutor
 from dataclasses import dataclass
 
 import numpy as np
@@ -305,17 +307,19 @@ SWEEP_LOW = (0.0, 0.05)
 INFO_BUFFER_CYCLES = 8
 
 
+def parallel_map(function, items):
+    """function over items on the cores this process may use, results in the order of items."""
+    with ProcessPoolExecutor(max_workers=len(os.sched_getaffinity(0))) as pool:
+        return list(pool.map(function, items))
+
+
 def sweep(base, buffer_cycles=None):
     """Every case over a few maxima, DBA cycles of several frames, and lo at 0 and 5% of the maximum."""
-    found = {}
-    for maximum in SWEEP_MAXIMA:
-        for frames in SWEEP_FRAMES:
-            for low in SWEEP_LOW:
-                loop = Loop(**{**base.__dict__, "maximum": maximum, "lo": int(maximum * low),
-                               "frames": frames,
-                               "buffer_cycles": buffer_cycles or base.buffer_cycles})
-                found[(maximum, frames, loop.lo)] = evaluate(loop)
-    return found
+    loops = [Loop(**{**base.__dict__, "maximum": maximum, "lo": int(maximum * low),
+                     "frames": frames, "buffer_cycles": buffer_cycles or base.buffer_cycles})
+             for maximum in SWEEP_MAXIMA for frames in SWEEP_FRAMES for low in SWEEP_LOW]
+    return {(loop.maximum, loop.frames, loop.lo): results
+            for loop, results in zip(loops, parallel_map(evaluate, loops))}
 
 
 def print_sweep(loop, found, note):
@@ -363,6 +367,21 @@ LEVEL_BEFORE = 40
 LEVEL_AFTER = 80
 
 
+def level_steps(loop):
+    """(name, settling cycles, grants) of every step between two levels of one loop."""
+    steps = []
+    for start in LEVELS:
+        for level in LEVELS:
+            if level == start:
+                continue
+            offered = [start * loop.maximum] * LEVEL_BEFORE + [level * loop.maximum] * LEVEL_AFTER
+            grants = run(loop, offered, exact=True)[LEVEL_BEFORE:]
+            final = float(np.mean(grants[-LOW_STEADY:]))
+            name = f"m{loop.maximum}_lo{loop.lo} {start:.0%} -> {level:.0%}"
+            steps.append((name, settling_cycles(grants, final), grants))
+    return steps
+
+
 def level_sweep(base):
     """Every step between two levels of LEVELS in the bit-exact loop, over the sweep's maxima and
     lo at 0 and 5%, one frame per DBA cycle.
@@ -375,30 +394,21 @@ def level_sweep(base):
     problems = []
     rows = []
     zero = 0
-    for maximum in SWEEP_MAXIMA:
-        for low in SWEEP_LOW:
-            loop = Loop(**{**base.__dict__, "maximum": maximum, "lo": int(maximum * low),
-                           "frames": 1})
-            row_worst = 0
-            for start in LEVELS:
-                for level in LEVELS:
-                    if level == start:
-                        continue
-                    offered = [start * maximum] * LEVEL_BEFORE + [level * maximum] * LEVEL_AFTER
-                    grants = run(loop, offered, exact=True)[LEVEL_BEFORE:]
-                    final = float(np.mean(grants[-LOW_STEADY:]))
-                    settle = settling_cycles(grants, final)
-                    name = f"m{maximum}_lo{loop.lo} {start:.0%} -> {level:.0%}"
-                    if settle > LEVEL_AFTER - LOW_STEADY:
-                        problems.append(f"{name}: not settled, last grants "
-                                        f"{grants[-6:].astype(int).tolist()}")
-                    if np.max(grants) > maximum:
-                        problems.append(f"{name}: grant {np.max(grants):.0f} above the maximum")
-                    zero += int(np.min(grants) <= 0.0)
-                    row_worst = max(row_worst, settle)
-                    if settle > worst[0]:
-                        worst = (settle, name)
-            rows.append((maximum, loop.lo, row_worst))
+    loops = [Loop(**{**base.__dict__, "maximum": maximum, "lo": int(maximum * low), "frames": 1})
+             for maximum in SWEEP_MAXIMA for low in SWEEP_LOW]
+    for loop, steps in zip(loops, parallel_map(level_steps, loops)):
+        row_worst = 0
+        for name, settle, grants in steps:
+            if settle > LEVEL_AFTER - LOW_STEADY:
+                problems.append(f"{name}: not settled, last grants "
+                                f"{grants[-6:].astype(int).tolist()}")
+            if np.max(grants) > loop.maximum:
+                problems.append(f"{name}: grant {np.max(grants):.0f} above the maximum")
+            zero += int(np.min(grants) <= 0.0)
+            row_worst = max(row_worst, settle)
+            if settle > worst[0]:
+                worst = (settle, name)
+        rows.append((loop.maximum, loop.lo, row_worst))
     print(f"\nsteps between every two of {len(LEVELS)} levels from {LEVELS[0]:.0%} to "
           f"{LEVELS[-1]:.0%} of the maximum, bit-exact; worst settling into the band around the "
           "final grant")
