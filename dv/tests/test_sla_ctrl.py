@@ -75,6 +75,13 @@ def lane(handle, index, width):
     return int(handle.value) >> (index * width) & ((1 << width) - 1)
 
 
+def lanes(handle, count, width):
+    """Every lane of a packed output, from one read of it."""
+    value = int(handle.value)
+    mask = (1 << width) - 1
+    return [value >> (index * width) & mask for index in range(count)]
+
+
 class Entry:
     def __init__(self, active=False, onu=0, fixed=0, assured=0):
         self.active = active
@@ -251,8 +258,7 @@ class Bench:
                           "pending": int(dut.o_pending.value),
                           "irq_refused": int(dut.o_irq_refused.value),
                           "irq_scaled": int(dut.o_irq_scaled.value),
-                          "scales": [lane(dut.o_pending_scale, port, SCALE_W)
-                                     for port in range(self.num_ports)]})
+                          "scales": lanes(dut.o_pending_scale, self.num_ports, SCALE_W)})
             await FallingEdge(dut.i_clk)
             dut.i_commit_valid.value = 0
             if extra is not None:
@@ -261,12 +267,14 @@ class Bench:
 
     def pending_profiles(self, port):
         """The pending profile set of a port as o_pending_* drive it."""
+        slots = self.num_ports * NUM_PROFILES
+        gaps = lanes(self.dut.o_pending_gap, slots, UNIT_W)
+        shifts = lanes(self.dut.o_pending_shift, slots, SHIFT_W)
+        fecs = lanes(self.dut.o_pending_fec, slots, 1)
         result = []
         for number in range(NUM_PROFILES):
             slot = port * NUM_PROFILES + number
-            result.append(Profile(lane(self.dut.o_pending_gap, slot, UNIT_W),
-                                  lane(self.dut.o_pending_shift, slot, SHIFT_W),
-                                  bool(lane(self.dut.o_pending_fec, slot, 1))))
+            result.append(Profile(gaps[slot], shifts[slot], bool(fecs[slot])))
         return result
 
     async def close_window(self):
