@@ -7,8 +7,24 @@ src_root=${SRC_ROOT:-$repo_root}
 file_lists=${FILE_LISTS:-rtl/cq_dba.f rtl/macros.f}
 seed=${SEED:-1}
 
+# Print the cocotb library settings as shell exports, so that a caller that runs many rows
+# looks them up once; each lookup starts Python, which costs about a second a row
+settings() {
+  local python_bin vpi_lib gpi_users
+  python_bin=$(python3 -c 'import sys; print(sys.executable)') &&
+    vpi_lib=$(cocotb-config --lib-name-path vpi icarus) &&
+    gpi_users="$(cocotb-config --libpython);$("$python_bin" -m cocotb_tools.config --pygpi-entry-point)" ||
+    return 1
+  printf 'export ROW_PYTHON_BIN=%q ROW_VPI_LIB=%q ROW_GPI_USERS=%q\n' "$python_bin" "$vpi_lib" "$gpi_users"
+}
+
+if [ "${1:-}" = "--settings" ]; then
+  settings
+  exit
+fi
 if [ $# -ne 2 ]; then
   echo "usage: $0 ROW OUT_DIR (ROW: name, toplevel, module, parameters, timeout; tab separated)" >&2
+  echo "       $0 --settings (prints the cocotb settings every row takes from the environment)" >&2
   exit 2
 fi
 row=$1
@@ -53,17 +69,23 @@ if [ "$params" != "-" ]; then
 fi
 export TEST_PARAMETERS="${test_parameters[*]}"
 
-python_bin=$(python3 -c 'import sys; print(sys.executable)')
-vpi_lib=$(cocotb-config --lib-name-path vpi icarus)
+if [ -z "${ROW_PYTHON_BIN:-}" ] || [ -z "${ROW_VPI_LIB:-}" ] || [ -z "${ROW_GPI_USERS:-}" ]; then
+  eval "$(settings)"
+fi
+python_bin=${ROW_PYTHON_BIN:-}
+vpi_lib=${ROW_VPI_LIB:-}
 export COCOTB_TEST_MODULES=$module
 export COCOTB_TOPLEVEL=$toplevel
 export COCOTB_RANDOM_SEED=$seed
 # Rewrite the assertions of the test modules only; rewriting every imported module costs
 # seconds of start-up in each row
 export COCOTB_REWRITE_ASSERTION_FILES='test_*.py'
+# Stop at the first failed test case where only the row's verdict counts, as for a mutant
+if [ "${STOP_AT_FAILURE:-off}" = on ]; then
+  export COCOTB_MAX_FAILURES=1
+fi
 export PYGPI_PYTHON_BIN=$python_bin
-GPI_USERS="$(cocotb-config --libpython);$("$python_bin" -m cocotb_tools.config --pygpi-entry-point)"
-export GPI_USERS
+export GPI_USERS=${ROW_GPI_USERS:-}
 
 read -r -a sim_flags <<<"${SIM_FLAGS:-}"
 common=("${lists[@]}" --top "$toplevel" --timescale 1ns/1ps "${gparams[@]}" "${sim_flags[@]}")
