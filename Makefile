@@ -104,6 +104,7 @@ test:
 	@set -o pipefail; rows=$$($(ROWS)) || { echo "0 passed, 1 failed"; exit 1; }; \
 	mkdir -p $(OUT)/test; \
 	echo "running $$(echo "$$rows" | grep -c .) registry rows, $(JOBS) at a time"; \
+	eval "$$($(SIM_RUN_ROW) --settings)"; \
 	echo "$$rows" | $(ROW_ENV) SIM_RUN_ROW=$(SIM_RUN_ROW) WAIVERS=$(WAIVERS) \
 	  xargs -r -d '\n' -P $(JOBS) -I{} dv/run_row.sh {} $(OUT)/test || true; \
 	$(REPORT) report --registry $(REGISTRY) --only '$(T)' --simulator '$(SIM)' --out $(OUT)/test \
