@@ -26,8 +26,26 @@ row_field() {
   table_rows | awk -F'\t' -v id="$1" -v field="$2" '$1 == id { print $field }'
 }
 
+# The registry row of a test, from the rows the selection looked up once where it did
 registry_row() {
-  $report rows --registry "$registry" --only "$1"
+  if [ -f "$out/rows.tsv" ]; then
+    awk -F'\t' -v name="$1" '$1 == name { print; found = 1 } END { exit !found }' "$out/rows.tsv"
+  else
+    $report rows --registry "$registry" --only "$1"
+  fi
+}
+
+# Repeat the equivalence proof of a row that records one
+prove_one() {
+  local id=$1 folder=$out/equiv/$1
+  rm -rf "$folder"
+  mkdir -p "$folder"
+  if "$repo_root/formal/equiv/prove_mutant.sh" "$id" "$folder/proof" >"$folder/equiv.log" 2>&1; then
+    echo pass >"$folder/equiv.status"
+  else
+    echo fail >"$folder/equiv.status"
+  fi
+  echo "mutant $id: equivalence proof $(cat "$folder/equiv.status")"
 }
 
 # Apply one row to a copy of rtl/ and run its test
@@ -78,20 +96,11 @@ run_one() {
   fi
 
   code=$(registry_row "$test_name") || { verdict "error: no registry row $test_name"; return; }
-  SRC_ROOT=$folder "$run_row" "$code" "$folder/test" >/dev/null
+  # The first failed test case kills the mutant, so the rest of the row is not run
+  SRC_ROOT=$folder STOP_AT_FAILURE=on "$run_row" "$code" "$folder/test" >/dev/null
   $report report --registry "$registry" --only "$test_name" --out "$folder/test" >"$folder/report.txt"
   case $? in
-    0)
-      verdict "survived"
-      # Repeat the equivalence proof of a row that records one
-      if [[ $(row_field "$id" 7) == equivalent* ]]; then
-        if "$repo_root/formal/equiv/prove_mutant.sh" "$id" "$folder/equiv" >"$folder/equiv.log" 2>&1; then
-          echo pass >"$folder/equiv.status"
-        else
-          echo fail >"$folder/equiv.status"
-        fi
-      fi
-      ;;
+    0) verdict "survived" ;;
     1) verdict "killed" ;;
     *)
       read -r status _ <"$folder/test/$test_name/status" 2>/dev/null || status=none
@@ -113,6 +122,10 @@ run_one() {
 
 if [ "${1:-}" = "--one" ]; then
   run_one "$2"
+  exit 0
+fi
+if [ "${1:-}" = "--prove" ]; then
+  prove_one "$2"
   exit 0
 fi
 
@@ -159,9 +172,17 @@ for id in "${ids[@]}"; do
   fi
 done
 
+# Look up the simulator settings and the registry rows of the catching tests once for every run
+eval "$("$run_row" --settings)"
+mapfile -t tests < <(for id in "${ids[@]}"; do row_field "$id" 6; done | sort -u)
+rm -f "$out/rows.tsv"
+for test_name in "${tests[@]}"; do
+  registry_row "$test_name"
+done >"$out/rows.tsv.new" 2>/dev/null
+mv "$out/rows.tsv.new" "$out/rows.tsv"
+
 # Check that every catching test passes on the unchanged RTL, taking the simulator's results of
 # this RTL from BASELINE_RESULTS where a row has them
-mapfile -t tests < <(for id in "${ids[@]}"; do row_field "$id" 6; done | sort -u)
 echo "mutants: ${#ids[@]} rows, baseline of ${#tests[@]} tests first"
 rm -rf "$out/baseline"
 mkdir -p "$out/baseline"
@@ -188,8 +209,11 @@ for test_name in "${tests[@]}"; do
   fi
 done
 
-# Run every row whose test passes
+# Run every row whose test passes, with the equivalence proofs of the rows that record one first
+# beside them; a proof counts only for a mutant that survives
 runnable=()
+proofs=()
+rm -rf "${out:?}/equiv"
 for id in "${ids[@]}"; do
   rm -rf "${out:?}/$id"
   test_name=$(row_field "$id" 6)
@@ -198,11 +222,16 @@ for id in "${ids[@]}"; do
     echo "error: the test $test_name fails without the fault" >"$out/$id/verdict"
   else
     runnable+=("$id")
+    if [[ $(row_field "$id" 7) == equivalent* ]]; then
+      proofs+=("$id")
+    fi
   fi
 done
 if [ ${#runnable[@]} -gt 0 ]; then
-  printf '%s\n' "${runnable[@]}" |
-    BUILD_DIR=$(dirname "$out") xargs -d '\n' -P "$jobs" -I{} "$here/run.sh" --one {}
+  {
+    for id in "${proofs[@]}"; do printf -- '--prove\n%s\n' "$id"; done
+    for id in "${runnable[@]}"; do printf -- '--one\n%s\n' "$id"; done
+  } | BUILD_DIR=$(dirname "$out") xargs -d '\n' -n 2 -P "$jobs" "$here/run.sh"
 fi
 
 # Tally the verdicts
@@ -230,14 +259,14 @@ for id in "${ids[@]}"; do
         passed=$((passed + 1))
         echo "WAIVED   $id $where: $status"
       elif [[ $status == equivalent* ]]; then
-        if [ "$(cat "$out/$id/equiv.status" 2>/dev/null)" = pass ]; then
+        if [ "$(cat "$out/equiv/$id/equiv.status" 2>/dev/null)" = pass ]; then
           proved=$((proved + 1))
           passed=$((passed + 1))
           echo "EQUIV    $id $where: $status"
         else
           failed=$((failed + 1))
-          echo "FAIL     $id $where: the equivalence proof did not pass ($out/$id/equiv.log)"
-          tail -n 8 "$out/$id/equiv.log" | sed 's/^/         /'
+          echo "FAIL     $id $where: the equivalence proof did not pass ($out/equiv/$id/equiv.log)"
+          tail -n 8 "$out/equiv/$id/equiv.log" | sed 's/^/         /'
         fi
       else
         failed=$((failed + 1))
