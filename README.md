@@ -295,7 +295,10 @@ parameters of every registry row of the row's test, and checks that a control
 fault, the mutated line's condition negated (or the first condition below a
 line that has none), gives a counterexample. Each proof
 has 600 s, and a time-out counts as a failure. `make mutants` repeats the proof
-of every row marked equivalent and counts the row only when it passes. On a
+of every row marked equivalent, as a job of its own beside the mutants' tests,
+and counts the row only when the mutant survives and the proof passes. A
+mutant's test stops at its first failed test case, which is enough to kill it,
+and the cases after it are reported as failed without running. On a
 loaded 8-core machine `pi_lane-01` took 109 s for its two builds and the
 control, `surplus_alloc-02` 37 s for three builds and the control, and
 `forecast-04` 104 s for three builds and the control, with the RAM macros cut
