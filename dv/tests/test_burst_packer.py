@@ -15,6 +15,8 @@ PLACE_LATENCY = 2
 LAYOUT_TURNAROUND = 4
 TRIM_CYCLES = 4
 WATCHDOG_MS = 40
+STROBES = ("i_onu_we", "i_onu_re", "i_comp_start", "i_commit", "i_acc_valid", "i_acc_surplus",
+           "i_charge_en", "i_layout_start", "i_place_valid")
 
 
 def field(value, low, width):
@@ -55,21 +57,27 @@ class Bench:
         self.place_out = []
         self.layout_done = []
         self.rdata = []
+        self.raised = set()
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start())
-        self.idle_inputs()
+        self.idle_inputs(every=True)
         self.dut.i_rst_n.value = 0
         for _ in range(3):
             await FallingEdge(self.dut.i_clk)
         self.dut.i_rst_n.value = 1
         await FallingEdge(self.dut.i_clk)
 
-    def idle_inputs(self):
+    def idle_inputs(self, every=False):
+        """Drop the strobes raised since the last clock cycle, or all of them."""
         dut = self.dut
-        for name in ("i_onu_we", "i_onu_re", "i_comp_start", "i_commit", "i_acc_valid", "i_acc_surplus",
-                     "i_charge_en", "i_layout_start", "i_place_valid"):
+        for name in STROBES if every else self.raised:
             getattr(dut, name).value = 0
+        self.raised = set()
+
+    def raise_strobe(self, name, value=1):
+        getattr(self.dut, name).value = value
+        self.raised.add(name)
 
     def sample(self):
         dut = self.dut
@@ -104,7 +112,7 @@ class Bench:
     async def write_config(self, port, onu, profile, ploam, active_bits=None):
         """Write the shadow profile and PLOAM request; the active bits of the write are ignored."""
         dut = self.dut
-        dut.i_onu_we.value = 1
+        self.raise_strobe("i_onu_we")
         dut.i_onu_addr.value = (port << (self.onus.bit_length() - 1)) | onu
         if active_bits is None:
             active_bits = self.aux_rng.randrange(4)
@@ -116,7 +124,7 @@ class Bench:
     async def read_config(self, port, onu):
         """Return (shadow profile, PLOAM request) and the active profile."""
         dut = self.dut
-        dut.i_onu_re.value = 1
+        self.raise_strobe("i_onu_re")
         dut.i_onu_addr.value = (port << (self.onus.bit_length() - 1)) | onu
         await self.tick()
         value = int(dut.o_onu_rdata.value)
@@ -151,8 +159,8 @@ class Bench:
         self.layout_done = []
 
         # Start with the request figures
-        dut.i_comp_start.value = 1
-        dut.i_commit.value = int(commit)
+        self.raise_strobe("i_comp_start")
+        self.raise_strobe("i_commit", int(commit))
         dut.i_port.value = port
         dut.i_gap.value = sum(gap << (16 * profile) for profile, gap in enumerate(request.gaps))
         dut.i_shift.value = sum(shift << (2 * profile) for profile, shift in enumerate(request.shifts))
@@ -170,7 +178,7 @@ class Bench:
         # Look up the figures in force of a few ONUs, answered one clock cycle later
         for _ in range(3):
             onu = self.aux_rng.randrange(self.onus)
-            dut.i_charge_en.value = 1
+            self.raise_strobe("i_charge_en")
             dut.i_charge_onu.value = onu
             await self.tick()
             got = int(dut.o_onu_view.value)
@@ -186,7 +194,7 @@ class Bench:
         for tcont in estimate:
             while self.rng.random() < 0.15:
                 await self.tick()
-            dut.i_acc_valid.value = 1
+            self.raise_strobe("i_acc_valid")
             dut.i_acc_onu.value = tcont.onu
             dut.i_acc_units.value = tcont.grant
             dut.i_acc_records.value = tcont.records
@@ -195,7 +203,7 @@ class Bench:
         await self.idle(1 + self.rng.randrange(2))
 
         # Lay out the bursts
-        dut.i_layout_start.value = 1
+        self.raise_strobe("i_layout_start")
         layout_cycle = self.cycle
         limit = 2 * self.onus + 64
         for _ in range(limit):
@@ -220,7 +228,7 @@ class Bench:
         # Place the T-CONTs, r clock cycles apart or more
         place_cycles = []
         for tcont in tconts:
-            dut.i_place_valid.value = 1
+            self.raise_strobe("i_place_valid")
             dut.i_place_onu.value = tcont.onu
             dut.i_place_units.value = tcont.grant
             dut.i_place_records.value = tcont.records
