@@ -261,6 +261,7 @@ class ForecastBench:
         self.counts_checked = 0
         self.last_done = -1
         self.pulse_cycle = None
+        self.driven = {}
 
     # Set-up
     async def start(self, frames=None):
@@ -287,6 +288,13 @@ class ForecastBench:
                               for port, config in enumerate(self.configs))
         dut.i_frame_number.value = sum(frame << (FRAME_W * port)
                                        for port, frame in enumerate(self.frames))
+        self.driven = {}
+
+    def put(self, name, value):
+        """Write an input of the cycle driver, skipping a write of the value it already holds."""
+        if self.driven.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.driven[name] = value
 
     async def wait_init(self):
         """The sweep writes every entry of a port, FORECAST_CHANNELS x 32 clock cycles."""
@@ -380,10 +388,14 @@ class ForecastBench:
     def sample(self):
         dut = self.dut
         events = int(dut.o_events.value)
-        for port in range(self.ports):
-            bits = events >> (len(EVENT_NAMES) * port)
+        # Count the events of the ports that have one
+        port = 0
+        while events:
+            bits = events & ((1 << len(EVENT_NAMES)) - 1)
             for number, name in enumerate(EVENT_NAMES):
                 self.observed[port][name] += bits >> number & 1
+            events >>= len(EVENT_NAMES)
+            port += 1
         hits = int(dut.o_rd_hit.value)
         units = int(dut.o_rd_units.value)
         for engine in range(ENGINES):
@@ -445,7 +457,8 @@ class ForecastBench:
     def drive(self):
         dut = self.dut
         cycle = self.cycle
-        self.each(lambda branch: branch.advance(cycle))
+        if any(branch.pending for branch in self.branches):
+            self.each(lambda branch: branch.advance(cycle))
 
         # Configuration
         changed = False
@@ -460,9 +473,9 @@ class ForecastBench:
 
         # Syncs; the counter takes its new value in the next clock cycle
         syncing = self.sync_queue.pop(cycle, [])
-        dut.i_sync.value = sum(1 << port for port in syncing)
-        dut.i_frame_number.value = sum(frame << (FRAME_W * port)
-                                       for port, frame in enumerate(self.frames))
+        self.put("i_sync", sum(1 << port for port in syncing))
+        self.put("i_frame_number", sum(frame << (FRAME_W * port)
+                                       for port, frame in enumerate(self.frames)))
         for port in syncing:
             self.each(lambda branch, port=port: branch.sync(cycle, port))
             self.frames[port] = (self.frames[port] + 1) % FRAME_MODULO
@@ -498,7 +511,7 @@ class ForecastBench:
                 fields["i_pass_frame"] |= op[2] << (FRAME_W * engine)
                 self.each(lambda branch, e=engine: branch.pass_end(cycle, e))
         for name, value in fields.items():
-            getattr(dut, name).value = value
+            self.put(name, value)
 
         # Record offer, held until taken
         if self.offer is None and self.offers:
@@ -509,14 +522,15 @@ class ForecastBench:
             dut.i_fc_valid.value = 0
             return
         port, channel, slot, nbytes = self.offer
-        if int(dut.o_fc_ready.value) and not int(dut.o_init_done.value):
+        ready = int(dut.o_fc_ready.value)
+        if ready and not int(dut.o_init_done.value):
             self.errors.append(f"cycle {self.cycle}: o_fc_ready high before the init sweep ends")
         dut.i_fc_valid.value = 1
         dut.i_fc_port.value = port
         dut.i_fc_channel.value = channel
         dut.i_fc_slot.value = slot
         dut.i_fc_bytes.value = nbytes
-        if int(dut.o_fc_ready.value):
+        if ready:
             self.taken += 1
             self.offer = None
             self.each(lambda branch: branch.take(cycle, port, channel, slot, nbytes))
