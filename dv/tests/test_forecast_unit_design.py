@@ -157,6 +157,7 @@ class Bench:
         self.hits = 0
         self.reads = 0
         self.collected = []
+        self.driven_frames = None
 
     def drive_cfg(self):
         value = 0
@@ -167,10 +168,13 @@ class Bench:
         self.dut.i_cfg.value = value
 
     def drive_frames(self):
+        """Drive the frame counters, skipping a write of the value they already hold."""
         value = 0
         for port, frame in enumerate(self.frames):
             value |= frame << (port * 16)
-        self.dut.i_frame_number.value = value
+        if value != self.driven_frames:
+            self.dut.i_frame_number.value = value
+            self.driven_frames = value
 
     async def tick(self):
         await FallingEdge(self.dut.i_clk)
@@ -192,6 +196,8 @@ class Bench:
         value = int(self.dut.o_events.value)
         for port in range(self.ports):
             bits = (value >> (port * 6)) & 0x3F
+            if not bits:
+                continue
             for position, name in enumerate(EVENT_NAMES):
                 self.events[port][name] += (bits >> position) & 1
         hit_bits = int(self.dut.o_rd_hit.value)
@@ -227,6 +233,7 @@ class Bench:
                      "i_rd_frame", "i_pass_start", "i_pass_end", "i_pass_port", "i_pass_frame"):
             getattr(dut, name).value = 0
         self.drive_cfg()
+        self.driven_frames = None
         self.drive_frames()
         for _ in range(4):
             await FallingEdge(dut.i_clk)
