@@ -57,6 +57,9 @@ class MapBench:
         self.lookup_plan = []
         self.checked_lookups = 0
         self.errors = []
+        # The update and lookup inputs as last driven, so that a held value is not written again
+        self.driven_update = None
+        self.driven_lookup = False
 
     async def start(self, wait_init=True):
         dut = self.dut
@@ -68,6 +71,8 @@ class MapBench:
         dut.i_update_op.value = 0
         dut.i_update_alloc_id.value = 0
         dut.i_update_index.value = 0
+        self.driven_update = None
+        self.driven_lookup = False
         await ClockCycles(dut.i_clk, 3)
         await FallingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
@@ -92,6 +97,7 @@ class MapBench:
             if self.update_hold:
                 self.update_hold = False
                 dut.i_update_req.value = 0
+                self.driven_update = None
             if self.update is not None and int(dut.o_update_done.value):
                 op, alloc_id, index = self.update
                 status = int(dut.o_update_status.value)
@@ -99,12 +105,13 @@ class MapBench:
                 self.update_result = self.apply_model(op, alloc_id, index, status, found_index)
                 self.update = None
                 self.update_hold = True
-            if self.update is not None:
+            if self.update is not None and self.update != self.driven_update:
                 op, alloc_id, index = self.update
                 dut.i_update_req.value = 1
                 dut.i_update_op.value = op
                 dut.i_update_alloc_id.value = alloc_id
                 dut.i_update_index.value = index
+                self.driven_update = self.update
 
             # Check the lookup answer due in this clock cycle
             valid = int(dut.o_lookup_valid.value)
@@ -122,9 +129,12 @@ class MapBench:
             else:
                 alloc_id = None
             if alloc_id is None:
-                dut.i_lookup_valid.value = 0
+                if self.driven_lookup:
+                    dut.i_lookup_valid.value = 0
+                    self.driven_lookup = False
             else:
                 dut.i_lookup_valid.value = 1
+                self.driven_lookup = True
                 dut.i_lookup_alloc_id.value = alloc_id
                 self.lookups.append((self.cycle + LOOKUP_LATENCY, alloc_id,
                                      self.model.lookup(alloc_id)))
