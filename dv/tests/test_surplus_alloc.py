@@ -2,6 +2,7 @@
 
 import random
 from collections import Counter
+from types import SimpleNamespace
 
 import cocotb
 from cocotb.clock import Clock
@@ -76,6 +77,10 @@ class SurplusBench:
         self.loaded = (0, 0)
         self.checked = 0
         self.counts = Counter()
+        # The T-CONT inputs, looked up once since every clock cycle drives them
+        self.tcont_inputs = SimpleNamespace(**{name: getattr(dut, name) for name in (
+            "i_index", "i_active", "i_weight", "i_residual", "i_deficit", "i_grant", "i_records",
+            "i_onu", "i_charge", "i_fec", "i_shift", "i_ploam")})
 
     # Inputs
     def idle_inputs(self):
@@ -90,19 +95,19 @@ class SurplusBench:
         self.drive(self.random_tcont(0))
 
     def drive(self, tcont):
-        dut = self.dut
-        dut.i_index.value = tcont.index
-        dut.i_active.value = int(tcont.active)
-        dut.i_weight.value = tcont.weight
-        dut.i_residual.value = tcont.residual
-        dut.i_deficit.value = tcont.deficit & ((1 << self.deficit_w) - 1)
-        dut.i_grant.value = tcont.grant
-        dut.i_records.value = records_for(tcont.grant, self.split)
-        dut.i_onu.value = tcont.onu
-        dut.i_charge.value = tcont.charge
-        dut.i_fec.value = tcont.fec
-        dut.i_shift.value = tcont.shift
-        dut.i_ploam.value = tcont.ploam
+        handles = self.tcont_inputs
+        handles.i_index.value = tcont.index
+        handles.i_active.value = int(tcont.active)
+        handles.i_weight.value = tcont.weight
+        handles.i_residual.value = tcont.residual
+        handles.i_deficit.value = tcont.deficit & ((1 << self.deficit_w) - 1)
+        handles.i_grant.value = tcont.grant
+        handles.i_records.value = records_for(tcont.grant, self.split)
+        handles.i_onu.value = tcont.onu
+        handles.i_charge.value = tcont.charge
+        handles.i_fec.value = tcont.fec
+        handles.i_shift.value = tcont.shift
+        handles.i_ploam.value = tcont.ploam
 
     async def reset(self):
         dut = self.dut
@@ -490,9 +495,15 @@ def check_profile_arithmetic():
     for variant in FEC_FIGURES:
         for shift in range(3 if variant == 2 else 1):
             profile = Profile(variant, 1, shift, 0, 0)
-            lengths = [profile.length(units) for units in range(2000)]
+            # Most units of each length, then the most whose length fits each room in turn
+            longest = {}
+            for units in range(2000):
+                longest[profile.length(units)] = units
+            best = None
             for room in range(1500):
-                best = max(units for units in range(2000) if lengths[units] <= room)
+                if room in longest and (best is None or longest[room] > best):
+                    best = longest[room]
+                assert best is not None, f"no length fits {room} at variant {variant} shift {shift}"
                 assert profile.fit(room) == best, f"FIT({room}) at variant {variant} shift {shift}"
 
 
