@@ -409,6 +409,10 @@ class LaneBench:
         self.pipe = [None] * PI_LATENCY
         self.checked = 0
         self.branches = Counter()
+        # Look up the handles once; every clock cycle writes every input and reads every output.
+        # The outputs are looked up at their first check, where the simulator warns about them.
+        self.inputs = [(field, getattr(dut, port)) for field, port in INPUTS.items()]
+        self.outputs = None
 
     async def reset(self):
         dut = self.dut
@@ -424,8 +428,8 @@ class LaneBench:
         dut.i_rst_n.value = 1
 
     def drive(self, item):
-        for field, port in INPUTS.items():
-            getattr(self.dut, port).value = int(getattr(item, field))
+        for field, handle in self.inputs:
+            handle.value = int(getattr(item, field))
 
     def check_outputs(self, advanced):
         dut = self.dut
@@ -436,8 +440,10 @@ class LaneBench:
         if expected is None:
             return
         item, want = expected
-        for field in FIELDS:
-            got = int(getattr(dut, f"o_{field}").value)
+        if self.outputs is None:
+            self.outputs = [(field, getattr(dut, f"o_{field}")) for field in FIELDS]
+        for field, handle in self.outputs:
+            got = int(handle.value)
             assert got == getattr(want, field), \
                 f"o_{field} {got}, expected {getattr(want, field)} for {item}"
         # Held outputs of a stalled clock cycle are checked again, counted once
