@@ -229,12 +229,16 @@ class Bench:
             await FallingEdge(dut.i_clk)
             done = 0
             rdata = int(dut.i_slot_rdata.value)
+            # Read each output once for both engines
+            requests = int(dut.o_slot_req.value)
+            ops = int(dut.o_slot_op.value)
+            shadows = int(dut.o_slot_shadow.value)
+            indices = int(dut.o_slot_index.value)
+            wdatas = int(dut.o_slot_wdata.value)
             for engine in range(2):
-                request = int(dut.o_slot_req.value) >> engine & 1
-                current = (field(int(dut.o_slot_op.value), engine, SLOT_OP_W),
-                           int(dut.o_slot_shadow.value) >> engine & 1,
-                           field(int(dut.o_slot_index.value), engine, EIDX_W),
-                           field(int(dut.o_slot_wdata.value), engine, DATA_W))
+                request = requests >> engine & 1
+                current = (field(ops, engine, SLOT_OP_W), shadows >> engine & 1,
+                           field(indices, engine, EIDX_W), field(wdatas, engine, DATA_W))
                 if pending[engine] is None:
                     if request:
                         pending[engine] = [random.randint(*self.slot_delay), current]
@@ -276,10 +280,12 @@ class Bench:
         while True:
             await FallingEdge(dut.i_clk)
             done = 0
+            requests = int(dut.o_map_req.value)
+            request_fields = (int(dut.o_map_op.value), int(dut.o_map_alloc_id.value),
+                              int(dut.o_map_index.value))
             for port in range(NUM_PORTS):
-                request = int(dut.o_map_req.value) >> port & 1
-                current = (int(dut.o_map_op.value), int(dut.o_map_alloc_id.value),
-                           int(dut.o_map_index.value))
+                request = requests >> port & 1
+                current = request_fields
                 if pending[port] is None:
                     if request:
                         pending[port] = [random.randint(1, 6), current]
@@ -314,16 +320,19 @@ class Bench:
         while True:
             await FallingEdge(dut.i_clk)
             rdata = 0
+            address = int(dut.o_onu_addr.value)
+            writes = int(dut.o_onu_we.value)
+            reads = int(dut.o_onu_re.value)
             for engine in range(2):
                 cfg = answer[engine] if answer[engine] is not None else \
                     random.getrandbits(ONU_CFG_W)
                 rdata |= cfg << (ONU_CFG_W * engine)
                 answer[engine] = None
-                address = int(dut.o_onu_addr.value)
-                if int(dut.o_onu_we.value) >> engine & 1:
-                    self.onu_cfg[(engine, address)] = int(dut.o_onu_wdata.value)
-                    self.onu_writes.append((engine, address, int(dut.o_onu_wdata.value)))
-                if int(dut.o_onu_re.value) >> engine & 1:
+                if writes >> engine & 1:
+                    wdata = int(dut.o_onu_wdata.value)
+                    self.onu_cfg[(engine, address)] = wdata
+                    self.onu_writes.append((engine, address, wdata))
+                if reads >> engine & 1:
                     answer[engine] = self.onu_cfg.get((engine, address), 0)
             dut.i_onu_rdata.value = rdata
 
