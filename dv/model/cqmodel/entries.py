@@ -1,10 +1,20 @@
 """Packed table entries, list beats and their fields."""
 
-from dataclasses import dataclass, field, fields, replace
+from dataclasses import dataclass, field, fields
 
 
 def _get(value, low, width):
     return (value >> low) & ((1 << width) - 1)
+
+
+def _copy(entry, names):
+    # Copy field by field in declaration order; dataclasses.replace() costs several times more
+    copy = object.__new__(type(entry))
+    values = entry.__dict__
+    if len(values) != len(names):
+        values = {name: values[name] for name in names}
+    copy.__dict__.update(values)
+    return copy
 
 
 def _signed(value, width):
@@ -56,7 +66,10 @@ class SlaEntry:
         return cls(**{name: _get(value, low, width) for name, low, width in cls.LAYOUT})
 
     def copy(self):
-        return replace(self)
+        return _copy(self, self.NAMES)
+
+
+SlaEntry.NAMES = tuple(item.name for item in fields(SlaEntry))
 
 
 @dataclass
@@ -129,7 +142,10 @@ class StateEntry:
         return cls(**values)
 
     def copy(self):
-        return replace(self)
+        return _copy(self, self.NAMES)
+
+
+StateEntry.NAMES = tuple(item.name for item in fields(StateEntry))
 
 
 @dataclass(frozen=True)
