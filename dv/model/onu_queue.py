@@ -30,13 +30,21 @@ class SduQueue:
         self.mix = mix
         self.limit = limit
         self.position = 0
+        self.turn = sum(mix)
+        self.smallest = min(mix)
         self.sdus = deque()
         self.units = 0
 
     def arrive(self, units):
+        # Skip whole turns of the mix while even its smallest SDU would pass the limit; a turn
+        # leaves the position where it was
+        mix = self.mix
+        turn = self.turn
+        if units > turn and self.units + self.smallest > self.limit:
+            units -= (units - 1) // turn * turn
         while units > 0:
-            size = min(self.mix[self.position], units)
-            self.position = (self.position + 1) % len(self.mix)
+            size = min(mix[self.position], units)
+            self.position = (self.position + 1) % len(mix)
             units -= size
             if self.units + size <= self.limit:
                 self.sdus.append(size)
