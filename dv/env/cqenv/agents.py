@@ -10,6 +10,7 @@ from pyuvm import uvm_component
 from cqmodel import FrameList
 
 from .profiles import VARIANT_50G
+from .ticker import read_bits
 
 DESCRIPTOR_SPACING = 3
 PROFILE_W = 2
@@ -78,8 +79,8 @@ class SyncAgent(uvm_component):
 
     def _write_completes(self, address, registers):
         signal = registers.signals
-        address_now = signal["awvalid"].value == 1 and signal["awready"].value == 1
-        data_now = signal["wvalid"].value == 1 and signal["wready"].value == 1
+        address_now = read_bits(signal["awvalid"]) == "1" and read_bits(signal["awready"]) == "1"
+        data_now = read_bits(signal["wvalid"]) == "1" and read_bits(signal["wready"]) == "1"
         if address_now and (int(signal["awaddr"].value) & ~3) == address:
             return data_now or bool(registers.write_data)
         if data_now and registers.write_address:
@@ -200,7 +201,7 @@ class FramerAgent(uvm_component):
         # Drop partial lists in reset; outputs must be idle from the first reset edge on
         self.busy = True
         handles = self.handles
-        if handles["i_rst_n"].value == 0:
+        if read_bits(handles["i_rst_n"]) == "0":
             self.quiet = False
             if self.in_reset:
                 self.scoreboard.check(int(handles["o_list_valid"].value) == 0,
@@ -218,15 +219,15 @@ class FramerAgent(uvm_component):
             return
         self.quiet = False
         self.changed = False
-        valid = int(handles["o_list_valid"].value)
+        valid = int(read_bits(handles["o_list_valid"]), 2)
         ready = self.ready_value
         if not valid and not self.held:
             # Nothing to take until a valid rises
             self.busy = False
             self.quiet = True
             return
-        data = str(handles["o_list_data"].value) if valid else ""
-        last = str(handles["o_list_last"].value) if valid else ""
+        data = read_bits(handles["o_list_data"]).upper() if valid else ""
+        last = read_bits(handles["o_list_last"]).upper() if valid else ""
         for port in range(self.ports):
             port_valid = valid >> port & 1
             beat = port_last = 0

@@ -5,6 +5,8 @@ from collections import deque
 
 from pyuvm import uvm_component
 
+from .ticker import read_bits
+
 FRAME_MODULO = 1 << 16
 HORIZON = 31
 SIGNALS = (("port", 4), ("channel", 6), ("slot", 16), ("bytes", 24))
@@ -61,6 +63,8 @@ class ForecastAgent(uvm_component):
         self.rng = random.Random(seed)
         self.scoreboard = scoreboard
         self.attached = True
+        self.reset = dut.i_rst_n
+        self.ready = dut.o_fc_ready
         dut.i_fc_valid.value = 0
         for name, _ in SIGNALS:
             getattr(dut, "i_fc_" + name).value = 0
@@ -114,20 +118,20 @@ class ForecastAgent(uvm_component):
 
     def _monitor(self, cycle):
         # Read ready only where it is checked or taken
-        if self.dut.i_rst_n.value == 0:
+        if read_bits(self.reset) == "0":
             # Ready must be low from the first reset edge on
             if self.in_reset:
-                ready = self.dut.o_fc_ready.value
-                self.scoreboard.check(str(ready) == "0",
+                ready = read_bits(self.ready).upper()
+                self.scoreboard.check(ready == "0",
                                       f"o_fc_ready {ready} during reset (cycle {cycle})")
             self.in_reset = True
             return
         self.in_reset = False
         if self.current is None or not self.valid:
             return
-        ready = self.dut.o_fc_ready.value
-        self.scoreboard.check(str(ready) in ("0", "1"), f"o_fc_ready {ready} at cycle {cycle}")
-        if str(ready) != "1":
+        ready = read_bits(self.ready).upper()
+        self.scoreboard.check(ready in ("0", "1"), f"o_fc_ready {ready} at cycle {cycle}")
+        if ready != "1":
             return
         record = self.current
         record.cycle = cycle

@@ -10,6 +10,7 @@ from cqmodel import SlaEntry, StateEntry
 from cqmodel import regs
 
 from .profiles import PROFILES, pack_profiles
+from .ticker import read_bits
 
 OUTPUTS = ("awready", "wready", "bresp", "bvalid", "arready", "rdata", "rresp", "rvalid")
 INPUTS = ("awaddr", "awvalid", "wdata", "wstrb", "wvalid", "bready", "araddr", "arvalid", "rready")
@@ -74,16 +75,16 @@ class RegisterAgent(uvm_component):
         if not self.in_flight:
             return
         signal = self.signals
-        if signal["awvalid"].value == 1 and signal["awready"].value == 1:
+        if read_bits(signal["awvalid"]) == "1" and read_bits(signal["awready"]) == "1":
             self.write_address.append((int(signal["awaddr"].value), cycle))
-        if signal["wvalid"].value == 1 and signal["wready"].value == 1:
+        if read_bits(signal["wvalid"]) == "1" and read_bits(signal["wready"]) == "1":
             self.write_data.append((int(signal["wdata"].value), int(signal["wstrb"].value), cycle))
         while self.write_address and self.write_data:
             address, address_cycle = self.write_address.popleft()
             data, strobe, data_cycle = self.write_data.popleft()
             done = max(address_cycle, data_cycle)
             self.pending.append(("write", address, data, strobe, done))
-        if signal["arvalid"].value == 1 and signal["arready"].value == 1:
+        if read_bits(signal["arvalid"]) == "1" and read_bits(signal["arready"]) == "1":
             self.pending.append(("read", int(signal["araddr"].value), 0, 0, cycle))
 
     # Model calls after the syncs and descriptors of the same cycle

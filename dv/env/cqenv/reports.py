@@ -7,6 +7,7 @@ from pyuvm import uvm_component
 from .agents import _pack
 
 OCCUPANCY_W = 24
+FIELDS = ("valid", "alloc_id", "occupancy", "crc_error")
 
 # Closest spacing of two reports of one port, in clock cycles
 REPORT_SPACING = 3
@@ -33,6 +34,9 @@ class ReportAgent(uvm_component):
             self.schedule[port] = deque()
             self.next_free[port] = 0
             self.sent[port] = 0
+        self.handles = {name: getattr(dut, "i_dbru_" + name) for name in FIELDS}
+        self.widths = {"valid": 1, "alloc_id": params.id_w, "occupancy": OCCUPANCY_W, "crc_error": 1}
+        self.driven = dict.fromkeys(FIELDS)
         ticker.schedule(self._due, drivers=[self._drive])
 
     def send(self, port, alloc_id, occupancy, cycle, crc_error=0, tag=None):
@@ -73,7 +77,7 @@ class ReportAgent(uvm_component):
         if not active and not self.last_valid:
             return
         ports = self.params.num_ports
-        fields = {name: [0] * ports for name in ("valid", "alloc_id", "occupancy", "crc_error")}
+        fields = {name: [0] * ports for name in FIELDS}
         for port, report in active:
             fields["valid"][port] = 1
             fields["alloc_id"][port] = report["alloc_id"]
@@ -83,7 +87,10 @@ class ReportAgent(uvm_component):
             self.scoreboard.report(port, cycle, report)
             for listener in self.listeners:
                 listener(port, cycle, report)
-        widths = {"alloc_id": self.params.id_w, "occupancy": OCCUPANCY_W}
+        # Skip a write that would not change the input
         for name, values in fields.items():
-            getattr(self.dut, "i_dbru_" + name).value = _pack(values, widths.get(name, 1))
+            value = _pack(values, self.widths[name])
+            if value != self.driven[name]:
+                self.handles[name].value = value
+                self.driven[name] = value
         self.last_valid = bool(active)

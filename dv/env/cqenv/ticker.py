@@ -9,6 +9,12 @@ class WatchdogTimeout(Exception):
     pass
 
 
+def read_bits(signal):
+    """Bit string of a signal, read straight from the simulator handle, which costs a fraction
+    of a cocotb value object and its comparison."""
+    return signal._handle.get_signal_val_binstr()
+
+
 class Ticker:
     """Counts clock cycles; at a falling edge calls drivers, then (settled) monitors and late steps.
 
@@ -39,6 +45,7 @@ class Ticker:
         self._first = None
         self._period = None
         self._kick = Event()
+        self._falling = FallingEdge(clock)
 
     @property
     def cycle(self):
@@ -98,27 +105,24 @@ class Ticker:
     def _edge_time(self, cycle):
         return self._first + (cycle - 1) * self._period
 
-    async def _sleep_until_due(self, cycle):
-        """Return at the falling edge of the first cycle after `cycle` that has work, or of the
-        cycle after a kick or a wake signal."""
-        falling = FallingEdge(self.clock)
-        self._kick.clear()
-        target = self._next(cycle + 1)
-        if target > cycle + 1:
-            delay = self._edge_time(target) - self._period // 4 - get_sim_time("step")
-            # A kick or a wake signal ends the sleep at the next falling edge. The alarm task
-            # costs less than First(), which starts a task for each of its triggers.
-            alarm = cocotb.start_soon(self._alarm(max(delay, 1)))
-            await self._kick.wait()
-            alarm.cancel()
-        await falling
+    async def _sleep(self, target):
+        """Return ahead of the falling edge of cycle `target`, or at once after a kick or a wake
+        signal."""
+        delay = self._edge_time(target) - self._period // 4 - get_sim_time("step")
+        # A kick or a wake signal ends the sleep at the next falling edge. The alarm task
+        # costs less than First(), which starts a task for each of its triggers.
+        alarm = cocotb.start_soon(self._alarm(max(delay, 1)))
+        await self._kick.wait()
+        alarm.cancel()
 
     async def _alarm(self, delay):
         await Timer(delay, "step")
         self._kick.set()
 
     async def _run(self):
-        falling = FallingEdge(self.clock)
+        falling = self._falling
+        kick = self._kick
+        read_only = ReadOnly()
         await falling
         while True:
             if self._period is None:
@@ -129,7 +133,10 @@ class Ticker:
                     self._first = now
                 else:
                     self._period = now - self._first
-            cycle = self.cycle
+            if self._period is None:
+                cycle = self._count
+            else:
+                cycle = 1 + (get_sim_time("step") - self._first) // self._period
             if cycle > self.limit:
                 raise WatchdogTimeout(f"watchdog: test still running after {self.limit} clock cycles")
             self.cycles_run += 1
@@ -144,12 +151,18 @@ class Ticker:
                     waiter[1].set()
 
             # Sample once every input and output has settled
-            await ReadOnly()
+            await read_only
             for monitor in list(self.monitors):
                 monitor(cycle)
             for step in list(self.late):
                 step(cycle)
-            await self._sleep_until_due(cycle)
+
+            # Sleep through the cycles without work
+            kick.clear()
+            target = self._next(cycle + 1)
+            if target > cycle + 1:
+                await self._sleep(target)
+            await falling
 
     async def until(self, cycle):
         """Return in the callbacks phase of cycle `cycle` (at once if it has passed)."""
