@@ -234,15 +234,16 @@ class FramerAgent(uvm_component):
             if port_valid:
                 bits = data[len(data) - 64 * (port + 1):len(data) - 64 * port]
                 last_bit = last[len(last) - 1 - port]
-                self.scoreboard.check(set(bits) <= {"0", "1"} and last_bit in "01",
-                                      f"port {port} list beat {bits} last {last_bit} not 0/1 at cycle {cycle}")
+                # Build the message only for a failure; this runs for every beat
+                if not (set(bits) <= {"0", "1"} and last_bit in "01"):
+                    self.scoreboard.check(False, f"port {port} list beat {bits} last {last_bit} "
+                                                 f"not 0/1 at cycle {cycle}")
                 beat = int(bits, 2)
                 port_last = int(last_bit)
             held = self.held.pop(port, None)
-            if held is not None:
+            if held is not None and not (port_valid and held == (beat, port_last)):
                 self.scoreboard.check(
-                    port_valid and held == (beat, port_last),
-                    f"port {port} list beat changed or dropped while ready was low (cycle {cycle})")
+                    False, f"port {port} list beat changed or dropped while ready was low (cycle {cycle})")
             if not port_valid:
                 continue
             if not ready >> port & 1:

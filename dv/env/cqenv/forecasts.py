@@ -130,7 +130,8 @@ class ForecastAgent(uvm_component):
         if self.current is None or not self.valid:
             return
         ready = read_bits(self.ready).upper()
-        self.scoreboard.check(ready in ("0", "1"), f"o_fc_ready {ready} at cycle {cycle}")
+        if ready not in ("0", "1"):
+            self.scoreboard.check(False, f"o_fc_ready {ready} at cycle {cycle}")
         if ready != "1":
             return
         record = self.current

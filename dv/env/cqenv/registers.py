@@ -113,9 +113,9 @@ class RegisterAgent(uvm_component):
             self.in_flight -= 1
         response = int(result.resp)
         expected_address, _, _, expected, cycle = self.write_expect.popleft()
-        if check:
+        if check and response != expected:
             self.scoreboard.check(
-                response == expected,
+                False,
                 f"write {address:#05x} <- {data:#010x} strobe {strobe:#x}: response "
                 f"{RESPONSE_NAMES[response]}, expected {RESPONSE_NAMES[expected]}")
         return response, cycle
@@ -132,13 +132,14 @@ class RegisterAgent(uvm_component):
         response = int(result.resp)
         _, (expected_response, expected, mask), cycle = self.read_expect.popleft()
         self.last_read = (value, response, cycle)
-        if check:
+        if check and response != expected_response:
             self.scoreboard.check(
-                response == expected_response,
+                False,
                 f"read {address:#05x}: response {RESPONSE_NAMES[response]}, "
                 f"expected {RESPONSE_NAMES[expected_response]}")
+        if check and (value ^ expected) & mask != 0:
             self.scoreboard.check(
-                (value ^ expected) & mask == 0,
+                False,
                 f"read {address:#05x} at cycle {cycle}: {value:#010x}, expected {expected:#010x} "
                 f"(compared bits {mask:#010x})")
         return value
