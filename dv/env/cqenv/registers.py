@@ -10,6 +10,7 @@ from cqmodel import SlaEntry, StateEntry
 from cqmodel import regs
 
 from .profiles import PROFILES, pack_profiles
+from .ticker import read_bits
 
 OUTPUTS = ("awready", "wready", "bresp", "bvalid", "arready", "rdata", "rresp", "rvalid")
 INPUTS = ("awaddr", "awvalid", "wdata", "wstrb", "wvalid", "bready", "araddr", "arvalid", "rready")
@@ -74,16 +75,16 @@ class RegisterAgent(uvm_component):
         if not self.in_flight:
             return
         signal = self.signals
-        if signal["awvalid"].value == 1 and signal["awready"].value == 1:
+        if read_bits(signal["awvalid"]) == "1" and read_bits(signal["awready"]) == "1":
             self.write_address.append((int(signal["awaddr"].value), cycle))
-        if signal["wvalid"].value == 1 and signal["wready"].value == 1:
+        if read_bits(signal["wvalid"]) == "1" and read_bits(signal["wready"]) == "1":
             self.write_data.append((int(signal["wdata"].value), int(signal["wstrb"].value), cycle))
         while self.write_address and self.write_data:
             address, address_cycle = self.write_address.popleft()
             data, strobe, data_cycle = self.write_data.popleft()
             done = max(address_cycle, data_cycle)
             self.pending.append(("write", address, data, strobe, done))
-        if signal["arvalid"].value == 1 and signal["arready"].value == 1:
+        if read_bits(signal["arvalid"]) == "1" and read_bits(signal["arready"]) == "1":
             self.pending.append(("read", int(signal["araddr"].value), 0, 0, cycle))
 
     # Model calls after the syncs and descriptors of the same cycle
@@ -112,9 +113,9 @@ class RegisterAgent(uvm_component):
             self.in_flight -= 1
         response = int(result.resp)
         expected_address, _, _, expected, cycle = self.write_expect.popleft()
-        if check:
+        if check and response != expected:
             self.scoreboard.check(
-                response == expected,
+                False,
                 f"write {address:#05x} <- {data:#010x} strobe {strobe:#x}: response "
                 f"{RESPONSE_NAMES[response]}, expected {RESPONSE_NAMES[expected]}")
         return response, cycle
@@ -131,13 +132,14 @@ class RegisterAgent(uvm_component):
         response = int(result.resp)
         _, (expected_response, expected, mask), cycle = self.read_expect.popleft()
         self.last_read = (value, response, cycle)
-        if check:
+        if check and response != expected_response:
             self.scoreboard.check(
-                response == expected_response,
+                False,
                 f"read {address:#05x}: response {RESPONSE_NAMES[response]}, "
                 f"expected {RESPONSE_NAMES[expected_response]}")
+        if check and (value ^ expected) & mask != 0:
             self.scoreboard.check(
-                (value ^ expected) & mask == 0,
+                False,
                 f"read {address:#05x} at cycle {cycle}: {value:#010x}, expected {expected:#010x} "
                 f"(compared bits {mask:#010x})")
         return value
