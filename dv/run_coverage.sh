@@ -8,8 +8,15 @@ file_lists=${FILE_LISTS:-rtl/cq_dba.f rtl/macros.f}
 waivers=${WAIVERS:-$repo_root/rtl/lint_waivers.vlt}
 seed=${SEED:-1}
 build_jobs=${COVERAGE_BUILD_JOBS:-2}
-# Clang builds the models in about 60% of the CPU time of g++, and they run faster
+# Clang builds the models in about 60% of the CPU time of g++, and they run faster. Link-time
+# optimization with clang's linker costs about a quarter more build time and runs the models
+# about a quarter faster, mostly because it inlines the runtime's assertion-control queries
+# that every assertion makes in every evaluation.
 compiler=${COVERAGE_CXX:-clang++-14}
+lto=
+if [[ $compiler == clang++* ]]; then
+  lto="-flto=thin -fuse-ld=lld-${compiler#clang++-}"
+fi
 ports_only=${COVERAGE_PORTS_ONLY:-cq_dba_top}
 # The coverage build runs slower than the simulator the registry's timeouts are set for
 timeout_scale=${COVERAGE_TIMEOUT_SCALE:-3}
@@ -63,7 +70,7 @@ kind=
 if [ "${coverage[*]}" = --coverage-user ]; then
   kind=points
 fi
-key=$(echo "$toplevel ${gparams[*]} $compiler $sources${kind:+ $kind}" | sha256sum | cut -c1-16)
+key=$(echo "$toplevel ${gparams[*]} $compiler${lto:+ lto} $sources${kind:+ $kind}" | sha256sum | cut -c1-16)
 model=$out_base/models/$toplevel-$key
 runtime=$out_base/models/runtime
 mkdir -p "$out_base/models"
@@ -104,12 +111,13 @@ fi
     if (cd "$src_root" &&
       verilator -cc --exe -Mdir "$model" --top-module "$toplevel" \
         --vpi "${public[@]}" --prefix Vtop -o Vtop \
-        -LDFLAGS "-Wl,-rpath,$libs_dir -L$libs_dir -lcocotbvpi_verilator" \
+        -LDFLAGS "-Wl,-rpath,$libs_dir -L$libs_dir -lcocotbvpi_verilator $lto" \
         --timescale 1ns/1ps --assert -Wno-fatal --x-initial unique --x-assign unique \
         "${coverage[@]}" --output-split-cfuncs 2000 \
         "${gparams[@]}" "$main_cpp" "$waivers" "${lists[@]}" "${cover_files[@]}" &&
       { [ ! -d "$runtime" ] || cp "$runtime"/* "$model"/; } &&
-      make -j "$build_jobs" -C "$model" -f Vtop.mk OPT_FAST=-O1 CXX="$compiler" LINK="$compiler") \
+      make -j "$build_jobs" -C "$model" -f Vtop.mk OPT_FAST="-O1 ${lto%% *}" OPT_SLOW="${lto%% *}" \
+        OPT_GLOBAL="-Os ${lto%% *}" CXX="$compiler" LINK="$compiler") \
       >"$model.log" 2>&1; then
       # Keep Verilator's runtime objects for the next models, which take the same options. A
       # copy is newer than the model's make file, so make takes it as built.
