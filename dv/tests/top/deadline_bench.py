@@ -119,6 +119,7 @@ class DeadlineBench:
         self.commands = 0
         self.command_polls = 0
         self.command_cycles_max = 0
+        self.command_done = {}
         self.started = time.monotonic()
 
         # With `forecasts`, every channel of every port forecasts a grant in every frame
@@ -230,7 +231,14 @@ class DeadlineBench:
             self.check(response == 0, f"write {address:#05x}: response {response}")
             self.model.axi_write(address, value, 0xF, issued)
         expected = self.model.tbl_result
+
+        # Start polling at the quickest completion seen for this kind of command
+        kind = (table, operation)
+        if kind in self.command_done:
+            done, read_cycles = self.command_done[kind]
+            await self.wait_until(issued + done - read_cycles)
         while True:
+            polled = self.cycle()
             status = await self.read(regs.TBL_STATUS)
             self.command_polls += 1
             if not status & 1:
@@ -241,6 +249,11 @@ class DeadlineBench:
                 break
         self.commands += 1
         self.command_cycles_max = max(self.command_cycles_max, self.cycle() - issued)
+        if not status & 1:
+            done = self.cycle() - issued
+            quickest = self.command_done.get(kind)
+            if quickest is None or done < quickest[0]:
+                self.command_done[kind] = (done, self.cycle() - polled)
         result = (status >> 4) & 0xF
         self.check(result == expected,
                    f"table command {table}/{operation} port {port} index {index}: result {result}, "
