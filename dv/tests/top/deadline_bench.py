@@ -119,7 +119,8 @@ class DeadlineBench:
         self.commands = 0
         self.command_polls = 0
         self.command_cycles_max = 0
-        self.command_done = {}
+        self.poll_busy = {}
+        self.poll_done = {}
         self.started = time.monotonic()
 
         # With `forecasts`, every channel of every port forecasts a grant in every frame
@@ -232,17 +233,17 @@ class DeadlineBench:
             self.model.axi_write(address, value, 0xF, issued)
         expected = self.model.tbl_result
 
-        # Start polling at the quickest completion seen for this kind of command
+        # Start polling where the earlier commands of this kind place the end of busy
         kind = (table, operation)
-        if kind in self.command_done:
-            done, read_cycles = self.command_done[kind]
-            await self.wait_until(issued + done - read_cycles)
+        first_poll = self.first_poll(kind)
+        await self.wait_until(issued + first_poll)
         while True:
-            polled = self.cycle()
+            polled = self.cycle() - issued
             status = await self.read(regs.TBL_STATUS)
             self.command_polls += 1
             if not status & 1:
                 break
+            self.poll_busy[kind] = max(self.poll_busy.get(kind, -1), polled)
             if not self.check(self.cycle() - issued <= COMMAND_CYCLES + 16,
                               f"table command {table}/{operation} port {port} index {index} "
                               f"busy {self.cycle() - issued} cycles"):
@@ -250,10 +251,7 @@ class DeadlineBench:
         self.commands += 1
         self.command_cycles_max = max(self.command_cycles_max, self.cycle() - issued)
         if not status & 1:
-            done = self.cycle() - issued
-            quickest = self.command_done.get(kind)
-            if quickest is None or done < quickest[0]:
-                self.command_done[kind] = (done, self.cycle() - polled)
+            self.poll_done[kind] = min(self.poll_done.get(kind, polled), polled)
         result = (status >> 4) & 0xF
         self.check(result == expected,
                    f"table command {table}/{operation} port {port} index {index}: result {result}, "
@@ -262,6 +260,11 @@ class DeadlineBench:
                    f"table command {table}/{operation} port {port} index {index}: "
                    f"written while busy")
         return result
+
+    def first_poll(self, kind):
+        """Cycles from a command's issue to its first status poll: one past the latest poll seen
+        busy, at most the earliest poll seen done, and at once for a new kind of command."""
+        return min(self.poll_busy.get(kind, -1) + 1, self.poll_done.get(kind, COMMAND_CYCLES))
 
     async def shadow_write(self, port, index, entry):
         value = entry.pack()
