@@ -180,6 +180,12 @@ class DeadlineBench:
             dut.i_fc_valid.value = 0
         dut.i_list_ready.value = (1 << self.ports) - 1
         dut.i_rst_n.value = 0
+
+        # Start the clock on a whole period, as the cycle arithmetic assumes. A test that follows
+        # another in the same run can start half a period off.
+        offset = int(get_sim_time("ps")) % CLOCK_PERIOD_PS
+        if offset:
+            await Timer(CLOCK_PERIOD_PS - offset, "ps")
         cocotb.start_soon(Clock(dut.i_clk, CLOCK_PERIOD_PS, "ps").start())
         self.watchdog_task = cocotb.start_soon(self.watchdog(watchdog_cycles))
         await self.wait_cycles(4)
