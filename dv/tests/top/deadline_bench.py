@@ -119,6 +119,8 @@ class DeadlineBench:
         self.commands = 0
         self.command_polls = 0
         self.command_cycles_max = 0
+        self.poll_busy = {}
+        self.poll_done = {}
         self.started = time.monotonic()
 
         # With `forecasts`, every channel of every port forecasts a grant in every frame
@@ -178,6 +180,12 @@ class DeadlineBench:
             dut.i_fc_valid.value = 0
         dut.i_list_ready.value = (1 << self.ports) - 1
         dut.i_rst_n.value = 0
+
+        # Start the clock on a whole period, as the cycle arithmetic assumes. A test that follows
+        # another in the same run can start half a period off.
+        offset = int(get_sim_time("ps")) % CLOCK_PERIOD_PS
+        if offset:
+            await Timer(CLOCK_PERIOD_PS - offset, "ps")
         cocotb.start_soon(Clock(dut.i_clk, CLOCK_PERIOD_PS, "ps").start())
         self.watchdog_task = cocotb.start_soon(self.watchdog(watchdog_cycles))
         await self.wait_cycles(4)
@@ -230,17 +238,26 @@ class DeadlineBench:
             self.check(response == 0, f"write {address:#05x}: response {response}")
             self.model.axi_write(address, value, 0xF, issued)
         expected = self.model.tbl_result
+
+        # Start polling where the earlier commands of this kind place the end of busy
+        kind = (table, operation)
+        first_poll = self.first_poll(kind)
+        await self.wait_until(issued + first_poll)
         while True:
+            polled = self.cycle() - issued
             status = await self.read(regs.TBL_STATUS)
             self.command_polls += 1
             if not status & 1:
                 break
+            self.poll_busy[kind] = max(self.poll_busy.get(kind, -1), polled)
             if not self.check(self.cycle() - issued <= COMMAND_CYCLES + 16,
                               f"table command {table}/{operation} port {port} index {index} "
                               f"busy {self.cycle() - issued} cycles"):
                 break
         self.commands += 1
         self.command_cycles_max = max(self.command_cycles_max, self.cycle() - issued)
+        if not status & 1:
+            self.poll_done[kind] = min(self.poll_done.get(kind, polled), polled)
         result = (status >> 4) & 0xF
         self.check(result == expected,
                    f"table command {table}/{operation} port {port} index {index}: result {result}, "
@@ -249,6 +266,11 @@ class DeadlineBench:
                    f"table command {table}/{operation} port {port} index {index}: "
                    f"written while busy")
         return result
+
+    def first_poll(self, kind):
+        """Cycles from a command's issue to its first status poll: one past the latest poll seen
+        busy, at most the earliest poll seen done, and at once for a new kind of command."""
+        return min(self.poll_busy.get(kind, -1) + 1, self.poll_done.get(kind, COMMAND_CYCLES))
 
     async def shadow_write(self, port, index, entry):
         value = entry.pack()
