@@ -43,6 +43,7 @@ done
 # COVERAGE=points counts its cover points only: the builds of full-size ports run long rows, and
 # their lines and branches are those of the reduced builds.
 coverage=(--coverage-line --coverage-user)
+kind=
 gparams=()
 run_args=()
 test_parameters=()
@@ -54,6 +55,7 @@ if [ "$params" != "-" ]; then
     fi
     if [ "$assignment" = COVERAGE=points ]; then
       coverage=(--coverage-user)
+      kind=points
       continue
     fi
     gparams+=("-G$assignment")
@@ -66,10 +68,6 @@ export TEST_PARAMETERS="${test_parameters[*]}"
 # source never runs on an old model
 sources=$(cd "$src_root" && cat $file_lists | grep -v '^\s*\(#\|//\|$\)' | xargs cat "$waivers" \
   "$repo_root/dv/cover/cq_cover_bind.sv" $file_lists | sha256sum | cut -c1-16)
-kind=
-if [ "${coverage[*]}" = --coverage-user ]; then
-  kind=points
-fi
 key=$(echo "$toplevel ${gparams[*]} $compiler${lto:+ lto} $sources${kind:+ $kind}" | sha256sum | cut -c1-16)
 model=$out_base/models/$toplevel-$key
 runtime=$out_base/models/runtime

@@ -22,7 +22,6 @@ define formal_sim
 cd $(SRC_ROOT) && $(call SIM_PLAIN,$(FORMAL_SIM_$(1)) formal/cq_$(1)_prop.sv formal/cq_$(1)_prop_tb.sv,cq_$(1)_prop_tb)
 endef
 
-
 .PHONY: formal
 formal:
 	@{ $(foreach f,$(FORMAL_FAULTS),$(call check_line,fault.$(f),\
