@@ -382,7 +382,7 @@ placed bursts where that is smaller, of any list after the fourth:
      - 96.5%
    * - ``top_deadline_gpon``
      - 27,113 clock cycles (51.0% of the frame)
-     - 97.3%
+     - 97.4%
    * - ``top_deadline_p2``
      - 6,590 clock cycles (12.4% of the frame)
      - 97.3%

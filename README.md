@@ -186,48 +186,60 @@ row hits and is not listed below, or on a failing row. It ends with the same
 `N passed, N failed` line (Test plan, Coverage). The tools behind each step
 are listed in `tools/README.rst`.
 
-`.ci/run` on a clean clone of revision 4444d2b of this release (which differs
-from this one only in documents and one unused name in a test) with an empty
-HOME, restricted to two cores (`taskset -c 0,1 .ci/run`) on an 8-core machine
-whose other cores ran the layout and synthesis jobs, was still in its last
-step (mutants) when the session that built release 1.2 ended, so its total
-time was not measured. The steps it finished took 72 minutes:
+`.ci/run` on a clean clone of revision 09d82b5 of this release (which differs
+from this one in documents, the help text of `make` and a rearrangement of
+the coverage row script that keeps its model keys) with an empty HOME, restricted to two cores
+(`taskset -c 2,3 .ci/run`) on a 6-core machine whose other cores ran another
+CI run and single simulations, passed in 52 min 28 s (734 passed, 0 failed):
 
-| Step | Two-core wall time, release 1.2 | Release 1.1 |
+| Step | Two-core wall time | Revision 4444d2b, before the changes below |
 | --- | --- | --- |
-| package installs, `make lint` and `make test SIM=simulator` | 11 min 27 s, all passed | 5 min 26 s |
-| `make coverage` | 50 min 49 s, 271 passed, 0 failed (one case skipped by design) | 28 min 13 s |
-| `make model-check` and `make elab` | 1 min 16 s, all passed | 1 min 15 s |
-| `make formal` | 8 min 20 s, 26 passed, 0 failed | 6 min 11 s |
-| `make mutants` | not measured | 7 min 15 s |
+| package installs, `make lint` and `make test SIM=simulator` | 8 min 24 s, all passed | 11 min 27 s |
+| `make coverage` | 31 min 33 s, 248 passed, 0 failed (one case skipped by design) | 50 min 49 s |
+| `make model-check` and `make elab` | 36 s, all passed | 1 min 16 s |
+| `make formal` | 4 min 36 s, 26 passed, 0 failed | 8 min 20 s |
+| `make mutants` | 7 min 22 s, 75 passed, 0 failed | not measured |
 
-Release 1.2 adds a third full build, a reduced 25G/50G build with 21 rows,
-the FEC unit rows and 14 mutant rows, so the two-core run takes well over the
-aim of 45 minutes (see the known issues). The release 1.1 run, the last one
-measured in full, passed in 48 min 20 s (562 passed, 0 failed).
+That is still over the aim of 45 minutes (see the known issues). A run of
+revision 22c58c7, without the deadline bench's changes, took 54 min 27 s on
+cores 0 and 1 of the same machine at the same time. Every row, proof and
+mutant still runs, and every row prints the figures it printed before, apart
+from the deadline bench's provisioning cycles and poll counts. That bench
+also started the clock of the second case of a row half a period off, so
+each of its register accesses began a clock cycle late (init done read 2,051
+cycles after reset instead of 2,053); its lists and figures were not
+affected, and the bench now starts the clock on a whole period. These changes
+keep the time down:
 
-Before the following changes of release 1.1 the run took 91 minutes on the
-same kind of machine. They brought it down, and every row, proof and mutant
-still runs:
-
-- The top-level rows share eight builds instead of seventeen parameter sets,
-  and a random start is an option of the run under Verilator.
-- Each unit row runs once, on the simulator. (Release 1.1 ran the engine's two
-  unit rows under Verilator to count their coverage; release 1.2 moved them
-  back, see the list below.)
-- The Verilator models are built with clang 14 and their functions split at
-  2,000 statements. This took the build of the two-port 64 T-CONT model from
-  188 to 103 and 115 CPU seconds in two builds, and `top_fairness` from 95 to
-  75 and 80 (`make test T=top_fairness`, two cores, one build with g++).
-- The formal step runs JOBS checks at a time. The forecast proofs and the
-  packer's induction proofs run on Bitwuzla and the packer's bounded proofs on
-  ABC, which took `make formal JOBS=2` from 1,104 to 512 CPU seconds on two
-  cores (`formal/README.rst`).
-- The mutants' baseline takes the test step's results, and their equivalence
-  proofs run in parallel.
-- The testbench's clock ticker, agents and start-up cost less. For example
-  `make test T=top_records_out` went from 443 to 391 CPU seconds with every
-  logged figure unchanged.
+- The top-level rows under Verilator share nine builds. The rows on the
+  builds of full-size ports count their cover points only
+  (`COVERAGE=points`), which runs them about a fifth faster (the full
+  XGS-PON deadline case provisioned a port in 12 s instead of 15 s, one core
+  each, side by side). The line and branch figures come from the reduced
+  builds.
+- Each unit row runs once, on the simulator, and so does `top_ports_sixteen`,
+  which took 119 s there against 60 s under Verilator plus a model build of
+  its own (about 150 CPU seconds for a reduced build).
+- The Verilator models are built with clang 14, their functions split at
+  2,000 statements, and linked with thin link-time optimization by lld, which
+  inlines the runtime's assertion-control queries. This took `top_loop` from
+  92.8 to 64.5 CPU seconds and the build of the two-port 64 T-CONT model from
+  140 to 182 (one core each, side by side).
+- The unit testbenches read packed outputs once a clock cycle and write
+  inputs only when they change (`sla_ctrl_smoke_gpon` from 134 to 67 CPU
+  seconds), and the row scripts look up cocotb's settings once per run.
+- The top-level environment wakes Python only in the clock cycles in which an
+  agent has work and reads its handshakes straight from the simulator
+  handles. The deadline bench polls a table command first in the clock cycle
+  in which it can read done (`top_deadline_xgs` from 269 to 238 CPU seconds,
+  side by side).
+- The formal step runs JOBS checks at a time, the longest first, on the
+  engines that `formal/README.rst` gives, and the planted-fault runs on the
+  SMT solver write no waveform. Lint runs JOBS checks at a time, and the
+  closed-loop check runs its sweeps on every core it may use.
+- A mutant's test stops at its first failed case, the mutants' baseline takes
+  the test step's results, and the equivalence proofs run as jobs of their
+  own.
 
 Each row's limit is at least twice its time measured on a loaded machine.
 
@@ -282,13 +294,9 @@ earlier draws whose lines moved. Two survivors are waived by reasoning:
 `dbru_demand-03` differs only when `lo` lies above `hi`, which the estimate
 pass never gives but the unit's miter leaves free. Three are proved
 equivalent (`surplus_alloc-02`, `pi_lane-01`, `forecast-04`). `make mutants`
-on revision fee24b6, before the last timing repairs of the surplus allocator
-and the SLA control, killed 64 of its 68 rows, proved 3 equivalent and
-counted 1 waived. The seven rows drawn after it were run alone on the final
-RTL: 6 killed, and `dbru_demand-03`, whose proof failed as described, was
-then waived. After the repairs the SLA control's rows were run again and
-killed. The surplus allocator's rows were not run again on its repaired RTL
-in this session; CI runs the whole table.
+in the two-core CI runs of revisions 22c58c7 and 09d82b5 killed 70 of the 75
+rows, proved 3 equivalent and counted the 2 waived, and a run with one job
+on the RTL of this release gave the same verdicts.
 For each equivalent row,
 `formal/equiv/prove_mutant.sh ID DIR` builds a miter of the unit and its
 mutant in which every register becomes a state input shared by both sides, and
@@ -313,9 +321,9 @@ out of the miter (`formal/README.rst`).
 | --- | --- | --- | --- |
 | Largest computation latency, 8 ports of 1,024, one-frame DBA cycle, all syncs aligned, all four surplus rounds running, a forecast on every channel of every port in every frame | 75% of the frame | 26,357 clock cycles (49.6%), no missed list over nine frames at a 75% sync period, all 4,096 forecast records counted and none late or refused | `make test T=top_deadline_xgs` |
 | Largest computation latency, 16 GPON ports of 512, all four surplus rounds running, a forecast on every channel of every port in every frame | 75% of the frame | 27,113 clock cycles (51.0%), no missed list, all 4,096 forecast records counted and none late or refused | `make test T=top_deadline_gpon` |
-| Granted share of the capacity, every T-CONT backlogged at full population (two ports) | 95% | at least 99.4% (XGS-PON) and 98.9% (GPON) from the fifth list on | `make test T=top_utilization_xgs`, `T=top_utilization_gpon` |
+| Granted share of the capacity, every T-CONT backlogged at full population (two ports) | 95% | at least 99.5% (XGS-PON) and 99.2% (GPON) from the fifth list on | `make test T=top_utilization_xgs`, `T=top_utilization_gpon` |
 | Granted share of the capacity, 1,024 best-effort T-CONTs of at most 50 words on 256 ONUs with 32-word gaps, and weights 3 and 1 on a second port | 95%, and a weight-3 to weight-1 share between 2.5 and 3.5 | 100%, share 2.99 | `make test T=top_besteffort` |
-| Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 96.5% (XGS-PON) and 97.3% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
+| Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 96.5% (XGS-PON) and 97.4% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
 | PI steps on the RTL in closed loop with an ONU queue of 4 DBA cycles at the maximum, one XGEM frame per SDU of the test plan's mix, and the recommended gains: 20% to 80% and 80% to 20% of the maximum, and to 20% after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 16, 8 and 7 DBA cycles to within 5% of the final grant, the same as the floating-point loop, whose grant the RTL stays within 5 units of (bands 105 and 418); 16, 8 and 7 to within 5% of the units the ONU sends with their headers; the grant never passes the maximum. The low-rate step with `lo` 0 (PiLowRate, 200 to 30 units per frame) settles in 7 DBA cycles and holds 36 to 37 units over its last 20 (band 35.0 to 38.6) | `make test T=top_loop` |
 | Idle words with on-off sources and ONU queues of SDUs that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | port: worst 8.61% and median 7.80% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen); worst 12.68% and median 12.22% over every DBA cycle. On-off T-CONTs alone: worst 11.40% and median 10.02% converged, 16.39% and 15.52% over every DBA cycle. Seed 133: 9.39% and 13.84%, the on-off T-CONTs alone 13.03% and 18.34% (see the known issues). The eight seeds gave the same figures again after the forecast, timing and carry-age changes joined | `make idle-seeds`; `make test T=top_idle` runs seed 133 |
 | Best-effort shares over 256 DBA cycles under oversubscription, weights 1 to 8 | within 2% of the weight ratios, guarantees met in every cycle | every T-CONT and every weight group within 0.01%, every fixed and assured figure met | `make test T=top_fairness` |
@@ -329,7 +337,7 @@ out of the miter (`formal/README.rst`).
 | PI steps on the RTL in closed loop on the reduced 25G/50G build, a 12.4416 Gb/s ONU and a 49.7664 Gb/s ONU with FEC, the ONU models sending at their profile's rate: 20% to 80% and 80% to 20% of the maximum, and a step down after 100 DBA cycles pinned at the maximum | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 16, 8 and 7 DBA cycles at both rates, the same as the floating-point loop; the grant never passes the maximum | `make test T=top_loop_hs` |
 | Best-effort shares over 256 DBA cycles, weights 1 to 8 on ONUs of four profiles (12.5G, 50G with FEC, 25G with FEC, 50G without), reduced 25G/50G build | within 2% of the weight ratios, guarantees met | every T-CONT within 0.26% of its weight share of data quanta, every fixed and assured figure met in every DBA cycle | `make test T=top_fairness_hs` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
-| Line and branch coverage of the RTL over the rows marked `verilator` (every top-level row and the engine's two unit rows), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv` | 90% each, every cover point of the test plan hit | 93.0% of lines (7,288 of 7,835 points), 90.1% of branches (10,804 of 11,994) over 72 rows; every cover point hit but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues). From the two-core CI run of revision 4444d2b, whose RTL is this release's | `make coverage` |
+| Line and branch coverage of the RTL over the rows on the four reduced builds (two ports of 64 T-CONTs in each variant, four ports with 16 forecast channels), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv`; cover points over every row marked `verilator` | 90% each, every cover point of the test plan hit | 93.1% of lines (3,110 of 3,340 points), 92.2% of branches (4,666 of 5,060) over 54 rows; every cover point hit, over 68 rows, but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues). From the two-core CI run of revision 09d82b5. Release 1.2 before the rows on full-size builds took `COVERAGE=points` counted every build's lines and branches, 93.0% and 90.1% of 7,835 and 11,994 points; the figures are not comparable | `make coverage` |
 | Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +323.1 ps (slow) and +669.6 ps (fast), hold +42.8 ps (slow) and +16.5 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal; 401,573 cells and -82.2 ps netlist slack before repair in synthesis. Measured on revision 10555ba, before the last timing repairs of the surplus allocator and the SLA control and the constant divider's register trim | `make pnr` |
 | Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity), on the same revision as the layout | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320); on the same revision as the layout | `make netlist-reset` (run by `make pnr`) |
@@ -357,6 +365,6 @@ microarchitecture, Scheduling engine).
 | A forecast backlog that a frame without a forecast clears is not counted | The interface specification (Forecasts, Forecast need) clears the backlog in any computation without a forecast frame and hands the T-CONT back to its estimator or reports at once, so the units an isolated forecast frame could not place are left to the estimator, which sees them only through its loop delay, and `FC_DROPPED_UNITS` counts only what the backlog cap removes. Found by the top-level test writer while building `top_forecast_congestion`, whose stimulus keeps the forecasts running until the backlogs drain. Traffic that was queued at the ONU before its link starts forecasting is likewise asked for only by the estimator, which holds during the forecasts. |
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
-| CI time on two cores over 45 minutes | The two-core `.ci/run` of release 1.1 took 48 min 20 s against the aim of 45 minutes. Release 1.2 adds a third full build (the 25G/50G deadline row), a reduced 25G/50G build with 21 rows, the FEC unit rows and 14 mutant rows, and its two-core run was not measured to the end: lint and the simulator rows took 11 min 27 s the coverage step 50 min 49 s, model-check and elab 1 min 16 s and formal 8 min 20 s, all passing; the mutant step was still running when the session ended. The coverage step's long rows (`top_records_out`, the three full-size deadline rows) are bound by the simulated model, which spends three quarters of a deadline row in model evaluation, and of that about a fifth in assertion and cover property upkeep. A profile of the 2x1,024 build also found RTL blocks that Verilator evaluates several times a clock cycle (the PI lane's stage logic in the input region) or that read every entry of a table each cycle (the packer's work table), which cost up to 5% each and were left as they are. Eleven of the 25G/50G rows repeat reduced-build rows on the new build, which brought the merged branch coverage from 89.8% to 90.1%, so its margin over the target is small. |
+| CI time on two cores over 45 minutes | The two-core `.ci/run` of this release took 52 min 28 s against the aim of 45 minutes (Build and test). The coverage step alone took 31 min 33 s: its nine model builds cost about 180 to 220 CPU seconds each with link-time optimization, and the longest rows (`top_records_out`, the three full-size deadline rows, `top_loop_hs`, `top_reports_*`) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. A profile of the full XGS-PON build found the logic that depends on the top-level inputs evaluated again in every evaluation step, which Verilator does for input-driven logic, and RTL blocks that read every entry of a table each cycle (the packer's work table); both were left as they are. Release 1.1 took the run from 91 to 48 minutes, and the changes of release 1.2 listed under Build and test took its steps from more than 72 minutes to 52 min 28 s. |
 | Netlist slack negative in the GPON and 25G/50G builds | On this release's RTL the netlists miss the 2,353 ps clock by 113.3 ps (GPON, `make synth BUILD=gpon`) and 202.0 ps (25G/50G, `make synth BUILD=hs`), while the XGS-PON netlist meets it with +88.0 ps and the layout estimate meets it in all three. Two rounds of repairs were made on each unit that missed: the surplus allocator's charge and total reads (25G/50G from -248.3 ps), and the SLA control's RAM write data (XGS-PON from -210.7 ps). The paths left run from the surplus allocator's FEC charge path: the charge calculator of the ONU totals into their charge sum (25G/50G), the allocator's stage 7 into the packer's PLOAMu read (GPON), and, in other runs, the packer's late-burst limit and the SLA check's reciprocal product. Between runs that change one unit, the worst slack of another moves by up to about 130 ps (the GPON build gave -35.3 ps on the revision before the SLA control repair), because synthesis spends on area what its estimate leaves (`syn/README.rst`). The small build meets the clock after layout. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
