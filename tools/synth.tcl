@@ -65,6 +65,8 @@ report_results > $out/results.txt
 report_results
 report_checks -path_count 20 -format end > $out/endpoints.txt
 report_checks -path_count 20 > $out/paths.txt
+# Every endpoint within 150 ps of the clock
+report_checks -slack_max 150 -path_count 100000000 -format end > $out/near.txt
 report_cell_usage > $out/cells.txt
 report_design_area > $out/area.txt
 report_estimate -path_count 4 > $out/estimate.txt

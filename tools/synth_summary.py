@@ -16,6 +16,7 @@ COLUMNS = (
     "wns_estimate_ps",
     "wns_netlist_ps",
     "tns_netlist_ps",
+    "near_150ps",
     "seconds",
 )
 
@@ -56,6 +57,7 @@ def main():
     log = read(args.out / "synth.log")
     results = read(args.out / "results.txt")
     cells_report = read(args.out / "cells.txt")
+    near = read(args.out / "near.txt")
 
     # Take the layout estimate of the result note
     note = field(r"\[FLOW-040\] (.*)$", log, "FLOW-040 result note")
@@ -73,6 +75,16 @@ def main():
     area = float(field(r"^area\s+([0-9.]+)", results, "area"))
     wns_netlist = field(r"^worst slack\s+(\S+)", results, "worst slack")
     tns_netlist = field(r"^total negative slack\s+(\S+)", results, "total negative slack")
+    near_count = 0
+    for line in near.splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        match = re.match(r"^Endpoint \S+, slack (-?[0-9.]+), from \S+$", line)
+        if not match:
+            fail(f"unparsed line in near.txt: {line}")
+        if float(match.group(1)) >= 150.0:
+            fail(f"endpoint at or past 150 ps in near.txt: {line}")
+        near_count += 1
     macros = sum(
         int(match.group(1))
         for match in re.finditer(r"^\s+(\d+)\s+[0-9.]+\s+fakeram7_\S+", cells_report, re.MULTILINE)
@@ -88,6 +100,7 @@ def main():
         f"{wns_estimate:.0f}",
         wns_netlist,
         tns_netlist,
+        str(near_count),
         args.seconds,
     )
     if args.header:
