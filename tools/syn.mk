@@ -63,3 +63,9 @@ pnr:
 	  fi; \
 	done; \
 	$(COUNT_RESULT)
+
+# Equivalence of one unit's netlist against its RTL at revision BASE
+.PHONY: equiv-unit
+equiv-unit:
+	@$(SYN_ENV) $(SYN_MEMORY) BUILD=$(BUILD) TOP=$(TOP) BASE=$(BASE) \
+	  OUT=$(SYN_OUT)/equiv/$(BUILD)/$(TOP) tools/equiv_unit.sh
