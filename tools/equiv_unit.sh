@@ -38,6 +38,14 @@ mkdir -p "$OUT/check/in"
 cp "$OUT/golden/ref.v" "$OUT/golden/ref.v.boxes" "$OUT/check/in/"
 cp "$OUT/candidate/net.v" "$OUT/check/in/net.v"
 cp -r "$OUT/candidate/stages" "$OUT/check/in/stages"
+# Name the candidate's registers, nets and macros as before a split: drop the prefixes of the
+# instances that the split added, refusing a rename that would join two names
+if [ -n "${PREFIXES:-}" ]; then
+  python3 "$here/strip_prefixes.py" "$PREFIXES" "$OUT/check/in/net.v" ||
+    fail "cannot strip the prefixes $PREFIXES"
+  python3 "$here/strip_prefixes.py" --hints "$PREFIXES" "$OUT/check/in/stages"/*.v >/dev/null ||
+    fail "cannot strip the prefixes $PREFIXES from the hints"
+fi
 care=free
 if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$OUT/golden/ref.findings"; then
   care=dont_care

@@ -64,8 +64,9 @@ pnr:
 	done; \
 	$(COUNT_RESULT)
 
-# Equivalence of one unit's netlist against its RTL at revision BASE
+# Equivalence of one unit's netlist against its RTL at revision BASE; PREFIXES names the
+# instances a split added, comma separated
 .PHONY: equiv-unit
 equiv-unit:
-	@$(SYN_ENV) $(SYN_MEMORY) BUILD=$(BUILD) TOP=$(TOP) BASE=$(BASE) \
+	@$(SYN_ENV) $(SYN_MEMORY) BUILD=$(BUILD) TOP=$(TOP) BASE=$(BASE) PREFIXES=$(PREFIXES) \
 	  OUT=$(SYN_OUT)/equiv/$(BUILD)/$(TOP) tools/equiv_unit.sh

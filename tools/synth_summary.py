@@ -77,7 +77,7 @@ def main():
     tns_netlist = field(r"^total negative slack\s+(\S+)", results, "total negative slack")
     near_count = 0
     for line in near.splitlines():
-        if not line.strip() or line.startswith("#"):
+        if not line.strip() or line.startswith("#") or line.strip() == "no path is found":
             continue
         match = re.match(r"^Endpoint \S+, slack (-?[0-9.]+), from \S+$", line)
         if not match:
