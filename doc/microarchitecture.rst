@@ -26,10 +26,15 @@ between units; the behaviour seen outside is in the interface specification.
      - owner of each port's forecast channels in the shadow bank
    * - ``cq_sla_ctrl``
      - 1
-     - shadow sums, ONU sums and shadow profile indices, commit check, commit window,
-       pending profile sets
-   * - ``cq_sla_charge``
+     - commit check control, commit window, pending profile sets
+   * - ``cq_sla_sums``
      - 1 (in ``cq_sla_ctrl``)
+     - shadow sums, ONU sums and shadow profile indices, their RAMs and init sweep
+   * - ``cq_sla_check``
+     - 1 (in ``cq_sla_ctrl``)
+     - commit check walk, charges, total, compare and division
+   * - ``cq_sla_charge``
+     - 1 (in ``cq_sla_check``)
      - burst overhead of one guaranteed ONU, pipelined
    * - ``cq_sla_table``
      - per engine
@@ -408,7 +413,8 @@ later, so index and sum updates stay four clock cycles apart.
 SLA control
 -----------
 
-``cq_sla_ctrl`` keeps ``fixed_sum`` (26 bits) and ``assured_sum`` (26 bits)
+``cq_sla_ctrl`` runs the commit check and holds the commit window. Its
+``cq_sla_sums`` keeps ``fixed_sum`` (26 bits) and ``assured_sum`` (26 bits)
 per port in flops. Per ONU it keeps the sum ``S_o`` of the fixed sizes and
 assured figures of the ONU's guaranteed shadow entries and the ONU's shadow
 profile index. They lie in one ``cq_ram_1rw`` per port of ``ONUS_PER_PORT /
@@ -485,7 +491,7 @@ the results are published, together with its pending scale. A refused port
 keeps its pending set, so an armed port that is checked again and taken
 during the second check takes the figures of the first one.
 
-The check then walks the ports in order, one slot of ``ONUS_PER_PORT + 13``
+``cq_sla_check`` then walks the ports in order, one slot of ``ONUS_PER_PORT + 13``
 clock cycles each. In its slot a port of the set reads two words in
 back-to-back clock cycles out of every four, and the second word of a pair is
 held for one clock cycle, so its ONUs leave one per clock cycle for

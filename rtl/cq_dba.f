@@ -11,6 +11,8 @@ rtl/cq_axil_slave.sv
 rtl/cq_port_regs.sv
 rtl/cq_regs.sv
 rtl/cq_sla_charge.sv
+rtl/cq_sla_sums.sv
+rtl/cq_sla_check.sv
 rtl/cq_sla_ctrl.sv
 rtl/cq_sla_table.sv
 rtl/cq_allocmap.sv

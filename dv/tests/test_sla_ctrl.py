@@ -791,7 +791,7 @@ async def test_updates_during_walk(dut):
             dut.i_commit_valid.value = 0
             await traffic(cycle + 1)
             await ReadOnly()
-            waits += int(dut.first_wait.value)
+            waits += int(dut.u_sums.first_wait.value)
         await FallingEdge(dut.i_clk)
         dut.i_sum_valid.value = 0
         dut.i_index_valid.value = 0
