@@ -496,20 +496,24 @@ clock cycles each. In its slot a port of the set reads two words in
 back-to-back clock cycles out of every four, and the second word of a pair is
 held for one clock cycle, so its ONUs leave one per clock cycle for
 ``ONUS_PER_PORT`` clock cycles. The ONU's index selects a profile of the set
-taken in cycle 1, and ``cq_sla_charge`` computes ``OH_o`` in four pipelined
+taken in cycle 1, and ``cq_sla_charge`` computes ``OH_o`` in five pipelined
 steps:
 
 #. ``Y = min(S_o, 2^20 - 1) + PLOAMU_o``, and the gap plus ``PLOAMU_o``, plus
    ``P_o`` with FEC,
-#. the estimate ``q = floor(Y x R / 2^21)`` with ``R = floor(2^21 x P0 /
-   K0)`` and the product ``Y x P0``,
+#. the products of ``Y`` with the high and the low half of the bits of
+   ``R = floor(2^21 x P0 / K0)``, and the product ``Y x P0``,
+#. the estimate ``q = floor(Y x R / 2^21)``, from the sum of the two
+   products with the high one shifted up by the width of the low half,
 #. the remainder ``Y x P0 - q x K0``, which lies below ``2 x K0``,
 #. the codeword term ``q`` plus 0, 1 or 2 for a remainder of 0, up to
    ``K0`` or above it, added to the gap term with FEC.
 
 ``K0`` and ``P0`` are ``fec_data`` and ``fec_parity`` at shift 0. At rate
 shift ``s`` both are multiplied by ``2^s``, so their ratio and the quotient
-are the same. An ONU sum at the clamp already charges more than the largest
+are the same. The product ``Y x R`` takes two clock cycles because as one
+multiplier it does not fit the clock cycle in the GPON and 25G/50G
+variants. An ONU sum at the clamp already charges more than the largest
 capacity (``2^20 x 16 / 239`` is above 65,535 in the worst variant), so the
 clamp changes no result. The charges of the port are added up, the port's
 fixed sum is added in the next clock cycle, and the compare with the
@@ -518,10 +522,11 @@ neither refused nor within the capacity starts ``cq_div_serial`` (16
 quotient bits) in the next clock cycle, and its quotient arrives 17 clock
 cycles later. The first read is placed so that the last port's quotient
 arrives in cycle ``N - 1`` and joins the results directly. It falls in
-cycle ``11 x NUM_PORTS - 13`` (9 or later), which leaves a sum or index
+cycle ``11 x NUM_PORTS - 14`` (8 or later), which leaves a sum or index
 update of cycle 1 (one that passed the busy check in the commit's own clock
-cycle) time to land. Such an update therefore counts for every port. The
-capacities are read at the port's compare.
+cycle) time to land, as it writes back its last word in cycle 6. Such an
+update therefore counts for every port. The capacities are read at the
+port's compare.
 
 A checked port takes no shadow write or index write after cycle 0, but
 deactivations still reach it during the walk. Their single word operation

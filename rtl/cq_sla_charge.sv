@@ -41,9 +41,16 @@ module cq_sla_charge
   localparam int X_W = Y_W + $clog2(P0 + 1);
   localparam int BASE_W = UNIT_W + 2;
 
+  // The product is taken in two halves of the reciprocal, added in the next clock cycle
+  localparam int RECIP_LOW_W = RECIPROCAL_W / 2;
+  localparam int RECIP_HIGH_W = RECIPROCAL_W - RECIP_LOW_W;
+  localparam int LOW_W = Y_W + RECIP_LOW_W;
+  localparam int HIGH_W = Y_W + RECIP_HIGH_W;
+
   localparam logic [X_W-1:0] K0_X = X_W'(K0);
   localparam logic [X_W-1:0] P0_X = X_W'(P0);
-  localparam logic [PRODUCT_W-1:0] RECIP_P = PRODUCT_W'(RECIP);
+  localparam logic [LOW_W-1:0] RECIP_LOW = LOW_W'(RECIP % (longint'(1) << RECIP_LOW_W));
+  localparam logic [HIGH_W-1:0] RECIP_HIGH = HIGH_W'(RECIP >> RECIP_LOW_W);
 
   // PLOAMu and parity per rate shift
   localparam logic [7:0] PLOAMU_S0 = 8'(ploamu_at(VARIANT, 0));
@@ -67,12 +74,13 @@ module cq_sla_charge
   logic [Y_W-1:0] b_y_r;
   logic [BASE_W-1:0] b_base_r;
 
-  // Stage C: estimated quotient and the numerator
+  // Stage C: products of the two halves of the reciprocal, and the numerator
   logic c_valid_r;
   logic [TAG_W-1:0] c_tag_r;
   logic c_guaranteed_r;
   logic c_fec_r;
-  logic [QUOTIENT_W-1:0] c_quotient_r;
+  logic [LOW_W-1:0] c_low_r;
+  logic [HIGH_W-1:0] c_high_r;
   logic [X_W-1:0] c_x_r;
   logic [BASE_W-1:0] c_base_r;
   // The bits below the shift are the dropped fraction
@@ -80,14 +88,23 @@ module cq_sla_charge
   logic [PRODUCT_W-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Stage D: remainder of the estimate
+  // Stage D: estimated quotient
   logic d_valid_r;
   logic [TAG_W-1:0] d_tag_r;
   logic d_guaranteed_r;
   logic d_fec_r;
   logic [QUOTIENT_W-1:0] d_quotient_r;
-  logic [X_W-1:0] d_remainder_r;
+  logic [X_W-1:0] d_x_r;
   logic [BASE_W-1:0] d_base_r;
+
+  // Stage E: remainder of the estimate
+  logic e_valid_r;
+  logic [TAG_W-1:0] e_tag_r;
+  logic e_guaranteed_r;
+  logic e_fec_r;
+  logic [QUOTIENT_W-1:0] e_quotient_r;
+  logic [X_W-1:0] e_remainder_r;
+  logic [BASE_W-1:0] e_base_r;
   logic [1:0] round_up;
   logic [CHARGE_W-1:0] fec_charge;
 
@@ -141,9 +158,7 @@ module cq_sla_charge
     b_base_r <= BASE_W'(i_gap) + BASE_W'(ploamu) + (i_fec ? BASE_W'(parity) : '0);
   end
 
-  // Estimate the codewords by the reciprocal
-  assign product = PRODUCT_W'(b_y_r) * RECIP_P;
-
+  // Multiply by the two halves of the reciprocal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       c_valid_r <= 1'b0;
@@ -156,12 +171,15 @@ module cq_sla_charge
     c_tag_r <= b_tag_r;
     c_guaranteed_r <= b_guaranteed_r;
     c_fec_r <= b_fec_r;
-    c_quotient_r <= product[RECIP_SHIFT+:QUOTIENT_W];
+    c_low_r <= LOW_W'(b_y_r) * RECIP_LOW;
+    c_high_r <= HIGH_W'(b_y_r) * RECIP_HIGH;
     c_x_r <= X_W'(b_y_r) * P0_X;
     c_base_r <= b_base_r;
   end
 
-  // Take the remainder left by the estimate
+  // Estimate the codewords from the sum of the halves
+  assign product = (PRODUCT_W'(c_high_r) << RECIP_LOW_W) + PRODUCT_W'(c_low_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       d_valid_r <= 1'b0;
@@ -174,42 +192,60 @@ module cq_sla_charge
     d_tag_r <= c_tag_r;
     d_guaranteed_r <= c_guaranteed_r;
     d_fec_r <= c_fec_r;
-    d_quotient_r <= c_quotient_r;
-    d_remainder_r <= c_x_r - X_W'(c_quotient_r) * K0_X;
+    d_quotient_r <= product[RECIP_SHIFT+:QUOTIENT_W];
+    d_x_r <= c_x_r;
     d_base_r <= c_base_r;
+  end
+
+  // Take the remainder left by the estimate
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e_valid_r <= 1'b0;
+    end else begin
+      e_valid_r <= d_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    e_tag_r <= d_tag_r;
+    e_guaranteed_r <= d_guaranteed_r;
+    e_fec_r <= d_fec_r;
+    e_quotient_r <= d_quotient_r;
+    e_remainder_r <= d_x_r - X_W'(d_quotient_r) * K0_X;
+    e_base_r <= d_base_r;
   end
 
   // Round the codewords up from the remainder, which lies below 2 x K0
   always_comb begin
     round_up = 2'd1;
-    if (d_remainder_r == '0) begin
+    if (e_remainder_r == '0) begin
       round_up = 2'd0;
-    end else if (d_remainder_r > K0_X) begin
+    end else if (e_remainder_r > K0_X) begin
       round_up = 2'd2;
     end
   end
 
-  assign fec_charge = CHARGE_W'(d_quotient_r) + CHARGE_W'(round_up);
+  assign fec_charge = CHARGE_W'(e_quotient_r) + CHARGE_W'(round_up);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_valid <= 1'b0;
     end else begin
-      o_valid <= d_valid_r;
+      o_valid <= e_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_tag <= d_tag_r;
+    o_tag <= e_tag_r;
     o_charge <= '0;
-    if (d_guaranteed_r) begin
-      o_charge <= CHARGE_W'(d_base_r) + (d_fec_r ? fec_charge : '0);
+    if (e_guaranteed_r) begin
+      o_charge <= CHARGE_W'(e_base_r) + (e_fec_r ? fec_charge : '0);
     end
   end
 
 `ifndef SYNTHESIS
   // The estimate is at most one codeword short
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) d_valid_r |-> d_remainder_r < 2 * K0_X);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) e_valid_r |-> e_remainder_r < 2 * K0_X);
 
   // No unknown control
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));

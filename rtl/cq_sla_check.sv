@@ -68,7 +68,7 @@ module cq_sla_check
   localparam int NUM_W = UNIT_W + SCALE_FRAC;
   localparam int WALK_GAP = 13;
   localparam int SLOT = ONUS_PER_PORT + WALK_GAP;
-  localparam int ONU_LATENCY = 4;
+  localparam int ONU_LATENCY = 5;
   localparam int TAIL = RAM_LATENCY + LANES - 1 + ONU_LATENCY + 3 + QUO_W + 1;
   localparam int FIRST_READ = CHECK_CYCLES - 1 - (NUM_PORTS - 1) * SLOT - (ONUS_PER_PORT - LANES) -
       TAIL;
