@@ -425,8 +425,11 @@ because every guaranteed entry adds a fixed size or assured figure above 0.
 The RAMs run their init sweep together, one word per clock cycle, and
 ``o_init_done`` joins the other units' at the top level.
 
-A sum update (``i_sum_*``, the table engine's fields) is registered, and the
-port sums change in the next clock cycle. The ONU sums take a
+A sum update (``i_sum_*``, the table engine's fields) is registered with the
+port's sums. The change is added in the next clock cycle and registered, and
+the port sums take the result, clamped to their range, in the clock cycle
+after. The next update comes four clock cycles later at the earliest, so it
+reads the sums written. The ONU sums take a
 read-modify-write of at most two words: the first word (the old entry's ONU,
 or the new entry's when the old entry is not guaranteed) is read in the clock
 cycle of the update, the new entry's two clock cycles later, and each is
@@ -437,7 +440,11 @@ nets them into each lane's change in the clock cycle after the read, so no
 adder chain follows the update's inputs into the read. In that clock cycle it
 also decodes the port and notes whether a write-back of the same word falls
 after the read. The lanes are added to the read word in the next clock cycle
-and the result is registered, so the RAM's write data comes from flops.
+and the result is registered, so the RAM's write data comes from flops. To
+keep the carry chain of that clock cycle short, a lane's change (19 bits,
+signed) is added to the low 19 bits of the sum alone. The bits above are
+formed as they are, one higher and one lower side by side, and the carry of
+the low add and the sign of the change pick one of the three.
 Reads of one port are at least two clock cycles apart, so the only
 write-back a read can miss is that of the read two clock cycles before it.
 When that was the same word, a copy of the last word written replaces the

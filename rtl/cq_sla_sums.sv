@@ -59,6 +59,7 @@ module cq_sla_sums
   localparam int AMOUNT_W = UNIT_W + 1;
   localparam int ONU_DELTA_W = AMOUNT_W + 2;
   localparam int LANE_DATA_W = PROFILE_W + ONU_SUM_W;
+  localparam int HIGH_W = ONU_SUM_W - ONU_DELTA_W;
   localparam logic [WORD_ADDR_W-1:0] SWEEP_LAST = WORD_ADDR_W'(WORDS - 1);
 
   // Updates come at least four clock cycles apart
@@ -113,6 +114,10 @@ module cq_sla_sums
   logic [SUM_W-1:0] assured_selected;
   logic [SUM_W+1:0] fixed_total;
   logic [SUM_W+1:0] assured_total;
+  logic total_valid_r;
+  logic [PORT_W-1:0] total_port_r;
+  logic [SUM_W+1:0] fixed_total_r;
+  logic [SUM_W+1:0] assured_total_r;
   logic [SUM_W-1:0] fixed_sum_nxt;
   logic [SUM_W-1:0] assured_sum_nxt;
 
@@ -141,6 +146,12 @@ module cq_sla_sums
   word_change_t change_r;
   logic [WORD_W-1:0] word_read;
   lane_t [LANES-1:0] old_lanes;
+  logic [LANES-1:0][ONU_DELTA_W:0] low_sum;
+  logic [LANES-1:0][HIGH_W-1:0] high_old;
+  logic [LANES-1:0][HIGH_W-1:0] high_up;
+  logic [LANES-1:0][HIGH_W-1:0] high_down;
+  logic [LANES-1:0] step_up;
+  logic [LANES-1:0] step_down;
   word_write_t write_nxt;
   word_write_t write_r;
   logic [WORD_W-1:0] written_data_r;
@@ -158,12 +169,18 @@ module cq_sla_sums
   logic [NUM_PORTS-1:0] walk_reads;
   logic [NUM_PORTS-1:0] walk_reads_soon;
 
+  if (HIGH_W < 1) begin : g_lane_check
+    $error("cq_sla_sums needs TCONTS_PER_PORT of at least 8");
+  end
+
   // Register the sum update
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sum_valid_r <= 1'b0;
+      sum_valid_r   <= 1'b0;
+      total_valid_r <= 1'b0;
     end else begin
-      sum_valid_r <= i_sum_valid;
+      sum_valid_r   <= i_sum_valid;
+      total_valid_r <= sum_valid_r;
     end
   end
 
@@ -175,9 +192,8 @@ module cq_sla_sums
     end
   end
 
-  // Select the updated port's sums a clock cycle ahead
-  // A change of the same port in that clock cycle is taken from the adder, so the sums are the
-  // ones a read in the update's own clock cycle would give.
+  // Select the updated port's sums
+  // Updates are at least four clock cycles apart, so the sums of the update before are written.
   always_comb begin
     fixed_read   = '0;
     assured_read = '0;
@@ -186,10 +202,6 @@ module cq_sla_sums
         fixed_read   = fixed_sum_r[p];
         assured_read = assured_sum_r[p];
       end
-    end
-    if (sum_valid_r && (sum_port_r == i_sum_port)) begin
-      fixed_read   = fixed_sum_nxt;
-      assured_read = assured_sum_nxt;
     end
   end
 
@@ -200,23 +212,32 @@ module cq_sla_sums
     end
   end
 
-  // Apply the change, clamped to the sum range
+  // Apply the change
   assign fixed_total = $unsigned($signed({2'b00, fixed_selected}) + (SUM_W + 2)'(fixed_delta_r));
   assign assured_total = $unsigned(
       $signed({2'b00, assured_selected}) + (SUM_W + 2)'(assured_delta_r)
   );
 
+  always_ff @(posedge i_clk) begin
+    if (sum_valid_r) begin
+      total_port_r <= sum_port_r;
+      fixed_total_r <= fixed_total;
+      assured_total_r <= assured_total;
+    end
+  end
+
+  // Clamp the sums to their range and write them
   always_comb begin
-    fixed_sum_nxt = fixed_total[SUM_W-1:0];
-    if (fixed_total[SUM_W+1]) begin
+    fixed_sum_nxt = fixed_total_r[SUM_W-1:0];
+    if (fixed_total_r[SUM_W+1]) begin
       fixed_sum_nxt = '0;
-    end else if (fixed_total[SUM_W]) begin
+    end else if (fixed_total_r[SUM_W]) begin
       fixed_sum_nxt = SUM_MAX;
     end
-    assured_sum_nxt = assured_total[SUM_W-1:0];
-    if (assured_total[SUM_W+1]) begin
+    assured_sum_nxt = assured_total_r[SUM_W-1:0];
+    if (assured_total_r[SUM_W+1]) begin
       assured_sum_nxt = '0;
-    end else if (assured_total[SUM_W]) begin
+    end else if (assured_total_r[SUM_W]) begin
       assured_sum_nxt = SUM_MAX;
     end
   end
@@ -225,9 +246,9 @@ module cq_sla_sums
     if (!i_rst_n) begin
       fixed_sum_r   <= '0;
       assured_sum_r <= '0;
-    end else if (sum_valid_r) begin
+    end else if (total_valid_r) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (sum_port_r == PORT_W'(p)) begin
+        if (total_port_r == PORT_W'(p)) begin
           fixed_sum_r[p]   <= fixed_sum_nxt;
           assured_sum_r[p] <= assured_sum_nxt;
         end
@@ -376,16 +397,35 @@ module cq_sla_sums
     end
   end
 
-  // Update the lanes and register the word for its write-back
+  // Add each lane's change to its low bits, and step its high bits by one either way
+  // The change is sign-extended, so the high bits take the old ones, one more or one less, chosen
+  // by the carry of the low add and the sign. The three run side by side to keep the carry chain
+  // short, because the word comes late from the RAM and is written back in the next clock cycle.
   always_comb begin
     old_lanes = word_read;
+    for (int l = 0; l < LANES; l++) begin
+      logic [ONU_SUM_W-1:0] old_sum;
+      old_sum = old_lanes[l].sum;
+      low_sum[l] = {1'b0, old_sum[ONU_DELTA_W-1:0]} + {1'b0, change_r.delta[l]};
+      high_old[l] = old_sum[ONU_SUM_W-1:ONU_DELTA_W];
+      high_up[l] = high_old[l] + 1'b1;
+      high_down[l] = high_old[l] - 1'b1;
+      step_up[l] = low_sum[l][ONU_DELTA_W] & ~change_r.delta[l][ONU_DELTA_W-1];
+      step_down[l] = ~low_sum[l][ONU_DELTA_W] & change_r.delta[l][ONU_DELTA_W-1];
+    end
+  end
+
+  // Update the lanes and register the word for its write-back
+  always_comb begin
     write_nxt.valid = change_r.valid;
-    write_nxt.port = change_r.port;
-    write_nxt.word = change_r.word;
+    write_nxt.port  = change_r.port;
+    write_nxt.word  = change_r.word;
     for (int l = 0; l < LANES; l++) begin
       lane_t new_lane;
-      new_lane.sum = old_lanes[l].sum + {
-        {(ONU_SUM_W - ONU_DELTA_W) {change_r.delta[l][ONU_DELTA_W-1]}}, change_r.delta[l]
+      new_lane.sum = {
+        (high_old[l] & {HIGH_W{~step_up[l] & ~step_down[l]}}) |
+            (high_up[l] & {HIGH_W{step_up[l]}}) | (high_down[l] & {HIGH_W{step_down[l]}}),
+        low_sum[l][ONU_DELTA_W-1:0]
       };
       new_lane.profile = change_r.set_profile[l] ? change_r.profile : old_lanes[l].profile;
       write_nxt.data[l*LANE_DATA_W+:LANE_DATA_W] = new_lane;
