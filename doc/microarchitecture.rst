@@ -522,9 +522,11 @@ are the same. The product ``Y x R`` takes two clock cycles because as one
 multiplier it does not fit the clock cycle in the GPON and 25G/50G
 variants. An ONU sum at the clamp already charges more than the largest
 capacity (``2^20 x 16 / 239`` is above 65,535 in the worst variant), so the
-clamp changes no result. The charges of the port are added up, the port's
-fixed sum is added in the next clock cycle, and the compare with the
-capacity and the assured sum follows in the one after. A port that is
+clamp changes no result. The charges of the port are added up, and the
+port's sums and capacity are taken with its last charge, so that no adder
+follows their port select. The fixed sum is added in the next clock cycle,
+and the compare with the capacity and the assured sum follows in the one
+after. A port that is
 neither refused nor within the capacity starts ``cq_div_serial`` (16
 quotient bits) in the next clock cycle, and its quotient arrives 17 clock
 cycles later. The first read is placed so that the last port's quotient
@@ -532,8 +534,8 @@ arrives in cycle ``N - 1`` and joins the results directly. It falls in
 cycle ``11 x NUM_PORTS - 14`` (8 or later), which leaves a sum or index
 update of cycle 1 (one that passed the busy check in the commit's own clock
 cycle) time to land, as it writes back its last word in cycle 6. Such an
-update therefore counts for every port. The capacities are read at the
-port's compare.
+update therefore counts for every port. The capacities are read with the
+port's last charge, two clock cycles before its compare.
 
 A checked port takes no shadow write or index write after cycle 0, but
 deactivations still reach it during the walk. Their single word operation

@@ -149,6 +149,9 @@ module cq_sla_check
   logic [SUM_W-1:0] fixed_check;
   logic [SUM_W-1:0] assured_check;
   logic [UNIT_W-1:0] cap_check;
+  logic [SUM_W-1:0] fixed_check_r;
+  logic [SUM_W-1:0] assured_check_r;
+  logic [UNIT_W-1:0] cap_check_r;
   logic total_valid_r;
   logic [PORT_W-1:0] total_port_r;
   logic [TOTAL_W-1:0] total_r;
@@ -353,19 +356,29 @@ module cq_sla_check
     end
   end
 
-  // Add the fixed sum, then compare against the capacity
+  // Take the port's sums and capacity with its last charge
   always_comb begin
     fixed_check = '0;
     assured_check = '0;
     cap_check = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (overhead_port_r == PORT_W'(p)) begin
+      if (charge_tag.port == PORT_W'(p)) begin
         fixed_check = i_fixed_sum[p];
         assured_check = i_assured_sum[p];
         cap_check = i_guar_cap[p];
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (charge_valid && charge_tag.last) begin
+      fixed_check_r <= fixed_check;
+      assured_check_r <= assured_check;
+      cap_check_r <= cap_check;
+    end
+  end
+
+  // Add the fixed sum, then compare against the capacity
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -379,10 +392,10 @@ module cq_sla_check
 
   always_ff @(posedge i_clk) begin
     if (overhead_done_r) begin
-      total_r <= TOTAL_W'(overhead_r) + TOTAL_W'(fixed_check);
+      total_r <= TOTAL_W'(overhead_r) + TOTAL_W'(fixed_check_r);
       total_port_r <= overhead_port_r;
-      total_assured_r <= assured_check;
-      total_cap_r <= cap_check;
+      total_assured_r <= assured_check_r;
+      total_cap_r <= cap_check_r;
     end
   end
 
