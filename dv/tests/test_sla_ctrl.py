@@ -612,7 +612,28 @@ async def test_profiles_and_fec(dut):
     bench.apply_profiles()
     await bench.check([port])
     await bench.close_window()
-    for number in range(len(big)):
+
+    # Step the sum back down across 2^19 with FEC, and charge it where the overhead fits a capacity
+    bench.profiles[port][1] = Profile(250, top, True)
+    bench.apply_profiles()
+    stepped = 0
+    while stepped < len(big):
+        await bench.deactivate(port, 100 + stepped)
+        stepped += 1
+        fixed, _, overhead = bench.reference(port)
+        if bench.onu_sums(port)[onus[1]] < 1 << 19 and fixed + overhead <= 65535:
+            break
+    assert stepped < len(big)
+    for cap in [fixed + overhead, fixed + overhead - 1]:
+        bench.caps[port] = cap
+        bench.apply_caps()
+        await bench.check([port])
+        await bench.close_window()
+    bench.profiles[port][1] = Profile(250, top, False)
+    bench.apply_profiles()
+    bench.caps[port] = 65535
+    bench.apply_caps()
+    for number in range(stepped, len(big)):
         await bench.deactivate(port, 100 + number)
     await bench.check([port])
     await bench.close_window()
