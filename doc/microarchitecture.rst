@@ -26,10 +26,15 @@ between units; the behaviour seen outside is in the interface specification.
      - owner of each port's forecast channels in the shadow bank
    * - ``cq_sla_ctrl``
      - 1
-     - shadow sums, ONU sums and shadow profile indices, commit check, commit window,
-       pending profile sets
-   * - ``cq_sla_charge``
+     - commit check control, commit window, pending profile sets
+   * - ``cq_sla_sums``
      - 1 (in ``cq_sla_ctrl``)
+     - shadow sums, ONU sums and shadow profile indices, their RAMs and init sweep
+   * - ``cq_sla_check``
+     - 1 (in ``cq_sla_ctrl``)
+     - commit check walk, charges, total, compare and division
+   * - ``cq_sla_charge``
+     - 1 (in ``cq_sla_check``)
      - burst overhead of one guaranteed ONU, pipelined
    * - ``cq_sla_table``
      - per engine
@@ -408,7 +413,8 @@ later, so index and sum updates stay four clock cycles apart.
 SLA control
 -----------
 
-``cq_sla_ctrl`` keeps ``fixed_sum`` (26 bits) and ``assured_sum`` (26 bits)
+``cq_sla_ctrl`` runs the commit check and holds the commit window. Its
+``cq_sla_sums`` keeps ``fixed_sum`` (26 bits) and ``assured_sum`` (26 bits)
 per port in flops. Per ONU it keeps the sum ``S_o`` of the fixed sizes and
 assured figures of the ONU's guaranteed shadow entries and the ONU's shadow
 profile index. They lie in one ``cq_ram_1rw`` per port of ``ONUS_PER_PORT /
@@ -419,8 +425,11 @@ because every guaranteed entry adds a fixed size or assured figure above 0.
 The RAMs run their init sweep together, one word per clock cycle, and
 ``o_init_done`` joins the other units' at the top level.
 
-A sum update (``i_sum_*``, the table engine's fields) is registered, and the
-port sums change in the next clock cycle. The ONU sums take a
+A sum update (``i_sum_*``, the table engine's fields) is registered with the
+port's sums. The change is added in the next clock cycle and registered, and
+the port sums take the result, clamped to their range, in the clock cycle
+after. The next update comes four clock cycles later at the earliest, so it
+reads the sums written. The ONU sums take a
 read-modify-write of at most two words: the first word (the old entry's ONU,
 or the new entry's when the old entry is not guaranteed) is read in the clock
 cycle of the update, the new entry's two clock cycles later, and each is
@@ -431,7 +440,11 @@ nets them into each lane's change in the clock cycle after the read, so no
 adder chain follows the update's inputs into the read. In that clock cycle it
 also decodes the port and notes whether a write-back of the same word falls
 after the read. The lanes are added to the read word in the next clock cycle
-and the result is registered, so the RAM's write data comes from flops.
+and the result is registered, so the RAM's write data comes from flops. To
+keep the carry chain of that clock cycle short, a lane's change (19 bits,
+signed) is added to the low 19 bits of the sum alone. The bits above are
+formed as they are, one higher and one lower side by side, and the carry of
+the low add and the sign of the change pick one of the three.
 Reads of one port are at least two clock cycles apart, so the only
 write-back a read can miss is that of the read two clock cycles before it.
 When that was the same word, a copy of the last word written replaces the
@@ -485,37 +498,44 @@ the results are published, together with its pending scale. A refused port
 keeps its pending set, so an armed port that is checked again and taken
 during the second check takes the figures of the first one.
 
-The check then walks the ports in order, one slot of ``ONUS_PER_PORT + 13``
+``cq_sla_check`` then walks the ports in order, one slot of ``ONUS_PER_PORT + 13``
 clock cycles each. In its slot a port of the set reads two words in
 back-to-back clock cycles out of every four, and the second word of a pair is
 held for one clock cycle, so its ONUs leave one per clock cycle for
 ``ONUS_PER_PORT`` clock cycles. The ONU's index selects a profile of the set
-taken in cycle 1, and ``cq_sla_charge`` computes ``OH_o`` in four pipelined
+taken in cycle 1, and ``cq_sla_charge`` computes ``OH_o`` in five pipelined
 steps:
 
 #. ``Y = min(S_o, 2^20 - 1) + PLOAMU_o``, and the gap plus ``PLOAMU_o``, plus
    ``P_o`` with FEC,
-#. the estimate ``q = floor(Y x R / 2^21)`` with ``R = floor(2^21 x P0 /
-   K0)`` and the product ``Y x P0``,
+#. the products of ``Y`` with the high and the low half of the bits of
+   ``R = floor(2^21 x P0 / K0)``, and the product ``Y x P0``,
+#. the estimate ``q = floor(Y x R / 2^21)``, from the sum of the two
+   products with the high one shifted up by the width of the low half,
 #. the remainder ``Y x P0 - q x K0``, which lies below ``2 x K0``,
 #. the codeword term ``q`` plus 0, 1 or 2 for a remainder of 0, up to
    ``K0`` or above it, added to the gap term with FEC.
 
 ``K0`` and ``P0`` are ``fec_data`` and ``fec_parity`` at shift 0. At rate
 shift ``s`` both are multiplied by ``2^s``, so their ratio and the quotient
-are the same. An ONU sum at the clamp already charges more than the largest
+are the same. The product ``Y x R`` takes two clock cycles because as one
+multiplier it does not fit the clock cycle in the GPON and 25G/50G
+variants. An ONU sum at the clamp already charges more than the largest
 capacity (``2^20 x 16 / 239`` is above 65,535 in the worst variant), so the
-clamp changes no result. The charges of the port are added up, the port's
-fixed sum is added in the next clock cycle, and the compare with the
-capacity and the assured sum follows in the one after. A port that is
+clamp changes no result. The charges of the port are added up, and the
+port's sums and capacity are taken with its last charge, so that no adder
+follows their port select. The fixed sum is added in the next clock cycle,
+and the compare with the capacity and the assured sum follows in the one
+after. A port that is
 neither refused nor within the capacity starts ``cq_div_serial`` (16
 quotient bits) in the next clock cycle, and its quotient arrives 17 clock
 cycles later. The first read is placed so that the last port's quotient
 arrives in cycle ``N - 1`` and joins the results directly. It falls in
-cycle ``11 x NUM_PORTS - 13`` (9 or later), which leaves a sum or index
+cycle ``11 x NUM_PORTS - 14`` (8 or later), which leaves a sum or index
 update of cycle 1 (one that passed the busy check in the commit's own clock
-cycle) time to land. Such an update therefore counts for every port. The
-capacities are read at the port's compare.
+cycle) time to land, as it writes back its last word in cycle 6. Such an
+update therefore counts for every port. The capacities are read with the
+port's last charge, two clock cycles before its compare.
 
 A checked port takes no shadow write or index write after cycle 0, but
 deactivations still reach it during the walk. Their single word operation
