@@ -285,13 +285,16 @@ class Scoreboard(uvm_component):
 
 
 def _signature(model):
-    """Everything a model branch predicts from, its log left out."""
+    """Everything a model branch predicts from, its log and event counts left out."""
     log = model.log
+    events = getattr(model, "events", None)
     model.log = []
+    model.events = None
     try:
         return pickle.dumps(model)
     finally:
         model.log = log
+        model.events = events
 
 
 def _same(expected, actual):

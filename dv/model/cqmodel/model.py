@@ -1,7 +1,7 @@
 """Transaction-level reference model of the whole block."""
 
 import copy
-from collections import namedtuple
+from collections import Counter, namedtuple
 
 from . import fec
 from .arith import FRAME_COUNT_MAX, OBS_MAX, UNIT_MAX, figures, pi_update, records_needed, rescale
@@ -341,6 +341,10 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         self.latency_max = latency_max if latency_max is not None else 40000
         self.log = []
         self.reset()
+
+        # Rare cases of the surplus rounds and the layout since the model was made, for the tests
+        # to report; nothing reads them back
+        self.events = Counter()
 
     # Reset
     def reset(self):
@@ -1152,7 +1156,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         capacity, free, pointers, outcomes = surplus_rounds(
             work.claims, work.capacity, work.free, port.surplus_pointers, work.holding,
             None, params.split, params.tconts, port.surplus_charges,
-            lambda onu: self._onu_burst(port, request, work, onu))
+            lambda onu: self._onu_burst(port, request, work, onu), self.events)
         port.surplus_pointers = pointers
         port.surplus_charges = [outcomes[0].charged, outcomes[2].charged]
         work.capacity_left = capacity
@@ -1197,8 +1201,16 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
                 deferred = False
             if deferred:
                 port.count("DEFERRED_BURSTS")
+                if burst.fec and used + count <= params.records and start < frame_units:
+                    self.events["fec_late_deferral"] += 1
                 continue
             trimmed = limit < data
+            if trimmed and burst.fec:
+                self.events["fec_trim"] += 1
+                self.events[f"fec_trim_shift_{burst.shift}"] += 1
+                self.events["fec_trim_ploam"] += burst.ploam
+                self.events["fec_trim_quiet"] += int(request.quiet_end > request.quiet_start
+                                                     or request.spill > 0)
             end = start + gap + burst.length(limit)
             work.bursts[onu] = {"start": start, "gap": gap, "limit": limit, "placed": 0,
                                 "end": end, "slot": used, "first": True,

@@ -1,5 +1,8 @@
 """Surplus rounds of one computation."""
 
+from collections import deque
+
+from . import fec
 from .charges import PlainCharge
 
 NA = 0
@@ -49,6 +52,58 @@ class Claim:
                 f"Rt={self.records}, L={self.residual}, D={self.deficit}, S={self.given})")
 
 
+class RoundEvents:
+    """Rare cases of one round, added to a Counter for the tests to report; they change nothing.
+
+    * ``fec_shortfall``: a T-CONT of an ONU with FEC is given less than it would take because
+      ``AFFORD_o`` of the allowance binds; ``fec_shortfall_far`` counts those whose allowance
+      ``A`` reaches ``r + K_o + P_o``, ``r`` being the room left in the ONU's open codeword,
+      and ``fec_shortfall_far_shift_s`` those of ONUs at rate shift ``s``.
+    * ``stale_records``: a first-round T-CONT of an ONU with FEC needs extra records that the
+      free records covered before the last three T-CONTs ahead of it in visiting order were
+      handled, but not at its own turn; ``stale_followers`` counts the T-CONTs of the same ONU
+      handled in the three places after such a T-CONT.
+    """
+
+    LOOKBACK = 3
+
+    def __init__(self, counter, free):
+        self.counter = counter
+        self.trail = deque([free] * self.LOOKBACK, maxlen=self.LOOKBACK)
+        self.earlier = free
+        self.position = 0
+        self.stale = deque()
+
+    def enter(self, free):
+        """A T-CONT's turn starts with `free` records left."""
+        self.position += 1
+        self.earlier = self.trail[0]
+        self.trail.append(free)
+
+    def decide(self, claim, burst, extra, free):
+        if getattr(burst, "fec", 0) and free < extra <= self.earlier:
+            self.counter["stale_records"] += 1
+            self.stale.append((self.position, claim.onu))
+
+    def leave(self, claim, branch):
+        while self.stale and self.stale[0][0] < self.position - self.LOOKBACK:
+            self.stale.popleft()
+        if branch != "passed" and any(onu == claim.onu and position < self.position
+                                      for position, onu in self.stale):
+            self.counter["stale_followers"] += 1
+
+    def short(self, burst, target, affordable, allowance):
+        """`target` units wanted, `affordable` of them paid for by `allowance`."""
+        if not getattr(burst, "fec", 0) or affordable >= target:
+            return
+        self.counter["fec_shortfall"] += 1
+        block, parity = fec.codeword(burst.variant, burst.shift)
+        room = -(-burst.total // block) * block - burst.total
+        if allowance >= room + block + parity:
+            self.counter["fec_shortfall_far"] += 1
+            self.counter[f"fec_shortfall_far_shift_{burst.shift}"] += 1
+
+
 class RoundOutcome:
     def __init__(self, ran, capacity, free, later_weight=0, first_unmet=None, quantum=0,
                  charged=0, later_factored=0):
@@ -82,10 +137,12 @@ class Round:
     `bursts(onu)`, when given, replaces it with the ONU's OnuBurst, whose open
     charge, cost and AFFORD follow its profile and running data total.
     `charged` sums the charges of a first round's takings, `fraction` is a
-    later round's running remainder.
+    later round's running remainder. `events`, when given, is a Counter that the
+    round adds its rare cases to (see RoundEvents); they change no result.
     """
 
-    def __init__(self, tier, later, capacity, free, quantum, holding, charge, split, bursts=None):
+    def __init__(self, tier, later, capacity, free, quantum, holding, charge, split, bursts=None,
+                 events=None):
         self.tier = tier
         self.later = later
         self.capacity = capacity
@@ -102,6 +159,7 @@ class Round:
         self.fraction = 0
         self.bursts = bursts
         self.plain = {}
+        self.events = RoundEvents(events, free) if events is not None else None
 
     def burst(self, onu):
         if self.bursts is not None:
@@ -115,7 +173,12 @@ class Round:
         self.branch = "passed"
         if self.later:
             return self._later(claim)
-        return self._first(claim)
+        if self.events is None:
+            return self._first(claim)
+        self.events.enter(self.free)
+        given = self._first(claim)
+        self.events.leave(claim, self.branch)
+        return given
 
     def _first(self, claim):
         tier = self.tier
@@ -130,6 +193,7 @@ class Round:
         extra = records_for(claim.grant + want, split) - claim.records
 
         # Take records, fill held records, or refuse
+        events = self.events
         if want == 0:
             given = 0
             self.branch = "want_zero"
@@ -138,7 +202,11 @@ class Round:
             onu_charge = 0 if claim.onu in self.holding else burst.open()
             allowance = self.capacity - onu_charge
             affordable = burst.afford(allowance) if allowance >= 0 else 0
+            if events is not None:
+                events.decide(claim, burst, extra, self.free)
             if extra <= self.free and affordable > 0:
+                if events is not None:
+                    events.short(burst, want, affordable, allowance)
                 given = min(want, affordable)
                 self.capacity = allowance - burst.cost(given)
                 burst.grow(given)
@@ -147,6 +215,9 @@ class Round:
                 self.holding.add(claim.onu)
                 self.branch = "took"
             elif claim.records > 0:
+                if events is not None:
+                    events.short(burst, min(want, claim.room(split)), burst.afford(self.capacity),
+                                 self.capacity)
                 given = min(want, claim.room(split), burst.afford(self.capacity))
                 self.capacity -= burst.cost(given)
                 burst.grow(given)
@@ -185,6 +256,9 @@ class Round:
         share = self.fraction + self.quantum * claim.weight
         self.fraction = share & (DEFICIT_ONE - 1)
         burst = self.burst(claim.onu)
+        if self.events is not None:
+            self.events.short(burst, min(share >> 8, residual, claim.room(self.split)),
+                              burst.afford(self.capacity), self.capacity)
         given = min(share >> 8, residual, claim.room(self.split), burst.afford(self.capacity))
         self.branch = "later"
         self.capacity -= burst.cost(given)
@@ -200,7 +274,7 @@ class Round:
 
 
 def run_round(claims, tier, later, capacity, free, weight_sum, holding, charge, split,
-              last_charges=0, bursts=None, factored=False):
+              last_charges=0, bursts=None, factored=False, events=None):
     """Run one round over `claims` in visiting order if it runs (C > 0 and W > 0).
 
     A first round's quantum leaves out `last_charges`, the charges of the tier's
@@ -211,7 +285,7 @@ def run_round(claims, tier, later, capacity, free, weight_sum, holding, charge, 
         return RoundOutcome(False, capacity, free)
     base = capacity if later else max(capacity - last_charges, 0)
     quantum = quantum_of(base, weight_sum, factored)
-    step = Round(tier, later, capacity, free, quantum, holding, charge, split, bursts)
+    step = Round(tier, later, capacity, free, quantum, holding, charge, split, bursts, events)
     for claim in claims:
         step.visit(claim)
     return RoundOutcome(True, step.capacity, step.free, step.later_weight, step.first_unmet,
@@ -219,16 +293,17 @@ def run_round(claims, tier, later, capacity, free, weight_sum, holding, charge, 
 
 
 def first_round(claims, tier, capacity, free, weight_sum, holding, charge, split, last_charges=0,
-                bursts=None, factored=False):
+                bursts=None, factored=False, events=None):
     """Run NA1 or BE1 over `claims` in visiting order."""
     return run_round(claims, tier, False, capacity, free, weight_sum, holding, charge, split,
-                     last_charges, bursts, factored)
+                     last_charges, bursts, factored, events)
 
 
-def later_round(claims, tier, capacity, free, weight_sum, split, bursts=None, factored=False):
+def later_round(claims, tier, capacity, free, weight_sum, split, bursts=None, factored=False,
+                events=None):
     """Run NA2 or BE2 over `claims` in visiting order; it fills held records only."""
     return run_round(claims, tier, True, capacity, free, weight_sum, set(), None, split,
-                     bursts=bursts, factored=factored)
+                     bursts=bursts, factored=factored, events=events)
 
 
 def visiting_order(claims, pointer, tconts):
@@ -238,14 +313,14 @@ def visiting_order(claims, pointer, tconts):
 
 
 def surplus_rounds(claims, capacity, free, pointers, holding, charge, split, tconts,
-                   last_charges=(0, 0), bursts=None):
+                   last_charges=(0, 0), bursts=None, events=None):
     """Run NA1, NA2, BE1 and BE2; return (C, Fr, new pointers, outcomes of the four rounds).
 
     `claims` maps local index to Claim, `pointers` holds the NA and BE start pointers and
     `last_charges` the charges of each tier's first round in the port's previous computation.
     The charges of this computation are in the outcomes of the first rounds. The weight sums
     carry each claim's cost factor, and `bursts(onu)` gives the ONU's OnuBurst when the
-    charges follow its profile.
+    charges follow its profile. `events` is an optional Counter of the rare cases of RoundEvents.
     """
     pointers = list(pointers)
     outcomes = []
@@ -254,14 +329,15 @@ def surplus_rounds(claims, capacity, free, pointers, holding, charge, split, tco
                          if claim.hungry[tier])
         order = visiting_order(claims, pointers[tier], tconts)
         first = first_round(order, tier, capacity, free, weight_sum, holding, charge, split,
-                            last_charges[tier], bursts, True)
+                            last_charges[tier], bursts, True, events)
         capacity, free = first.capacity, first.free
         if first.first_unmet is not None:
             pointers[tier] = first.first_unmet
 
         # The later round visits from the pointer the first round left
         order = visiting_order(claims, pointers[tier], tconts)
-        later = later_round(order, tier, capacity, free, first.later_factored, split, bursts, True)
+        later = later_round(order, tier, capacity, free, first.later_factored, split, bursts, True,
+                            events)
         capacity = later.capacity
         outcomes.extend([first, later])
     return capacity, free, pointers, outcomes

@@ -1,6 +1,7 @@
 """Burst profiles, FEC and the 25G/50G variant through whole computations."""
 
 import sys
+from collections import Counter
 from pathlib import Path
 
 from cqmodel import Params, Record, SlaEntry, StateEntry
@@ -612,3 +613,28 @@ def test_profile_after_a_burst_end_is_the_last_burst_start():
     bench.tick(20)
     bench.sync(0)
     assert [stats_entry(bench, index)[1] for index in range(4)] == [501, 251 + 8, 251, 1001]
+
+
+def test_round_events_count_far_shortfalls_and_stale_records():
+    # ONU 2 holds one record with d = 100 (L = 116, open codeword room 8); C = 1000 affords
+    # FIT(1116) - 100 = 872 of the 1,000 its credit wants, and 1,000 >= 8 + 54 + 8 is a far
+    # shortfall
+    events = Counter()
+    burst = OnuBurst(0, 1, 0, 0, 1, 0)
+    burst.grow(100)
+    a = Claim(0, 2, 1, 100, 1, (0, 5000), (0, 0))
+    first_round([a], BE, 1000, 0, 1, {2}, None, SPLIT, 0, {2: burst}.get, events=events)
+    assert a.given[BE] == 872
+    assert (events["fec_shortfall"], events["fec_shortfall_far"]) == (1, 1)
+
+    # One free record: ONU 0 takes it, so both T-CONTs of ONU 1 need a record that was still
+    # free three places before them and are stale, and the second one follows the first
+    events = Counter()
+    bursts = {onu: OnuBurst(0, 1, 0, 0, 1, 0) for onu in range(2)}
+    b = Claim(1, 0, 1, 0, 0, (0, 10), (0, 0))
+    c = Claim(2, 1, 1, 0, 0, (0, 10), (0, 0))
+    d = Claim(3, 1, 1, 0, 0, (0, 10), (0, 0))
+    outcome = first_round([b, c, d], BE, 5000, 1, 3, set(), None, SPLIT, 0, bursts.get,
+                          events=events)
+    assert (b.given[BE], c.given[BE], d.given[BE], outcome.free) == (10, 0, 0, 0)
+    assert (events["stale_records"], events["stale_followers"]) == (2, 1)
