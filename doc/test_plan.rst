@@ -121,16 +121,17 @@ their cover points but not their lines and branches (see Coverage).
    * - Build
      - Rows
    * - 2 ports of 64 T-CONTs and 16 ONUs, XGS-PON and GPON
-     - most rows of the in-service and closed-loop cases, ``top_fec_smoke*``
-       and ``top_profiles``
+     - most rows of the in-service and closed-loop cases, ``top_fec_smoke*``,
+       ``top_profiles``, ``top_fec_edges`` and ``top_fec_edges_gpon``
    * - 2 ports of 64 T-CONTs and 16 ONUs, 25G/50G
      - ``top_smoke_hs``, ``top_hs_smoke*``, ``top_fec_utilization``,
-       ``top_rate_move``, ``top_loop_hs``, ``top_fairness_hs`` and the
-       eleven reduced-build rows that also run here (``*_hs``)
+       ``top_rate_move``, ``top_loop_hs``, ``top_fairness_hs``,
+       ``top_fec_edges_hs`` and the eleven reduced-build rows that also run
+       here (``*_hs``)
    * - 2 ports of 1,024 T-CONTs and 256 ONUs, XGS-PON
      - ``top_main``, ``top_deactivate``, ``top_replace``, the full-port rows
        of guarantees, tiers, utilization, best effort, records out and the
-       two-port deadline
+       two-port deadline, ``top_fec_records``
    * - 2 ports of 512 T-CONTs and 128 ONUs, GPON
      - ``top_main_gpon``, ``top_utilization_gpon``
    * - 4 ports of 64 T-CONTs, 16 ONUs and 16 forecast channels
@@ -138,7 +139,9 @@ their cover points but not their lines and branches (see Coverage).
    * - 16 GPON ports of 16 T-CONTs and 4 ONUs, on the simulator
      - ``top_ports_sixteen``
    * - full XGS-PON, full GPON and full 25G/50G
-     - ``top_deadline_xgs``, ``top_deadline_gpon``, ``top_deadline_hs``
+     - ``top_deadline_xgs``, ``top_deadline_gpon``, ``top_deadline_hs``, and
+       ``top_fec_records_hs`` on the full 25G/50G build, whose ports of 1,024
+       T-CONTs alone can run out of records at every rate shift
 
 Every list that a top-level row streams is compared with the model and
 checked for the list invariants and for the averaging window (Casiquiare-DBA
@@ -365,6 +368,29 @@ checks the part it streams.
        forecast links on ONUs at every rate, their shares in 16-byte blocks
        granted at the ONU's rate in their frames with every forecast ONU
        queue empty after them, through a move of one ONU at a commit
+   * - ``top_fec_records``, ``top_fec_records_hs``
+     - every T-CONT of two full-size ports backlogged on ONUs with FEC at
+       every rate shift of the build, runs of one to eight adjacent T-CONTs
+       on one ONU, a third of them holding guaranteed records: the free
+       records run out inside a first surplus round in most lists, behind
+       T-CONTs of the same ONU that fill their held records, and heavy
+       T-CONTs that waited for a record run the capacity out with shortfalls
+       past the codeword after the open one, at every rate shift; PLOAM
+       requests change and a quiet window of random place and length is
+       armed between every two computations, for 60 lists
+   * - ``top_fec_edges*``
+     - guaranteed T-CONTs of two ports asking for 1.3 frames on profiles
+       with FEC at every rate shift of the build and gaps up to a twentieth
+       of the frame: a FEC burst trimmed at the frame end in almost every
+       list of 90, with and without a PLOAMu and with quiet windows and
+       spill, and bursts deferred for too little room before the frame end;
+       commit checks of one or both ports with FEC profiles of random shifts
+       and gaps and one ONU holding five guarantee shares, at the capacity
+       edges of fits, scaled by one unit, scaled to zero and refused by one
+       unit, chained back to back with each commit landing one clock cycle
+       before, in or after the cycle of the previous check's results, a
+       profile write landing inside a check, and the commit registers read
+       across the end of the check
 
 Measured with ``make test`` on the deadline rows, where the latency is the
 largest ``LATENCY_MAX`` of any port over nine frames and the utilization the
@@ -817,6 +843,54 @@ with ``COMMIT_REFUSED`` and ``COMMIT_SCALED``, besides the model. Each row
 confirms that its stimulus reached its case (records after a whole codeword,
 a PLOAMu in a FEC burst, a trimmed FEC burst with a burst deferred behind it,
 the rate shifts in use, a spill, full frames, a lost descriptor) and fails if it did not.
+
+The reference model counts the rare cases of the surplus rounds and the
+layout that it passes through (``events`` of the model), without changing a
+result: first-round T-CONTs of FEC ONUs that need a record which was still
+free three T-CONTs before them but is gone at their turn, and the T-CONTs of
+the same ONU in the three turns after such a T-CONT, whose running data total
+the surplus allocator must form again; shortfalls of FEC ONUs where
+``AFFORD_o`` binds, and those whose allowance reaches past the codeword after
+the open one, per rate shift; trimmed FEC bursts, per rate shift, with a
+PLOAMu and in a frame with a quiet window or spill; and FEC bursts deferred
+for too little room before the frame end. ``top_fec_records*`` and
+``top_fec_edges*`` print these counts as they run and fail below a minimum of
+each case they are built for.
+
+.. list-table:: Rare cases counted by the model on this revision, over 60 lists of two ports
+   (``top_fec_records*``) and 150 (``top_fec_edges*``)
+   :header-rows: 1
+
+   * - Row
+     - Records gone at the turn, and T-CONTs behind them
+     - Shortfalls past the next codeword, per shift
+     - FEC trims, per shift, with a PLOAMu, with a quiet window
+     - Deferred for too little room
+   * - ``top_fec_records``
+     - 105 and 115
+     - 31 (shift 0)
+     - 73 (shift 0), 35, 73
+     - 36
+   * - ``top_fec_records_hs``
+     - 81 and 99
+     - 34 (10, 13 and 11 at shifts 0, 1 and 2)
+     - 45 (17, 16 and 12), 21, 45
+     - 87
+   * - ``top_fec_edges``
+     - 0
+     - 0
+     - 283 (shift 0), 132, 225
+     - 24
+   * - ``top_fec_edges_gpon``
+     - 0
+     - 0
+     - 283 (shift 0), 130, 225
+     - 11
+   * - ``top_fec_edges_hs``
+     - 0
+     - 0
+     - 279 (57, 51 and 171), 139, 216
+     - 39
 
 A commit taken at the first computation of an averaging window may move an
 ONU to another rate, and that computation rescales the T-CONT's carry,

@@ -235,3 +235,94 @@ async def measure_fec_utilization(test, watch, ports, lists, warmup, label):
         test.scoreboard.check(not low, f"{label} port {port}: lists below "
                                        f"{100 * UTILIZATION_TARGET:.0f}%: {low}")
     return figures
+
+
+# Rare cases that the reference model counts in the surplus rounds and the layout
+EVENT_NAMES = {
+    "stale_records": "first-round T-CONTs of FEC ONUs whose records ran out in the three turns "
+                     "before theirs",
+    "stale_followers": "T-CONTs of the same ONU in the three turns behind them",
+    "fec_shortfall": "FEC shortfalls",
+    "fec_shortfall_far": "FEC shortfalls past the codeword after the open one",
+    "fec_trim": "trimmed FEC bursts",
+    "fec_trim_ploam": "trimmed FEC bursts with a PLOAMu",
+    "fec_trim_quiet": "trimmed FEC bursts in frames with a quiet window or spill",
+    "fec_late_deferral": "FEC bursts deferred for too little room before the frame end",
+}
+LAYOUT_EVENTS = ("fec_trim", "fec_trim_ploam", "fec_trim_quiet", "fec_late_deferral")
+
+
+def model_events(test):
+    """The model's counts of its rare cases since the test began."""
+    return dict(test.model.events)
+
+
+def event_line(test, names=tuple(EVENT_NAMES)):
+    """One log line of the model's counts of `names`, with the far shortfalls and the trims per
+    rate shift."""
+    events = model_events(test)
+    parts = [f"{EVENT_NAMES[name]} {events.get(name, 0)}" for name in names]
+    for name, text in (("fec_shortfall_far", "far shortfalls"), ("fec_trim", "trims")):
+        shifts = sorted(key for key in events if key.startswith(name + "_shift_"))
+        if name in names and shifts:
+            parts.append(f"{text} per shift " + ", ".join(f"{key[-1]}: {events[key]}"
+                                                         for key in shifts))
+    return "; ".join(parts)
+
+
+def require_events(test, wanted):
+    """Fail unless the model counted at least the given number of each named case."""
+    events = model_events(test)
+    short = {name: events.get(name, 0) for name, least in wanted.items()
+             if events.get(name, 0) < least}
+    test.scoreboard.check(not short, f"stimulus: the model counted too few rare cases {short}, "
+                                     f"wanted {wanted}")
+
+
+def shift_events(params, profiles, name, least):
+    """`least` of the counted case `name` at every rate shift that `profiles` gives with FEC."""
+    shifts = sorted({shift for shift, fec in profiles if fec})
+    return {f"{name}_shift_{shift}": least for shift in shifts}
+
+
+async def toggle_ploam(test, port, onu_profiles, ploam, count):
+    """Flip the PLOAM requests of `count` random ONUs of `onu_profiles`, keeping each ONU's shadow
+    profile index; `ploam` is the set of ONUs whose request is set."""
+    for onu in test.rng.sample(sorted(onu_profiles), count):
+        ploam ^= {onu}
+        result = await test.regs.onu_write(port, onu, profile=onu_profiles[onu],
+                                           ploam=int(onu in ploam))
+        test.scoreboard.check(result == 0, f"ONU {onu} write answered {result}")
+
+
+async def arm_random_window(test, port, target, longest, share=0.8):
+    """With probability `share`, arm a quiet window for frame `target` at a random start in the
+    frame and of a random length up to `longest`, so that some windows run past the frame end."""
+    if test.rng.random() >= share:
+        return
+    frame = test.params.frame
+    start = test.rng.randrange(frame - frame // 16)
+    length = test.rng.randrange(frame // 50, longest)
+    await test.regs.write_port(port, regs.QUIET_FRAME, target & 0xFFFF)
+    await test.regs.write_port(port, regs.QUIET_WINDOW, start | length << 16)
+
+
+async def vary_between(test, setups, room, toggles=3, longest=None):
+    """Wait until the computations of every port of `setups` (port to (onu_profiles, ploam set))
+    have finished with at least `room` clock cycles before the next sync of each, then toggle
+    `toggles` PLOAM requests of each port and arm a random quiet window for its next request.
+    Fail if the writes run past a sync."""
+    while True:
+        for port in setups:
+            await test.settle(port)
+        upcoming = {port: test.env.sync.upcoming(port) for port in setups}
+        if all(sync - test.ticker.cycle >= room for sync in upcoming.values()):
+            break
+        await test.ticker.until(min(upcoming.values()) + 1)
+    longest = longest or test.params.frame // 5
+    for port, (onu_profiles, ploam) in setups.items():
+        await toggle_ploam(test, port, onu_profiles, ploam, toggles)
+        await arm_random_window(test, port, test.model.ports[port].frame_counter + 1, longest)
+    late = {port: sync for port, sync in upcoming.items() if test.ticker.cycle >= sync}
+    test.scoreboard.check(not late, f"stimulus: the writes between two computations ran past the "
+                                    f"syncs {late}")
