@@ -919,12 +919,16 @@ rides along to the selection in stage 15. The multiplies are split so that
 each stage holds at most one short product or one multi-operand sum. One
 multiplier forms ``Ssat x G``, ``Sidle x G`` and ``Sidle x D``, because its
 factor (``D`` for a snap, ``G`` otherwise) is selected in stage 4, a stage
-ahead of the first partial products. The header size ``H`` (2 units for
-XGS-PON and 5 for GPON) and the idle allowance ``A = H + 1`` are constants
-of ``VARIANT``. In the 25G/50G variant ``H`` is 1, 1 or 2 quanta by the rate
-shift of the T-CONT's ONU, which the estimate pass looks up one stage after
-the read, so the lane takes ``i_shift`` two clock cycles after ``i_valid``,
-with the T-CONT in stage 1, and carries ``H`` and ``A`` from stage 2.
+ahead of the first partial products. A sum of two 33-bit words in stages 11
+and 12 is a split sum: its lower 16 bits and its upper 17 bits are added
+apart, the upper part for both carries in, and the lower part's carry picks
+one, because a 33-bit carry chain left too little of the clock cycle. The
+header size ``H`` (2 units for XGS-PON and 5 for GPON) and the idle allowance
+``A = H + 1`` are constants of ``VARIANT``. In the 25G/50G variant ``H`` is
+1, 1 or 2 quanta by the rate shift of the T-CONT's ONU, which the estimate
+pass looks up one stage after the read, so the lane takes ``i_shift`` two
+clock cycles after ``i_valid``, with the T-CONT in stage 1, and carries ``H``
+and ``A`` from stage 2.
 
 .. list-table:: PI lane stages
    :header-rows: 1
@@ -963,9 +967,10 @@ with the T-CONT in stage 1, and carries ``H`` and ``A`` from stage 2.
      - the error times each 2-bit digit of ``Kp`` and of ``Ki``, selected
        from the error, twice it and three times it
    * - 11
-     - the sums of the digits of each gain byte
+     - the sums of the digits of each gain byte, by two carry-save steps and a
+       split sum
    * - 12
-     - ``P`` and the unbounded increment
+     - ``P`` and the unbounded increment, by a split sum of the two bytes' sums
    * - 13
      - ``u`` and the bounded increment
    * - 14

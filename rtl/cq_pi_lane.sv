@@ -73,6 +73,8 @@ module cq_pi_lane
   localparam int GAIN_PART_W = ERROR_W + DIGIT_W + 1;
   localparam int GAIN_HALF_W = ERROR_W + HALF_W + 1;
   localparam int GAIN_PRODUCT_W = ERROR_W + GAIN_W + 1;
+  localparam int GAIN_LOWER_W = 16;
+  localparam int GAIN_UPPER_W = GAIN_HALF_W - GAIN_LOWER_W;
   localparam int PROPORTIONAL_W = GAIN_PRODUCT_W - GAIN_FRAC;
   localparam int INCREMENT_FULL_W = GAIN_PRODUCT_W - (GAIN_FRAC - INTEGRAL_FRAC);
   localparam int CONTROL_W = PROPORTIONAL_W + 1;
@@ -102,6 +104,11 @@ module cq_pi_lane
       default: return settle;
     endcase
   endfunction
+
+  if (DIGITS_PER_HALF != 4 || GAIN_LOWER_W + GAIN_UPPER_W + HALF_W != GAIN_PRODUCT_W)
+  begin : g_gain_check
+    $error("cq_pi_lane sums a gain half as four digits in two carry-save steps");
+  end
 
   if (SUM_PARTS * SUM_PART_W != SUM_W) begin : g_sum_check
     $error("cq_pi_lane needs the sums in whole parts of %0d bits", SUM_PART_W);
@@ -145,6 +152,45 @@ module cq_pi_lane
       2'd2: return GAIN_PART_W'(error) <<< 1;
       default: return GAIN_PART_W'(triple);
     endcase
+  endfunction
+
+  // Sum of two words of a gain product, modulo 2^33
+  // A 33-bit carry chain is too long for the clock cycle, so the lower 16 bits and the upper 17
+  // bits are added apart, the upper part for both carries in, and the lower carry picks one.
+  function automatic logic [GAIN_HALF_W-1:0] split_sum(input logic [GAIN_HALF_W-1:0] a,
+                                                       input logic [GAIN_HALF_W-1:0] b);
+    logic [  GAIN_LOWER_W:0] lower;
+    logic [GAIN_UPPER_W-1:0] upper_plain;
+    // The low bit of the carried sum only brings the carry in
+    // verilator lint_off UNUSEDSIGNAL
+    logic [  GAIN_UPPER_W:0] upper_carried;
+    // verilator lint_on UNUSEDSIGNAL
+    lower = {1'b0, a[GAIN_LOWER_W-1:0]} + {1'b0, b[GAIN_LOWER_W-1:0]};
+    upper_plain = a[GAIN_HALF_W-1-:GAIN_UPPER_W] + b[GAIN_HALF_W-1-:GAIN_UPPER_W];
+    upper_carried = {a[GAIN_HALF_W-1-:GAIN_UPPER_W], 1'b1} + {b[GAIN_HALF_W-1-:GAIN_UPPER_W], 1'b1};
+    return {
+      lower[GAIN_LOWER_W] ? upper_carried[GAIN_UPPER_W:1] : upper_plain, lower[GAIN_LOWER_W-1:0]
+    };
+  endfunction
+
+  // Sum of the four digit products of a gain half, each at its digit's weight
+  // Two carry-save steps take the four words to two, so one split sum remains.
+  function automatic logic [GAIN_HALF_W-1:0] half_sum(
+      input gain_part_t [DIGITS_PER_HALF-1:0] parts);
+    logic [GAIN_HALF_W-1:0] term[DIGITS_PER_HALF];
+    logic [GAIN_HALF_W-1:0] sum_first;
+    logic [GAIN_HALF_W-1:0] carry_first;
+    logic [GAIN_HALF_W-1:0] sum_second;
+    logic [GAIN_HALF_W-1:0] carry_second;
+    for (int d = 0; d < DIGITS_PER_HALF; d++) begin
+      term[d] = GAIN_HALF_W'(parts[d]) << (d * DIGIT_W);
+    end
+    sum_first = term[0] ^ term[1] ^ term[2];
+    carry_first = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) << 1;
+    sum_second = sum_first ^ carry_first ^ term[3];
+    carry_second = ((sum_first & carry_first) | (sum_first & term[3]) | (carry_first & term[3]))
+        << 1;
+    return split_sum(sum_second, carry_second);
   endfunction
 
   // Pipeline payload, grouped by the stage that first sets each field
@@ -460,22 +506,22 @@ module cq_pi_lane
     // Sum the digits of each gain half
     stage_nxt[11] = stage_r[10];
     for (int half = 0; half < 2; half++) begin
-      stage_nxt[11].kp_half[half] = '0;
-      stage_nxt[11].ki_half[half] = '0;
-      for (int d = 0; d < DIGITS_PER_HALF; d++) begin
-        stage_nxt[11].kp_half[half] = stage_nxt[11].kp_half[half] +
-            (GAIN_HALF_W'(stage_r[10].kp_part[half*DIGITS_PER_HALF+d]) <<< (d * DIGIT_W));
-        stage_nxt[11].ki_half[half] = stage_nxt[11].ki_half[half] +
-            (GAIN_HALF_W'(stage_r[10].ki_part[half*DIGITS_PER_HALF+d]) <<< (d * DIGIT_W));
-      end
+      stage_nxt[11].kp_half[half] =
+          half_sum(stage_r[10].kp_part[half*DIGITS_PER_HALF+:DIGITS_PER_HALF]);
+      stage_nxt[11].ki_half[half] =
+          half_sum(stage_r[10].ki_part[half*DIGITS_PER_HALF+:DIGITS_PER_HALF]);
     end
 
-    // Finish Kp x e and Ki x e
+    // Finish Kp x e and Ki x e, the lower half's eight low bits passing straight through
     stage_nxt[12] = stage_r[11];
-    kp_product = GAIN_PRODUCT_W'(stage_r[11].kp_half[0]) +
-        (GAIN_PRODUCT_W'(stage_r[11].kp_half[1]) <<< HALF_W);
-    ki_product = GAIN_PRODUCT_W'(stage_r[11].ki_half[0]) +
-        (GAIN_PRODUCT_W'(stage_r[11].ki_half[1]) <<< HALF_W);
+    kp_product = {
+      split_sum(GAIN_HALF_W'($signed(stage_r[11].kp_half[0]) >>> HALF_W), stage_r[11].kp_half[1]),
+      stage_r[11].kp_half[0][HALF_W-1:0]
+    };
+    ki_product = {
+      split_sum(GAIN_HALF_W'($signed(stage_r[11].ki_half[0]) >>> HALF_W), stage_r[11].ki_half[1]),
+      stage_r[11].ki_half[0][HALF_W-1:0]
+    };
     stage_nxt[12].proportional = kp_product[GAIN_PRODUCT_W-1:GAIN_FRAC];
     stage_nxt[12].increment_full = ki_product[GAIN_PRODUCT_W-1:GAIN_FRAC-INTEGRAL_FRAC];
 
