@@ -982,8 +982,9 @@ and ``A`` from stage 2.
 Guaranteed allocator
 ~~~~~~~~~~~~~~~~~~~~
 
-``cq_guar_alloc`` takes the lane's outputs with the fixed size, interval,
-countdown, poll countdown, carry and carry age, and gives the fixed grant,
+``cq_guar_alloc`` takes the demand stage's outputs, among them the assured
+grant ``min(As, demand)``, with the fixed size, interval, countdown, poll
+countdown, carry and carry age, and gives the fixed grant,
 the new countdowns, ``g``, ``r``, the new carry and carry age,
 ``last_grant``, the units dropped and whether records were taken. The
 record budget is its one loop-carried value and is loaded at the start of
@@ -995,6 +996,24 @@ carry as dropped units. The zero test of the carry only selects the new age,
 so it stays off the adder's path. The aged units are added to the units that
 the carry cap drops after the output register, because the cap's compare
 chain already fills the second stage.
+
+The first stage registers the sum ``fixed + min(As, demand) + carry`` and,
+beside it, whether a poll is due and the poll size's record count, cap
+compare, carry and drops. The second stage raises the sum to the poll size
+when a poll is due and the sum is below it, by picking the poll size's
+figures, so the sum's adder ends the first stage. The second stage reads each
+compare straight from registers, the cap plus ``FRAME`` and the cap's record
+count among them. The raised total is below the cap when the sum and the
+poll size both are, and its record count is the larger of theirs, so the
+records are picked by one cap compare. The budget's compares with one to
+three records and what each leaves are formed from the budget register, and
+the records only pick them. The carry and the drops for a grant that fits
+the budget and for one that does not are both registered, and the budget
+compare picks one after the register. The estimate pass registers each
+T-CONT's dropped units once more before it adds them to the pass's figure,
+because that pick and the aged carry's add come first, so the figure is
+complete one clock cycle after the last write-back, long before the list is
+done.
 
 Rate rescale
 ~~~~~~~~~~~~
@@ -1578,10 +1597,10 @@ unstalled clock cycles: ``o_valid``, ``o_integral``, ``o_demand``,
 ``cq_guar_alloc #(VARIANT)``: ``i_stall``; ``i_pass_start`` loads the
 budget from ``i_budget`` [``COUNT_W``] and clears the first-refused record;
 ``i_valid``, ``i_index`` [``LOCAL_W``], ``i_active``, ``i_fixed_size``,
-``i_fixed_interval``, ``i_countdown`` [3], ``i_assured_scaled``,
-``i_demand``, ``i_forecast`` (no poll is due and the poll countdown
-becomes 0), ``i_carry``, ``i_grant_cap`` [``UNIT_W``] (``FRAME - GMAX -
-PLOAMU``), ``i_poll_size`` [``UNIT_W``], ``i_poll_interval``,
+``i_fixed_interval``, ``i_countdown`` [3], ``i_assured_grant``
+(``min(As, demand)``), ``i_demand``, ``i_forecast`` (no poll is due and the
+poll countdown becomes 0), ``i_carry``, ``i_grant_cap`` [``UNIT_W``]
+(``FRAME - GMAX - PLOAMU``), ``i_poll_size`` [``UNIT_W``], ``i_poll_interval``,
 ``i_poll_countdown`` [``POLL_W``], ``i_carry_age`` [``CARRY_AGE_W``].
 Outputs after exactly ``GUAR_LATENCY`` unstalled clock cycles: ``o_valid``,
 ``o_index``, ``o_countdown``, ``o_grant`` (``g``), ``o_records`` [2],
@@ -1600,14 +1619,19 @@ SLA entry), ``i_init`` (state initialized in this pass), ``i_reporting``
 ``i_report_occupancy`` [``OCCUPANCY_W``]; the state's ``i_dbru_seq``,
 ``i_dbru_age`` and ``i_remaining``; the lane's ``i_lo``, ``i_hi``,
 ``i_demand`` [``UNIT_W``], ``i_integral`` [``INTEGRAL_W``], ``i_climb``
-[``CLIMB_W``] and ``i_settle``; ``i_forecast`` and ``i_need`` [``UNIT_W``],
-the forecast frame and its ``lack``. Outputs: ``o_valid``, ``o_demand``,
-``o_alloc_demand`` (``i_need`` in a forecast frame, else ``o_demand``),
-``o_integral``, ``o_climb``, ``o_settle``, ``o_dbru_seq``, ``o_dbru_age``,
-``o_remaining``. The rule is the interface specification's reported demand,
+[``CLIMB_W``], ``i_settle`` and ``i_assured_scaled`` [``UNIT_W``];
+``i_forecast`` and ``i_need`` [``UNIT_W``], the forecast frame and its
+``lack``. Outputs: ``o_valid``, ``o_demand``, ``o_alloc_demand`` (``i_need``
+in a forecast frame, else ``o_demand``), ``o_assured_grant``
+(``min(i_assured_scaled, o_alloc_demand)``), ``o_integral``, ``o_climb``,
+``o_settle``, ``o_dbru_seq``, ``o_dbru_age``, ``o_remaining``. The rule is
+the interface specification's reported demand,
 which also clears climb and settle. An inactive T-CONT passes its demand,
 integral and state fields through unchanged. The first stage settles sequence, age, remaining occupancy and
-freshness, and the second clamps and picks the demand.
+freshness, and the second clamps and picks the demand. The second stage also
+forms the allocator's assured grant, a clock cycle ahead of the allocator,
+because the compare in front of the allocator's adder left too little of its
+clock cycle.
 
 ``cq_burst_packer #(VARIANT, PPE, ONUS_PER_PORT)``: ONU config port
 ``i_onu_we``, ``i_onu_re``, ``i_onu_addr`` [``PIE_W + OIDX_W``],
@@ -1929,10 +1953,11 @@ The side figures of ``cq_est_pipe`` carry the init flag and the report to
 ``EST_DBRU_STAGE``, where ``cq_dbru_demand`` takes them with the state's
 ``dbru_seq``, ``dbru_age`` and ``remaining``, the SLA entry's ``active`` and
 ``reporting`` bits, ``req.opens_cycle``, ``req.cfg.stale_limit`` and the
-lane's ``lo``, ``hi``, demand and integral. It stalls with ``est_hold``. The
-allocator takes its demand from ``o_alloc_demand``, and the lane's scaled assured
-figure and ``lo`` are delayed by ``DBRU_LATENCY`` registers that also hold on
-``est_hold``. The written state takes its integral and demand from the
+lane's ``lo``, ``hi``, scaled assured figure, demand and integral. It stalls
+with ``est_hold``. The allocator takes its demand from ``o_alloc_demand`` and
+its assured grant from ``o_assured_grant``, and the lane's ``lo`` is delayed
+by ``DBRU_LATENCY`` registers that also hold on ``est_hold``. The written
+state takes its integral and demand from the
 unit, and its ``dbru_seq``, ``dbru_age``, ``remaining``, ``climb`` and
 ``settle`` from the unit's outputs carried to ``EST_WRITE_STAGE``.
 

@@ -35,6 +35,7 @@ module cq_dbru_demand
     input cq_settle_t                  i_stored_settle,
 
     // PI lane results
+    input logic       [    UNIT_W-1:0] i_assured_scaled,
     input logic       [    UNIT_W-1:0] i_lo,
     input logic       [    UNIT_W-1:0] i_hi,
     input logic       [    UNIT_W-1:0] i_demand,
@@ -49,6 +50,7 @@ module cq_dbru_demand
     output logic                         o_valid,
     output logic       [     UNIT_W-1:0] o_demand,
     output logic       [     UNIT_W-1:0] o_alloc_demand,
+    output logic       [     UNIT_W-1:0] o_assured_grant,
     output logic       [ INTEGRAL_W-1:0] o_integral,
     output logic       [    CLIMB_W-1:0] o_climb,
     output cq_settle_t                   o_settle,
@@ -94,6 +96,7 @@ module cq_dbru_demand
   logic [SEQ_W-1:0] seq_r;
   logic [AGE_W-1:0] age_r;
   logic [OCCUPANCY_W-1:0] remaining_r;
+  logic [UNIT_W-1:0] assured_scaled_r;
   logic [UNIT_W-1:0] lo_r;
   logic [UNIT_W-1:0] hi_r;
   logic [UNIT_W-1:0] lane_demand_r;
@@ -105,9 +108,11 @@ module cq_dbru_demand
 
   // Second stage
   logic [UNIT_W-1:0] reported_demand;
+  logic [UNIT_W-1:0] alloc_demand;
   logic out_valid_r;
   logic [UNIT_W-1:0] demand_r;
   logic [UNIT_W-1:0] alloc_demand_r;
+  logic [UNIT_W-1:0] assured_grant_r;
   logic [INTEGRAL_W-1:0] integral_r;
   logic [CLIMB_W-1:0] climb_r;
   cq_settle_t settle_r;
@@ -180,6 +185,7 @@ module cq_dbru_demand
       seq_r <= seq;
       age_r <= age;
       remaining_r <= remaining;
+      assured_scaled_r <= i_assured_scaled;
       lo_r <= i_lo;
       hi_r <= i_hi;
       lane_demand_r <= i_freeze ? held_demand : i_demand;
@@ -204,7 +210,11 @@ module cq_dbru_demand
     end
   end
 
-  // Pick the reported or the estimated demand
+  // Pick the reported or the estimated demand, the allocator's demand and its assured part
+  // The assured part, min(As, demand), is formed here rather than in the allocator, where its
+  // compare in front of the guaranteed total's adder left too little of the clock cycle.
+  assign alloc_demand = forecast_r ? need_r : fresh_r ? reported_demand : lane_demand_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
@@ -216,7 +226,8 @@ module cq_dbru_demand
   always_ff @(posedge i_clk) begin
     if (!i_stall) begin
       demand_r <= fresh_r ? reported_demand : lane_demand_r;
-      alloc_demand_r <= forecast_r ? need_r : fresh_r ? reported_demand : lane_demand_r;
+      alloc_demand_r <= alloc_demand;
+      assured_grant_r <= (assured_scaled_r < alloc_demand) ? assured_scaled_r : alloc_demand;
       integral_r <= fresh_r ? {reported_demand, INTEGRAL_FRAC'(0)} : lane_integral_r;
       climb_r <= fresh_r ? '0 : lane_climb_r;
       settle_r <= fresh_r ? SETTLE_NONE : lane_settle_r;
@@ -229,6 +240,7 @@ module cq_dbru_demand
   assign o_valid = out_valid_r;
   assign o_demand = demand_r;
   assign o_alloc_demand = alloc_demand_r;
+  assign o_assured_grant = assured_grant_r;
   assign o_integral = integral_r;
   assign o_climb = climb_r;
   assign o_settle = settle_r;
@@ -246,9 +258,17 @@ module cq_dbru_demand
       o_demand
   ));
 
-  // The allocator's demand is the stored demand outside a forecast frame
+  // The allocator's demand is the stored demand outside a forecast frame, and its assured part
+  // is As up to that demand
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r && !i_stall && !forecast_r |=> o_alloc_demand == o_demand);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r && !i_stall |=> o_assured_grant <= o_alloc_demand
+      && o_assured_grant <= $past(
+      assured_scaled_r
+  ) && (o_assured_grant == o_alloc_demand || o_assured_grant == $past(
+      assured_scaled_r
+  )));
 
   // Bounds from the lane are ordered
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

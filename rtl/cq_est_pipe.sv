@@ -165,7 +165,7 @@ module cq_est_pipe
   logic [UNIT_W-1:0] demand_r[GUAR_STAGE+1:WRITE_STAGE];
   logic [UNIT_W-1:0] need_r[GUAR_STAGE+1:WRITE_STAGE];
   tracking_t tracking_r[GUAR_STAGE+1:WRITE_STAGE];
-  logic [UNIT_W-1:0] assured_scaled_r[DBRU_STAGE+1:GUAR_STAGE];
+  logic [UNIT_W-1:0] assured_scaled_r;
   logic [UNIT_W-1:0] lo_r[DBRU_STAGE+1:GUAR_STAGE];
   logic [UNIT_W-1:0] residual_na_r;
   logic [UNIT_W-1:0] residual_be_r;
@@ -196,10 +196,14 @@ module cq_est_pipe
   logic [FC_SUM_W-1:0] fc_over;
   logic [UNIT_W-1:0] fc_fixed;
   logic [UNIT_W-1:0] fc_lack;
+  logic fc_capped;
+  logic [UNIT_W-1:0] fc_lack_hi;
+  logic [UNIT_W-1:0] fc_lack_sum;
   logic [UNIT_W-1:0] fc_keep;
   logic [FC_SUM_W-1:0] fc_drop;
   logic [UNIT_W-1:0] fc_surplus_need;
   logic [UNIT_W-1:0] alloc_demand;
+  logic [UNIT_W-1:0] assured_grant;
   logic [FIGURE_W-1:0] fc_dropped_r;
   side_t side;
   side_t rescaled;
@@ -257,6 +261,7 @@ module cq_est_pipe
   logic [WEIGHTED_W-1:0] weighted_na_r;
   logic [WEIGHTED_W-1:0] weighted_be_r;
   logic [FIGURE_W-1:0] dropped_r;
+  logic [DROP_W-1:0] dropped_step_r;
 
   // Advance the pipeline
   always_ff @(posedge i_clk) begin
@@ -287,10 +292,9 @@ module cq_est_pipe
       for (int stage = CHARGE_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
         charge_r[stage] <= charge_r[stage-1];
       end
-      assured_scaled_r[DBRU_STAGE+1] <= lane_assured_scaled;
+      assured_scaled_r   <= lane_assured_scaled;
       lo_r[DBRU_STAGE+1] <= lane_lo;
       for (int stage = DBRU_STAGE + 2; stage <= GUAR_STAGE; stage++) begin
-        assured_scaled_r[stage] <= assured_scaled_r[stage-1];
         lo_r[stage] <= lo_r[stage-1];
       end
       spare_r <= NEED_SUM_W'(side_r[GUAR_STAGE-1].state.unserved) - NEED_SUM_W'(lo_r[GUAR_STAGE-1]);
@@ -447,17 +451,22 @@ module cq_est_pipe
 
   // Cap the need at hi and find what the fixed grant leaves, beside the report stage's first
   // clock cycle, which takes the lack to the allocator
-  assign fc_need = (fc_sum_r[DBRU_STAGE] > FC_SUM_W'(lane_hi)) ? lane_hi
-      : fc_sum_r[DBRU_STAGE][UNIT_W-1:0];
-  assign fc_over = (fc_sum_r[DBRU_STAGE] > FC_SUM_W'(lane_hi))
-      ? fc_sum_r[DBRU_STAGE] - FC_SUM_W'(lane_hi) : '0;
+  assign fc_capped = fc_sum_r[DBRU_STAGE] > FC_SUM_W'(lane_hi);
+  assign fc_need = fc_capped ? lane_hi : fc_sum_r[DBRU_STAGE][UNIT_W-1:0];
+  assign fc_over = fc_capped ? fc_sum_r[DBRU_STAGE] - FC_SUM_W'(lane_hi) : '0;
   assign fc_fixed = (side_r[DBRU_STAGE].fixed_size != '0)
       && (side_r[DBRU_STAGE].state.fixed_countdown == '0) ? side_r[DBRU_STAGE].fixed_size : '0;
-  assign fc_lack = (fc_need > fc_fixed) ? fc_need - fc_fixed : '0;
+
+  // Form the lack of hi and of the sum before the cap picks one, so the cap's compare does not
+  // run ahead of the lack's compare and subtract
+  assign fc_lack_hi = (lane_hi > fc_fixed) ? lane_hi - fc_fixed : '0;
+  assign fc_lack_sum = (fc_sum_r[DBRU_STAGE] > FC_SUM_W'(fc_fixed))
+      ? UNIT_W'(fc_sum_r[DBRU_STAGE] - FC_SUM_W'(fc_fixed)) : '0;
+  assign fc_lack = fc_capped ? fc_lack_hi : fc_lack_sum;
 
   // Keep the excess up to hi and find the surplus need, lack - min(As, lack), in the second
-  assign fc_surplus_need = (fc_lack_r[DBRU_STAGE+1] > assured_scaled_r[DBRU_STAGE+1])
-      ? fc_lack_r[DBRU_STAGE+1] - assured_scaled_r[DBRU_STAGE+1] : '0;
+  assign fc_surplus_need = (fc_lack_r[DBRU_STAGE+1] > assured_scaled_r)
+      ? fc_lack_r[DBRU_STAGE+1] - assured_scaled_r : '0;
   assign fc_keep = (fc_over_r > FC_SUM_W'(fc_hi_r[DBRU_STAGE+1])) ? fc_hi_r[DBRU_STAGE+1]
       : fc_over_r[UNIT_W-1:0];
   assign fc_drop = (fc_over_r > FC_SUM_W'(fc_hi_r[DBRU_STAGE+1]))
@@ -559,6 +568,7 @@ module cq_est_pipe
       .i_stored_integral (side_r[DBRU_STAGE].state.integral),
       .i_stored_climb    (side_r[DBRU_STAGE].state.climb),
       .i_stored_settle   (side_r[DBRU_STAGE].state.settle),
+      .i_assured_scaled  (lane_assured_scaled),
       .i_lo              (lane_lo),
       .i_hi              (lane_hi),
       .i_demand          (lane_demand),
@@ -570,6 +580,7 @@ module cq_est_pipe
       .o_valid           (dbru_valid),
       .o_demand          (dbru_demand),
       .o_alloc_demand    (alloc_demand),
+      .o_assured_grant   (assured_grant),
       .o_integral        (dbru_integral),
       .o_climb           (dbru_tracking.climb),
       .o_settle          (dbru_tracking.settle),
@@ -592,7 +603,7 @@ module cq_est_pipe
       .i_fixed_size    (side_r[GUAR_STAGE].fixed_size),
       .i_fixed_interval(side_r[GUAR_STAGE].fixed_interval),
       .i_countdown     (side_r[GUAR_STAGE].state.fixed_countdown),
-      .i_assured_scaled(assured_scaled_r[GUAR_STAGE]),
+      .i_assured_grant (assured_grant),
       .i_demand        (alloc_demand),
       .i_forecast      (fc_hit_r[GUAR_STAGE]),
       .i_carry         (side_r[GUAR_STAGE].state.carry),
@@ -700,23 +711,38 @@ module cq_est_pipe
       records_taken_r <= '0;
       weight_na_r <= '0;
       weight_be_r <= '0;
-      dropped_r <= '0;
       fc_dropped_r <= '0;
     end else if (i_comp_start) begin
       fc_dropped_r <= '0;
       records_taken_r <= '0;
       weight_na_r <= '0;
       weight_be_r <= '0;
-      dropped_r <= '0;
     end else if (o_wb) begin
       if (guar_took) begin
         records_taken_r <= records_taken_r + COUNT_W'(guar_records);
       end
       weight_na_r <= weight_na_r + COST_SUM_W'(weighted_na_r);
       weight_be_r <= weight_be_r + COST_SUM_W'(weighted_be_r);
-      dropped_r   <= dropped_r + FIGURE_W'(guar_dropped);
       if (last.active && fc_hit_r[WRITE_STAGE]) begin
         fc_dropped_r <= fc_dropped_r + FIGURE_W'(fc_drop_r[WRITE_STAGE]);
+      end
+    end
+  end
+
+  // Add the dropped units to the pass's figure a clock cycle after their write-back
+  // The allocator picks them and adds the aged carry after its output register, so the figure's
+  // adder takes them from a register of their own. The figure is read only when the list is
+  // done, long after the pass.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dropped_step_r <= '0;
+      dropped_r <= '0;
+    end else begin
+      dropped_step_r <= o_wb ? guar_dropped : '0;
+      if (i_comp_start) begin
+        dropped_r <= '0;
+      end else begin
+        dropped_r <= dropped_r + FIGURE_W'(dropped_step_r);
       end
     end
   end
@@ -746,6 +772,9 @@ module cq_est_pipe
       == NEED_SUM_W'(o_scratch.need));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wb && !last.active |-> !o_scratch.hungry && o_scratch.records == '0);
+
+  // No dropped units wait to be added when a computation starts
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_comp_start |-> dropped_step_r == '0);
 
   // Calendar answers land before their stage and never overflow the queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

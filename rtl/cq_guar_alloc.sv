@@ -19,7 +19,7 @@ module cq_guar_alloc
     input  logic [     UNIT_W-1:0] i_fixed_size,
     input  logic [ INTERVAL_W-1:0] i_fixed_interval,
     input  logic [ INTERVAL_W-1:0] i_countdown,
-    input  logic [     UNIT_W-1:0] i_assured_scaled,
+    input  logic [     UNIT_W-1:0] i_assured_grant,
     input  logic [     UNIT_W-1:0] i_demand,
     input  logic                   i_forecast,
     input  logic [     UNIT_W-1:0] i_carry,
@@ -49,18 +49,58 @@ module cq_guar_alloc
   localparam logic [TOTAL_W-1:0] FRAME = TOTAL_W'(frame_units(VARIANT));
   localparam logic [CARRY_AGE_W-1:0] CARRY_AGE_LAST = CARRY_AGE_W'(CARRY_WINDOW - 1);
 
+  // Records of a grant, one for each SPLIT units begun
+  function automatic logic [RECORDS_W-1:0] records_of(input logic [TOTAL_W-1:0] amount);
+    if (amount == '0) begin
+      return RECORDS_W'(0);
+    end else if (amount <= SPLIT) begin
+      return RECORDS_W'(1);
+    end else if (amount <= SPLIT_TWICE) begin
+      return RECORDS_W'(2);
+    end
+    return RECORDS_W'(3);
+  endfunction
+
+  // Carry and drops of a total, for a grant that fits the budget and for one that does not
+  typedef struct packed {
+    logic [UNIT_W-1:0]  carry_fit;
+    logic [UNIT_W-1:0]  carry_over;
+    logic [TOTAL_W-1:0] dropped_fit;
+    logic [TOTAL_W-1:0] dropped_over;
+  } outcome_t;
+
+  // A grant that fits carries the excess over the cap, one that does not carries the whole
+  // total, each up to FRAME, and the units above FRAME are dropped
+  function automatic outcome_t outcome_of(input logic [TOTAL_W-1:0] total,
+                                          input logic [TOTAL_W-1:0] cap,
+                                          input logic [TOTAL_W-1:0] cap_frame);
+    outcome_t outcome;
+    outcome.carry_fit = (total < cap) ? '0 : (total < cap_frame) ? UNIT_W'(total - cap)
+        : FRAME[UNIT_W-1:0];
+    outcome.carry_over = (total < FRAME) ? total[UNIT_W-1:0] : FRAME[UNIT_W-1:0];
+    outcome.dropped_fit = (total > cap_frame) ? total - cap_frame : '0;
+    outcome.dropped_over = (total > FRAME) ? total - FRAME : '0;
+    return outcome;
+  endfunction
+
   // First stage
   logic valid_r;
   logic [LOCAL_W-1:0] index_r;
   logic active_r;
   logic [INTERVAL_W-1:0] countdown_r;
   logic [INTERVAL_W-1:0] countdown_nxt;
-  logic [TOTAL_W-1:0] total_r;
-  logic [TOTAL_W-1:0] total_nxt;
+  logic [TOTAL_W-1:0] sum_r;
   logic [UNIT_W-1:0] carry_in_r;
   logic [UNIT_W-1:0] grant_cap_r;
+  logic [TOTAL_W-1:0] cap_frame;
+  logic [TOTAL_W-1:0] cap_frame_r;
+  logic [RECORDS_W-1:0] cap_records_r;
+  logic poll_due_r;
+  logic [UNIT_W-1:0] poll_size_r;
+  logic poll_under_cap_r;
+  logic [RECORDS_W-1:0] poll_records_r;
+  outcome_t poll_outcome_r;
   logic [UNIT_W-1:0] fixed_grant;
-  logic [UNIT_W-1:0] assured_grant;
   logic [TOTAL_W-1:0] total_sum;
   logic polling;
   logic poll_due;
@@ -74,14 +114,14 @@ module cq_guar_alloc
 
   // Second stage
   logic [TOTAL_W-1:0] cap_wide;
+  logic raised;
+  logic [TOTAL_W-1:0] total;
+  logic under_cap;
+  logic [RECORDS_W-1:0] sum_records;
+  logic [RECORDS_W-1:0] due_records;
   logic [UNIT_W-1:0] grant;
   logic [RECORDS_W-1:0] records;
-  logic [TOTAL_W-1:0] excess;
-  logic [UNIT_W-1:0] total_capped;
-  logic [UNIT_W-1:0] excess_capped;
-  logic [TOTAL_W-1:0] total_dropped;
-  logic [TOTAL_W-1:0] excess_dropped;
-  logic [TOTAL_W-1:0] capped_dropped;
+  outcome_t outcome;
   logic wants;
   logic fits;
   logic took;
@@ -90,6 +130,7 @@ module cq_guar_alloc
   // Record budget and first refusal
   logic [COUNT_W-1:0] budget_r;
   logic [COUNT_W-1:0] budget_nxt;
+  logic [COUNT_W-1:0] budget_left;
   logic refused_any_r;
   logic refused_any_nxt;
   logic [LOCAL_W-1:0] first_refused_r;
@@ -102,12 +143,15 @@ module cq_guar_alloc
   logic [UNIT_W-1:0] out_grant_r;
   logic [RECORDS_W-1:0] out_records_r;
   logic out_took_r;
-  logic [UNIT_W-1:0] out_carry_r;
+  logic out_fits_r;
+  logic [UNIT_W-1:0] out_carry_fit_r;
+  logic [UNIT_W-1:0] out_carry_over_r;
   logic [UNIT_W-1:0] out_last_grant_r;
   logic [POLL_W-1:0] out_poll_countdown_r;
   logic [CARRY_AGE_W-1:0] out_carry_age_r;
   logic [UNIT_W-1:0] out_aged_dropped_r;
-  logic [TOTAL_W-1:0] out_dropped_r;
+  logic [TOTAL_W-1:0] out_dropped_fit_r;
+  logic [TOTAL_W-1:0] out_dropped_over_r;
 
   // Fixed grant and countdown
   always_comb begin
@@ -158,11 +202,12 @@ module cq_guar_alloc
     end
   end
 
-  // Sum the guaranteed total, raised to the poll size when a poll is due
-  assign assured_grant = (i_assured_scaled < i_demand) ? i_assured_scaled : i_demand;
-  assign total_sum = TOTAL_W'(fixed_grant) + TOTAL_W'(assured_grant) + TOTAL_W'(carry_kept);
-  assign total_nxt = (poll_due && (total_sum < TOTAL_W'(i_poll_size))) ? TOTAL_W'(i_poll_size)
-      : total_sum;
+  // Sum the guaranteed total, which a due poll raises to the poll size in the second stage
+  // The assured grant min(As, demand) arrives formed from the demand stage, and the poll size's
+  // records, cap compare, carry and drops are formed here beside the sum, so that the sum's
+  // adder ends this clock cycle and the raise in the second stage only picks.
+  assign total_sum = TOTAL_W'(fixed_grant) + TOTAL_W'(i_assured_grant) + TOTAL_W'(carry_kept);
+  assign cap_frame = TOTAL_W'(i_grant_cap) + FRAME;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -178,41 +223,65 @@ module cq_guar_alloc
       active_r <= i_active;
       countdown_r <= countdown_nxt;
       poll_countdown_r <= poll_countdown_nxt;
-      total_r <= total_nxt;
+      sum_r <= total_sum;
       carry_in_r <= i_carry;
       grant_cap_r <= i_grant_cap;
+      cap_frame_r <= cap_frame;
+      cap_records_r <= records_of(TOTAL_W'(i_grant_cap));
+      poll_due_r <= poll_due;
+      poll_size_r <= i_poll_size;
+      poll_under_cap_r <= i_poll_size < i_grant_cap;
+      poll_records_r <= records_of(TOTAL_W'(i_poll_size));
+      poll_outcome_r <= outcome_of(TOTAL_W'(i_poll_size), TOTAL_W'(i_grant_cap), cap_frame);
       carry_age_r <= carry_age_nxt;
       aged_dropped_r <= carry_expired ? i_carry : '0;
     end
   end
 
-  // Cap the grant and count its records
+  // Raise the total to the poll size when a poll is due
   assign cap_wide = TOTAL_W'(grant_cap_r);
-  assign grant = (total_r < cap_wide) ? total_r[UNIT_W-1:0] : grant_cap_r;
-  assign excess = (total_r < cap_wide) ? '0 : total_r - cap_wide;
-  assign total_capped = (total_r < FRAME) ? total_r[UNIT_W-1:0] : FRAME[UNIT_W-1:0];
-  assign excess_capped = (excess < FRAME) ? excess[UNIT_W-1:0] : FRAME[UNIT_W-1:0];
+  assign raised = poll_due_r & (sum_r < TOTAL_W'(poll_size_r));
+  assign total = raised ? TOTAL_W'(poll_size_r) : sum_r;
 
-  // Units the carry cap drops
-  assign total_dropped = (total_r > FRAME) ? total_r - FRAME : '0;
-  assign excess_dropped = (excess > FRAME) ? excess - FRAME : '0;
-  assign capped_dropped = fits ? excess_dropped : total_dropped;
+  // Cap the grant and count its records
+  // The total is the larger of the sum and a due poll's size, so it is below the cap when both
+  // are, and its records are the larger of theirs. The compare reads registers only, so the chain
+  // to the budget is one compare, the pick of the records and the budget compare.
+  assign under_cap = (sum_r < cap_wide) & (~poll_due_r | poll_under_cap_r);
+  assign sum_records = records_of(sum_r);
+  assign due_records = poll_due_r ? poll_records_r : RECORDS_W'(0);
+  assign grant = under_cap ? total[UNIT_W-1:0] : grant_cap_r;
+  assign records = !under_cap ? cap_records_r
+      : (due_records > sum_records) ? due_records : sum_records;
 
-  always_comb begin
-    if (grant == '0) begin
-      records = RECORDS_W'(0);
-    end else if (TOTAL_W'(grant) <= SPLIT) begin
-      records = RECORDS_W'(1);
-    end else if (TOTAL_W'(grant) <= SPLIT_TWICE) begin
-      records = RECORDS_W'(2);
-    end else begin
-      records = RECORDS_W'(3);
-    end
-  end
+  // Find the carry and the drops of the sum, or take those of the poll size
+  assign outcome = raised ? poll_outcome_r : outcome_of(sum_r, cap_wide, cap_frame_r);
 
   // Take records while the budget lasts
-  assign wants = valid_r & active_r & (grant != '0);
-  assign fits = COUNT_W'(records) <= budget_r;
+  // The budget's compares with one to three records and what each leaves are formed from the
+  // register, so the records only pick them.
+  always_comb begin
+    case (records)
+      RECORDS_W'(0): begin
+        fits = 1'b1;
+        budget_left = budget_r;
+      end
+      RECORDS_W'(1): begin
+        fits = budget_r >= COUNT_W'(1);
+        budget_left = budget_r - COUNT_W'(1);
+      end
+      RECORDS_W'(2): begin
+        fits = budget_r >= COUNT_W'(2);
+        budget_left = budget_r - COUNT_W'(2);
+      end
+      default: begin
+        fits = budget_r >= COUNT_W'(3);
+        budget_left = budget_r - COUNT_W'(3);
+      end
+    endcase
+  end
+
+  assign wants = valid_r & active_r & (records != '0);
   assign took = wants & fits;
   assign refused = wants & ~fits;
 
@@ -221,7 +290,7 @@ module cq_guar_alloc
     refused_any_nxt = refused_any_r;
     first_refused_nxt = first_refused_r;
     if (!i_stall && took) begin
-      budget_nxt = budget_r - COUNT_W'(records);
+      budget_nxt = budget_left;
     end
     if (!i_stall && refused && !refused_any_r) begin
       refused_any_nxt   = 1'b1;
@@ -265,18 +334,23 @@ module cq_guar_alloc
       out_carry_age_r <= carry_age_r;
       out_aged_dropped_r <= aged_dropped_r;
       out_took_r <= took;
+      out_fits_r <= fits;
       if (!active_r) begin
         out_grant_r <= '0;
         out_records_r <= '0;
-        out_carry_r <= carry_in_r;
+        out_carry_fit_r <= carry_in_r;
+        out_carry_over_r <= carry_in_r;
         out_last_grant_r <= '0;
-        out_dropped_r <= '0;
+        out_dropped_fit_r <= '0;
+        out_dropped_over_r <= '0;
       end else begin
         out_grant_r <= grant;
         out_records_r <= records;
-        out_carry_r <= fits ? excess_capped : total_capped;
+        out_carry_fit_r <= outcome.carry_fit;
+        out_carry_over_r <= outcome.carry_over;
         out_last_grant_r <= fits ? grant : '0;
-        out_dropped_r <= capped_dropped;
+        out_dropped_fit_r <= outcome.dropped_fit;
+        out_dropped_over_r <= outcome.dropped_over;
       end
     end
   end
@@ -287,13 +361,18 @@ module cq_guar_alloc
   assign o_grant = out_grant_r;
   assign o_records = out_records_r;
   assign o_took = out_took_r;
-  assign o_carry = out_carry_r;
+
+  // Pick the carry and the drops of the budget compare's outcome after the register
+  // The carry and the drops for both outcomes are registered, because the budget compare ends
+  // late in the second stage and their subtracts would otherwise follow it.
+  assign o_carry = out_fits_r ? out_carry_fit_r : out_carry_over_r;
   assign o_last_grant = out_last_grant_r;
   assign o_poll_countdown = out_poll_countdown_r;
   assign o_carry_age = out_carry_age_r;
 
   // Add the aged carry after the register, off the cap's compare chain
-  assign o_dropped = out_dropped_r + TOTAL_W'(out_aged_dropped_r);
+  assign o_dropped = (out_fits_r ? out_dropped_fit_r : out_dropped_over_r)
+      + TOTAL_W'(out_aged_dropped_r);
   assign o_refused_any = refused_any_r;
   assign o_first_refused = first_refused_r;
 
@@ -309,6 +388,16 @@ module cq_guar_alloc
   // Grant cap within three records
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_active |-> TOTAL_W'(i_grant_cap) <= SPLIT_THRICE);
+
+  // The assured grant stays within the demand
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_active |-> i_assured_grant <= i_demand);
+
+  // The records picked are those of the grant, none for no grant
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r && active_r |-> records == records_of(
+      TOTAL_W'(grant)
+  ));
 
   // Budget only falls within a pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pass_start |=> budget_r <= $past(
@@ -327,8 +416,14 @@ module cq_guar_alloc
 
   // Cap drops only past a full carry
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r && active_r && capped_dropped != '0 |-> (fits ? excess_capped : total_capped)
-      == FRAME[UNIT_W-1:0]);
+      valid_r && active_r && (fits ? outcome.dropped_fit : outcome.dropped_over) != '0
+      |-> (fits ? outcome.carry_fit : outcome.carry_over) == FRAME[UNIT_W-1:0]);
+
+  // The carry and drops picked are those of the total
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r && active_r |-> outcome == outcome_of(
+      total, cap_wide, cap_frame_r
+  ));
 
   // An aged carry restarts its age
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

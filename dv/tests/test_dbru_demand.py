@@ -28,9 +28,9 @@ INPUTS = ("i_valid", "i_active", "i_init", "i_reporting", "i_opens_cycle", "i_st
           "i_report_seq", "i_report_occupancy", "i_dbru_seq", "i_dbru_age", "i_remaining", "i_lo",
           "i_hi", "i_demand", "i_integral", "i_climb", "i_settle", "i_forecast", "i_need",
           "i_shift", "i_freeze", "i_stored_demand", "i_stored_integral", "i_stored_climb",
-          "i_stored_settle")
+          "i_stored_settle", "i_assured_scaled")
 OUTPUTS = ("o_demand", "o_integral", "o_dbru_seq", "o_dbru_age", "o_remaining", "o_climb",
-           "o_settle", "o_alloc_demand")
+           "o_settle", "o_alloc_demand", "o_assured_grant")
 
 
 def occupancy_units(item, variant):
@@ -77,7 +77,7 @@ def reported_demand(item, counts, variant):
     """Reported demand of the estimate pass for one T-CONT; returns the output fields.
 
     The allocator's demand is the forecast need's lack in a forecast frame and the demand
-    otherwise.
+    otherwise, and its assured grant is As up to that demand.
     """
     fields = rule_demand(item, counts, variant)
     if item["i_active"]:
@@ -85,7 +85,11 @@ def reported_demand(item, counts, variant):
         assert fields == model, f"rule {fields} and reference model {model} disagree for {item}"
     if item.get("i_forecast"):
         counts["forecast"] += 1
-    return (*fields, item["i_need"] if item.get("i_forecast") else fields[0])
+    alloc_demand = item["i_need"] if item.get("i_forecast") else fields[0]
+    assured = item["i_assured_scaled"]
+    key = "assured_part" if assured < alloc_demand else "assured_whole"
+    counts[key] = counts.get(key, 0) + 1
+    return (*fields, alloc_demand, min(assured, alloc_demand))
 
 
 def rule_demand(item, counts, variant):
@@ -137,6 +141,8 @@ def random_item(rng, variant):
                                    rng.randrange(UNIT_MAX + 1))),
         "i_lo": lo,
         "i_hi": hi,
+        "i_assured_scaled": rng.choice((0, rng.randrange(lo + 1), rng.randrange(UNIT_MAX + 1),
+                                        UNIT_MAX)),
         "i_demand": rng.randrange(lo, hi + 1),
         "i_integral": rng.randrange(INTEGRAL_MAX + 1),
         "i_climb": climb,
@@ -176,7 +182,8 @@ async def test_random_items(dut, seed):
 
     counts = {key: 0 for key in ("inactive", "init", "new", "age_saturated", "clamp_lo",
                                  "clamp_hi", "reported", "stale", "estimated", "forecast",
-                                 "freeze_update", "freeze_kept")}
+                                 "freeze_update", "freeze_kept", "assured_part",
+                                 "assured_whole")}
     stages = [None, None]
     checked = 0
     errors = []
@@ -251,7 +258,7 @@ async def test_report_lifetime(dut):
                 "i_settle": 1 + (len(log) // 3) % 3 if len(log) % 3 == 0 else 0,
                 "i_forecast": 0, "i_need": 0, "i_shift": 2, "i_freeze": 0,
                 "i_stored_demand": 0, "i_stored_integral": 0, "i_stored_climb": 0,
-                "i_stored_settle": 0}
+                "i_stored_settle": 0, "i_assured_scaled": 60}
         expected = reported_demand(item, counts, variant)
         for name in INPUTS:
             getattr(dut, name).value = item[name]
@@ -261,7 +268,7 @@ async def test_report_lifetime(dut):
         got = tuple(int(getattr(dut, name).value) for name in OUTPUTS)
         assert int(dut.o_valid.value) == 1
         assert got == expected, f"frame {len(log)}: got {got}, expected {expected}"
-        demand, integral, seq, age, remaining, climb, settle, _ = got
+        demand, integral, seq, age, remaining, climb, settle, _, _ = got
         if item["i_reporting"] and age < limit:
             assert (climb, settle) == (0, 0), f"frame {len(log)}: climb and settle not cleared"
         state = {"seq": seq, "age": age, "remaining": max(remaining - 1000, 0),
@@ -297,7 +304,8 @@ async def test_rates(dut):
             "i_stale_limit": 8, "i_dbru_seq": 0, "i_dbru_age": 0, "i_remaining": 0, "i_lo": 0,
             "i_hi": UNIT_MAX, "i_demand": 77, "i_integral": 77 << INTEGRAL_FRAC, "i_climb": 1,
             "i_settle": 0, "i_forecast": 0, "i_need": 0, "i_freeze": 0, "i_stored_demand": 0,
-            "i_stored_integral": 0, "i_stored_climb": 0, "i_stored_settle": 0}
+            "i_stored_integral": 0, "i_stored_climb": 0, "i_stored_settle": 0,
+            "i_assured_scaled": 30}
     cases = []
     # Every rate with occupancies around the rounding steps and at the top of the range
     for shift in (0, 1, 2):

@@ -181,7 +181,8 @@ class GuarBench:
         dut.i_fixed_size.value = x.fixed_size
         dut.i_fixed_interval.value = x.fixed_interval
         dut.i_countdown.value = x.countdown
-        dut.i_assured_scaled.value = x.assured_scaled
+        # The demand stage ahead of the allocator forms the assured grant min(As, demand)
+        dut.i_assured_grant.value = min(x.assured_scaled, x.demand)
         dut.i_demand.value = x.demand
         dut.i_forecast.value = int(x.forecast)
         dut.i_carry.value = x.carry
