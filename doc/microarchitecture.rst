@@ -570,17 +570,27 @@ queue overflow, an unmapped allocation, a header error and a lost
 descriptor, and drives ``o_overflow_sticky`` set by overflow until
 ``i_overflow_clear``.
 
+The unit decides at the head of its descriptor queue whether a descriptor
+is taken into the open allocation or first closes it, and registers that step
+with the descriptor's counted data and idle units and its invalid flags. The
+open allocation's saturated sums follow the steps one clock cycle later, in
+the same order, because the queue's read mux and the sums' adders did not fit
+one clock cycle together. A closed allocation therefore enters the pairing
+queue one clock cycle after the step that closes it. The lookup, the credits
+and the event pulses stay with the head.
+
 Each descriptor carries ``i_desc_profile`` through the queue. A burst-start
 descriptor sets the unit's burst profile (0 after reset), and the open
 allocation always has that profile, because only a burst start changes it and
 a burst start always opens an allocation. In the 25G/50G variant
-(``VARIANT = 2``) the clock cycle that closes an allocation looks the profile
-up in ``i_profile_shift`` (the port's active set, ``o_port_cfg[p].shift``)
-and registers the shift with the saturated word sums. The next clock cycle
-converts the sums to quanta, ``ceil(words / 2^(2 - s))``, and pushes them
-into the pairing queue, because the conversion's carry chain does not fit
-behind the sums' adder. The other variants push the sums in the closing clock
-cycle and ignore the profile.
+(``VARIANT = 2``) the step that closes an allocation looks the profile up in
+``i_profile_shift`` (the port's active set, ``o_port_cfg[p].shift``) and
+registers the shift. The next clock cycle registers it with the saturated
+word sums, and the one after converts the sums to quanta, ``ceil(words /
+2^(2 - s))``, and pushes them into the pairing queue, because the
+conversion's carry chain does not fit behind the sums' adders. The other
+variants push the sums in the clock cycle after the step and ignore the
+profile.
 
 Observation store
 -----------------

@@ -106,17 +106,26 @@ module cq_burst_acct
 
   // Open allocation
   logic open_r;
-  closed_t open_sum_r;
-  closed_t head_sum;
   logic head_opens;
   logic close_previous;
   logic take;
   logic open_new;
   logic close_own;
-  logic [UNIT_W:0] data_wide;
-  logic [UNIT_W:0] idle_wide;
   logic [UNIT_W-1:0] counted_data;
   logic [UNIT_W-1:0] counted_idle;
+
+  // Step of the open allocation's sums, a clock cycle behind the head
+  logic step_take_r;
+  logic step_close_previous_r;
+  logic step_close_own_r;
+  logic step_continue_r;
+  logic [UNIT_W-1:0] step_data_r;
+  logic [UNIT_W-1:0] step_idle_r;
+  logic step_invalid_r;
+  closed_t open_sum_r;
+  closed_t step_sum;
+  logic [UNIT_W:0] data_wide;
+  logic [UNIT_W:0] idle_wide;
 
   // Burst profile and the closing allocation's rate
   logic [PROFILE_W-1:0] burst_profile_r;
@@ -233,7 +242,7 @@ module cq_burst_acct
   assign close_own = take & (head.burst_end | head.lost);
   assign queue_pop = take;
 
-  // Count the head descriptor into its allocation
+  // Count the head descriptor's units
   always_comb begin
     counted_data = '0;
     counted_idle = '0;
@@ -244,18 +253,6 @@ module cq_burst_acct
         counted_data = head.length;
       end
     end
-    if (open_r) begin
-      data_wide = {1'b0, open_sum_r.data_units} + {1'b0, counted_data};
-      idle_wide = {1'b0, open_sum_r.idle_units} + {1'b0, counted_idle};
-      head_sum.invalid = open_sum_r.invalid;
-    end else begin
-      data_wide = {1'b0, counted_data};
-      idle_wide = {1'b0, counted_idle};
-      head_sum.invalid = 1'b0;
-    end
-    head_sum.data_units = data_wide[UNIT_W] ? UNIT_MAX : data_wide[UNIT_W-1:0];
-    head_sum.idle_units = idle_wide[UNIT_W] ? UNIT_MAX : idle_wide[UNIT_W-1:0];
-    head_sum.invalid = head_sum.invalid | head.header_error | head.lost | head.overflow_mark;
   end
 
   always_ff @(posedge i_clk) begin
@@ -268,9 +265,48 @@ module cq_burst_acct
     end
   end
 
+  // Register the step of the sums
+  // The head comes through the queue's read mux, which with the sums' adders did not fit one
+  // clock cycle, so the sums follow the head's steps one clock cycle later, in the same order.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_take_r <= 1'b0;
+      step_close_previous_r <= 1'b0;
+    end else begin
+      step_take_r <= take;
+      step_close_previous_r <= close_previous;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (take) begin
-      open_sum_r <= head_sum;
+      step_close_own_r <= close_own;
+      step_continue_r <= open_r;
+      step_data_r <= counted_data;
+      step_idle_r <= counted_idle;
+      step_invalid_r <= head.header_error | head.lost | head.overflow_mark;
+    end
+  end
+
+  // Add the step's units to the open allocation, or start it
+  always_comb begin
+    if (step_continue_r) begin
+      data_wide = {1'b0, open_sum_r.data_units} + {1'b0, step_data_r};
+      idle_wide = {1'b0, open_sum_r.idle_units} + {1'b0, step_idle_r};
+      step_sum.invalid = open_sum_r.invalid;
+    end else begin
+      data_wide = {1'b0, step_data_r};
+      idle_wide = {1'b0, step_idle_r};
+      step_sum.invalid = 1'b0;
+    end
+    step_sum.data_units = data_wide[UNIT_W] ? UNIT_MAX : data_wide[UNIT_W-1:0];
+    step_sum.idle_units = idle_wide[UNIT_W] ? UNIT_MAX : idle_wide[UNIT_W-1:0];
+    step_sum.invalid = step_sum.invalid | step_invalid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step_take_r) begin
+      open_sum_r <= step_sum;
     end
   end
 
@@ -308,18 +344,25 @@ module cq_burst_acct
   assign o_lookup_alloc_id = lookup_id_r;
 
   // Queue closed allocations and lookup answers in allocation order
-  assign closing_push = close_previous | close_own;
-  assign closing = close_previous ? open_sum_r : head_sum;
+  assign closing_push = step_close_previous_r | (step_take_r & step_close_own_r);
+  assign closing = step_close_previous_r ? open_sum_r : step_sum;
   assign closing_profile = close_previous ? burst_profile_r : head_profile;
   assign closing_shift = i_profile_shift[closing_profile];
 
   // Convert the closing sums from words to quanta at the profile's rate
-  // The conversion's carry chain does not fit behind the head sum's adder in one clock cycle, so
+  // The conversion's carry chain does not fit behind the sums' adders in one clock cycle, so
   // the sums and the rate looked up at the close are registered and converted in the next one.
   if (VARIANT == VARIANT_50G) begin : g_quanta
+    logic [SHIFT_W-1:0] step_shift_r;
     logic closing_push_r;
     closed_t converting;
     logic [SHIFT_W-1:0] converting_shift;
+
+    always_ff @(posedge i_clk) begin
+      if (close_previous || close_own) begin
+        step_shift_r <= closing_shift;
+      end
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -332,7 +375,7 @@ module cq_burst_acct
     always_ff @(posedge i_clk) begin
       if (closing_push) begin
         converting <= closing;
-        converting_shift <= closing_shift;
+        converting_shift <= step_shift_r;
       end
     end
 
@@ -427,6 +470,9 @@ module cq_burst_acct
   assign o_lost_burst = lost_burst_r;
 
 `ifndef SYNTHESIS
+  // A step of the sums is a take or a close of the previous allocation, never both
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(step_take_r && step_close_previous_r));
+
   // Pairing queues never overflow
   assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_push |-> !closed_full);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lookup_valid |-> !answer_full);
