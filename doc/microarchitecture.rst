@@ -1509,7 +1509,11 @@ An engine reads only ports it owns, so the two read ports never meet on one
 RAM. The unit registers ``i_pass_end`` and takes the binding table update and
 the clears of a pass end in the clock cycle after it, so they apply from the
 second clock cycle after ``i_pass_end``. ``i_cfg`` is registered too, so a
-change applies one clock cycle later.
+change applies one clock cycle later. A sync that meets a running pass of
+its own frame holds that frame's column back from the clear walker until the
+pass ends. The pass start and end come late from the engines, so the
+calendar compares both the running pass's frame and a starting pass's frame
+with the counter before the start picks one.
 
 The intake reads and writes one share's entry two clock cycles apart and
 keeps at most two shares between read and write, so it writes one share
@@ -1518,7 +1522,12 @@ every two or three clock cycles that the engine and the walker leave free
 the record's port it neither checks, reads nor writes, so every placement
 uses the counter after the sync. It follows the port's counter as
 ``i_frame_number`` plus ``i_sync``, which assumes that ``i_frame_number``
-moves only in the clock cycle after a sync.
+moves only in the clock cycle after a sync. Beside that view it registers
+the distance of the record's first frame from the counter. The first frame
+holds still while the record's shares are issued, so a share's distance is
+that distance plus the share's index, and the test whether the share's frame
+is open (a distance of 1 to 31) adds the low five bits only, which keeps the
+counter's subtract off the path to the read enable.
 
 The top level ANDs ``i_fc_valid`` and the unit's ready with ``init_done``,
 so the stream takes no record before every unit's init sweep has ended, as

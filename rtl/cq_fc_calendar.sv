@@ -61,7 +61,6 @@ module cq_fc_calendar
   // Running estimate pass and the column it holds back
   logic run_valid_r;
   logic [FRAME_NUM_W-1:0] run_frame_r;
-  logic [FRAME_NUM_W-1:0] run_frame;
   logic defer_valid_r;
   logic [FC_COLUMN_W-1:0] defer_col_r;
   logic defer_now;
@@ -90,9 +89,10 @@ module cq_fc_calendar
   assign o_updating = i_bind_take | disable_edge;
 
   // Hold back the column of a pass that overruns its sync
-  assign run_frame = i_pass_start ? i_pass_frame : run_frame_r;
-  assign defer_now = i_sync & (run_valid_r | i_pass_start) & ~i_pass_end &
-      (run_frame == i_frame_number);
+  // Both frames are compared with the counter before the pass start picks one, because the
+  // pass start and end come late from the engines.
+  assign defer_now = i_sync & ~i_pass_end & (i_pass_start ? (i_pass_frame == i_frame_number)
+      : (run_valid_r & (run_frame_r == i_frame_number)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

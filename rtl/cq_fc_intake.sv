@@ -45,6 +45,10 @@ module cq_fc_intake
   localparam logic [FRAME_NUM_W-1:0] OPEN_LAST = FRAME_NUM_W'(FC_COLUMNS - 1);
   localparam logic [FRAME_NUM_W-1:0] LATE_LIMIT = FRAME_NUM_W'(4);
 
+  if (FC_COLUMNS != 2 ** FC_COLUMN_W || K_W > FC_COLUMN_W) begin : g_open_check
+    $error("cq_fc_intake tests a share's frame open on the column bits of its distance");
+  end
+
   // One record as queued
   typedef struct packed {
     logic [PORT_W-1:0]       port;
@@ -117,6 +121,8 @@ module cq_fc_intake
   logic sync_p;
   logic [FRAME_NUM_W-1:0] counter;
   logic [FC_COLUMN_W-1:0] late_col_r;
+  logic [FRAME_NUM_W-1:0] first_distance_r;
+  logic [FC_COLUMN_W:0] issue_distance_low;
   logic issue_open;
   logic decide_b;
   logic write_ok;
@@ -268,6 +274,14 @@ module cq_fc_intake
     end
   end
 
+  // Keep the first frame's distance from the counter view beside it
+  // The first frame holds still while a record's shares are issued, so the distance of a share's
+  // frame is this distance plus the share's index, and the counter subtract stays off the path
+  // to the issue enable.
+  always_ff @(posedge i_clk) begin
+    first_distance_r <= first_r - frame_in - FRAME_NUM_W'(sync_p);
+  end
+
   // Leave the calendar alone in a clock cycle with a sync of the record's port, so that every
   // placement sees the counter after the sync and the live sync only gates the RAM enable
   assign counter = rec_count_r;
@@ -353,10 +367,20 @@ module cq_fc_intake
 
   // Issue share reads, at most two shares between read and write
   assign in_flight = 2'(read_d1_r) + 2'(read_d2_r) + 2'(wq_valid_r[0]) + 2'(wq_valid_r[1]);
+  assign issue_target = place(issue_frame_r, counter);
+
+  // Find whether the share's frame is open
+  // A frame is open at a distance of 1 to 31, so only the low five bits of the distance are
+  // added; the upper bits of the first frame's distance must then be all zeros, or all ones with
+  // a carry out of the low bits.
+  assign issue_distance_low = {1'b0, first_distance_r[FC_COLUMN_W-1:0]}
+      + (FC_COLUMN_W + 1)'(next_k_r);
+  assign issue_open = (issue_distance_low[FC_COLUMN_W-1:0] != '0)
+      && (issue_distance_low[FC_COLUMN_W] ? (&first_distance_r[FRAME_NUM_W-1:FC_COLUMN_W])
+      : (first_distance_r[FRAME_NUM_W-1:FC_COLUMN_W] == '0));
+
   // Look both candidate columns up before the placement compare picks one, which keeps the
   // column mux off the path from the counter to the issue enable
-  assign issue_target = place(issue_frame_r, counter);
-  assign issue_open = (issue_frame_r - counter != '0) && (issue_frame_r - counter <= OPEN_LAST);
   assign issue_col_pending = issue_open ? col_pending_p[issue_frame_r[FC_COLUMN_W-1:0]]
       : col_pending_p[late_col_r];
   assign issue = flight_r & (next_k_r < length_r) & (in_flight < 2'(IN_FLIGHT_MAX)) & free_p &
@@ -593,6 +617,12 @@ module cq_fc_intake
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       write_now |-> (wq_r[0].target - counter) != '0 &&
       (wq_r[0].target - counter) <= OPEN_LAST);
+
+  // The share to issue lies at the first frame's distance plus its index
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flight_r |-> issue_frame_r - counter == first_distance_r + FRAME_NUM_W'(next_k_r)
+      && issue_open == ((issue_frame_r - counter != '0)
+      && (issue_frame_r - counter <= OPEN_LAST)));
 
   // The counter view follows the sequencer's counter
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
