@@ -220,9 +220,17 @@ already decoded, so the counters take them two clock cycles after the
 engine's done. ``i_list_dropped`` (32 bits) adds to ``GUARANTEE_DROPS`` and
 raises ``IRQ.GUARANTEE_DROP`` when it is above 0. ``i_list_fc_dropped`` (32
 bits) adds to ``FC_DROPPED_UNITS`` and raises ``IRQ.FORECAST_DROP`` in the
-same way. A write to
-``LATENCY_MAX`` clears it in the next clock cycle, and a latency that arrives
-in the clock cycle of the write is kept.
+same way. Both counters add the figure in two halves of 16 bits, the upper
+half formed for both carries in, because a 32-bit carry chain behind the
+list's hit left too little of the clock cycle. A write to ``LATENCY_MAX``
+clears it in the next clock cycle, and a latency that arrives in the clock
+cycle of the write is kept.
+
+The port events (``cq_port_events_t``) and the replaced requests are
+registered once inside ``cq_regs`` too, so every event counts and raises its
+interrupt one clock cycle after its pulse. A miss, an overrun and a replaced
+request come straight from the frame sync inputs, and with the counters'
+carry chains behind them they left too little of the clock cycle.
 
 Each port's parameter, counter and utilization registers are held in its own
 ``cq_port_regs``. ``cq_regs`` decodes the address, hands the port its write

@@ -66,6 +66,25 @@ module cq_port_regs
   localparam logic [31:0] GAINS_RESET = 32'h0400_0400;
   localparam logic [27:0] POLL_RESET = 28'h408_0000;
   localparam logic [25:0] GUARANTEE_RESET = {10'd32, UNIT_W'(FRAME)};
+  localparam int HALF_COUNT_W = 16;
+
+  // Sum of a 32-bit counter and a list figure
+  // A 32-bit carry chain behind the list's hit is too long for the clock cycle, so each half is
+  // added apart, the upper half for both carries in, and the lower half's carry picks one.
+  function automatic logic [31:0] figure_sum(input logic [31:0] count, input logic [31:0] figure);
+    logic [  HALF_COUNT_W:0] lower;
+    logic [HALF_COUNT_W-1:0] upper_plain;
+    // The low bit of the carried sum only brings the carry in
+    // verilator lint_off UNUSEDSIGNAL
+    logic [  HALF_COUNT_W:0] upper_carried;
+    // verilator lint_on UNUSEDSIGNAL
+    lower = {1'b0, count[HALF_COUNT_W-1:0]} + {1'b0, figure[HALF_COUNT_W-1:0]};
+    upper_plain = count[31:HALF_COUNT_W] + figure[31:HALF_COUNT_W];
+    upper_carried = {count[31:HALF_COUNT_W], 1'b1} + {figure[31:HALF_COUNT_W], 1'b1};
+    return {
+      lower[HALF_COUNT_W] ? upper_carried[HALF_COUNT_W:1] : upper_plain, lower[HALF_COUNT_W-1:0]
+    };
+  endfunction
 
   // Parameters
   logic enable_r;
@@ -234,8 +253,7 @@ module cq_port_regs
   // Count events
   assign miss_count = {1'b0, i_events.miss} + {1'b0, i_replaced};
 
-  // Add to the miss count ahead of the events
-  // A replaced request arrives late, from the frame sync port, so it only picks one of the sums.
+  // Add to the miss count ahead of the events, which only pick one of the sums
   assign misses_one = misses_r + 32'd1;
   assign misses_two = misses_r + 32'd2;
 
@@ -301,7 +319,7 @@ module cq_port_regs
       if (i_list_hit) begin
         granted_units_r   <= i_list_granted;
         capacity_units_r  <= i_list_capacity;
-        guarantee_drops_r <= guarantee_drops_r + i_list_dropped;
+        guarantee_drops_r <= figure_sum(guarantee_drops_r, i_list_dropped);
       end
     end
   end
@@ -335,7 +353,7 @@ module cq_port_regs
       fc_refused_unbound_r <= fc_refused_unbound_r + 32'(i_fc_events.refused_unbound);
       fc_refused_disabled_r <= fc_refused_disabled_r + 32'(i_fc_events.refused_disabled);
       if (i_list_hit) begin
-        fc_dropped_units_r <= fc_dropped_units_r + i_list_fc_dropped;
+        fc_dropped_units_r <= figure_sum(fc_dropped_units_r, i_list_fc_dropped);
       end
     end
   end

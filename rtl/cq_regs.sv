@@ -269,6 +269,10 @@ ONUS_PER_PORT
   logic read_data_word;
   logic [DATA_INDEX_W-1:0] read_data_index;
 
+  // Port events, registered on the way in
+  cq_port_events_t [NUM_PORTS-1:0] events_r;
+  logic [NUM_PORTS-1:0] replaced_r;
+
   // List figures, registered on the way in
   logic [NUM_PORTS-1:0] deferred_hit_r;
   logic [NUM_PORTS-1:0] list_hit_r;
@@ -404,13 +408,27 @@ ONUS_PER_PORT
     end
   end
 
+  // Register the port events
+  // A miss, an overrun and a replaced request come straight from the frame sync inputs, and
+  // with their counters' carry chains behind them they missed the clock cycle, so every event
+  // is counted and raises its interrupt a clock cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      events_r   <= '0;
+      replaced_r <= '0;
+    end else begin
+      events_r   <= i_events;
+      replaced_r <= i_replaced;
+    end
+  end
+
   // Raise interrupts, clear on a write of one
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      miss_any[p] = i_events[p].miss | i_replaced[p];
-      overrun_any[p] = i_events[p].overrun;
-      fifo_overflow_any[p] = i_events[p].fifo_overflow;
-      quiet_late_any[p] = i_events[p].late_quiet | i_quiet_late[p];
+      miss_any[p] = events_r[p].miss | replaced_r[p];
+      overrun_any[p] = events_r[p].overrun;
+      fifo_overflow_any[p] = events_r[p].fifo_overflow;
+      quiet_late_any[p] = events_r[p].late_quiet | i_quiet_late[p];
       fc_late_any[p] = i_fc_events[p].late_share | i_fc_events[p].refused_old |
           i_fc_events[p].refused_horizon | i_fc_events[p].refused_unbound |
           i_fc_events[p].refused_disabled;
@@ -597,8 +615,8 @@ ONUS_PER_PORT
         .i_write_word     (write_decode.word[REG_OFFSET_W-1:0]),
         .i_write_mask     (write_mask),
         .i_write_bits     (write_bits),
-        .i_events         (i_events[p]),
-        .i_replaced       (i_replaced[p]),
+        .i_events         (events_r[p]),
+        .i_replaced       (replaced_r[p]),
         .i_latency_valid  (i_latency_valid[p]),
         .i_latency        (i_latency[p]),
         .i_frame_number   (i_frame_number[p]),
