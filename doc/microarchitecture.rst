@@ -225,9 +225,17 @@ already decoded, so the counters take them two clock cycles after the
 engine's done. ``i_list_dropped`` (32 bits) adds to ``GUARANTEE_DROPS`` and
 raises ``IRQ.GUARANTEE_DROP`` when it is above 0. ``i_list_fc_dropped`` (32
 bits) adds to ``FC_DROPPED_UNITS`` and raises ``IRQ.FORECAST_DROP`` in the
-same way. A write to
-``LATENCY_MAX`` clears it in the next clock cycle, and a latency that arrives
-in the clock cycle of the write is kept.
+same way. Both counters add the figure in two halves of 16 bits, the upper
+half formed for both carries in, because a 32-bit carry chain behind the
+list's hit left too little of the clock cycle. A write to ``LATENCY_MAX``
+clears it in the next clock cycle, and a latency that arrives in the clock
+cycle of the write is kept.
+
+The port events (``cq_port_events_t``) and the replaced requests are
+registered once inside ``cq_regs`` too, so every event counts and raises its
+interrupt one clock cycle after its pulse. A miss, an overrun and a replaced
+request come straight from the frame sync inputs, and with the counters'
+carry chains behind them they left too little of the clock cycle.
 
 Each port's parameter, counter and utilization registers are held in its own
 ``cq_port_regs``. ``cq_regs`` decodes the address, hands the port its write
@@ -590,17 +598,27 @@ queue overflow, an unmapped allocation, a header error and a lost
 descriptor, and drives ``o_overflow_sticky`` set by overflow until
 ``i_overflow_clear``.
 
+The unit decides at the head of its descriptor queue whether a descriptor
+is taken into the open allocation or first closes it, and registers that step
+with the descriptor's counted data and idle units and its invalid flags. The
+open allocation's saturated sums follow the steps one clock cycle later, in
+the same order, because the queue's read mux and the sums' adders did not fit
+one clock cycle together. A closed allocation therefore enters the pairing
+queue one clock cycle after the step that closes it. The lookup, the credits
+and the event pulses stay with the head.
+
 Each descriptor carries ``i_desc_profile`` through the queue. A burst-start
 descriptor sets the unit's burst profile (0 after reset), and the open
 allocation always has that profile, because only a burst start changes it and
 a burst start always opens an allocation. In the 25G/50G variant
-(``VARIANT = 2``) the clock cycle that closes an allocation looks the profile
-up in ``i_profile_shift`` (the port's active set, ``o_port_cfg[p].shift``)
-and registers the shift with the saturated word sums. The next clock cycle
-converts the sums to quanta, ``ceil(words / 2^(2 - s))``, and pushes them
-into the pairing queue, because the conversion's carry chain does not fit
-behind the sums' adder. The other variants push the sums in the closing clock
-cycle and ignore the profile.
+(``VARIANT = 2``) the step that closes an allocation looks the profile up in
+``i_profile_shift`` (the port's active set, ``o_port_cfg[p].shift``) and
+registers the shift. The next clock cycle registers it with the saturated
+word sums, and the one after converts the sums to quanta, ``ceil(words /
+2^(2 - s))``, and pushes them into the pairing queue, because the
+conversion's carry chain does not fit behind the sums' adders. The other
+variants push the sums in the clock cycle after the step and ignore the
+profile.
 
 Observation store
 -----------------
@@ -939,12 +957,16 @@ rides along to the selection in stage 15. The multiplies are split so that
 each stage holds at most one short product or one multi-operand sum. One
 multiplier forms ``Ssat x G``, ``Sidle x G`` and ``Sidle x D``, because its
 factor (``D`` for a snap, ``G`` otherwise) is selected in stage 4, a stage
-ahead of the first partial products. The header size ``H`` (2 units for
-XGS-PON and 5 for GPON) and the idle allowance ``A = H + 1`` are constants
-of ``VARIANT``. In the 25G/50G variant ``H`` is 1, 1 or 2 quanta by the rate
-shift of the T-CONT's ONU, which the estimate pass looks up one stage after
-the read, so the lane takes ``i_shift`` two clock cycles after ``i_valid``,
-with the T-CONT in stage 1, and carries ``H`` and ``A`` from stage 2.
+ahead of the first partial products. A sum of two 33-bit words in stages 11
+and 12 is a split sum: its lower 16 bits and its upper 17 bits are added
+apart, the upper part for both carries in, and the lower part's carry picks
+one, because a 33-bit carry chain left too little of the clock cycle. The
+header size ``H`` (2 units for XGS-PON and 5 for GPON) and the idle allowance
+``A = H + 1`` are constants of ``VARIANT``. In the 25G/50G variant ``H`` is
+1, 1 or 2 quanta by the rate shift of the T-CONT's ONU, which the estimate
+pass looks up one stage after the read, so the lane takes ``i_shift`` two
+clock cycles after ``i_valid``, with the T-CONT in stage 1, and carries ``H``
+and ``A`` from stage 2.
 
 .. list-table:: PI lane stages
    :header-rows: 1
@@ -983,9 +1005,10 @@ with the T-CONT in stage 1, and carries ``H`` and ``A`` from stage 2.
      - the error times each 2-bit digit of ``Kp`` and of ``Ki``, selected
        from the error, twice it and three times it
    * - 11
-     - the sums of the digits of each gain byte
+     - the sums of the digits of each gain byte, by two carry-save steps and a
+       split sum
    * - 12
-     - ``P`` and the unbounded increment
+     - ``P`` and the unbounded increment, by a split sum of the two bytes' sums
    * - 13
      - ``u`` and the bounded increment
    * - 14
@@ -997,8 +1020,9 @@ with the T-CONT in stage 1, and carries ``H`` and ``A`` from stage 2.
 Guaranteed allocator
 ~~~~~~~~~~~~~~~~~~~~
 
-``cq_guar_alloc`` takes the lane's outputs with the fixed size, interval,
-countdown, poll countdown, carry and carry age, and gives the fixed grant,
+``cq_guar_alloc`` takes the demand stage's outputs, among them the assured
+grant ``min(As, demand)``, with the fixed size, interval, countdown, poll
+countdown, carry and carry age, and gives the fixed grant,
 the new countdowns, ``g``, ``r``, the new carry and carry age,
 ``last_grant``, the units dropped and whether records were taken. The
 record budget is its one loop-carried value and is loaded at the start of
@@ -1010,6 +1034,24 @@ carry as dropped units. The zero test of the carry only selects the new age,
 so it stays off the adder's path. The aged units are added to the units that
 the carry cap drops after the output register, because the cap's compare
 chain already fills the second stage.
+
+The first stage registers the sum ``fixed + min(As, demand) + carry`` and,
+beside it, whether a poll is due and the poll size's record count, cap
+compare, carry and drops. The second stage raises the sum to the poll size
+when a poll is due and the sum is below it, by picking the poll size's
+figures, so the sum's adder ends the first stage. The second stage reads each
+compare straight from registers, the cap plus ``FRAME`` and the cap's record
+count among them. The raised total is below the cap when the sum and the
+poll size both are, and its record count is the larger of theirs, so the
+records are picked by one cap compare. The budget's compares with one to
+three records and what each leaves are formed from the budget register, and
+the records only pick them. The carry and the drops for a grant that fits
+the budget and for one that does not are both registered, and the budget
+compare picks one after the register. The estimate pass registers each
+T-CONT's dropped units once more before it adds them to the pass's figure,
+because that pick and the aged carry's add come first, so the figure is
+complete one clock cycle after the last write-back, long before the list is
+done.
 
 Rate rescale
 ~~~~~~~~~~~~
@@ -1495,7 +1537,11 @@ An engine reads only ports it owns, so the two read ports never meet on one
 RAM. The unit registers ``i_pass_end`` and takes the binding table update and
 the clears of a pass end in the clock cycle after it, so they apply from the
 second clock cycle after ``i_pass_end``. ``i_cfg`` is registered too, so a
-change applies one clock cycle later.
+change applies one clock cycle later. A sync that meets a running pass of
+its own frame holds that frame's column back from the clear walker until the
+pass ends. The pass start and end come late from the engines, so the
+calendar compares both the running pass's frame and a starting pass's frame
+with the counter before the start picks one.
 
 The intake reads and writes one share's entry two clock cycles apart and
 keeps at most two shares between read and write, so it writes one share
@@ -1504,7 +1550,12 @@ every two or three clock cycles that the engine and the walker leave free
 the record's port it neither checks, reads nor writes, so every placement
 uses the counter after the sync. It follows the port's counter as
 ``i_frame_number`` plus ``i_sync``, which assumes that ``i_frame_number``
-moves only in the clock cycle after a sync.
+moves only in the clock cycle after a sync. Beside that view it registers
+the distance of the record's first frame from the counter. The first frame
+holds still while the record's shares are issued, so a share's distance is
+that distance plus the share's index, and the test whether the share's frame
+is open (a distance of 1 to 31) adds the low five bits only, which keeps the
+counter's subtract off the path to the read enable.
 
 The top level ANDs ``i_fc_valid`` and the unit's ready with ``init_done``,
 so the stream takes no record before every unit's init sweep has ended, as
@@ -1593,10 +1644,10 @@ unstalled clock cycles: ``o_valid``, ``o_integral``, ``o_demand``,
 ``cq_guar_alloc #(VARIANT)``: ``i_stall``; ``i_pass_start`` loads the
 budget from ``i_budget`` [``COUNT_W``] and clears the first-refused record;
 ``i_valid``, ``i_index`` [``LOCAL_W``], ``i_active``, ``i_fixed_size``,
-``i_fixed_interval``, ``i_countdown`` [3], ``i_assured_scaled``,
-``i_demand``, ``i_forecast`` (no poll is due and the poll countdown
-becomes 0), ``i_carry``, ``i_grant_cap`` [``UNIT_W``] (``FRAME - GMAX -
-PLOAMU``), ``i_poll_size`` [``UNIT_W``], ``i_poll_interval``,
+``i_fixed_interval``, ``i_countdown`` [3], ``i_assured_grant``
+(``min(As, demand)``), ``i_demand``, ``i_forecast`` (no poll is due and the
+poll countdown becomes 0), ``i_carry``, ``i_grant_cap`` [``UNIT_W``]
+(``FRAME - GMAX - PLOAMU``), ``i_poll_size`` [``UNIT_W``], ``i_poll_interval``,
 ``i_poll_countdown`` [``POLL_W``], ``i_carry_age`` [``CARRY_AGE_W``].
 Outputs after exactly ``GUAR_LATENCY`` unstalled clock cycles: ``o_valid``,
 ``o_index``, ``o_countdown``, ``o_grant`` (``g``), ``o_records`` [2],
@@ -1615,14 +1666,19 @@ SLA entry), ``i_init`` (state initialized in this pass), ``i_reporting``
 ``i_report_occupancy`` [``OCCUPANCY_W``]; the state's ``i_dbru_seq``,
 ``i_dbru_age`` and ``i_remaining``; the lane's ``i_lo``, ``i_hi``,
 ``i_demand`` [``UNIT_W``], ``i_integral`` [``INTEGRAL_W``], ``i_climb``
-[``CLIMB_W``] and ``i_settle``; ``i_forecast`` and ``i_need`` [``UNIT_W``],
-the forecast frame and its ``lack``. Outputs: ``o_valid``, ``o_demand``,
-``o_alloc_demand`` (``i_need`` in a forecast frame, else ``o_demand``),
-``o_integral``, ``o_climb``, ``o_settle``, ``o_dbru_seq``, ``o_dbru_age``,
-``o_remaining``. The rule is the interface specification's reported demand,
+[``CLIMB_W``], ``i_settle`` and ``i_assured_scaled`` [``UNIT_W``];
+``i_forecast`` and ``i_need`` [``UNIT_W``], the forecast frame and its
+``lack``. Outputs: ``o_valid``, ``o_demand``, ``o_alloc_demand`` (``i_need``
+in a forecast frame, else ``o_demand``), ``o_assured_grant``
+(``min(i_assured_scaled, o_alloc_demand)``), ``o_integral``, ``o_climb``,
+``o_settle``, ``o_dbru_seq``, ``o_dbru_age``, ``o_remaining``. The rule is
+the interface specification's reported demand,
 which also clears climb and settle. An inactive T-CONT passes its demand,
 integral and state fields through unchanged. The first stage settles sequence, age, remaining occupancy and
-freshness, and the second clamps and picks the demand.
+freshness, and the second clamps and picks the demand. The second stage also
+forms the allocator's assured grant, a clock cycle ahead of the allocator,
+because the compare in front of the allocator's adder left too little of its
+clock cycle.
 
 ``cq_burst_packer #(VARIANT, PPE, ONUS_PER_PORT)``: ONU config port
 ``i_onu_we``, ``i_onu_re``, ``i_onu_addr`` [``PIE_W + OIDX_W``],
@@ -1944,10 +2000,11 @@ The side figures of ``cq_est_pipe`` carry the init flag and the report to
 ``EST_DBRU_STAGE``, where ``cq_dbru_demand`` takes them with the state's
 ``dbru_seq``, ``dbru_age`` and ``remaining``, the SLA entry's ``active`` and
 ``reporting`` bits, ``req.opens_cycle``, ``req.cfg.stale_limit`` and the
-lane's ``lo``, ``hi``, demand and integral. It stalls with ``est_hold``. The
-allocator takes its demand from ``o_alloc_demand``, and the lane's scaled assured
-figure and ``lo`` are delayed by ``DBRU_LATENCY`` registers that also hold on
-``est_hold``. The written state takes its integral and demand from the
+lane's ``lo``, ``hi``, scaled assured figure, demand and integral. It stalls
+with ``est_hold``. The allocator takes its demand from ``o_alloc_demand`` and
+its assured grant from ``o_assured_grant``, and the lane's ``lo`` is delayed
+by ``DBRU_LATENCY`` registers that also hold on ``est_hold``. The written
+state takes its integral and demand from the
 unit, and its ``dbru_seq``, ``dbru_age``, ``remaining``, ``climb`` and
 ``settle`` from the unit's outputs carried to ``EST_WRITE_STAGE``.
 
