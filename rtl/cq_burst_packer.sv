@@ -78,7 +78,6 @@ module cq_burst_packer
   localparam int LAYOUT_TURNAROUND = 4;
   localparam int TRIM_CYCLES = 4;
 
-  localparam int CFG_ADDR_W = PIE_W + OIDX_W;
   localparam int SUM_W = WORK_UNITS_W;
   localparam int BURST_W = 18;
   localparam int DATA_W = SUM_W + 1;
@@ -94,7 +93,6 @@ module cq_burst_packer
   localparam logic [UNIT_W-1:0] PLOAM_UNITS = UNIT_W'(ploamu_at(VARIANT, 0));
   localparam logic [COUNT_W:0] RECORD_LIMIT = (COUNT_W + 1)'(RECORDS_PER_FRAME);
   localparam logic [OIDX_W-1:0] LAST_ONU = OIDX_W'(ONUS_PER_PORT - 1);
-  localparam logic [PIE_W:0] PORT_END = (PIE_W + 1)'(PPE);
 
 
 
@@ -106,25 +104,14 @@ module cq_burst_packer
   logic place_open;
   logic place_trimmed;
 
-  // ONU config table
-  cq_onu_cfg_t onu_cfg_r[PPE][ONUS_PER_PORT];
-  cq_onu_cfg_t onu_rdata_r;
-  logic [PIE_W-1:0] cfg_access_port;
-  logic [OIDX_W-1:0] cfg_access_onu;
-  cq_onu_cfg_t cfg_access_read;
-  logic [ONUS_PER_PORT-1:0] start_ploam;
-  logic [ONUS_PER_PORT-1:0] ploam_r;
-  logic [PROFILE_W-1:0] layout_read;
-  logic [PROFILE_W-1:0] layout_profile_r;
-  logic layout_ploam_r;
-  logic [PROFILE_W-1:0] view_profile;
-  cq_onu_view_t view_r;
+  // Profile figures and walk config
+  logic [NUM_PROFILES-1:0][UNIT_W-1:0] profile_gap;
+  logic [NUM_PROFILES-1:0][SHIFT_W-1:0] profile_shift;
+  logic [NUM_PROFILES-1:0] profile_fec;
+  logic [PROFILE_W-1:0] walk_profile;
+  logic walk_ploam;
 
-  // Computation parameters
-  logic [PIE_W-1:0] port_r;
-  logic [NUM_PROFILES-1:0][UNIT_W-1:0] gap_r;
-  logic [NUM_PROFILES-1:0][SHIFT_W-1:0] shift_r;
-  logic [NUM_PROFILES-1:0] fec_r;
+  // Layout parameters
   logic [UNIT_W-1:0] quiet_start_r;
   logic [UNIT_W-1:0] quiet_end_r;
   logic [UNIT_W-1:0] spill_r;
@@ -151,24 +138,11 @@ module cq_burst_packer
   logic [OIDX_W-1:0] work_write_onu;
   cq_work_entry_t work_write_data;
 
-  // Accumulate read stage
-  logic acc_valid_r;
-  logic [OIDX_W-1:0] acc_onu_r;
-  logic [UNIT_W-1:0] acc_units_r;
-  logic [1:0] acc_records_r;
-  logic acc_forward;
-  logic [SUM_W-1:0] acc_base_units;
-  logic [COUNT_W-1:0] acc_base_records;
-
-  // Accumulate add stage
-  logic add_valid_r;
-  logic [OIDX_W-1:0] add_onu_r;
-  logic [UNIT_W-1:0] add_units_r;
-  logic [1:0] add_records_r;
-  logic [SUM_W-1:0] add_base_units_r;
-  logic [COUNT_W-1:0] add_base_records_r;
-  logic [SUM_W:0] acc_units_sum;
-  logic [COUNT_W:0] acc_records_sum;
+  // Accumulate
+  logic acc_read;
+  logic [OIDX_W-1:0] acc_onu;
+  logic acc_write;
+  logic [OIDX_W-1:0] acc_write_onu;
   cq_work_entry_t acc_entry;
 
   // Layout walk
@@ -311,94 +285,42 @@ module cq_burst_packer
     $error("cq_burst_packer needs PPE from 1 to %0d", MAX_PORTS / 2);
   end
 
-  // Write the shadow index and PLOAM request, and take the shadow indices at a commit
-  // Rows beyond PPE read as zero.
-  assign cfg_access_port = i_onu_addr[CFG_ADDR_W-1:OIDX_W];
-  assign cfg_access_onu  = i_onu_addr[OIDX_W-1:0];
+  cq_packer_config #(
+      .PPE          (PPE),
+      .ONUS_PER_PORT(ONUS_PER_PORT)
+  ) u_config (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_onu_we      (i_onu_we),
+      .i_onu_re      (i_onu_re),
+      .i_onu_addr    (i_onu_addr),
+      .i_onu_wdata   (i_onu_wdata),
+      .o_onu_rdata   (o_onu_rdata),
+      .i_comp_start  (i_comp_start),
+      .i_commit      (i_commit),
+      .i_port        (i_port),
+      .i_gap         (i_gap),
+      .i_shift       (i_shift),
+      .i_fec         (i_fec),
+      .o_gap         (profile_gap),
+      .o_shift       (profile_shift),
+      .o_fec         (profile_fec),
+      .i_charge_en   (i_charge_en),
+      .i_charge_onu  (i_charge_onu),
+      .o_onu_view    (o_onu_view),
+      .i_walk_onu    (walk_onu_nxt),
+      .o_walk_profile(walk_profile),
+      .o_walk_ploam  (walk_ploam)
+  );
 
-  always_ff @(posedge i_clk) begin
-    for (int port = 0; port < PPE; port++) begin
-      if (!i_rst_n) begin
-        for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
-          onu_cfg_r[port][onu] <= '0;
-        end
-      end else begin
-        if (i_comp_start && i_commit && (i_port == PIE_W'(port))) begin
-          for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
-            onu_cfg_r[port][onu].profile <= onu_cfg_r[port][onu].shadow_profile;
-          end
-        end
-        if (i_onu_we && (cfg_access_port == PIE_W'(port))) begin
-          onu_cfg_r[port][cfg_access_onu].shadow_profile <= i_onu_wdata.shadow_profile;
-          onu_cfg_r[port][cfg_access_onu].ploam_request  <= i_onu_wdata.ploam_request;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    cfg_access_read = '0;
-    layout_read = '0;
-    view_profile = '0;
-    start_ploam = '0;
-    for (int port = 0; port < PPE; port++) begin
-      if (cfg_access_port == PIE_W'(port)) begin
-        cfg_access_read = onu_cfg_r[port][cfg_access_onu];
-      end
-      if (port_r == PIE_W'(port)) begin
-        layout_read  = onu_cfg_r[port][walk_onu_nxt].profile;
-        view_profile = onu_cfg_r[port][i_charge_onu].profile;
-      end
-      if (i_port == PIE_W'(port)) begin
-        for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
-          start_ploam[onu] = onu_cfg_r[port][onu].ploam_request;
-        end
-      end
-    end
-  end
-
+  // Sample the layout parameters
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      onu_rdata_r <= '0;
-    end else if (i_onu_re) begin
-      onu_rdata_r <= cfg_access_read;
-    end
-  end
-
-  assign o_onu_rdata = onu_rdata_r;
-
-  // Take the PLOAM requests of the port at the computation start
-  // The estimate pass charges them and the layout sizes bursts with them, so both see one value.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ploam_r <= '0;
-    end else if (i_comp_start) begin
-      ploam_r <= start_ploam;
-    end
-  end
-
-  // Read the walk's ONU profile and PLOAM request a clock cycle ahead
-  always_ff @(posedge i_clk) begin
-    layout_profile_r <= layout_read;
-    layout_ploam_r   <= ploam_r[walk_onu_nxt];
-  end
-
-  // Sample the computation parameters
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      port_r <= '0;
-      gap_r <= '0;
-      shift_r <= '0;
-      fec_r <= '0;
       quiet_start_r <= '0;
       quiet_end_r <= '0;
       spill_r <= '0;
       onu_start_r <= '0;
     end else if (i_comp_start) begin
-      port_r <= i_port;
-      gap_r <= i_gap;
-      shift_r <= i_shift;
-      fec_r <= i_fec;
       quiet_start_r <= i_quiet_start;
       quiet_end_r <= i_quiet_end;
       spill_r <= i_spill;
@@ -406,27 +328,12 @@ module cq_burst_packer
     end
   end
 
-  // Look up the figures in force of an ONU
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      view_r <= '0;
-    end else if (i_charge_en) begin
-      view_r.profile <= view_profile;
-      view_r.gap <= gap_r[view_profile];
-      view_r.shift <= shift_r[view_profile];
-      view_r.fec <= fec_r[view_profile];
-      view_r.ploam_request <= ploam_r[i_charge_onu];
-    end
-  end
-
-  assign o_onu_view = view_r;
-
   // Share one work table read port between the phases
   // The address is formed a clock cycle early from the inputs of the placement, walk and
   // accumulate registers, so the table's read mux starts at a register. The phases never
   // overlap, and the accumulate ONU holds the port whenever no placement or walk runs.
   always_comb begin
-    read_onu_nxt = i_acc_valid ? i_acc_onu : acc_onu_r;
+    read_onu_nxt = i_acc_valid ? i_acc_onu : acc_onu;
     if (i_place_valid) begin
       read_onu_nxt = i_place_onu;
     end else if (i_layout_start) begin
@@ -487,64 +394,24 @@ module cq_burst_packer
 
   assign work_read = place_forward_r ? place_write_entry_r : table_read;
 
-  // Register accumulate inputs
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      acc_valid_r <= 1'b0;
-    end else begin
-      acc_valid_r <= i_acc_valid && ((i_acc_records != '0) || i_acc_surplus);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_acc_valid) begin
-      acc_onu_r <= i_acc_onu;
-      acc_units_r <= i_acc_units;
-      acc_records_r <= i_acc_records;
-    end
-  end
-
-  // Read the ONU's sums, or take them from the add stage when it holds the same ONU
-  // The add stage writes the table at the end of this clock cycle, so the read here is one
-  // accumulation behind for that ONU.
-  assign acc_forward = add_valid_r && (add_onu_r == acc_onu_r);
-
-  always_comb begin
-    if (acc_forward) begin
-      acc_base_units   = acc_entry.units_cursor;
-      acc_base_records = acc_entry.records_slot;
-    end else begin
-      acc_base_units   = work_read_holds ? work_read.units_cursor : '0;
-      acc_base_records = work_read_holds ? work_read.records_slot : '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      add_valid_r <= 1'b0;
-    end else begin
-      add_valid_r <= acc_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (acc_valid_r) begin
-      add_onu_r <= acc_onu_r;
-      add_units_r <= acc_units_r;
-      add_records_r <= acc_records_r;
-      add_base_units_r <= acc_base_units;
-      add_base_records_r <= acc_base_records;
-    end
-  end
-
-  // Add into the ONU with saturation
-  always_comb begin
-    acc_units_sum = {1'b0, add_base_units_r} + (SUM_W + 1)'(add_units_r);
-    acc_records_sum = {1'b0, add_base_records_r} + (COUNT_W + 1)'(add_records_r);
-    acc_entry = '0;
-    acc_entry.units_cursor = acc_units_sum[SUM_W] ? '1 : acc_units_sum[SUM_W-1:0];
-    acc_entry.records_slot = acc_records_sum[COUNT_W] ? '1 : acc_records_sum[COUNT_W-1:0];
-  end
+  cq_packer_acc #(
+      .ONUS_PER_PORT(ONUS_PER_PORT)
+  ) u_acc (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_acc_valid  (i_acc_valid),
+      .i_acc_onu    (i_acc_onu),
+      .i_acc_units  (i_acc_units),
+      .i_acc_records(i_acc_records),
+      .i_acc_surplus(i_acc_surplus),
+      .o_read       (acc_read),
+      .o_read_onu   (acc_onu),
+      .i_work_read  (work_read),
+      .i_work_holds (work_read_holds),
+      .o_write      (acc_write),
+      .o_write_onu  (acc_write_onu),
+      .o_write_entry(acc_entry)
+  );
 
   // Walk the ONUs of the port
   always_comb begin
@@ -576,10 +443,10 @@ module cq_burst_packer
   // The head is the gap, the PLOAMu and, with FEC, one parity: a burst whose start leaves no
   // more than the head before the frame end has no room for data beyond the PLOAMu.
   always_comb begin
-    walk_gap = gap_r[layout_profile_r];
-    walk_shift = (VARIANT == VARIANT_50G) ? shift_r[layout_profile_r] : '0;
-    walk_fec = fec_r[layout_profile_r];
-    walk_first = layout_ploam_r ? PLOAM_UNITS << walk_shift : '0;
+    walk_gap = profile_gap[walk_profile];
+    walk_shift = (VARIANT == VARIANT_50G) ? profile_shift[walk_profile] : '0;
+    walk_fec = profile_fec[walk_profile];
+    walk_first = walk_ploam ? PLOAM_UNITS << walk_shift : '0;
     walk_parity = walk_fec ? UNIT_W'(PARITY_BASE) << walk_shift : '0;
     walk_head = SUM_W'(walk_gap) + SUM_W'(walk_first) + SUM_W'(walk_parity);
     walk_data = DATA_W'(work_read.units_cursor) + DATA_W'(walk_first);
@@ -601,8 +468,8 @@ module cq_burst_packer
     size_onu_r <= walk_onu_r;
     size_holds_r <= work_read_holds;
     size_records_r <= work_read.records_slot;
-    size_profile_r <= layout_profile_r;
-    size_ploam_r <= layout_ploam_r;
+    size_profile_r <= walk_profile;
+    size_ploam_r <= walk_ploam;
     size_shift_r <= walk_shift;
     size_fec_r <= walk_fec;
     size_gap_r <= walk_gap;
@@ -936,9 +803,9 @@ module cq_burst_packer
     work_write = 1'b0;
     work_write_onu = put_onu_r;
     work_write_data = put_entry;
-    if (add_valid_r) begin
+    if (acc_write) begin
       work_write = 1'b1;
-      work_write_onu = add_onu_r;
+      work_write_onu = acc_write_onu;
       work_write_data = acc_entry;
     end else if (place_write_r) begin
       work_write = 1'b1;
@@ -965,8 +832,8 @@ module cq_burst_packer
       holds_r <= '0;
     end else if (i_comp_start) begin
       holds_r <= '0;
-    end else if (acc_valid_r) begin
-      holds_r[acc_onu_r] <= 1'b1;
+    end else if (acc_read) begin
+      holds_r[acc_onu] <= 1'b1;
     end
   end
 
@@ -1062,31 +929,16 @@ module cq_burst_packer
 
   // The early read address is the ONU of the phase that reads
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (acc_valid_r | place_read | walk_r) |-> work_read_onu == (place_read ? place_onu
-      : (walk_r ? walk_onu_r : acc_onu_r)));
+      (acc_read | place_read | walk_r) |-> work_read_onu == (place_read ? place_onu
+      : (walk_r ? walk_onu_r : acc_onu)));
 
   // The one-hot select matches the read address
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (acc_valid_r | place_read | walk_r) |-> read_select_r == ONUS_PER_PORT'(1) << read_onu_r);
+      (acc_read | place_read | walk_r) |-> read_select_r == ONUS_PER_PORT'(1) << read_onu_r);
 
   // The PLOAMu owed read ahead is the table's, where a placement reads an ONU that holds records
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       place_read && work_read_holds |-> ploam_read_r == work_r[read_onu_r].ploam_owed);
-
-  // The profile and PLOAM request read ahead are the walked ONU's
-  logic [PROFILE_W-1:0] layout_live;
-
-  always_comb begin
-    layout_live = '0;
-    for (int port = 0; port < PPE; port++) begin
-      if (port_r == PIE_W'(port)) begin
-        layout_live = onu_cfg_r[port][walk_onu_r].profile;
-      end
-    end
-  end
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      walk_r |-> (layout_profile_r == layout_live) && (layout_ploam_r == ploam_r[walk_onu_r]));
 
   // The forward select is the held write's ONU against the read address
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1094,22 +946,20 @@ module cq_burst_packer
 
   // A held placement write and the trimmed burst's write meet no other writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_write_r |-> !add_valid_r && !put_valid_r && !trim_write_r);
+      place_write_r |-> !acc_write && !put_valid_r && !trim_write_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      trim_write_r |-> !add_valid_r && !put_valid_r && trim_seen_r);
+      trim_write_r |-> !acc_write && !put_valid_r && trim_seen_r);
 
   // One phase uses the work table at a time
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {acc_valid_r | add_valid_r, place_read, layout_busy}
+      {acc_read | acc_write, place_read, layout_busy}
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_layout_start | i_comp_start) |-> !layout_busy);
 
   // The last accumulation is written before the walk reads the table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_layout_start | i_comp_start) |-> !acc_valid_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_comp_start |-> {1'b0, i_port} < PORT_END);
+      (i_layout_start | i_comp_start) |-> !acc_read);
 
   // The layout takes its stated length, longer only after a trim with FEC
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1119,10 +969,6 @@ module cq_burst_packer
   // A trim leaves the cursor at the frame end, so no later burst is trimmed
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_seen_r |-> cursor_r == FRAME_UNITS);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_fec |-> !trim_seen_r);
-
-  // Surplus units without records go to an ONU that holds records
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      acc_valid_r && (acc_records_r == '0) |-> work_read_holds);
 
   // A trimmed grant ends its burst at the frame end, or with FEC less than a parity before it
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
