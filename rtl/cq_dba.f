@@ -33,6 +33,8 @@ rtl/cq_place_pipe.sv
 rtl/cq_fec_divmod.sv
 rtl/cq_packer_config.sv
 rtl/cq_packer_acc.sv
+rtl/cq_burst_trim.sv
+rtl/cq_burst_layout.sv
 rtl/cq_burst_place.sv
 rtl/cq_burst_packer.sv
 rtl/cq_pass_ctrl.sv
