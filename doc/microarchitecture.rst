@@ -848,14 +848,14 @@ pass copies each active entry into the other bank.
 The engine pops a request and pulses ``o_list_start`` two clock cycles
 later. The pass lengths for ``T`` T-CONTs are in the table below. From
 ``o_list_start`` to ``o_list_done`` a computation takes ``2T +
-ONUS_PER_PORT + 46 + R x (T + 35)`` clock cycles for ``R`` running rounds
+ONUS_PER_PORT + 50 + R x (T + 35)`` clock cycles for ``R`` running rounds
 (0 to 4), plus one per extra record, one per software slot granted in the
 estimate or placement pass, four when the layout trims a burst with FEC
 (at most once a list, because a trim moves the layout's cursor to the frame
 end), and the surplus allocator's holds (only with FEC, at most 111, see
 Surplus allocator), and the next request starts three clock cycles after
 ``o_list_done``. With every round running this is ``6T + ONUS_PER_PORT +
-186``: 6,586 clock cycles for an XGS-PON port and 3,386 for a GPON port. An engine serves ``PPE`` ports one after the other, so at full
+190``: 6,590 clock cycles for an XGS-PON port and 3,390 for a GPON port. An engine serves ``PPE`` ports one after the other, so at full
 population with every round running, 512 extra records per list and the
 slot rate at its bound (one in 16 clock cycles of the two passes), the last
 list of an engine is complete about 28,900 (XGS-PON) and 31,700 (GPON)
@@ -888,12 +888,19 @@ deadline itself.
      - 1
      - ``C = 0`` or ``W = 0``
    * - layout
-     - ``ONUS_PER_PORT + 5``
+     - ``ONUS_PER_PORT + 7``
      - one to start, then the packer's walk and turnaround, plus 4 when a
        burst with FEC is trimmed
    * - placement pass
-     - ``T + 7``
-     - plus one per extra record of a split grant, then two to finish
+     - ``T + 9``
+     - the packer's ``PLACE_LATENCY`` of four, plus one per extra record of
+       a split grant, then two to finish
+
+The layout and the placement pass each take two clock cycles of their own
+for the clock: the packer registers the codeword count and the burst length
+before it turns a burst into limits on the cursor, and it fetches a placed
+ONU's work entry into a register and forms the grant's figures ahead of the
+placement (see Burst packer).
 
 Landed RAM, observation and report data wait in short queues, because
 a slot can freeze the pipeline after a read is issued. A slot is held while
@@ -1164,9 +1171,28 @@ those of the table above.
 Burst packer
 ~~~~~~~~~~~~
 
-``cq_burst_packer`` holds the ONU config table of its engine (flops, with
-the software port) and the ONU work table of the current port (flops with a
-valid vector that clears in one clock cycle at ``i_comp_start``).
+``cq_burst_packer`` holds the ONU work table of the current port (flops with
+a valid vector that clears in one clock cycle at ``i_comp_start``), shares
+its read port between the phases and connects the units below.
+
+.. list-table:: Units of the burst packer
+   :header-rows: 1
+
+   * - Unit
+     - Work
+   * - ``cq_packer_config``
+     - the ONU config table of the engine (flops, with the software port),
+       the commit copy, the PLOAM requests taken at the computation start,
+       the profile figures and the ONU view
+   * - ``cq_packer_acc``
+     - the accumulate read and add stages
+   * - ``cq_burst_layout``
+     - the layout walk, the burst figures, the limits on the cursor, the
+       loop and the write-back
+   * - ``cq_burst_trim``
+     - the data limit of a trimmed burst with FEC, inside the layout
+   * - ``cq_burst_place``
+     - the placement of grants and their records
 
 * Computation start: ``i_comp_start`` samples the request's gaps, rate
   shifts and FEC enables of the four profiles (``i_gap``, ``i_shift``,
@@ -1202,34 +1228,41 @@ valid vector that clears in one clock cycle at ``i_comp_start``).
   write-back and the layout start.
 * Layout: ``i_layout_start``, then ``o_layout_done`` with
   ``o_deferred_count``, ``o_gap_total`` and ``o_records_used`` exactly
-  ``ONUS_PER_PORT + 4`` clock cycles later, plus 4 when a burst with FEC is
+  ``ONUS_PER_PORT + 6`` clock cycles later, plus 4 when a burst with FEC is
   trimmed, which happens at most once a layout. The last work entry is
   written in the clock cycle of ``o_layout_done``.
 * Placement: ``i_place_valid``, ``i_place_onu``, ``i_place_units``,
   ``i_place_records``, ``i_place_alloc_id``, ``i_place_dbru``. The engine
   leaves ``r - 1`` idle clock cycles after a T-CONT with ``r`` records. The
-  packer writes the records (``o_rec_valid``, ``o_rec_slot``, ``o_rec``) and
-  answers ``o_place_deferred`` a fixed number of clock cycles after the
-  input, stated in the module. A placement writes its ONU's work entry one
-  clock cycle after the read, and a read of the same ONU in that clock cycle
-  takes the held entry.
+  packer answers ``o_place_deferred`` ``PLACE_LATENCY`` (4) clock cycles
+  after the input and writes record ``k`` of the grant (``o_rec_valid``,
+  ``o_rec_slot``, ``o_rec``) ``k`` clock cycles later. A placement fetches
+  its ONU's work entry into a register a clock cycle before it places the
+  grant and writes the entry back a clock cycle after. A fetch takes the
+  entry that the placement of the same clock cycle or the held write is
+  about to write for its ONU instead of the table's, so T-CONTs of one ONU
+  may follow one another in every clock cycle.
 * ``o_granted_units`` is the sum of the placed record sizes.
 
-The layout walks one ONU per clock cycle through five stages: the work table
-read, the multiply, the burst figures, the loop and the write-back. The read
-stage adds the PLOAMu to the ONU's granted units (``D = d0 + sum of Gt``),
-and the multiply stage multiplies ``D`` by the reciprocal of the variant's
-smallest ``K``. Kept on the read stage, the multiply left 0 ps to spare by the
-layout estimate at 32 ONUs (``make synth BUILD=small TOP=cq_burst_packer``),
-and the read grows with the ONUs. The figures stage corrects the quotient,
-forms ``B = gap + D + ceil(D / K) x P`` and the head, ``gap + d0``, plus one
-parity when the profile has FEC, and turns them into limits on the cursor. A burst that
-does not fit whole is placed when its start lies before ``FRAME - head``,
-which is ``FIT(FRAME - start - gap) > d0`` without a division in the loop.
-Every trim moves the cursor to the frame end, so every later burst of the
-frame is deferred and the record slots that the trimmed burst leaves unused
-are the last ones of the list. A trimmed burst without FEC ends at the frame
-end and takes the room after its gap as its data limit.
+The layout walks one ONU per clock cycle through seven stages: the work
+table read, the multiply, the correction, the burst length, the limits, the
+loop and the write-back. The read stage adds the PLOAMu to the ONU's granted
+units (``D = d0 + sum of Gt``), and the multiply stage multiplies ``D`` by
+the reciprocal of the variant's smallest ``K``. Kept on the read stage, the
+multiply left 0 ps to spare by the layout estimate at 32 ONUs (``make synth
+BUILD=small TOP=cq_burst_packer``), and the read grows with the ONUs. The
+correction stage corrects the quotient and registers it. The burst stage
+forms ``B = gap + D + ceil(D / K) x P`` and the limits stage turns ``B``
+and the head, ``gap + d0`` plus one parity when the profile has FEC, into
+limits on the cursor. The correction, the parity and the limits took too
+much of the clock cycle together in the 25G/50G variant, so each has a stage
+of its own. A burst that does not fit whole is placed when its start lies
+before ``FRAME - head``, which is ``FIT(FRAME - start - gap) > d0`` without a
+division in the loop. Every trim moves the cursor to the frame end, so every
+later burst of the frame is deferred and the record slots that the trimmed
+burst leaves unused are the last ones of the list. A trimmed burst without
+FEC ends at the frame end and takes the room after its gap as its data
+limit.
 
 A trimmed burst with FEC needs ``FIT`` of a room that depends on the cursor.
 The cursor does not wait for it, so the loop keeps its pace of one ONU per
@@ -1245,17 +1278,26 @@ first record's start (the burst start plus the gap), its record base, the
 burst's data limit ``Dl``, the rate shift and the FEC enable.
 
 The placement keeps, per ONU, the start of the next record including the
-parity of the codewords already completed, the data still allowed (``Dl - x``)
-and the fill of the open codeword (``x mod K``). A whole grant that is followed
-by another T-CONT of the same ONU in the next clock cycle needs the next start
-from the work table read alone, so the grant is divided by ``K`` on its input
-(product) and beside the table read (correction), and the read only adds the
-fill, compares it with ``K`` and ``2K`` and adds the parity of the codewords
-completed. In the 25G/50G variant ``floor(g / (K x 2^s))`` is the quotient of
-the smallest ``K`` shifted right by ``s``, and the bits shifted out return to
-the remainder. Split records take the codewords of ``SPLIT`` units (with or
-without the PLOAMu) from constants of each rate shift. Record timing and
-``PLACE_LATENCY`` are those of release 1.1.
+parity of the codewords already completed, the data still allowed (``Dl -
+x``) and the fill of the open codeword (``x mod K``). It runs in four
+stages: the input, the fetch, the placement and the records. The input stage
+registers the grant and multiplies it by the reciprocal of ``K``, and the
+fetch stage corrects the quotient while the work table is read. In the
+25G/50G variant ``floor(g / (K x 2^s))`` is the quotient of the smallest
+``K`` shifted right by ``s``, and the bits shifted out return to the
+remainder. The fetch stage forms, for every rate shift with and without the
+PLOAMu, the units needed, the size of the first record, the fill to add and
+the reach (the units and the parity of the codewords that the grant
+completes by itself), and the entry it fetches picks one set. A whole grant
+that is followed by another T-CONT of the same ONU in the next clock cycle
+needs the next start from the fetched entry alone, so the placement stage
+only adds the fill, compares it with ``K`` and ``2K`` and picks the end for
+none, one or two more codewords, which it forms beside the compares. Split
+records take the codewords of ``SPLIT`` units (with or without the PLOAMu)
+from constants of each rate shift. The placement's latency ``PLACE_LATENCY``
+is four clock cycles: the fetch register and the grant's figures keep the
+table read, the forward select and the shift select off the placement
+stage, whose result also feeds the next fetch.
 
 The packer at full XGS-PON size meets the 2,353 ps clock by the layout
 estimate with 34 ps to spare (``make synth BUILD=xgs TOP=cq_burst_packer``),
@@ -1271,14 +1313,14 @@ through the codeword count to the held write. The work table holds 60 bits per O
      - Where
      - Divider
    * - ``ceil(D / K) x P`` of the burst length
-     - multiply and figures stages of the layout
-     - by ``K``, product in the multiply stage, correction in the figures
-       stage
+     - multiply, correction and burst stages of the layout
+     - by ``K``, product in the multiply stage, correction in the
+       correction stage
    * - ``FIT(FRAME - start - gap)`` of a trimmed burst with FEC
      - beside the loop, ready 4 clock cycles after the trim
      - by ``K + P``, one stage each for the product and the correction
    * - codewords completed by a whole grant
-     - placement, input and read stages
+     - input, fetch and placement stages of the placement
      - by ``K``, product on the input, correction beside the table read
 
 ``cq_fec_divmod #(WIDTH, DIVISOR, SHIFT_W, LATENCY)`` gives ``floor(x /
@@ -1292,15 +1334,15 @@ use it with ``SHIFT_W = 1`` and the shift tied to 0.
 The packer's FEC arithmetic is tested alone through a testbench harness,
 ``cq_fec_calc_harness`` in ``dv/tests/harness``, which is not part of the
 design. It holds the three dividers of the table above with the packer's
-parameters (16 bits wide) and forms the burst length ``L(x)`` as the figures
+parameters (16 bits wide) and forms the burst length ``L(x)`` as the burst
 stage does, ``floor(x / K) x P`` as the placement does for an empty open
 codeword, and ``FIT(x)`` as the trim does. It takes ``i_units``, ``i_shift``
 and ``i_fec`` and gives ``o_length``, ``o_parity`` and ``o_fit`` three clock
 cycles later with ``o_valid``. Registry rows compile it from its own file list,
 ``dv/tests/harness/harness.f``, which lint, synthesis lint and synthesis never
 read. The harness repeats the packer's expressions instead of instancing
-them, so a change to these figures in ``cq_burst_packer`` or
-``cq_burst_place`` must be made in the harness too.
+them, so a change to these figures in ``cq_burst_layout``, ``cq_burst_trim``
+or ``cq_burst_place`` must be made in the harness too.
 
 Statistics
 ----------

@@ -46,7 +46,7 @@ module cq_burst_layout
   // o_layout_done comes ONUS_PER_PORT + LAYOUT_TURNAROUND clock cycles after
   // i_layout_start, plus TRIM_CYCLES when a burst with FEC is trimmed, which happens at most
   // once a layout. The last work table write lands in the clock cycle of o_layout_done.
-  localparam int LAYOUT_TURNAROUND = 4;
+  localparam int LAYOUT_TURNAROUND = 6;
   localparam int TRIM_CYCLES = 4;
 
   localparam int SUM_W = WORK_UNITS_W;
@@ -91,6 +91,21 @@ module cq_burst_layout
   logic [UNIT_W-1:0] size_dividend_r;
   logic [DIV_SHIFT_W-1:0] size_div_shift;
 
+  // Layout codeword count
+  logic count_valid_r;
+  logic count_last_r;
+  logic [OIDX_W-1:0] count_onu_r;
+  logic count_holds_r;
+  logic [COUNT_W-1:0] count_records_r;
+  logic [PROFILE_W-1:0] count_profile_r;
+  logic count_ploam_r;
+  logic [SHIFT_W-1:0] count_shift_r;
+  logic count_fec_r;
+  logic [UNIT_W-1:0] count_gap_r;
+  logic [SUM_W-1:0] count_data_r;
+  logic [BURST_W-1:0] count_base_r;
+  logic [SUM_W-1:0] count_head_r;
+
   // Layout burst figures
   logic fig_valid_r;
   logic fig_last_r;
@@ -119,6 +134,21 @@ module cq_burst_layout
   logic [BURST_W-1:0] fig_parity;
   logic [BURST_W-1:0] fig_burst;
 
+  // Layout burst length
+  logic burst_valid_r;
+  logic burst_last_r;
+  logic [OIDX_W-1:0] burst_onu_r;
+  logic burst_holds_r;
+  logic [COUNT_W-1:0] burst_records_r;
+  logic [PROFILE_W-1:0] burst_profile_r;
+  logic burst_ploam_r;
+  logic [SHIFT_W-1:0] burst_shift_r;
+  logic burst_fec_r;
+  logic [UNIT_W-1:0] burst_gap_r;
+  logic [SUM_W-1:0] burst_data_r;
+  logic [SUM_W-1:0] burst_head_r;
+  logic [BURST_W-1:0] burst_length_r;
+
   // Layout limits
   logic lim_valid_r;
   logic lim_last_r;
@@ -141,8 +171,8 @@ module cq_burst_layout
   logic lim_head_ok_r;
   logic [UNIT_W-1:0] lim_head_limit_r;
   logic lim_late_head_fits_r;
-  logic [BURST_W:0] fig_late_end;
-  logic [SUM_W:0] fig_late_head_end;
+  logic [BURST_W:0] burst_late_end;
+  logic [SUM_W:0] burst_late_head_end;
 
   // Layout loop
   logic [UNIT_W-1:0] cursor_r;
@@ -273,15 +303,16 @@ module cq_burst_layout
   end
 
   // Count the codewords of the burst's data
-  // The multiply runs a stage after the table read and the correction in the next. Data above
-  // 65,535 units is divided as 65,535, whose burst is already longer than a frame.
+  // The multiply runs a stage after the table read and the correction in the next, each with a
+  // register after it. Data above 65,535 units is divided as 65,535, whose burst is already
+  // longer than a frame.
   assign size_div_shift = DIV_SHIFT_W'(size_shift_r);
 
   cq_fec_divmod #(
       .WIDTH  (UNIT_W),
       .DIVISOR(DATA_BASE),
       .SHIFT_W(DIV_SHIFT_W),
-      .LATENCY(1)
+      .LATENCY(2)
   ) u_data_div (
       .i_clk      (i_clk),
       .i_enable   (1'b1),
@@ -293,26 +324,50 @@ module cq_burst_layout
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fig_valid_r <= 1'b0;
-      fig_last_r  <= 1'b0;
+      count_valid_r <= 1'b0;
+      count_last_r  <= 1'b0;
     end else begin
-      fig_valid_r <= size_valid_r;
-      fig_last_r  <= size_last_r;
+      count_valid_r <= size_valid_r;
+      count_last_r  <= size_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    fig_onu_r <= size_onu_r;
-    fig_holds_r <= size_holds_r;
-    fig_records_r <= size_records_r;
-    fig_profile_r <= size_profile_r;
-    fig_ploam_r <= size_ploam_r;
-    fig_shift_r <= size_shift_r;
-    fig_fec_r <= size_fec_r;
-    fig_gap_r <= size_gap_r;
-    fig_data_r <= size_data_r;
-    fig_base_r <= size_base_r;
-    fig_head_r <= size_head_r;
+    count_onu_r <= size_onu_r;
+    count_holds_r <= size_holds_r;
+    count_records_r <= size_records_r;
+    count_profile_r <= size_profile_r;
+    count_ploam_r <= size_ploam_r;
+    count_shift_r <= size_shift_r;
+    count_fec_r <= size_fec_r;
+    count_gap_r <= size_gap_r;
+    count_data_r <= size_data_r;
+    count_base_r <= size_base_r;
+    count_head_r <= size_head_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fig_valid_r <= 1'b0;
+      fig_last_r  <= 1'b0;
+    end else begin
+      fig_valid_r <= count_valid_r;
+      fig_last_r  <= count_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fig_onu_r <= count_onu_r;
+    fig_holds_r <= count_holds_r;
+    fig_records_r <= count_records_r;
+    fig_profile_r <= count_profile_r;
+    fig_ploam_r <= count_ploam_r;
+    fig_shift_r <= count_shift_r;
+    fig_fec_r <= count_fec_r;
+    fig_gap_r <= count_gap_r;
+    fig_data_r <= count_data_r;
+    fig_base_r <= count_base_r;
+    fig_head_r <= count_head_r;
   end
 
   // Add the parity, ceil(D / K) x P
@@ -325,40 +380,66 @@ module cq_burst_layout
     fig_burst = fig_base_r + fig_parity;
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      burst_valid_r <= 1'b0;
+      burst_last_r  <= 1'b0;
+    end else begin
+      burst_valid_r <= fig_valid_r;
+      burst_last_r  <= fig_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    burst_onu_r <= fig_onu_r;
+    burst_holds_r <= fig_holds_r;
+    burst_records_r <= fig_records_r;
+    burst_profile_r <= fig_profile_r;
+    burst_ploam_r <= fig_ploam_r;
+    burst_shift_r <= fig_shift_r;
+    burst_fec_r <= fig_fec_r;
+    burst_gap_r <= fig_gap_r;
+    burst_data_r <= fig_data_r;
+    burst_head_r <= fig_head_r;
+    burst_length_r <= fig_burst;
+  end
+
   // Turn the burst into limits on the cursor
-  assign fig_late_end = (BURST_W + 1)'(quiet_end_r) + (BURST_W + 1)'(fig_burst);
-  assign fig_late_head_end = (SUM_W + 1)'(quiet_end_r) + (SUM_W + 1)'(fig_head_r);
+  // The limits take a stage of their own after the burst length, since the correction, the
+  // parity and the limits together leave too little of the clock cycle.
+  assign burst_late_end = (BURST_W + 1)'(quiet_end_r) + (BURST_W + 1)'(burst_length_r);
+  assign burst_late_head_end = (SUM_W + 1)'(quiet_end_r) + (SUM_W + 1)'(burst_head_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lim_valid_r <= 1'b0;
       lim_last_r  <= 1'b0;
     end else begin
-      lim_valid_r <= fig_valid_r;
-      lim_last_r  <= fig_last_r;
+      lim_valid_r <= burst_valid_r;
+      lim_last_r  <= burst_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    lim_onu_r <= fig_onu_r;
-    lim_holds_r <= fig_holds_r;
-    lim_records_r <= fig_records_r;
-    lim_profile_r <= fig_profile_r;
-    lim_ploam_r <= fig_ploam_r;
-    lim_shift_r <= fig_shift_r;
-    lim_fec_r <= fig_fec_r;
-    lim_gap_r <= fig_gap_r;
-    lim_data_r <= fig_data_r;
-    lim_burst_r <= fig_burst;
-    lim_cross_any_r <= fig_burst > BURST_W'(quiet_start_r);
-    lim_cross_limit_r <= quiet_start_r - fig_burst[UNIT_W-1:0];
-    lim_frame_ok_r <= fig_burst <= BURST_W'(FRAME_UNITS);
-    lim_frame_limit_r <= FRAME_UNITS - fig_burst[UNIT_W-1:0];
-    lim_late_fits_r <= fig_late_end <= (BURST_W + 1)'(FRAME_UNITS);
-    lim_late_end_r <= fig_late_end[UNIT_W-1:0];
-    lim_head_ok_r <= fig_head_r < SUM_W'(FRAME_UNITS);
-    lim_head_limit_r <= FRAME_UNITS - fig_head_r[UNIT_W-1:0];
-    lim_late_head_fits_r <= fig_late_head_end < (SUM_W + 1)'(FRAME_UNITS);
+    lim_onu_r <= burst_onu_r;
+    lim_holds_r <= burst_holds_r;
+    lim_records_r <= burst_records_r;
+    lim_profile_r <= burst_profile_r;
+    lim_ploam_r <= burst_ploam_r;
+    lim_shift_r <= burst_shift_r;
+    lim_fec_r <= burst_fec_r;
+    lim_gap_r <= burst_gap_r;
+    lim_data_r <= burst_data_r;
+    lim_burst_r <= burst_length_r;
+    lim_cross_any_r <= burst_length_r > BURST_W'(quiet_start_r);
+    lim_cross_limit_r <= quiet_start_r - burst_length_r[UNIT_W-1:0];
+    lim_frame_ok_r <= burst_length_r <= BURST_W'(FRAME_UNITS);
+    lim_frame_limit_r <= FRAME_UNITS - burst_length_r[UNIT_W-1:0];
+    lim_late_fits_r <= burst_late_end <= (BURST_W + 1)'(FRAME_UNITS);
+    lim_late_end_r <= burst_late_end[UNIT_W-1:0];
+    lim_head_ok_r <= burst_head_r < SUM_W'(FRAME_UNITS);
+    lim_head_limit_r <= FRAME_UNITS - burst_head_r[UNIT_W-1:0];
+    lim_late_head_fits_r <= burst_late_head_end < (SUM_W + 1)'(FRAME_UNITS);
   end
 
   // Place, trim or defer one burst per clock cycle
@@ -538,8 +619,8 @@ module cq_burst_layout
   logic layout_busy;
 
   assign check_place = loop_place;
-  assign layout_busy = walk_r | size_valid_r | fig_valid_r | lim_valid_r | put_valid_r |
-      (tail_count_r != '0) | trim_write_r;
+  assign layout_busy = walk_r | size_valid_r | count_valid_r | fig_valid_r | burst_valid_r |
+      lim_valid_r | put_valid_r | (tail_count_r != '0) | trim_write_r;
   assign loop_parity = lim_fec_r ? UNIT_W'(PARITY_BASE) << lim_shift_r : '0;
   assign loop_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_burst_r);
   assign loop_placed_end = loop_fits_whole ? loop_end : (BURST_W + 1)'(FRAME_UNITS);
@@ -639,8 +720,8 @@ module cq_burst_layout
   logic [BURST_W:0] formal_head_end;
   logic [BURST_W:0] formal_previous_end_r;
 
-  assign formal_layout_busy = walk_r | size_valid_r | fig_valid_r | lim_valid_r | put_valid_r |
-      (tail_count_r != '0) | trim_write_r;
+  assign formal_layout_busy = walk_r | size_valid_r | count_valid_r | fig_valid_r |
+      burst_valid_r | lim_valid_r | put_valid_r | (tail_count_r != '0) | trim_write_r;
   assign formal_place = loop_place;
   assign formal_whole_end = (BURST_W + 1)'(loop_start) + (BURST_W + 1)'(lim_burst_r);
   assign formal_end = loop_fits_whole ? formal_whole_end : (BURST_W + 1)'(FRAME_UNITS);
@@ -693,7 +774,8 @@ module cq_burst_layout
         assert (trim_seen_r && !put_valid_r && !lim_valid_r);
       end
       if (tail_count_r != '0) begin
-        assert (trim_seen_r && !walk_r && !size_valid_r && !fig_valid_r && !lim_valid_r);
+        assert (trim_seen_r && !walk_r && !size_valid_r && !count_valid_r && !fig_valid_r &&
+            !burst_valid_r && !lim_valid_r);
       end
     end
   end

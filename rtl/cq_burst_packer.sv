@@ -79,6 +79,15 @@ module cq_burst_packer
   localparam logic [UNIT_W-1:0] FRAME_UNITS = UNIT_W'(frame_units(VARIANT));
 
   // Placement
+  logic place_address;
+  logic [OIDX_W-1:0] place_address_onu;
+  logic place_fetch;
+  logic [OIDX_W-1:0] place_fetch_onu;
+  logic fetch_placed;
+  logic fetch_held;
+  cq_work_entry_t fetch_entry;
+  cq_work_entry_t place_work_r;
+  logic place_holds_r;
   logic place_read;
   logic [OIDX_W-1:0] place_onu;
   logic place_write;
@@ -101,14 +110,10 @@ module cq_burst_packer
   logic [OIDX_W-1:0] read_onu_r;
   logic [ONUS_PER_PORT-1:0] read_select_nxt;
   logic [ONUS_PER_PORT-1:0] read_select_r;
-  logic ploam_read_nxt;
-  logic ploam_read_r;
   cq_work_entry_t work_read;
-  cq_work_entry_t table_read;
   logic place_write_r;
   logic [OIDX_W-1:0] place_write_onu_r;
   cq_work_entry_t place_write_entry_r;
-  logic place_forward_r;
   logic work_read_holds;
   logic work_write;
   logic [OIDX_W-1:0] work_write_onu;
@@ -166,13 +171,13 @@ module cq_burst_packer
   );
 
   // Share one work table read port between the phases
-  // The address is formed a clock cycle early from the inputs of the placement, walk and
-  // accumulate registers, so the table's read mux starts at a register. The phases never
+  // The address is formed a clock cycle early from the placement's input stage, the walk and
+  // the accumulate registers, so the table's read mux starts at a register. The phases never
   // overlap, and the accumulate ONU holds the port whenever no placement or walk runs.
   always_comb begin
     read_onu_nxt = i_acc_valid ? i_acc_onu : acc_onu;
-    if (i_place_valid) begin
-      read_onu_nxt = i_place_onu;
+    if (place_address) begin
+      read_onu_nxt = place_address_onu;
     end else if (walk_read) begin
       read_onu_nxt = walk_onu;
     end
@@ -197,37 +202,32 @@ module cq_burst_packer
     read_select_r <= read_select_nxt;
   end
 
-  // Read the PLOAMu owed a clock cycle early, taking over a write that lands with the read
-  // The owed flag picks the room, the burst end and the record sizes of a placement, so it leaves
-  // a register of its own instead of the table read, ahead of its fan-out.
+  // Read the table
   always_comb begin
-    ploam_read_nxt = 1'b0;
-    for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
-      ploam_read_nxt |= read_select_nxt[onu] & work_r[onu].ploam_owed;
-    end
-    if (work_write && (work_write_onu == read_onu_nxt)) begin
-      ploam_read_nxt = work_write_data.ploam_owed;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ploam_read_r <= ploam_read_nxt;
-  end
-
-  // Read the table, or the placement write that has not landed yet
-  // A placement writes its entry a clock cycle after its read, which keeps the table's write
-  // fan-out off the read path. The next placement may read the same ONU in that clock cycle.
-  always_comb begin
-    table_read = '0;
+    work_read = '0;
     work_read_holds = 1'b0;
     for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
-      table_read |= read_select_r[onu] ? work_r[onu] : '0;
+      work_read |= read_select_r[onu] ? work_r[onu] : '0;
       work_read_holds |= read_select_r[onu] & holds_r[onu];
     end
-    table_read.ploam_owed = ploam_read_r;
   end
 
-  assign work_read = place_forward_r ? place_write_entry_r : table_read;
+  // Fetch the placed ONU's entry into a register, taking over the writes not landed yet
+  // The placement reads its entry from this register a clock cycle after the table read, so
+  // neither the table read nor a forward select lies on its path. The placement of the clock
+  // cycle writes its entry a clock cycle later than the held write, and both land after the
+  // table read, so the fetch takes the newer of the two where its ONU matches.
+  assign fetch_placed = place_read && place_write && (place_onu == place_fetch_onu);
+  assign fetch_held   = place_write_r && (place_write_onu_r == place_fetch_onu);
+
+  assign fetch_entry  = fetch_placed ? place_entry : (fetch_held ? place_write_entry_r : work_read);
+
+  always_ff @(posedge i_clk) begin
+    if (place_fetch) begin
+      place_work_r  <= fetch_entry;
+      place_holds_r <= work_read_holds;
+    end
+  end
 
   cq_packer_acc #(
       .ONUS_PER_PORT(ONUS_PER_PORT)
@@ -292,10 +292,16 @@ module cq_burst_packer
       .i_place_records (i_place_records),
       .i_place_alloc_id(i_place_alloc_id),
       .i_place_dbru    (i_place_dbru),
+      .o_address       (place_address),
+      .o_address_onu   (place_address_onu),
+      .o_fetch         (place_fetch),
+      .o_fetch_onu     (place_fetch_onu),
+      .i_fetch_shift   (fetch_entry.shift),
+      .i_fetch_ploam   (fetch_entry.ploam_owed),
       .o_read          (place_read),
       .o_read_onu      (place_onu),
-      .i_work_read     (work_read),
-      .i_work_holds    (work_read_holds),
+      .i_work_read     (place_work_r),
+      .i_work_holds    (place_holds_r),
       .o_write         (place_write),
       .o_write_entry   (place_entry),
       .o_open          (place_open),
@@ -310,15 +316,12 @@ module cq_burst_packer
   );
 
   // Hold the placement's write for a clock cycle
-  // Its ONU is compared with the next read address here, so the forward select of the next
-  // clock cycle leaves a register.
+  // The table's write fan-out stays off the placement's path.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      place_write_r   <= 1'b0;
-      place_forward_r <= 1'b0;
+      place_write_r <= 1'b0;
     end else begin
-      place_write_r   <= place_read & place_write;
-      place_forward_r <= place_read & place_write & (place_onu == read_onu_nxt);
+      place_write_r <= place_read & place_write;
     end
   end
 
@@ -454,21 +457,19 @@ module cq_burst_packer
 
   // The early read address is the ONU of the phase that reads
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (acc_read | place_read | check_walk_r) |-> work_read_onu == (place_read ? place_onu
+      (acc_read | place_fetch | check_walk_r) |-> work_read_onu == (place_fetch ? place_fetch_onu
       : (check_walk_r ? check_walk_onu_r : acc_onu)));
 
   // The one-hot select matches the read address
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (acc_read | place_read | check_walk_r) |->
+      (acc_read | place_fetch | check_walk_r) |->
       read_select_r == ONUS_PER_PORT'(1) << read_onu_r);
 
-  // The PLOAMu owed read ahead is the table's, where a placement reads an ONU that holds records
+  // The placement reads its ONU's latest entry, the held write where that has not landed yet
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_read && work_read_holds |-> ploam_read_r == work_r[read_onu_r].ploam_owed);
-
-  // The forward select is the held write's ONU against the read address
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_forward_r == (place_write_r && (place_write_onu_r == work_read_onu)));
+      place_read |-> (place_holds_r == holds_r[place_onu]) &&
+      (place_work_r == ((place_write_r && (place_write_onu_r == place_onu)) ?
+      place_write_entry_r : work_r[place_onu])));
 
   // A held placement write meets no other writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -489,12 +490,12 @@ module cq_burst_packer
       (check_burst_end[place_onu] + (BURST_W + 1)'(check_parity[place_onu]) >=
       (BURST_W + 1)'(FRAME_UNITS)));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_write && (work_read.units_cursor == SUM_W'(check_burst_first[place_onu])) |-> place_open);
+      place_write && (place_work_r.units_cursor == SUM_W'(check_burst_first[place_onu])) |-> place_open);
 
   // Records stay inside their burst and slot range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       place_write |->
-      (work_read.units_cursor >= SUM_W'(check_burst_first[place_onu])) &&
+      (place_work_r.units_cursor >= SUM_W'(check_burst_first[place_onu])) &&
       ((BURST_W + 1)'(place_entry.units_cursor) <= check_burst_end[place_onu]) &&
       ((COUNT_W + 1)'(place_entry.records_slot) <= check_slot_end[place_onu]));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

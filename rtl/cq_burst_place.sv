@@ -20,15 +20,21 @@ module cq_burst_place
     input logic [ALLOC_ID_W-1:0] i_place_alloc_id,
     input logic                  i_place_dbru,
 
-    // Work table entry of the placed ONU
-    output logic                        o_read,
-    output logic           [OIDX_W-1:0] o_read_onu,
-    input  cq_work_entry_t              i_work_read,
-    input  logic                        i_work_holds,
-    output logic                        o_write,
-    output cq_work_entry_t              o_write_entry,
-    output logic                        o_open,
-    output logic                        o_trimmed,
+    // Work table read of the placed ONU: addressed, fetched into the entry register, then read
+    output logic                         o_address,
+    output logic           [ OIDX_W-1:0] o_address_onu,
+    output logic                         o_fetch,
+    output logic           [ OIDX_W-1:0] o_fetch_onu,
+    input  logic           [SHIFT_W-1:0] i_fetch_shift,
+    input  logic                         i_fetch_ploam,
+    output logic                         o_read,
+    output logic           [ OIDX_W-1:0] o_read_onu,
+    input  cq_work_entry_t               i_work_read,
+    input  logic                         i_work_holds,
+    output logic                         o_write,
+    output cq_work_entry_t               o_write_entry,
+    output logic                         o_open,
+    output logic                         o_trimmed,
 
     // Answers and records
     output logic                     o_place_valid,
@@ -48,7 +54,6 @@ module cq_burst_place
   localparam logic [UNIT_W-1:0] SPLIT_UNITS = UNIT_W'(split_units(VARIANT));
   localparam logic [UNIT_W:0] TWO_SPLITS = (UNIT_W + 1)'(2 * split_units(VARIANT));
   localparam int DATA_BASE = fec_data(VARIANT, 0);
-  localparam int PARITY_BASE = fec_parity(VARIANT, 0);
   localparam int GRANT_Q_W = $clog2(((1 << UNIT_W) - 1) / DATA_BASE + 1);
   localparam int GRANT_R_W = $clog2(DATA_BASE) + (1 << DIV_SHIFT_W) - 1;
   localparam int FILL_W = FEC_REM_W + 2;
@@ -73,36 +78,61 @@ module cq_burst_place
         fec_data(VARIANT, shift);
   endfunction
 
-  // Placement stage
-  logic place_valid_r;
-  logic [OIDX_W-1:0] place_onu_r;
-  logic [UNIT_W-1:0] place_units_r;
-  logic [SUM_W-1:0] place_units_ploam_r[SHIFTS];
-  logic [1:0] place_records_r;
-  logic [ALLOC_ID_W-1:0] place_alloc_id_r;
-  logic place_dbru_r;
-  logic [UNIT_W-1:0] place_first_r;
-  logic [UNIT_W-1:0] place_first_ploam_r[SHIFTS];
-  logic [UNIT_W-1:0] place_last_r;
-  logic [UNIT_W-1:0] input_first;
-  logic [UNIT_W-1:0] input_split_total;
+  // Input stage
+  logic input_valid_r;
+  logic [OIDX_W-1:0] input_onu_r;
+  logic [UNIT_W-1:0] input_units_r;
+  logic [1:0] input_records_r;
+  logic [ALLOC_ID_W-1:0] input_alloc_id_r;
+  logic input_dbru_r;
   logic [GRANT_Q_W-1:0] grant_words_base;
   logic [GRANT_R_W-1:0] grant_fill_base;
 
-  // Figures of the ONU's profile
-  logic [SHIFT_W-1:0] entry_shift;
-  logic [UNIT_W-1:0] entry_data;
-  logic [UNIT_W-1:0] entry_ploam_units;
+  // Fetch stage
+  logic fetch_valid_r;
+  logic [OIDX_W-1:0] fetch_onu_r;
+  logic [UNIT_W-1:0] fetch_units_r;
+  logic [1:0] fetch_records_r;
+  logic [ALLOC_ID_W-1:0] fetch_alloc_id_r;
+  logic fetch_dbru_r;
+  logic [GRANT_Q_W-1:0] fetch_words_r;
+  logic [GRANT_R_W-1:0] fetch_fill_r;
+  logic [UNIT_W-1:0] fetch_first;
+  logic [UNIT_W-1:0] fetch_split_total;
+  logic [GRANT_Q_W-1:0] fetch_shift_words[SHIFTS];
+  logic [FILL_W-1:0] fetch_shift_fill[SHIFTS];
+  logic [SHIFT_W-1:0] fetch_shift;
+  logic [UNIT_W-1:0] fetch_ploam_units[SHIFTS][2];
+  logic [SUM_W-1:0] fetch_need[SHIFTS][2];
+  logic [UNIT_W-1:0] fetch_first_size[SHIFTS][2];
+  logic [FILL_W-1:0] fetch_fill[SHIFTS][2];
+  logic [SUM_W-1:0] fetch_reach[SHIFTS][2];
+  logic [UNIT_W-1:0] pick_ploam_units;
+  logic [SUM_W-1:0] pick_need;
+  logic [UNIT_W-1:0] pick_first_size;
+  logic [FILL_W-1:0] pick_fill;
+  logic [SUM_W-1:0] pick_reach;
+
+  // Placement stage, the figures of each rate shift and PLOAMu taken ahead of the read
+  logic place_valid_r;
+  logic [OIDX_W-1:0] place_onu_r;
+  logic [UNIT_W-1:0] place_units_r;
+  logic [1:0] place_records_r;
+  logic [ALLOC_ID_W-1:0] place_alloc_id_r;
+  logic place_dbru_r;
+  logic [UNIT_W-1:0] place_last_r;
+  logic [SUM_W-1:0] place_need_r;
+  logic [UNIT_W-1:0] place_first_size_r;
+  logic [UNIT_W-1:0] place_first_units_r;
+  logic [FILL_W-1:0] place_fill_r;
+  logic [SUM_W-1:0] place_reach_fec_r;
+  logic [UNIT_W-1:0] place_data_r;
+  logic [UNIT_W-1:0] place_parity_r;
 
   // Whole or trimmed grant
   logic place_burst;
   logic place_open;
-  logic [UNIT_W-1:0] place_first_units;
-  logic [SUM_W-1:0] place_need;
-  logic [SUM_W-1:0] place_need_ploam;
-  logic [UNIT_W-1:0] place_first_ploam;
   logic place_whole;
-  logic [UNIT_W-1:0] place_first_size;
   logic [SUM_W-1:0] trim_room;
   logic room_two;
   logic room_three;
@@ -120,12 +150,11 @@ module cq_burst_place
   cq_work_entry_t place_entry;
 
   // Codewords the whole grant completes
-  logic [GRANT_Q_W-1:0] grant_words;
-  logic [FILL_W-1:0] grant_fill;
+  logic [SUM_W-1:0] grant_reach;
   logic [FILL_W-1:0] fill_sum;
   logic [1:0] fill_carry;
   logic [FILL_W-1:0] fill_left;
-  logic [SUM_W-1:0] parity_passed;
+  logic [SUM_W-1:0] carry_end[3];
   logic [SUM_W-1:0] place_whole_end;
 
   // Record output
@@ -159,36 +188,28 @@ module cq_burst_place
   // Register placement inputs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      input_valid_r <= 1'b0;
+      fetch_valid_r <= 1'b0;
       place_valid_r <= 1'b0;
     end else begin
-      place_valid_r <= i_place_valid;
+      input_valid_r <= i_place_valid;
+      fetch_valid_r <= input_valid_r;
+      place_valid_r <= fetch_valid_r;
     end
-  end
-
-  // Size the first and last records ahead of the read
-  always_comb begin
-    input_first = (i_place_records > 2'd1) ? SPLIT_UNITS : i_place_units;
-    input_split_total = UNIT_W'(split_total(i_place_records));
   end
 
   always_ff @(posedge i_clk) begin
     if (i_place_valid) begin
-      place_onu_r <= i_place_onu;
-      place_units_r <= i_place_units;
-      place_records_r <= i_place_records;
-      place_alloc_id_r <= i_place_alloc_id;
-      place_dbru_r <= i_place_dbru;
-      place_first_r <= input_first;
-      place_last_r <= i_place_units - input_split_total;
-      for (int shift = 0; shift < SHIFTS; shift++) begin
-        place_units_ploam_r[shift] <= SUM_W'(i_place_units) + SUM_W'(ploamu_at(VARIANT, shift));
-        place_first_ploam_r[shift] <= input_first + UNIT_W'(ploamu_at(VARIANT, shift));
-      end
+      input_onu_r <= i_place_onu;
+      input_units_r <= i_place_units;
+      input_records_r <= i_place_records;
+      input_alloc_id_r <= i_place_alloc_id;
+      input_dbru_r <= i_place_dbru;
     end
   end
 
   // Divide the grant by the codeword data of the smallest shift
-  // The product is taken on the input and corrected beside the work table read.
+  // The product is taken on the input and corrected in the next clock cycle.
   cq_fec_divmod #(
       .WIDTH  (UNIT_W),
       .DIVISOR(DATA_BASE),
@@ -203,29 +224,98 @@ module cq_burst_place
       .o_remainder(grant_fill_base)
   );
 
-  // Pick the figures of the ONU's shift
+  always_ff @(posedge i_clk) begin
+    if (input_valid_r) begin
+      fetch_onu_r <= input_onu_r;
+      fetch_units_r <= input_units_r;
+      fetch_records_r <= input_records_r;
+      fetch_alloc_id_r <= input_alloc_id_r;
+      fetch_dbru_r <= input_dbru_r;
+      fetch_words_r <= grant_words_base;
+      fetch_fill_r <= grant_fill_base;
+    end
+  end
+
+  // Count the codewords that the whole grant completes at each shift
+  // floor(g / (K x 2^s)) is floor(g / K) >> s, and the bits shifted out return K each to the
+  // remainder.
   always_comb begin
-    entry_shift = (SHIFTS > 1) ? i_work_read.shift : '0;
-    entry_data = UNIT_W'(fec_data(VARIANT, 0)) << entry_shift;
-    entry_ploam_units = UNIT_W'(ploamu_at(VARIANT, 0)) << entry_shift;
+    for (int shift = 0; shift < SHIFTS; shift++) begin
+      fetch_shift_words[shift] = fetch_words_r >> shift;
+      fetch_shift_fill[shift]  = FILL_W'(fetch_fill_r);
+      for (int bit_index = 0; bit_index < shift; bit_index++) begin
+        if (fetch_words_r[bit_index]) begin
+          fetch_shift_fill[shift] += FILL_W'(DATA_BASE << bit_index);
+        end
+      end
+    end
+  end
+
+  // Size the first and last records
+  always_comb begin
+    fetch_first = (fetch_records_r > 2'd1) ? SPLIT_UNITS : fetch_units_r;
+    fetch_split_total = UNIT_W'(split_total(fetch_records_r));
+  end
+
+  // Form the figures of every rate shift with and without the PLOAMu, and pick the ONU's
+  // The table read gives the ONU's rate shift and PLOAMu owed late in the clock cycle, so the
+  // figures are formed beside it and the read only picks one. The reach is the units and the
+  // parity of the codewords that the grant completes by itself, so the placement adds only the
+  // cursor and the parity of the codewords its fill completes. A placement of the same ONU
+  // ahead has cleared the PLOAMu owed of the entry fetched.
+  always_comb begin
+    for (int shift = 0; shift < SHIFTS; shift++) begin
+      for (int ploam = 0; ploam < 2; ploam++) begin
+        fetch_ploam_units[shift][ploam] = (ploam == 1) ? UNIT_W'(ploamu_at(VARIANT, shift)) : '0;
+        fetch_need[shift][ploam] = SUM_W'(fetch_units_r) + SUM_W'(fetch_ploam_units[shift][ploam]);
+        fetch_first_size[shift][ploam] = fetch_first + fetch_ploam_units[shift][ploam];
+        fetch_fill[shift][ploam] = fetch_shift_fill[shift] +
+            FILL_W'(fetch_ploam_units[shift][ploam]);
+        fetch_reach[shift][ploam] = fetch_need[shift][ploam] +
+            SUM_W'(SUM_W'(fetch_shift_words[shift]) * SUM_W'(fec_parity(VARIANT, shift)));
+      end
+    end
+    fetch_shift = '0;
+    pick_ploam_units = fetch_ploam_units[0][i_fetch_ploam];
+    pick_need = fetch_need[0][i_fetch_ploam];
+    pick_first_size = fetch_first_size[0][i_fetch_ploam];
+    pick_fill = fetch_fill[0][i_fetch_ploam];
+    pick_reach = fetch_reach[0][i_fetch_ploam];
+    for (int shift = 1; shift < SHIFTS; shift++) begin
+      if (i_fetch_shift == SHIFT_W'(shift)) begin
+        fetch_shift = SHIFT_W'(shift);
+        pick_ploam_units = fetch_ploam_units[shift][i_fetch_ploam];
+        pick_need = fetch_need[shift][i_fetch_ploam];
+        pick_first_size = fetch_first_size[shift][i_fetch_ploam];
+        pick_fill = fetch_fill[shift][i_fetch_ploam];
+        pick_reach = fetch_reach[shift][i_fetch_ploam];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fetch_valid_r) begin
+      place_onu_r <= fetch_onu_r;
+      place_units_r <= fetch_units_r;
+      place_records_r <= fetch_records_r;
+      place_alloc_id_r <= fetch_alloc_id_r;
+      place_dbru_r <= fetch_dbru_r;
+      place_last_r <= fetch_units_r - fetch_split_total;
+      place_need_r <= pick_need;
+      place_first_size_r <= pick_first_size;
+      place_first_units_r <= pick_ploam_units;
+      place_fill_r <= pick_fill;
+      place_reach_fec_r <= pick_reach;
+      place_data_r <= UNIT_W'(fec_data(VARIANT, 0)) << fetch_shift;
+      place_parity_r <= UNIT_W'(fec_parity(VARIANT, 0)) << fetch_shift;
+    end
   end
 
   // Check whether the whole grant fits in the room of the burst
   always_comb begin
     place_burst = i_work_holds && !i_work_read.deferred && (place_records_r != '0);
-    place_first_units = i_work_read.ploam_owed ? entry_ploam_units : '0;
-    place_need_ploam = place_units_ploam_r[0];
-    place_first_ploam = place_first_ploam_r[0];
-    for (int shift = 1; shift < SHIFTS; shift++) begin
-      if (entry_shift == SHIFT_W'(shift)) begin
-        place_need_ploam  = place_units_ploam_r[shift];
-        place_first_ploam = place_first_ploam_r[shift];
-      end
-    end
-    place_need = i_work_read.ploam_owed ? place_need_ploam : SUM_W'(place_units_r);
-    place_first_size = i_work_read.ploam_owed ? place_first_ploam : place_first_r;
-    place_whole = place_need <= i_work_read.room;
-    trim_room = i_work_read.room - SUM_W'(place_first_units);
+    place_whole = place_need_r <= i_work_read.room;
+    trim_room   = i_work_read.room - SUM_W'(place_first_units_r);
   end
 
   // Size the records of a trimmed grant
@@ -234,34 +324,33 @@ module cq_burst_place
     room_three = trim_room > SUM_W'(TWO_SPLITS);
     trim_records = room_three ? 2'd3 : (room_two ? 2'd2 : 2'd1);
     trim_units = UNIT_W'(trim_room);
-    trim_first_size = room_two ? SPLIT_UNITS + place_first_units : UNIT_W'(i_work_read.room);
+    trim_first_size = room_two ? SPLIT_UNITS + place_first_units_r : UNIT_W'(i_work_read.room);
   end
 
-  // Count the codewords that the whole grant and the PLOAMu complete
-  // floor(g / (K x 2^s)) is floor(g / K) >> s, and the bits shifted out return K each to the
-  // remainder. The fill of the open codeword, the remainder and the PLOAMu are each below
-  // K x 2^s, so at most two more codewords complete.
+  // Count the codewords that the fill of the open codeword completes
+  // The fill, the grant's remainder and the PLOAMu are each below K x 2^s, so at most two more
+  // codewords complete. The grant's end is formed for none, one and two of them beside the fill's
+  // compares, which then pick one, so the adders do not wait for the compares.
   always_comb begin
-    grant_words = grant_words_base >> entry_shift;
-    grant_fill  = FILL_W'(grant_fill_base);
-    for (int bit_index = 0; bit_index < SHIFT_W; bit_index++) begin
-      if ((bit_index < int'(entry_shift)) && grant_words_base[bit_index]) begin
-        grant_fill += FILL_W'(DATA_BASE << bit_index);
-      end
+    grant_reach = i_work_read.fec ? place_reach_fec_r : place_need_r;
+    fill_sum = FILL_W'(i_work_read.codeword_fill) + place_fill_r;
+    fill_carry = {1'b0, fill_sum >= FILL_W'(place_data_r)} +
+        {1'b0, fill_sum >= (FILL_W'(place_data_r) << 1)};
+    fill_left = fill_sum - ((fill_carry == 2'd2) ? (FILL_W'(place_data_r) << 1) :
+        ((fill_carry == 2'd1) ? FILL_W'(place_data_r) : '0));
+    for (int carry = 0; carry < 3; carry++) begin
+      carry_end[carry] = i_work_read.units_cursor + grant_reach +
+          SUM_W'(SUM_W'(carry) * SUM_W'(place_parity_r));
     end
-    fill_sum = FILL_W'(i_work_read.codeword_fill) + grant_fill + FILL_W'(place_first_units);
-    fill_carry = {1'b0, fill_sum >= FILL_W'(entry_data)} +
-        {1'b0, fill_sum >= (FILL_W'(entry_data) << 1)};
-    fill_left = fill_sum - ((fill_carry == 2'd2) ? (FILL_W'(entry_data) << 1) :
-        ((fill_carry == 2'd1) ? FILL_W'(entry_data) : '0));
-    parity_passed = i_work_read.fec
-        ? ((SUM_W'(grant_words) + SUM_W'(fill_carry)) * SUM_W'(PARITY_BASE)) << entry_shift : '0;
-    place_whole_end = i_work_read.units_cursor + place_need + parity_passed;
+    place_whole_end = carry_end[0];
+    if (i_work_read.fec && (fill_carry != 2'd0)) begin
+      place_whole_end = (fill_carry == 2'd2) ? carry_end[2] : carry_end[1];
+    end
   end
 
   // Place the whole grant or what fits of it
   always_comb begin
-    place_open = place_burst && (i_work_read.room > SUM_W'(place_first_units));
+    place_open = place_burst && (i_work_read.room > SUM_W'(place_first_units_r));
     place_records = '0;
     place_units = '0;
     if (place_open) begin
@@ -279,13 +368,17 @@ module cq_burst_place
         : i_work_read.units_cursor + i_work_read.room;
     place_entry.records_slot = place_whole ? place_slot_whole
         : (place_open ? place_slot_trim : i_work_read.records_slot);
-    place_entry.room = place_whole ? i_work_read.room - place_need : '0;
+    place_entry.room = place_whole ? i_work_read.room - place_need_r : '0;
     place_entry.codeword_fill = place_whole ? FEC_REM_W'(fill_left) : i_work_read.codeword_fill;
     place_entry.ploam_owed = 1'b0;
   end
 
 
   // Hand the work table its read and write
+  assign o_address = input_valid_r;
+  assign o_address_onu = input_onu_r;
+  assign o_fetch = fetch_valid_r;
+  assign o_fetch_onu = fetch_onu_r;
   assign o_read = place_valid_r;
   assign o_read_onu = place_onu_r;
   assign o_write = place_valid_r & place_burst;
@@ -341,13 +434,13 @@ module cq_burst_place
       rec_nxt = '0;
       rec_nxt.alloc_id = place_alloc_id_r;
       rec_nxt.start = i_work_read.units_cursor[UNIT_W-1:0];
-      rec_nxt.size = place_whole ? place_first_size : trim_first_size;
+      rec_nxt.size = place_whole ? place_first_size_r : trim_first_size;
       rec_nxt.dbru = place_dbru_r;
       rec_nxt.ploam = i_work_read.ploam_owed;
       rec_nxt.profile = i_work_read.profile;
       extra_nxt = place_records - 2'd1;
       rec_fill_nxt = i_work_read.codeword_fill;
-      rec_shift_nxt = entry_shift;
+      rec_shift_nxt = (SHIFTS > 1) ? i_work_read.shift : '0;
       rec_fec_nxt = i_work_read.fec;
     end else if (extra_r != '0) begin
       rec_valid_nxt = 1'b1;
@@ -443,10 +536,11 @@ module cq_burst_place
 
   // The open codeword stays below K, and a burst without FEC adds no parity
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_valid_r && place_burst |-> (SUM_W'(i_work_read.codeword_fill) < SUM_W'(entry_data)) &&
-      (FILL_W'(fill_left) < FILL_W'(entry_data)));
+      place_valid_r && place_burst |-> (SUM_W'(i_work_read.codeword_fill) < SUM_W'(place_data_r)) &&
+      (FILL_W'(fill_left) < FILL_W'(place_data_r)));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_valid_r && place_burst && !i_work_read.fec |-> parity_passed == '0);
+      place_valid_r && place_burst && !i_work_read.fec |->
+      place_whole_end == i_work_read.units_cursor + place_need_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rec_valid_r && (extra_r != '0) && !rec_fec_r |-> split_parity == '0);
 `endif

@@ -131,7 +131,7 @@ package cq_pkg;
   localparam int PI_LATENCY = 16;
   localparam int GUAR_LATENCY = 2;
   localparam int DBRU_LATENCY = 2;
-  localparam int PLACE_LATENCY = 2;
+  localparam int PLACE_LATENCY = 4;
   localparam int STATS_LATENCY = 3;
   localparam int SURPLUS_LATENCY = 10;
   localparam int CHECK_CYCLES_PER_PORT = 24;

@@ -9,10 +9,10 @@ from cocotb.triggers import FallingEdge
 import packer_ref as ref
 
 CLOCK_NS = 10
-PLACE_LATENCY = 2
-# The packer states o_layout_done ONUS_PER_PORT + 4 clock cycles after the start, plus 4 when a
+PLACE_LATENCY = 4
+# The packer states o_layout_done ONUS_PER_PORT + 6 clock cycles after the start, plus 4 when a
 # burst with FEC is trimmed
-LAYOUT_TURNAROUND = 4
+LAYOUT_TURNAROUND = 6
 TRIM_CYCLES = 4
 WATCHDOG_MS = 40
 STROBES = ("i_onu_we", "i_onu_re", "i_comp_start", "i_commit", "i_acc_valid", "i_acc_surplus",

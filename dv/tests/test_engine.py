@@ -909,10 +909,10 @@ class Bench:
             frame, result["count"], result["granted"], result["capacity"], result["deferred"],
             expected["rounds"], cycles)
 
-        # Pass lengths: 2T + ONUS_PER_PORT + 46 + R(T + 35) plus one per extra record, and with
+        # Pass lengths: 2T + ONUS_PER_PORT + 50 + R(T + 35) plus one per extra record, and with
         # FEC the surplus allocator's holds, at most 111
         if not result.get("slots"):
-            length = (2 * self.tconts + self.onus + 46 + expected["rounds"] * (self.tconts + 35)
+            length = (2 * self.tconts + self.onus + 50 + expected["rounds"] * (self.tconts + 35)
                       + expected["extra"])
             if self.fec_mode:
                 assert length <= cycles <= length + 111, \

@@ -60,9 +60,11 @@ module cq_fec_calc_harness
   // Parity of the completed codewords
   logic [SHIFT_W-1:0] entry_shift;
   logic [UNIT_W-1:0] entry_data;
+  logic [UNIT_W-1:0] entry_parity;
   logic [DATA_Q_W-1:0] grant_words;
   logic [FILL_W-1:0] grant_fill;
   logic [1:0] fill_carry;
+  logic [SUM_W-1:0] carry_parity;
   logic [SUM_W-1:0] parity_passed;
 
   // Fit of a room
@@ -97,19 +99,20 @@ module cq_fec_calc_harness
     fec_r[1]   <= fec_r[0];
   end
 
-  // Copy the packer's u_data_div and u_word_div and cq_burst_place's u_grant_div
-  assign data_div_shift = DIV_SHIFT_W'(shift_r[0]);
+  // Copy cq_burst_layout's u_data_div, cq_burst_trim's u_word_div and cq_burst_place's u_grant_div
+  // The layout's divider registers its product and its correction, so it takes the input.
+  assign data_div_shift = (VARIANT == VARIANT_50G) ? DIV_SHIFT_W'(i_shift) : '0;
   assign word_div_shift = (VARIANT == VARIANT_50G) ? DIV_SHIFT_W'(i_shift) : '0;
 
   cq_fec_divmod #(
       .WIDTH  (UNIT_W),
       .DIVISOR(DATA_BASE),
       .SHIFT_W(DIV_SHIFT_W),
-      .LATENCY(1)
+      .LATENCY(2)
   ) u_data_div (
       .i_clk      (i_clk),
       .i_enable   (1'b1),
-      .i_dividend (units_r[0]),
+      .i_dividend (i_units),
       .i_shift    (data_div_shift),
       .o_quotient (data_words),
       .o_remainder(data_fill)
@@ -143,7 +146,7 @@ module cq_fec_calc_harness
       .o_remainder(word_rest)
   );
 
-  // Add the parity as fig_parity and fig_burst of cq_burst_packer
+  // Add the parity as fig_parity and fig_burst of cq_burst_layout
   always_comb begin
     length_parity = '0;
     if (fec_r[1]) begin
@@ -153,12 +156,13 @@ module cq_fec_calc_harness
     length = BURST_W'(units_r[1]) + length_parity;
   end
 
-  // Count the codewords as parity_passed of cq_burst_place, from an empty codeword
+  // Count the codewords as the reach and carry parity of cq_burst_place, from an empty codeword
   always_comb begin
-    entry_shift = shift_r[1];
-    entry_data  = UNIT_W'(DATA_BASE) << entry_shift;
-    grant_words = grant_words_base >> entry_shift;
-    grant_fill  = FILL_W'(grant_fill_base);
+    entry_shift  = shift_r[1];
+    entry_data   = UNIT_W'(DATA_BASE) << entry_shift;
+    entry_parity = UNIT_W'(PARITY_BASE) << entry_shift;
+    grant_words  = grant_words_base >> entry_shift;
+    grant_fill   = FILL_W'(grant_fill_base);
     for (int bit_index = 0; bit_index < SHIFT_W; bit_index++) begin
       if ((bit_index < int'(entry_shift)) && grant_words_base[bit_index]) begin
         grant_fill += FILL_W'(DATA_BASE << bit_index);
@@ -166,11 +170,13 @@ module cq_fec_calc_harness
     end
     fill_carry = {1'b0, grant_fill >= FILL_W'(entry_data)} +
         {1'b0, grant_fill >= (FILL_W'(entry_data) << 1)};
-    parity_passed = fec_r[1]
-        ? ((SUM_W'(grant_words) + SUM_W'(fill_carry)) * SUM_W'(PARITY_BASE)) << entry_shift : '0;
+    carry_parity = (fill_carry == 2'd2) ? SUM_W'(entry_parity) << 1 :
+        ((fill_carry == 2'd1) ? SUM_W'(entry_parity) : '0);
+    parity_passed = fec_r[1] ? SUM_W'(SUM_W'(grant_words) * (SUM_W'(PARITY_BASE) << entry_shift)) +
+        carry_parity : '0;
   end
 
-  // Fit the room as trim_fit of cq_burst_packer
+  // Fit the room as trim_fit of cq_burst_trim
   always_comb begin
     fit_parity = UNIT_W'(PARITY_BASE) << shift_r[1];
     fit = SUM_W'((SUM_W'(word_count) * SUM_W'(DATA_BASE)) << shift_r[1]);
