@@ -1286,18 +1286,24 @@ fetch stage corrects the quotient while the work table is read. In the
 25G/50G variant ``floor(g / (K x 2^s))`` is the quotient of the smallest
 ``K`` shifted right by ``s``, and the bits shifted out return to the
 remainder. The fetch stage forms, for every rate shift with and without the
-PLOAMu, the units needed, the size of the first record, the fill to add and
-the reach (the units and the parity of the codewords that the grant
-completes by itself), and the entry it fetches picks one set. A whole grant
-that is followed by another T-CONT of the same ONU in the next clock cycle
-needs the next start from the fetched entry alone, so the placement stage
-only adds the fill, compares it with ``K`` and ``2K`` and picks the end for
-none, one or two more codewords, which it forms beside the compares. Split
-records take the codewords of ``SPLIT`` units (with or without the PLOAMu)
-from constants of each rate shift. The placement's latency ``PLACE_LATENCY``
-is four clock cycles: the fetch register and the grant's figures keep the
-table read, the forward select and the shift select off the placement
-stage, whose result also feeds the next fetch.
+PLOAMu, the units needed, the size of the first record, the grant's fill
+with ``K`` and ``2K`` less it, and the reach (the units and the parity of
+the codewords that the grant completes by itself), and the entry it fetches
+picks one set. It also compares the units needed with the entry's room. An
+entry that the placement of the same clock cycle writes is compared through
+the sum of both grants' units, so that compare does not wait for the room
+the placement leaves. A whole grant that is followed by another T-CONT of
+the same ONU in the next clock cycle needs the next start from the fetched
+entry alone, so the placement stage only compares the open codeword's fill
+with ``K`` and ``2K`` less the grant's fill and picks the end for none, one
+or two more codewords, which it forms beside the compares. Split records
+take the codewords of ``SPLIT`` units (with or without the PLOAMu) from
+constants of each rate shift, which each record takes along when it is
+formed, so the next record's start is formed beside its fill compare. The
+placement's latency ``PLACE_LATENCY`` is four clock cycles: the fetch
+register and the grant's figures keep the table read, the forward select,
+the shift select and the room compare off the placement stage, whose result
+also feeds the next fetch.
 
 The packer at full XGS-PON size meets the 2,353 ps clock by the layout
 estimate with 34 ps to spare (``make synth BUILD=xgs TOP=cq_burst_packer``),

@@ -86,6 +86,7 @@ module cq_burst_packer
   logic fetch_placed;
   logic fetch_held;
   cq_work_entry_t fetch_entry;
+  logic fetch_ploam;
   cq_work_entry_t place_work_r;
   logic place_holds_r;
   logic place_read;
@@ -222,6 +223,11 @@ module cq_burst_packer
 
   assign fetch_entry  = fetch_placed ? place_entry : (fetch_held ? place_write_entry_r : work_read);
 
+  // Hand the placement the fetched entry's rate shift and PLOAMu owed from the table read
+  // The shift of an ONU's entry does not change during the placement, and a placement clears the
+  // PLOAMu owed of the entry it writes, so neither waits for the placement of this clock cycle.
+  assign fetch_ploam  = work_read.ploam_owed & ~fetch_placed & ~fetch_held;
+
   always_ff @(posedge i_clk) begin
     if (place_fetch) begin
       place_work_r  <= fetch_entry;
@@ -296,8 +302,10 @@ module cq_burst_packer
       .o_address_onu   (place_address_onu),
       .o_fetch         (place_fetch),
       .o_fetch_onu     (place_fetch_onu),
-      .i_fetch_shift   (fetch_entry.shift),
-      .i_fetch_ploam   (fetch_entry.ploam_owed),
+      .i_fetch_shift   (work_read.shift),
+      .i_fetch_ploam   (fetch_ploam),
+      .i_fetch_placed  (fetch_placed),
+      .i_fetch_room    (fetch_held ? place_write_entry_r.room : work_read.room),
       .o_read          (place_read),
       .o_read_onu      (place_onu),
       .i_work_read     (place_work_r),

@@ -21,20 +21,22 @@ module cq_burst_place
     input logic                  i_place_dbru,
 
     // Work table read of the placed ONU: addressed, fetched into the entry register, then read
-    output logic                         o_address,
-    output logic           [ OIDX_W-1:0] o_address_onu,
-    output logic                         o_fetch,
-    output logic           [ OIDX_W-1:0] o_fetch_onu,
-    input  logic           [SHIFT_W-1:0] i_fetch_shift,
-    input  logic                         i_fetch_ploam,
-    output logic                         o_read,
-    output logic           [ OIDX_W-1:0] o_read_onu,
-    input  cq_work_entry_t               i_work_read,
-    input  logic                         i_work_holds,
-    output logic                         o_write,
-    output cq_work_entry_t               o_write_entry,
-    output logic                         o_open,
-    output logic                         o_trimmed,
+    output logic                              o_address,
+    output logic           [      OIDX_W-1:0] o_address_onu,
+    output logic                              o_fetch,
+    output logic           [      OIDX_W-1:0] o_fetch_onu,
+    input  logic           [     SHIFT_W-1:0] i_fetch_shift,
+    input  logic                              i_fetch_ploam,
+    input  logic                              i_fetch_placed,
+    input  logic           [WORK_UNITS_W-1:0] i_fetch_room,
+    output logic                              o_read,
+    output logic           [      OIDX_W-1:0] o_read_onu,
+    input  cq_work_entry_t                    i_work_read,
+    input  logic                              i_work_holds,
+    output logic                              o_write,
+    output cq_work_entry_t                    o_write_entry,
+    output logic                              o_open,
+    output logic                              o_trimmed,
 
     // Answers and records
     output logic                     o_place_valid,
@@ -106,11 +108,18 @@ module cq_burst_place
   logic [SUM_W-1:0] fetch_need[SHIFTS][2];
   logic [UNIT_W-1:0] fetch_first_size[SHIFTS][2];
   logic [FILL_W-1:0] fetch_fill[SHIFTS][2];
+  logic signed [FILL_W:0] fetch_over_one[SHIFTS][2];
+  logic signed [FILL_W:0] fetch_over_two[SHIFTS][2];
   logic [SUM_W-1:0] fetch_reach[SHIFTS][2];
   logic [UNIT_W-1:0] pick_ploam_units;
   logic [SUM_W-1:0] pick_need;
   logic [UNIT_W-1:0] pick_first_size;
   logic [FILL_W-1:0] pick_fill;
+  logic signed [FILL_W:0] pick_over_one;
+  logic signed [FILL_W:0] pick_over_two;
+  logic [SUM_W:0] pair_need;
+  logic fetch_whole;
+  logic fetch_room_open;
   logic [SUM_W-1:0] pick_reach;
 
   // Placement stage, the figures of each rate shift and PLOAMu taken ahead of the read
@@ -125,6 +134,10 @@ module cq_burst_place
   logic [UNIT_W-1:0] place_first_size_r;
   logic [UNIT_W-1:0] place_first_units_r;
   logic [FILL_W-1:0] place_fill_r;
+  logic signed [FILL_W:0] place_over_one_r;
+  logic signed [FILL_W:0] place_over_two_r;
+  logic place_whole_r;
+  logic place_room_open_r;
   logic [SUM_W-1:0] place_reach_fec_r;
   logic [UNIT_W-1:0] place_data_r;
   logic [UNIT_W-1:0] place_parity_r;
@@ -175,9 +188,17 @@ module cq_burst_place
   logic [SHIFT_W-1:0] rec_shift_nxt;
   logic rec_fec_r;
   logic rec_fec_nxt;
+  logic [FILL_W-1:0] rec_split_fill_nxt;
+  logic [FILL_W-1:0] rec_split_fill_r;
+  logic [UNIT_W-1:0] rec_split_gap_nxt;
+  logic [UNIT_W-1:0] rec_split_gap_r;
+  logic [UNIT_W-1:0] rec_data_nxt;
+  logic [UNIT_W-1:0] rec_data_r;
+  logic [UNIT_W-1:0] rec_parity_nxt;
+  logic [UNIT_W-1:0] rec_parity_r;
   logic [FILL_W-1:0] split_fill_sum;
   logic split_carry;
-  logic [UNIT_W-1:0] split_parity;
+  logic [UNIT_W-1:0] split_start[2];
   logic last_whole_r;
   logic [UNIT_W-1:0] last_whole_size_r;
   logic [UNIT_W-1:0] last_trim_units_r;
@@ -271,6 +292,10 @@ module cq_burst_place
         fetch_first_size[shift][ploam] = fetch_first + fetch_ploam_units[shift][ploam];
         fetch_fill[shift][ploam] = fetch_shift_fill[shift] +
             FILL_W'(fetch_ploam_units[shift][ploam]);
+        fetch_over_one[shift][ploam] = (FILL_W + 1)'(fec_data(VARIANT, shift)) -
+            (FILL_W + 1)'(fetch_fill[shift][ploam]);
+        fetch_over_two[shift][ploam] = (FILL_W + 1)'(2 * fec_data(VARIANT, shift)) -
+            (FILL_W + 1)'(fetch_fill[shift][ploam]);
         fetch_reach[shift][ploam] = fetch_need[shift][ploam] +
             SUM_W'(SUM_W'(fetch_shift_words[shift]) * SUM_W'(fec_parity(VARIANT, shift)));
       end
@@ -280,6 +305,8 @@ module cq_burst_place
     pick_need = fetch_need[0][i_fetch_ploam];
     pick_first_size = fetch_first_size[0][i_fetch_ploam];
     pick_fill = fetch_fill[0][i_fetch_ploam];
+    pick_over_one = fetch_over_one[0][i_fetch_ploam];
+    pick_over_two = fetch_over_two[0][i_fetch_ploam];
     pick_reach = fetch_reach[0][i_fetch_ploam];
     for (int shift = 1; shift < SHIFTS; shift++) begin
       if (i_fetch_shift == SHIFT_W'(shift)) begin
@@ -288,8 +315,24 @@ module cq_burst_place
         pick_need = fetch_need[shift][i_fetch_ploam];
         pick_first_size = fetch_first_size[shift][i_fetch_ploam];
         pick_fill = fetch_fill[shift][i_fetch_ploam];
+        pick_over_one = fetch_over_one[shift][i_fetch_ploam];
+        pick_over_two = fetch_over_two[shift][i_fetch_ploam];
         pick_reach = fetch_reach[shift][i_fetch_ploam];
       end
+    end
+  end
+
+  // Compare the grant with the room of the entry fetched
+  // An entry that the placement of this clock cycle writes has the room that placement leaves,
+  // the room read less its units where it places the whole grant and none where it trims it.
+  // Its compares are formed from the figures of both grants, so the room left stays off them.
+  always_comb begin
+    pair_need = (SUM_W + 1)'(place_need_r) + (SUM_W + 1)'(pick_need);
+    fetch_whole = pick_need <= i_fetch_room;
+    fetch_room_open = i_fetch_room > SUM_W'(pick_ploam_units);
+    if (i_fetch_placed) begin
+      fetch_whole = place_whole ? (pair_need <= (SUM_W + 1)'(i_work_read.room)) : (pick_need == '0);
+      fetch_room_open = place_whole && (i_work_read.room > place_need_r);
     end
   end
 
@@ -305,6 +348,10 @@ module cq_burst_place
       place_first_size_r <= pick_first_size;
       place_first_units_r <= pick_ploam_units;
       place_fill_r <= pick_fill;
+      place_over_one_r <= pick_over_one;
+      place_over_two_r <= pick_over_two;
+      place_whole_r <= fetch_whole;
+      place_room_open_r <= fetch_room_open;
       place_reach_fec_r <= pick_reach;
       place_data_r <= UNIT_W'(fec_data(VARIANT, 0)) << fetch_shift;
       place_parity_r <= UNIT_W'(fec_parity(VARIANT, 0)) << fetch_shift;
@@ -314,7 +361,7 @@ module cq_burst_place
   // Check whether the whole grant fits in the room of the burst
   always_comb begin
     place_burst = i_work_holds && !i_work_read.deferred && (place_records_r != '0);
-    place_whole = place_need_r <= i_work_read.room;
+    place_whole = place_whole_r;
     trim_room   = i_work_read.room - SUM_W'(place_first_units_r);
   end
 
@@ -329,13 +376,14 @@ module cq_burst_place
 
   // Count the codewords that the fill of the open codeword completes
   // The fill, the grant's remainder and the PLOAMu are each below K x 2^s, so at most two more
-  // codewords complete. The grant's end is formed for none, one and two of them beside the fill's
-  // compares, which then pick one, so the adders do not wait for the compares.
+  // codewords complete. The fill is compared with K and 2K less the grant's fill, formed at the
+  // fetch, and the grant's end is formed for none, one and two codewords beside the compares,
+  // which then pick one, so neither the compares nor the adders wait for a sum.
   always_comb begin
     grant_reach = i_work_read.fec ? place_reach_fec_r : place_need_r;
     fill_sum = FILL_W'(i_work_read.codeword_fill) + place_fill_r;
-    fill_carry = {1'b0, fill_sum >= FILL_W'(place_data_r)} +
-        {1'b0, fill_sum >= (FILL_W'(place_data_r) << 1)};
+    fill_carry = {1'b0, $signed((FILL_W + 1)'(i_work_read.codeword_fill)) >= place_over_one_r} +
+        {1'b0, $signed((FILL_W + 1)'(i_work_read.codeword_fill)) >= place_over_two_r};
     fill_left = fill_sum - ((fill_carry == 2'd2) ? (FILL_W'(place_data_r) << 1) :
         ((fill_carry == 2'd1) ? FILL_W'(place_data_r) : '0));
     for (int carry = 0; carry < 3; carry++) begin
@@ -350,7 +398,7 @@ module cq_burst_place
 
   // Place the whole grant or what fits of it
   always_comb begin
-    place_open = place_burst && (i_work_read.room > SUM_W'(place_first_units_r));
+    place_open = place_burst && place_room_open_r;
     place_records = '0;
     place_units = '0;
     if (place_open) begin
@@ -386,26 +434,36 @@ module cq_burst_place
   assign o_open = place_open;
   assign o_trimmed = place_valid_r & place_burst & ~place_whole;
 
-  // Find the parity between a split record and the next
-  // A record followed by another is SPLIT units, plus the PLOAMu when it carries it.
+  // Take the figures of the record's rate shift and PLOAMu as it is formed
+  // A record followed by another is SPLIT units, plus the PLOAMu when it carries it, so the fill
+  // it adds and the parity of the codewords it completes are constants of each rate shift.
   always_comb begin
-    split_fill_sum = FILL_W'(rec_fill_r);
-    split_parity   = '0;
+    rec_split_fill_nxt = '0;
+    rec_split_gap_nxt  = '0;
     for (int shift = 0; shift < SHIFTS; shift++) begin
-      if (rec_shift_r == SHIFT_W'(shift)) begin
-        split_fill_sum = FILL_W'(rec_fill_r) +
-            (rec_r.ploam ? FILL_W'(split_fill(shift, 1'b1)) : FILL_W'(split_fill(shift, 1'b0)));
-        split_parity = rec_r.ploam ? UNIT_W'(split_words(shift, 1'b1) * fec_parity(VARIANT, shift))
-            : UNIT_W'(split_words(shift, 1'b0) * fec_parity(VARIANT, shift));
+      if (rec_shift_nxt == SHIFT_W'(shift)) begin
+        rec_split_fill_nxt = rec_nxt.ploam ? FILL_W'(split_fill(shift, 1'b1)) :
+            FILL_W'(split_fill(shift, 1'b0));
+        rec_split_gap_nxt = rec_nxt.ploam ?
+            UNIT_W'(split_words(shift, 1'b1) * fec_parity(VARIANT, shift)) :
+            UNIT_W'(split_words(shift, 1'b0) * fec_parity(VARIANT, shift));
       end
     end
-    split_carry = split_fill_sum >= FILL_W'(fec_data(VARIANT, 0) << rec_shift_r);
-    if (split_carry) begin
-      split_parity += UNIT_W'(fec_parity(VARIANT, 0)) << rec_shift_r;
+    rec_data_nxt   = UNIT_W'(fec_data(VARIANT, 0)) << rec_shift_nxt;
+    rec_parity_nxt = UNIT_W'(fec_parity(VARIANT, 0)) << rec_shift_nxt;
+    if (!rec_fec_nxt) begin
+      rec_split_gap_nxt = '0;
+      rec_parity_nxt = '0;
     end
-    if (!rec_fec_r) begin
-      split_parity = '0;
-    end
+  end
+
+  // Find the parity between a split record and the next
+  // The next start is formed with and without one more codeword beside the fill's compare.
+  always_comb begin
+    split_fill_sum = FILL_W'(rec_fill_r) + rec_split_fill_r;
+    split_carry = split_fill_sum >= FILL_W'(rec_data_r);
+    split_start[0] = rec_r.start + rec_r.size + rec_split_gap_r;
+    split_start[1] = rec_r.start + rec_r.size + rec_split_gap_r + rec_parity_r;
   end
 
   // Size the last record of a split grant from the figures kept at its placement
@@ -445,13 +503,12 @@ module cq_burst_place
     end else if (extra_r != '0) begin
       rec_valid_nxt = 1'b1;
       rec_slot_nxt = rec_slot_r + 1'b1;
-      rec_nxt.start = rec_r.start + rec_r.size + split_parity;
+      rec_nxt.start = split_carry ? split_start[1] : split_start[0];
       rec_nxt.size = (extra_r > 2'd1) ? SPLIT_UNITS : last_size;
       rec_nxt.dbru = 1'b0;
       rec_nxt.ploam = 1'b0;
       extra_nxt = extra_r - 2'd1;
-      rec_fill_nxt = FEC_REM_W'(split_carry ? split_fill_sum -
-                                FILL_W'(fec_data(VARIANT, 0) << rec_shift_r) : split_fill_sum);
+      rec_fill_nxt = FEC_REM_W'(split_carry ? split_fill_sum - FILL_W'(rec_data_r) : split_fill_sum);
     end
   end
 
@@ -477,6 +534,10 @@ module cq_burst_place
     rec_fill_r <= rec_fill_nxt;
     rec_shift_r <= rec_shift_nxt;
     rec_fec_r <= rec_fec_nxt;
+    rec_split_fill_r <= rec_split_fill_nxt;
+    rec_split_gap_r <= rec_split_gap_nxt;
+    rec_data_r <= rec_data_nxt;
+    rec_parity_r <= rec_parity_nxt;
   end
 
   // Keep the figures of the last record
@@ -509,8 +570,10 @@ module cq_burst_place
   assign o_granted_units = granted_r;
 
 `ifndef SYNTHESIS
-  logic [UNIT_W:0] check_split_total;
-  logic [UNIT_W:0] place_split_total;
+  logic [FILL_W-1:0] check_split_fill;
+  logic [UNIT_W-1:0] check_split_gap;
+  logic [  UNIT_W:0] check_split_total;
+  logic [  UNIT_W:0] place_split_total;
 
   assign check_split_total = split_total(place_records);
   assign place_split_total = split_total(place_records_r);
@@ -542,7 +605,30 @@ module cq_burst_place
       place_valid_r && place_burst && !i_work_read.fec |->
       place_whole_end == i_work_read.units_cursor + place_need_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rec_valid_r && (extra_r != '0) && !rec_fec_r |-> split_parity == '0);
+      rec_valid_r && (extra_r != '0) && !rec_fec_r |-> (rec_split_gap_r == '0) && (rec_parity_r == '0));
+
+  // The compares formed at the fetch are those of the entry read
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_valid_r |-> (place_whole_r == (place_need_r <= i_work_read.room)) &&
+      (place_room_open_r == (i_work_read.room > SUM_W'(place_first_units_r))));
+
+  // The split figures taken with the record are those of its rate shift and PLOAMu
+  always_comb begin
+    check_split_fill = '0;
+    check_split_gap  = '0;
+    for (int shift = 0; shift < SHIFTS; shift++) begin
+      if (rec_shift_r == SHIFT_W'(shift)) begin
+        check_split_fill = FILL_W'(split_fill(shift, rec_r.ploam));
+        check_split_gap  = UNIT_W'(split_words(shift, rec_r.ploam) * fec_parity(VARIANT, shift));
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rec_valid_r && (extra_r != '0) |-> (rec_split_fill_r == check_split_fill) &&
+      (rec_data_r == UNIT_W'(fec_data(
+      VARIANT, 0
+  )) << rec_shift_r) && (rec_split_gap_r == (rec_fec_r ? check_split_gap : '0)));
 `endif
 
 endmodule
