@@ -1194,6 +1194,8 @@ its read port between the phases and connects the units below.
    * - ``cq_burst_place``
      - the placement of grants and their records
 
+The packer's ports work as follows.
+
 * Computation start: ``i_comp_start`` samples the request's gaps, rate
   shifts and FEC enables of the four profiles (``i_gap``, ``i_shift``,
   ``i_fec``), the quiet window, the spill and the ONU start. With
@@ -1306,11 +1308,11 @@ the shift select and the room compare off the placement stage, whose result
 also feeds the next fetch.
 
 The packer at full XGS-PON size meets the 2,353 ps clock by the layout
-estimate with 34 ps to spare (``make synth BUILD=xgs TOP=cq_burst_packer``),
-and the 25G/50G variant with 59 ps (``PARAMS=VARIANT=2`` with the same
-target). In both the worst path is the placement's read of a work entry
-through the codeword count to the held write. The work table holds 60 bits per ONU
-(15,360 bits at 256 ONUs).
+estimate with 370 ps to spare (``make synth BUILD=xgs TOP=cq_burst_packer``),
+its worst path the fetch's pick of the grant's reach, and the 25G/50G variant
+with 239 ps (``BUILD=hs``), its worst path the walk's table read into the
+burst size. The work table holds 60 bits per ONU (15,360 bits at 256
+ONUs).
 
 .. list-table:: FEC arithmetic in the packer
    :header-rows: 1

@@ -189,14 +189,14 @@ module cq_burst_place
   logic rec_fec_r;
   logic rec_fec_nxt;
   logic [FILL_W-1:0] rec_split_fill_nxt;
-  logic [FILL_W-1:0] rec_split_fill_r;
+  logic signed [FILL_W:0] rec_split_over_nxt;
+  logic signed [FILL_W:0] rec_split_over_r;
+  logic [FILL_W-1:0] rec_split_left_nxt[2];
+  logic [FILL_W-1:0] rec_split_left_r[2];
   logic [UNIT_W-1:0] rec_split_gap_nxt;
   logic [UNIT_W-1:0] rec_split_gap_r;
-  logic [UNIT_W-1:0] rec_data_nxt;
-  logic [UNIT_W-1:0] rec_data_r;
   logic [UNIT_W-1:0] rec_parity_nxt;
   logic [UNIT_W-1:0] rec_parity_r;
-  logic [FILL_W-1:0] split_fill_sum;
   logic split_carry;
   logic [UNIT_W-1:0] split_start[2];
   logic last_whole_r;
@@ -436,7 +436,8 @@ module cq_burst_place
 
   // Take the figures of the record's rate shift and PLOAMu as it is formed
   // A record followed by another is SPLIT units, plus the PLOAMu when it carries it, so the fill
-  // it adds and the parity of the codewords it completes are constants of each rate shift.
+  // it adds, K less that fill and the parity of the codewords it completes are constants of each
+  // rate shift.
   always_comb begin
     rec_split_fill_nxt = '0;
     rec_split_gap_nxt  = '0;
@@ -449,7 +450,11 @@ module cq_burst_place
             UNIT_W'(split_words(shift, 1'b0) * fec_parity(VARIANT, shift));
       end
     end
-    rec_data_nxt   = UNIT_W'(fec_data(VARIANT, 0)) << rec_shift_nxt;
+    rec_split_over_nxt = (FILL_W + 1)'(UNIT_W'(fec_data(VARIANT, 0)) << rec_shift_nxt) -
+        (FILL_W + 1)'(rec_split_fill_nxt);
+    rec_split_left_nxt[0] = rec_split_fill_nxt;
+    rec_split_left_nxt[1] = rec_split_fill_nxt -
+        FILL_W'(UNIT_W'(fec_data(VARIANT, 0)) << rec_shift_nxt);
     rec_parity_nxt = UNIT_W'(fec_parity(VARIANT, 0)) << rec_shift_nxt;
     if (!rec_fec_nxt) begin
       rec_split_gap_nxt = '0;
@@ -458,10 +463,10 @@ module cq_burst_place
   end
 
   // Find the parity between a split record and the next
-  // The next start is formed with and without one more codeword beside the fill's compare.
+  // The fill is compared with K less the record's fill, and the next start is formed with and
+  // without one more codeword beside the compare.
   always_comb begin
-    split_fill_sum = FILL_W'(rec_fill_r) + rec_split_fill_r;
-    split_carry = split_fill_sum >= FILL_W'(rec_data_r);
+    split_carry = $signed((FILL_W + 1)'(rec_fill_r)) >= rec_split_over_r;
     split_start[0] = rec_r.start + rec_r.size + rec_split_gap_r;
     split_start[1] = rec_r.start + rec_r.size + rec_split_gap_r + rec_parity_r;
   end
@@ -508,7 +513,7 @@ module cq_burst_place
       rec_nxt.dbru = 1'b0;
       rec_nxt.ploam = 1'b0;
       extra_nxt = extra_r - 2'd1;
-      rec_fill_nxt = FEC_REM_W'(split_carry ? split_fill_sum - FILL_W'(rec_data_r) : split_fill_sum);
+      rec_fill_nxt = FEC_REM_W'(FILL_W'(rec_fill_r) + rec_split_left_r[split_carry]);
     end
   end
 
@@ -534,9 +539,9 @@ module cq_burst_place
     rec_fill_r <= rec_fill_nxt;
     rec_shift_r <= rec_shift_nxt;
     rec_fec_r <= rec_fec_nxt;
-    rec_split_fill_r <= rec_split_fill_nxt;
+    rec_split_over_r <= rec_split_over_nxt;
+    rec_split_left_r <= rec_split_left_nxt;
     rec_split_gap_r <= rec_split_gap_nxt;
-    rec_data_r <= rec_data_nxt;
     rec_parity_r <= rec_parity_nxt;
   end
 
@@ -572,6 +577,7 @@ module cq_burst_place
 `ifndef SYNTHESIS
   logic [FILL_W-1:0] check_split_fill;
   logic [UNIT_W-1:0] check_split_gap;
+  logic [  FILL_W:0] check_split_data;
   logic [  UNIT_W:0] check_split_total;
   logic [  UNIT_W:0] place_split_total;
 
@@ -605,7 +611,8 @@ module cq_burst_place
       place_valid_r && place_burst && !i_work_read.fec |->
       place_whole_end == i_work_read.units_cursor + place_need_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rec_valid_r && (extra_r != '0) && !rec_fec_r |-> (rec_split_gap_r == '0) && (rec_parity_r == '0));
+      rec_valid_r && (extra_r != '0) && !rec_fec_r |->
+      (rec_split_gap_r == '0) && (rec_parity_r == '0));
 
   // The compares formed at the fetch are those of the entry read
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -616,6 +623,7 @@ module cq_burst_place
   always_comb begin
     check_split_fill = '0;
     check_split_gap  = '0;
+    check_split_data = (FILL_W + 1)'(fec_data(VARIANT, 0)) << rec_shift_r;
     for (int shift = 0; shift < SHIFTS; shift++) begin
       if (rec_shift_r == SHIFT_W'(shift)) begin
         check_split_fill = FILL_W'(split_fill(shift, rec_r.ploam));
@@ -625,10 +633,10 @@ module cq_burst_place
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rec_valid_r && (extra_r != '0) |-> (rec_split_fill_r == check_split_fill) &&
-      (rec_data_r == UNIT_W'(fec_data(
-      VARIANT, 0
-  )) << rec_shift_r) && (rec_split_gap_r == (rec_fec_r ? check_split_gap : '0)));
+      rec_valid_r && (extra_r != '0) |->
+      (rec_split_left_r[0] == check_split_fill) &&
+      (rec_split_over_r == (FILL_W + 1)'(check_split_data) - (FILL_W + 1)'(check_split_fill)) &&
+      (rec_split_gap_r == (rec_fec_r ? check_split_gap : '0)));
 `endif
 
 endmodule
