@@ -106,9 +106,7 @@ module cq_burst_packer
   // Work table
   cq_work_entry_t work_r[ONUS_PER_PORT];
   logic [ONUS_PER_PORT-1:0] holds_r;
-  logic [OIDX_W-1:0] work_read_onu;
   logic [OIDX_W-1:0] read_onu_nxt;
-  logic [OIDX_W-1:0] read_onu_r;
   logic [ONUS_PER_PORT-1:0] read_select_nxt;
   logic [ONUS_PER_PORT-1:0] read_select_r;
   cq_work_entry_t work_read;
@@ -183,12 +181,6 @@ module cq_burst_packer
       read_onu_nxt = walk_onu;
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    read_onu_r <= read_onu_nxt;
-  end
-
-  assign work_read_onu = read_onu_r;
 
   // Decode the read address into a one-hot select a clock cycle early
   // Each select bit drives the gates of one entry only, so the table read is an AND-OR tree
@@ -389,6 +381,7 @@ module cq_burst_packer
   logic check_walk_r;
   logic [OIDX_W-1:0] check_walk_onu_r;
   logic check_layout_r;
+  logic [OIDX_W-1:0] check_read_onu_r;
   logic [BURST_W:0] rec_end;
   logic [BURST_W:0] rec_space;
 
@@ -461,17 +454,18 @@ module cq_burst_packer
 
   always_ff @(posedge i_clk) begin
     check_walk_onu_r <= walk_onu;
+    check_read_onu_r <= read_onu_nxt;
   end
 
   // The early read address is the ONU of the phase that reads
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (acc_read | place_fetch | check_walk_r) |-> work_read_onu == (place_fetch ? place_fetch_onu
+      (acc_read | place_fetch | check_walk_r) |-> check_read_onu_r == (place_fetch ? place_fetch_onu
       : (check_walk_r ? check_walk_onu_r : acc_onu)));
 
   // The one-hot select matches the read address
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (acc_read | place_fetch | check_walk_r) |->
-      read_select_r == ONUS_PER_PORT'(1) << read_onu_r);
+      read_select_r == ONUS_PER_PORT'(1) << check_read_onu_r);
 
   // The placement reads its ONU's latest entry, the held write where that has not landed yet
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
