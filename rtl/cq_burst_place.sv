@@ -117,6 +117,8 @@ module cq_burst_place
   logic [FILL_W-1:0] pick_fill;
   logic signed [FILL_W:0] pick_over_one;
   logic signed [FILL_W:0] pick_over_two;
+  logic [SUM_W-1:0] shift_need[2];
+  logic [UNIT_W-1:0] shift_ploam_units;
   logic [SUM_W:0] pair_need;
   logic fetch_whole;
   logic fetch_room_open;
@@ -324,15 +326,32 @@ module cq_burst_place
 
   // Compare the grant with the room of the entry fetched
   // An entry that the placement of this clock cycle writes has the room that placement leaves,
-  // the room read less its units where it places the whole grant and none where it trims it.
-  // Its compares are formed from the figures of both grants, so the room left stays off them.
+  // the room read less its units where it places the whole grant and none where it trims it, and
+  // no PLOAMu owed. Its compares are formed from the figures of both grants, so the room left
+  // stays off them. The compares are formed with and without the PLOAMu, which picks one last,
+  // because whether it is owed waits for the placement of this clock cycle.
   always_comb begin
-    pair_need = (SUM_W + 1)'(place_need_r) + (SUM_W + 1)'(pick_need);
-    fetch_whole = pick_need <= i_fetch_room;
-    fetch_room_open = i_fetch_room > SUM_W'(pick_ploam_units);
+    shift_need[0] = fetch_need[0][0];
+    shift_need[1] = fetch_need[0][1];
+    shift_ploam_units = fetch_ploam_units[0][1];
+    for (int shift = 1; shift < SHIFTS; shift++) begin
+      if (i_fetch_shift == SHIFT_W'(shift)) begin
+        shift_need[0] = fetch_need[shift][0];
+        shift_need[1] = fetch_need[shift][1];
+        shift_ploam_units = fetch_ploam_units[shift][1];
+      end
+    end
+    pair_need = (SUM_W + 1)'(place_need_r) + (SUM_W + 1)'(shift_need[0]);
     if (i_fetch_placed) begin
-      fetch_whole = place_whole ? (pair_need <= (SUM_W + 1)'(i_work_read.room)) : (pick_need == '0);
+      fetch_whole = place_whole ? (pair_need <= (SUM_W + 1)'(i_work_read.room)) :
+          (shift_need[0] == '0);
       fetch_room_open = place_whole && (i_work_read.room > place_need_r);
+    end else if (i_fetch_ploam) begin
+      fetch_whole = shift_need[1] <= i_fetch_room;
+      fetch_room_open = i_fetch_room > SUM_W'(shift_ploam_units);
+    end else begin
+      fetch_whole = shift_need[0] <= i_fetch_room;
+      fetch_room_open = i_fetch_room != '0;
     end
   end
 
