@@ -117,8 +117,9 @@ module cq_burst_place
   logic [FILL_W-1:0] pick_fill;
   logic signed [FILL_W:0] pick_over_one;
   logic signed [FILL_W:0] pick_over_two;
-  logic [SUM_W-1:0] shift_need[2];
-  logic [UNIT_W-1:0] shift_ploam_units;
+  logic fetch_fits[SHIFTS][2];
+  logic fetch_opens[SHIFTS][2];
+  logic [SUM_W-1:0] shift_need;
   logic [SUM_W:0] pair_need;
   logic fetch_whole;
   logic fetch_room_open;
@@ -325,33 +326,34 @@ module cq_burst_place
   end
 
   // Compare the grant with the room of the entry fetched
+  // The room comes late from the table read, so it is compared with the units needed at every
+  // rate shift with and without the PLOAMu, and the entry's shift and owed flag pick one compare.
   // An entry that the placement of this clock cycle writes has the room that placement leaves,
   // the room read less its units where it places the whole grant and none where it trims it, and
   // no PLOAMu owed. Its compares are formed from the figures of both grants, so the room left
-  // stays off them. The compares are formed with and without the PLOAMu, which picks one last,
-  // because whether it is owed waits for the placement of this clock cycle.
+  // stays off them.
   always_comb begin
-    shift_need[0] = fetch_need[0][0];
-    shift_need[1] = fetch_need[0][1];
-    shift_ploam_units = fetch_ploam_units[0][1];
-    for (int shift = 1; shift < SHIFTS; shift++) begin
-      if (i_fetch_shift == SHIFT_W'(shift)) begin
-        shift_need[0] = fetch_need[shift][0];
-        shift_need[1] = fetch_need[shift][1];
-        shift_ploam_units = fetch_ploam_units[shift][1];
+    for (int shift = 0; shift < SHIFTS; shift++) begin
+      for (int ploam = 0; ploam < 2; ploam++) begin
+        fetch_fits[shift][ploam]  = fetch_need[shift][ploam] <= i_fetch_room;
+        fetch_opens[shift][ploam] = i_fetch_room > SUM_W'(fetch_ploam_units[shift][ploam]);
       end
     end
-    pair_need = (SUM_W + 1)'(place_need_r) + (SUM_W + 1)'(shift_need[0]);
+    shift_need = fetch_need[0][0];
+    fetch_whole = fetch_fits[0][i_fetch_ploam];
+    fetch_room_open = fetch_opens[0][i_fetch_ploam];
+    for (int shift = 1; shift < SHIFTS; shift++) begin
+      if (i_fetch_shift == SHIFT_W'(shift)) begin
+        shift_need = fetch_need[shift][0];
+        fetch_whole = fetch_fits[shift][i_fetch_ploam];
+        fetch_room_open = fetch_opens[shift][i_fetch_ploam];
+      end
+    end
+    pair_need = (SUM_W + 1)'(place_need_r) + (SUM_W + 1)'(shift_need);
     if (i_fetch_placed) begin
       fetch_whole = place_whole ? (pair_need <= (SUM_W + 1)'(i_work_read.room)) :
-          (shift_need[0] == '0);
+          (shift_need == '0);
       fetch_room_open = place_whole && (i_work_read.room > place_need_r);
-    end else if (i_fetch_ploam) begin
-      fetch_whole = shift_need[1] <= i_fetch_room;
-      fetch_room_open = i_fetch_room > SUM_W'(shift_ploam_units);
-    end else begin
-      fetch_whole = shift_need[0] <= i_fetch_room;
-      fetch_room_open = i_fetch_room != '0;
     end
   end
 
