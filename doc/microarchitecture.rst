@@ -1291,10 +1291,11 @@ remainder. The fetch stage forms, for every rate shift with and without the
 PLOAMu, the units needed, the size of the first record, the grant's fill
 with ``K`` and ``2K`` less it, and the reach (the units and the parity of
 the codewords that the grant completes by itself), and the entry it fetches
-picks one set. It also compares the units needed with the entry's room. An
-entry that the placement of the same clock cycle writes is compared through
-the sum of both grants' units, so that compare does not wait for the room
-the placement leaves. A whole grant that is followed by another T-CONT of
+picks one set. It also compares the entry's room, which the table read gives
+late, with the units needed of every set, and the entry picks one compare.
+An entry that the placement of the same clock cycle writes is compared
+through the sum of both grants' units, so that compare does not wait for the
+room the placement leaves. A whole grant that is followed by another T-CONT of
 the same ONU in the next clock cycle needs the next start from the fetched
 entry alone, so the placement stage only compares the open codeword's fill
 with ``K`` and ``2K`` less the grant's fill and picks the end for none, one
@@ -1307,12 +1308,11 @@ register and the grant's figures keep the table read, the forward select,
 the shift select and the room compare off the placement stage, whose result
 also feeds the next fetch.
 
-The packer at full XGS-PON size meets the 2,353 ps clock by the layout
-estimate with 370 ps to spare (``make synth BUILD=xgs TOP=cq_burst_packer``),
-its worst path the fetch's pick of the grant's reach, and the 25G/50G variant
-with 239 ps (``BUILD=hs``), its worst path the walk's table read into the
-burst size. The work table holds 60 bits per ONU (15,360 bits at 256
-ONUs).
+The packer at full XGS-PON size meets the 2,353 ps clock in its netlist with
+333 ps to spare (``make synth BUILD=xgs TOP=cq_burst_packer``), its worst
+path the grant's product on the placement's input, and the 25G/50G variant
+with 337 ps (``BUILD=hs``), its worst path the loop's cursor into the
+write-back. The work table holds 60 bits per ONU (15,360 bits at 256 ONUs).
 
 .. list-table:: FEC arithmetic in the packer
    :header-rows: 1
