@@ -84,7 +84,10 @@ between units; the behaviour seen outside is in the interface specification.
      - fixed and assured grants, record budget
    * - ``cq_surplus_alloc``
      - per engine
-     - surplus round decisions, remaining capacity and free records
+     - surplus round pipeline, remaining capacity and free records
+   * - ``cq_surplus_share``, ``cq_surplus_predict``, ``cq_surplus_decide``
+     - per engine (in ``cq_surplus_alloc``)
+     - the logic of its share stages, its predicted totals and its decision
    * - ``cq_onu_totals``
      - per engine (in ``cq_surplus_alloc``)
      - each ONU's data total and flags, the estimate pass's charges

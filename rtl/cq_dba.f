@@ -25,6 +25,9 @@ rtl/cq_guar_alloc.sv
 rtl/cq_codeword_div.sv
 rtl/cq_charge_calc.sv
 rtl/cq_onu_totals.sv
+rtl/cq_surplus_share.sv
+rtl/cq_surplus_predict.sv
+rtl/cq_surplus_decide.sv
 rtl/cq_surplus_alloc.sv
 rtl/cq_rescale.sv
 rtl/cq_est_pipe.sv

@@ -76,6 +76,84 @@ package cq_pkg;
   // Weight sums with the cost factor, in 1/256 weight units
   localparam int COST_SUM_W = WEIGHT_SUM_W + COST_W;
 
+  // Surplus allocator pipeline fields, in groups by the stage that first sets them
+  localparam int SURPLUS_PART_W = QUANTUM_W / 2 + WEIGHT_W;
+  localparam int SURPLUS_CREDIT_W = QUANTUM_W + WEIGHT_W + 2;
+  localparam int SURPLUS_SUM_W = UNIT_W + 3;
+  localparam int SURPLUS_TOP_W = UNIT_W + 2;
+
+  // A T-CONT's figures as the round reads them, its ONU apart
+  typedef struct packed {
+    logic [LOCAL_W-1:0]          index;
+    logic                        active;
+    logic [WEIGHT_W-1:0]         weight;
+    logic [UNIT_W-1:0]           residual;
+    logic signed [DEFICIT_W-1:0] deficit;
+    logic [UNIT_W-1:0]           grant;
+    logic [1:0]                  records;
+  } cq_surplus_tcont_t;
+
+  // Its ONU's opening charge and burst profile
+  typedef struct packed {
+    logic [UNIT_W:0]    charge;
+    logic               fec;
+    logic [SHIFT_W-1:0] shift;
+    logic               ploam;
+  } cq_surplus_profile_t;
+
+  // Halves of q x w, room left in the records, reach of a grant
+  typedef struct packed {
+    logic [SURPLUS_PART_W-1:0] part_low;
+    logic [SURPLUS_PART_W-1:0] part_high;
+    logic [UNIT_W-1:0]         room;
+    logic [UNIT_W-1:0]         reach;
+    logic                      hungry;
+  } cq_surplus_parts_t;
+
+  // Credit, share and the record steps of the grant
+  typedef struct packed {
+    logic signed [SURPLUS_CREDIT_W-1:0] credit;
+    logic [UNIT_W-1:0]                  share;
+    logic                               handled;
+    logic [1:0]                         reach_records;
+    logic                               past_one;
+    logic                               past_two;
+    logic [UNIT_W-1:0]                  below_one;
+    logic [UNIT_W-1:0]                  below_two;
+  } cq_surplus_claim_t;
+
+  // Want, extra records and keep, with the ONU's committed total
+  typedef struct packed {
+    logic [UNIT_W-1:0] want;
+    logic [1:0]        extra;
+    logic [UNIT_W-1:0] keep;
+    logic [UNIT_W:0]   total;
+  } cq_surplus_request_t;
+
+  // Predicted given and the forwarded sums ahead of the T-CONT
+  typedef struct packed {
+    logic [UNIT_W-1:0]        predicted;
+    logic [SURPLUS_SUM_W-1:0] ahead;
+    logic [SURPLUS_SUM_W-1:0] ahead_top;
+    logic                     behind;
+  } cq_surplus_prediction_t;
+
+  // Predicted total and its codeword sums for the calculator
+  typedef struct packed {
+    logic [SURPLUS_SUM_W-1:0] granted;
+    logic [SURPLUS_TOP_W-1:0] top_data;
+    logic [SURPLUS_TOP_W-1:0] top_want;
+    logic [SURPLUS_TOP_W-1:0] top_keep;
+  } cq_surplus_sums_t;
+
+  // The ONU's flags and the staleness of the predicted total
+  typedef struct packed {
+    logic holds;
+    logic spent;
+    logic shut;
+    logic stale;
+  } cq_surplus_flags_t;
+
   // Forecasts
   localparam int FC_CHANNEL_W = 6;
   localparam int FC_COLUMNS = 32;
@@ -219,6 +297,24 @@ package cq_pkg;
     return (n == 0) ? '0 : RECIP_W'((1 << RECIP_FRAC) / n);
   endfunction
   /* verilator coverage_on */
+
+  // Data units an ONU's burst starts with, its PLOAMu when it has a PLOAM request
+  function automatic logic [3:0] surplus_start(input int variant, input logic ploam,
+                                               input logic [SHIFT_W-1:0] shift);
+    return ploam ? 4'(ploamu_at(variant, 0)) << shift : '0;
+  endfunction
+
+  // Records that a surplus grant needs, each holding up to the variant's split
+  function automatic logic [1:0] surplus_records(input int variant, input logic [UNIT_W:0] amount);
+    if (amount == '0) begin
+      return 2'd0;
+    end else if (amount <= (UNIT_W + 1)'(split_units(variant))) begin
+      return 2'd1;
+    end else if (amount <= (UNIT_W + 1)'(2 * split_units(variant))) begin
+      return 2'd2;
+    end
+    return 2'd3;
+  endfunction
 
   // SLA entry, one per T-CONT and bank
   typedef struct packed {
