@@ -28,12 +28,17 @@ IFS=$'\t' read -r _ file line old new test_name _ < <(awk -F'\t' -v id="$id" '!/
 [ -n "${file:-}" ] || fail "no row $id in $table"
 module=$(basename "$file" .sv)
 
-# Parameter sets: every registry row that runs the row's test module on the same unit
+# Parameter sets: every registry row that runs the row's test module on the same unit, or for a
+# part of a unit, on the unit that the row's test runs, the miter then being of that unit
 test_module=$(awk -F'\t' -v name="$test_name" '!/^#/ && $1 == name { print $3 }' "$registry")
 [ -n "$test_module" ] || fail "no registry row $test_name"
-mapfile -t builds < <(awk -F'\t' -v top="$module" -v mod="$test_module" \
+top=$module
+if ! awk -F'\t' -v top="$top" '!/^#/ && $2 == top { found = 1 } END { exit !found }' "$registry"; then
+  top=$(awk -F'\t' -v name="$test_name" '!/^#/ && $1 == name { print $2 }' "$registry")
+fi
+mapfile -t builds < <(awk -F'\t' -v top="$top" -v mod="$test_module" \
   '!/^#/ && $2 == top && $3 == mod { print $1 "\t" $4 }' "$registry")
-[ ${#builds[@]} -gt 0 ] || fail "no registry row runs $test_module on $module"
+[ ${#builds[@]} -gt 0 ] || fail "no registry row runs $test_module on $top"
 
 # Write a copy of the file with line `line` changed from `old` to `text`
 # The line may have moved: take the one place the old text stands, nearest the row's number.
@@ -92,8 +97,8 @@ done
 read_side() {
   local name=$1 path=$2 params=$3
   cat <<YS
-read_slang -D SYNTHESIS --no-implicit-memories --top $module $params $macro_options $(sources "$path")
-hierarchy -top $module
+read_slang -D SYNTHESIS --no-implicit-memories --top $top $params $macro_options $(sources "$path")
+hierarchy -top $top
 proc
 flatten
 opt_clean
@@ -106,7 +111,7 @@ expose @macros %ci1 @macros %d
 delete @macros
 opt_clean
 select -assert-none t:*dff*
-rename $module $name
+rename $top $name
 design -stash $name
 YS
 }
@@ -151,7 +156,7 @@ for build in "${builds[@]}"; do
     miter_script "$copy" "$gparams" >"$out/$label.ys"
     where=$at
     [ $copy = control ] && where=$control_at
-    echo "prove_mutant $id: $label ($module ${params#-}) at $file:$where"
+    echo "prove_mutant $id: $label ($top ${params#-}) at $file:$where"
     timeout --kill-after=10 "$limit" yosys -q -l "$out/$label.log" "$out/$label.ys" >/dev/null 2>&1
     rc=$?
     if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
