@@ -149,6 +149,7 @@ module cq_pass_ctrl
   logic [PORT_ENTRIES-1:0][UNIT_W-1:0] be_charged_r;
 
   // Surplus rounds
+  logic sum_settled_r;
   logic [UNIT_W-1:0] capacity;
   logic [1:0] round_r;
   logic [COST_SUM_W-1:0] later_weight_r;
@@ -216,7 +217,7 @@ module cq_pass_ctrl
       ST_PREP: state_nxt = ST_EST;
       ST_EST: if (pass_end) state_nxt = ST_EST_END;
       ST_EST_END: state_nxt = ST_SUM;
-      ST_SUM: state_nxt = ST_LOAD;
+      ST_SUM: if (sum_settled_r) state_nxt = ST_LOAD;
       ST_LOAD: state_nxt = ST_PICK;
       ST_PICK: begin
         if (round_runs) begin
@@ -315,8 +316,16 @@ module cq_pass_ctrl
   end
 
   // Size the capacity and records left for surplus
-  // The charges of the last takings settle in ST_SUM, so the capacity is formed from them as it
-  // is loaded.
+  // The charges of the last takings settle in the two clock cycles of ST_SUM, so the capacity is
+  // formed from them as it is loaded.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_settled_r <= 1'b0;
+    end else begin
+      sum_settled_r <= (state_r == ST_SUM) & ~sum_settled_r;
+    end
+  end
+
   assign capacity = (capacity_base_r[CAPACITY_W-1] || (capacity_base_r <= i_charges)) ? '0
       : UNIT_W'(capacity_base_r - i_charges);
 

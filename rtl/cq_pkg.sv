@@ -122,12 +122,17 @@ package cq_pkg;
     logic [UNIT_W-1:0]                  below_two;
   } cq_surplus_claim_t;
 
-  // Want, extra records and keep, with the ONU's committed total
+  // Want, extra records and keep, with the ONU's committed total, the grant decided last that the
+  // total was still to take when it was read, and which older T-CONTs in stages 4 to 6 and which
+  // decision as the T-CONT enters stage 3 are of the same ONU
   typedef struct packed {
     logic [UNIT_W-1:0] want;
     logic [1:0]        extra;
     logic [UNIT_W-1:0] keep;
     logic [UNIT_W:0]   total;
+    logic [UNIT_W-1:0] pending;
+    logic [2:0]        older_same;
+    logic              last_same;
   } cq_surplus_request_t;
 
   // Predicted given and the forwarded sums ahead of the T-CONT
@@ -138,21 +143,30 @@ package cq_pkg;
     logic                     behind;
   } cq_surplus_prediction_t;
 
-  // Predicted total and its codeword sums for the calculator
+  // Predicted total and its codeword sums for the calculator, as they are and shifted right by
+  // the rate shift
   typedef struct packed {
     logic [SURPLUS_SUM_W-1:0] granted;
     logic [SURPLUS_TOP_W-1:0] top_data;
-    logic [SURPLUS_TOP_W-1:0] top_want;
-    logic [SURPLUS_TOP_W-1:0] top_keep;
+    logic [SURPLUS_TOP_W-1:0] scaled_data;
+    logic [SURPLUS_TOP_W-1:0] scaled_want;
+    logic [SURPLUS_TOP_W-1:0] scaled_keep;
   } cq_surplus_sums_t;
 
-  // The ONU's flags and the staleness of the predicted total
+  // What the decision stage takes of the T-CONT's ONU: its flags, its committed total, whether the
+  // grant decided as the T-CONT entered the stage went to it and is still to be added, the charge
+  // a taking pays, and the burst's start data plus the codeword data less one
+  localparam int SURPLUS_BASE_W = 10;
+
   typedef struct packed {
-    logic holds;
-    logic spent;
-    logic shut;
-    logic stale;
-  } cq_surplus_flags_t;
+    logic                      holds;
+    logic                      spent;
+    logic                      shut;
+    logic                      forward;
+    logic [UNIT_W:0]           committed;
+    logic [UNIT_W:0]           due;
+    logic [SURPLUS_BASE_W-1:0] base;
+  } cq_surplus_check_t;
 
   // Forecasts
   localparam int FC_CHANNEL_W = 6;
@@ -297,6 +311,36 @@ package cq_pkg;
     return (n == 0) ? '0 : RECIP_W'((1 << RECIP_FRAC) / n);
   endfunction
   /* verilator coverage_on */
+
+  // a + b + carry_in by a parallel-prefix carry, for sums on paths that have no time for a carry
+  // to run along the word; the carries are found by doubling spans, and unused high bits fold
+  // away
+  localparam int PREFIX_W = 40;
+
+  function automatic logic [PREFIX_W-1:0] prefix_sum(
+      input logic [PREFIX_W-1:0] a, input logic [PREFIX_W-1:0] b, input logic carry_in);
+    logic [PREFIX_W-1:0] generate_span;
+    logic [PREFIX_W-1:0] propagate_span;
+    logic [PREFIX_W-1:0] generate_next;
+    logic [PREFIX_W-1:0] propagate_next;
+    generate_span = a & b;
+    propagate_span = a ^ b;
+    generate_span[0] = generate_span[0] | (propagate_span[0] & carry_in);
+    for (int span = 1; span < PREFIX_W; span = span * 2) begin
+      for (int bit_index = 0; bit_index < PREFIX_W; bit_index++) begin
+        generate_next[bit_index]  = generate_span[bit_index];
+        propagate_next[bit_index] = propagate_span[bit_index];
+        if (bit_index >= span) begin
+          generate_next[bit_index] = generate_span[bit_index]
+              | (propagate_span[bit_index] & generate_span[bit_index-span]);
+          propagate_next[bit_index] = propagate_span[bit_index] & propagate_span[bit_index-span];
+        end
+      end
+      generate_span  = generate_next;
+      propagate_span = propagate_next;
+    end
+    return a ^ b ^ {generate_span[PREFIX_W-2:0], carry_in};
+  endfunction
 
   // Data units an ONU's burst starts with, its PLOAMu when it has a PLOAM request
   function automatic logic [3:0] surplus_start(input int variant, input logic ploam,

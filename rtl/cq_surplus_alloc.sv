@@ -67,6 +67,7 @@ module cq_surplus_alloc
     output logic [   LOCAL_W-1:0] o_first_unmet,
     output logic [    UNIT_W-1:0] o_charged
 );
+
   // Operand widths
   localparam int LAST = SURPLUS_LATENCY - 1;
   localparam int SPEND_W = DEFICIT_W + 11;
@@ -82,6 +83,8 @@ module cq_surplus_alloc
   localparam int DECIDE_STAGE = 7;
   localparam int GIVEN_STAGE = DECIDE_STAGE + 1;
   localparam int CALC_LATENCY = 2;
+  localparam int REPAIR_LATENCY = CALC_LATENCY + 1;
+  localparam int FIT_LATENCY = 4;
 
   if (LAST != GIVEN_STAGE + 1 || DECIDE_STAGE != TOTAL_STAGE + CALC_LATENCY) begin : g_stage_check
     $error("cq_surplus_alloc stages do not match SURPLUS_LATENCY");
@@ -114,7 +117,7 @@ module cq_surplus_alloc
     // stage 5
     cq_surplus_sums_t       sums;
     // stage 7
-    cq_surplus_flags_t      flags;
+    cq_surplus_check_t      check;
     // stage 8
     logic [UNIT_W-1:0]      given;
     // stage 9
@@ -135,8 +138,23 @@ module cq_surplus_alloc
   logic [DEFICIT_FRAC-1:0] fraction_r;
   logic [DEFICIT_FRAC-1:0] fraction_nxt;
 
+  // Pipeline control
+  // A recalculation holds the stages up to the decision at once, and the rest of the round a
+  // clock cycle later through the registered o_hold: the T-CONT offered in that clock cycle waits
+  // in the skid register, and the stages after the decision go on by one, leaving a bubble
+  // behind the decision that its next result fills. A fit holds the whole round from the clock
+  // cycle after its T-CONT is decided, through o_hold alone.
+  logic decide_hold;
+  logic front_advance;
+  logic back_advance;
+  logic repair_hold_r;
+  logic hold_r;
+  logic skid_valid_r;
+  stage_t skid_r;
+  stage_t entry;
+  logic entry_valid;
+
   // Pipeline
-  logic hold;
   logic [LAST:0] valid_r;
   stage_t stage_r[SURPLUS_LATENCY];
   stage_t stage_nxt[SURPLUS_LATENCY];
@@ -144,54 +162,67 @@ module cq_surplus_alloc
 
   // Work of stages 1 to 5
   logic [GRANTED_W-1:0] spec_granted;
+  logic [UNIT_W-1:0] spec_pending;
   cq_surplus_parts_t parts;
   cq_surplus_claim_t claim;
   cq_surplus_request_t request;
   cq_surplus_prediction_t prediction;
   cq_surplus_sums_t sums;
-  logic [2:0] older_valid;
-  logic [2:0][OIDX_W-1:0] older_onu;
+  logic [2:0] older_same;
+  logic last_same;
   logic [2:0][UNIT_W-1:0] older_predicted;
 
-  // Charges of the T-CONT in the decision stage
+  // Charges of the T-CONT in the decision stage, prepared and recalculated, and the room in force
   logic [ROOM_W-1:0] prep_room;
-  // The prepared charges are taken from the calculator's registers only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [COST_FIG_W-1:0] prep_cost_want_next;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ROOM_W:0] prep_room_pad;
+  logic [ROOM_W:0] prep_room_big;
   logic [COST_FIG_W-1:0] prep_cost_want;
   logic [COST_FIG_W-1:0] prep_cost_keep;
   logic [COST_FIG_W-1:0] prep_cost_first;
   logic [ROOM_W-1:0] repair_room;
+  logic [ROOM_W:0] repair_room_pad;
+  logic [ROOM_W:0] repair_room_big;
   logic [COST_FIG_W-1:0] repair_cost_want;
   logic [COST_FIG_W-1:0] repair_cost_keep;
   logic [COST_FIG_W-1:0] repair_cost_first;
+  logic [ROOM_W-1:0] room;
   logic [GRANTED_W-1:0] check_granted;
   logic check_holds;
   logic check_spent;
   logic check_shut;
 
   // Decision
-  cq_surplus_flags_t flags;
+  cq_surplus_check_t check;
   logic live;
   logic takes;
   logic spent;
   logic shut;
   logic need_repair;
   logic need_fit;
-  logic fit_ready;
-  logic [UNIT_W-1:0] charge_due;
+  logic [GRANTED_W-1:0] repair_committed;
+  logic [UNIT_W-1:0] repair_forward;
+  logic [SURPLUS_BASE_W-1:0] repair_base;
   logic [UNIT_W-1:0] given_now;
   logic [1:0] repair_count_r;
-  logic [1:0] fit_count_r;
-  logic [UNIT_W-1:0] fit_excess;
-  logic [UNIT_W-1:0] fit_blocks;
+  logic repair_due;
+  logic repair_ready_r;
+
+  // Fit of a large shortfall, a step in each of the clock cycles it holds the round
+  logic fit_start;
+  logic fitting;
+  logic fit_done;
+  logic [1:0][UNIT_W-1:0] fit_excess;
   logic [UNIT_W-1:0] fit_given;
   logic [UNIT_W-1:0] fit_capacity;
-  logic [UNIT_W-1:0] fit_excess_r;
-  logic [UNIT_W-1:0] fit_blocks_r;
-  logic [UNIT_W-1:0] fit_given_r;
-  logic [UNIT_W-1:0] fit_capacity_r;
+
+  // The decision last taken, written into the ONU's total and flags a clock cycle later
+  logic write_r;
+  logic [OIDX_W-1:0] last_onu_r;
+  logic [GRANTED_W:0] last_total_r;
+  logic [UNIT_W-1:0] last_given_r;
+  logic last_take_r;
+  logic last_spent_r;
+  logic last_shut_r;
 
   // Results
   logic [UNIT_W:0] grant_after;
@@ -202,7 +233,13 @@ module cq_surplus_alloc
   logic later_add;
   logic [WEIGHTED_W-1:0] weighted;
 
-  assign hold   = i_stall | o_hold;
+  // Advance the stages up to the decision unless it holds, and the rest with the round
+  // While a recalculation's hold is seen outside the stall from outside changes nothing inside,
+  // as nothing is taken or handed on; the stages up to the decision then take the skid register
+  // and fill the bubble.
+  assign front_advance = ~decide_hold & ~fitting & (repair_hold_r | ~i_stall);
+  assign back_advance = ~i_stall & ~hold_r;
+  assign fit_start = need_fit & front_advance;
   assign decide = stage_r[DECIDE_STAGE];
 
   // Find the shares, wants and keeps of stages 1 to 3
@@ -234,14 +271,27 @@ module cq_surplus_alloc
       .i_reach_2   (stage_r[2].parts.reach),
       .i_claim_2   (stage_r[2].claim),
       .i_total     (spec_granted),
+      .i_pending   (spec_pending),
+      .i_older_same(older_same),
+      .i_last_same (last_same),
       .o_request_3 (request)
   );
+
+  // Keep the grant decided last with the committed total read, if its write is still on its way,
+  // and find the T-CONTs ahead whose grants the predicted total is to add in stage 4: those that
+  // will be in stages 4 to 6 then, and the one decided as this one enters stage 3
+  assign spec_pending = (write_r && last_onu_r == stage_r[2].onu) ? last_given_r : '0;
+  assign last_same = stage_r[DECIDE_STAGE].onu == stage_r[2].onu;
+
+  always_comb begin
+    for (int older = 0; older < 3; older++) begin
+      older_same[older] = valid_r[3+older] & (stage_r[3+older].onu == stage_r[2].onu);
+    end
+  end
 
   // Predict the totals of stages 4 and 5
   always_comb begin
     for (int older = 0; older < 3; older++) begin
-      older_valid[older] = valid_r[PREDICT_STAGE+older];
-      older_onu[older] = stage_r[PREDICT_STAGE+older].onu;
       older_predicted[older] = stage_r[PREDICT_STAGE+older].prediction.predicted;
     end
   end
@@ -260,14 +310,10 @@ module cq_surplus_alloc
       .i_ploam_3        (stage_r[3].profile.ploam),
       .i_shift_3        (stage_r[3].profile.shift),
       .i_request_3      (stage_r[3].request),
-      .i_older_valid    (older_valid),
-      .i_older_onu      (older_onu),
       .i_older_predicted(older_predicted),
       .i_decide_valid   (valid_r[DECIDE_STAGE]),
       .i_decide_onu     (decide.onu),
-      .i_given_valid    (valid_r[GIVEN_STAGE]),
-      .i_given_onu      (stage_r[GIVEN_STAGE].onu),
-      .i_given          (stage_r[GIVEN_STAGE].given),
+      .i_last_given     (last_given_r),
       .o_prediction_4   (prediction),
       .i_valid_4        (valid_r[PREDICT_STAGE]),
       .i_ploam_4        (stage_r[PREDICT_STAGE].profile.ploam),
@@ -284,21 +330,24 @@ module cq_surplus_alloc
   cq_charge_calc #(
       .VARIANT(VARIANT)
   ) u_prep (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_enable        (~hold),
-      .i_top_data      (stage_r[TOTAL_STAGE].sums.top_data),
-      .i_top_want      (stage_r[TOTAL_STAGE].sums.top_want),
-      .i_top_keep      (stage_r[TOTAL_STAGE].sums.top_keep),
-      .i_want          (stage_r[TOTAL_STAGE].request.want),
-      .i_keep          (stage_r[TOTAL_STAGE].request.keep),
-      .i_fec           (stage_r[TOTAL_STAGE].profile.fec),
-      .i_shift         (stage_r[TOTAL_STAGE].profile.shift),
-      .o_cost_want_next(prep_cost_want_next),
-      .o_room          (prep_room),
-      .o_cost_want     (prep_cost_want),
-      .o_cost_keep     (prep_cost_keep),
-      .o_cost_first    (prep_cost_first)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_enable     (front_advance),
+      .i_clear      (repair_count_r == 2'(REPAIR_LATENCY - 1)),
+      .i_top_data   (stage_r[TOTAL_STAGE].sums.top_data),
+      .i_scaled_data(stage_r[TOTAL_STAGE].sums.scaled_data),
+      .i_scaled_want(stage_r[TOTAL_STAGE].sums.scaled_want),
+      .i_scaled_keep(stage_r[TOTAL_STAGE].sums.scaled_keep),
+      .i_want       (stage_r[TOTAL_STAGE].request.want),
+      .i_keep       (stage_r[TOTAL_STAGE].request.keep),
+      .i_fec        (stage_r[TOTAL_STAGE].profile.fec),
+      .i_shift      (stage_r[TOTAL_STAGE].profile.shift),
+      .o_room       (prep_room),
+      .o_room_pad   (prep_room_pad),
+      .o_room_big   (prep_room_big),
+      .o_cost_want  (prep_cost_want),
+      .o_cost_keep  (prep_cost_keep),
+      .o_cost_first (prep_cost_first)
   );
 
   // Decide the T-CONT in stage 7 against the capacity and the records left
@@ -311,57 +360,81 @@ module cq_surplus_alloc
       .i_comp_start       (i_comp_start),
       .i_load             (i_load),
       .i_later            (later_r),
-      .i_hold             (hold),
+      .i_hold             (~front_advance),
+      .i_fitting          (fitting),
       .i_capacity         (capacity_r),
       .i_free_records     (free_r),
+      .i_last_pending     (write_r),
+      .i_last_onu         (last_onu_r),
+      .i_last_given       (last_given_r),
+      .i_last_take        (last_take_r),
+      .i_last_spent       (last_spent_r),
+      .i_last_shut        (last_shut_r),
       .i_onu_6            (stage_r[DECIDE_STAGE-1].onu),
-      .i_granted_6        (stage_r[DECIDE_STAGE-1].sums.granted),
+      .i_charge_6         (stage_r[DECIDE_STAGE-1].profile.charge),
+      .i_ploam_6          (stage_r[DECIDE_STAGE-1].profile.ploam),
+      .i_shift_6          (stage_r[DECIDE_STAGE-1].profile.shift),
       .i_check_granted    (check_granted),
       .i_check_holds      (check_holds),
       .i_check_spent      (check_spent),
       .i_check_shut       (check_shut),
-      .o_flags_7          (flags),
+      .o_check_7          (check),
       .i_valid            (valid_r[DECIDE_STAGE]),
       .i_onu              (decide.onu),
       .i_handled          (decide.claim.handled),
       .i_records          (decide.tcont.records),
-      .i_charge           (decide.profile.charge),
       .i_fec              (decide.profile.fec),
       .i_shift            (decide.profile.shift),
       .i_want             (decide.request.want),
       .i_extra            (decide.request.extra),
       .i_keep             (decide.request.keep),
-      .i_flags            (decide.flags),
+      .i_granted          (decide.sums.granted),
+      .i_check            (decide.check),
       .i_room             (prep_room),
+      .i_room_pad         (prep_room_pad),
+      .i_room_big         (prep_room_big),
       .i_cost_want        (prep_cost_want),
       .i_cost_keep        (prep_cost_keep),
       .i_cost_first       (prep_cost_first),
       .i_repair_room      (repair_room),
+      .i_repair_room_pad  (repair_room_pad),
+      .i_repair_room_big  (repair_room_big),
       .i_repair_cost_want (repair_cost_want),
       .i_repair_cost_keep (repair_cost_keep),
       .i_repair_cost_first(repair_cost_first),
-      .i_repair_count     (repair_count_r),
-      .i_fit_count        (fit_count_r),
-      .i_fit_excess       (fit_excess_r),
-      .i_fit_blocks       (fit_blocks_r),
-      .i_fit_given        (fit_given_r),
-      .i_fit_capacity     (fit_capacity_r),
-      .o_hold             (o_hold),
+      .i_repair_ready     (repair_ready_r),
+      .o_hold             (decide_hold),
       .o_need_repair      (need_repair),
-      .o_need_fit         (need_fit),
-      .o_fit_ready        (fit_ready),
+      .o_repair_committed (repair_committed),
+      .o_repair_forward   (repair_forward),
+      .o_repair_base      (repair_base),
       .o_live             (live),
       .o_takes            (takes),
       .o_spent            (spent),
       .o_shut             (shut),
-      .o_charge_due       (charge_due),
+      .o_need_fit         (need_fit),
       .o_given            (given_now),
       .o_capacity         (capacity_nxt),
       .o_free_records     (free_nxt),
-      .o_fit_excess       (fit_excess),
-      .o_fit_blocks       (fit_blocks),
-      .o_fit_given        (fit_given),
-      .o_fit_capacity     (fit_capacity)
+      .o_excess           (fit_excess),
+      .o_room             (room)
+  );
+
+  // Fit a large shortfall over the next clock cycles, while the round holds
+  cq_surplus_fit #(
+      .VARIANT(VARIANT)
+  ) u_fit (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (fit_start),
+      .i_form    (takes),
+      .i_excess  (fit_excess),
+      .i_room    (room),
+      .i_shift   (decide.profile.shift),
+      .o_fitting (fitting),
+      .o_done    (fit_done),
+      .o_given   (fit_given),
+      .o_capacity(fit_capacity)
   );
 
   // Committed totals and flags, and the recalculation of a stale T-CONT
@@ -388,38 +461,51 @@ module cq_surplus_alloc
       .o_check_holds      (check_holds),
       .o_check_spent      (check_spent),
       .o_check_shut       (check_shut),
-      .i_decide           (live & ~hold),
-      .i_decide_onu       (decide.onu),
-      .i_decide_given     (given_now),
-      .i_decide_take      (takes),
-      .i_decide_spent     (spent),
-      .i_decide_shut      (shut),
-      .i_repair_start     (surplus_start(VARIANT, decide.profile.ploam, decide.profile.shift)),
+      .i_decide           (write_r),
+      .i_decide_onu       (last_onu_r),
+      .i_decide_total     (last_total_r),
+      .i_decide_given     (last_given_r),
+      .i_decide_take      (last_take_r),
+      .i_decide_spent     (last_spent_r),
+      .i_decide_shut      (last_shut_r),
+      .i_repair_due       (repair_due),
+      .i_repair_committed (repair_committed),
+      .i_repair_forward   (repair_forward),
+      .i_repair_base      (repair_base),
       .i_repair_want      (decide.request.want),
       .i_repair_keep      (decide.request.keep),
       .i_repair_fec       (decide.profile.fec),
       .i_repair_shift     (decide.profile.shift),
       .o_repair_room      (repair_room),
+      .o_repair_room_pad  (repair_room_pad),
+      .o_repair_room_big  (repair_room_big),
       .o_repair_cost_want (repair_cost_want),
       .o_repair_cost_keep (repair_cost_keep),
       .o_repair_cost_first(repair_cost_first)
   );
 
+  // Take a T-CONT from the input, or from the skid register after a hold
+  always_comb begin
+    entry = '0;
+    entry.tcont.index = i_index;
+    entry.tcont.active = i_active;
+    entry.tcont.weight = i_weight;
+    entry.tcont.residual = i_residual;
+    entry.tcont.deficit = i_deficit;
+    entry.tcont.grant = i_grant;
+    entry.tcont.records = i_records;
+    entry.onu = i_onu;
+    entry.profile.charge = i_charge;
+    entry.profile.fec = i_fec;
+    entry.profile.shift = (VARIANT == VARIANT_50G) ? i_shift : '0;
+    entry.profile.ploam = i_ploam;
+  end
+
+  assign entry_valid = repair_hold_r ? skid_valid_r : i_valid;
+
   always_comb begin
     // Register the inputs
-    stage_nxt[0] = '0;
-    stage_nxt[0].tcont.index = i_index;
-    stage_nxt[0].tcont.active = i_active;
-    stage_nxt[0].tcont.weight = i_weight;
-    stage_nxt[0].tcont.residual = i_residual;
-    stage_nxt[0].tcont.deficit = i_deficit;
-    stage_nxt[0].tcont.grant = i_grant;
-    stage_nxt[0].tcont.records = i_records;
-    stage_nxt[0].onu = i_onu;
-    stage_nxt[0].profile.charge = i_charge;
-    stage_nxt[0].profile.fec = i_fec;
-    stage_nxt[0].profile.shift = (VARIANT == VARIANT_50G) ? i_shift : '0;
-    stage_nxt[0].profile.ploam = i_ploam;
+    stage_nxt[0] = repair_hold_r ? skid_r : entry;
 
     // Carry each T-CONT on with the work of its stage
     stage_nxt[1] = stage_r[0];
@@ -434,7 +520,7 @@ module cq_surplus_alloc
     stage_nxt[TOTAL_STAGE].sums = sums;
     stage_nxt[TOTAL_STAGE+1] = stage_r[TOTAL_STAGE];
     stage_nxt[DECIDE_STAGE] = stage_r[DECIDE_STAGE-1];
-    stage_nxt[DECIDE_STAGE].flags = flags;
+    stage_nxt[DECIDE_STAGE].check = check;
 
     // Keep the decision, pick the figure the taking is spent from
     // From here on the credit field holds the deficit in a later round, so the spend in the
@@ -476,34 +562,73 @@ module cq_surplus_alloc
   assign weighted = WEIGHTED_W'(stage_r[GIVEN_STAGE].tcont.weight)
       * WEIGHTED_W'(stage_r[GIVEN_STAGE].profile.fec ? FACTOR_FEC : FACTOR_PLAIN);
 
-  // Keep the fit of a large shortfall, one step per clock cycle of its hold
+  // Hold the round a clock cycle after a recalculation starts, and keep the T-CONT offered
+  // meanwhile; hold it through a fit
   always_ff @(posedge i_clk) begin
-    if (fit_count_r == 2'd0) begin
-      fit_excess_r <= fit_excess;
-    end
-    if (fit_count_r == 2'd1) begin
-      fit_blocks_r <= fit_blocks;
-    end
-    if (fit_count_r == 2'd2) begin
-      fit_given_r <= fit_given;
-      fit_capacity_r <= fit_capacity;
+    if (!i_rst_n) begin
+      repair_hold_r <= 1'b0;
+      hold_r <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else begin
+      repair_hold_r <= decide_hold & (repair_hold_r | ~i_stall);
+      hold_r <= (decide_hold & (repair_hold_r | ~i_stall)) | fit_start | (fitting & ~fit_done);
+      if (!hold_r) begin
+        skid_valid_r <= i_valid;
+      end
     end
   end
 
-  // Count the clock cycles of each hold
+  always_ff @(posedge i_clk) begin
+    if (!hold_r) begin
+      skid_r <= entry;
+    end
+  end
+
+  // Keep the decision taken, for the write into its ONU's total and flags and for the forwarding
+  // The grant stays until the next decision, and is 0 unless the T-CONT took or was given units.
+  // The write takes the total the ONU holds before the grant, the committed one with the grant
+  // decided as the T-CONT entered the decision stage. A large shortfall's grant comes with its
+  // fit, and so does its write.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_r <= 1'b0;
+    end else begin
+      write_r <= (live & front_advance & ~need_fit) | fit_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (front_advance) begin
+      last_onu_r <= decide.onu;
+      last_total_r <= (GRANTED_W + 1)'(prefix_sum(
+          PREFIX_W'(repair_committed), PREFIX_W'(repair_forward), 1'b0
+      ));
+      last_given_r <= given_now;
+      last_take_r <= takes;
+      last_spent_r <= spent;
+      last_shut_r <= shut;
+    end else if (fit_done) begin
+      last_given_r <= fit_given;
+    end
+  end
+
+  // Count the clock cycles of a recalculation, and mark its charges ready in the last
+  // The recalculated charges stay until the decision takes them and are zero otherwise, and the
+  // prepared ones are cleared as they come, so the decision takes the OR of the two and no select
+  // fans out ahead of its compares.
+  assign repair_due = ~front_advance
+      & (repair_ready_r | (need_repair & (repair_count_r == 2'(REPAIR_LATENCY - 1))));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       repair_count_r <= '0;
-      fit_count_r <= '0;
-    end else if (!hold) begin
-      repair_count_r <= '0;
-      fit_count_r <= '0;
+      repair_ready_r <= 1'b0;
     end else begin
-      if (need_repair) begin
+      repair_ready_r <= repair_due;
+      if (front_advance) begin
+        repair_count_r <= '0;
+      end else if (need_repair) begin
         repair_count_r <= repair_count_r + 1'b1;
-      end
-      if (!need_repair && need_fit && !fit_ready) begin
-        fit_count_r <= fit_count_r + 1'b1;
       end
     end
   end
@@ -523,9 +648,11 @@ module cq_surplus_alloc
       if (i_load) begin
         capacity_r <= i_capacity;
         free_r <= i_free_records;
-      end else if (!hold) begin
+      end else if (front_advance) begin
         capacity_r <= capacity_nxt;
         free_r <= free_nxt;
+      end else if (fit_done) begin
+        capacity_r <= fit_capacity;
       end
     end
   end
@@ -536,8 +663,8 @@ module cq_surplus_alloc
       charged_r <= '0;
     end else if (i_round_start) begin
       charged_r <= '0;
-    end else if (!hold && takes) begin
-      charged_r <= charged_r + charge_due;
+    end else if (front_advance && takes) begin
+      charged_r <= charged_r + UNIT_W'(decide.check.due);
     end
   end
 
@@ -548,7 +675,7 @@ module cq_surplus_alloc
       fraction_r <= '0;
     end else if (i_round_start) begin
       fraction_r <= '0;
-    end else if (!hold && valid_r[1] && later_r && stage_nxt[2].claim.handled) begin
+    end else if (front_advance && valid_r[1] && later_r && stage_nxt[2].claim.handled) begin
       fraction_r <= fraction_nxt;
     end
   end
@@ -563,7 +690,7 @@ module cq_surplus_alloc
       later_weight_r <= '0;
       unmet_any_r <= 1'b0;
       first_unmet_r <= '0;
-    end else if (!hold && valid_r[GIVEN_STAGE]) begin
+    end else if (back_advance && valid_r[GIVEN_STAGE]) begin
       if (later_add) begin
         later_weight_r <= later_weight_r + COST_SUM_W'(weighted);
       end
@@ -574,24 +701,42 @@ module cq_surplus_alloc
     end
   end
 
-  // Advance valid
+  // Advance valid: the stages up to the decision, the given stage when it goes on or holds a
+  // bubble, the last stage with the round
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
-    end else if (!hold) begin
-      valid_r <= {valid_r[LAST-1:0], i_valid};
+    end else begin
+      if (front_advance) begin
+        valid_r[DECIDE_STAGE:0] <= {valid_r[DECIDE_STAGE-1:0], entry_valid};
+      end
+      if (back_advance || repair_hold_r) begin
+        valid_r[GIVEN_STAGE] <= valid_r[DECIDE_STAGE] & front_advance;
+      end
+      if (back_advance) begin
+        valid_r[LAST] <= valid_r[GIVEN_STAGE];
+      end
     end
   end
 
   // Advance the payload
   always_ff @(posedge i_clk) begin
-    if (!hold) begin
-      for (int stage = 0; stage < SURPLUS_LATENCY; stage++) begin
+    if (front_advance) begin
+      for (int stage = 0; stage <= DECIDE_STAGE; stage++) begin
         stage_r[stage] <= stage_nxt[stage];
       end
     end
+    if (back_advance || repair_hold_r) begin
+      stage_r[GIVEN_STAGE] <= stage_nxt[GIVEN_STAGE];
+    end else if (fit_done) begin
+      stage_r[GIVEN_STAGE].given <= fit_given;
+    end
+    if (back_advance) begin
+      stage_r[LAST] <= stage_nxt[LAST];
+    end
   end
 
+  assign o_hold = hold_r;
   assign o_valid = valid_r[LAST];
   assign o_index = stage_r[LAST].tcont.index;
   assign o_given = stage_r[LAST].given;
@@ -610,7 +755,7 @@ module cq_surplus_alloc
 `ifndef SYNTHESIS
   // No unknown control
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_stall, i_valid, i_comp_start, i_mark_valid, i_load, i_round_start, o_hold}
+      {i_stall, i_valid, i_comp_start, i_mark_valid, i_load, i_round_start, o_hold, decide_hold}
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
       {i_active, i_weight, i_residual, i_grant, i_records, i_onu, i_fec, i_shift, i_ploam}
@@ -618,10 +763,67 @@ module cq_surplus_alloc
 
   // Control only while no T-CONT is inside; the next round's first T-CONT may wait at the input
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_comp_start || i_load || i_mark_valid |-> !i_valid && valid_r == '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_round_start |-> valid_r == '0);
+      i_comp_start || i_load || i_mark_valid |-> !i_valid && valid_r == '0 && !fitting
+      && !(repair_hold_r && skid_valid_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_round_start |-> valid_r == '0 && !fitting && !(repair_hold_r && skid_valid_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_comp_start |-> !i_load && !i_round_start && !i_mark_valid);
+
+  // The round holds a clock cycle after a recalculation or a fit starts, for as many clock
+  // cycles, and the given stage holds a bubble behind a recalculation and the fitted T-CONT
+  // through its fit
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_stall && !hold_r |=> hold_r == $past(
+      decide_hold || fit_start
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fit_start |=> hold_r [* FIT_LATENCY] ##1 !hold_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      repair_hold_r |-> !valid_r[GIVEN_STAGE] && decide.profile.fec);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fitting |-> valid_r[GIVEN_STAGE]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fit_done |-> fit_capacity <= capacity_r && fit_given <= stage_r[GIVEN_STAGE].request.want);
+
+  // The holds of a computation stay within their bound, each within a recalculation and a fit
+  localparam int HOLD_BOUND = 112;
+  int hold_count_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_comp_start) begin
+      hold_count_r <= 0;
+    end else if (o_hold) begin
+      hold_count_r <= hold_count_r + 1;
+    end
+  end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_count_r <= HOLD_BOUND);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hold |-> ##[1:REPAIR_LATENCY+FIT_LATENCY] !o_hold);
+
+  // The recalculated charges are ready when the calculator has had its clock cycles, and the
+  // charges of one calculator are zero while the other's are in force
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      repair_ready_r == (repair_count_r == 2'(REPAIR_LATENCY)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[DECIDE_STAGE] && repair_ready_r |-> {
+      prep_room, prep_room_pad, prep_room_big, prep_cost_want, prep_cost_keep, prep_cost_first
+  } == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[DECIDE_STAGE] && !repair_ready_r |-> {
+      repair_room,
+      repair_room_pad,
+      repair_room_big,
+      repair_cost_want,
+      repair_cost_keep,
+      repair_cost_first
+  } == '0);
+
+  // The decision is written into its ONU's total a clock cycle later, a large shortfall's once
+  // its fit is done
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      live && front_advance && !need_fit |=> write_r && last_onu_r == $past(
+      decide.onu
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fit_start |=> !write_r [* FIT_LATENCY] ##1 write_r);
 
   // C never increases inside a round, Fr never goes below 0
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_load |=> capacity_r <= $past(

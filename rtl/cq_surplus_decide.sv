@@ -10,125 +10,164 @@ module cq_surplus_decide
     localparam int COST_FIG_W = UNIT_W + 1,
     localparam int ROOM_W = 9
 ) (
-    // Clock, reset and controls, for the assertions only
+    // Clock, reset and control, for the assertions only
     input logic i_clk,
     input logic i_rst_n,
     input logic i_comp_start,
     input logic i_load,
 
-    // Round figures, and the hold of the whole allocator
+    // Round figures, and whether the decision stage holds or a fit is under way
     input logic               i_later,
     input logic               i_hold,
+    input logic               i_fitting,
     input logic [ UNIT_W-1:0] i_capacity,
     input logic [COUNT_W-1:0] i_free_records,
 
-    // Flags of the T-CONT in stage 6 as it enters the decision stage
-    input  logic              [       OIDX_W-1:0] i_onu_6,
-    input  logic              [SURPLUS_SUM_W-1:0] i_granted_6,
-    input  logic              [    GRANTED_W-1:0] i_check_granted,
-    input  logic                                  i_check_holds,
-    input  logic                                  i_check_spent,
-    input  logic                                  i_check_shut,
-    output cq_surplus_flags_t                     o_flags_7,
+    // The grant decided last and whether its write is still on its way into the ONU's total
+    input logic              i_last_pending,
+    input logic [OIDX_W-1:0] i_last_onu,
+    input logic [UNIT_W-1:0] i_last_given,
+    input logic              i_last_take,
+    input logic              i_last_spent,
+    input logic              i_last_shut,
 
-    // The T-CONT in the decision stage and its prepared charges
-    input logic                               i_valid,
-    input logic              [    OIDX_W-1:0] i_onu,
-    input logic                               i_handled,
-    input logic              [           1:0] i_records,
-    input logic              [      UNIT_W:0] i_charge,
-    input logic                               i_fec,
-    input logic              [   SHIFT_W-1:0] i_shift,
-    input logic              [    UNIT_W-1:0] i_want,
-    input logic              [           1:0] i_extra,
-    input logic              [    UNIT_W-1:0] i_keep,
-    input cq_surplus_flags_t                  i_flags,
-    input logic              [    ROOM_W-1:0] i_room,
-    input logic              [COST_FIG_W-1:0] i_cost_want,
-    input logic              [COST_FIG_W-1:0] i_cost_keep,
-    input logic              [COST_FIG_W-1:0] i_cost_first,
+    // The T-CONT entering the decision stage, and the flags and committed total of its ONU
+    input  logic              [   OIDX_W-1:0] i_onu_6,
+    input  logic              [     UNIT_W:0] i_charge_6,
+    input  logic                              i_ploam_6,
+    input  logic              [  SHIFT_W-1:0] i_shift_6,
+    input  logic              [GRANTED_W-1:0] i_check_granted,
+    input  logic                              i_check_holds,
+    input  logic                              i_check_spent,
+    input  logic                              i_check_shut,
+    output cq_surplus_check_t                 o_check_7,
 
-    // Its charges recalculated from its ONU's committed total
+    // The T-CONT in the decision stage, its predicted total and the charges prepared from it
+    input logic                                  i_valid,
+    input logic              [       OIDX_W-1:0] i_onu,
+    input logic                                  i_handled,
+    input logic              [              1:0] i_records,
+    input logic                                  i_fec,
+    input logic              [      SHIFT_W-1:0] i_shift,
+    input logic              [       UNIT_W-1:0] i_want,
+    input logic              [              1:0] i_extra,
+    input logic              [       UNIT_W-1:0] i_keep,
+    input logic              [SURPLUS_SUM_W-1:0] i_granted,
+    input cq_surplus_check_t                     i_check,
+    input logic              [       ROOM_W-1:0] i_room,
+    input logic              [         ROOM_W:0] i_room_pad,
+    input logic              [         ROOM_W:0] i_room_big,
+    input logic              [   COST_FIG_W-1:0] i_cost_want,
+    input logic              [   COST_FIG_W-1:0] i_cost_keep,
+    input logic              [   COST_FIG_W-1:0] i_cost_first,
+
+    // Its charges recalculated from its ONU's committed total, in force once ready; each set is
+    // zero while the other is in force
     input logic [    ROOM_W-1:0] i_repair_room,
+    input logic [      ROOM_W:0] i_repair_room_pad,
+    input logic [      ROOM_W:0] i_repair_room_big,
     input logic [COST_FIG_W-1:0] i_repair_cost_want,
     input logic [COST_FIG_W-1:0] i_repair_cost_keep,
     input logic [COST_FIG_W-1:0] i_repair_cost_first,
+    input logic                  i_repair_ready,
 
-    // Clock cycles of the hold, and the steps of a fit
-    input logic [       1:0] i_repair_count,
-    input logic [       1:0] i_fit_count,
-    input logic [UNIT_W-1:0] i_fit_excess,
-    input logic [UNIT_W-1:0] i_fit_blocks,
-    input logic [UNIT_W-1:0] i_fit_given,
-    input logic [UNIT_W-1:0] i_fit_capacity,
+    // Hold for a recalculation, and its operands: the committed total, the grant it still lacks
+    // and the burst's start data plus the codeword data less one
+    output logic                      o_hold,
+    output logic                      o_need_repair,
+    output logic [     GRANTED_W-1:0] o_repair_committed,
+    output logic [        UNIT_W-1:0] o_repair_forward,
+    output logic [SURPLUS_BASE_W-1:0] o_repair_base,
 
-    // Hold for a recalculation or a fit
-    output logic o_hold,
-    output logic o_need_repair,
-    output logic o_need_fit,
-    output logic o_fit_ready,
-
-    // Decision
-    output logic               o_live,
-    output logic               o_takes,
-    output logic               o_spent,
-    output logic               o_shut,
-    output logic [ UNIT_W-1:0] o_charge_due,
-    output logic [ UNIT_W-1:0] o_given,
-    output logic [ UNIT_W-1:0] o_capacity,
-    output logic [COUNT_W-1:0] o_free_records,
-    output logic [ UNIT_W-1:0] o_fit_excess,
-    output logic [ UNIT_W-1:0] o_fit_blocks,
-    output logic [ UNIT_W-1:0] o_fit_given,
-    output logic [ UNIT_W-1:0] o_fit_capacity
+    // Decision; a large shortfall gives its grant and C with its fit a few clock cycles later, from
+    // the capacity left above the open codeword with and without the charge
+    output logic                           o_live,
+    output logic                           o_takes,
+    output logic                           o_spent,
+    output logic                           o_shut,
+    output logic                           o_need_fit,
+    output logic [ UNIT_W-1:0]             o_given,
+    output logic [ UNIT_W-1:0]             o_capacity,
+    output logic [COUNT_W-1:0]             o_free_records,
+    output logic [        1:0][UNIT_W-1:0] o_excess,
+    output logic [ ROOM_W-1:0]             o_room
 );
 
-  localparam int CHARGE_W = UNIT_W + 1;
   localparam int SPEC_W = SURPLUS_SUM_W;
   localparam int LIMIT_W = UNIT_W + 3;
+  localparam int DIFF_W = UNIT_W + 2;
   localparam int CALC_LATENCY = 2;
   localparam int REPAIR_LATENCY = CALC_LATENCY + 1;
-  localparam int FIT_LATENCY = 3;
+  localparam logic [GRANTED_W-1:0] GRANTED_MAX = '1;
 
   // Codeword figures at rate shift 0
   localparam int DATA_BASE = fec_data(VARIANT, 0);
   localparam int PARITY_BASE = fec_parity(VARIANT, 0);
 
-  // Flags of the T-CONT entering the decision stage
-  logic [SPEC_W-1:0] check_gap;
-  logic decided_same;
+  // A sum a + b equals c, found without a carry chain
+  // a + b = c exactly when a + b + ~c is all ones, and a carry-save sum x + y is all ones
+  // exactly when x ^ y is, since no carry can come of it then.
+  function automatic logic sum_equals(input logic [SPEC_W-1:0] a, input logic [SPEC_W-1:0] b,
+                                      input logic [SPEC_W-1:0] c);
+    logic [SPEC_W-1:0] half;
+    logic [SPEC_W-1:0] carry;
+    half  = a ^ b ^ ~c;
+    carry = {(SPEC_W - 1)'((a & b) | (a & ~c) | (b & ~c)), 1'b0};
+    return &(half ^ carry);
+  endfunction
 
-  // Charges of the T-CONT in the decision stage
-  logic [ROOM_W-1:0] fig_room;
-  logic [COST_FIG_W-1:0] fig_cost_want;
-  logic [COST_FIG_W-1:0] fig_cost_keep;
-  logic [COST_FIG_W-1:0] fig_cost_first;
+  // c - a - b with a carry-save sum and a parallel-prefix carry
+  // The sign and every bit of the difference come after a few gate levels, not after a carry
+  // chain through every bit: c + ~a + ~b + 2 is summed to two words, the shifted carries taking
+  // one +1 in their free low bit and the carry in the other.
+  function automatic logic [DIFF_W-1:0] difference(
+      input logic [DIFF_W-1:0] c, input logic [DIFF_W-1:0] a, input logic [DIFF_W-1:0] b);
+    logic [DIFF_W-1:0] half;
+    logic [DIFF_W-1:0] carry;
+    half  = c ^ ~a ^ ~b;
+    carry = {(DIFF_W - 1)'((c & ~a) | (c & ~b) | (~a & ~b)), 1'b1};
+    return DIFF_W'(prefix_sum(PREFIX_W'(half), PREFIX_W'(carry), 1'b1));
+  endfunction
+
+  // Check of the T-CONT entering the decision stage
+  logic pending_same;
+  logic decided_same;
+  logic holds_next;
+  logic [GRANTED_W:0] committed_sum;
+
+  // The prediction checked against the ONU's total
+  logic [UNIT_W-1:0] forward_given;
+  logic stale;
   logic repair_ready;
-  logic fit_ready;
+
+  // Charges in force
+  logic [ROOM_W-1:0] room;
+  logic [ROOM_W:0] room_pad;
+  logic [ROOM_W:0] room_big;
+  logic [COST_FIG_W-1:0] cost_want;
+  logic [COST_FIG_W-1:0] cost_keep;
+  logic [COST_FIG_W-1:0] cost_first;
+
+  // Differences of the capacity and each limit, with or without the ONU's charge
+  // C is below 2^16, so a difference is taken of the low 16 bits of each limit's parts, and a
+  // part at 2^16 or above makes it negative by itself.
+  logic [ROOM_W-1:0] parity;
+  logic [DIFF_W-1:0] capacity_wide;
+  logic [1:0][DIFF_W-1:0] form_charge;
+  logic charge_over;
+  logic [DIFF_W-1:0] diff_first;
+  logic [DIFF_W-1:0] diff_want;
+  logic [DIFF_W-1:0] diff_keep;
+  logic [UNIT_W-1:0] capacity_want;
+  logic [UNIT_W-1:0] capacity_keep;
+  logic [1:0][DIFF_W-1:0] diff_rest;
+  logic [1:0][DIFF_W-1:0] diff_room;
+  logic [1:0][DIFF_W-1:0] diff_inside;
+  logic [1:0][DIFF_W-1:0] diff_pad;
+  logic [1:0][DIFF_W-1:0] diff_big;
+  logic [1:0][DIFF_W-1:0] diff_trim;
 
   // Decision
-  logic [ROOM_W-1:0] block;
-  logic [ROOM_W-1:0] parity;
-  logic [LIMIT_W-1:0] capacity_wide;
-  logic [CHARGE_W-1:0] charge_due;
-  logic [1:0][ROOM_W-1:0] source_room;
-  logic [1:0][COST_FIG_W-1:0] source_cost_want;
-  logic [1:0][COST_FIG_W-1:0] source_cost_keep;
-  logic [1:0][COST_FIG_W-1:0] source_cost_first;
-  logic [1:0][LIMIT_W-1:0] source_limit_first;
-  logic [1:0][LIMIT_W-1:0] source_limit_want;
-  logic [1:0][LIMIT_W-1:0] source_limit_keep;
-  logic [1:0][1:0][LIMIT_W-1:0] source_limit_room;
-  logic [1:0] source_first_fits;
-  logic [1:0] source_want_fits;
-  logic [1:0] source_keep_fits;
-  logic [1:0][1:0] source_within_room;
-  logic [1:0][1:0] source_past_pad;
-  logic [1:0][1:0] source_past_big;
-  logic [LIMIT_W-1:0] limit_want;
-  logic [LIMIT_W-1:0] limit_keep;
-  logic [1:0][LIMIT_W-1:0] limit_room;
-  logic [1:0][LIMIT_W-1:0] limit_trim;
   logic first_fits;
   logic want_fits;
   logic keep_fits;
@@ -147,195 +186,202 @@ module cq_surplus_decide
   logic shut;
   logic need_repair;
   logic need_fit;
-  logic [UNIT_W-1:0] short_given;
-  logic [UNIT_W-1:0] short_capacity;
+  logic [1:0][UNIT_W-1:0] short_given;
+  logic [1:0][UNIT_W-1:0] short_capacity;
+  logic keep_ready;
+  logic [UNIT_W-1:0] take_given;
+  logic [UNIT_W-1:0] take_capacity;
+  logic [UNIT_W-1:0] keep_given;
+  logic [UNIT_W-1:0] keep_capacity;
   logic [UNIT_W-1:0] given_now;
   logic [UNIT_W-1:0] capacity_nxt;
   logic [COUNT_W-1:0] free_nxt;
 
-  // Fit of a large shortfall
-  logic [LIMIT_W-1:0] fit_rest;
-
-  // Take the ONU's flags and compare the predicted total with the committed one
-  // The T-CONT in the decision stage reaches the one behind it through the forwarding here.
+  // Take the ONU's flags, committed total and charge, with the grants its registers still lack
+  // The write of the grant decided a clock cycle ago may still be on its way, and the T-CONT in
+  // the decision stage decides at this edge; its grant is added in the decision stage itself.
+  assign pending_same = i_last_pending & (i_last_onu == i_onu_6);
   assign decided_same = i_valid & (i_onu == i_onu_6);
-  assign check_gap = i_granted_6 - SPEC_W'(i_check_granted);
-  assign o_flags_7.holds = i_check_holds | (decided_same & takes);
-  assign o_flags_7.spent = i_check_spent | (decided_same & spent);
-  assign o_flags_7.shut = i_check_shut | (decided_same & shut);
-  assign o_flags_7.stale = check_gap != (decided_same ? SPEC_W'(given_now) : '0);
+  assign holds_next = i_check_holds | (pending_same & i_last_take) | (decided_same & takes);
+  assign committed_sum = {1'b0, i_check_granted}
+      + (GRANTED_W + 1)'(pending_same ? i_last_given : '0);
+  assign o_check_7.holds = holds_next;
+  assign o_check_7.spent = i_check_spent | (pending_same & i_last_spent) | (decided_same & spent);
+  assign o_check_7.shut = i_check_shut | (pending_same & i_last_shut) | (decided_same & shut);
+  assign o_check_7.forward = decided_same;
+  assign o_check_7.committed = committed_sum[GRANTED_W] ? GRANTED_MAX
+      : committed_sum[GRANTED_W-1:0];
+  assign o_check_7.due = holds_next ? '0 : i_charge_6;
+  assign o_check_7.base = SURPLUS_BASE_W'(surplus_start(
+      VARIANT, i_ploam_6, i_shift_6
+  )) + (SURPLUS_BASE_W'(DATA_BASE) << i_shift_6) - 1'b1;
 
-  // Take the recalculated charges once they are through the calculator
-  assign repair_ready = i_repair_count == 2'(REPAIR_LATENCY);
-  assign fit_ready = i_fit_count == 2'(FIT_LATENCY);
-  assign fig_room = repair_ready ? i_repair_room : i_room;
-  assign fig_cost_want = repair_ready ? i_repair_cost_want : i_cost_want;
-  assign fig_cost_keep = repair_ready ? i_repair_cost_keep : i_cost_keep;
-  assign fig_cost_first = repair_ready ? i_repair_cost_first : i_cost_first;
+  // Check the predicted total against the committed one
+  // The grant decided as the T-CONT entered this stage is the last one decided, as no other is
+  // decided while it is here.
+  assign forward_given = i_check.forward ? i_last_given : '0;
+  assign stale = !sum_equals(SPEC_W'(i_check.committed), SPEC_W'(forward_given), i_granted);
+  assign repair_ready = i_repair_ready;
 
-  // Form the limits the capacity is compared with, from registers alone
-  // A taking pays the ONU's charge and a fill of held records does not, so every limit comes in
-  // both forms and the decision picks one after the compares, off the capacity's path.
-  assign block = ROOM_W'(DATA_BASE) << i_shift;
+  // Take the charges in force, the recalculated ones once they are through the calculator
+  // Each set is zero while the other is in force, so an OR takes them, with no select.
+  assign room = i_repair_room | i_room;
+  assign room_pad = i_repair_room_pad | i_room_pad;
+  assign room_big = i_repair_room_big | i_room_big;
+  assign cost_want = i_repair_cost_want | i_cost_want;
+  assign cost_keep = i_repair_cost_keep | i_cost_keep;
+  assign cost_first = i_repair_cost_first | i_cost_first;
+
+  // Subtract every limit from the capacity at once, each difference's sign its compare
+  // The limits are sums of two registers, the charge due and a charge in force, and each
+  // difference takes them in one sum, so the capacity goes through one subtract before the
+  // decision picks among the results. A taking pays the charge and a fill of held records does
+  // not, so each limit of a shortfall comes in both forms, picked after the subtract.
   assign parity = ROOM_W'(PARITY_BASE) << i_shift;
-  assign capacity_wide = LIMIT_W'(i_capacity);
-  assign charge_due = i_flags.holds ? '0 : i_charge;
-  assign limit_trim[0] = LIMIT_W'(parity);
-  assign limit_trim[1] = LIMIT_W'(charge_due) + LIMIT_W'(parity);
-
-  // Compare the capacity with every limit of both sets of charges at once
-  // The prepared and the recalculated charges each get their own limits and compares, and the
-  // recalculation's ready flag picks only the compare results, so its fan-out to every charge
-  // bit stays off the path from the capacity to the decision.
-  assign source_room = {i_repair_room, i_room};
-  assign source_cost_want = {i_repair_cost_want, i_cost_want};
-  assign source_cost_keep = {i_repair_cost_keep, i_cost_keep};
-  assign source_cost_first = {i_repair_cost_first, i_cost_first};
+  assign capacity_wide = DIFF_W'(i_capacity);
+  assign form_charge = {DIFF_W'(i_check.due[UNIT_W-1:0]), DIFF_W'(0)};
+  assign charge_over = i_check.due[UNIT_W];
+  assign diff_first = difference(capacity_wide, form_charge[1], DIFF_W'(cost_first[UNIT_W-1:0]));
+  assign diff_want = difference(capacity_wide, form_charge[1], DIFF_W'(cost_want[UNIT_W-1:0]));
+  assign diff_keep = difference(capacity_wide, '0, DIFF_W'(cost_keep[UNIT_W-1:0]));
+  assign first_fits = !diff_first[DIFF_W-1] && !charge_over && !cost_first[UNIT_W];
+  assign want_fits = !diff_want[DIFF_W-1] && !charge_over && !cost_want[UNIT_W];
+  assign keep_fits = !diff_keep[DIFF_W-1] && !cost_keep[UNIT_W];
+  assign capacity_want = UNIT_W'(diff_want);
+  assign capacity_keep = UNIT_W'(diff_keep);
 
   always_comb begin
-    for (int source = 0; source < 2; source++) begin
-      source_limit_first[source] = LIMIT_W'(charge_due) + LIMIT_W'(source_cost_first[source]);
-      source_limit_want[source] = LIMIT_W'(charge_due) + LIMIT_W'(source_cost_want[source]);
-      source_limit_keep[source] = LIMIT_W'(source_cost_keep[source]);
-      source_limit_room[source][0] = LIMIT_W'(source_room[source]);
-      source_limit_room[source][1] = LIMIT_W'(charge_due) + LIMIT_W'(source_room[source]);
-      source_first_fits[source] = capacity_wide >= source_limit_first[source];
-      source_want_fits[source] = capacity_wide >= source_limit_want[source];
-      source_keep_fits[source] = capacity_wide >= source_limit_keep[source];
-      for (int form = 0; form < 2; form++) begin
-        source_within_room[source][form] = capacity_wide <= source_limit_room[source][form];
-        source_past_pad[source][form] =
-            capacity_wide > source_limit_room[source][form] + LIMIT_W'(parity);
-        source_past_big[source][form] = capacity_wide >=
-            source_limit_room[source][form] + LIMIT_W'(parity) + LIMIT_W'(block);
-      end
+    for (int form = 0; form < 2; form++) begin
+      diff_rest[form] = difference(capacity_wide, form_charge[form], '0);
+      diff_room[form] = difference(capacity_wide, form_charge[form], DIFF_W'(room));
+      diff_inside[form] = difference(capacity_wide, form_charge[form], DIFF_W'(room) + 1'b1);
+      diff_pad[form] = difference(capacity_wide, form_charge[form], DIFF_W'(room_pad));
+      diff_big[form] = difference(capacity_wide, form_charge[form], DIFF_W'(room_big));
+      diff_trim[form] = difference(capacity_wide, form_charge[form], DIFF_W'(parity));
+      within_room[form] = diff_inside[form][DIFF_W-1] || (form == 1 && charge_over);
+      past_pad[form] = !diff_pad[form][DIFF_W-1] && !(form == 1 && charge_over);
+      past_big[form] = !diff_big[form][DIFF_W-1] && !(form == 1 && charge_over);
     end
   end
-
-  // Pick the charges in force
-  assign limit_want = source_limit_want[repair_ready];
-  assign limit_keep = source_limit_keep[repair_ready];
-  assign limit_room = source_limit_room[repair_ready];
-  assign first_fits = source_first_fits[repair_ready];
-  assign want_fits = source_want_fits[repair_ready];
-  assign keep_fits = source_keep_fits[repair_ready];
-  assign within_room = source_within_room[repair_ready];
-  assign past_pad = source_past_pad[repair_ready];
-  assign past_big = source_past_big[repair_ready];
 
   // Decide one T-CONT against the remaining capacity and records
   // A T-CONT with records has its ONU holding records, so the fill of held records pays no
   // charge. An ONU that came short in this round stays short, because C never grows and the
   // next unit of the ONU costs more than the C left, so its later T-CONTs get nothing. An ONU
   // refused for its charge alone stays shut to T-CONTs without records.
-  assign live = i_valid & i_handled & (i_want != '0) & ~i_flags.spent
-      & ~(i_flags.shut & (i_records == '0));
+  assign live = i_valid & i_handled & (i_want != '0) & ~i_check.spent
+      & ~(i_check.shut & (i_records == '0));
   assign records_fit = COUNT_W'(i_extra) <= i_free_records;
   assign takes = live & ~i_later & records_fit & first_fits;
-  assign keeps = live & ~takes & (i_later | (i_records != '0));
+  assign keeps = keep_ready & ~takes;
   assign full = takes ? want_fits : keep_fits;
   assign short = (takes | keeps) & ~full;
   assign refused = live & ~i_later & records_fit & ~takes;
-  assign spent = short | (refused & i_flags.holds);
-  assign shut = refused & ~i_flags.holds;
+  assign spent = short | (refused & i_check.holds);
+  assign shut = refused & ~i_check.holds;
   assign short_form = takes;
 
-  // Hold for a recalculation of a stale T-CONT, then for the fit of a large shortfall
-  assign need_repair = live & i_fec & i_flags.stale & ~repair_ready;
+  // Hold for a recalculation of a stale T-CONT, never during a fit, whose grant it waits for
+  assign need_repair = live & i_fec & stale & ~repair_ready & ~i_fitting;
   assign need_fit = short & i_fec & past_big[short_form];
-  assign o_hold = need_repair | (need_fit & ~fit_ready);
 
   // Give what a shortfall affords below one more codeword
+  // Each form's shortfall is found from its own compares, and the decision then picks among
+  // whole results, so no sum waits on it. A large shortfall leaves C as it is until its fit
+  // gives the grant and the C after it, and the grant given here stands for nothing until then.
   always_comb begin
-    short_given = UNIT_W'(capacity_wide - LIMIT_W'(short_form ? charge_due : '0));
-    short_capacity = '0;
-    if (i_fec && past_pad[short_form]) begin
-      short_given = UNIT_W'(capacity_wide - limit_trim[short_form]);
-    end else if (i_fec && !within_room[short_form]) begin
-      short_given = UNIT_W'(fig_room);
-      short_capacity = UNIT_W'(capacity_wide - limit_room[short_form]);
-    end
-    if (need_fit) begin
-      short_given = i_fit_given;
-      short_capacity = i_fit_capacity;
+    for (int form = 0; form < 2; form++) begin
+      short_given[form] = UNIT_W'(diff_rest[form]);
+      short_capacity[form] = '0;
+      if (i_fec && past_pad[form]) begin
+        short_given[form] = UNIT_W'(diff_trim[form]);
+      end else if (i_fec && !within_room[form]) begin
+        short_given[form] = UNIT_W'(room);
+        short_capacity[form] = UNIT_W'(diff_room[form]);
+      end
+      if (i_fec && past_big[form]) begin
+        short_capacity[form] = i_capacity;
+      end
     end
   end
 
+  // Pick the results with the compare that decides a taking last
+  // With no taking, a T-CONT with records or in a later round fills what it holds.
+  assign keep_ready = live & (i_later | (i_records != '0));
+  assign take_given = want_fits ? i_want : short_given[1];
+  assign take_capacity = want_fits ? capacity_want : short_capacity[1];
+  assign keep_given = keep_ready ? (keep_fits ? i_keep : short_given[0]) : '0;
+  assign keep_capacity = keep_ready ? (keep_fits ? capacity_keep : short_capacity[0]) : i_capacity;
+  assign given_now = takes ? take_given : keep_given;
+  assign capacity_nxt = takes ? take_capacity : keep_capacity;
+  assign free_nxt = takes ? i_free_records - COUNT_W'(i_extra) : i_free_records;
+
+  // Hand a large shortfall to the fit, FIT(L(d) + A) - d, beyond the open codeword
   always_comb begin
-    given_now = '0;
-    capacity_nxt = i_capacity;
-    free_nxt = i_free_records;
-    if (full && takes) begin
-      given_now = i_want;
-      capacity_nxt = UNIT_W'(capacity_wide - limit_want);
-    end else if (full && keeps) begin
-      given_now = i_keep;
-      capacity_nxt = UNIT_W'(capacity_wide - limit_keep);
-    end else if (short) begin
-      given_now = short_given;
-      capacity_nxt = short_capacity;
-    end
-    if (takes) begin
-      free_nxt = i_free_records - COUNT_W'(i_extra);
+    for (int form = 0; form < 2; form++) begin
+      o_excess[form] = UNIT_W'(diff_room[form]);
     end
   end
 
-  // Fit the data of a large shortfall, FIT(L(d) + A) - d, beyond the open codeword
-  assign o_fit_excess = UNIT_W'(capacity_wide - limit_room[short_form]);
-
-  cq_codeword_div #(
-      .DIVISOR(DATA_BASE + PARITY_BASE),
-      .IN_W   (UNIT_W)
-  ) u_fit_div (
-      .i_value   (i_fit_excess),
-      .i_shift   (i_shift),
-      .o_quotient(o_fit_blocks)
-  );
-
-  assign fit_rest = LIMIT_W'(i_fit_excess)
-      - ((LIMIT_W'(i_fit_blocks) * LIMIT_W'(DATA_BASE + PARITY_BASE)) << i_shift);
-  assign o_fit_given = UNIT_W'(LIMIT_W'(fig_room)
-      + ((LIMIT_W'(i_fit_blocks) * LIMIT_W'(DATA_BASE)) << i_shift)
-      + ((fit_rest > LIMIT_W'(parity)) ? fit_rest - LIMIT_W'(parity) : '0));
-  assign o_fit_capacity = (fit_rest > LIMIT_W'(parity)) ? '0 : UNIT_W'(fit_rest);
-
+  assign o_hold = need_repair;
   assign o_need_repair = need_repair;
-  assign o_need_fit = need_fit;
-  assign o_fit_ready = fit_ready;
+  assign o_repair_committed = i_check.committed;
+  assign o_repair_forward = forward_given;
+  assign o_repair_base = i_check.base;
   assign o_live = live;
   assign o_takes = takes;
   assign o_spent = spent;
   assign o_shut = shut;
-  assign o_charge_due = UNIT_W'(charge_due);
+  assign o_need_fit = need_fit;
   assign o_given = given_now;
   assign o_capacity = capacity_nxt;
   assign o_free_records = free_nxt;
+  assign o_room = room;
 
 `ifndef SYNTHESIS
+  // The limits as sums, for the checks of the differences
+  logic [UNIT_W:0] charge_due;
+  logic [LIMIT_W-1:0] limit_want;
+  logic [1:0][LIMIT_W-1:0] limit_room;
+  assign charge_due = i_check.due;
+  assign limit_want = LIMIT_W'(charge_due) + LIMIT_W'(cost_want);
+  assign limit_room[0] = LIMIT_W'(room);
+  assign limit_room[1] = LIMIT_W'(charge_due) + LIMIT_W'(room);
+
+  // Each difference's sign is its compare, and the check of the total is a plain compare
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> want_fits == (LIMIT_W'(i_capacity) >= limit_want)
+      && within_room[1] == (LIMIT_W'(i_capacity) <= limit_room[1])
+      && (!i_fec || past_pad[1] == (LIMIT_W'(i_capacity) > limit_room[1] + LIMIT_W'(parity)))
+      && (!i_fec || past_big[0] == (LIMIT_W'(i_capacity) >= limit_room[0] + LIMIT_W'(parity)
+      + LIMIT_W'(ROOM_W'(DATA_BASE) << i_shift)))
+      && stale == (i_granted != SPEC_W'(i_check.committed) + SPEC_W'(forward_given)));
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       takes |-> COUNT_W'(i_extra) <= i_free_records);
 
   // A taking pays its charge and its cost from C and never leaves C below 0
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      takes && full |-> capacity_wide >= limit_want);
+      takes && full |-> LIMIT_W'(i_capacity) >= limit_want);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      takes && !i_hold |-> capacity_wide >= LIMIT_W'(charge_due) + LIMIT_W'(capacity_nxt));
+      takes && !i_hold && !need_fit |-> LIMIT_W'(i_capacity)
+      >= LIMIT_W'(charge_due) + LIMIT_W'(capacity_nxt));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      short && !need_fit |-> capacity_wide >= LIMIT_W'(short_form ? charge_due : '0)
-      + LIMIT_W'(short_given) + LIMIT_W'(short_capacity));
+      short && !need_fit |-> LIMIT_W'(i_capacity) >= LIMIT_W'(short_form ? charge_due : '0)
+      + LIMIT_W'(given_now) + LIMIT_W'(capacity_nxt));
 
   // Nothing exceeds the want, a shortfall gives less than its target
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && !i_hold |-> given_now <= i_want);
+      i_valid && !i_hold && !need_fit |-> given_now <= i_want);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      short && !i_hold |-> given_now < (takes ? i_want : i_keep));
+      short && !i_hold && !need_fit |-> given_now < (takes ? i_want : i_keep));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && !i_hold |-> i_capacity - capacity_nxt >= given_now);
+      i_valid && !i_hold && !need_fit |-> i_capacity - capacity_nxt >= given_now);
 
   // Without FEC the charge of a unit is the unit, and a shortfall leaves no capacity
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && !i_fec |-> fig_cost_want == COST_FIG_W'(i_want)
-      && fig_cost_keep == COST_FIG_W'(i_keep) && fig_cost_first == COST_FIG_W'(1));
+      i_valid && !i_fec |-> cost_want == COST_FIG_W'(i_want)
+      && cost_keep == COST_FIG_W'(i_keep) && cost_first == COST_FIG_W'(1));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) short && !i_fec |-> capacity_nxt == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> i_fec);
 
@@ -349,11 +395,11 @@ module cq_surplus_decide
     end
   end
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      short && !i_hold && i_fec |-> capacity_nxt <= UNIT_W'(parity));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) need_fit |-> !fitted_r);
+      short && !i_hold && i_fec && !need_fit |-> capacity_nxt <= UNIT_W'(parity));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) need_fit && !i_hold |-> !fitted_r);
 
-  // The holds of a computation stay within their bound
-  localparam int HOLD_BOUND = 111;
+  // The recalculation holds of a computation stay within their bound
+  localparam int HOLD_BOUND = 108;
   int hold_count_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_comp_start) begin
@@ -365,14 +411,15 @@ module cq_surplus_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_count_r <= HOLD_BOUND);
 
   // Each hold ends within the calculator's latency
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_hold |-> ##[1:REPAIR_LATENCY+FIT_LATENCY] !o_hold);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> ##[1:REPAIR_LATENCY] !o_hold);
 
   // A later round takes nothing new, it gives only inside the records held
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_later |-> !takes);
 
   // No unknown control
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_hold, i_load, o_hold}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_hold, i_fitting, i_load, o_hold}
+  ));
 `endif
 
 endmodule

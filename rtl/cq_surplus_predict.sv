@@ -23,15 +23,12 @@ module cq_surplus_predict
     input logic                [SHIFT_W-1:0] i_shift_3,
     input cq_surplus_request_t               i_request_3,
 
-    // The older T-CONTs in stages 4 to 6, and those in the decision and the given stage
-    input logic [       2:0]             i_older_valid,
-    input logic [       2:0][OIDX_W-1:0] i_older_onu,
+    // The predictions of the older T-CONTs in stages 4 to 6, the T-CONT in the decision stage,
+    // and the grant decided last, 0 unless the T-CONT decided took or was given units
     input logic [       2:0][UNIT_W-1:0] i_older_predicted,
     input logic                          i_decide_valid,
     input logic [OIDX_W-1:0]             i_decide_onu,
-    input logic                          i_given_valid,
-    input logic [OIDX_W-1:0]             i_given_onu,
-    input logic [UNIT_W-1:0]             i_given,
+    input logic [UNIT_W-1:0]             i_last_given,
 
     output cq_surplus_prediction_t o_prediction_4,
 
@@ -66,6 +63,7 @@ module cq_surplus_predict
   logic [SPEC_W-1:0] ahead_sum;
   logic [SPEC_W-1:0] behind_given;
   logic [SPEC_W-1:0] top_sum;
+  logic [ TOP_W-1:0] top_data;
 
   always_comb begin
     // Predict what the T-CONT is given when the capacity lasts
@@ -79,17 +77,19 @@ module cq_surplus_predict
       end
     end
 
-    // Add the predictions of older T-CONTs of the same ONU and the grant decided last
-    // The total was read before the T-CONT now in the given stage wrote its grant, and the
-    // T-CONT in the decision stage writes its own at this edge, so both are added here.
-    ahead_sum = '0;
+    // Add the predictions of older T-CONTs of the same ONU and the grants decided since the read
+    // The total was read before the grant decided as the T-CONT entered stage 3 was written, and
+    // without the one decided a stage earlier if its write was still on its way, which the read
+    // kept as pending; the T-CONT in the decision stage decides at this edge, in stage 4. Which of
+    // them are of this T-CONT's ONU was found a stage earlier.
+    ahead_sum = SPEC_W'(i_request_3.pending);
     for (int older = 0; older < 3; older++) begin
-      if (i_older_valid[older] && i_older_onu[older] == i_onu_3) begin
+      if (i_request_3.older_same[older]) begin
         ahead_sum = ahead_sum + SPEC_W'(i_older_predicted[older]);
       end
     end
-    if (i_given_valid && i_given_onu == i_onu_3) begin
-      ahead_sum = ahead_sum + SPEC_W'(i_given);
+    if (i_request_3.last_same) begin
+      ahead_sum = ahead_sum + SPEC_W'(i_last_given);
     end
     o_prediction_4.ahead = SPEC_W'(i_request_3.total) + ahead_sum;
     o_prediction_4.ahead_top = SPEC_W'(i_request_3.total) + ahead_sum +
@@ -97,14 +97,17 @@ module cq_surplus_predict
     o_prediction_4.behind = i_decide_valid & (i_decide_onu == i_onu_3);
 
     // Add the grant decided behind the T-CONT, then form each total plus K - 1, saturating
-    // A predicted total is exact below 2^17 whenever the prediction holds, and the stale flag
-    // catches every other one.
-    behind_given = i_behind_4 ? SPEC_W'(i_given) : '0;
+    // A predicted total is exact below 2^17 whenever the prediction holds, and the stale check
+    // catches every other one. The calculator's quotients take the sums shifted right by the
+    // rate shift, whose select is ready long before the sums.
+    behind_given = i_behind_4 ? SPEC_W'(i_last_given) : '0;
     o_sums_5.granted = i_ahead_4 + behind_given;
     top_sum = i_ahead_top_4 + behind_given;
-    o_sums_5.top_data = top_sat(top_sum);
-    o_sums_5.top_want = top_sat(top_sum + SPEC_W'(i_want_4));
-    o_sums_5.top_keep = top_sat(top_sum + SPEC_W'(i_keep_4));
+    top_data = top_sat(top_sum);
+    o_sums_5.top_data = top_data;
+    o_sums_5.scaled_data = top_data >> i_shift_4;
+    o_sums_5.scaled_want = top_sat(top_sum + SPEC_W'(i_want_4)) >> i_shift_4;
+    o_sums_5.scaled_keep = top_sat(top_sum + SPEC_W'(i_keep_4)) >> i_shift_4;
   end
 
 `ifndef SYNTHESIS

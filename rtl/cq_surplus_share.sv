@@ -39,6 +39,9 @@ module cq_surplus_share
     input  logic                [UNIT_W-1:0] i_reach_2,
     input  cq_surplus_claim_t                i_claim_2,
     input  logic                [  UNIT_W:0] i_total,
+    input  logic                [UNIT_W-1:0] i_pending,
+    input  logic                [       2:0] i_older_same,
+    input  logic                             i_last_same,
     output cq_surplus_request_t              o_request_3
 );
 
@@ -47,7 +50,7 @@ module cq_surplus_share
   localparam int PRODUCT_W = QUANTUM_W + WEIGHT_W;
   localparam int CREDIT_W = SURPLUS_CREDIT_W;
   localparam int CREDIT_UNITS_W = CREDIT_W - DEFICIT_FRAC;
-  localparam int SHARE_W = PRODUCT_W - DEFICIT_FRAC;
+  localparam int SHARE_SUM_W = UNIT_W + DEFICIT_FRAC;
   localparam int RECORDS_W = 2;
 
   // Grant steps of one, two and three records
@@ -70,11 +73,11 @@ module cq_surplus_share
 
   // Working values
   logic [UNIT_W-1:0] headroom;
-  // The product's top bits above the credit range are always zero
-  logic [PRODUCT_W-1:0] product;
-  logic [PRODUCT_W-1:0] product_share;
+  logic [SHARE_SUM_W-1:0] product_share;
+  logic [UNIT_W-1:0] share_before;
+  logic share_over;
   logic [CREDIT_UNITS_W-1:0] credit_units;
-  logic [SHARE_W-1:0] share_units;
+  logic [UNIT_W-1:0] share_units;
   logic [UNIT_W-1:0] want;
   logic [UNIT_W:0] grant_wanted;
   logic [UNIT_W:0] grant_reach;
@@ -92,19 +95,18 @@ module cq_surplus_share
     o_parts_1.hungry = i_active_0 & (i_weight_0 != '0) & (i_residual_0 != '0);
 
     // Sum q x w, add the deficit, bound a later round's share
-    // A later round adds the remainder it carries, which stays 0 in a first round.
-    product = PRODUCT_W'(i_parts_1.part_low) + PRODUCT_W'({i_parts_1.part_high, QUANTUM_HALF_W'(0)});
-    product_share = PRODUCT_W'(i_parts_1.part_low)
+    // A later round adds the remainder it carries, which stays 0 in a first round. The credit is
+    // one sum of the deficit and both halves, and the share's bound compares the share before it
+    // with the sum of q x w and the remainder in one subtract, so no compare waits on a sum.
+    product_share = SHARE_SUM_W'(i_parts_1.part_low)
+        + SHARE_SUM_W'({i_parts_1.part_high, QUANTUM_HALF_W'(0)}) + SHARE_SUM_W'(i_fraction);
+    o_claim_2.credit = CREDIT_W'(i_deficit_1) + $signed({2'b00, PRODUCT_W'(i_parts_1.part_low)}) +
+        $signed({2'b00, PRODUCT_W'({i_parts_1.part_high, QUANTUM_HALF_W'(0)})});
+    share_units = product_share[SHARE_SUM_W-1:DEFICIT_FRAC];
+    share_before = (i_parts_1.room < i_residual_1) ? i_parts_1.room : i_residual_1;
+    share_over = PRODUCT_W'({share_before, DEFICIT_FRAC'(0)}) > PRODUCT_W'(i_parts_1.part_low)
         + PRODUCT_W'({i_parts_1.part_high, QUANTUM_HALF_W'(0)}) + PRODUCT_W'(i_fraction);
-    o_claim_2.credit = CREDIT_W'(i_deficit_1) + $signed({2'b00, product});
-    share_units = product_share[PRODUCT_W-1:DEFICIT_FRAC];
-    o_claim_2.share = i_residual_1;
-    if (i_parts_1.room < o_claim_2.share) begin
-      o_claim_2.share = i_parts_1.room;
-    end
-    if (SHARE_W'(o_claim_2.share) > share_units) begin
-      o_claim_2.share = UNIT_W'(share_units);
-    end
+    o_claim_2.share = share_over ? share_units : share_before;
     o_claim_2.handled = i_parts_1.hungry;
     o_fraction = product_share[DEFICIT_FRAC-1:0];
 
@@ -145,12 +147,16 @@ module cq_surplus_share
     if (i_later) begin
       want_records = surplus_records(VARIANT, grant_share);
     end
-    o_request_3.want  = want;
+    o_request_3.want = want;
     o_request_3.extra = want_records - i_records_2;
-    o_request_3.keep  = (i_room_2 < want) ? i_room_2 : want;
+    o_request_3.keep = (i_room_2 < want) ? i_room_2 : want;
 
-    // Take the ONU's committed total, read two stages ahead of the sum
+    // Take the ONU's committed total, read two stages ahead of the sum, the grant still on its way
+    // into it, and the older T-CONTs and the decision whose grants the sum is to add
     o_request_3.total = i_total;
+    o_request_3.pending = i_pending;
+    o_request_3.older_same = i_older_same;
+    o_request_3.last_same = i_last_same;
   end
 
 `ifndef SYNTHESIS

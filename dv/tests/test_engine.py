@@ -909,14 +909,16 @@ class Bench:
             frame, result["count"], result["granted"], result["capacity"], result["deferred"],
             expected["rounds"], cycles)
 
-        # Pass lengths: 2T + ONUS_PER_PORT + 46 + R(T + 35) plus one per extra record, and with
-        # FEC the surplus allocator's holds, at most 111
+        # Pass lengths: 2T + ONUS_PER_PORT + 47 + R(T + 35) plus one per extra record, and with
+        # FEC the surplus allocator's holds, at most 112. The charge sum takes each cost from the
+        # calculator's result register, so the capacity step takes four clock cycles, and a fit
+        # holds the round for four.
         if not result.get("slots"):
-            length = (2 * self.tconts + self.onus + 46 + expected["rounds"] * (self.tconts + 35)
+            length = (2 * self.tconts + self.onus + 47 + expected["rounds"] * (self.tconts + 35)
                       + expected["extra"])
             if self.fec_mode:
-                assert length <= cycles <= length + 111, \
-                    f"frame {frame}: {cycles} cycles, expected {length} plus at most 111"
+                assert length <= cycles <= length + 112, \
+                    f"frame {frame}: {cycles} cycles, expected {length} plus at most 112"
                 self.held += cycles - length
             else:
                 assert cycles == length, f"frame {frame}: {cycles} cycles, expected {length}"

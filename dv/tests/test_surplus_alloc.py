@@ -300,8 +300,9 @@ class SurplusBench:
                 self.overhead += charge
             # Without FEC a taking costs its units
             self.overhead += units
-        await self.control()
-        await self.control()
+        # The charges include the last taking four clock cycles after it
+        for _ in range(3):
+            await self.control()
         charges = int(self.dut.o_charges.value)
         assert charges == self.overhead, f"o_charges {charges}, expected {self.overhead}"
 
@@ -654,8 +655,8 @@ class FecBench(SurplusBench):
                 charges += profile.open
             charges += profile.cost(self.totals[tcont.onu], tcont.grant)
             self.totals[tcont.onu] += tcont.grant
-        await self.control()
-        await self.control()
+        for _ in range(3):
+            await self.control()
         got = int(self.dut.o_charges.value)
         assert got == charges, f"o_charges {got}, expected {charges}"
         return charges
@@ -681,8 +682,10 @@ class FecBench(SurplusBench):
                 pending.pop(0)
         dut.i_stall.value = 0
         dut.i_valid.value = 0
-        for _ in range(SURPLUS_LATENCY + 8):
-            await self.clock(False, None)
+        # Drain the pipeline, whose holds may come after the last T-CONT is taken
+        advanced = 0
+        while advanced < SURPLUS_LATENCY + 8:
+            advanced += await self.clock(False, None)
         step = self.step
         checks = dict(o_capacity=self.capacity, o_free_records=self.free,
                       o_unmet_any=int(step.first_unmet is not None))
