@@ -29,6 +29,7 @@ rtl/cq_surplus_share.sv
 rtl/cq_surplus_predict.sv
 rtl/cq_surplus_decide.sv
 rtl/cq_surplus_fit.sv
+rtl/cq_surplus_update.sv
 rtl/cq_surplus_alloc.sv
 rtl/cq_rescale.sv
 rtl/cq_est_pipe.sv

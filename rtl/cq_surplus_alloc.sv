@@ -70,7 +70,6 @@ module cq_surplus_alloc
 
   // Operand widths
   localparam int LAST = SURPLUS_LATENCY - 1;
-  localparam int SPEND_W = DEFICIT_W + 11;
   localparam int GRANTED_W = UNIT_W + 1;
   localparam int COST_FIG_W = UNIT_W + 1;
   localparam int ROOM_W = 9;
@@ -90,16 +89,8 @@ module cq_surplus_alloc
     $error("cq_surplus_alloc stages do not match SURPLUS_LATENCY");
   end
 
-  // Grant steps of one, two and three records
-  localparam logic [UNIT_W:0] SPLIT = (UNIT_W + 1)'(split_units(VARIANT));
-  localparam logic [UNIT_W:0] SPLIT_TWICE = (UNIT_W + 1)'(2 * split_units(VARIANT));
+  // Grant of three records
   localparam logic [UNIT_W:0] SPLIT_THRICE = (UNIT_W + 1)'(3 * split_units(VARIANT));
-  localparam logic signed [SPEND_W-1:0] DEFICIT_MAX = SPEND_W'((1 << (DEFICIT_W - 1)) - 1);
-  localparam logic signed [SPEND_W-1:0] DEFICIT_MIN = -SPEND_W'(1 << (DEFICIT_W - 1));
-
-  // Cost factors of a later round's weights
-  localparam logic [COST_W-1:0] FACTOR_PLAIN = COST_W'(1 << COST_FRAC);
-  localparam logic [COST_W-1:0] FACTOR_FEC = COST_W'((1 << COST_FRAC) + fec_cost(VARIANT));
 
   // Pipeline payload, grouped by the stage that first sets each field
   typedef struct packed {
@@ -225,11 +216,8 @@ module cq_surplus_alloc
   logic last_shut_r;
 
   // Results
-  logic [UNIT_W:0] grant_after;
-  logic [UNIT_W-1:0] residual_after;
-  logic signed [SPEND_W-1:0] deficit_base;
-  logic signed [SPEND_W-1:0] deficit_spent;
-  logic signed [DEFICIT_W-1:0] deficit_after;
+  cq_surplus_tcont_t tcont_after;
+  logic unmet;
   logic later_add;
   logic [WEIGHTED_W-1:0] weighted;
 
@@ -533,34 +521,29 @@ module cq_surplus_alloc
 
     // Update the T-CONT's figures
     stage_nxt[LAST] = stage_r[GIVEN_STAGE];
-    grant_after = {1'b0, stage_r[GIVEN_STAGE].tcont.grant} + {1'b0, stage_r[GIVEN_STAGE].given};
-    residual_after = stage_r[GIVEN_STAGE].tcont.residual - stage_r[GIVEN_STAGE].given;
-    deficit_base = SPEND_W'(stage_r[GIVEN_STAGE].claim.credit);
-    deficit_spent = deficit_base -
-        $signed(SPEND_W'({stage_r[GIVEN_STAGE].given, DEFICIT_FRAC'(0)}));
-    if (deficit_spent > DEFICIT_MAX) begin
-      deficit_after = DEFICIT_MAX[DEFICIT_W-1:0];
-    end else if (deficit_spent < DEFICIT_MIN) begin
-      deficit_after = DEFICIT_MIN[DEFICIT_W-1:0];
-    end else begin
-      deficit_after = deficit_spent[DEFICIT_W-1:0];
-    end
-    if (stage_r[GIVEN_STAGE].claim.handled) begin
-      stage_nxt[LAST].tcont.grant = grant_after[UNIT_W-1:0];
-      stage_nxt[LAST].tcont.records = surplus_records(VARIANT, grant_after);
-      stage_nxt[LAST].tcont.residual = residual_after;
-      stage_nxt[LAST].tcont.deficit = (residual_after == '0) ? '0 : deficit_after;
-    end
-    stage_nxt[LAST].unmet = stage_r[GIVEN_STAGE].claim.handled & ~later_r
-        & (stage_r[GIVEN_STAGE].given < stage_r[GIVEN_STAGE].request.want);
-    later_add = stage_r[GIVEN_STAGE].claim.handled & ~later_r & (residual_after != '0)
-        & (grant_after != '0) & (grant_after != SPLIT) & (grant_after != SPLIT_TWICE)
-        & (grant_after != SPLIT_THRICE);
+    stage_nxt[LAST].tcont = tcont_after;
+    stage_nxt[LAST].unmet = unmet;
   end
 
-  // Weigh a later round's candidate with its ONU's cost factor
-  assign weighted = WEIGHTED_W'(stage_r[GIVEN_STAGE].tcont.weight)
-      * WEIGHTED_W'(stage_r[GIVEN_STAGE].profile.fec ? FACTOR_FEC : FACTOR_PLAIN);
+  // Find the T-CONT's new figures and its weight in a later round
+  cq_surplus_update #(
+      .VARIANT(VARIANT)
+  ) u_update (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_later    (later_r),
+      .i_valid    (valid_r[GIVEN_STAGE]),
+      .i_tcont    (stage_r[GIVEN_STAGE].tcont),
+      .i_handled  (stage_r[GIVEN_STAGE].claim.handled),
+      .i_credit   (stage_r[GIVEN_STAGE].claim.credit),
+      .i_want     (stage_r[GIVEN_STAGE].request.want),
+      .i_fec      (stage_r[GIVEN_STAGE].profile.fec),
+      .i_given    (stage_r[GIVEN_STAGE].given),
+      .o_tcont    (tcont_after),
+      .o_unmet    (unmet),
+      .o_later_add(later_add),
+      .o_weighted (weighted)
+  );
 
   // Hold the round a clock cycle after a recalculation starts, and keep the T-CONT offered
   // meanwhile; hold it through a fit
