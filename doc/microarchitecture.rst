@@ -88,6 +88,12 @@ between units; the behaviour seen outside is in the interface specification.
    * - ``cq_surplus_share``, ``cq_surplus_predict``, ``cq_surplus_decide``
      - per engine (in ``cq_surplus_alloc``)
      - the logic of its share stages, its predicted totals and its decision
+   * - ``cq_surplus_fit``
+     - per engine (in ``cq_surplus_alloc``)
+     - fit of a large shortfall, in four clock cycles
+   * - ``cq_surplus_update``
+     - per engine (in ``cq_surplus_alloc``)
+     - the T-CONT's new figures after its grant
    * - ``cq_onu_totals``
      - per engine (in ``cq_surplus_alloc``)
      - each ONU's data total and flags, the estimate pass's charges
@@ -96,7 +102,8 @@ between units; the behaviour seen outside is in the interface specification.
      - FEC costs and codeword room of a data total, two stages
    * - ``cq_codeword_div``
      - 
-     - division by a constant codeword size, exact reciprocal multiply
+     - division by a constant codeword size, exact reciprocal multiply in
+       signed digits with a carry-save tree and a parallel-prefix carry
    * - ``cq_burst_packer``
      - per engine
      - ONU config and work tables, burst layout
@@ -851,14 +858,14 @@ pass copies each active entry into the other bank.
 The engine pops a request and pulses ``o_list_start`` two clock cycles
 later. The pass lengths for ``T`` T-CONTs are in the table below. From
 ``o_list_start`` to ``o_list_done`` a computation takes ``2T +
-ONUS_PER_PORT + 46 + R x (T + 35)`` clock cycles for ``R`` running rounds
+ONUS_PER_PORT + 47 + R x (T + 35)`` clock cycles for ``R`` running rounds
 (0 to 4), plus one per extra record, one per software slot granted in the
 estimate or placement pass, four when the layout trims a burst with FEC
 (at most once a list, because a trim moves the layout's cursor to the frame
-end), and the surplus allocator's holds (only with FEC, at most 111, see
+end), and the surplus allocator's holds (only with FEC, at most 112, see
 Surplus allocator), and the next request starts three clock cycles after
 ``o_list_done``. With every round running this is ``6T + ONUS_PER_PORT +
-186``: 6,586 clock cycles for an XGS-PON port and 3,386 for a GPON port. An engine serves ``PPE`` ports one after the other, so at full
+187``: 6,587 clock cycles for an XGS-PON port and 3,387 for a GPON port. An engine serves ``PPE`` ports one after the other, so at full
 population with every round running, 512 extra records per list and the
 slot rate at its bound (one in 16 clock cycles of the two passes), the last
 list of an engine is complete about 28,900 (XGS-PON) and 31,700 (GPON)
@@ -879,9 +886,12 @@ deadline itself.
      - four for the observations and reports, one, sixteen in the PI lane,
        two in the reported-demand stage, two in the allocator
    * - capacity
-     - 3
-     - end of the pass, two for the charges of the last takings to settle,
-       load of ``C`` and ``Fr``
+     - 4
+     - end of the pass, three for the charges of the last takings to settle,
+       load of ``C`` and ``Fr``; the charge sum takes each taking's cost from
+       the calculator's result register, which keeps the 32-bit sum off the
+       calculator's path and brings the last cost in a clock cycle after the
+       calculator forms it
    * - running round
      - ``T + 36``
      - one to pick the round, 21 for the division alone, ``T + 13`` for the
@@ -1067,6 +1077,13 @@ shares. The remainder is added to ``q x w`` in stage 2. Its loop closes on
 an 8-bit add, because the low bits of ``q x w`` come from the low
 half-product alone.
 
+The allocator holds the registers of its pipeline and of the round, and the
+logic of its stages is in three parts: ``cq_surplus_share`` forms stages 1 to
+3, ``cq_surplus_predict`` stages 4 and 5 and ``cq_surplus_decide`` the decision
+stage with its limits, compares and shortfalls, and ``cq_surplus_update``
+the T-CONT's new figures in the last stage. ``cq_surplus_fit`` fits a large
+shortfall.
+
 ``cq_onu_totals`` inside it keeps, per ONU of the port, the data granted in
 the computation (``d_o - d0_o``, 17 bits, saturating), a flag that the ONU
 holds records, and two flags of the running round: spent (the ONU can get
@@ -1074,9 +1091,25 @@ nothing more) and shut (it cannot open a burst). The estimate pass's
 takings (``i_mark_*``) add their grant and set the holds flag. Each taking
 is charged ``cost_o(g)`` and, when it first marks its ONU, ``open_o``. The
 taking's totals are registered, a calculator (``cq_charge_calc``) forms its
-cost in the next two clock cycles, and ``o_charges`` (``OH + CG``) includes
-it in the third clock cycle after the taking, the one that loads ``C``. No
-loop runs over the capacity in the estimate pass.
+cost in the next two clock cycles, and ``o_charges`` (``OH + CG``) adds it
+from the calculator's result register, so the 32-bit sum starts at a
+register and includes the taking in the fourth clock cycle after it, the one
+that loads ``C``. No loop runs over the capacity in the estimate pass.
+
+``cq_charge_calc`` has two stages. The first holds the codeword counts alone:
+each is a multiply by an exact reciprocal of ``K_o`` at rate shift 0, on a sum
+that its user has shifted right by the rate shift a stage earlier, where the
+shift's select is ready long before the sum
+(``floor(x / (K x 2^s)) = floor((x >> s) / K)``). The second multiplies the
+counts by ``K_o`` and ``P_o`` and forms the costs, the room
+``r = K_o x ceil(d / K_o) - d`` in the open codeword, ``r + P_o + 1`` and
+``r + P_o + K_o``, each from the same sums so that none waits on another.
+``cq_codeword_div`` writes the reciprocal in signed digits, no two nonzero
+digits side by side, which takes five to seven digits where the binary form
+has nine or ten set bits. Each digit adds a copy of the value shifted to its
+place, inverted for a minus digit, layers of full adders turn each three of
+these rows into two, and one parallel-prefix sum adds the last two, so no
+carry runs along a word until the end.
 
 In a round the capacity recurrence stays one compare and one subtract per
 clock cycle. Everything else about a T-CONT's charge is prepared in the
@@ -1089,80 +1122,104 @@ stages before the decision:
      - Work
    * - 0 to 3
      - ``q x w``, credit, ``want``, ``extra`` and ``keep = min(want, Rt x
-       SPLIT - Gt)``. Stage 3 also reads the ONU's committed total.
+       SPLIT - Gt)``. Stage 3 also reads the ONU's committed total, keeps the
+       grant decided last if its write has not reached the total yet, and
+       marks which T-CONTs in stages 3 to 5 and which one in the decision stage
+       are of the same ONU.
    * - 4
      - predicted ``given``: ``want`` in a later round or when ``extra`` fits
        ``Fr`` now, else ``keep`` with records, else 0. The committed total
-       read in stage 3 plus the predictions of the older T-CONTs of the same
-       ONU that were in stages 4 to 6 and the ``given`` of one that was in
-       stage 8 as the T-CONT left stage 3, alone and with ``d0_o + K_o - 1``
+       read in stage 3 plus the grant kept there, the predictions of the
+       marked T-CONTs, now in stages 4 to 6, and the grant decided as the
+       T-CONT entered stage 3, alone and with ``d0_o + K_o - 1``
    * - 5
-     - predicted total ``d``: the sums of stage 4 plus the ``given`` of the
-       T-CONT of the same ONU that stage 7 decided as this one entered stage
-       4, and ``d + K_o - 1`` alone, with ``want`` and with ``keep``
+     - predicted total ``d``: the sums of stage 4 plus the grant decided as
+       the T-CONT entered stage 4 if it went to the same ONU, and ``d + K_o -
+       1`` alone, with ``want`` and with ``keep``, saturated and also shifted
+       right by the rate shift
    * - 6, 7
      - ``cq_charge_calc``: the three quotients by ``K_o`` (stage 6), then
-       ``cost_o(want)``, ``cost_o(keep)``, the cost of one unit and the room
-       ``r = K_o x ceil(d / K_o) - d`` in the open codeword (stage 7). Stage
-       7 also takes the ONU's flags and compares the prediction with the
-       committed total, both forwarded from the decision in stage 7.
+       ``cost_o(want)``, ``cost_o(keep)``, the cost of one unit, ``r`` and
+       its two limits (stage 7). Stage 7 also takes the ONU's flags and
+       committed total with the grant still on its way into it, the charge
+       due and ``d0_o + K_o - 1``.
    * - 7
-     - decision against ``C`` and ``Fr``, writes the ONU's total and flags
+     - check of the predicted total, decision against ``C`` and ``Fr``
    * - 8, 9
      - ``given``, then the T-CONT's new figures
 
 The predicted total is formed over three stages because the read of the
 ONU's total selects one of up to 256 entries, and in the 25G/50G build the
-select alone took about 1 ns of the 2,353 ps clock cycle, ahead of the adds
+select alone takes about 1 ns of the 2,353 ps clock cycle, ahead of the adds
 (``make synth BUILD=hs``). The read therefore has stage 3 to itself and
-registers the total before any add. A T-CONT that was decided while the
-total was in flight is forwarded in the next stage (the one in stage 8), and
-the one decided after that in stage 5, so the total equals the one that a
-read in stage 4 would have given.
+registers the total before any add. A decision is written into its ONU's
+total and flags a clock cycle after it is taken, from registers: the
+decision stage keeps the total the ONU holds before its grant, so the write
+adds the grant without reading the table. A read that comes while that write
+is on its way keeps the grant beside the total it read. The grant decided as
+the T-CONT enters stage 3 is added in stage 4 and the one decided as it
+enters stage 4 in stage 5, so the total equals the one that a read in stage 4
+would have given once every decision ahead of it was written. The decision
+stage compares the prediction with the committed total plus the grant
+decided as the T-CONT entered the stage, a sum of registers whose equality
+with the prediction it finds without a carry chain.
 
-``ceil(x / K)`` multiplies by an exact reciprocal of ``K`` at rate shift 0
-(``floor(x / (K x 2^s)) = floor((x >> s) / K)``), chosen at elaboration so
-that no correction step is needed for any input of its width
-(``cq_codeword_div``). The sums saturate at 18 bits, which a right
-prediction never reaches, because a round runs only while every ONU's burst
-fits the frame. With ``A = C - charge(o)`` the decision is: a taking
-or fill whose whole cost fits gives its ``want`` or ``keep`` and subtracts
-its cost. A shortfall gives ``AFFORD_o(A)``, which below one codeword past
-the open one has the closed form ``A`` (``A <= r``), ``A - P`` (``A - r >
-P``, ``C`` becomes 0) or ``r`` (``C`` becomes ``A - r``). After a
-shortfall ``C`` is below the cost of the ONU's next unit and never grows, so
-the ONU is marked spent and its later T-CONTs in the round get nothing,
-whatever their prepared figures say. An ONU refused for its opening charge
-is marked shut and its later T-CONTs without records get nothing. Without
-FEC ``cost_o(g) = g`` and ``AFFORD_o(A) = A``, and the decisions are those of
-release 1.1.
+With ``A = C - charge(o)`` the decision is: a taking or fill whose whole cost
+fits gives its ``want`` or ``keep`` and subtracts its cost. A shortfall gives
+``AFFORD_o(A)``, which below one codeword past the open one has the closed
+form ``A`` (``A <= r``), ``A - P`` (``A - r > P``, ``C`` becomes 0) or ``r``
+(``C`` becomes ``A - r``). After a shortfall ``C`` is below the cost of the
+ONU's next unit and never grows, so the ONU is marked spent and its later
+T-CONTs in the round get nothing, whatever their prepared figures say. An
+ONU refused for its opening charge is marked shut and its later T-CONTs
+without records get nothing. Without FEC ``cost_o(g) = g`` and
+``AFFORD_o(A) = A``, and the decisions are those of release 1.1.
 
-The allocator holds (``o_hold``) in two cases, and the round pipeline and
-the pass counter hold with it:
+Every limit that ``C`` is compared with is a sum of two registers, the
+charge due and one of the charges in force, and each difference ``C - a - b``
+takes a carry-save sum and a parallel-prefix carry, so its sign and its bits
+come after a few gate levels. A taking pays the charge and a fill of held
+records does not, so each limit of a shortfall comes in both forms, and the
+decision picks among whole results with the compare that decides a taking
+last. ``C`` is below 2^16, so a difference takes the low 16 bits of its
+parts, and a part of 2^16 or more makes it negative by itself.
+
+The allocator holds the round (``o_hold``) in two cases, and the round
+pipeline and the pass counter hold with it. ``o_hold`` is a register, so
+neither the round pipeline nor the packer nor the state store waits on the
+decision's logic:
 
 * The predicted total of a T-CONT of an ONU with FEC differs from the
   committed one, because an older T-CONT of its ONU was given less than
   predicted for lack of records. The shared calculator in
-  ``cq_onu_totals`` forms the charges again from the committed total, which
-  it registers first, in 3 clock cycles. The decision forms the limits and
-  compares ``C`` with them for the prepared and the recalculated charges
-  alike, and the flag that the recalculation is ready picks among the
-  compare results only, so its fan-out to every charge bit stays off the
-  path from ``C`` to the decision.
+  ``cq_onu_totals`` forms the charges again from the committed total in 3
+  clock cycles. Its results are zero in a round except while recalculated
+  charges are in force, and the prepared ones are cleared as these arrive, so
+  the decision takes the OR of the two sets and no select fans out ahead of
+  its compares. The stages up to the decision hold at once, the rest of the
+  round a clock cycle later: the T-CONT offered in that clock cycle waits in
+  a skid register, and the two stages after the decision go on by one,
+  leaving a bubble that the held T-CONT's result fills.
 * A shortfall of an ONU with FEC whose ``A`` reaches ``r + K_o + P_o``
-  needs ``FIT`` with its division by ``K_o + P_o``, which takes 3 clock
-  cycles. After it ``C`` is at most ``P_o``, below ``K + P`` of every
-  profile, so this happens at most once per computation (asserted).
+  needs ``FIT`` with its division by ``K_o + P_o``. The decision takes it at
+  once and leaves ``C`` as it is, and ``cq_surplus_fit`` divides the excess
+  in two steps of half a word each, forms the rest and the data of the whole
+  codewords, and in the fourth clock cycle gives the grant and the ``C`` after
+  it. They replace the decision's in the given stage, in ``C`` and in the
+  ONU's write, and ``o_hold`` holds the whole round for those 4 clock cycles
+  from the clock cycle after the decision. No compare of ``C`` therefore
+  decides whether the stages hold. After the fit ``C`` is at most ``P_o``,
+  below ``K + P`` of every profile, so this happens at most once per
+  computation (asserted).
 
 A prediction is wrong only when ``Fr`` falls below a T-CONT's ``extra``
 between the clock cycle that forms it and the decision. ``Fr`` only falls,
 and ``extra`` is at most 3, so at most 4 T-CONTs for each value of
 ``extra``, 12 per computation, are predicted wrong, and each makes at most
 the 3 younger T-CONTs of its ONU that formed their totals behind it
-recalculate. The
-holds therefore add at most ``12 x 3 x 3 + 3 = 111`` clock cycles to a
-computation (asserted). Without FEC the unit never holds, and the pass lengths are
-those of the table above.
+recalculate. The holds therefore add at most ``12 x 3 x 3 + 4 = 112`` clock
+cycles to a computation (asserted). Without FEC the unit never holds, and
+the pass lengths are those of the table above.
 
 Burst packer
 ~~~~~~~~~~~~
@@ -1671,7 +1728,7 @@ T-CONT's ``o_valid``.
    * - ``o_charges``
      - out
      - 32
-     - ``OH + CG`` of the takings since ``i_comp_start``, three clock cycles
+     - ``OH + CG`` of the takings since ``i_comp_start``, four clock cycles
        after the mark
    * - ``i_load``
      - in
@@ -1705,7 +1762,8 @@ T-CONT's ``o_valid``.
    * - ``o_hold``
      - out
      - 1
-     - the unit holds every stage and takes no T-CONT, as for ``i_stall``
+     - the unit takes no T-CONT and the clock cycle counts for no stage, as
+       for ``i_stall``; from a register
    * - ``i_valid``
      - in
      - 1
