@@ -111,7 +111,13 @@ between units; the behaviour seen outside is in the interface specification.
        signed digits with a carry-save tree and a parallel-prefix carry
    * - ``cq_burst_packer``
      - per engine
-     - ONU config and work tables, burst layout
+     - ONU work table and its read port, placement hookup
+   * - ``cq_packer_config``, ``cq_packer_acc``
+     - per engine (in ``cq_burst_packer``)
+     - ONU config table and view, accumulate stages
+   * - ``cq_burst_layout``, ``cq_burst_trim``
+     - per engine (in ``cq_burst_packer``)
+     - burst layout walk, fit of a trimmed burst with FEC
    * - ``cq_stats``
      - per engine
      - per-T-CONT granted, used and idle counters, port sums
