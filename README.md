@@ -341,9 +341,9 @@ out of the miter (`formal/README.rst`).
 | Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +323.1 ps (slow) and +669.6 ps (fast), hold +42.8 ps (slow) and +16.5 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal; 401,573 cells and -82.2 ps netlist slack before repair in synthesis. Measured on revision 10555ba, before the last timing repairs of the surplus allocator and the SLA control and the constant divider's register trim | `make pnr` |
 | Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity), on the same revision as the layout | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320); on the same revision as the layout | `make netlist-reset` (run by `make pnr`) |
-| Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack | 723,564 cells, 362 macros, +112 ps by the synthesis estimate, +88.0 ps netlist slack before repair (surplus allocator, stage 3 to 4) | `make synth BUILD=xgs` |
-| Full GPON build synthesized at 2,353 ps | timed, no negative slack | 983,804 cells, 486 macros, +11 ps by the synthesis estimate, -113.3 ps netlist slack before repair (surplus allocator's stage 7 into the packer's PLOAMu read), see the known issues | `make synth BUILD=gpon` |
-| Full 25G/50G build synthesized at 2,353 ps | timed, no negative slack | 735,482 cells, 362 macros, +40 ps by the synthesis estimate, -202.0 ps netlist slack before repair (the charge calculator of the ONU totals into their charge sum), see the known issues | `make synth BUILD=hs` |
+| Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 731,676 cells, 362 macros, +140 ps by the synthesis estimate, +179.7 ps netlist slack before repair, no endpoint within 150 ps (328 on revision 58110f7, before the restructuring) | `make synth BUILD=xgs` |
+| Full GPON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 993,515 cells, 486 macros, +28 ps by the synthesis estimate, +41.5 ps netlist slack before repair (the PI lane's `hi` through the forecast need), 23 endpoints within 150 ps (4,459 on revision 58110f7), see the known issues | `make synth BUILD=gpon` |
+| Full 25G/50G build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 748,366 cells, 362 macros, +32 ps by the synthesis estimate, +4.3 ps netlist slack before repair (the PI lane's `hi` through the forecast need), 44 endpoints within 150 ps (9,130 on revision 58110f7), see the known issues | `make synth BUILD=hs` |
 
 The deadline loads split no grant and grant no software slot, so the latency
 figures stay below the worst case of the budget (Casiquiare-DBA
@@ -366,5 +366,5 @@ microarchitecture, Scheduling engine).
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | CI time on two cores over 45 minutes | The two-core `.ci/run` of this release took 52 min 28 s against the aim of 45 minutes (Build and test). The coverage step alone took 31 min 33 s: its nine model builds cost about 180 to 220 CPU seconds each with link-time optimization, and the longest rows (`top_records_out`, the three full-size deadline rows, `top_loop_hs`, `top_reports_*`) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. A profile of the full XGS-PON build found the logic that depends on the top-level inputs evaluated again in every evaluation step, which Verilator does for input-driven logic, and RTL blocks that read every entry of a table each cycle (the packer's work table); both were left as they are. Release 1.1 took the run from 91 to 48 minutes, and the changes of release 1.2 listed under Build and test took its steps from more than 72 minutes to 52 min 28 s. |
-| Netlist slack negative in the GPON and 25G/50G builds | On this release's RTL the netlists miss the 2,353 ps clock by 113.3 ps (GPON, `make synth BUILD=gpon`) and 202.0 ps (25G/50G, `make synth BUILD=hs`), while the XGS-PON netlist meets it with +88.0 ps and the layout estimate meets it in all three. Two rounds of repairs were made on each unit that missed: the surplus allocator's charge and total reads (25G/50G from -248.3 ps), and the SLA control's RAM write data (XGS-PON from -210.7 ps). The paths left run from the surplus allocator's FEC charge path: the charge calculator of the ONU totals into their charge sum (25G/50G), the allocator's stage 7 into the packer's PLOAMu read (GPON), and, in other runs, the packer's late-burst limit and the SLA check's reciprocal product. Between runs that change one unit, the worst slack of another moves by up to about 130 ps (the GPON build gave -35.3 ps on the revision before the SLA control repair), because synthesis spends on area what its estimate leaves (`syn/README.rst`). The small build meets the clock after layout. |
+| Paths within 150 ps of the clock in three builds | Every build meets the 2,353 ps clock at the netlist, but 14 (small), 23 (GPON) and 44 (25G/50G) endpoints stay within 150 ps of it, against none in the aim, on four paths (`make synth`, `make synth BUILD=gpon`, `BUILD=hs`): the PI lane's `hi` through the forecast need of the estimate pass into the demand stage's need register (+4.3 ps 25G/50G with 32 endpoints, +41.5 ps GPON, +77.6 ps small), the placement pipe's answer queue into its write-back backlog (+84.6 ps small, +115.5 ps GPON), the commit check's late step into the charge's first product register (+50.8 ps 25G/50G), and single endpoints in the forecast excess, the ONU totals' charge sum and the placement's fetch (+100.9 to +147.9 ps). The forecast need was shortened once (the lack of `hi` and of the sum formed before the cap picks one), and synthesis then shares one subtractor behind the cap's compare. Each restructured unit went through two rounds of changes and full-build runs, and the paths left are listed here with their best figures. Between runs that change one unit, the worst slack of another moves by up to about 130 ps, because synthesis spends on area what its estimate leaves (`syn/README.rst`). |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
