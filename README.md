@@ -367,4 +367,5 @@ microarchitecture, Scheduling engine).
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | CI time on two cores over 45 minutes | The two-core `.ci/run` of this release took 52 min 28 s against the aim of 45 minutes (Build and test). The coverage step alone took 31 min 33 s: its nine model builds cost about 180 to 220 CPU seconds each with link-time optimization, and the longest rows (`top_records_out`, the three full-size deadline rows, `top_loop_hs`, `top_reports_*`) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. A profile of the full XGS-PON build found the logic that depends on the top-level inputs evaluated again in every evaluation step, which Verilator does for input-driven logic, and RTL blocks that read every entry of a table each cycle (the packer's work table); both were left as they are. Release 1.1 took the run from 91 to 48 minutes, and the changes of release 1.2 listed under Build and test took its steps from more than 72 minutes to 52 min 28 s. |
 | Paths within 150 ps of the clock in three builds | Every build meets the 2,353 ps clock at the netlist, but 14 (small), 23 (GPON) and 44 (25G/50G) endpoints stay within 150 ps of it, against none in the aim, on four paths (`make synth`, `make synth BUILD=gpon`, `BUILD=hs`): the PI lane's `hi` through the forecast need of the estimate pass into the demand stage's need register (+4.3 ps 25G/50G with 32 endpoints, +41.5 ps GPON, +77.6 ps small), the placement pipe's answer queue into its write-back backlog (+84.6 ps small, +115.5 ps GPON), the commit check's late step into the charge's first product register (+50.8 ps 25G/50G), and single endpoints in the forecast excess, the ONU totals' charge sum and the placement's fetch (+100.9 to +147.9 ps). The forecast need was shortened once (the lack of `hi` and of the sum formed before the cap picks one), and synthesis then shares one subtractor behind the cap's compare. Each restructured unit went through two rounds of changes and full-build runs, and the paths left are listed here with their best figures. Between runs that change one unit, the worst slack of another moves by up to about 130 ps, because synthesis spends on area what its estimate leaves (`syn/README.rst`). |
+| The packer's layout split not proved at XGS-PON size | The three units past the split size were split into modules of their own and each split was proved equal to the unit before it with `make equiv-unit` in all four builds, except the move of the packer's layout walk and trim into `cq_burst_layout` and `cq_burst_trim` at XGS-PON size, where the equivalence checker gave no answer twice (registers free, then the reset named with 900 s). That move was proved equal in the small, GPON and 25G/50G builds, the last with the same ONU count and more logic, and rests at XGS-PON size on the packer's unit rows, the engine row and the packer proofs (`syn/README.rst`). |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
