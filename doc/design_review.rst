@@ -634,3 +634,30 @@ Timing review
        ``top_trim``, ``top_quiet``, ``top_replace``, ``top_commit``,
        ``top_stats_xgs`` and ``top_deadline_p2`` unchanged; the packer and
        frame sequencer proofs of ``make formal``
+   * - T2
+     - The three full builds of release 1.2 at 2,353 ps, timed on their
+       synthesized netlists. The GPON netlist missed by 113.3 ps (the
+       surplus allocator's decision, through the engine, into the packer's
+       PLOAMu read) and the 25G/50G netlist by 202.0 ps (the ONU totals'
+       charge calculator into their 32-bit charge sum), with 4,459 and 9,130
+       endpoints within 150 ps of the clock. Two rounds of repairs of the
+       worst path had each moved it to another unit.
+     - medium
+     - Every path within 150 ps of the clock was restructured instead. The
+       charge sum starts at the calculator's result register, the codeword
+       counts have a stage of their own, the decision writes the ONU totals a
+       clock cycle later from registers, and the allocator hands the packer
+       and the state store registered values. The packer fetches a placed
+       ONU's entry a clock cycle ahead and gives its layout's codeword count
+       and burst length a stage each. The commit check takes its reciprocal
+       product over two clock cycles within the same check length, and the
+       PI lane, the guaranteed allocator, burst accounting, the forecast
+       intake and the register file split their carry chains or register
+       their inputs. The capacity step, the layout and the placement pass
+       grew by five clock cycles a computation in all.
+     - ``make synth`` of all four builds: no negative netlist slack, and 0
+       (XGS-PON), 23 (GPON), 44 (25G/50G) and 14 (small) endpoints within
+       150 ps, listed in the README's known issues; ``engine``,
+       ``surplus_alloc_*``, ``burst_packer_*``, ``sla_ctrl_smoke*``, the
+       ``top_fec_records*`` and ``top_fec_edges*`` rows and the rest of
+       ``make ci``; ``make pnr``
