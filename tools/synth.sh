@@ -94,7 +94,9 @@ fi
 "$here/synth_summary.py" --header --top "$TOP" --build "$BUILD" --seconds "$elapsed" "$OUT" | tee "$OUT/summary.tsv"
 
 estimate=$(awk -F'\t' 'NR == 2 { print $7 }' "$OUT/summary.tsv")
-if [ "${estimate:-x}" -ge 0 ] 2>/dev/null; then
+if [ "$estimate" = untimed ]; then
+  echo "synth: no timed path has logic on it"
+elif [ "${estimate:-x}" -ge 0 ] 2>/dev/null; then
   echo "synth: the clock is met by the layout estimate, $estimate ps to spare"
 else
   echo "synth: the clock is MISSED by the layout estimate ($estimate ps); paths in $OUT/paths.txt"

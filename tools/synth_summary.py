@@ -63,10 +63,13 @@ def main():
     note = field(r"\[FLOW-040\] (.*)$", log, "FLOW-040 result note")
     met = re.search(r"met with (-?[0-9.]+) ps to spare", note)
     missed = re.search(r"missed by (-?[0-9.]+) ps", note)
+    untimed = "no timed path has logic on it" in note
     if met:
         wns_estimate = float(met.group(1))
     elif missed:
         wns_estimate = -float(missed.group(1))
+    elif untimed:
+        wns_estimate = None
     else:
         fail(f"unparsed slack in the result note: {note}")
 
@@ -97,7 +100,7 @@ def main():
         str(registers),
         str(macros),
         f"{area:.1f}",
-        f"{wns_estimate:.0f}",
+        "untimed" if wns_estimate is None else f"{wns_estimate:.0f}",
         wns_netlist,
         tns_netlist,
         str(near_count),
