@@ -254,10 +254,10 @@ also run alone after `make synth`. `make netlist-test` runs the top-level
 smoke test on the netlist, and `make netlist-reset` starts the netlist from
 unknown values and checks every valid, ready, interrupt and AXI response
 output in every clock cycle of reset, the init sweep, register accesses and
-three lists a port. `syn/README.rst` describes both. `make pnr JOBS=3` took about 70
-minutes on a machine loaded by other jobs (revision 10555ba). The netlist
-test ran for 70 of them (4,212 s), beside the layout, timing and equivalence
-proof.
+three lists a port. `syn/README.rst` describes both. `make pnr JOBS=4` took
+23 minutes on six cores of a machine whose other two ran a CI run. The
+netlist test ran for 1,353 s of them, beside the layout (346 s), timing and
+equivalence proof.
 
 ## Verification
 
@@ -342,7 +342,7 @@ out of the miter (`formal/README.rst`).
 | Best-effort shares over 256 DBA cycles, weights 1 to 8 on ONUs of four profiles (12.5G, 50G with FEC, 25G with FEC, 50G without), reduced 25G/50G build | within 2% of the weight ratios, guarantees met | every T-CONT within 0.26% of its weight share of data quanta, every fixed and assured figure met in every DBA cycle | `make test T=top_fairness_hs` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over the rows on the four reduced builds (two ports of 64 T-CONTs in each variant, four ports with 16 forecast channels), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv`; cover points over every row marked `verilator` | 90% each, every cover point of the test plan hit | 93.1% of lines (3,110 of 3,340 points), 92.2% of branches (4,666 of 5,060) over 54 rows; every cover point hit, over 68 rows, but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues). From the two-core CI run of revision 09d82b5. Release 1.2 before the rows on full-size builds took `COVERAGE=points` counted every build's lines and branches, 93.0% and 90.1% of 7,835 and 11,994 points; the figures are not comparable | `make coverage` |
-| Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +323.1 ps (slow) and +669.6 ps (fast), hold +42.8 ps (slow) and +16.5 ps (fast), 0 router violations, 0 wiring faults, routed netlist proved equal; 401,573 cells and -82.2 ps netlist slack before repair in synthesis. Measured on revision 10555ba, before the last timing repairs of the surplus allocator and the SLA control and the constant divider's register trim | `make pnr` |
+| Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +295.9 ps (slow) and +653.1 ps (fast), hold +44.8 ps (slow) and +17.6 ps (fast), shortest period 2,057 ps, 0 router violations, 0 wiring faults, routed netlist proved equal; 417,124 cells and +77.6 ps netlist slack in synthesis | `make pnr` |
 | Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity), on the same revision as the layout | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320); on the same revision as the layout | `make netlist-reset` (run by `make pnr`) |
 | Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 731,676 cells, 362 macros, +140 ps by the synthesis estimate, +179.7 ps netlist slack before repair, no endpoint within 150 ps (328 on revision 58110f7, before the restructuring) | `make synth BUILD=xgs` |
