@@ -404,16 +404,16 @@ placed bursts where that is smaller, of any list after the fourth:
      - Largest latency
      - Lowest utilization
    * - ``top_deadline_xgs``
-     - 26,357 clock cycles (49.6% of the frame)
+     - 26,377 clock cycles (49.7% of the frame)
      - 96.5%
    * - ``top_deadline_gpon``
-     - 27,113 clock cycles (51.0% of the frame)
+     - 27,153 clock cycles (51.1% of the frame)
      - 97.4%
    * - ``top_deadline_p2``
-     - 6,590 clock cycles (12.4% of the frame)
+     - 6,595 clock cycles (12.4% of the frame)
      - 97.3%
    * - ``top_deadline_hs``
-     - 26,357 clock cycles (49.6% of the frame)
+     - 26,377 clock cycles (49.7% of the frame)
      - 94.2% of the capacity less parity, printed only
 
 The ``top_deadline_hs`` figures were measured with ``make coverage

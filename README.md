@@ -190,29 +190,30 @@ row hits and is not listed below, or on a failing row. It ends with the same
 `N passed, N failed` line (Test plan, Coverage). The tools behind each step
 are listed in `tools/README.rst`.
 
-`.ci/run` on a clean clone of revision 09d82b5 of this release (which differs
-from this one in documents, the help text of `make` and a rearrangement of
-the coverage row script that keeps its model keys) with an empty HOME, restricted to two cores
-(`taskset -c 2,3 .ci/run`) on a 6-core machine whose other cores ran another
-CI run and single simulations, passed in 52 min 28 s (734 passed, 0 failed):
+`.ci/run` on a clean clone of revision 766ad80 (whose RTL, tests and scripts
+are this revision's apart from the summary of a synthesis run; later commits
+changed documents) with an empty HOME, restricted to two cores (`taskset -c
+0,1 .ci/run`) on an 8-core machine whose other six cores ran `make pnr`, unit
+synthesis and the closed-loop rows outside CI, passed in 32 min 25 s (742
+passed, 0 failed). The step times below are read from the times of the
+steps' output folders, so they are close but not exact. The earlier column
+is the run of revision 09d82b5 of release 1.2 before its timing work, on two
+cores of a 6-core machine whose other cores ran another CI run, which loaded
+the machine more, so the two columns do not compare the sources alone.
 
-| Step | Two-core wall time | Revision 4444d2b, before the changes below |
+| Step | Two-core wall time | Revision 09d82b5 |
 | --- | --- | --- |
-| package installs, `make lint` and `make test SIM=simulator` | 8 min 24 s, all passed | 11 min 27 s |
-| `make coverage` | 31 min 33 s, 248 passed, 0 failed (one case skipped by design) | 50 min 49 s |
-| `make model-check` and `make elab` | 36 s, all passed | 1 min 16 s |
-| `make formal` | 4 min 36 s, 26 passed, 0 failed | 8 min 20 s |
-| `make mutants` | 7 min 22 s, 75 passed, 0 failed | not measured |
+| package installs, `make lint` and `make test SIM=simulator` | about 3 min 30 s, all passed | 8 min 24 s |
+| `make coverage` | about 23 min 15 s, 256 passed, 0 failed (one case skipped by design), 93.6% of lines and 92.9% of branches | 31 min 33 s |
+| `make model-check` and `make elab` | about 20 s, all passed | 36 s |
+| `make formal` | about 2 min 25 s, 26 passed, 0 failed | 4 min 36 s |
+| `make mutants` | about 2 min 55 s, 75 passed, 0 failed | 7 min 22 s |
 
-That is still over the aim of 45 minutes (see the known issues). A run of
-revision 22c58c7, without the deadline bench's changes, took 54 min 27 s on
-cores 0 and 1 of the same machine at the same time. Every row, proof and
-mutant still runs, and every row prints the figures it printed before, apart
-from the deadline bench's provisioning cycles and poll counts. That bench
-also started the clock of the second case of a row half a period off, so
-each of its register accesses began a clock cycle late (init done read 2,051
-cycles after reset instead of 2,053); its lists and figures were not
-affected, and the bench now starts the clock on a whole period. These changes
+That is under the aim of 45 minutes. The earlier run, on a more loaded
+machine, took 20 minutes longer, and how much of that was the load was not
+measured, so the aim stays among the known issues. Every row, proof
+and mutant of release 1.2 still runs, and the rows `top_fec_records`,
+`top_fec_records_hs` and `top_fec_edges` (with `_gpon` and `_hs`) are new. These changes
 keep the time down:
 
 - The top-level rows under Verilator share nine builds. The rows on the
@@ -297,9 +298,11 @@ earlier draws whose lines moved. Two survivors are waived by reasoning:
 `regs-02` changes only a reset value that is never observed, and
 `dbru_demand-03` differs only when `lo` lies above `hi`, which the estimate
 pass never gives but the unit's miter leaves free. Three are proved
-equivalent (`surplus_alloc-02`, `pi_lane-01`, `forecast-04`). `make mutants`
-in the two-core CI runs of revisions 22c58c7 and 09d82b5 killed 70 of the 75
-rows, proved 3 equivalent and counted the 2 waived, and a run with one job
+equivalent (`surplus_alloc-02`, `pi_lane-01`, `forecast-04`). The timing work
+of this revision moved the rows whose lines moved to their new files and
+lines, and `make mutants` in its two-core CI run (revision 766ad80) gave the
+same verdicts as the runs of revisions 22c58c7 and 09d82b5: it killed 70 of
+the 75 rows, proved 3 equivalent and counted the 2 waived, and a run with one job
 on the RTL of this release gave the same verdicts.
 For each equivalent row,
 `formal/equiv/prove_mutant.sh ID DIR` builds a miter of the unit and its
@@ -323,8 +326,8 @@ out of the miter (`formal/README.rst`).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Largest computation latency, 8 ports of 1,024, one-frame DBA cycle, all syncs aligned, all four surplus rounds running, a forecast on every channel of every port in every frame | 75% of the frame | 26,357 clock cycles (49.6%), no missed list over nine frames at a 75% sync period, all 4,096 forecast records counted and none late or refused | `make test T=top_deadline_xgs` |
-| Largest computation latency, 16 GPON ports of 512, all four surplus rounds running, a forecast on every channel of every port in every frame | 75% of the frame | 27,113 clock cycles (51.0%), no missed list, all 4,096 forecast records counted and none late or refused | `make test T=top_deadline_gpon` |
+| Largest computation latency, 8 ports of 1,024, one-frame DBA cycle, all syncs aligned, all four surplus rounds running, a forecast on every channel of every port in every frame | 75% of the frame | 26,377 clock cycles (49.7%), no missed list over nine frames at a 75% sync period, all 4,096 forecast records counted and none late or refused | `make test T=top_deadline_xgs` |
+| Largest computation latency, 16 GPON ports of 512, all four surplus rounds running, a forecast on every channel of every port in every frame | 75% of the frame | 27,153 clock cycles (51.1%), no missed list, all 4,096 forecast records counted and none late or refused | `make test T=top_deadline_gpon` |
 | Granted share of the capacity, every T-CONT backlogged at full population (two ports) | 95% | at least 99.5% (XGS-PON) and 99.2% (GPON) from the fifth list on | `make test T=top_utilization_xgs`, `T=top_utilization_gpon` |
 | Granted share of the capacity, 1,024 best-effort T-CONTs of at most 50 words on 256 ONUs with 32-word gaps, and weights 3 and 1 on a second port | 95%, and a weight-3 to weight-1 share between 2.5 and 3.5 | 100%, share 2.99 | `make test T=top_besteffort` |
 | Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 96.5% (XGS-PON) and 97.4% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
@@ -336,7 +339,7 @@ out of the miter (`formal/README.rst`).
 | The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 300 to 65,535, `lo` at 0 and 5% of the maximum, DBA cycles of 1 to 8 frames | 16 DBA cycles | to within 5% of the final grant at most 16, 8 and 8 DBA cycles, 16, 8 and 7 for the `top_loop` probe; within 5% of the units sent 16, 8 and 8 from a maximum of 2,000 up (with 300 see the known issues). With a queue of 8 DBA cycles (information) at most 16, 8 and 14 | `make model-check` |
 | Steps between every two of 11 loads from 1% to 100% of the maximum on the bit-exact loop model, maxima 300 to 65,535, `lo` at 0 and 5% | every step settles (no limit cycle), worst settling reported | every one of the 880 steps settles into the 5% band around its final grant; worst 31 DBA cycles (2,000 units, `lo` 0, 95% to 1%), 25 for steps up, 11 for steps down to 10% or more | `make model-check` |
 | Queueing delay of forecast traffic: eight links of about 600 words a frame, slots of 1, 2, 4 and 8 frames, leads from 2 frames to the largest, beside the same traffic on a port with forecasts disabled | none set | with forecasts mean 0.00 frames and worst 0 (every unit leaves in the frame in which it reaches the ONU); estimator alone mean 0.39 frames and worst 4 frames | `make test T=top_forecast` |
-| Largest computation latency on the 25G/50G build, 8 ports of 1,024 T-CONTs and 256 ONUs, one-frame DBA cycle, all syncs aligned, all four surplus rounds running, FEC on every profile of every port and the ONUs spread over the three rates | 75% of the frame | 26,357 clock cycles (49.6%), no missed list over nine frames, every list against the model with parity in the invariants | `make test T=top_deadline_hs` |
+| Largest computation latency on the 25G/50G build, 8 ports of 1,024 T-CONTs and 256 ONUs, one-frame DBA cycle, all syncs aligned, all four surplus rounds running, FEC on every profile of every port and the ONUs spread over the three rates | 75% of the frame | 26,377 clock cycles (49.7%), no missed list over nine frames, every list against the model with parity in the invariants | `make test T=top_deadline_hs` |
 | Granted share of the quanta outside gaps, parity and quiet windows, every T-CONT backlogged, 2 ports of 1,024 T-CONTs on 256 ONUs each: every ONU at 50G with FEC, at 25G with FEC, at 12.5G with FEC, and the rates and FEC mixed | 95% | from the fifth list on at least 99.5% (50G FEC), 99.2% (25G FEC), 100.0% (12.5G FEC) and 99.4% (mixed), on revision 10555ba. On the reduced build of 2 ports of 64 T-CONTs and 16 ONUs, which CI runs: 97.1%, 99.1%, 99.6% and 99.2% | `make test REGISTRY=dv/tests/long.tsv T=top_fec_utilization_full`; `make test T=top_fec_utilization` |
 | PI steps on the RTL in closed loop on the reduced 25G/50G build, a 12.4416 Gb/s ONU and a 49.7664 Gb/s ONU with FEC, the ONU models sending at their profile's rate: 20% to 80% and 80% to 20% of the maximum, and a step down after 100 DBA cycles pinned at the maximum | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 16, 8 and 7 DBA cycles at both rates, the same as the floating-point loop; the grant never passes the maximum | `make test T=top_loop_hs` |
 | Best-effort shares over 256 DBA cycles, weights 1 to 8 on ONUs of four profiles (12.5G, 50G with FEC, 25G with FEC, 50G without), reduced 25G/50G build | within 2% of the weight ratios, guarantees met | every T-CONT within 0.26% of its weight share of data quanta, every fixed and assured figure met in every DBA cycle | `make test T=top_fairness_hs` |
@@ -369,7 +372,7 @@ microarchitecture, Scheduling engine).
 | A forecast backlog that a frame without a forecast clears is not counted | The interface specification (Forecasts, Forecast need) clears the backlog in any computation without a forecast frame and hands the T-CONT back to its estimator or reports at once, so the units an isolated forecast frame could not place are left to the estimator, which sees them only through its loop delay, and `FC_DROPPED_UNITS` counts only what the backlog cap removes. Found by the top-level test writer while building `top_forecast_congestion`, whose stimulus keeps the forecasts running until the backlogs drain. Traffic that was queued at the ONU before its link starts forecasting is likewise asked for only by the estimator, which holds during the forecasts. |
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
-| CI time on two cores over 45 minutes | The two-core `.ci/run` of this release took 52 min 28 s against the aim of 45 minutes (Build and test). The coverage step alone took 31 min 33 s: its nine model builds cost about 180 to 220 CPU seconds each with link-time optimization, and the longest rows (`top_records_out`, the three full-size deadline rows, `top_loop_hs`, `top_reports_*`) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. A profile of the full XGS-PON build found the logic that depends on the top-level inputs evaluated again in every evaluation step, which Verilator does for input-driven logic, and RTL blocks that read every entry of a table each cycle (the packer's work table); both were left as they are. Release 1.1 took the run from 91 to 48 minutes, and the changes of release 1.2 listed under Build and test took its steps from more than 72 minutes to 52 min 28 s. |
+| CI time on two cores near or over 45 minutes | The two-core `.ci/run` of this revision took 32 min 25 s with the machine's other cores running the layout and single simulations, but that of revision 09d82b5, with another CI run on the other cores, took 52 min 28 s against the aim of 45 minutes (Build and test), and a later session's machine may be loaded as much. In that run the coverage step alone took 31 min 33 s: its nine model builds cost about 180 to 220 CPU seconds each with link-time optimization, and the longest rows (`top_records_out`, the three full-size deadline rows, `top_loop_hs`, `top_reports_*`) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. A profile of the full XGS-PON build found the logic that depends on the top-level inputs evaluated again in every evaluation step, which Verilator does for input-driven logic, and RTL blocks that read every entry of a table each cycle (the packer's work table); both were left as they are. Release 1.1 took the run from 91 to 48 minutes, and the changes of release 1.2 listed under Build and test took its steps from more than 72 minutes to 52 min 28 s. |
 | Paths within 150 ps of the clock in three builds | Every build meets the 2,353 ps clock at the netlist, but 14 (small), 23 (GPON) and 44 (25G/50G) endpoints stay within 150 ps of it, against none in the aim, on four paths (`make synth`, `make synth BUILD=gpon`, `BUILD=hs`): the PI lane's `hi` through the forecast need of the estimate pass into the demand stage's need register (+4.3 ps 25G/50G with 32 endpoints, +41.5 ps GPON, +77.6 ps small), the placement pipe's answer queue into its write-back backlog (+84.6 ps small, +115.5 ps GPON), the commit check's late step into the charge's first product register (+50.8 ps 25G/50G), and single endpoints in the forecast excess, the ONU totals' charge sum and the placement's fetch (+100.9 to +147.9 ps). The forecast need was shortened once (the lack of `hi` and of the sum formed before the cap picks one), and synthesis then shares one subtractor behind the cap's compare. Each restructured unit went through two rounds of changes and full-build runs, and the paths left are listed here with their best figures. Between runs that change one unit, the worst slack of another moves by up to about 130 ps, because synthesis spends on area what its estimate leaves (`syn/README.rst`). |
 | The packer's layout split not proved at XGS-PON size | The three units past the split size were split into modules of their own and each split was proved equal to the unit before it with `make equiv-unit` in all four builds, except the move of the packer's layout walk and trim into `cq_burst_layout` and `cq_burst_trim` at XGS-PON size, where the equivalence checker gave no answer twice (registers free, then the reset named with 900 s). That move was proved equal in the small, GPON and 25G/50G builds, the last with the same ONU count and more logic, and rests at XGS-PON size on the packer's unit rows, the engine row and the packer proofs (`syn/README.rst`). |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
