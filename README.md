@@ -332,7 +332,7 @@ out of the miter (`formal/README.rst`).
 | Granted share of the capacity, 1,024 best-effort T-CONTs of at most 50 words on 256 ONUs with 32-word gaps, and weights 3 and 1 on a second port | 95%, and a weight-3 to weight-1 share between 2.5 and 3.5 | 100%, share 2.99 | `make test T=top_besteffort` |
 | Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 96.5% (XGS-PON) and 97.4% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
 | PI steps on the RTL in closed loop with an ONU queue of 4 DBA cycles at the maximum, one XGEM frame per SDU of the test plan's mix, and the recommended gains: 20% to 80% and 80% to 20% of the maximum, and to 20% after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 16, 8 and 7 DBA cycles to within 5% of the final grant, the same as the floating-point loop, whose grant the RTL stays within 5 units of (bands 105 and 418); 16, 8 and 7 to within 5% of the units the ONU sends with their headers; the grant never passes the maximum. The low-rate step with `lo` 0 (PiLowRate, 200 to 30 units per frame) settles in 7 DBA cycles and holds 36 to 37 units over its last 20 (band 35.0 to 38.6) | `make test T=top_loop` |
-| Idle words with on-off sources and ONU queues of SDUs that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | port: worst 8.61% and median 7.80% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen); worst 12.68% and median 12.22% over every DBA cycle. On-off T-CONTs alone: worst 11.40% and median 10.02% converged, 16.39% and 15.52% over every DBA cycle. Seed 133: 9.39% and 13.84%, the on-off T-CONTs alone 13.03% and 18.34% (see the known issues). The eight seeds gave the same figures again after the forecast, timing and carry-age changes joined, and were not run again after the timing restructuring of release 1.2 | `make idle-seeds`; `make test T=top_idle` runs seed 133 |
+| Idle words with on-off sources and ONU queues of SDUs that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | port: worst 8.61% and median 7.80% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen); worst 12.68% and median 12.22% over every DBA cycle. On-off T-CONTs alone: worst 11.40% and median 10.02% converged, 16.39% and 15.52% over every DBA cycle. Seed 133: 9.39% and 13.84%, the on-off T-CONTs alone 13.03% and 18.34% (see the known issues). The eight seeds gave the same figures again after the forecast, timing and carry-age changes joined, and again on this revision | `make idle-seeds`; `make test T=top_idle` runs seed 133 |
 | Best-effort shares over 256 DBA cycles under oversubscription, weights 1 to 8 | within 2% of the weight ratios, guarantees met in every cycle | every T-CONT and every weight group within 0.01%, every fixed and assured figure met | `make test T=top_fairness` |
 | Best-effort shares with records run out, 1,024 T-CONTs with weights 3 and 1, 256 DBA cycles after 48 of start-up | within 2% for each T-CONT | single T-CONTs from -1.23% to +0.52%, weight groups within 0.12%, longest wait for surplus 15 DBA cycles | `make test T=top_records_out` |
 | Shares inside each tier at full population: 1,024 T-CONTs, non-assured and best-effort on alternate indices, 256 with guarantees, records run out, 256 DBA cycles | each T-CONT within 2% of its weight share inside its tier, guarantees met in every cycle | busy non-assured T-CONTs each +0.00% (every one got its whole need), best-effort T-CONTs from -1.82% to +0.82%, weight groups within 0.06%, no fixed or assured shortfall in 344 lists; measured before the timing restructuring of release 1.2 and not run again | `make fairness-full` |
