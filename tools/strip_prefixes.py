@@ -10,20 +10,21 @@ import sys
 def strip(path, pattern, hints):
     text = open(path).read()
     names = {name.lstrip("\\") for name in re.findall(r"\\\S+|[A-Za-z_][A-Za-z0-9_$]*", text)}
-    counts = {"renamed": 0, "kept": 0}
 
-    def rename(match):
-        bare = match.group(1)
-        if bare in names:
+    # Map each prefixed name to its bare form, unless two names would then meet
+    claims = {}
+    for match in pattern.finditer(text):
+        claims.setdefault(match.group(1), set()).add(match.group(0))
+    renames = {}
+    for bare, originals in claims.items():
+        if bare in names or len(originals) > 1:
             if not hints:
-                sys.exit(f"{path}: stripping the prefix of {match.group(0)} joins it with {bare}")
-            counts["kept"] += 1
-            return match.group(0)
-        counts["renamed"] += 1
-        return "\\" + bare
+                sys.exit(f"{path}: stripping the prefixes of {sorted(originals)} joins them with {bare}")
+            continue
+        renames[originals.pop()] = "\\" + bare
 
-    open(path, "w").write(pattern.sub(rename, text))
-    print(f"{path}: {counts['renamed']} names renamed, {counts['kept']} kept")
+    open(path, "w").write(pattern.sub(lambda match: renames.get(match.group(0), match.group(0)), text))
+    print(f"{path}: {len(renames)} names renamed, {len(claims) - len(renames)} kept")
 
 
 def main():
@@ -34,7 +35,7 @@ def main():
     if len(args) < 2:
         sys.exit("usage: strip_prefixes.py [--hints] PREFIX[,PREFIX..] FILE..")
     prefixes = args[0].split(",")
-    pattern = re.compile(r"\\(?:" + "|".join(re.escape(p) + r"\." for p in prefixes) + r")(\S+)")
+    pattern = re.compile(r"\\(?:(?:" + "|".join(re.escape(p) for p in prefixes) + r")\.)+(\S+)")
     for path in args[1:]:
         strip(path, pattern, hints)
 
