@@ -184,7 +184,7 @@ package cq_pkg;
   // Word offsets inside a port's parameter, counter and utilization blocks
   localparam int REG_OFFSET_W = 4;
   localparam int REG_BLOCK_WORDS = 16;
-  localparam int UTIL_WORDS = 9;
+  localparam int UTIL_WORDS = 11;
   localparam logic [REG_OFFSET_W-1:0] PARAM_PORT_CTRL = 4'd0;
   localparam logic [REG_OFFSET_W-1:0] PARAM_SETPOINTS = 4'd1;
   localparam logic [REG_OFFSET_W-1:0] PARAM_GAINS = 4'd2;
@@ -198,6 +198,8 @@ package cq_pkg;
   localparam logic [REG_OFFSET_W-1:0] PARAM_FORECAST = 4'd10;
   localparam logic [REG_OFFSET_W-1:0] PARAM_SLOT_EPOCH = 4'd11;
   localparam logic [REG_OFFSET_W-1:0] PARAM_PROFILES = 4'd12;
+  localparam logic [REG_OFFSET_W-1:0] PARAM_POWER = 4'd13;
+  localparam logic [REG_OFFSET_W-1:0] PARAM_WAKE = 4'd14;
   localparam logic [REG_OFFSET_W-1:0] COUNTER_LATENCY_MAX = 4'd9;
   localparam logic [REG_OFFSET_W-1:0] COUNTER_GUARANTEE_DROPS = 4'd14;
   localparam logic [REG_OFFSET_W-1:0] UTIL_USED_UNITS = 4'd0;
@@ -209,6 +211,8 @@ package cq_pkg;
   localparam logic [REG_OFFSET_W-1:0] UTIL_FC_REFUSED_UNBOUND = 4'd6;
   localparam logic [REG_OFFSET_W-1:0] UTIL_FC_REFUSED_DISABLED = 4'd7;
   localparam logic [REG_OFFSET_W-1:0] UTIL_FC_DROPPED_UNITS = 4'd8;
+  localparam logic [REG_OFFSET_W-1:0] UTIL_PROBES = 4'd9;
+  localparam logic [REG_OFFSET_W-1:0] UTIL_WAKES = 4'd10;
 
   // Statistics counters, each in a 64-bit lane of the table entry
   localparam int STATS_W = 48;
@@ -362,6 +366,7 @@ package cq_pkg;
 
   // SLA entry, one per T-CONT and bank
   typedef struct packed {
+    logic                    probe;
     logic [FC_CHANNEL_W-1:0] channel;
     logic                    channel_valid;
     logic                    active;
@@ -380,6 +385,11 @@ package cq_pkg;
 
   // T-CONT state, one per T-CONT
   typedef struct packed {
+    logic                        lp_edge;
+    logic                        awake_cycle;
+    logic                        lp_cycle;
+    logic                        lp_prior;
+    logic                        lp_last;
     logic                        rescale_hold;
     logic [SHIFT_W-1:0]          rate_shift;
     logic                        fc_edge;
@@ -409,6 +419,7 @@ package cq_pkg;
 
   // Per-frame figures of one T-CONT, from the estimate pass to the placement pass
   typedef struct packed {
+    logic                        probe;
     logic                        forecast;
     logic [UNIT_W-1:0]           hi;
     logic [ALLOC_ID_W-1:0]       alloc_id;
@@ -467,6 +478,15 @@ package cq_pkg;
   } cq_stats_t;
 
   localparam int STATS_STORE_W = $bits(cq_stats_t);
+  // ONU power modes, written through table 4
+  localparam int PROBE_LOG2_W = 3;
+
+  typedef enum logic [1:0] {
+    ONU_AWAKE = 2'd0,
+    ONU_DOZE  = 2'd1,
+    ONU_SLEEP = 2'd2
+  } cq_onu_mode_e;
+
   // DBRu report entry, one per T-CONT
   typedef struct packed {
     logic [SEQ_W-1:0]       seq;
@@ -485,13 +505,19 @@ package cq_pkg;
 
   // ONU configuration; the shadow index takes effect with the port's commit
   typedef struct packed {
+    cq_onu_mode_e         mode;
+    logic                 wake;
     logic [PROFILE_W-1:0] shadow_profile;
     logic [PROFILE_W-1:0] profile;
     logic                 ploam_request;
   } cq_onu_cfg_t;
 
-  // ONU figures in force, from the ONU's active profile
+  // ONU figures in force, from the ONU's active profile and the modes taken at the start;
+  // the PLOAM request is the effective one, set in the ONU's probe frames
   typedef struct packed {
+    logic                 lowpower;
+    logic                 doze;
+    logic                 probe_frame;
     logic [PROFILE_W-1:0] profile;
     logic [UNIT_W-1:0]    gap;
     logic [SHIFT_W-1:0]   shift;
@@ -514,6 +540,10 @@ package cq_pkg;
     logic [NUM_PROFILES-1:0][SHIFT_W-1:0] shift;
     logic [NUM_PROFILES-1:0]             fec;
     logic [COUNT_W-1:0]                  surplus_reserve;
+    logic [UNIT_W-1:0]                   probe_size;
+    logic [PROBE_LOG2_W-1:0]             doze_log2;
+    logic [PROBE_LOG2_W-1:0]             sleep_log2;
+    logic [UNIT_W-1:0]                   wake_threshold;
   } cq_port_cfg_t;
 
   // Quiet window as programmed
