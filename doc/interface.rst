@@ -429,7 +429,8 @@ For each T-CONT in visiting order:
    set.
 3. If the request opens a DBA cycle, the PI update below runs and the units
    granted in the running DBA cycle are cleared. The update takes the freeze
-   case when the PI hold of Forecasts applies.
+   case when the PI hold of Forecasts or the low-power hold of Estimator
+   (ONU doze and cyclic sleep) applies.
 4. Reported demand: see below. It can replace the demand and integral of
    steps 2 and 3.
 5. Fixed grant: if ``fixed_size = 0`` the countdown is set to 0 and the
@@ -456,8 +457,9 @@ For each T-CONT in visiting order:
    least ``r`` of the guaranteed record budget are left, it takes them, its
    ONU is marked as holding records, ``carry = min(T - g, FRAME)``, and
    ``last_grant = g``. If not, it takes none, ``carry = min(T, FRAME)``,
-   ``last_grant = 0``, and it is refused. The budget starts at ``max(512 -
-   SURPLUS_RESERVE, 0)`` and each taking lowers it by ``r``. The units that
+   ``last_grant = 0``, and it is refused. The budget is ``512 - SURPLUS_RESERVE -
+   taken``, or 0 where that is negative, with ``taken`` the records that the
+   pass has taken so far, probes included (see Probes). The units that
    the ``min`` with ``FRAME`` removes from the carry are dropped guaranteed
    units (see Guarantee drops).
 10. Surplus need: ``need = min(max(demand - lo, 0) + unserved, 65535)``,
@@ -470,7 +472,8 @@ For each T-CONT in visiting order:
 11. The closed observation entry is cleared when the request opens a DBA
     cycle.
 
-In a forecast frame steps 6, 8 and 10 change as Forecast need gives.
+In a forecast frame steps 6, 8 and 10 change as Forecast need gives. For a
+T-CONT served in low power steps 5 to 10 change as Low-power service gives.
 
 At the end of the pass the guaranteed start pointer moves to the first
 refused T-CONT in visiting order and stays where it was if none was refused.
@@ -801,6 +804,9 @@ Every T-CONT adds ``p`` to its units granted in the running DBA cycle, which
 saturate at ``2^20 - 1``, and its remaining reported occupancy becomes
 ``max(remaining - p, 0)``, where ``p`` is 0 for a T-CONT with ``Rt = 0``.
 
+A probe's shortfall goes neither to the deficits nor to the carry (see
+Low-power service).
+
 For every active T-CONT the pass also writes the deficits it left the
 surplus rounds with (after the returns above) and ``unserved``, which is
 ``need`` if the T-CONT was hungry in a tier and ends the rounds with ``Rt =
@@ -861,6 +867,9 @@ taken from its active SLA entry and the assured scale of those computations:
 * Its guarantee is ``O = n x fixed_size + m x As``. The demand never falls
   below ``lo``, which is at least ``As``, so every active T-CONT is owed
   ``As`` in every frame, and a status-reporting one whatever it reported.
+
+A computation in which the T-CONT is served in low power changes its terms as
+Guarantees in low power gives.
 
 The three limits are:
 
@@ -1263,6 +1272,24 @@ reset.
      - IDLE_UNITS
      - idle units of the port's last DBA cycle
 
+The forecast counters at offsets 0x08 to 0x20 are given under Forecasts.
+Two low-power counters follow them. They are 32 bits, read-only, wrap, and
+are 0 after reset.
+
+.. list-table:: Low-power counters (offset from the utilization block)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x24
+     - PROBES
+     - probes placed in lists finished in time (see Low-power registers and
+       errors)
+   * - 0x28
+     - WAKES
+     - wake flags of the port's ONUs set by the block
+
 Forecasts
 ---------
 
@@ -1466,7 +1493,9 @@ held the T-CONT's channel for that T-CONT before the pass, no clear of the
 channel is pending, and the channel's entry in the frame's column is valid
 and holds the frame's number. Its units ``U`` are the entry's units, and an
 entry of 0 units still makes a forecast frame. In the first computation of a
-new binding, the frame is therefore never a forecast frame.
+new binding, the frame is therefore never a forecast frame. A forecast frame
+of a T-CONT whose ONU is in low power is served as Forecasts in low power
+gives.
 
 Clears
 ~~~~~~
@@ -1557,6 +1586,305 @@ of ``As``, and its allowance under the maximum limit is ``max(hi, fixed
 grant)`` in place of that computation's ``hi - lo``, ``max(As, Pk)`` and
 fixed service, with ``B`` as it stood before the first computation added to
 ``c0 + u0``.
+
+ONU doze and cyclic sleep
+-------------------------
+
+An ONU with nothing to send saves power in one of the low-power modes of the
+TC layer's power management. In doze its transmitter is off and its receiver
+on, so it reads every bandwidth map and turns its transmitter on when
+upstream traffic arrives. In cyclic and watchful sleep its receiver is off as
+well, and it reads the bandwidth map only in its aware periods. Grants to such
+an ONU are wasted, so the block grants it only small probes at a rate you set,
+gives the rest of its share of the frame to the ONUs that are awake, holds
+the estimators of its T-CONTs, and grants it in full again as soon as the
+probes show traffic.
+
+The power-management state machine of the OLT runs in software. It takes the
+ONU's sleep requests, allows them, and writes each ONU's mode into the block.
+
+Modes and wake flags
+~~~~~~~~~~~~~~~~~~~~
+
+Each ONU has a mode and a wake flag. You write the mode with operation 2 of
+table 4, and you read both with operation 0.
+
+.. list-table:: ONU modes
+   :header-rows: 1
+
+   * - Value
+     - Mode
+     - Use
+   * - 0
+     - awake
+     - full grants, the reset value
+   * - 1
+     - doze
+     - transmitter off, receiver on
+   * - 2
+     - sleep
+     - cyclic or watchful sleep, receiver on only while aware
+   * - 3
+     - 
+     - refused with bad command, nothing is written
+
+The mode is not a shadow figure. A mode write takes effect at once, answers
+busy only during the init sweep, and clears the ONU's wake flag. The block
+sets the wake flag (see Wake). A wake flag set in the clock cycle of a mode
+write of the same ONU is lost and not counted, so the write always decides.
+
+A computation takes the mode and the wake flag of every ONU of its port when
+it starts, together with the PLOAM requests, so all T-CONTs of one list see
+the same mode of their ONU. An ONU is in low power in a computation when its
+mode is doze or sleep and its wake flag was clear when the computation
+started. It dozes in that computation when its mode is doze, and sleeps when
+its mode is sleep. A computation in which an ONU is in low power is a
+low-power computation of the ONU and of each of its T-CONTs.
+
+Probes
+~~~~~~
+
+``POWER`` gives each port a probe size ``Pz`` in units and two exponents, the
+doze exponent ``kd`` and the sleep exponent ``ks`` (0 to 7). Frame ``f`` is a
+probe frame of ONU ``o`` when the ONU is in low power in the computation of
+frame ``f`` and ``(f + o) mod 2^k = 0``, with ``k = kd`` when it dozes and
+``k = ks`` when it sleeps. The ONU index staggers the probes, so at most
+``ceil(ONUS_PER_PORT / 2^min(kd, ks))`` ONUs of a port share a probe frame.
+
+A T-CONT whose SLA entry has the probe bit set is a probe T-CONT. Set the bit
+on the T-CONT that carries the ONU's PLOAM channel, its default alloc-ID,
+and on every other T-CONT whose traffic must wake the ONU without waiting
+for software (see Wake). Several T-CONTs of one ONU may have it. The bit is a
+shadow field and takes effect with the commit. An ONU without a probe T-CONT
+gets no probe.
+
+In a probe frame of its ONU, each probe T-CONT of the ONU is probed: it gets
+a grant of ``Pz`` units (see Low-power service), which is charged, laid out
+and placed as a poll grant is. Its record has the DBRu flag when the T-CONT
+is status-reporting. The ONU's effective PLOAM request in a computation is
+its PLOAM request, ORed with whether the frame is a probe frame of the ONU.
+The charges, the surplus rounds, the layout and the placement pass use the
+effective request wherever this document reads the PLOAM request, so the
+ONU's burst carries the PLOAMu in every probe frame and the ONU can send its
+wake request there.
+
+A probe takes its records from the whole 512, the surplus reserve included,
+while the guaranteed grants of the estimate pass stop at ``512 -
+SURPLUS_RESERVE`` (see Low-power service). Every probe of a frame finds its
+record when
+
+``SURPLUS_RESERVE >= ceil(ONUS_PER_PORT / 2^min(kd, ks)) x Np x ceil(Pz /
+SPLIT)``
+
+where ``Np`` is the largest number of probe T-CONTs of one ONU. With 256 ONUs
+per port, ``kd = ks = 3``, one probe T-CONT per ONU and ``Pz <= SPLIT`` this
+is 32, the reset value of ``SURPLUS_RESERVE``. A probe that finds no record,
+or whose burst is deferred, trimmed to nothing or in a list that misses its
+sync, is lost. It is not repeated before the ONU's next probe frame. A
+sleeping ONU reads the bandwidth map only while aware, so set ``2^ks`` at or
+below half of its aware period ``Iaware`` in frames. Every aware period then
+holds at least two probe frames, and a lost probe leaves another in the same
+period.
+
+Low-power service
+~~~~~~~~~~~~~~~~~
+
+In a low-power computation of its ONU, a T-CONT is served in low power,
+unless the ONU dozes and the frame is a forecast frame of the T-CONT. The
+exception is given under Forecasts in low power. A T-CONT served in low power
+runs the estimate pass with these changes:
+
+* Step 5: the fixed countdown steps as usual, but the fixed grant is 0. A
+  fixed service that falls due is skipped, not owed later.
+* Step 6: the poll countdown steps as usual, but no poll is granted.
+* Step 7: ``carry`` and ``carry_age`` keep their values.
+* Steps 8 and 9: the guaranteed total is ``T = Pz`` when the T-CONT is
+  probed and 0 otherwise, and ``g = min(T, FRAME - GMAX - PLOAMU)``. A probe
+  with ``g > 0`` takes its ``r`` records when ``taken + r <= 512``, where
+  ``taken`` is the number of records the pass has taken so far. It then marks
+  its ONU as holding records and ``last_grant = g``. A probe that finds no
+  record is refused, as in step 9, and ``last_grant = 0``. The carry is
+  unchanged in both cases, and nothing is dropped. A T-CONT that is not
+  probed has ``last_grant = 0``.
+* Step 10: ``need = 0``. The T-CONT is hungry in neither tier, and both its
+  deficits are cleared.
+
+Every T-CONT that is not served in low power takes records in step 9 when
+``taken + r <= 512 - SURPLUS_RESERVE``, which is the budget of step 9 whether
+or not probes took records before it. The capacity for surplus and the free
+records ``Fr`` count the probes' grants, charges and records as any other
+taking. A T-CONT served in low power is never hungry, so the surplus rounds
+give it nothing, and its ONU holds records only for its probes or a dozing
+forecast frame. The capacity, records and gaps that such an ONU would have
+used go to the awake ONUs of the port.
+
+In the placement pass a probe is placed as any grant. Its shortfall ``g -
+p`` goes neither to the deficits nor to the carry, and it is not a dropped
+guaranteed unit. Every other T-CONT served in low power has ``Gt = 0``, and
+its placement pass writes ``unserved = 0`` and its cleared deficits as for a
+T-CONT that is not hungry.
+
+Reports are followed as usual. A T-CONT served in low power whose report is
+fresh still takes its demand from the report (see Reported demand), and the
+placement pass lowers its remaining occupancy by its probe.
+
+Forecasts in low power
+~~~~~~~~~~~~~~~~~~~~~~
+
+A dozing ONU still reads the bandwidth map, and the mobile scheduler has said
+that traffic arrives in the frame. A forecast frame of a T-CONT whose ONU
+dozes is therefore served as if the ONU were awake: every step of the
+Estimate pass and of Forecast need runs unchanged for that T-CONT, and its
+ONU holds records when it takes them. Only that T-CONT of the ONU is granted
+in the computation, besides the ONU's probes. Such a T-CONT is not probed in
+that frame, because a forecast frame grants no poll, and its burst carries
+the PLOAMu when the ONU's effective PLOAM request is set.
+
+A sleeping ONU cannot read the grant. A forecast frame of a T-CONT whose ONU
+sleeps is served in low power and probed when due. Steps 1 and 2 of Forecast
+need run, the backlog becomes ``B = N``, the excess ``U + B - N`` is dropped
+and counted in ``FC_DROPPED_UNITS``, and the placement pass does not change
+``B``. The frame still counts as a forecast frame in the flags ``fc_last``
+and ``fc_cycle``. A bound forecast channel is therefore best kept out of
+sleep: its need waits in the backlog, up to ``hi``, until the ONU wakes or its
+next computation without a forecast clears the backlog.
+
+Estimator
+~~~~~~~~~
+
+Observations that hold allocations of a low-power computation must not move
+the PI state. Every T-CONT state has five low-power flags, all zero when the
+state is initialized:
+
+* ``lp_last``: the T-CONT's last computation was a low-power computation,
+* ``lp_prior``: the computation before that one was,
+* ``lp_cycle``: a low-power computation since the last DBA-cycle boundary,
+* ``awake_cycle``: a computation that was not low-power since that boundary,
+* ``lp_edge``: ``lp_last`` as it stood at that boundary.
+
+They are updated in every estimate pass of an active T-CONT, in the same way
+as the forecast flags. In a computation that opens a DBA cycle, ``lp_edge``
+becomes ``lp_last`` and ``lp_cycle`` and ``awake_cycle`` become 0, after the
+PI update and the wake rules have read them. Then ``lp_prior`` becomes
+``lp_last``, ``lp_last`` becomes 1 in a low-power computation and 0
+otherwise, and ``lp_cycle`` and ``awake_cycle`` are ORed with it and with its
+inverse.
+
+The PI update of a computation takes the freeze case when ``lp_cycle`` or
+``lp_edge`` is set as it reads them, besides the holds of PI hold and Rate
+changes. The computations that these flags cover, from the last one before
+the previous DBA-cycle boundary to the last one before this computation,
+hold every list whose allocations the observations can contain. The hold
+therefore sets in with the first low-power computation and clears at the
+first DBA-cycle opening whose observations come wholly from computations in
+which the ONU was awake. A rate change in low power adds its own hold of two
+openings, so the update resumes only when both rules allow it. A hold keeps
+the demand and the integral inside the current ``[lo, hi]``, so a T-CONT
+leaves low power with the demand and integral it entered with, unless a fresh
+report replaced them. Report age advances as usual, and a stale report falls
+back to the held estimate.
+
+Wake
+~~~~
+
+In a low-power computation of its ONU, a T-CONT with valid state that is not
+initialized in that pass wakes the ONU when one of these holds, with ``Wt``
+the port's wake threshold in units and the flags as the pass reads them:
+
+1. The request opens a DBA cycle, the closed observation entry is not
+   invalid, its data units are above ``Wt``, ``lp_edge`` is set and
+   ``awake_cycle`` is clear. Every computation that the entry can hold
+   allocations of was then a low-power computation.
+2. The pass finds a new report (its sequence differs from ``dbru_seq``) with
+   an occupancy above 0, and ``lp_last`` and ``lp_prior`` are set. The report
+   then came in the allocation of a low-power computation, which grants the
+   DBRu flag only to probes and dozing forecast frames.
+3. The ONU dozes, the frame is a forecast frame of the T-CONT, and its units
+   ``U`` (at the T-CONT's rate in the 25G/50G variant) are above ``Wt``.
+
+A wake sets the ONU's wake flag, and the ONU is awake from the next
+computation of its port until you write its mode. Evidence from allocations
+granted while the ONU was awake never wakes it, so an ONU that sent its last
+data or report just before it entered low power stays there. The threshold
+lets a probe carry a management answer without waking the ONU: set ``Wt`` at
+or above the largest answer you expect, and at or above the forecast overhead
+``OH`` of the port if a zero-byte forecast must not wake a dozing ONU. Every
+wake flag that goes from clear to set counts in the port's ``WAKES`` and sets
+``IRQ.ONU_WAKE``. You find the woken ONUs by reading table 4.
+
+The block sees only the traffic of probe T-CONTs. Traffic on any other T-CONT
+wakes the ONU through its wake request, which it sends in a probe's PLOAMu,
+and the mode that software then writes. The block does not bound that delay.
+
+For traffic on a probe T-CONT of a dozing ONU, let data reach the ONU's queue
+in frame ``a``, and let the next probe frame ``P``, the first whose grant
+starts after the arrival, be at most ``a + 2^kd``. The probe carries the data
+upstream in frame ``P``. Its allocation closes in the bank that the next
+DBA-cycle opening ``m``, the first multiple of ``L`` at or after ``P + 2``,
+reads, and the computation of frame ``m`` wakes the ONU, so the first list
+with the ONU awake is ``m + 1 <= P + L + 2``. The wake bound is
+
+``first awake list - a <= 2^kd + L + 2`` frames
+
+for a DBA cycle of ``L`` frames. It holds when the probe's data exceeds
+``Wt`` (``Pz`` must leave room for more than ``Wt`` data units after the
+XGEM header), the probe is placed, the lists from ``P`` to ``m`` are sent in
+time, and the ONU has been in low power in every computation from frame ``P
+- L + 1`` on. A status-reporting probe T-CONT wakes sooner by its report: the
+report of the probe in frame ``P`` is new in the computation of frame ``P +
+1`` or ``P + 2``, so the first awake list is at most ``P + 3``, or ``a + 2^kd
++ 3``.
+
+Guarantees in low power
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The averaging window owes a T-CONT nothing for a computation in which it is
+served in low power. For the limits of Averaging window, such a computation:
+
+* adds nothing to the guarantee ``O``: it contributes no ``As``, and a fixed
+  service that falls due in it is not among the ``n`` services,
+* adds its probe's placed grant to ``O`` as well as to ``R``, so a probe is
+  owed exactly what was placed,
+* allows ``Pz`` under the maximum limit when the T-CONT is probed and 0
+  otherwise, in place of that computation's ``hi - lo``, ``max(As, Pk)`` and
+  fixed service.
+
+A dozing forecast frame is checked as any forecast frame (see Guarantees with
+forecasts). The carry terms ``c0`` and ``c1`` are unchanged, because the carry
+waits through low power without ageing. The commit check is unchanged and
+charges every guaranteed ONU in full, because any ONU can wake in the next
+frame.
+
+Low-power registers and errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The per-port registers ``POWER`` and ``WAKE``, the counters ``PROBES`` and
+``WAKES``, the interrupt ``IRQ.ONU_WAKE``, the mode and wake flag of table 4
+and the probe bit of the SLA entry are given under Registers and Indirect
+tables. ``POWER`` and ``WAKE`` go through the request snapshot. ``PROBES``
+adds, when a computation finishes in time, the number of probes that its
+placement pass placed with ``p > 0``. A list that misses its sync adds
+nothing. No pass is added and no computation is longer.
+
+.. list-table:: Errors in low power
+   :header-rows: 1
+
+   * - Condition
+     - Action
+     - Reported as
+   * - Mode value 3
+     - write refused
+     - bad command
+   * - ONU in low power without a probe T-CONT
+     - no probe
+     - nothing
+   * - Probe that finds no record, is deferred or trimmed to nothing, or is in
+       a list that misses its sync
+     - lost until the ONU's next probe frame
+     - not counted in ``PROBES``
+   * - Probe left unanswered
+     - lost burst as the deframer reports it, PI already held
+     - ``LOST_BURSTS``
 
 SLA tables and commit
 ---------------------
@@ -1668,8 +1996,8 @@ and ``late`` bits.
    * - 0x000
      - ID
      - RO
-     - [31:16] 0x4351, [15:8] release major, [7:0] release minor. Release 1.2
-       reads 0x4351_0102.
+     - [31:16] 0x4351, [15:8] release major, [7:0] release minor. Release 1.3
+       reads 0x4351_0103.
    * - 0x004
      - CONFIG0
      - RO
@@ -1687,7 +2015,7 @@ and ``late`` bits.
      - W1C
      - [0] MISS, [1] OVERRUN, [2] FIFO_OVERFLOW, [3] COMMIT_REFUSED,
        [4] ASSURED_SCALED, [5] QUIET_LATE, [6] GUARANTEE_DROP,
-       [7] FORECAST_LATE, [8] FORECAST_DROP
+       [7] FORECAST_LATE, [8] FORECAST_DROP, [9] ONU_WAKE
    * - 0x014
      - IRQ_ENABLE
      - RW
@@ -1798,6 +2126,15 @@ and take effect with the port's commit (see Profiles and the commit).
    * - 0x30
      - PROFILES
      - profile ``k`` in bits ``4k+3:4k``: [1:0] rate shift, [2] FEC enable
+     - 0
+   * - 0x34
+     - POWER
+     - [15:0] probe size ``Pz`` in units (a write of 0 stores 1), [18:16]
+       doze exponent ``kd``, [22:20] sleep exponent ``ks``
+     - 0x0033_0008
+   * - 0x38
+     - WAKE
+     - [15:0] wake threshold ``Wt`` in units
      - 0
 
 The guarantee capacity bounds a port's guaranteed units per frame, burst
@@ -1911,9 +2248,10 @@ commit window busy. A command takes at most 128 clock cycles.
    * - 4 ONU config
      - read
      - write
-     - 
+     - write mode
      - DATA0 [1:0] shadow profile index, [2] PLOAM request, [5:4] active
-       profile index (read only)
+       profile index (read only), [9:8] mode, [12] wake flag (read only);
+       operation 2 writes the mode alone
    * - 5 deactivate
      - 
      - deactivate
@@ -1982,6 +2320,8 @@ The SLA entry is the packed record below, bit 0 in ``TBL_DATA0[0]``.
      - channel valid
    * - 105:100
      - forecast channel
+   * - 106
+     - probe
 
 .. list-table:: T-CONT state entry
    :header-rows: 1
@@ -2034,6 +2374,16 @@ The SLA entry is the packed record below, bit 0 in ``TBL_DATA0[0]``.
      - ``rate_shift``
    * - 228
      - ``rescale_hold``
+   * - 229
+     - ``lp_last``
+   * - 230
+     - ``lp_prior``
+   * - 231
+     - ``lp_cycle``
+   * - 232
+     - ``awake_cycle``
+   * - 233
+     - ``lp_edge``
 
 The alloc-ID map of a port holds two halves of ``TCONTS_PER_PORT / 4``
 four-way buckets and an 8-entry stash. An insert goes to the emptier of the
@@ -2044,9 +2394,12 @@ population; the capacity figures are measured by the map's unit test.
 An ONU's PLOAM request stays set until you clear it, and every burst of the
 ONU carries the PLOAMu while it is set. The estimate pass and the layout read
 the request, so a change takes effect in the next computation whose estimate
-pass has not started. A write of table 4 writes the shadow profile index and
-the PLOAM request together, and answers busy inside the port's commit window
-without writing either.
+pass has not started. A write of table 4 (operation 1) writes the shadow
+profile index and the PLOAM request together, and answers busy inside the
+port's commit window without writing either. Operation 2 writes the mode from
+``DATA0[9:8]`` and clears the wake flag, and leaves the other fields as they
+are. It is refused with bad command for the value 3 and is never busy for a
+commit window (see ONU doze and cyclic sleep).
 
 Where requests meet
 -------------------
@@ -2125,6 +2478,19 @@ Where requests meet
        disable
      - refused while the port stays disabled; after it is enabled again, the
        record waits until the clear ends
+   * - Mode write and the start of a computation of its port
+     - the computation takes the old or the new mode, the same for all of its
+       T-CONTs
+   * - Mode write and a wake of the same ONU in one clock cycle
+     - the write decides: the flag is clear and the wake is not counted
+   * - Mode write or wake during a computation of the ONU's port
+     - the computation keeps the modes and flags it took at its start; the
+       next computation takes the new ones
+   * - Commit and a mode change of the same port
+     - independent: the mode applies from the next computation, the commit
+       at its boundary; the probe bit takes effect with the commit
+   * - Deactivation of a probe T-CONT while its ONU is in low power
+     - the ONU's probes stop with the deactivation, as its grants do
    * - Reset during forecast traffic
      - the queue, every calendar entry, every binding and every backlog are
        emptied; records are not taken until the init sweep ends
@@ -2134,7 +2500,8 @@ Reset and init
 
 While ``i_rst_n`` is low every register returns to its reset value, every
 stream is idle (``o_list_valid`` low) and no AXI channel accepts a transfer.
-After reset the init sweep clears every valid bit, counter and accumulator in
+Reset makes every ONU awake with its wake flag clear. After reset the init
+sweep clears every valid bit, counter and accumulator in
 RAM. It ends within ``max(TCONTS_PER_PORT x NUM_PORTS / 4, 32 x
 FORECAST_CHANNELS) + 64`` clock cycles,
 and ``STATUS.init_done`` goes high. Until then syncs, descriptors and reports

@@ -1736,6 +1736,78 @@ The frame sequencer sets ``late`` in a request from a per-port flag that is
 set at a sync whose port's running computation has not finished, ORed into a
 replacing request and cleared when the engine pops a request carrying it.
 
+Low power
+---------
+
+The ONU modes of ONU doze and cyclic sleep (interface specification) add no
+pass and no stall. Four units carry them.
+
+``cq_packer_config`` keeps each ONU's mode and wake flag in flops beside its
+profile indices (``cq_onu_cfg_t.mode`` and ``.wake``, ``PPE x
+ONUS_PER_PORT`` entries per engine, reset to awake and clear). The table
+engine writes a mode with ``o_onu_we`` and ``o_onu_mode`` high together:
+the write takes ``o_onu_wdata.mode``, clears the wake flag and leaves the
+other fields. ``o_onu_we`` with ``o_onu_mode`` low writes the shadow profile
+index and the PLOAM request as before. A read returns the mode and the wake
+flag with the other fields.
+
+At ``i_comp_start`` the packer config takes, for every ONU of the port, four
+flops beside the PLOAM request it already took: low power (mode not awake and
+the flag clear), doze, the probe frame and the effective PLOAM request. The
+probe frame needs no adder per ONU: ``(f + o) mod 2^k = 0`` is ``o mod 2^k =
+(-f) mod 2^k``, so the start forms ``-f`` masked to ``kd`` and to ``ks`` bits
+once and each ONU compares its constant index with one of them. The ONU view
+(``cq_onu_view_t``) carries ``lowpower``, ``doze`` and ``probe_frame``, and
+its ``ploam_request`` is the effective request, so the charges, the surplus
+rounds, the layout walk (``o_walk_ploam``) and the placement see the PLOAMu
+of a probe frame without a change of their own.
+
+The wake port is ``i_wake`` with ``i_wake_onu`` [``OIDX_W``], an ONU of the
+port of the running computation, at most one per clock cycle. It sets the
+ONU's flag unless a mode write of the same ONU comes in the same clock cycle.
+A flag that goes from clear to set pulses ``o_wake_event`` with
+``o_wake_port`` [``PIE_W``] one clock cycle later.
+
+``cq_est_pipe`` reads the view at ``CHARGE_STAGE`` as before, and its
+``cq_power_gate`` decides per T-CONT whether it is served in low power,
+whether it is probed, and whether it wakes its ONU:
+
+* The low-power hold joins ``pi_hold`` at the read stage from the state's
+  ``lp_cycle`` and ``lp_edge`` alone.
+* The observation and report rules of Wake are formed at the read stage from
+  the landed entry, the report and the state flags, and ride in the side
+  figures. The forecast rule is formed where the calendar answer lands
+  (``FC_STAGE``).
+* Service in low power is known once both the view and the calendar answer
+  have landed, well ahead of ``GUAR_STAGE``. ``cq_guar_alloc`` takes
+  ``i_lowpower`` and ``i_probe`` with the port's probe size: in low power the
+  fixed and assured grants, the carry in the total and the poll are masked,
+  and the carry and its age pass through. A probe raises the total to the
+  probe size in place of a poll and checks its records against ``i_free``,
+  the whole frame's records less those taken, a second loop-carried count
+  beside the budget that every taking lowers.
+* The need is 0 in low power, so hungry, weights and deficits clear through
+  the existing path.
+* The write stage updates the five low-power flags, writes the scratch's
+  ``probe`` bit, and raises ``o_wake`` with ``o_wake_onu`` for the packer
+  config.
+
+``cq_place_pipe`` places a probe as any grant. It drops a probe's shortfall
+instead of returning it to the deficits or the carry, and counts the probes
+it places with ``p > 0``. The count goes out with the list's done as
+``o_list_probes`` [``COUNT_W``].
+
+``cq_regs`` holds ``POWER`` and ``WAKE`` in each ``cq_port_regs``, which
+drive ``o_port_cfg[p].probe_size``, ``.doze_log2``, ``.sleep_log2`` and
+``.wake_threshold`` into the snapshot. It counts ``WAKES`` from each
+engine's ``o_wake_event`` and ``o_wake_port``, and adds ``o_list_probes`` to
+``PROBES`` when the list's done comes with ``i_list_in_time`` from the frame
+sequencer, which is high when no sync of the port came while the computation
+ran (the late flag it keeps for the next request). A wake sets
+``IRQ.ONU_WAKE`` (bit 9). The table engine's operation 2 of table
+4 checks the mode value, answers bad command for 3 and writes with
+``o_onu_mode`` high. It is not checked against the commit window.
+
 Engine unit ports
 -----------------
 
