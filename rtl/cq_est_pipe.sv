@@ -76,7 +76,11 @@ module cq_est_pipe
     output logic [COST_SUM_W-1:0] o_weight_na,
     output logic [COST_SUM_W-1:0] o_weight_be,
     output logic [  FIGURE_W-1:0] o_dropped,
-    output logic [  FIGURE_W-1:0] o_fc_dropped
+    output logic [  FIGURE_W-1:0] o_fc_dropped,
+
+    // ONU woken by the pass
+    output logic              o_wake,
+    output logic [OIDX_W-1:0] o_wake_onu
 );
 
   localparam int INTERVAL_W = 3;
@@ -753,6 +757,10 @@ module cq_est_pipe
   assign o_weight_be = weight_be_r;
   assign o_dropped = dropped_r;
   assign o_fc_dropped = fc_dropped_r;
+
+  // Wake no ONU
+  assign o_wake = 1'b0;
+  assign o_wake_onu = '0;
 
 `ifndef SYNTHESIS
   // Units keep the fixed latencies
