@@ -13,8 +13,9 @@ module cq_burst_packer
     input logic i_clk,
     input logic i_rst_n,
 
-    // ONU config port
+    // ONU config port, i_onu_mode with i_onu_we writing the mode alone
     input  logic                           i_onu_we,
+    input  logic                           i_onu_mode,
     input  logic                           i_onu_re,
     input  logic        [PIE_W+OIDX_W-1:0] i_onu_addr,
     // The active index of a write is read only
@@ -27,6 +28,9 @@ module cq_burst_packer
     input logic                                 i_comp_start,
     input logic                                 i_commit,
     input logic [       PIE_W-1:0]              i_port,
+    input logic [ FRAME_NUM_W-1:0]              i_frame,
+    input logic [PROBE_LOG2_W-1:0]              i_doze_log2,
+    input logic [PROBE_LOG2_W-1:0]              i_sleep_log2,
     input logic [NUM_PROFILES-1:0][ UNIT_W-1:0] i_gap,
     input logic [NUM_PROFILES-1:0][SHIFT_W-1:0] i_shift,
     input logic [NUM_PROFILES-1:0]              i_fec,
@@ -39,6 +43,12 @@ module cq_burst_packer
     input  logic                      i_charge_en,
     input  logic         [OIDX_W-1:0] i_charge_onu,
     output cq_onu_view_t              o_onu_view,
+
+    // Wake of an ONU of the running computation's port
+    input  logic              i_wake,
+    input  logic [OIDX_W-1:0] i_wake_onu,
+    output logic              o_wake_event,
+    output logic [ PIE_W-1:0] o_wake_port,
 
     // Accumulate
     input logic              i_acc_valid,
@@ -148,6 +158,7 @@ module cq_burst_packer
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_onu_we      (i_onu_we),
+      .i_onu_mode    (i_onu_mode),
       .i_onu_re      (i_onu_re),
       .i_onu_addr    (i_onu_addr),
       .i_onu_wdata   (i_onu_wdata),
@@ -155,6 +166,9 @@ module cq_burst_packer
       .i_comp_start  (i_comp_start),
       .i_commit      (i_commit),
       .i_port        (i_port),
+      .i_frame       (i_frame),
+      .i_doze_log2   (i_doze_log2),
+      .i_sleep_log2  (i_sleep_log2),
       .i_gap         (i_gap),
       .i_shift       (i_shift),
       .i_fec         (i_fec),
@@ -166,7 +180,11 @@ module cq_burst_packer
       .o_onu_view    (o_onu_view),
       .i_walk_onu    (walk_onu),
       .o_walk_profile(walk_profile),
-      .o_walk_ploam  (walk_ploam)
+      .o_walk_ploam  (walk_ploam),
+      .i_wake        (i_wake),
+      .i_wake_onu    (i_wake_onu),
+      .o_wake_event  (o_wake_event),
+      .o_wake_port   (o_wake_port)
   );
 
   // Share one work table read port between the phases

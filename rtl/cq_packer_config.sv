@@ -11,8 +11,9 @@ module cq_packer_config
     input logic i_clk,
     input logic i_rst_n,
 
-    // ONU config port
+    // ONU config port, i_onu_mode with i_onu_we writing the mode alone
     input  logic                           i_onu_we,
+    input  logic                           i_onu_mode,
     input  logic                           i_onu_re,
     input  logic        [PIE_W+OIDX_W-1:0] i_onu_addr,
     // The active index of a write is read only
@@ -25,6 +26,9 @@ module cq_packer_config
     input logic                                 i_comp_start,
     input logic                                 i_commit,
     input logic [       PIE_W-1:0]              i_port,
+    input logic [ FRAME_NUM_W-1:0]              i_frame,
+    input logic [PROBE_LOG2_W-1:0]              i_doze_log2,
+    input logic [PROBE_LOG2_W-1:0]              i_sleep_log2,
     input logic [NUM_PROFILES-1:0][ UNIT_W-1:0] i_gap,
     input logic [NUM_PROFILES-1:0][SHIFT_W-1:0] i_shift,
     input logic [NUM_PROFILES-1:0]              i_fec,
@@ -42,11 +46,18 @@ module cq_packer_config
     // Profile and PLOAM request of the ONU the layout walk reads next
     input  logic [   OIDX_W-1:0] i_walk_onu,
     output logic [PROFILE_W-1:0] o_walk_profile,
-    output logic                 o_walk_ploam
+    output logic                 o_walk_ploam,
+
+    // Wake of an ONU of the running computation's port
+    input  logic              i_wake,
+    input  logic [OIDX_W-1:0] i_wake_onu,
+    output logic              o_wake_event,
+    output logic [ PIE_W-1:0] o_wake_port
 );
 
   localparam int CFG_ADDR_W = PIE_W + OIDX_W;
   localparam logic [PIE_W:0] PORT_END = (PIE_W + 1)'(PPE);
+  localparam int PROBE_W = (1 << PROBE_LOG2_W) - 1;
 
   // ONU config table
   cq_onu_cfg_t onu_cfg_r[PPE][ONUS_PER_PORT];
@@ -56,11 +67,32 @@ module cq_packer_config
   cq_onu_cfg_t cfg_access_read;
   logic [ONUS_PER_PORT-1:0] start_ploam;
   logic [ONUS_PER_PORT-1:0] ploam_r;
+  cq_onu_mode_e [ONUS_PER_PORT-1:0] start_mode;
+  logic [ONUS_PER_PORT-1:0] start_wake;
   logic [PROFILE_W-1:0] layout_read;
   logic [PROFILE_W-1:0] layout_profile_r;
   logic layout_ploam_r;
   logic [PROFILE_W-1:0] view_profile;
   cq_onu_view_t view_r;
+
+  // Modes taken at the computation start
+  logic [PROBE_W-1:0] frame_phase;
+  logic [PROBE_W-1:0] doze_mask;
+  logic [PROBE_W-1:0] sleep_mask;
+  logic [ONUS_PER_PORT-1:0] start_lowpower;
+  logic [ONUS_PER_PORT-1:0] start_doze;
+  logic [ONUS_PER_PORT-1:0] start_probe;
+  logic [ONUS_PER_PORT-1:0] lowpower_r;
+  logic [ONUS_PER_PORT-1:0] doze_r;
+  logic [ONUS_PER_PORT-1:0] probe_r;
+
+  // Wake port
+  logic mode_write;
+  logic wake_write;
+  logic wake_lost;
+  logic wake_flag;
+  logic wake_event_r;
+  logic [PIE_W-1:0] wake_port_r;
 
   // Computation parameters
   logic [PIE_W-1:0] port_r;
@@ -68,10 +100,14 @@ module cq_packer_config
   logic [NUM_PROFILES-1:0][SHIFT_W-1:0] shift_r;
   logic [NUM_PROFILES-1:0] fec_r;
 
-  // Write the shadow index and PLOAM request, and take the shadow indices at a commit
-  // Rows beyond PPE read as zero.
+  // Write the shadow index and PLOAM request or the mode, and take the shadow indices at a commit
+  // Rows beyond PPE read as zero. A mode write clears the wake flag, and wins over a wake of
+  // the same ONU in the same clock cycle.
   assign cfg_access_port = i_onu_addr[CFG_ADDR_W-1:OIDX_W];
-  assign cfg_access_onu  = i_onu_addr[OIDX_W-1:0];
+  assign cfg_access_onu = i_onu_addr[OIDX_W-1:0];
+  assign mode_write = i_onu_we & i_onu_mode;
+  assign wake_lost = mode_write && (cfg_access_port == port_r) && (cfg_access_onu == i_wake_onu);
+  assign wake_write = i_wake & ~wake_lost;
 
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < PPE; port++) begin
@@ -85,7 +121,14 @@ module cq_packer_config
             onu_cfg_r[port][onu].profile <= onu_cfg_r[port][onu].shadow_profile;
           end
         end
-        if (i_onu_we && (cfg_access_port == PIE_W'(port))) begin
+        if (wake_write && (port_r == PIE_W'(port))) begin
+          onu_cfg_r[port][i_wake_onu].wake <= 1'b1;
+        end
+        if (mode_write && (cfg_access_port == PIE_W'(port))) begin
+          onu_cfg_r[port][cfg_access_onu].mode <= i_onu_wdata.mode;
+          onu_cfg_r[port][cfg_access_onu].wake <= 1'b0;
+        end
+        if (i_onu_we && !i_onu_mode && (cfg_access_port == PIE_W'(port))) begin
           onu_cfg_r[port][cfg_access_onu].shadow_profile <= i_onu_wdata.shadow_profile;
           onu_cfg_r[port][cfg_access_onu].ploam_request  <= i_onu_wdata.ploam_request;
         end
@@ -98,6 +141,9 @@ module cq_packer_config
     layout_read = '0;
     view_profile = '0;
     start_ploam = '0;
+    start_mode = '{default: ONU_AWAKE};
+    start_wake = '0;
+    wake_flag = 1'b0;
     for (int port = 0; port < PPE; port++) begin
       if (cfg_access_port == PIE_W'(port)) begin
         cfg_access_read = onu_cfg_r[port][cfg_access_onu];
@@ -105,10 +151,13 @@ module cq_packer_config
       if (port_r == PIE_W'(port)) begin
         layout_read  = onu_cfg_r[port][i_walk_onu].profile;
         view_profile = onu_cfg_r[port][i_charge_onu].profile;
+        wake_flag    = onu_cfg_r[port][i_wake_onu].wake;
       end
       if (i_port == PIE_W'(port)) begin
         for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
           start_ploam[onu] = onu_cfg_r[port][onu].ploam_request;
+          start_mode[onu]  = onu_cfg_r[port][onu].mode;
+          start_wake[onu]  = onu_cfg_r[port][onu].wake;
         end
       end
     end
@@ -124,15 +173,53 @@ module cq_packer_config
 
   assign o_onu_rdata = onu_rdata_r;
 
-  // Take the PLOAM requests of the port at the computation start
-  // The estimate pass charges them and the layout sizes bursts with them, so both see one value.
+  // Form the probe phase of the frame and the exponent masks
+  // (f + o) mod 2^k = 0 is o mod 2^k = (-f) mod 2^k, so each ONU compares its constant index
+  // with the phase under a mask, and no ONU needs an adder.
+  assign frame_phase = PROBE_W'(-i_frame);
+  assign doze_mask   = ~(PROBE_W'('1) << i_doze_log2);
+  assign sleep_mask  = ~(PROBE_W'('1) << i_sleep_log2);
+
+  // Find the ONUs in low power and their probe frames
+  always_comb begin
+    for (int onu = 0; onu < ONUS_PER_PORT; onu++) begin
+      start_lowpower[onu] = (start_mode[onu] != ONU_AWAKE) & ~start_wake[onu];
+      start_doze[onu] = start_lowpower[onu] & (start_mode[onu] == ONU_DOZE);
+      start_probe[onu] = start_lowpower[onu] & (((PROBE_W'(onu) ^ frame_phase) &
+          (start_doze[onu] ? doze_mask : sleep_mask)) == '0);
+    end
+  end
+
+  // Take the modes and the effective PLOAM requests of the port at the computation start
+  // The estimate pass charges the requests and the layout sizes bursts with them, so both see
+  // one value.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ploam_r <= '0;
+      lowpower_r <= '0;
+      doze_r <= '0;
+      probe_r <= '0;
     end else if (i_comp_start) begin
-      ploam_r <= start_ploam;
+      ploam_r <= start_ploam | start_probe;
+      lowpower_r <= start_lowpower;
+      doze_r <= start_doze;
+      probe_r <= start_probe;
     end
   end
+
+  // Report a wake flag that goes from clear to set
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_event_r <= 1'b0;
+      wake_port_r  <= '0;
+    end else begin
+      wake_event_r <= wake_write & ~wake_flag;
+      wake_port_r  <= port_r;
+    end
+  end
+
+  assign o_wake_event = wake_event_r;
+  assign o_wake_port  = wake_port_r;
 
   // Read the walk's ONU profile and PLOAM request a clock cycle ahead
   always_ff @(posedge i_clk) begin
@@ -172,6 +259,9 @@ module cq_packer_config
       view_r.shift <= shift_r[view_profile];
       view_r.fec <= fec_r[view_profile];
       view_r.ploam_request <= ploam_r[i_charge_onu];
+      view_r.lowpower <= lowpower_r[i_charge_onu];
+      view_r.doze <= doze_r[i_charge_onu];
+      view_r.probe_frame <= probe_r[i_charge_onu];
     end
   end
 
@@ -201,6 +291,30 @@ module cq_packer_config
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_comp_start |-> {1'b0, i_port} < PORT_END);
+
+  // A mode write carries a mode of the table
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mode_write |-> (i_onu_wdata.mode == ONU_AWAKE) || (i_onu_wdata.mode == ONU_DOZE) ||
+      (i_onu_wdata.mode == ONU_SLEEP));
+
+  // Wakes come only between computation starts
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wake |-> !i_comp_start);
+
+  // A dozing ONU and an ONU in its probe frame are in low power
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((doze_r | probe_r) & ~lowpower_r) == '0);
+
+  // A wake event follows a wake that set a clear flag, and the flag is then set
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wake_write && !wake_flag |=> o_wake_event && (o_wake_port == $past(
+      port_r
+  )));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wake_write |=> onu_cfg_r[$past(
+      port_r
+  )][$past(
+      i_wake_onu
+  )].wake);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wake_event |-> $past(i_wake));
 `endif
 
 endmodule

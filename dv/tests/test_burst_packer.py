@@ -15,12 +15,20 @@ PLACE_LATENCY = 4
 LAYOUT_TURNAROUND = 6
 TRIM_CYCLES = 4
 WATCHDOG_MS = 40
-STROBES = ("i_onu_we", "i_onu_re", "i_comp_start", "i_commit", "i_acc_valid", "i_acc_surplus",
-           "i_charge_en", "i_layout_start", "i_place_valid")
+STROBES = ("i_onu_we", "i_onu_mode", "i_onu_re", "i_comp_start", "i_commit", "i_acc_valid",
+           "i_acc_surplus", "i_charge_en", "i_layout_start", "i_place_valid", "i_wake")
+ONU_AWAKE, ONU_DOZE, ONU_SLEEP = 0, 1, 2
 
 
 def field(value, low, width):
     return (value >> low) & ((1 << width) - 1)
+
+
+def power_view(mode, wake, onu, frame, doze_log2, sleep_log2):
+    """(low power, dozes, probe frame) of an ONU in the computation of a frame, as specified."""
+    lowpower = mode != ONU_AWAKE and not wake
+    k = doze_log2 if mode == ONU_DOZE else sleep_log2
+    return lowpower, lowpower and mode == ONU_DOZE, lowpower and (frame + onu) % (1 << k) == 0
 
 
 def decode_record(slot, value):
@@ -42,6 +50,8 @@ class Bench:
         # Stimulus added with burst profiles draws from its own generator, so the scenarios of the
         # other tests stay as they were
         self.aux_rng = random.Random(seed + 1)
+        # and so does the low-power stimulus
+        self.power_rng = random.Random(seed + 2)
         self.variant = int(dut.VARIANT.value)
         self.ppe = int(dut.PPE.value)
         self.onus = int(dut.ONUS_PER_PORT.value)
@@ -58,10 +68,19 @@ class Bench:
         self.layout_done = []
         self.rdata = []
         self.raised = set()
+        self.power = {}
+        self.snapshot = {}
+        self.running_port = 0
+        self.wake_events = []
+        self.all_views = False
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start())
         self.idle_inputs(every=True)
+        self.dut.i_wake_onu.value = 0
+        self.dut.i_frame.value = 0
+        self.dut.i_doze_log2.value = 0
+        self.dut.i_sleep_log2.value = 0
         self.dut.i_rst_n.value = 0
         for _ in range(3):
             await FallingEdge(self.dut.i_clk)
@@ -81,6 +100,8 @@ class Bench:
 
     def sample(self):
         dut = self.dut
+        if int(dut.o_wake_event.value):
+            self.wake_events.append((self.cycle, int(dut.o_wake_port.value)))
         if int(dut.o_rec_valid.value):
             self.records.append((self.cycle, decode_record(int(dut.o_rec_slot.value), int(dut.o_rec.value))))
         if int(dut.o_place_valid.value):
@@ -116,10 +137,65 @@ class Bench:
         dut.i_onu_addr.value = (port << (self.onus.bit_length() - 1)) | onu
         if active_bits is None:
             active_bits = self.aux_rng.randrange(4)
-        dut.i_onu_wdata.value = (profile << 3) | (active_bits << 1) | int(ploam)
+        # The mode and wake bits of this write are ignored too
+        ignored = self.power_rng.randrange(8)
+        dut.i_onu_wdata.value = (ignored << 5) | (profile << 3) | (active_bits << 1) | int(ploam)
         if port < self.ppe:
             self.config[(port, onu)] = (profile, ploam)
         await self.tick()
+
+    # Mode write, cq_onu_cfg_t: [7:6] mode, [5] wake flag
+    def raise_mode(self, port, onu, mode):
+        """Raise a mode write with random bits in the fields it leaves; returns the model's update."""
+        dut = self.dut
+        self.raise_strobe("i_onu_we")
+        self.raise_strobe("i_onu_mode")
+        dut.i_onu_addr.value = (port << (self.onus.bit_length() - 1)) | onu
+        dut.i_onu_wdata.value = (mode << 6) | self.power_rng.randrange(1 << 6)
+
+        def update():
+            if port < self.ppe:
+                self.power[(port, onu)] = (mode, False)
+        return update
+
+    async def write_mode(self, port, onu, mode):
+        update = self.raise_mode(port, onu, mode)
+        await self.tick()
+        update()
+
+    def power_of(self, port, onu):
+        return self.power.get((port, onu), (ONU_AWAKE, False))
+
+    async def wake(self, onu, mode_write=None):
+        """Wake an ONU of the running port, with a mode write (port, ONU, mode) in the same clock cycle."""
+        dut = self.dut
+        port = self.running_port
+        self.raise_strobe("i_wake")
+        dut.i_wake_onu.value = onu
+        update = self.raise_mode(*mode_write) if mode_write is not None else None
+        cycle = self.cycle
+        before = len(self.wake_events)
+        await self.tick()
+        lost = mode_write is not None and mode_write[:2] == (port, onu)
+        mode, flag = self.power_of(port, onu)
+        event = not lost and not flag
+        if not lost:
+            self.power[(port, onu)] = (mode, True)
+        if update is not None:
+            update()
+        got = self.wake_events[before:]
+        want = [(cycle + 1, port)] if event else []
+        assert got == want, f"wake of ONU {onu} on port {port}: events {got}, expected {want}"
+        return event
+
+    async def read_power(self, port, onu):
+        """Return (mode, wake flag) of an ONU."""
+        dut = self.dut
+        self.raise_strobe("i_onu_re")
+        dut.i_onu_addr.value = (port << (self.onus.bit_length() - 1)) | onu
+        await self.tick()
+        value = int(dut.o_onu_rdata.value)
+        return (value >> 6) & 3, bool((value >> 5) & 1)
 
     async def read_config(self, port, onu):
         """Return (shadow profile, PLOAM request) and the active profile."""
@@ -135,24 +211,39 @@ class Bench:
             self.active[(port, onu)] = self.config.get((port, onu), (0, False))[0]
 
     def port_config(self, port):
+        """Active profile and effective PLOAM request of each ONU, with the modes taken at the start."""
         return {
-            onu: (self.active.get((port, onu), 0), self.config.get((port, onu), (0, False))[1])
+            onu: (
+                self.active.get((port, onu), 0),
+                self.config.get((port, onu), (0, False))[1] or self.snapshot.get(onu, (False,) * 3)[2],
+            )
             for onu in range(self.onus)
         }
 
     def expected_view(self, port, request, onu):
-        """cq_onu_view_t: [21:20] profile, [19:4] gap, [3:2] shift, [1] FEC, [0] PLOAM request."""
+        """cq_onu_view_t: [24] low power, [23] doze, [22] probe frame, [21:20] profile, [19:4] gap,
+        [3:2] shift, [1] FEC, [0] effective PLOAM request."""
         profile, ploam = self.port_config(port)[onu]
+        lowpower, doze, probe = self.snapshot[onu]
         return (
-            (profile << 20) | (request.gaps[profile] << 4) | (request.shifts[profile] << 2)
+            (int(lowpower) << 24) | (int(doze) << 23) | (int(probe) << 22)
+            | (profile << 20) | (request.gaps[profile] << 4) | (request.shifts[profile] << 2)
             | (int(request.fecs[profile]) << 1) | int(ploam)
         )
 
     # One computation, checked against the reference
-    async def computation(self, port, request, tconts, label, commit=True):
+    async def computation(self, port, request, tconts, label, commit=True, power=None):
+        """power: (frame, doze exponent, sleep exponent, mode write in the start's clock cycle or None)."""
         dut = self.dut
         if commit:
             self.commit(port)
+        if power is None:
+            power = (self.power_rng.randrange(1 << 16), self.power_rng.randrange(8), self.power_rng.randrange(8), None)
+        frame, doze_log2, sleep_log2, start_write = power
+        self.snapshot = {
+            onu: power_view(*self.power_of(port, onu), onu, frame, doze_log2, sleep_log2) for onu in range(self.onus)
+        }
+        self.running_port = port
         expected = ref.compute(self.variant, self.onus, request, self.port_config(port), tconts)
         self.records = []
         self.place_out = []
@@ -169,15 +260,23 @@ class Bench:
         dut.i_quiet_end.value = request.quiet_end
         dut.i_spill.value = request.spill
         dut.i_onu_start.value = request.onu_start
+        dut.i_frame.value = frame
+        dut.i_doze_log2.value = doze_log2
+        dut.i_sleep_log2.value = sleep_log2
+        update = self.raise_mode(*start_write) if start_write is not None else None
         await self.tick()
+        if update is not None:
+            update()
         dut.i_port.value = self.rng.randrange(1 << self.port_bits)
         dut.i_spill.value = self.rng.randrange(1 << 16)
         dut.i_quiet_end.value = self.rng.randrange(1 << 16)
         dut.i_fec.value = self.aux_rng.randrange(16)
+        dut.i_frame.value = self.power_rng.randrange(1 << 16)
+        dut.i_doze_log2.value = self.power_rng.randrange(8)
+        dut.i_sleep_log2.value = self.power_rng.randrange(8)
 
-        # Look up the figures in force of a few ONUs, answered one clock cycle later
-        for _ in range(3):
-            onu = self.aux_rng.randrange(self.onus)
+        # Look up the figures in force of a few ONUs, or of all, answered one clock cycle later
+        for onu in range(self.onus) if self.all_views else [self.aux_rng.randrange(self.onus) for _ in range(3)]:
             self.raise_strobe("i_charge_en")
             dut.i_charge_onu.value = onu
             await self.tick()
@@ -382,6 +481,96 @@ async def test_onu_config(dut):
             await bench.write_config(port, onu, bench.rng.randrange(4), bench.rng.random() < 0.5)
         await check_all(f"after new shadow writes of port {port}")
     dut._log.info("config table of %d ports x %d ONUs checked through %d commits", bench.ppe, bench.onus, bench.ppe)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 10, timeout_unit="ms")
+async def test_power(dut):
+    """Modes and wake flags, low power and probe frames taken at the start, and the wake port."""
+    bench = Bench(dut, seed_of("power"))
+    await bench.start()
+    rng = bench.power_rng
+    ports = 1 << bench.port_bits
+    for port in range(ports):
+        for onu in range(bench.onus):
+            got = await bench.read_power(port, onu)
+            assert got == (ONU_AWAKE, False), f"ONU ({port}, {onu}) mode and wake {got} after reset"
+    await bench.random_config(range(bench.ppe), ploam_share=0.2)
+
+    async def check_reads(when, count):
+        for _ in range(count):
+            port = rng.randrange(ports)
+            onu = rng.randrange(bench.onus)
+            got = await bench.read_power(port, onu)
+            want = bench.power_of(port, onu)
+            assert got == want, f"{when}: ONU ({port}, {onu}) mode and wake {got}, expected {want}"
+            got = await bench.read_config(port, onu)
+            want = (bench.config.get((port, onu), (0, False)), bench.active.get((port, onu), 0))
+            assert got == want, f"{when}: config ({port}, {onu}) reads {got}, expected {want}"
+
+    def random_mode():
+        return rng.choice([ONU_AWAKE, ONU_DOZE, ONU_DOZE, ONU_SLEEP, ONU_SLEEP])
+
+    # Modes of every ONU, the ports past PPE included
+    for port in range(ports):
+        for onu in range(bench.onus):
+            await bench.write_mode(port, onu, random_mode())
+    await check_reads("after the mode writes", 4 * bench.onus)
+
+    seen = {"doze": 0, "sleep": 0, "woken": 0, "probe": 0, "probe PLOAMu": 0, "event": 0, "repeat": 0,
+            "lost": 0, "other ONU": 0, "start write": 0}
+    for frame in range(30):
+        port = rng.randrange(bench.ppe)
+        gaps = bench.random_gaps()
+        request = ref.Request(gaps, 0, 0, 0, rng.randrange(bench.onus))
+        pool = rng.sample(range(bench.onus), min(bench.onus, 24))
+        tconts = bench.random_tconts(gaps, rng.randrange(1, 40), pool)
+        exponents = [rng.randrange(3), rng.randrange(3)] if frame % 4 else [rng.randrange(8), rng.randrange(8)]
+        start_write = None
+        if rng.random() < 0.3:
+            start_write = (port, rng.randrange(bench.onus), random_mode())
+            seen["start write"] += 1
+        bench.all_views = True
+        result = await bench.computation(
+            port, request, tconts, f"power {frame}", power=(rng.randrange(1 << 16), *exponents, start_write)
+        )
+        for onu, (lowpower, doze, probe) in bench.snapshot.items():
+            seen["doze"] += doze
+            seen["sleep"] += lowpower and not doze
+            seen["probe"] += probe
+            burst = result.bursts.get(onu)
+            requested = bench.config.get((port, onu), (0, False))[1]
+            seen["probe PLOAMu"] += probe and not requested and burst is not None and not burst.deferred
+        seen["woken"] += sum(bench.power_of(port, onu)[1] for onu in range(bench.onus))
+
+        # Wakes of the port just computed, some meeting a mode write
+        for _ in range(rng.randrange(4, 24)):
+            onu = rng.randrange(bench.onus)
+            if rng.random() < 0.3:
+                onu = rng.choice([other for (where, other), (_, flag) in bench.power.items() if where == port and flag]
+                                 or [onu])
+            mode_write = None
+            roll = rng.random()
+            if roll < 0.25:
+                mode_write = (port, onu, random_mode())
+                seen["lost"] += 1
+            elif roll < 0.45:
+                mode_write = (rng.randrange(ports), rng.randrange(bench.onus), random_mode())
+                seen["other ONU"] += mode_write[:2] != (port, onu)
+            flag = bench.power_of(port, onu)[1]
+            event = await bench.wake(onu, mode_write)
+            seen["event"] += event
+            seen["repeat"] += flag and mode_write is None
+            if rng.random() < 0.3:
+                await bench.write_config(port, onu, rng.randrange(4), rng.random() < 0.2)
+            if rng.random() < 0.2:
+                await bench.idle(rng.randrange(3))
+        await check_reads(f"after the wakes of frame {frame}", 16)
+        for _ in range(rng.randrange(bench.onus // 4 + 1)):
+            await bench.write_mode(port, rng.randrange(bench.onus), random_mode())
+
+    dut._log.info("low-power cases reached: %s", seen)
+    for case, count in seen.items():
+        assert count > 0, f"no frame reached the {case} case"
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS * 10, timeout_unit="ms")
