@@ -47,7 +47,8 @@ module cq_place_pipe
     // Figures of the pass
     output logic [ COUNT_W-1:0] o_records_expected,
     output logic [FIGURE_W-1:0] o_dropped,
-    output logic [FIGURE_W-1:0] o_fc_dropped
+    output logic [FIGURE_W-1:0] o_fc_dropped,
+    output logic [ COUNT_W-1:0] o_probes
 );
 
   localparam int ANSWER_DEPTH = PLACE_LATENCY + 2;
@@ -68,6 +69,7 @@ module cq_place_pipe
     logic                        placed;
     logic                        unserved;
     logic                        forecast;
+    logic                        probe;
     logic [UNIT_W-1:0]           hi;
     logic [UNIT_W-1:0]           need;
     logic [UNIT_W-1:0]           grant;
@@ -139,6 +141,8 @@ module cq_place_pipe
   logic fc_drop_valid_r;
   logic [BACKLOG_W-1:0] fc_drop_r;
   logic [FIGURE_W-1:0] fc_dropped_r;
+  logic probe_valid_r;
+  logic [COUNT_W-1:0] probes_r;
 
   // Return units to a deficit with saturation
   function automatic logic signed [DEFICIT_W-1:0] deficit_return(
@@ -200,6 +204,7 @@ module cq_place_pipe
     side.placed = i_scratch.records != '0;
     side.unserved = i_scratch.hungry & (i_scratch.records == '0) & ~i_scratch.forecast;
     side.forecast = i_scratch.forecast;
+    side.probe = i_scratch.probe;
     side.hi = i_scratch.hi;
     side.need = i_scratch.need;
     side.grant = i_scratch.grant;
@@ -298,12 +303,18 @@ module cq_place_pipe
 
     // A forecast frame keeps its shortfall in the backlog, not in the deficits
     if (entry.forecast) begin
-      next.deficit_na = entry.deficit_na;
-      next.deficit_be = entry.deficit_be;
       next.fc_backlog = (backlog > BACKLOG_W'(entry.hi)) ? entry.hi : backlog[UNIT_W-1:0];
     end
-    if (entry.placed) begin
+
+    // A probe drops its shortfall, so it returns nothing and keeps the carry
+    if (entry.forecast || entry.probe) begin
+      next.deficit_na = entry.deficit_na;
+      next.deficit_be = entry.deficit_be;
+    end
+    if (entry.placed && !entry.probe) begin
       next.carry = (carry > FRAME) ? FRAME[UNIT_W-1:0] : carry[UNIT_W-1:0];
+    end
+    if (entry.placed) begin
       next.last_grant = placed_units;
     end
     next.cycle_granted = (cycle > CYCLE_MAX) ? CYCLE_MAX[CYCLE_UNITS_W-1:0]
@@ -337,9 +348,9 @@ module cq_place_pipe
     end
   end
 
-  // Sum the dropped units one clock cycle after the answer
-  // The list is done at least two clock cycles after the last answer, so the total is complete
-  // by then.
+  // Sum the dropped units and count the probes placed one clock cycle after the answer
+  // The list is done at least two clock cycles after the last answer, so the totals are complete
+  // by then. A probe's shortfall is no dropped guaranteed unit.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drop_valid_r <= 1'b0;
@@ -350,13 +361,30 @@ module cq_place_pipe
       drop_r <= '0;
       dropped_r <= '0;
     end else begin
-      drop_valid_r <= answer_pop;
+      drop_valid_r <= answer_pop & ~answer.probe;
       drop_r <= dropped;
       if (drop_valid_r) begin
         dropped_r <= dropped_r + FIGURE_W'(drop_r);
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probe_valid_r <= 1'b0;
+      probes_r <= '0;
+    end else if (i_comp_start) begin
+      probe_valid_r <= 1'b0;
+      probes_r <= '0;
+    end else begin
+      probe_valid_r <= answer_pop & answer.probe & (answer_head != '0);
+      if (probe_valid_r) begin
+        probes_r <= probes_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_probes = probes_r;
 
   // Write every T-CONT back
   assign o_wb = valid_r[WRITE_STAGE] & ~i_freeze;
@@ -403,6 +431,10 @@ module cq_place_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_answer_valid |-> !answer_full);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_pop |-> !answer_empty);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_comp_start |-> answer_empty);
+
+  // A probe comes alone, never with surplus or a hungry tier
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[ANSWER_STAGE] && answer.probe |-> (answer.surplus == '0) && !answer.unserved);
 
   // No T-CONT gets more than its grant
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
