@@ -1310,8 +1310,9 @@ its read port between the phases and connects the units below.
      - Work
    * - ``cq_packer_config``
      - the ONU config table of the engine (flops, with the software port),
-       the commit copy, the PLOAM requests taken at the computation start,
-       the profile figures and the ONU view
+       the commit copy, the modes and wake flags, the PLOAM requests and low
+       power taken at the computation start, the profile figures, the ONU
+       view and the wake port
    * - ``cq_packer_acc``
      - the accumulate read and add stages
    * - ``cq_burst_layout``
@@ -1328,14 +1329,18 @@ The packer's ports work as follows.
   shifts and FEC enables of the four profiles (``i_gap``, ``i_shift``,
   ``i_fec``), the quiet window, the spill and the ONU start. With
   ``i_commit`` set, every ONU of ``i_port`` copies its shadow profile index
-  to its active index in the same clock cycle. The PLOAM requests of the port
-  are copied into a flop per ONU, so the estimate pass and the layout use the
-  same requests whatever software writes during the computation.
+  to its active index in the same clock cycle. The effective PLOAM requests
+  of the port, with low power, doze and the probe frame (see Low power), are
+  copied into flops per ONU, so the estimate pass and the layout use the same
+  figures whatever software writes during the computation. ``i_frame``,
+  ``i_doze_log2`` and ``i_sleep_log2`` give the request's frame number and
+  exponents for the probe frames.
 * ONU view: ``i_charge_en`` with ``i_charge_onu`` gives the ONU's
   ``cq_onu_view_t`` on ``o_onu_view`` one clock cycle later, held while
   ``i_charge_en`` is low: the active profile index, that profile's gap, rate
-  shift and FEC enable, and the PLOAM request taken at the computation start.
-  The estimate pass forms the charges from it.
+  shift and FEC enable, and the effective PLOAM request, low power, doze and
+  probe frame taken at the computation start. The estimate pass forms the
+  charges from it.
 * Accumulate, during the estimate pass: ``i_acc_valid``, ``i_acc_onu``,
   ``i_acc_units`` (``g``), ``i_acc_records`` (``r``), one per clock cycle.
   An accumulate without records is ignored unless ``i_acc_surplus`` is set,
@@ -1753,7 +1758,8 @@ flag with the other fields.
 
 At ``i_comp_start`` the packer config takes, for every ONU of the port, four
 flops beside the PLOAM request it already took: low power (mode not awake and
-the flag clear), doze, the probe frame and the effective PLOAM request. The
+the flag clear), doze (low power with the mode doze), the probe frame (low
+power in a frame that probes the ONU) and the effective PLOAM request. The
 probe frame needs no adder per ONU: ``(f + o) mod 2^k = 0`` is ``o mod 2^k =
 (-f) mod 2^k``, so the start forms ``-f`` masked to ``kd`` and to ``ks`` bits
 once and each ONU compares its constant index with one of them. The ONU view
@@ -1793,8 +1799,9 @@ whether it is probed, and whether it wakes its ONU:
   config.
 
 ``cq_place_pipe`` places a probe as any grant. It drops a probe's shortfall
-instead of returning it to the deficits or the carry, and counts the probes
-it places with ``p > 0``. The count goes out with the list's done as
+instead of returning it to the deficits or the carry, leaves it out of the
+dropped guaranteed units, and counts the probes it places with ``p > 0``, one
+clock cycle after the answer as it sums the drops. The count goes out with the list's done as
 ``o_list_probes`` [``COUNT_W``].
 
 ``cq_regs`` holds ``POWER`` and ``WAKE`` in each ``cq_port_regs``, which
@@ -1869,14 +1876,16 @@ because the compare in front of the allocator's adder left too little of its
 clock cycle.
 
 ``cq_burst_packer #(VARIANT, PPE, ONUS_PER_PORT)``: ONU config port
-``i_onu_we``, ``i_onu_re``, ``i_onu_addr`` [``PIE_W + OIDX_W``],
+``i_onu_we``, ``i_onu_mode``, ``i_onu_re``, ``i_onu_addr`` [``PIE_W + OIDX_W``],
 ``i_onu_wdata``, ``o_onu_rdata`` (``cq_onu_cfg_t``, one clock cycle after
 ``i_onu_re``); computation ``i_comp_start``, ``i_commit``, ``i_port``
-[``PIE_W``], ``i_gap`` [``NUM_PROFILES``][``UNIT_W``], ``i_shift``
+[``PIE_W``], ``i_frame`` [``FRAME_NUM_W``], ``i_doze_log2``,
+``i_sleep_log2`` [``PROBE_LOG2_W``], ``i_gap`` [``NUM_PROFILES``][``UNIT_W``], ``i_shift``
 [``NUM_PROFILES``][``SHIFT_W``], ``i_fec`` [``NUM_PROFILES``],
 ``i_quiet_start``, ``i_quiet_end``, ``i_spill`` [``UNIT_W``], ``i_onu_start``
 [``OIDX_W``]; ONU view ``i_charge_en``, ``i_charge_onu`` [``OIDX_W``],
-``o_onu_view`` (``cq_onu_view_t``); accumulate ``i_acc_valid``, ``i_acc_onu`` [``OIDX_W``],
+``o_onu_view`` (``cq_onu_view_t``); wake ``i_wake``, ``i_wake_onu``
+[``OIDX_W``], ``o_wake_event``, ``o_wake_port`` [``PIE_W``]; accumulate ``i_acc_valid``, ``i_acc_onu`` [``OIDX_W``],
 ``i_acc_units`` [``UNIT_W``], ``i_acc_records`` [2], ``i_acc_surplus``; layout ``i_layout_start``,
 ``o_layout_done``, ``o_deferred_count`` [``COUNT_W``], ``o_gap_total`` [24],
 ``o_records_used`` [``COUNT_W``]; placement ``i_place_valid``,
@@ -2086,15 +2095,17 @@ T-CONT's ``o_valid``.
 ``o_fc_pass_end``, ``o_fc_pass_port`` [``PORT_W``], ``o_fc_pass_frame``
 [``FRAME_NUM_W``]; ``i_slot_req``, ``i_slot_op``,
 ``i_slot_shadow``, ``i_slot_index`` [``EIDX_W``], ``i_slot_wdata``
-[``TABLE_DATA_W``], ``o_slot_done``, ``o_slot_rdata`` [``TABLE_DATA_W``]; ``i_onu_we``, ``i_onu_re``,
-``i_onu_addr``, ``i_onu_wdata``, ``o_onu_rdata`` (to the packer);
+[``TABLE_DATA_W``], ``o_slot_done``, ``o_slot_rdata`` [``TABLE_DATA_W``]; ``i_onu_we``,
+``i_onu_mode``, ``i_onu_re``, ``i_onu_addr``, ``i_onu_wdata``, ``o_onu_rdata``
+(to the packer); ``o_wake_event``, ``o_wake_port`` [``PIE_W``] (from the
+packer);
 ``o_copy_done``, ``o_copy_port`` [``PORT_W``]; ``o_list_port``
 [``PORT_W``], ``o_list_frame``, ``o_list_start``, ``o_list_wr_en``,
 ``o_list_wr_slot``, ``o_list_wr_data``, ``o_list_done``, ``o_list_count``
 [``COUNT_W``], ``o_list_granted`` [32], ``o_list_capacity`` [32],
 ``o_list_deferred`` [``COUNT_W``], ``o_list_dropped`` [32],
-``o_list_fc_dropped`` [32], ``o_list_opens``, ``o_list_used``,
-``o_list_idle`` [32]. Ports are global numbers on every
+``o_list_fc_dropped`` [32], ``o_list_probes`` [``COUNT_W``],
+``o_list_opens``, ``o_list_used``, ``o_list_idle`` [32]. Ports are global numbers on every
 output. ``i_obs_count`` is the closed count of the port on ``o_obs_port``.
 
 ``cq_state_store #(NUM_PORTS, TCONTS_PER_PORT)``: ``o_init_done``;

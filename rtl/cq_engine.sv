@@ -75,12 +75,17 @@ module cq_engine
     output logic                          o_slot_done,
     output logic        [SLOT_DATA_W-1:0] o_slot_rdata,
 
-    // ONU config
+    // ONU config, i_onu_mode with i_onu_we writing the mode alone
     input  logic                           i_onu_we,
+    input  logic                           i_onu_mode,
     input  logic                           i_onu_re,
     input  logic        [PIE_W+OIDX_W-1:0] i_onu_addr,
     input  cq_onu_cfg_t                    i_onu_wdata,
     output cq_onu_cfg_t                    o_onu_rdata,
+
+    // Wake flag set
+    output logic             o_wake_event,
+    output logic [PIE_W-1:0] o_wake_port,
 
     // Commit
     output logic              o_copy_done,
@@ -100,6 +105,7 @@ module cq_engine
     output logic       [    COUNT_W-1:0] o_list_deferred,
     output logic       [   FIGURE_W-1:0] o_list_dropped,
     output logic       [   FIGURE_W-1:0] o_list_fc_dropped,
+    output logic       [    COUNT_W-1:0] o_list_probes,
     output logic                         o_list_opens,
     output logic       [   FIGURE_W-1:0] o_list_used,
     output logic       [   FIGURE_W-1:0] o_list_idle
@@ -187,6 +193,8 @@ module cq_engine
   logic [COST_SUM_W-1:0] weight_be;
   logic [FIGURE_W-1:0] est_dropped;
   logic [FIGURE_W-1:0] est_fc_dropped;
+  logic est_wake;
+  logic [OIDX_W-1:0] est_wake_onu;
 
   // Surplus rounds
   logic alloc_load;
@@ -253,6 +261,7 @@ module cq_engine
   logic [COUNT_W-1:0] expected;
   logic [FIGURE_W-1:0] place_dropped;
   logic [FIGURE_W-1:0] place_fc_dropped;
+  logic [COUNT_W-1:0] place_probes;
 
   // Packer
   logic layout_done;
@@ -532,7 +541,9 @@ module cq_engine
       .o_weight_na    (weight_na),
       .o_weight_be    (weight_be),
       .o_dropped      (est_dropped),
-      .o_fc_dropped   (est_fc_dropped)
+      .o_fc_dropped   (est_fc_dropped),
+      .o_wake         (est_wake),
+      .o_wake_onu     (est_wake_onu)
   );
 
   // Add the closed observations of a pass that opens a DBA cycle to the statistics
@@ -685,7 +696,8 @@ module cq_engine
       .o_state           (place_state),
       .o_records_expected(expected),
       .o_dropped         (place_dropped),
-      .o_fc_dropped      (place_fc_dropped)
+      .o_fc_dropped      (place_fc_dropped),
+      .o_probes          (place_probes)
   );
 
   // Accumulate guaranteed and surplus takings per ONU
@@ -702,6 +714,7 @@ module cq_engine
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_onu_we        (i_onu_we),
+      .i_onu_mode      (i_onu_mode),
       .i_onu_re        (i_onu_re),
       .i_onu_addr      (i_onu_addr),
       .i_onu_wdata     (i_onu_wdata),
@@ -709,6 +722,9 @@ module cq_engine
       .i_comp_start    (comp_start),
       .i_commit        (req.commit),
       .i_port          (pie),
+      .i_frame         (req.frame),
+      .i_doze_log2     (req.cfg.doze_log2),
+      .i_sleep_log2    (req.cfg.sleep_log2),
       .i_gap           (req.cfg.gap),
       .i_shift         (req.cfg.shift),
       .i_fec           (req.cfg.fec),
@@ -719,6 +735,10 @@ module cq_engine
       .i_charge_en     (charge_en),
       .i_charge_onu    (charge_onu),
       .o_onu_view      (charge),
+      .i_wake          (est_wake),
+      .i_wake_onu      (est_wake_onu),
+      .o_wake_event    (o_wake_event),
+      .o_wake_port     (o_wake_port),
       .i_acc_valid     (packer_acc),
       .i_acc_onu       (packer_acc_onu),
       .i_acc_units     (packer_acc_units),
@@ -778,6 +798,7 @@ module cq_engine
   assign o_list_granted = FIGURE_W'(packer_granted);
   assign o_list_dropped = est_dropped + place_dropped;
   assign o_list_fc_dropped = est_fc_dropped + place_fc_dropped;
+  assign o_list_probes = place_probes;
 
 `ifndef SYNTHESIS
   // Reports are read only by the estimate pass, which never reads one half twice in a row

@@ -53,7 +53,8 @@ STATS_LANE_W = 64
 FIGURE_MASK = (1 << 32) - 1
 RECORD_FIELDS = (("alloc_id", 14), ("start", 16), ("size", 16), ("dbru", 1), ("ploam", 1),
                  ("profile", 2))
-CFG_FIELDS = (("surplus_reserve", 10), ("fec0", 1), ("fec1", 1), ("fec2", 1), ("fec3", 1),
+CFG_FIELDS = (("wake_threshold", 16), ("sleep_log2", 3), ("doze_log2", 3), ("probe_size", 16),
+              ("surplus_reserve", 10), ("fec0", 1), ("fec1", 1), ("fec2", 1), ("fec3", 1),
               ("shift0", 2), ("shift1", 2), ("shift2", 2), ("shift3", 2),
               ("gap0", 16), ("gap1", 16), ("gap2", 16), ("gap3", 16),
               ("stale_limit", 4), ("poll_interval", 8), ("poll_size", 16), ("ki", 16),
@@ -552,6 +553,8 @@ class EngineModel:
                 "opens": self.sums[0], "used": self.sums[1], "idle": self.sums[2],
                 "capacity": capacity, "deferred": deferred, "visit_start": visit_start,
                 "dropped": dropped, "fc_dropped": fc_dropped,
+                # Every ONU stays awake here, so no T-CONT is probed
+                "probes": 0,
                 "rounds": self.rounds - rounds_before,
                 "extra": sum(needed - 1 for _, needed in took.values())}
 
@@ -666,6 +669,7 @@ class Bench:
         dut.i_slot_index.value = 0
         dut.i_slot_wdata.value = 0
         dut.i_onu_we.value = 0
+        dut.i_onu_mode.value = 0
         dut.i_onu_re.value = 0
         dut.i_onu_addr.value = 0
         dut.i_onu_wdata.value = 0
@@ -784,6 +788,7 @@ class Bench:
                                                        int(dut.o_list_wr_data.value))
             if int(dut.o_obs_read_done.value):
                 self.current["read_done"] = self.cycle
+            assert not int(dut.o_wake_event.value), f"cycle {self.cycle}: wake event with every ONU awake"
             if int(dut.o_copy_done.value):
                 self.current["copy_done"] = self.cycle
                 self.current["copy_port"] = int(dut.o_copy_port.value)
@@ -795,6 +800,7 @@ class Bench:
                     deferred=int(dut.o_list_deferred.value),
                     dropped=int(dut.o_list_dropped.value),
                     fc_dropped=int(dut.o_list_fc_dropped.value),
+                    probes=int(dut.o_list_probes.value),
                     opens=int(dut.o_list_opens.value), used=int(dut.o_list_used.value),
                     idle=int(dut.o_list_idle.value))
                 self.lists.append(self.current)
@@ -816,7 +822,8 @@ class Bench:
                 sat_sp=0x4000, late=0):
         cfg = {"enable": 1, "idle_setpoint": idle_sp, "saturation_setpoint": sat_sp, "kp": kp,
                "ki": ki, "poll_size": 0, "poll_interval": 8, "stale_limit": 4,
-               "surplus_reserve": reserve}
+               "surplus_reserve": reserve, "probe_size": 8, "doze_log2": 3, "sleep_log2": 3,
+               "wake_threshold": 0}
         for i, gap in enumerate(gaps):
             cfg[f"gap{i}"] = gap
         return {"port": self.port, "frame": frame, "opens_cycle": opens_cycle, "commit": commit,
@@ -890,8 +897,8 @@ class Bench:
     def check_list(self, req, result, expected):
         frame = req["frame"]
         assert result["frame"] == frame and result["port"] == self.port
-        for name in ("count", "granted", "capacity", "deferred", "dropped", "fc_dropped", "opens",
-                     "used", "idle"):
+        for name in ("count", "granted", "capacity", "deferred", "dropped", "fc_dropped", "probes",
+                     "opens", "used", "idle"):
             assert result[name] == expected[name], \
                 f"frame {frame}: {name} {result[name]} != expected {expected[name]}"
         assert sorted(result["records"]) == sorted(expected["records"]), \
