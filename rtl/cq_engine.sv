@@ -80,7 +80,15 @@ module cq_engine
     input  logic                           i_onu_re,
     input  logic        [PIE_W+OIDX_W-1:0] i_onu_addr,
     input  cq_onu_cfg_t                    i_onu_wdata,
+    // The stub takes no mode write
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                           i_onu_mode,
+    /* verilator lint_on UNUSEDSIGNAL */
     output cq_onu_cfg_t                    o_onu_rdata,
+
+    // ONU wakes
+    output logic             o_wake_event,
+    output logic [PIE_W-1:0] o_wake_port,
 
     // Commit
     output logic              o_copy_done,
@@ -102,7 +110,8 @@ module cq_engine
     output logic       [   FIGURE_W-1:0] o_list_fc_dropped,
     output logic                         o_list_opens,
     output logic       [   FIGURE_W-1:0] o_list_used,
-    output logic       [   FIGURE_W-1:0] o_list_idle
+    output logic       [   FIGURE_W-1:0] o_list_idle,
+    output logic       [    COUNT_W-1:0] o_list_probes
 );
 
   // Pipeline stages, counted in unfrozen cycles after the read
@@ -778,6 +787,11 @@ module cq_engine
   assign o_list_granted = FIGURE_W'(packer_granted);
   assign o_list_dropped = est_dropped + place_dropped;
   assign o_list_fc_dropped = est_fc_dropped + place_fc_dropped;
+
+  // Stub of the low-power outputs
+  assign o_wake_event = 1'b0;
+  assign o_wake_port = '0;
+  assign o_list_probes = '0;
 
 `ifndef SYNTHESIS
   // Reports are read only by the estimate pass, which never reads one half twice in a row
