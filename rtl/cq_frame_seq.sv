@@ -31,6 +31,7 @@ module cq_frame_seq
     input  logic        [1:0]             i_req_pop,
     input  logic        [1:0]             i_done,
     input  logic        [1:0][PORT_W-1:0] i_done_port,
+    output logic        [1:0]             o_done_in_time,
 
     output logic [NUM_PORTS-1:0] o_obs_sync,
     output logic [NUM_PORTS-1:0] o_obs_opens_cycle,
@@ -79,6 +80,7 @@ module cq_frame_seq
   logic [NUM_PORTS-1:0] late_list_r;
   logic [NUM_PORTS-1:0] finished;
   logic [NUM_PORTS-1:0] late_set;
+  logic [NUM_PORTS-1:0] missed_r;
 
   assign sync = i_frame_sync & {NUM_PORTS{i_init_done}};
 
@@ -206,6 +208,32 @@ module cq_frame_seq
     end
   end
 
+  // Mark a running computation whose list missed its sync
+  // A sync in the clock cycle of the pop is the popped list's own, so that list is already late,
+  // while a sync in the clock cycle of the done still finds the list.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      missed_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (pop[p]) begin
+          missed_r[p] <= sync[p];
+        end else if (late_set[p]) begin
+          missed_r[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      o_done_in_time[e] = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (i_done[e] && (int'(i_done_port[e]) == p)) o_done_in_time[e] = !missed_r[p];
+      end
+    end
+  end
+
   // Count the clock cycles since each port's sync was queued and since its request was taken
   // The ages are counted rather than subtracted from a timestamp at the end, so the latency
   // leaves a register with no adder between it and o_latency.
@@ -313,6 +341,21 @@ module cq_frame_seq
     a_late_clear :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         pop[p] && req_r[p].late && !late_set[p] |=> !late_list_r[p]);
+  end
+
+  // A list in time had no sync since its pop
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_missed_check
+    a_missed_set :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        late_set[p] && !pop[p] |=> missed_r[p]);
+    a_missed_pop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pop[p] |=> missed_r[p] == $past(
+        sync[p]
+    ));
+  end
+  for (genvar e = 0; e < 2; e++) begin : g_in_time_check
+    a_in_time_done :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_in_time[e] |-> i_done[e]);
   end
 
   // A queued commit carries the pending profile set
