@@ -36,6 +36,9 @@ module cq_port_regs
     input logic [PORT_FIGURE_W-1:0] i_list_used,
     input logic [PORT_FIGURE_W-1:0] i_list_idle,
     input logic [31:0] i_list_fc_dropped,
+    input logic i_probes_hit,
+    input logic [COUNT_W-1:0] i_list_probes,
+    input logic i_wake_hit,
     input cq_fc_events_t i_fc_events,
 
     input logic i_commit_taken,
@@ -66,6 +69,8 @@ module cq_port_regs
   localparam logic [31:0] GAINS_RESET = 32'h0400_0400;
   localparam logic [27:0] POLL_RESET = 28'h408_0000;
   localparam logic [25:0] GUARANTEE_RESET = {10'd32, UNIT_W'(FRAME)};
+  localparam logic [UNIT_W-1:0] PROBE_SIZE_RESET = UNIT_W'(8);
+  localparam logic [PROBE_LOG2_W-1:0] PROBE_LOG2_RESET = PROBE_LOG2_W'(3);
   localparam int HALF_COUNT_W = 16;
 
   // Sum of a 32-bit counter and a list figure
@@ -106,6 +111,10 @@ module cq_port_regs
   logic [FC_SLOT_LOG2_W-1:0] slot_log2_r;
   logic [UNIT_W-1:0] fc_overhead_r;
   logic [FRAME_NUM_W-1:0] slot_epoch_r;
+  logic [UNIT_W-1:0] probe_size_r;
+  logic [PROBE_LOG2_W-1:0] doze_log2_r;
+  logic [PROBE_LOG2_W-1:0] sleep_log2_r;
+  logic [UNIT_W-1:0] wake_threshold_r;
 
   // Counters
   logic [31:0] misses_r;
@@ -132,6 +141,8 @@ module cq_port_regs
   logic [31:0] fc_refused_unbound_r;
   logic [31:0] fc_refused_disabled_r;
   logic [31:0] fc_dropped_units_r;
+  logic [31:0] probes_r;
+  logic [31:0] wakes_r;
 
   // Profile set in force since the last commit taken
   logic [NUM_PROFILES-1:0][UNIT_W-1:0] active_gap_r;
@@ -185,6 +196,10 @@ module cq_port_regs
       slot_log2_r <= '0;
       fc_overhead_r <= '0;
       slot_epoch_r <= '0;
+      probe_size_r <= PROBE_SIZE_RESET;
+      doze_log2_r <= PROBE_LOG2_RESET;
+      sleep_log2_r <= PROBE_LOG2_RESET;
+      wake_threshold_r <= '0;
     end else if (i_write_param) begin
       case (i_write_word)
         PARAM_PORT_CTRL: begin
@@ -205,6 +220,12 @@ module cq_port_regs
           fc_overhead_r <= param_merged[31:16];
         end
         PARAM_SLOT_EPOCH: slot_epoch_r <= param_merged[15:0];
+        PARAM_POWER: begin
+          probe_size_r <= (param_merged[15:0] == '0) ? UNIT_W'(1) : param_merged[15:0];
+          doze_log2_r  <= param_merged[18:16];
+          sleep_log2_r <= param_merged[22:20];
+        end
+        PARAM_WAKE: wake_threshold_r <= param_merged[15:0];
         PARAM_PROFILES: begin
           if (profiles_taken) begin
             for (int k = 0; k < NUM_PROFILES; k++) begin
@@ -358,6 +379,19 @@ module cq_port_regs
     end
   end
 
+  // Count probes of lists in time and wakes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probes_r <= '0;
+      wakes_r  <= '0;
+    end else begin
+      if (i_probes_hit) begin
+        probes_r <= figure_sum(probes_r, 32'(i_list_probes));
+      end
+      wakes_r <= wakes_r + 32'(i_wake_hit);
+    end
+  end
+
   // Build the read views
   always_comb begin
     o_param_view = '0;
@@ -373,6 +407,8 @@ module cq_port_regs
     o_param_view[PARAM_QUIET_STATUS] = {29'd0, quiet_late_r, quiet_applied_r, quiet_armed_r};
     o_param_view[PARAM_FORECAST] = {fc_overhead_r, 10'd0, slot_log2_r, 3'd0, fc_enable_r};
     o_param_view[PARAM_SLOT_EPOCH] = {16'd0, slot_epoch_r};
+    o_param_view[PARAM_POWER] = {9'd0, sleep_log2_r, 1'b0, doze_log2_r, probe_size_r};
+    o_param_view[PARAM_WAKE] = {16'd0, wake_threshold_r};
     for (int k = 0; k < NUM_PROFILES; k++) begin
       o_param_view[PARAM_PROFILES][k*NIBBLE_W+:NIBBLE_W] = {
         1'b0, shadow_fec_r[k], shadow_shift_r[k]
@@ -410,6 +446,8 @@ module cq_port_regs
     o_util_view[UTIL_FC_REFUSED_UNBOUND] = fc_refused_unbound_r;
     o_util_view[UTIL_FC_REFUSED_DISABLED] = fc_refused_disabled_r;
     o_util_view[UTIL_FC_DROPPED_UNITS] = fc_dropped_units_r;
+    o_util_view[UTIL_PROBES] = probes_r;
+    o_util_view[UTIL_WAKES] = wakes_r;
   end
 
   // Drive the parameters
@@ -428,6 +466,10 @@ module cq_port_regs
     o_port_cfg.shift = active_shift_r;
     o_port_cfg.fec = active_fec_r;
     o_port_cfg.surplus_reserve = guarantee_r[25:16];
+    o_port_cfg.probe_size = probe_size_r;
+    o_port_cfg.doze_log2 = doze_log2_r;
+    o_port_cfg.sleep_log2 = sleep_log2_r;
+    o_port_cfg.wake_threshold = wake_threshold_r;
   end
 
   // Forecast parameters bypass the snapshot, the port enable included
@@ -482,6 +524,9 @@ module cq_port_regs
   ) && $stable(
       active_fec_r
   ));
+
+  // The probe size is never 0
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) probe_size_r != '0);
 
   // A cleared LATENCY_MAX with no latency to keep reads zero
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -47,6 +47,10 @@ module cq_regs
     input logic [1:0][PORT_FIGURE_W-1:0] i_list_used,
     input logic [1:0][PORT_FIGURE_W-1:0] i_list_idle,
     input logic [1:0][31:0] i_list_fc_dropped,
+    input logic [1:0] i_list_in_time,
+    input logic [1:0][COUNT_W-1:0] i_list_probes,
+    input logic [1:0] i_wake_event,
+    input logic [1:0][(NUM_PORTS > 2 ? $clog2(NUM_PORTS / 2) : 1)-1:0] i_wake_port,
     input cq_fc_events_t [NUM_PORTS-1:0] i_fc_events,
     input logic [NUM_PORTS-1:0] i_latency_valid,
     input logic [NUM_PORTS-1:0][31:0] i_latency,
@@ -104,6 +108,7 @@ NUM_PORTS / 2
 ONUS_PER_PORT
 )-1:0] o_onu_addr,
     output cq_onu_cfg_t o_onu_wdata,
+    output logic o_onu_mode,
     input cq_onu_cfg_t [1:0] i_onu_rdata,
 
     output logic                 o_index_valid,
@@ -124,7 +129,8 @@ ONUS_PER_PORT
 );
 
   localparam int PPE = NUM_PORTS / 2;
-  localparam int IRQ_W = 9;
+  localparam int PIE_W = PPE > 1 ? $clog2(PPE) : 1;
+  localparam int IRQ_W = 10;
   localparam int DATA_WORDS = TABLE_DATA_W / 32;
 
   // Global register words, address bits 7:2
@@ -148,10 +154,10 @@ ONUS_PER_PORT
   localparam logic [5:0] WORD_TBL_DATA4 = 6'd20;
   localparam logic [5:0] WORD_TBL_DATA7 = 6'd23;
 
-  // Identification, release 1.2
+  // Identification, release 1.3
   localparam logic [15:0] ID_PREFIX = 16'h4351;
   localparam logic [7:0] RELEASE_MAJOR = 8'd1;
-  localparam logic [7:0] RELEASE_MINOR = 8'd2;
+  localparam logic [7:0] RELEASE_MINOR = 8'd3;
   localparam logic [31:0] ID_VALUE = {ID_PREFIX, RELEASE_MAJOR, RELEASE_MINOR};
 
   typedef struct packed {
@@ -189,7 +195,7 @@ ONUS_PER_PORT
       result.in_param = 1'b1;
       result.port = param_port[PORT_W-1:0];
       result.word = {2'b00, offset};
-      result.mapped = (param_port < 5'(NUM_PORTS)) && (offset <= PARAM_PROFILES);
+      result.mapped = (param_port < 5'(NUM_PORTS)) && (offset <= PARAM_WAKE);
     end else if (address[11:10] == 2'b10) begin
       result.in_counter = 1'b1;
       result.port = counter_port[PORT_W-1:0];
@@ -199,7 +205,7 @@ ONUS_PER_PORT
       result.in_util = 1'b1;
       result.port = counter_port[PORT_W-1:0];
       result.word = {2'b00, offset};
-      result.mapped = (counter_port < 5'(NUM_PORTS)) && (offset <= UTIL_FC_DROPPED_UNITS);
+      result.mapped = (counter_port < 5'(NUM_PORTS)) && (offset <= UTIL_WAKES);
     end
     return result;
   endfunction
@@ -287,6 +293,11 @@ ONUS_PER_PORT
   logic [1:0][31:0] list_fc_dropped_r;
   logic [1:0] drop_any;
   logic [1:0] fc_drop_any;
+
+  // Probe counts of lists in time and wakes, registered on the way in
+  logic [NUM_PORTS-1:0] probes_hit_r;
+  logic [1:0][COUNT_W-1:0] list_probes_r;
+  logic [NUM_PORTS-1:0] wake_hit_r;
 
   // Read views, padded to the full port count and block size
   logic [MAX_PORTS-1:0][REG_BLOCK_WORDS-1:0][31:0] param_view;
@@ -402,7 +413,7 @@ ONUS_PER_PORT
     end else if (read_decode.in_counter) begin
       read_value = counter_view[read_decode.port][read_decode.word[3:0]];
     end else if (read_decode.in_util) begin
-      if (read_decode.word[REG_OFFSET_W-1:0] <= UTIL_FC_DROPPED_UNITS) begin
+      if (read_decode.word[REG_OFFSET_W-1:0] <= UTIL_WAKES) begin
         read_value = util_view[read_decode.port][read_decode.word[REG_OFFSET_W-1:0]];
       end
     end
@@ -441,11 +452,16 @@ ONUS_PER_PORT
       deferred_hit_r <= '0;
       list_hit_r <= '0;
       list_done_r <= '0;
+      probes_hit_r <= '0;
+      wake_hit_r <= '0;
     end else begin
       list_done_r <= i_list_done;
       for (int p = 0; p < NUM_PORTS; p++) begin
         deferred_hit_r[p] <= i_deferred_valid[p/PPE] && (i_deferred_port[p/PPE] == PORT_W'(p));
         list_hit_r[p] <= i_list_done[p/PPE] && (i_list_port[p/PPE] == PORT_W'(p));
+        probes_hit_r[p] <= i_list_done[p/PPE] && i_list_in_time[p/PPE] &&
+            (i_list_port[p/PPE] == PORT_W'(p));
+        wake_hit_r[p] <= i_wake_event[p/PPE] && (i_wake_port[p/PPE] == PIE_W'(p % PPE));
       end
     end
   end
@@ -459,6 +475,7 @@ ONUS_PER_PORT
     list_used_r       <= i_list_used;
     list_idle_r       <= i_list_idle;
     list_fc_dropped_r <= i_list_fc_dropped;
+    list_probes_r     <= i_list_probes;
   end
 
   always_comb begin
@@ -469,6 +486,7 @@ ONUS_PER_PORT
   end
 
   assign irq_set = {
+    |wake_hit_r,
     |fc_drop_any,
     |fc_late_any,
     |drop_any,
@@ -584,6 +602,7 @@ ONUS_PER_PORT
       .o_onu_re            (o_onu_re),
       .o_onu_addr          (o_onu_addr),
       .o_onu_wdata         (o_onu_wdata),
+      .o_onu_mode          (o_onu_mode),
       .i_onu_rdata         (i_onu_rdata),
       .o_index_valid       (o_index_valid),
       .o_index_port        (o_index_port),
@@ -633,6 +652,9 @@ ONUS_PER_PORT
         .i_list_used      (list_used_r[ENGINE]),
         .i_list_idle      (list_idle_r[ENGINE]),
         .i_list_fc_dropped(list_fc_dropped_r[ENGINE]),
+        .i_probes_hit     (probes_hit_r[p]),
+        .i_list_probes    (list_probes_r[ENGINE]),
+        .i_wake_hit       (wake_hit_r[p]),
         .i_fc_events      (i_fc_events[p]),
         .i_commit_taken   (i_commit_taken[p]),
         .i_pending_gap    (i_pending_gap[p]),
@@ -688,10 +710,12 @@ ONUS_PER_PORT
         profile_refused_r[p]);
   end
 
-  // A list hits at most one port of its engine
+  // A list or a wake hits at most one port of its engine, and probes count only with the list
   for (genvar e = 0; e < 2; e++) begin : g_list_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(list_hit_r[e*PPE+:PPE]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wake_hit_r[e*PPE+:PPE]));
   end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (probes_hit_r & ~list_hit_r) == '0);
 `endif
 
 endmodule
