@@ -51,6 +51,7 @@ NUM_PORTS / 2
 ONUS_PER_PORT
 )-1:0] o_onu_addr,
     output cq_onu_cfg_t o_onu_wdata,
+    output logic o_onu_mode,
     input cq_onu_cfg_t [1:0] i_onu_rdata,
 
     output logic                 o_index_valid,
@@ -79,6 +80,8 @@ ONUS_PER_PORT
   localparam int DATA_W = TABLE_DATA_W;
   localparam logic [UNIT_W-1:0] MAX_GRANT = UNIT_W'(max_grant(VARIANT));
   localparam int CHANNEL_ADDR_W = $clog2(FORECAST_CHANNELS);
+  localparam int MODE_LSB = 8;
+  localparam logic [1:0] MODE_REFUSED = 2'd3;
 
   // Result codes
   localparam logic [3:0] RESULT_DONE = 4'd0;
@@ -140,6 +143,8 @@ ONUS_PER_PORT
   logic is_map;
   logic is_onu_read;
   logic is_onu_write;
+  logic is_onu_mode;
+  logic mode_ok;
   logic is_deactivate;
   logic is_stats_read;
   logic is_stats_take;
@@ -244,18 +249,19 @@ ONUS_PER_PORT
   assign is_map = (table_r == TABLE_MAP) && (op_r != 2'd3);
   assign is_onu_read = (table_r == TABLE_ONU) && (op_r == 2'd0);
   assign is_onu_write = (table_r == TABLE_ONU) && (op_r == 2'd1);
+  assign is_onu_mode = (table_r == TABLE_ONU) && (op_r == 2'd2);
   assign is_deactivate = (table_r == TABLE_DEACTIVATE) && (op_r == 2'd1);
   assign is_stats_read = (table_r == TABLE_STATS) && (op_r == 2'd0);
   assign is_stats_take = (table_r == TABLE_STATS) && (op_r == 2'd1);
   assign known = is_shadow_read | is_shadow_write | is_active_read | is_state_read | is_map |
-      is_onu_read | is_onu_write | is_deactivate | is_stats_read | is_stats_take;
+      is_onu_read | is_onu_write | is_onu_mode | is_deactivate | is_stats_read | is_stats_take;
 
   // Check the port and the index against the build
   assign port_ok = {1'b0, port_r} < (PORT_W + 1)'(NUM_PORTS);
 
   always_comb begin
     index_ok = 1'b1;
-    if (is_onu_read || is_onu_write) begin
+    if (is_onu_read || is_onu_write || is_onu_mode) begin
       index_ok = {1'b0, index_r} < (LOCAL_W + 1)'(ONUS_PER_PORT);
     end else if (!is_map || map_op_nxt == MAP_INSERT) begin
       index_ok = {1'b0, index_r} < (LOCAL_W + 1)'(TCONTS_PER_PORT);
@@ -274,6 +280,9 @@ ONUS_PER_PORT
   end
 
   assign new_entry = cq_sla_t'(i_data[SLA_W-1:0]);
+
+  // Refuse the mode value 3
+  assign mode_ok = ~is_onu_mode | (i_data[MODE_LSB+:2] != MODE_REFUSED);
 
   // Check the forecast channel against the build
   assign channel_ok = ~new_entry.channel_valid |
@@ -395,7 +404,8 @@ ONUS_PER_PORT
         if (!init_ready) begin
           finish = 1'b1;
           result_nxt = RESULT_BUSY;
-        end else if (!known || !port_ok || !index_ok || (is_shadow_write && !channel_ok)) begin
+        end else if (!known || !port_ok || !index_ok || !mode_ok ||
+            (is_shadow_write && !channel_ok)) begin
           finish = 1'b1;
           result_nxt = RESULT_BAD_COMMAND;
         end else if (is_shadow_write && new_entry.fixed_size > MAX_GRANT) begin
@@ -416,7 +426,7 @@ ONUS_PER_PORT
         end else if (is_onu_write && shadow_busy) begin
           finish = 1'b1;
           result_nxt = RESULT_BUSY;
-        end else if (is_onu_write) begin
+        end else if (is_onu_write || is_onu_mode) begin
           state_nxt  = ST_ONU_READ;
           onu_we_nxt = 1'b1;
         end else if (is_stats_read || is_stats_take) begin
@@ -600,7 +610,14 @@ ONUS_PER_PORT
         result_nxt = RESULT_DONE;
         data_we = is_onu_read;
         data_value = DATA_W'({
-          onu_rdata.profile, 1'b0, onu_rdata.ploam_request, onu_rdata.shadow_profile
+          onu_rdata.wake,
+          2'd0,
+          onu_rdata.mode,
+          2'd0,
+          onu_rdata.profile,
+          1'b0,
+          onu_rdata.ploam_request,
+          onu_rdata.shadow_profile
         });
       end
 
@@ -670,7 +687,7 @@ ONUS_PER_PORT
       slot_wdata_r <= slot_wdata_nxt;
       onu_we_r <= onu_we_nxt;
       onu_re_r <= onu_re_nxt;
-      index_valid_r <= onu_we_nxt;
+      index_valid_r <= onu_we_nxt & ~is_onu_mode;
       if (state_r == ST_CHECK) begin
         onu_addr_r <= ONU_ADDR_W'({port_in_engine, index_r[OIDX_W-1:0]});
       end
@@ -730,10 +747,12 @@ ONUS_PER_PORT
   assign o_onu_we = {onu_we_r & engine_r, onu_we_r & ~engine_r};
   assign o_onu_re = {onu_re_r & engine_r, onu_re_r & ~engine_r};
   assign o_onu_addr = onu_addr_r;
+  assign o_onu_mode = onu_we_r & is_onu_mode;
   always_comb begin
     o_onu_wdata = '0;
     o_onu_wdata.shadow_profile = i_data[PROFILE_W-1:0];
     o_onu_wdata.ploam_request = i_data[PROFILE_W];
+    o_onu_wdata.mode = cq_onu_mode_e'(i_data[MODE_LSB+:2]);
   end
 
   // Tell the commit check the ONU's new shadow index
@@ -785,8 +804,13 @@ ONUS_PER_PORT
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_map_done[p] |-> o_map_req[p]);
   end
 
-  // An ONU write goes out with its index update, never in the commit window of its port
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_index_valid == (|o_onu_we));
+  // An ONU write goes out with its index update, never in the commit window of its port; a mode
+  // write has no index update, never carries the mode value 3 and is not checked for the window
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_index_valid == ((|o_onu_we) && !o_onu_mode));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_onu_mode |-> (|o_onu_we));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_onu_mode |-> o_onu_wdata.mode != cq_onu_mode_e'(MODE_REFUSED));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_CHECK && is_onu_write && onu_we_nxt |-> !shadow_busy);
 
