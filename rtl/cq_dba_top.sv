@@ -151,7 +151,13 @@ module cq_dba_top
   logic [1:0] onu_re;
   logic [ONU_ADDR_W-1:0] onu_addr;
   cq_onu_cfg_t onu_wdata;
+  logic onu_mode;
   cq_onu_cfg_t [1:0] onu_rdata;
+
+  // ONU wakes and probes of the engines
+  logic [1:0] wake_event;
+  logic [1:0][PIE_W-1:0] wake_port;
+  logic [1:0] done_in_time;
 
   // Engine results
   logic [1:0] copy_done;
@@ -177,6 +183,7 @@ module cq_dba_top
   logic [1:0][PORT_FIGURE_W-1:0] list_used;
   logic [1:0][PORT_FIGURE_W-1:0] list_idle;
   logic [1:0][31:0] list_fc_dropped;
+  logic [1:0][COUNT_W-1:0] list_probes;
 
   // Calendar reads and estimate passes of the engines
   logic [1:0] fc_rd_valid;
@@ -205,6 +212,7 @@ module cq_dba_top
   logic [1:0][PORT_FIGURE_W-1:0] list_used_r;
   logic [1:0][PORT_FIGURE_W-1:0] list_idle_r;
   logic [1:0][31:0] list_fc_dropped_r;
+  logic [1:0][COUNT_W-1:0] list_probes_r;
 
   // Per-port upstream wiring
   logic [NUM_PORTS-1:0] lookup_valid;
@@ -330,6 +338,10 @@ module cq_dba_top
       .i_list_used         (list_used_r),
       .i_list_idle         (list_idle_r),
       .i_list_fc_dropped   (list_fc_dropped_r),
+      .i_list_in_time      (done_in_time),
+      .i_list_probes       (list_probes_r),
+      .i_wake_event        (wake_event),
+      .i_wake_port         (wake_port),
       .i_fc_events         (fc_events),
       .i_latency_valid     (latency_valid),
       .i_latency           (latency),
@@ -364,6 +376,7 @@ module cq_dba_top
       .o_onu_re            (onu_re),
       .o_onu_addr          (onu_addr),
       .o_onu_wdata         (onu_wdata),
+      .o_onu_mode          (onu_mode),
       .i_onu_rdata         (onu_rdata),
       .o_index_valid       (index_valid),
       .o_index_port        (index_port),
@@ -451,6 +464,7 @@ module cq_dba_top
       .i_req_pop        (req_pop),
       .i_done           (list_done_r),
       .i_done_port      (list_port_r),
+      .o_done_in_time   (done_in_time),
       .o_obs_sync       (obs_sync),
       .o_obs_opens_cycle(obs_opens_cycle),
       .o_list_sync      (list_sync),
@@ -747,7 +761,10 @@ module cq_dba_top
         .i_onu_re         (onu_re[e]),
         .i_onu_addr       (onu_addr),
         .i_onu_wdata      (onu_wdata),
+        .i_onu_mode       (onu_mode),
         .o_onu_rdata      (onu_rdata[e]),
+        .o_wake_event     (wake_event[e]),
+        .o_wake_port      (wake_port[e]),
         .o_copy_done      (copy_done[e]),
         .o_copy_port      (copy_port[e]),
         .o_list_port      (list_port[e]),
@@ -766,6 +783,7 @@ module cq_dba_top
         .o_list_used      (list_used[e]),
         .o_list_idle      (list_idle[e]),
         .o_list_fc_dropped(list_fc_dropped[e]),
+        .o_list_probes    (list_probes[e]),
         .o_fc_rd_valid    (fc_rd_valid[e]),
         .o_fc_rd_port     (fc_rd_port[e]),
         .o_fc_rd_channel  (fc_rd_channel[e]),
@@ -843,6 +861,7 @@ module cq_dba_top
       list_used_r <= '0;
       list_idle_r <= '0;
       list_fc_dropped_r <= '0;
+      list_probes_r <= '0;
     end else begin
       list_port_r <= list_port;
       list_frame_r <= list_frame;
@@ -857,6 +876,7 @@ module cq_dba_top
       list_used_r <= list_used;
       list_idle_r <= list_idle;
       list_fc_dropped_r <= list_fc_dropped;
+      list_probes_r <= list_probes;
     end
   end
 
