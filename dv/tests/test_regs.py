@@ -20,8 +20,8 @@ MAX_GRANT = 16383
 DATA_W = 256
 DATA_WORDS = DATA_W // 32
 SLA_W = 106
-# Release 1.2
-ID_VALUE = 0x4351_0102
+# Release 1.3
+ID_VALUE = 0x4351_0103
 
 # Register addresses
 ID, CONFIG0, CONFIG1, STATUS = 0x000, 0x004, 0x008, 0x00C
@@ -32,8 +32,13 @@ GUARANTEE_DROPS = 0x38
 IRQ_GUARANTEE_DROP = 1 << 6
 IRQ_FORECAST_LATE = 1 << 7
 IRQ_FORECAST_DROP = 1 << 8
+IRQ_ONU_WAKE = 1 << 9
+IRQ_MISS = 1 << 0
 FORECAST, SLOT_EPOCH, GAPS01, GAPS23, PROFILES = 0x28, 0x2C, 0x10, 0x14, 0x30
+POWER, WAKE = 0x34, 0x38
+POWER_RESET = 0x0033_0008
 FC_RECORDS, FC_DROPPED_UNITS = 0x08, 0x20
+PROBES, WAKES = 0x24, 0x28
 
 # Table results
 RESULT_DONE, RESULT_BUSY, RESULT_FIXED_SIZE, RESULT_BAD_COMMAND = 0, 1, 5, 6
@@ -67,18 +72,43 @@ MAP_OK, MAP_FULL, MAP_DUPLICATE, MAP_NOT_FOUND = range(4)
 NUM_PROFILES = 4
 UNIT_W = 16
 SHIFT_W = 2
-# cq_port_cfg_t from its low end: SURPLUS_RESERVE, FEC enables, rate shifts, gaps
-CFG_FEC_LSB = 10
+# cq_port_cfg_t from its low end: wake threshold, sleep and doze exponents, probe size,
+# SURPLUS_RESERVE, FEC enables, rate shifts, gaps
+PROBE_LOG2_W = 3
+CFG_WAKE_LSB = 0
+CFG_SLEEP_LSB = CFG_WAKE_LSB + UNIT_W
+CFG_DOZE_LSB = CFG_SLEEP_LSB + PROBE_LOG2_W
+CFG_PROBE_LSB = CFG_DOZE_LSB + PROBE_LOG2_W
+CFG_FEC_LSB = CFG_PROBE_LSB + UNIT_W + 10
 CFG_SHIFT_LSB = CFG_FEC_LSB + NUM_PROFILES
 CFG_GAP_LSB = CFG_SHIFT_LSB + SHIFT_W * NUM_PROFILES
-# cq_onu_cfg_t: PLOAM request, active profile, shadow profile
-ONU_CFG_W = 5
+# cq_onu_cfg_t: PLOAM request, active profile, shadow profile, wake flag, mode
+ONU_CFG_W = 8
+ONU_AWAKE, ONU_DOZE, ONU_SLEEP = range(3)
 # XGS-PON takes rate shift 0 only
 SHIFT_MAX = 0
 
 
-def onu_cfg(shadow=0, active=0, ploam=0):
-    return shadow << 3 | active << 1 | ploam
+def onu_cfg(shadow=0, active=0, ploam=0, mode=0, wake=0):
+    return mode << 6 | wake << 5 | shadow << 3 | active << 1 | ploam
+
+
+def onu_fields(value):
+    """(shadow, active, ploam, mode, wake) of a cq_onu_cfg_t value."""
+    return (value >> 3 & 3, value >> 1 & 3, value & 1, value >> 6 & 3, value >> 5 & 1)
+
+
+def onu_data0(shadow=0, active=0, ploam=0, mode=0, wake=0):
+    """TBL_DATA0 of a table 4 read as the specification lays it out."""
+    return shadow | ploam << 2 | active << 4 | mode << 8 | wake << 12
+
+
+def power_fields(dut, port):
+    """(probe size, doze exponent, sleep exponent, wake threshold) driven to the port."""
+    width = len(dut.o_port_cfg) // NUM_PORTS
+    value = field(int(dut.o_port_cfg.value), port, width)
+    return (value >> CFG_PROBE_LSB & 0xFFFF, value >> CFG_DOZE_LSB & 7,
+            value >> CFG_SLEEP_LSB & 7, value >> CFG_WAKE_LSB & 0xFFFF)
 
 
 def profiles_word(profiles):
@@ -171,7 +201,8 @@ class Bench:
                      "i_commit_scaled", "i_irq_refused", "i_irq_scaled", "i_shadow_busy",
                      "i_slot_done", "i_slot_rdata", "i_map_done", "i_map_status", "i_map_index",
                      "i_onu_rdata", "i_fc_events", "i_list_fc_dropped", "i_commit_taken",
-                     "i_pending_gap", "i_pending_shift", "i_pending_fec"]:
+                     "i_pending_gap", "i_pending_shift", "i_pending_fec", "i_list_in_time",
+                     "i_list_probes", "i_wake_event", "i_wake_port"]:
             getattr(dut, name).value = 0
         dut.i_rst_n.value = 0
         await Timer(1, "ns")
@@ -313,7 +344,9 @@ class Bench:
                 pending[port] = None
             dut.i_map_done.value = done
 
-    # ONU config answers in the clock cycle after the read, garbage otherwise
+    # ONU config answers in the clock cycle after the read, garbage otherwise; a write keeps the
+    # fields as the packer does: a mode write takes the mode and clears the wake flag, any other
+    # write takes the shadow profile index and the PLOAM request
     async def onu_responder(self):
         dut = self.dut
         answer = [None, None]
@@ -330,8 +363,16 @@ class Bench:
                 answer[engine] = None
                 if writes >> engine & 1:
                     wdata = int(dut.o_onu_wdata.value)
-                    self.onu_cfg[(engine, address)] = wdata
-                    self.onu_writes.append((engine, address, wdata))
+                    mode_write = int(dut.o_onu_mode.value)
+                    shadow, active, ploam, mode, wake = onu_fields(
+                        self.onu_cfg.get((engine, address), 0))
+                    new_shadow, _, new_ploam, new_mode, _ = onu_fields(wdata)
+                    if mode_write:
+                        self.onu_cfg[(engine, address)] = onu_cfg(shadow, active, ploam, new_mode)
+                    else:
+                        self.onu_cfg[(engine, address)] = onu_cfg(new_shadow, active, new_ploam,
+                                                                  mode, wake)
+                    self.onu_writes.append((engine, address, wdata, mode_write))
                 if reads >> engine & 1:
                     answer[engine] = self.onu_cfg.get((engine, address), 0)
             dut.i_onu_rdata.value = rdata
@@ -410,14 +451,15 @@ async def test_identity_and_reset_values(dut):
         dut._log.info("checking reset values of port %d", port)
         expected = {0x00: 0, 0x04: 0x10000080, 0x08: 0x04000400, 0x0C: 0x04080000, 0x10: 0,
                     0x14: 0, 0x18: 32 << 16 | FRAME, 0x1C: 0, 0x20: 0, 0x24: 0, FORECAST: 0,
-                    SLOT_EPOCH: 0, PROFILES: 0}
+                    SLOT_EPOCH: 0, PROFILES: 0, POWER: POWER_RESET, WAKE: 0}
         for offset, value in expected.items():
             got = await bench.read_ok(param(port, offset))
             assert got == value, f"port {port} offset 0x{offset:02x}: 0x{got:08x} != 0x{value:08x}"
         for offset in range(0, GUARANTEE_DROPS + 4, 4):
             assert await bench.read_ok(counter(port, offset)) == 0
-        for offset in range(0x00, FC_DROPPED_UNITS + 4, 4):
+        for offset in range(0x00, WAKES + 4, 4):
             assert await bench.read_ok(utilization(port, offset)) == 0
+        assert power_fields(dut, port) == (8, 3, 3, 0), "low-power parameters after reset"
     assert int(dut.o_guar_cap.value) == FRAME | FRAME << 16
     assert int(dut.o_fc_cfg.value) == 0, "forecast parameters not zero after reset"
 
@@ -461,10 +503,11 @@ async def test_read_write_strobes_and_errors(dut):
 
     # Unmapped addresses and absent ports
     dut._log.info("checking unmapped addresses")
-    for address in [0x028, 0x02C, 0x060, 0x0FC, param(0, 0x34), param(1, 0x3C),
+    for address in [0x028, 0x02C, 0x060, 0x0FC, param(0, 0x3C), param(1, 0x3C),
                     param(NUM_PORTS, 0), param(NUM_PORTS, FORECAST), param(15, 0), 0x500, 0x7FC,
                     counter(0, 0x3C), counter(NUM_PORTS, 0), counter(15, 0x34),
-                    utilization(0, 0x24), utilization(1, 0x3C), utilization(NUM_PORTS, 0),
+                    utilization(0, 0x2C), utilization(1, 0x3C), utilization(NUM_PORTS, 0),
+                    utilization(NUM_PORTS, WAKES),
                     utilization(NUM_PORTS, FC_RECORDS), utilization(15, 0x04), 0xFFC]:
         value, resp = await bench.read(address)
         assert resp == AxiResp.SLVERR, f"read of 0x{address:03x} answered {resp}"
@@ -821,7 +864,7 @@ async def test_table_commands(dut):
     for table, op, cmd_port, cmd_index in [(6, 2, 0, 0), (6, 3, 0, 0), (6, 0, 0, TCONTS_PER_PORT),
                                            (7, 0, 0, 0), (1, 1, 0, 0),
                                            (2, 1, 0, 0), (3, 3, 0, 0), (5, 0, 0, 0),
-                                           (4, 2, 0, 0), (0, 0, NUM_PORTS, 0),
+                                           (4, 3, 0, 0), (0, 0, NUM_PORTS, 0),
                                            (0, 0, 0, TCONTS_PER_PORT), (4, 0, 0, ONUS_PER_PORT),
                                            (3, 1, 0, TCONTS_PER_PORT)]:
         result, _ = await bench.command(table, op, cmd_port, cmd_index)
@@ -862,7 +905,7 @@ async def test_table_commands(dut):
     dut._log.info("ONU config")
     result, _ = await bench.command(4, 1, port, 3, 0b110)
     onu_address = ((port % PPE) << OIDX_W | 3) if PPE > 1 else 3
-    assert result == 0 and bench.onu_writes == [(engine, onu_address, onu_cfg(2, 0, 1))]
+    assert result == 0 and bench.onu_writes == [(engine, onu_address, onu_cfg(2, 0, 1), 0)]
     assert bench.index_log == [(port, 3, 2)], f"index updates {bench.index_log}"
     result, _ = await bench.command(4, 0, port, 3, 0)
     assert result == 0 and await bench.data() == 0b110
@@ -877,7 +920,7 @@ async def test_table_commands(dut):
     assert result == RESULT_BUSY and bench.onu_writes == [] and bench.index_log == []
     dut.i_shadow_busy.value = 1 << (1 - port) if NUM_PORTS == 2 else 0
     result, _ = await bench.command(4, 1, port, 4, 0b011)
-    assert result == 0 and bench.onu_writes == [(engine, onu_address + 1, onu_cfg(3, 0, 0))]
+    assert result == 0 and bench.onu_writes == [(engine, onu_address + 1, onu_cfg(3, 0, 0), 0)]
     assert bench.index_log == [(port, 4, 3)]
     dut.i_shadow_busy.value = 0
 
@@ -912,12 +955,15 @@ async def test_command_timing_and_busy(dut):
     await bench.start(init_done=0)
     result, _ = await bench.command(0, 0, 0, 0)
     assert result == 1 and bench.slot_log == []
+    result, _ = await bench.command(4, 2, 0, 0, ONU_DOZE << 8)
+    assert result == RESULT_BUSY and bench.onu_writes == [], "mode write taken during init"
     dut.i_init_done.value = 1
 
     # Slots answer in exactly 16 clock cycles
     bench.slot_delay = (16, 16)
     longest = 0
-    for table, op in [(0, 0), (0, 1), (1, 0), (2, 0), (3, 0), (4, 0), (4, 1), (6, 0), (6, 1)]:
+    for table, op in [(0, 0), (0, 1), (1, 0), (2, 0), (3, 0), (4, 0), (4, 1), (4, 2), (6, 0),
+                      (6, 1)]:
         result, cycles = await bench.command(table, op, 0, 1, sla_entry(fixed_size=1))
         assert result in (0, 4)
         longest = max(longest, cycles)
@@ -1141,7 +1187,7 @@ async def test_forecast_counters_and_interrupts(dut):
 
     # Interrupt enable of the new bits
     await bench.write_ok(IRQ_ENABLE, 0xFFFFFFFF)
-    assert await bench.read_ok(IRQ_ENABLE) == 0x1FF
+    assert await bench.read_ok(IRQ_ENABLE) == 0x3FF
     await bench.write_ok(IRQ_ENABLE, IRQ_FORECAST_LATE)
     await FallingEdge(dut.i_clk)
     assert int(dut.o_irq.value) == 1
@@ -1407,3 +1453,256 @@ async def test_profile_registers(dut):
     assert cfg_profiles(0) == ([0] * 4, [0] * 4, [0] * 4)
     assert cfg_profiles(1) == (gaps[1], [0] * 4, fecs[1])
     assert shadow_profiles(1) == ([0x10, 0x200, 0x400, 0x30], [0] * 4, [1, 0, 1, 0])
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_power_registers(dut):
+    """POWER and WAKE fields, strobes, a probe size of 0 stored as 1, and the parameters driven."""
+    bench = Bench(dut)
+    await bench.start()
+
+    # Writable fields only, the other port untouched
+    await bench.write_ok(param(1, POWER), 0xFFFFFFFF)
+    assert await bench.read_ok(param(1, POWER)) == 0x0077FFFF
+    assert power_fields(dut, 1) == (0xFFFF, 7, 7, 0)
+    await bench.write_ok(param(1, WAKE), 0xFFFFFFFF)
+    assert await bench.read_ok(param(1, WAKE)) == 0xFFFF
+    assert power_fields(dut, 1) == (0xFFFF, 7, 7, 0xFFFF)
+    assert await bench.read_ok(param(0, POWER)) == POWER_RESET
+    assert await bench.read_ok(param(0, WAKE)) == 0
+    assert power_fields(dut, 0) == (8, 3, 3, 0), "the other port's parameters changed"
+
+    # A probe size of 0 is stored as 1, the exponents as written
+    dut._log.info("checking the probe size of 0")
+    await bench.write_ok(param(1, POWER), 0x0025_0000)
+    assert await bench.read_ok(param(1, POWER)) == 0x0025_0001
+    assert power_fields(dut, 1) == (1, 5, 2, 0xFFFF)
+    await bench.write_ok(param(1, POWER), 0x0012_0040)
+    assert await bench.read_ok(param(1, POWER)) == 0x0012_0040
+    assert power_fields(dut, 1) == (0x40, 2, 1, 0xFFFF)
+
+    # Strobes: the exponents alone, then the probe size's bytes, merged before the zero check
+    dut._log.info("checking strobes")
+    await bench.master.write(param(1, POWER) + 2, b"\x64")
+    assert await bench.read_ok(param(1, POWER)) == 0x0064_0040
+    await bench.master.write(param(1, POWER) + 1, b"\x12")
+    assert await bench.read_ok(param(1, POWER)) == 0x0064_1240
+    await bench.master.write(param(1, POWER), b"\x00")
+    assert await bench.read_ok(param(1, POWER)) == 0x0064_1200, "a merged size above 0 changed"
+    await bench.master.write(param(1, POWER), b"\x00\x00")
+    assert await bench.read_ok(param(1, POWER)) == 0x0064_0001
+    assert power_fields(dut, 1) == (1, 4, 6, 0xFFFF)
+    await bench.master.write(param(1, WAKE) + 1, b"\x0A")
+    assert await bench.read_ok(param(1, WAKE)) == 0x0AFF
+    await bench.master.write(param(1, WAKE) + 2, b"\x55\x55")
+    assert await bench.read_ok(param(1, WAKE)) == 0x0AFF
+    assert power_fields(dut, 1) == (1, 4, 6, 0x0AFF)
+
+    # Random full writes read back as the fields give them
+    for _ in range(20):
+        port = random.randrange(NUM_PORTS)
+        value = random.getrandbits(32)
+        size = value & 0xFFFF or 1
+        await bench.write_ok(param(port, POWER), value)
+        assert await bench.read_ok(param(port, POWER)) == value & 0x0077_0000 | size
+        threshold = random.getrandbits(32)
+        await bench.write_ok(param(port, WAKE), threshold)
+        assert await bench.read_ok(param(port, WAKE)) == threshold & 0xFFFF
+        assert power_fields(dut, port) == (size, value >> 16 & 7, value >> 20 & 7,
+                                           threshold & 0xFFFF)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_lowpower_counters(dut):
+    """WAKES per engine and port, IRQ.ONU_WAKE, PROBES only for lists in time."""
+    bench = Bench(dut)
+    await bench.start()
+    pie_w = max(PPE - 1, 0).bit_length() or 1
+    probes = [0] * NUM_PORTS
+    wakes = [0] * NUM_PORTS
+
+    async def check_counts():
+        for port in range(NUM_PORTS):
+            got = await bench.read_ok(utilization(port, PROBES))
+            assert got == probes[port], f"PROBES of port {port}: {got} != {probes[port]}"
+            got = await bench.read_ok(utilization(port, WAKES))
+            assert got == wakes[port], f"WAKES of port {port}: {got} != {wakes[port]}"
+
+    async def wake(events):
+        """One clock cycle of wake pulses, events a list of (engine, port in engine)."""
+        event = 0
+        ports = 0
+        for engine, local in events:
+            event |= 1 << engine
+            ports |= local << (pie_w * engine)
+            wakes[engine * PPE + local] += 1
+        await FallingEdge(dut.i_clk)
+        dut.i_wake_event.value = event
+        dut.i_wake_port.value = ports
+        await FallingEdge(dut.i_clk)
+        dut.i_wake_event.value = 0
+        dut.i_wake_port.value = random.getrandbits(2 * pie_w)
+
+    # A wake port without its event counts nothing
+    dut.i_wake_port.value = (1 << (2 * pie_w)) - 1
+    for _ in range(3):
+        await FallingEdge(dut.i_clk)
+    await check_counts()
+    assert await bench.read_ok(IRQ_STATUS) == 0
+
+    # Wakes of both engines in one clock cycle count for both ports
+    dut._log.info("checking wakes")
+    await wake([(0, 0)])
+    await wake([(1, PPE - 1)])
+    await wake([(0, PPE - 1), (1, 0)])
+    for _ in range(5):
+        await wake([(engine, random.randrange(PPE)) for engine in range(2)
+                    if random.random() < 0.7])
+    await check_counts()
+    assert await bench.read_ok(IRQ_STATUS) == IRQ_ONU_WAKE
+    await bench.write_ok(IRQ_STATUS, IRQ_ONU_WAKE)
+    assert await bench.read_ok(IRQ_STATUS) == 0
+    await bench.write_ok(utilization(0, WAKES), 0)
+    await check_counts()
+
+    # A wake raises the interrupt in the same clock cycle as a miss pulsed alike
+    async def irq_delay(name, value):
+        await bench.write_ok(IRQ_STATUS, 0xFFFFFFFF)
+        await FallingEdge(dut.i_clk)
+        getattr(dut, name).value = value
+        if name == "i_wake_event":
+            dut.i_wake_port.value = 0
+        cycles = 0
+        while not int(dut.o_irq.value):
+            await FallingEdge(dut.i_clk)
+            getattr(dut, name).value = 0
+            cycles += 1
+            assert cycles < 10, f"no interrupt from {name}"
+        return cycles
+
+    await bench.write_ok(IRQ_ENABLE, IRQ_ONU_WAKE | IRQ_MISS)
+    events_w = 9
+    miss_cycles = await irq_delay("i_events", 1 << (events_w - 1))
+    wake_cycles = await irq_delay("i_wake_event", 0b01)
+    wakes[0] += 1
+    assert wake_cycles == miss_cycles, \
+        f"IRQ.ONU_WAKE after {wake_cycles} clock cycles, an event's after {miss_cycles}"
+    await bench.write_ok(IRQ_STATUS, 0xFFFFFFFF)
+    await bench.write_ok(IRQ_ENABLE, 0)
+
+    # Probes add with the list's done only when it finished in time
+    dut._log.info("checking probe counts")
+
+    async def list_done(engines, in_time, counts, ports):
+        value = 0
+        port_value = 0
+        for engine in range(2):
+            value |= counts[engine] << (10 * engine)
+            port_value |= ports[engine] << (4 * engine)
+        dut.i_list_probes.value = value
+        dut.i_list_port.value = port_value
+        await FallingEdge(dut.i_clk)
+        dut.i_list_done.value = engines
+        dut.i_list_in_time.value = in_time
+        await FallingEdge(dut.i_clk)
+        dut.i_list_done.value = 0
+        dut.i_list_in_time.value = 0
+        for engine in range(2):
+            if engines >> engine & 1 and in_time >> engine & 1:
+                probes[ports[engine]] += counts[engine]
+
+    await list_done(0b01, 0b01, [5, 0], [0, PPE])
+    await list_done(0b10, 0b00, [0, 9], [0, PPE])
+    await list_done(0b11, 0b10, [3, 7], [0, NUM_PORTS - 1])
+    await list_done(0b11, 0b11, [512, 1], [PPE - 1, PPE])
+    await list_done(0b00, 0b11, [100, 100], [0, PPE])
+    await check_counts()
+    assert await bench.read_ok(IRQ_STATUS) == 0, "probes raised an interrupt"
+
+    # Past the lower half of the counter, with random in-time flags
+    for step in range(320):
+        engines = random.choice([0b01, 0b10, 0b11])
+        in_time = random.getrandbits(2) | (0b11 if step % 3 else 0)
+        await list_done(engines, in_time, [random.randint(400, 512) for _ in range(2)],
+                        [random.randrange(PPE), PPE + random.randrange(PPE)])
+    dut._log.info("PROBES reached %s", probes)
+    assert max(probes) > 0xFFFF, "the counts never left the lower half"
+    await check_counts()
+    await bench.write_ok(utilization(1, PROBES), 0)
+    await check_counts()
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_onu_mode_commands(dut):
+    """Table 4 operation 2 writes the mode alone, refuses 3, ignores the commit window."""
+    bench = Bench(dut)
+    await bench.start()
+    port = NUM_PORTS - 1
+    engine = port // PPE
+
+    def address(onu):
+        return ((port % PPE) << OIDX_W | onu) if PPE > 1 else onu
+
+    # A read returns every field
+    bench.onu_cfg[(engine, address(6))] = onu_cfg(shadow=1, active=3, ploam=1, mode=ONU_SLEEP,
+                                                  wake=1)
+    result, _ = await bench.command(4, 0, port, 6, 0xFFFFFFFF)
+    assert result == RESULT_DONE
+    assert await bench.data() == onu_data0(1, 3, 1, ONU_SLEEP, 1) == 0x1235
+
+    # Each mode is written alone and clears the wake flag, without an index update
+    dut._log.info("mode writes")
+    for mode in (ONU_DOZE, ONU_AWAKE, ONU_SLEEP, ONU_DOZE):
+        bench.onu_cfg[(engine, address(6))] = onu_cfg(1, 3, 1, bench.onu_cfg[(engine, address(6))]
+                                                      >> 6 & 3, 1)
+        result, _ = await bench.command(4, 2, port, 6, mode << 8 | 0xFFFFFCFF)
+        assert result == RESULT_DONE
+        assert [(e, a, w >> 6 & 3, m) for e, a, w, m in bench.onu_writes] == \
+            [(engine, address(6), mode, 1)], f"mode {mode}: writes {bench.onu_writes}"
+        assert bench.index_log == [] and bench.sum_log == [] and bench.slot_log == []
+        result, _ = await bench.command(4, 0, port, 6)
+        assert result == RESULT_DONE and await bench.data() == onu_data0(1, 3, 1, mode, 0)
+
+    # The mode value 3 answers bad command and writes nothing
+    result, _ = await bench.command(4, 2, port, 6, 3 << 8)
+    assert result == RESULT_BAD_COMMAND and bench.onu_writes == [] and bench.index_log == []
+    result, _ = await bench.command(4, 0, port, 6)
+    assert await bench.data() == onu_data0(1, 3, 1, ONU_DOZE, 0)
+
+    # A mode write in the port's commit window is taken, a profile write is not
+    dut._log.info("mode write in the commit window")
+    dut.i_shadow_busy.value = 1 << port
+    result, _ = await bench.command(4, 2, port, 7, ONU_SLEEP << 8 | 0b111)
+    assert result == RESULT_DONE
+    assert [(e, a, w >> 6 & 3, m) for e, a, w, m in bench.onu_writes] == \
+        [(engine, address(7), ONU_SLEEP, 1)]
+    result, _ = await bench.command(4, 1, port, 7, 0b111)
+    assert result == RESULT_BUSY and bench.onu_writes == []
+    dut.i_shadow_busy.value = 0
+    result, _ = await bench.command(4, 0, port, 7)
+    assert await bench.data() == onu_data0(0, 0, 0, ONU_SLEEP, 0)
+
+    # A profile write with mode bits set leaves the mode, and is not a mode write
+    result, _ = await bench.command(4, 1, port, 7, 3 << 8 | 0b110)
+    assert result == RESULT_DONE and [m for _, _, _, m in bench.onu_writes] == [0]
+    assert bench.index_log == [(port, 7, 2)]
+    result, _ = await bench.command(4, 0, port, 7)
+    assert await bench.data() == onu_data0(2, 0, 1, ONU_SLEEP, 0)
+
+    # Range checks as for a profile write
+    for cmd_port, cmd_index in [(NUM_PORTS, 0), (15, 0), (port, ONUS_PER_PORT), (0, 1023)]:
+        result, _ = await bench.command(4, 2, cmd_port, cmd_index, ONU_DOZE << 8)
+        assert result == RESULT_BAD_COMMAND and bench.onu_writes == [], \
+            f"mode write of port {cmd_port} ONU {cmd_index}: {result}"
+
+    # A mode write takes no longer than a profile write
+    durations = {}
+    for op, data in ((1, 0b001), (2, ONU_DOZE << 8)):
+        cycles = []
+        for _ in range(4):
+            result, taken = await bench.command(4, op, port, 3, data)
+            assert result == RESULT_DONE
+            cycles.append(taken)
+        durations[op] = min(cycles)
+    dut._log.info("profile write %d, mode write %d clock cycles", durations[1], durations[2])
+    assert durations[2] <= durations[1]
