@@ -23,7 +23,7 @@
 #define CQ_COMMIT_REFUSED       0x048u
 #define CQ_COMMIT_SCALED        0x04Cu
 
-#define CQ_ID_VALUE             0x43510102u
+#define CQ_ID_VALUE             0x43510103u
 #define CQ_ID_PREFIX(v)         (((v) >> 16) & 0xFFFFu)
 #define CQ_ID_MAJOR(v)          (((v) >> 8) & 0xFFu)
 #define CQ_ID_MINOR(v)          ((v) & 0xFFu)
@@ -48,6 +48,7 @@
 #define CQ_IRQ_GUARANTEE_DROP   (1u << 6)
 #define CQ_IRQ_FORECAST_LATE    (1u << 7)
 #define CQ_IRQ_FORECAST_DROP    (1u << 8)
+#define CQ_IRQ_ONU_WAKE         (1u << 9)
 
 /* Table command */
 #define CQ_TBL_SLA_SHADOW       0u
@@ -60,6 +61,7 @@
 
 #define CQ_OP_READ              0u
 #define CQ_OP_WRITE             1u
+#define CQ_OP_WRITE_MODE        2u
 #define CQ_OP_LOOKUP            0u
 #define CQ_OP_INSERT            1u
 #define CQ_OP_DELETE            2u
@@ -87,12 +89,21 @@
 #define CQ_MAP_INDEX(v)         (((v) >> 16) & 0x3FFu)
 #define CQ_MAP_FOUND            (1u << 31)
 
-/* ONU config in TBL_DATA0: a write sets the shadow profile index and the PLOAM request, a read
-   also returns the profile index in force */
+/* ONU config in TBL_DATA0: a write sets the shadow profile index and the PLOAM request, a mode
+   write (CQ_OP_WRITE_MODE) sets the mode alone and clears the wake flag, a read also returns the
+   profile index in force, the mode and the wake flag */
 #define CQ_ONU_PROFILE(p)       ((uint32_t)(p) & 0x3u)
 #define CQ_ONU_PLOAM_REQUEST    (1u << 2)
 #define CQ_ONU_SHADOW_PROFILE(v) ((v) & 0x3u)
 #define CQ_ONU_ACTIVE_PROFILE(v) (((v) >> 4) & 0x3u)
+#define CQ_ONU_MODE(m)          (((uint32_t)(m) & 0x3u) << 8)
+#define CQ_ONU_MODE_OF(v)       (((v) >> 8) & 0x3u)
+#define CQ_ONU_WAKE             (1u << 12)
+
+/* ONU modes; the value 3 is refused with bad command */
+#define CQ_ONU_AWAKE            0u
+#define CQ_ONU_DOZE             1u
+#define CQ_ONU_SLEEP            2u
 
 #define CQ_COMMIT_CHECKING      (1u << 31)
 
@@ -111,6 +122,8 @@
 #define CQ_PORT_FORECAST(p)     (CQ_PORT_BASE(p) + 0x28u)
 #define CQ_PORT_SLOT_EPOCH(p)   (CQ_PORT_BASE(p) + 0x2Cu)
 #define CQ_PORT_PROFILES(p)     (CQ_PORT_BASE(p) + 0x30u)
+#define CQ_PORT_POWER(p)        (CQ_PORT_BASE(p) + 0x34u)
+#define CQ_PORT_WAKE(p)         (CQ_PORT_BASE(p) + 0x38u)
 
 #define CQ_PORT_CTRL_ENABLE     (1u << 0)
 #define CQ_PORT_CTRL_CYCLE_LOG2(n) (((uint32_t)(n) & 0x3u) << 4)
@@ -123,6 +136,17 @@
 #define CQ_FORECAST_SLOT_LOG2(n) (((uint32_t)(n) & 0x3u) << 4)
 #define CQ_FORECAST_OVERHEAD(n) (((uint32_t)(n) & 0xFFFFu) << 16)
 #define CQ_SLOT_EPOCH_FRAME(n)  ((uint32_t)(n) & 0xFFFFu)
+
+/* Low power: POWER holds the probe size in units (a write of 0 stores 1) and the doze and sleep
+   exponents, WAKE the wake threshold in units */
+#define CQ_POWER_RESET          0x00330008u
+#define CQ_POWER_PROBE_SIZE(n)  ((uint32_t)(n) & 0xFFFFu)
+#define CQ_POWER_DOZE_LOG2(n)   (((uint32_t)(n) & 0x7u) << 16)
+#define CQ_POWER_SLEEP_LOG2(n)  (((uint32_t)(n) & 0x7u) << 20)
+#define CQ_POWER_PROBE_SIZE_OF(v) ((v) & 0xFFFFu)
+#define CQ_POWER_DOZE_LOG2_OF(v) (((v) >> 16) & 0x7u)
+#define CQ_POWER_SLEEP_LOG2_OF(v) (((v) >> 20) & 0x7u)
+#define CQ_WAKE_THRESHOLD(n)    ((uint32_t)(n) & 0xFFFFu)
 
 /* Burst profiles: GAPS01, GAPS23 and PROFILES are shadow figures that take effect with the commit */
 #define CQ_GAPS_VALUE(low, high) (((uint32_t)(low) & 0xFFFFu) | (((uint32_t)(high) & 0xFFFFu) << 16))
@@ -202,6 +226,8 @@ static inline uint64_t cq_onu_overhead(uint32_t variant, uint32_t gap, uint32_t 
 #define CQ_FC_REFUSED_UNBOUND(p) (CQ_UTIL_BASE(p) + 0x18u)
 #define CQ_FC_REFUSED_DISABLED(p) (CQ_UTIL_BASE(p) + 0x1Cu)
 #define CQ_FC_DROPPED_UNITS(p)  (CQ_UTIL_BASE(p) + 0x20u)
+#define CQ_PROBES(p)            (CQ_UTIL_BASE(p) + 0x24u)
+#define CQ_WAKES(p)             (CQ_UTIL_BASE(p) + 0x28u)
 
 /* Statistics entry: granted, used and idle units, 48 bits each, one pair of table data words each */
 #define CQ_STATS_MASK           0xFFFFFFFFFFFFull
@@ -237,5 +263,21 @@ static inline void cq_sla_set_channel(uint32_t data[4], uint32_t channel_valid, 
 {
   data[3] = (data[3] & ~0x3F8u) | ((channel_valid & 1u) << 3) | ((channel & 0x3Fu) << 4);
 }
+
+/* Probe bit of an SLA entry at bit 106: the T-CONT is probed while its ONU is in low power */
+#define CQ_SLA_PROBE            (1u << 10)
+
+static inline void cq_sla_set_probe(uint32_t data[4], uint32_t probe)
+{
+  data[3] = (data[3] & ~CQ_SLA_PROBE) | ((probe & 1u) << 10);
+}
+
+/* Low-power flags of a T-CONT state entry, bits 233:229, in table data word 7 */
+#define CQ_STATE_LP_WORD        7u
+#define CQ_STATE_LP_LAST        (1u << 5)
+#define CQ_STATE_LP_PRIOR       (1u << 6)
+#define CQ_STATE_LP_CYCLE       (1u << 7)
+#define CQ_STATE_AWAKE_CYCLE    (1u << 8)
+#define CQ_STATE_LP_EDGE        (1u << 9)
 
 #endif
