@@ -234,6 +234,11 @@ shift 0 and FEC off. It takes ``i_pending_*`` in the clock cycle of
 commit. The snapshot of that sync already holds the pending set, because
 ``cq_frame_seq`` selects it itself (see Frame sequencer).
 
+Each ``cq_port_regs`` also holds ``POWER`` and ``WAKE``, which drive
+``o_port_cfg[P].probe_size``, ``.doze_log2``, ``.sleep_log2`` and
+``.wake_threshold`` and reach the engines through the snapshot. A ``POWER``
+write whose merged probe size, after the byte strobes, is 0 stores 1.
+
 The list figures of both engines (``i_list_done``, ``i_list_port``,
 ``i_list_granted``, ``i_list_capacity``, ``i_list_dropped`` and the deferred
 count) are registered once inside ``cq_regs``, with the port they hit
@@ -245,11 +250,17 @@ same way. Both counters add the figure in two halves of 16 bits, the upper
 half formed for both carries in, because a 32-bit carry chain behind the
 list's hit left too little of the clock cycle. A write to ``LATENCY_MAX``
 clears it in the next clock cycle, and a latency that arrives in the clock
-cycle of the write is kept.
+cycle of the write is kept. ``i_list_probes`` (``COUNT_W`` bits) adds to
+``PROBES`` in the same way, but only when the done comes with
+``i_list_in_time`` (the sequencer's ``o_done_in_time``), and raises nothing.
 
 The port events (``cq_port_events_t``) and the replaced requests are
 registered once inside ``cq_regs`` too, so every event counts and raises its
-interrupt one clock cycle after its pulse. A miss, an overrun and a replaced
+interrupt one clock cycle after its pulse. The wakes of both engines
+(``i_wake_event[2]`` with ``i_wake_port[2]``, the port in the engine) are
+registered in the same way with the port they hit decoded, so two engines
+can wake ONUs of two ports in one clock cycle. Each counts in its port's
+``WAKES`` and sets ``IRQ.ONU_WAKE``. A miss, an overrun and a replaced
 request come straight from the frame sync inputs, and with the counters'
 carry chains behind them they left too little of the clock cycle.
 
@@ -300,6 +311,13 @@ word offsets of the three blocks are named in ``cq_pkg``.
    * - ``i_list_fc_dropped``
      - in
      - registered dropped forecast units of the port's engine, 32 bits
+   * - ``i_probes_hit``, ``i_list_probes``
+     - in
+     - registered list done in time that is this port's, and the probe count
+       of the port's engine
+   * - ``i_wake_hit``
+     - in
+     - registered wake of an ONU of this port, pulse
    * - ``i_fc_events``
      - in
      - the port's forecast event pulses (``cq_fc_events_t``)
@@ -324,7 +342,7 @@ word offsets of the three blocks are named in ``cq_pkg``.
      - ``REG_BLOCK_WORDS`` (16) read words of each block, zero where unmapped
    * - ``o_util_view``
      - out
-     - ``UTIL_WORDS`` (9) read words of the utilization block
+     - ``UTIL_WORDS`` (11) read words of the utilization block
 
 The table access engine runs one command at a time and answers busy while
 ``init_done`` is low. It reaches the other units through these ports.
@@ -423,16 +441,24 @@ takes a slot read and a slot write. ``i_shadow_busy[P]`` from
 ONU config lives in the packer. The table engine writes it with
 ``o_onu_we[2]``, ``o_onu_addr`` (``{port in engine, ONU}``) and
 ``o_onu_wdata`` (``cq_onu_cfg_t``), and reads it with ``o_onu_re[2]`` and
-``i_onu_rdata[2]``, valid one clock cycle after the read. A write carries
-``shadow_profile`` and ``ploam_request`` from ``TBL_DATA0`` bits 1:0 and 2,
-with ``profile`` zero, and the packer keeps the active index. A read returns
-``shadow_profile`` in bits 1:0, ``ploam_request`` in bit 2 and ``profile`` in
-bits 5:4. A write of a port whose ``i_shadow_busy`` is high in the check's
-clock cycle answers busy and writes nothing. An accepted write also pulses
+``i_onu_rdata[2]``, valid one clock cycle after the read. A write of
+operation 1 carries ``shadow_profile`` and ``ploam_request`` from
+``TBL_DATA0`` bits 1:0 and 2, with ``o_onu_mode`` low, and the packer keeps
+the active index, the mode and the wake flag. A read returns
+``shadow_profile`` in bits 1:0, ``ploam_request`` in bit 2, ``profile`` in
+bits 5:4, ``mode`` in bits 9:8 and ``wake`` in bit 12. A write of operation
+1 of a port whose ``i_shadow_busy`` is high in the check's clock cycle
+answers busy and writes nothing. An accepted write also pulses
 ``o_index_valid`` with ``o_index_port``, ``o_index_onu`` and
 ``o_index_profile`` to ``cq_sla_ctrl`` in the clock cycle of the ONU write,
 one clock cycle after the busy check. The command then ends two clock cycles
 later, so index and sum updates stay four clock cycles apart.
+
+A mode write (operation 2) is checked as a write of operation 1 for the
+port and the ONU, answers bad command for ``TBL_DATA0`` bits 9:8 at 3, and
+ignores ``i_shadow_busy``. It raises ``o_onu_we`` with ``o_onu_mode``
+(one bit, shared by both engines) high and ``o_onu_wdata.mode`` from bits
+9:8, sends no index update, and takes as long as a write of operation 1.
 
 SLA control
 -----------
@@ -796,6 +822,10 @@ request register per port, so a replacing request keeps the queue position.
    * - ``i_done[2]``, ``i_done_port[2]``
      - in
      - a computation finished, pulse
+   * - ``o_done_in_time[2]``
+     - out
+     - with ``i_done``, no sync of the port came from the clock cycle of the
+       pop to the clock cycle before the done, so the list finished in time
    * - ``o_obs_sync[P]``, ``o_obs_opens_cycle[P]``
      - out
      - to the observation stores, at each sync
