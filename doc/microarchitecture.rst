@@ -1838,9 +1838,9 @@ clock cycle after the answer as it sums the drops. The count goes out with the l
 drive ``o_port_cfg[p].probe_size``, ``.doze_log2``, ``.sleep_log2`` and
 ``.wake_threshold`` into the snapshot. It counts ``WAKES`` from each
 engine's ``o_wake_event`` and ``o_wake_port``, and adds ``o_list_probes`` to
-``PROBES`` when the list's done comes with ``i_list_in_time`` from the frame
-sequencer, which is high when no sync of the port came while the computation
-ran (the late flag it keeps for the next request). A wake sets
+``PROBES`` when the list's done comes with ``o_done_in_time`` from the frame
+sequencer. A flag per port, set by a sync while the computation runs or in the
+clock cycle that pops its request, keeps it low. A wake sets
 ``IRQ.ONU_WAKE`` (bit 9). The table engine's operation 2 of table
 4 checks the mode value, answers bad command for 3 and writes with
 ``o_onu_mode`` high. It is not checked against the commit window.

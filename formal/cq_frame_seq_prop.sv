@@ -65,6 +65,7 @@ module cq_frame_seq_prop
       .i_req_pop        (i_req_pop),
       .i_done           (i_done),
       .i_done_port      (i_done_port),
+      .o_done_in_time   (),
       .o_obs_sync       (),
       .o_obs_opens_cycle(),
       .o_list_sync      (),
