@@ -34,6 +34,7 @@ rtl/cq_surplus_fit.sv
 rtl/cq_surplus_update.sv
 rtl/cq_surplus_alloc.sv
 rtl/cq_rescale.sv
+rtl/cq_power_gate.sv
 rtl/cq_est_pipe.sv
 rtl/cq_round_pipe.sv
 rtl/cq_place_pipe.sv
