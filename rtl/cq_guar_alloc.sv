@@ -28,6 +28,9 @@ module cq_guar_alloc
     input  logic [     POLL_W-1:0] i_poll_interval,
     input  logic [     POLL_W-1:0] i_poll_countdown,
     input  logic [CARRY_AGE_W-1:0] i_carry_age,
+    input  logic                   i_lowpower,
+    input  logic                   i_probe,
+    input  logic [     UNIT_W-1:0] i_probe_size,
     output logic                   o_valid,
     output logic [    LOCAL_W-1:0] o_index,
     output logic [ INTERVAL_W-1:0] o_countdown,
@@ -48,6 +51,7 @@ module cq_guar_alloc
   localparam logic [TOTAL_W-1:0] SPLIT_THRICE = TOTAL_W'(3 * split_units(VARIANT));
   localparam logic [TOTAL_W-1:0] FRAME = TOTAL_W'(frame_units(VARIANT));
   localparam logic [CARRY_AGE_W-1:0] CARRY_AGE_LAST = CARRY_AGE_W'(CARRY_WINDOW - 1);
+  localparam logic [COUNT_W-1:0] RECORDS_ALL = COUNT_W'(RECORDS_PER_FRAME);
 
   // Records of a grant, one for each SPLIT units begun
   function automatic logic [RECORDS_W-1:0] records_of(input logic [TOTAL_W-1:0] amount);
@@ -87,6 +91,8 @@ module cq_guar_alloc
   logic valid_r;
   logic [LOCAL_W-1:0] index_r;
   logic active_r;
+  logic lowpower_r;
+  logic probe_r;
   logic [INTERVAL_W-1:0] countdown_r;
   logic [INTERVAL_W-1:0] countdown_nxt;
   logic [TOTAL_W-1:0] sum_r;
@@ -101,9 +107,12 @@ module cq_guar_alloc
   logic [RECORDS_W-1:0] poll_records_r;
   outcome_t poll_outcome_r;
   logic [UNIT_W-1:0] fixed_grant;
+  logic [UNIT_W-1:0] assured_grant;
   logic [TOTAL_W-1:0] total_sum;
   logic polling;
   logic poll_due;
+  logic raise_due;
+  logic [UNIT_W-1:0] raise_size;
   logic [POLL_W-1:0] poll_countdown_nxt;
   logic [POLL_W-1:0] poll_countdown_r;
   logic carry_expired;
@@ -127,10 +136,13 @@ module cq_guar_alloc
   logic took;
   logic refused;
 
-  // Record budget and first refusal
+  // Record budget, free records and first refusal
   logic [COUNT_W-1:0] budget_r;
   logic [COUNT_W-1:0] budget_nxt;
   logic [COUNT_W-1:0] budget_left;
+  logic [COUNT_W-1:0] free_r;
+  logic [COUNT_W-1:0] free_nxt;
+  logic [COUNT_W-1:0] free_left;
   logic refused_any_r;
   logic refused_any_nxt;
   logic [LOCAL_W-1:0] first_refused_r;
@@ -161,7 +173,7 @@ module cq_guar_alloc
       countdown_nxt = i_countdown;
     end else if (i_fixed_size != '0) begin
       if (i_countdown == '0) begin
-        fixed_grant   = i_fixed_size;
+        fixed_grant   = i_lowpower ? '0 : i_fixed_size;
         countdown_nxt = i_fixed_interval;
       end else begin
         countdown_nxt = i_countdown - 1'b1;
@@ -188,12 +200,16 @@ module cq_guar_alloc
     end
   end
 
-  // Drop a carry that has aged through a whole window
-  assign carry_expired = i_active & (i_carry_age == CARRY_AGE_LAST);
-  assign carry_kept = carry_expired ? '0 : i_carry;
+  // Raise the total to the probe size in place of a poll in low power
+  assign raise_due = i_lowpower ? i_probe : poll_due;
+  assign raise_size = i_lowpower ? i_probe_size : i_poll_size;
+
+  // Drop a carry that has aged through a whole window, and keep it out of the total in low power
+  assign carry_expired = i_active & ~i_lowpower & (i_carry_age == CARRY_AGE_LAST);
+  assign carry_kept = (carry_expired | i_lowpower) ? '0 : i_carry;
 
   always_comb begin
-    if (!i_active) begin
+    if (!i_active || i_lowpower) begin
       carry_age_nxt = i_carry_age;
     end else if (carry_expired || (i_carry == '0)) begin
       carry_age_nxt = '0;
@@ -202,11 +218,13 @@ module cq_guar_alloc
     end
   end
 
-  // Sum the guaranteed total, which a due poll raises to the poll size in the second stage
-  // The assured grant min(As, demand) arrives formed from the demand stage, and the poll size's
-  // records, cap compare, carry and drops are formed here beside the sum, so that the sum's
-  // adder ends this clock cycle and the raise in the second stage only picks.
-  assign total_sum = TOTAL_W'(fixed_grant) + TOTAL_W'(i_assured_grant) + TOTAL_W'(carry_kept);
+  // Sum the guaranteed total, which a due poll or probe raises to its size in the second stage
+  // The assured grant min(As, demand) arrives formed from the demand stage, and the raise size's
+  // records and cap compare and the poll size's carry and drops are formed here beside the sum, so
+  // that the sum's adder ends this clock cycle and the raise in the second stage only picks. A
+  // probe's carry and drops are never used, because the carry passes through in low power.
+  assign assured_grant = i_lowpower ? '0 : i_assured_grant;
+  assign total_sum = TOTAL_W'(fixed_grant) + TOTAL_W'(assured_grant) + TOTAL_W'(carry_kept);
   assign cap_frame = TOTAL_W'(i_grant_cap) + FRAME;
 
   always_ff @(posedge i_clk) begin
@@ -221,6 +239,8 @@ module cq_guar_alloc
     if (!i_stall) begin
       index_r <= i_index;
       active_r <= i_active;
+      lowpower_r <= i_lowpower;
+      probe_r <= i_lowpower & i_probe;
       countdown_r <= countdown_nxt;
       poll_countdown_r <= poll_countdown_nxt;
       sum_r <= total_sum;
@@ -228,17 +248,17 @@ module cq_guar_alloc
       grant_cap_r <= i_grant_cap;
       cap_frame_r <= cap_frame;
       cap_records_r <= records_of(TOTAL_W'(i_grant_cap));
-      poll_due_r <= poll_due;
-      poll_size_r <= i_poll_size;
-      poll_under_cap_r <= i_poll_size < i_grant_cap;
-      poll_records_r <= records_of(TOTAL_W'(i_poll_size));
+      poll_due_r <= raise_due;
+      poll_size_r <= raise_size;
+      poll_under_cap_r <= raise_size < i_grant_cap;
+      poll_records_r <= records_of(TOTAL_W'(raise_size));
       poll_outcome_r <= outcome_of(TOTAL_W'(i_poll_size), TOTAL_W'(i_grant_cap), cap_frame);
       carry_age_r <= carry_age_nxt;
       aged_dropped_r <= carry_expired ? i_carry : '0;
     end
   end
 
-  // Raise the total to the poll size when a poll is due
+  // Raise the total to the poll or probe size when one is due
   assign cap_wide = TOTAL_W'(grant_cap_r);
   assign raised = poll_due_r & (sum_r < TOTAL_W'(poll_size_r));
   assign total = raised ? TOTAL_W'(poll_size_r) : sum_r;
@@ -257,26 +277,38 @@ module cq_guar_alloc
   // Find the carry and the drops of the sum, or take those of the poll size
   assign outcome = raised ? poll_outcome_r : outcome_of(sum_r, cap_wide, cap_frame_r);
 
-  // Take records while the budget lasts
-  // The budget's compares with one to three records and what each leaves are formed from the
-  // register, so the records only pick them.
+  // Take records while the budget lasts, or for a probe while the frame's records last
+  // The compares with one to three records and what each leaves are formed from the registers,
+  // so the records only pick them. A probe lowers the budget to no less than 0.
+  function automatic logic [COUNT_W-1:0] budget_after(
+      input logic [COUNT_W-1:0] count, input logic [COUNT_W-1:0] taken, input logic probe);
+    if (probe && count < taken) begin
+      return '0;
+    end
+    return count - taken;
+  endfunction
+
   always_comb begin
     case (records)
       RECORDS_W'(0): begin
         fits = 1'b1;
         budget_left = budget_r;
+        free_left = free_r;
       end
       RECORDS_W'(1): begin
-        fits = budget_r >= COUNT_W'(1);
-        budget_left = budget_r - COUNT_W'(1);
+        fits = probe_r ? free_r >= COUNT_W'(1) : budget_r >= COUNT_W'(1);
+        budget_left = budget_after(budget_r, COUNT_W'(1), probe_r);
+        free_left = free_r - COUNT_W'(1);
       end
       RECORDS_W'(2): begin
-        fits = budget_r >= COUNT_W'(2);
-        budget_left = budget_r - COUNT_W'(2);
+        fits = probe_r ? free_r >= COUNT_W'(2) : budget_r >= COUNT_W'(2);
+        budget_left = budget_after(budget_r, COUNT_W'(2), probe_r);
+        free_left = free_r - COUNT_W'(2);
       end
       default: begin
-        fits = budget_r >= COUNT_W'(3);
-        budget_left = budget_r - COUNT_W'(3);
+        fits = probe_r ? free_r >= COUNT_W'(3) : budget_r >= COUNT_W'(3);
+        budget_left = budget_after(budget_r, COUNT_W'(3), probe_r);
+        free_left = free_r - COUNT_W'(3);
       end
     endcase
   end
@@ -287,10 +319,12 @@ module cq_guar_alloc
 
   always_comb begin
     budget_nxt = budget_r;
+    free_nxt = free_r;
     refused_any_nxt = refused_any_r;
     first_refused_nxt = first_refused_r;
     if (!i_stall && took) begin
       budget_nxt = budget_left;
+      free_nxt   = free_left;
     end
     if (!i_stall && refused && !refused_any_r) begin
       refused_any_nxt   = 1'b1;
@@ -300,6 +334,7 @@ module cq_guar_alloc
     // A pass start wins over a T-CONT of the previous pass
     if (i_pass_start) begin
       budget_nxt = i_budget;
+      free_nxt = RECORDS_ALL;
       refused_any_nxt = 1'b0;
       first_refused_nxt = '0;
     end
@@ -308,10 +343,12 @@ module cq_guar_alloc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       budget_r <= '0;
+      free_r <= '0;
       refused_any_r <= 1'b0;
       first_refused_r <= '0;
     end else begin
       budget_r <= budget_nxt;
+      free_r <= free_nxt;
       refused_any_r <= refused_any_nxt;
       first_refused_r <= first_refused_nxt;
     end
@@ -338,17 +375,22 @@ module cq_guar_alloc
       if (!active_r) begin
         out_grant_r <= '0;
         out_records_r <= '0;
-        out_carry_fit_r <= carry_in_r;
-        out_carry_over_r <= carry_in_r;
         out_last_grant_r <= '0;
-        out_dropped_fit_r <= '0;
-        out_dropped_over_r <= '0;
       end else begin
         out_grant_r <= grant;
         out_records_r <= records;
+        out_last_grant_r <= fits ? grant : '0;
+      end
+
+      // Pass the carry through, with nothing dropped, in low power
+      if (!active_r || lowpower_r) begin
+        out_carry_fit_r <= carry_in_r;
+        out_carry_over_r <= carry_in_r;
+        out_dropped_fit_r <= '0;
+        out_dropped_over_r <= '0;
+      end else begin
         out_carry_fit_r <= outcome.carry_fit;
         out_carry_over_r <= outcome.carry_over;
-        out_last_grant_r <= fits ? grant : '0;
         out_dropped_fit_r <= outcome.dropped_fit;
         out_dropped_over_r <= outcome.dropped_over;
       end
@@ -382,8 +424,12 @@ module cq_guar_alloc
       {i_stall, i_pass_start, i_valid}
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
-      {i_active, i_forecast}
+      {i_active, i_forecast, i_lowpower, i_probe}
   ));
+
+  // A forecast frame served as such is never served in low power
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_active |-> !(i_lowpower && i_forecast));
 
   // Grant cap within three records
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -421,9 +467,29 @@ module cq_guar_alloc
 
   // The carry and drops picked are those of the total
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r && active_r |-> outcome == outcome_of(
+      valid_r && active_r && !lowpower_r |-> outcome == outcome_of(
       total, cap_wide, cap_frame_r
   ));
+
+  // In low power only a probe takes records, from the frame's records left, and the carry waits
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r && active_r && lowpower_r && !probe_r |-> records == '0 && !took);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r && lowpower_r |-> sum_r == '0 && total == (probe_r ? TOTAL_W'(poll_size_r) : '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      took && probe_r |-> COUNT_W'(records) <= free_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_stall && i_valid && i_lowpower |=> carry_age_r == $past(
+      i_carry_age
+  ) && aged_dropped_r == '0);
+
+  // The free records fall by every taking
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_pass_start && took && !i_stall |=> free_r == $past(
+      free_r
+  ) - COUNT_W'($past(
+      records
+  )));
 
   // An aged carry restarts its age
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,6 +13,7 @@ GUAR_LATENCY = 2
 CARRY_WINDOW = 8
 UNIT_MAX = 65535
 BUDGET_MAX = 1023
+RECORDS_PER_FRAME = 512
 SEEDS = (3, 19, 71)
 
 # Variant figures: FRAME, MAX_GRANT, PLOAMU
@@ -38,28 +39,45 @@ class Tcont:
     poll_countdown: int = 0
     carry_age: int = 0
     forecast: bool = False
+    lowpower: bool = False
+    probe: bool = False
+    probe_size: int = 0
 
 
 class GuarRef:
-    """Fixed grant, guaranteed total and record budget of one estimate pass."""
+    """Fixed grant, guaranteed total and record budget of one estimate pass.
+
+    The budget is 512 - SURPLUS_RESERVE, loaded at the pass start, and a T-CONT takes r records
+    when taken + r is within it; a probe takes them when taken + r is within the frame's 512
+    (interface specification, Estimate pass step 9 and Low-power service).
+    """
 
     def __init__(self, variant):
         self.frame, max_grant, ploamu = VARIANTS[variant]
         self.split = max_grant - ploamu
         self.budget = 0
+        self.taken = 0
         self.refused_any = False
         self.first_refused = 0
 
     def pass_start(self, budget):
         self.budget = budget
+        self.taken = 0
         self.refused_any = False
         self.first_refused = 0
+
+    def refuse(self, index):
+        if not self.refused_any:
+            self.refused_any = True
+            self.first_refused = index
 
     def step(self, x):
         if not x.active:
             return dict(countdown=x.countdown, grant=0, records=0, took=0,
                         carry=x.carry, last_grant=0, poll_countdown=x.poll_countdown,
                         carry_age=x.carry_age, dropped=0)
+        if x.lowpower:
+            return self.step_lowpower(x)
 
         # Carry age
         carry, aged = x.carry, 0
@@ -99,18 +117,43 @@ class GuarRef:
         assert records <= 3
 
         # Record budget
-        if grant > 0 and records <= self.budget:
-            self.budget -= records
+        if grant > 0 and self.taken + records <= self.budget:
+            self.taken += records
             return dict(countdown=countdown, grant=grant, records=records, took=1,
                         carry=min(total - grant, self.frame), last_grant=grant,
                         poll_countdown=poll_countdown, carry_age=carry_age,
                         dropped=max(total - grant - self.frame, 0) + aged)
-        if grant > 0 and not self.refused_any:
-            self.refused_any = True
-            self.first_refused = x.index
+        if grant > 0:
+            self.refuse(x.index)
         return dict(countdown=countdown, grant=grant, records=records, took=0,
                     carry=min(total, self.frame), last_grant=0, poll_countdown=poll_countdown,
                     carry_age=carry_age, dropped=max(total - self.frame, 0) + aged)
+
+    def step_lowpower(self, x):
+        """Service in low power: countdowns step, no fixed, assured or poll grant, the carry and
+        its age wait, and a probe's total is the probe size."""
+        if x.fixed_size == 0:
+            countdown = 0
+        elif x.countdown == 0:
+            countdown = x.fixed_interval
+        else:
+            countdown = x.countdown - 1
+        if x.poll_size > 0 and x.poll_interval > 0 and x.demand < x.poll_size:
+            poll_countdown = x.poll_interval - 1 if x.poll_countdown == 0 \
+                else x.poll_countdown - 1
+        else:
+            poll_countdown = 0
+        total = x.probe_size if x.probe else 0
+        grant = min(total, x.grant_cap)
+        records = math.ceil(grant / self.split)
+        took = grant > 0 and self.taken + records <= RECORDS_PER_FRAME
+        if took:
+            self.taken += records
+        elif grant > 0:
+            self.refuse(x.index)
+        return dict(countdown=countdown, grant=grant, records=records, took=int(took),
+                    carry=x.carry, last_grant=grant if took else 0,
+                    poll_countdown=poll_countdown, carry_age=x.carry_age, dropped=0)
 
 
 def random_tcont(rng, index, variant):
@@ -126,6 +169,7 @@ def random_tcont(rng, index, variant):
         # Caps up to three records, beyond what the gaps of a GPON port allow
         gap = frame - ploamu - rng.randint(0, min(3 * (max_grant - ploamu), UNIT_MAX))
     value = lambda: rng.choice((0, rng.randint(0, 300), rng.randint(0, UNIT_MAX)))
+    lowpower = rng.random() < 0.25
     return Tcont(
         index=index, active=rng.random() < 0.9,
         fixed_size=rng.choice((0, rng.randint(1, 100), rng.randint(0, UNIT_MAX))),
@@ -136,12 +180,15 @@ def random_tcont(rng, index, variant):
         poll_interval=rng.choice((0, 1, rng.randint(1, 8), rng.randint(0, 255))),
         poll_countdown=rng.choice((0, rng.randint(0, 3), rng.randint(0, 255))),
         carry_age=rng.choice((0, rng.randint(0, CARRY_WINDOW - 1), CARRY_WINDOW - 1)),
-        forecast=rng.random() < 0.25)
+        forecast=not lowpower and rng.random() < 0.25, lowpower=lowpower,
+        probe=rng.random() < 0.5,
+        probe_size=rng.choice((0, rng.randint(1, 400), rng.randint(0, UNIT_MAX))))
 
 
 def check_split_cases(counts):
     for name in ("r0", "r1", "r2", "r3", "took", "refused", "dropped", "poll", "aged",
-                 "aged_with_cap", "forecast_poll"):
+                 "aged_with_cap", "forecast_poll", "probe_took", "probe_past_budget",
+                 "lowpower_carry_waits", "lowpower_fixed_skipped"):
         assert counts[name] > 0, f"no {name} case"
 
 
@@ -191,6 +238,9 @@ class GuarBench:
         dut.i_poll_interval.value = x.poll_interval
         dut.i_poll_countdown.value = x.poll_countdown
         dut.i_carry_age.value = x.carry_age
+        dut.i_lowpower.value = int(x.lowpower)
+        dut.i_probe.value = int(x.probe)
+        dut.i_probe_size.value = x.probe_size
 
     def check(self, advanced):
         dut = self.dut
@@ -219,6 +269,7 @@ class GuarBench:
         await RisingEdge(dut.i_clk)
         if not stall:
             leaving = self.stage[-1]
+            taken_before = self.ref.taken
             self.result = None if leaving is None else (leaving, self.ref.step(leaving))
             if self.result is not None:
                 want = self.result[1]
@@ -229,13 +280,23 @@ class GuarBench:
                 if want["dropped"]:
                     self.counts["dropped"] += 1
                 aged = leaving.active and leaving.carry and leaving.carry_age == CARRY_WINDOW - 1
-                if aged:
+                if aged and not leaving.lowpower:
                     self.counts["aged"] += 1
                     if want["dropped"] > leaving.carry:
                         self.counts["aged_with_cap"] += 1
                 if leaving.active and leaving.poll_size and leaving.poll_interval \
-                        and leaving.demand < leaving.poll_size and leaving.poll_countdown == 0:
+                        and leaving.demand < leaving.poll_size and leaving.poll_countdown == 0 \
+                        and not leaving.lowpower:
                     self.counts["forecast_poll" if leaving.forecast else "poll"] += 1
+                if leaving.active and leaving.lowpower:
+                    if want["took"]:
+                        self.counts["probe_took"] += 1
+                        if taken_before + want["records"] > self.ref.budget:
+                            self.counts["probe_past_budget"] += 1
+                    if aged:
+                        self.counts["lowpower_carry_waits"] += 1
+                    if leaving.fixed_size and leaving.countdown == 0:
+                        self.counts["lowpower_fixed_skipped"] += 1
             self.stage = [entry] + self.stage[:-1]
         if pass_budget is not None:
             self.ref.pass_start(pass_budget)
@@ -365,3 +426,41 @@ async def test_carry_ages_out(dut):
     assert drops[2 * CARRY_WINDOW] == carried[-1], f"drops {drops}"
     assert sum(drops) == 2 * carried[-1], f"drops {drops}"
     assert bench.checked == len(drops)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_probe_reserve(dut):
+    """Probes take the reserve that the budget leaves, up to the frame's 512 records."""
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    bench = await start(dut, 13)
+    frame, max_grant, ploamu = VARIANTS[bench.variant]
+    split = max_grant - ploamu
+    cap = frame - ploamu
+    reserve = 32
+    probe_size = min(split + 1, cap)
+    probe_records = math.ceil(probe_size / split)
+    probes = reserve // probe_records
+    plain = dict(active=True, fixed_size=0, fixed_interval=0, countdown=0, assured_scaled=0,
+                 demand=0, grant_cap=cap)
+    # Fill the budget with grants of one record, then offer probes, a plain one-record grant
+    # and T-CONTs in low power that are not probed
+    fill = RECORDS_PER_FRAME - reserve
+    tconts = [Tcont(index=i, carry=split, **plain) for i in range(fill)]
+    tconts.append(Tcont(index=fill, carry=1, **plain))
+    for i in range(probes + 2):
+        tconts.append(Tcont(index=fill + 1 + 2 * i, carry=5, carry_age=CARRY_WINDOW - 1,
+                            lowpower=True, probe=True, probe_size=probe_size, **plain))
+        tconts.append(Tcont(index=fill + 2 + 2 * i, carry=7, carry_age=CARRY_WINDOW - 1,
+                            lowpower=True, probe=False, probe_size=probe_size,
+                            **{**plain, "fixed_size": 40}))
+    await bench.run_pass(tconts, RECORDS_PER_FRAME - reserve, stall_rate=0.0, bubble_rate=0.0)
+    assert bench.checked == len(tconts)
+    # The plain grant after the budget is refused first, the probes take the records of the
+    # reserve, and the rest of them are refused
+    assert bench.ref.taken == RECORDS_PER_FRAME
+    assert int(dut.o_refused_any.value) == 1
+    assert int(dut.o_first_refused.value) == fill
+    assert bench.counts["probe_took"] == probes
+    assert bench.counts["probe_past_budget"] == probes
+    assert bench.counts["lowpower_carry_waits"] == 2 * (probes + 2)
+    assert bench.counts["lowpower_fixed_skipped"] == probes + 2
