@@ -86,7 +86,11 @@ between units; the behaviour seen outside is in the interface specification.
      - report sequence and age, demand of status-reporting T-CONTs, rate freeze
    * - ``cq_guar_alloc``
      - per engine
-     - fixed and assured grants, record budget
+     - fixed and assured grants, probes, record budget
+   * - ``cq_power_gate``
+     - per engine (in ``cq_est_pipe``)
+     - low-power service, probes, wakes and low-power flags of the estimate
+       pass
    * - ``cq_surplus_alloc``
      - per engine
      - surplus round pipeline, remaining capacity and free records
@@ -841,7 +845,8 @@ packer's records on their way to the list buffer and counts them.
 ``cq_pass_ctrl`` keeps the per-port bank selects, the guaranteed, non-assured
 and best-effort start pointers, the ONU start pointers and each tier's
 first-round charges of the port's last computation. ``cq_est_pipe``
-holds ``cq_pi_lane``, ``cq_rescale``, ``cq_dbru_demand`` and ``cq_guar_alloc``.
+holds ``cq_pi_lane``, ``cq_rescale``, ``cq_dbru_demand``, ``cq_guar_alloc``
+and ``cq_power_gate``.
 
 Each pass issues one T-CONT per clock cycle and writes back the T-CONT issued
 an odd, fixed number of clock cycles earlier, so the read and the write fall
@@ -849,8 +854,9 @@ on different halves. The estimate pass writes the state and one scratch
 entry per T-CONT with its per-frame figures: ``Gt``, ``Rt``, the residuals,
 the deficits (cleared for a tier where it is not hungry), the weight, the
 ONU's opening charge ``open_o``, rate shift, FEC enable and PLOAM request,
-the need, the surplus given per tier, and the forecast flag and ``hi`` of a
-forecast frame. The surplus rounds
+the need, the surplus given per tier, the forecast flag and ``hi`` of a
+forecast frame, and the probe bit of a probe that took records. The surplus
+rounds
 read and write only the scratch RAM, so they never touch the state or SLA
 RAMs, never freeze and hold no software slot. The placement pass reads the
 state and the scratch entry and writes the state of every T-CONT. A slot
@@ -969,7 +975,8 @@ PI lane
 ``cq_pi_lane`` is a pipeline of exactly ``PI_LATENCY`` clock cycles that
 takes one T-CONT per clock cycle and stalls with ``i_stall``. Inputs:
 ``i_valid``, ``i_init`` (state invalid), ``i_update`` (run the PI update),
-``i_freeze`` (observation invalid), ``i_gsum`` and ``i_isum`` (21 bits),
+``i_freeze`` (observation invalid, or the PI hold of forecasts or of low
+power), ``i_gsum`` and ``i_isum`` (21 bits),
 ``i_count``, the SLA figures (fixed size and interval, assured, maximum),
 ``i_scale``, the setpoints and gains, ``i_integral``, ``i_demand``,
 ``i_climb`` and ``i_settle``. Outputs: ``o_valid``, ``o_integral``,
@@ -1050,9 +1057,11 @@ Guaranteed allocator
 grant ``min(As, demand)``, with the fixed size, interval, countdown, poll
 countdown, carry and carry age, and gives the fixed grant,
 the new countdowns, ``g``, ``r``, the new carry and carry age,
-``last_grant``, the units dropped and whether records were taken. The
-record budget is its one loop-carried value and is loaded at the start of
-each estimate pass. It also reports the first refused index of the pass.
+``last_grant``, the units dropped and whether records were taken. Its two
+loop-carried values are the record budget, ``512 - SURPLUS_RESERVE`` less the
+records taken, and the free records, 512 less the records taken. Both are
+loaded at the start of each estimate pass and lowered by every taking. It
+also reports the first refused index of the pass.
 
 The carry age is decided in the first stage from the age alone: an age of 7
 clears the carry ahead of the guaranteed total's adder and registers the
@@ -1073,7 +1082,21 @@ records are picked by one cap compare. The budget's compares with one to
 three records and what each leaves are formed from the budget register, and
 the records only pick them. The carry and the drops for a grant that fits
 the budget and for one that does not are both registered, and the budget
-compare picks one after the register. The estimate pass registers each
+compare picks one after the register.
+
+A T-CONT served in low power comes with ``i_lowpower``, and a probe with
+``i_probe`` as well, both from registers. The first stage then masks the
+fixed grant, the assured grant and the carry ahead of the adder, so the sum
+is 0, keeps the carry's age, and registers the probe size and its record
+count and cap compare in place of the poll size's, with the probe as the due
+flag. The second stage raises the total to the probe size by the same pick
+as a poll and caps it. A probe's compares with one to three records are
+formed from the free records instead of the budget, and its taking lowers
+the budget to no less than 0, so the budget stays ``max(512 -
+SURPLUS_RESERVE - taken, 0)``. The output register passes the carry through
+with no drops in low power, so a probe's carry and drops are never formed.
+
+The estimate pass registers each
 T-CONT's dropped units once more before it adds them to the pass's figure,
 because that pick and the aged carry's add come first, so the figure is
 complete one clock cycle after the last write-back, long before the list is
@@ -1768,7 +1791,8 @@ ONU's flag unless a mode write of the same ONU comes in the same clock cycle.
 A flag that goes from clear to set pulses ``o_wake_event`` with
 ``o_wake_port`` [``PIE_W``] one clock cycle later.
 
-``cq_est_pipe`` reads the view at ``CHARGE_STAGE`` as before, and its
+``cq_est_pipe`` reads the view at ``CHARGE_STAGE`` as before and carries
+``lowpower``, ``doze`` and ``probe_frame`` with the ONU's figures. Its
 ``cq_power_gate`` decides per T-CONT whether it is served in low power,
 whether it is probed, and whether it wakes its ONU:
 
@@ -1776,21 +1800,27 @@ whether it is probed, and whether it wakes its ONU:
   ``lp_cycle`` and ``lp_edge`` alone.
 * The observation and report rules of Wake are formed at the read stage from
   the landed entry, the report and the state flags, and ride in the side
-  figures. The forecast rule is formed where the calendar answer lands
-  (``FC_STAGE``).
-* Service in low power is known once both the view and the calendar answer
-  have landed, well ahead of ``GUAR_STAGE``. ``cq_guar_alloc`` takes
-  ``i_lowpower`` and ``i_probe`` with the port's probe size: in low power the
-  fixed and assured grants, the carry in the total and the poll are masked,
-  and the carry and its age pass through. A probe raises the total to the
-  probe size in place of a poll and checks its records against ``i_free``,
-  the whole frame's records less those taken, a second loop-carried count
-  beside the budget that every taking lowers.
+  figures with the SLA entry's probe bit. The forecast rule is formed where
+  the calendar answer lands (``FC_STAGE``), on the units at the T-CONT's
+  rate.
+* Service in low power, the probe and the forecast service are decided at
+  ``FC_STAGE``, where the view and the calendar answer have both landed, and
+  are registered there, well ahead of ``DBRU_STAGE``. The demand stage and
+  the allocator take the forecast service in place of the calendar hit, so a
+  sleeping ONU's forecast frame takes its demand, its poll countdown and its
+  need as any T-CONT in low power, while the hit still sets ``fc_last`` and
+  ``fc_cycle``. Beside the demand stage's second clock cycle such a frame
+  keeps ``B = N`` instead of ``K`` and drops the whole excess into the pass's
+  forecast drop figure, and its scratch has the forecast flag low.
+* ``cq_guar_alloc`` takes ``i_lowpower`` and ``i_probe`` from those registers
+  with the port's probe size (see Guaranteed allocator).
 * The need is 0 in low power, so hungry, weights and deficits clear through
-  the existing path.
-* The write stage updates the five low-power flags, writes the scratch's
-  ``probe`` bit, and raises ``o_wake`` with ``o_wake_onu`` for the packer
-  config.
+  the existing path. The zero is a third pick, from registers, beside the
+  forecast need's pick into the need register.
+* The write stage updates the five low-power flags, sets the scratch's
+  ``probe`` bit for a probe that took records, and raises ``o_wake`` with
+  ``o_wake_onu`` (the T-CONT's ONU) with ``o_wb`` for the packer config, at
+  most one per clock cycle.
 
 ``cq_place_pipe`` places a probe as any grant. It drops a probe's shortfall
 instead of returning it to the deficits or the carry, and counts the probes
@@ -1836,14 +1866,39 @@ budget from ``i_budget`` [``COUNT_W``] and clears the first-refused record;
 (``min(As, demand)``), ``i_demand``, ``i_forecast`` (no poll is due and the
 poll countdown becomes 0), ``i_carry``, ``i_grant_cap`` [``UNIT_W``]
 (``FRAME - GMAX - PLOAMU``), ``i_poll_size`` [``UNIT_W``], ``i_poll_interval``,
-``i_poll_countdown`` [``POLL_W``], ``i_carry_age`` [``CARRY_AGE_W``].
+``i_poll_countdown`` [``POLL_W``], ``i_carry_age`` [``CARRY_AGE_W``],
+``i_lowpower`` (served in low power, never with ``i_forecast``), ``i_probe``
+(probed) and ``i_probe_size`` [``UNIT_W``].
 Outputs after exactly ``GUAR_LATENCY`` unstalled clock cycles: ``o_valid``,
 ``o_index``, ``o_countdown``, ``o_grant`` (``g``), ``o_records`` [2],
 ``o_took``, ``o_carry``, ``o_last_grant``, ``o_poll_countdown``
 [``POLL_W``], ``o_carry_age`` [``CARRY_AGE_W``], ``o_dropped`` [``UNIT_W +
 2``, cap and age drops together]. Held outputs:
 ``o_refused_any`` and ``o_first_refused`` [``LOCAL_W``]. An inactive T-CONT
-passes with zero grant and is never refused.
+passes with zero grant and is never refused. A T-CONT in low power keeps its
+carry and carry age, drops nothing, and takes records only as a probe with
+``g > 0``, when the free records hold them; a probe that does not fit is
+refused as any grant.
+
+``cq_power_gate``: combinational, with ``i_clk``, ``i_rst_n``, ``i_fc_valid``
+and ``i_write_valid`` for its assertions only. Request: ``i_opens_cycle``,
+``i_wake_threshold`` [``UNIT_W``] (``Wt``). Read stage: ``i_read_known``
+(active T-CONT with valid state), the stored flags ``i_read_lp_last``,
+``i_read_lp_prior``, ``i_read_lp_cycle``, ``i_read_awake_cycle``,
+``i_read_lp_edge``, ``i_read_dbru_seq`` [``SEQ_W``], the closed observation's
+``i_read_obs_invalid`` and ``i_read_obs_data`` [``OBS_W``] and the report
+``i_read_report``; outputs ``o_read_hold`` (``lp_cycle | lp_edge``) and
+``o_read_evidence`` (wake rule 1 or 2 of a known T-CONT). Forecast stage:
+``i_fc_known``, ``i_fc_evidence``, the view's ``i_fc_lowpower``,
+``i_fc_doze`` and ``i_fc_probe_frame``, the SLA entry's ``i_fc_probe``, the
+calendar's ``i_fc_hit`` and ``i_fc_units`` [``UNIT_W``] at the T-CONT's
+rate; outputs ``o_fc_lowpower`` (served in low power), ``o_fc_probe``,
+``o_fc_forecast`` (a forecast frame served as such) and ``o_fc_wake``. Write
+stage: ``i_write_lowpower`` (a low-power computation of the ONU) and the
+stored ``i_write_lp_last``, ``i_write_lp_cycle``, ``i_write_awake_cycle``,
+``i_write_lp_edge``; outputs the five new flags ``o_write_lp_last``,
+``o_write_lp_prior``, ``o_write_lp_cycle``, ``o_write_awake_cycle``,
+``o_write_lp_edge``.
 
 ``cq_dbru_demand``: a pipeline of exactly ``DBRU_LATENCY`` (2) clock cycles
 that takes one T-CONT per clock cycle, placed after the PI lane. ``i_stall``

@@ -76,7 +76,11 @@ module cq_est_pipe
     output logic [COST_SUM_W-1:0] o_weight_na,
     output logic [COST_SUM_W-1:0] o_weight_be,
     output logic [  FIGURE_W-1:0] o_dropped,
-    output logic [  FIGURE_W-1:0] o_fc_dropped
+    output logic [  FIGURE_W-1:0] o_fc_dropped,
+
+    // ONU woken by the pass
+    output logic              o_wake,
+    output logic [OIDX_W-1:0] o_wake_onu
 );
 
   localparam int INTERVAL_W = 3;
@@ -123,6 +127,9 @@ module cq_est_pipe
     logic [UNIT_W-1:0]     nonassured;
     logic [WEIGHT_W-1:0]   weight;
     logic                  init;
+    logic                  probe;
+    logic                  known;
+    logic                  evidence;
     logic                  fc_read;
     logic [BACKLOG_W-1:0]  fc_backlog;
     logic                  rate_freeze;
@@ -138,11 +145,22 @@ module cq_est_pipe
 
   // ONU figures in force, from the lookup to the write stage
   typedef struct packed {
+    logic                lowpower;
+    logic                doze;
+    logic                probe_frame;
     logic [CHARGE_W-1:0] open;
     logic [SHIFT_W-1:0]  shift;
     logic                fec;
     logic                ploam;
   } onu_figures_t;
+
+  // Low-power service, probe, forecast service and wake, from the forecast stage
+  typedef struct packed {
+    logic lowpower;
+    logic probe;
+    logic forecast;
+    logic wake;
+  } power_t;
 
   // Report tracking and PI climb fields, from the demand stage to the write stage
   typedef struct packed {
@@ -174,7 +192,11 @@ module cq_est_pipe
 
   // Forecast need, from the calendar answer to the write stage
   logic fc_hit_r[FC_STAGE+1:WRITE_STAGE];
-  logic [FC_SUM_W-1:0] fc_sum_r[FC_STAGE+1:DBRU_STAGE];
+  power_t power_r[FC_STAGE+1:WRITE_STAGE];
+  power_t power;
+  logic fc_sleep;
+  logic [UNIT_W-1:0] fc_need_held;
+  logic [FC_SUM_W-1:0] fc_sum_r[FC_STAGE+1:DBRU_STAGE+1];
   logic [UNIT_W-1:0] fc_hi_r[DBRU_STAGE+1:WRITE_STAGE];
   logic [FC_SUM_W-1:0] fc_over_r;
   logic [UNIT_W-1:0] fc_lack_r[DBRU_STAGE+1:GUAR_STAGE];
@@ -223,6 +245,13 @@ module cq_est_pipe
   logic [UNIT_W-1:0] need;
   logic [UNIT_W-1:0] residual_na;
   logic pi_hold;
+  logic lowpower_hold;
+  logic evidence;
+  logic write_lp_last;
+  logic write_lp_prior;
+  logic write_lp_cycle;
+  logic write_awake_cycle;
+  logic write_lp_edge;
 
   // PI lane, demand stage and allocator results
   logic lane_valid;
@@ -300,7 +329,8 @@ module cq_est_pipe
       spare_r <= NEED_SUM_W'(side_r[GUAR_STAGE-1].state.unserved) - NEED_SUM_W'(lo_r[GUAR_STAGE-1]);
       integral_r[GUAR_STAGE+1] <= dbru_integral;
       demand_r[GUAR_STAGE+1] <= dbru_demand;
-      need_r[GUAR_STAGE+1] <= fc_hit_r[GUAR_STAGE] ? fc_surplus_r : need;
+      need_r[GUAR_STAGE+1] <= power_r[GUAR_STAGE].forecast ? fc_surplus_r
+          : power_r[GUAR_STAGE].lowpower ? '0 : need;
       tracking_r[GUAR_STAGE+1] <= dbru_tracking;
       for (int stage = GUAR_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
         integral_r[stage] <= integral_r[stage-1];
@@ -309,11 +339,13 @@ module cq_est_pipe
         tracking_r[stage] <= tracking_r[stage-1];
       end
       fc_hit_r[FC_STAGE+1] <= fc_hit;
+      power_r[FC_STAGE+1]  <= power;
       fc_sum_r[FC_STAGE+1] <= fc_sum;
       for (int stage = FC_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
         fc_hit_r[stage] <= fc_hit_r[stage-1];
+        power_r[stage]  <= power_r[stage-1];
       end
-      for (int stage = FC_STAGE + 2; stage <= DBRU_STAGE; stage++) begin
+      for (int stage = FC_STAGE + 2; stage <= DBRU_STAGE + 1; stage++) begin
         fc_sum_r[stage] <= fc_sum_r[stage-1];
       end
       fc_hi_r[DBRU_STAGE+1] <= lane_hi;
@@ -362,6 +394,9 @@ module cq_est_pipe
     side.nonassured = i_sla.nonassured;
     side.weight = i_sla.weight;
     side.init = init;
+    side.probe = i_sla.probe;
+    side.known = i_sla.active & i_state.valid;
+    side.evidence = evidence;
     side.report = i_report;
     side.state = i_state;
     if (init) begin
@@ -465,15 +500,21 @@ module cq_est_pipe
   assign fc_lack = fc_capped ? fc_lack_hi : fc_lack_sum;
 
   // Keep the excess up to hi and find the surplus need, lack - min(As, lack), in the second
+  // A sleeping ONU's forecast frame keeps the need N as its backlog and drops the whole excess.
   assign fc_surplus_need = (fc_lack_r[DBRU_STAGE+1] > assured_scaled_r)
       ? fc_lack_r[DBRU_STAGE+1] - assured_scaled_r : '0;
-  assign fc_keep = (fc_over_r > FC_SUM_W'(fc_hi_r[DBRU_STAGE+1])) ? fc_hi_r[DBRU_STAGE+1]
+  assign fc_sleep = power_r[DBRU_STAGE+1].lowpower;
+  assign fc_need_held = (fc_over_r != '0) ? fc_hi_r[DBRU_STAGE+1]
+      : fc_sum_r[DBRU_STAGE+1][UNIT_W-1:0];
+  assign fc_keep = fc_sleep ? fc_need_held
+      : (fc_over_r > FC_SUM_W'(fc_hi_r[DBRU_STAGE+1])) ? fc_hi_r[DBRU_STAGE+1]
       : fc_over_r[UNIT_W-1:0];
-  assign fc_drop = (fc_over_r > FC_SUM_W'(fc_hi_r[DBRU_STAGE+1]))
+  assign fc_drop = fc_sleep ? fc_over_r : (fc_over_r > FC_SUM_W'(fc_hi_r[DBRU_STAGE+1]))
       ? fc_over_r - FC_SUM_W'(fc_hi_r[DBRU_STAGE+1]) : '0;
 
-  // Hold the PI update after a forecast frame in this or the last DBA cycle
-  assign pi_hold = side.state.fc_cycle | side.state.fc_edge;
+  // Hold the PI update after a forecast frame or a low-power computation in this or the last DBA
+  // cycle
+  assign pi_hold = side.state.fc_cycle | side.state.fc_edge | lowpower_hold;
 
   // Look up the ONU's figures one stage after the read
   assign o_charge_en = ~i_hold;
@@ -492,10 +533,15 @@ module cq_est_pipe
         burst_start = burst_start + (CHARGE_W'(PARITY_BASE) << charge_shift);
       end
     end
-    charge_figures.open  = CHARGE_W'(i_charge.gap) + burst_start;
+    charge_figures.open = CHARGE_W'(i_charge.gap) + burst_start;
     charge_figures.shift = charge_shift;
-    charge_figures.fec   = i_charge.fec;
+    charge_figures.fec = i_charge.fec;
     charge_figures.ploam = i_charge.ploam_request;
+
+    // Take the ONU's modes of the computation
+    charge_figures.lowpower = i_charge.lowpower;
+    charge_figures.doze = i_charge.doze;
+    charge_figures.probe_frame = i_charge.probe_frame;
   end
 
   // Sum the closed observation
@@ -575,7 +621,7 @@ module cq_est_pipe
       .i_integral        (lane_integral),
       .i_climb           (lane_climb),
       .i_settle          (lane_settle),
-      .i_forecast        (fc_hit_r[DBRU_STAGE]),
+      .i_forecast        (power_r[DBRU_STAGE].forecast),
       .i_need            (fc_lack),
       .o_valid           (dbru_valid),
       .o_demand          (dbru_demand),
@@ -605,13 +651,16 @@ module cq_est_pipe
       .i_countdown     (side_r[GUAR_STAGE].state.fixed_countdown),
       .i_assured_grant (assured_grant),
       .i_demand        (alloc_demand),
-      .i_forecast      (fc_hit_r[GUAR_STAGE]),
+      .i_forecast      (power_r[GUAR_STAGE].forecast),
       .i_carry         (side_r[GUAR_STAGE].state.carry),
       .i_grant_cap     (i_grant_cap),
       .i_poll_size     (i_req.cfg.poll_size),
       .i_poll_interval (i_req.cfg.poll_interval),
       .i_poll_countdown(side_r[GUAR_STAGE].state.poll_countdown),
       .i_carry_age     (side_r[GUAR_STAGE].state.carry_age),
+      .i_lowpower      (power_r[GUAR_STAGE].lowpower),
+      .i_probe         (power_r[GUAR_STAGE].probe),
+      .i_probe_size    (i_req.cfg.probe_size),
       .o_valid         (guar_valid),
       .o_index         (guar_index),
       .o_countdown     (guar_countdown),
@@ -625,6 +674,50 @@ module cq_est_pipe
       .o_dropped       (guar_dropped),
       .o_refused_any   (o_refused_any),
       .o_first_refused (first_refused)
+  );
+
+  // Decide low-power service and wakes
+  cq_power_gate u_power_gate (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_fc_valid         (valid_r[FC_STAGE]),
+      .i_write_valid      (valid_r[WRITE_STAGE]),
+      .i_opens_cycle      (i_req.opens_cycle),
+      .i_wake_threshold   (i_req.cfg.wake_threshold),
+      .i_read_known       (side.known),
+      .i_read_lp_last     (side.state.lp_last),
+      .i_read_lp_prior    (side.state.lp_prior),
+      .i_read_lp_cycle    (side.state.lp_cycle),
+      .i_read_awake_cycle (side.state.awake_cycle),
+      .i_read_lp_edge     (side.state.lp_edge),
+      .i_read_dbru_seq    (side.state.dbru_seq),
+      .i_read_obs_invalid (i_obs.invalid),
+      .i_read_obs_data    (i_obs.data_units),
+      .i_read_report      (i_report),
+      .o_read_hold        (lowpower_hold),
+      .o_read_evidence    (evidence),
+      .i_fc_known         (side_r[FC_STAGE].known),
+      .i_fc_evidence      (side_r[FC_STAGE].evidence),
+      .i_fc_lowpower      (charge_r[FC_STAGE].lowpower),
+      .i_fc_doze          (charge_r[FC_STAGE].doze),
+      .i_fc_probe_frame   (charge_r[FC_STAGE].probe_frame),
+      .i_fc_probe         (side_r[FC_STAGE].probe),
+      .i_fc_hit           (fc_hit),
+      .i_fc_units         (fc_amount),
+      .o_fc_lowpower      (power.lowpower),
+      .o_fc_probe         (power.probe),
+      .o_fc_forecast      (power.forecast),
+      .o_fc_wake          (power.wake),
+      .i_write_lowpower   (charge_r[WRITE_STAGE].lowpower),
+      .i_write_lp_last    (last.state.lp_last),
+      .i_write_lp_cycle   (last.state.lp_cycle),
+      .i_write_awake_cycle(last.state.awake_cycle),
+      .i_write_lp_edge    (last.state.lp_edge),
+      .o_write_lp_last    (write_lp_last),
+      .o_write_lp_prior   (write_lp_prior),
+      .o_write_lp_cycle   (write_lp_cycle),
+      .o_write_awake_cycle(write_awake_cycle),
+      .o_write_lp_edge    (write_lp_edge)
   );
 
   // Surplus need, the demand above lo plus what went unserved
@@ -671,10 +764,18 @@ module cq_est_pipe
       o_state.fc_last = fc_hit_r[WRITE_STAGE];
       o_state.fc_cycle = o_state.fc_cycle | fc_hit_r[WRITE_STAGE];
       o_state.fc_backlog = fc_hit_r[WRITE_STAGE] ? fc_keep_r[WRITE_STAGE] : '0;
+
+      // Move the low-power flags past the boundary, then record this computation
+      o_state.lp_last = write_lp_last;
+      o_state.lp_prior = write_lp_prior;
+      o_state.lp_cycle = write_lp_cycle;
+      o_state.awake_cycle = write_awake_cycle;
+      o_state.lp_edge = write_lp_edge;
     end
 
     o_scratch = '0;
-    o_scratch.forecast = last.active & fc_hit_r[WRITE_STAGE];
+    o_scratch.forecast = last.active & power_r[WRITE_STAGE].forecast;
+    o_scratch.probe = guar_took & power_r[WRITE_STAGE].probe;
     o_scratch.hi = fc_hi_r[WRITE_STAGE];
     o_scratch.alloc_id = last.alloc_id;
     o_scratch.onu = ONU_W'(last.onu);
@@ -704,6 +805,10 @@ module cq_est_pipe
   assign o_take_fec = charge_r[WRITE_STAGE].fec;
   assign o_take_shift = charge_r[WRITE_STAGE].shift;
   assign o_take_ploam = charge_r[WRITE_STAGE].ploam;
+
+  // Wake the T-CONT's ONU
+  assign o_wake = o_wb & power_r[WRITE_STAGE].wake;
+  assign o_wake_onu = last.onu;
 
   // Sum the figures of the pass
   always_ff @(posedge i_clk) begin
@@ -784,6 +889,26 @@ module cq_est_pipe
       i_comp_start |-> fc_empty && fc_land_r == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fc_rd_valid |-> !i_hold);
 
+  // In low power only a probe takes records, and no T-CONT is hungry
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wb && power_r[WRITE_STAGE].lowpower && !power_r[WRITE_STAGE].probe |-> !guar_took);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wb && power_r[WRITE_STAGE].lowpower |-> o_scratch.need == '0 && !o_scratch.hungry
+      && o_state.carry == last.state.carry && o_state.carry_age == last.state.carry_age);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wb && power_r[WRITE_STAGE].lowpower |-> charge_r[WRITE_STAGE].lowpower);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wake |-> charge_r[WRITE_STAGE].lowpower && last.active && !last.init);
+
+  // The low-power flags follow the ONU's computations
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wb && last.active |-> o_state.lp_last == charge_r[WRITE_STAGE].lowpower
+      && o_state.lp_prior == last.state.lp_last);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wb && last.active && !i_req.opens_cycle |-> o_state.lp_edge == last.state.lp_edge
+      && (o_state.lp_cycle || !last.state.lp_cycle)
+      && (o_state.awake_cycle || !last.state.awake_cycle));
+
   // The need and the excess add up to the units and backlog
   logic [FC_SUM_W-1:0] check_fc_sum;
   assign check_fc_sum = fc_sum_r[DBRU_STAGE];
@@ -791,7 +916,7 @@ module cq_est_pipe
       valid_r[DBRU_STAGE] && fc_hit_r[DBRU_STAGE] |->
       FC_SUM_W'(fc_need) + fc_over == check_fc_sum && fc_lack <= fc_need);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dbru_valid && fc_hit_r[GUAR_STAGE] |-> alloc_demand == fc_lack_r[GUAR_STAGE]);
+      dbru_valid && power_r[GUAR_STAGE].forecast |-> alloc_demand == fc_lack_r[GUAR_STAGE]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wb && fc_hit_r[WRITE_STAGE] |-> o_state.fc_backlog <= fc_hi_r[WRITE_STAGE]);
 `endif
