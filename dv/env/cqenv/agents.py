@@ -275,6 +275,7 @@ class DeframerAgent(uvm_component):
         self.last_valid = False
         self.sent = {}
         self.listeners = []
+        self.answer = None
 
     def attach(self, dut, ticker, params, seed, scoreboard, sync_agent):
         self.dut = dut
@@ -371,8 +372,10 @@ class DeframerAgent(uvm_component):
         for record in frame_list.records:
             onu = population.onu_of(record.alloc_id)
             if not bursts or bursts[-1]["onu"] != onu:
-                bursts.append({"onu": onu, "profile": record.profile, "allocations": []})
+                bursts.append({"onu": onu, "profile": record.profile, "allocations": [],
+                               "records": []})
             burst = bursts[-1]
+            burst["records"].append(record)
             allocations = burst["allocations"]
             data = record.size - (self.ploamu_of(port, record.profile) if record.ploam else 0)
             if self.params.variant == VARIANT_50G:
@@ -401,6 +404,12 @@ class DeframerAgent(uvm_component):
         descriptors = []
         for burst in bursts:
             loss = self.losses.pop((port, frame_list.frame, burst["onu"]), None)
+
+            # An ONU that leaves its burst unanswered sends nothing, and the deframer reports
+            # every allocation of the burst lost
+            if self.answer is not None and burst["onu"] is not None and \
+                    not self.answer(port, frame_list.frame, burst["onu"], burst["records"]):
+                loss = (0, 0)
             burst_descriptors = []
             for number, allocation in enumerate(burst["allocations"]):
                 alloc_id = allocation["alloc_id"]
