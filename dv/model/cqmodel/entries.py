@@ -36,6 +36,7 @@ class SlaEntry:
     active: int = 0
     channel_valid: int = 0
     channel: int = 0
+    probe: int = 0
 
     # Field layout, low bit and width
     LAYOUT = (
@@ -51,8 +52,9 @@ class SlaEntry:
         ("active", 98, 1),
         ("channel_valid", 99, 1),
         ("channel", 100, 6),
+        ("probe", 106, 1),
     )
-    WIDTH = 106
+    WIDTH = 107
     VALID_BIT = 98
 
     def pack(self):
@@ -97,6 +99,11 @@ class StateEntry:
     fc_edge: int = 0
     rate_shift: int = 0
     rescale_hold: int = 0
+    lp_last: int = 0
+    lp_prior: int = 0
+    lp_cycle: int = 0
+    awake_cycle: int = 0
+    lp_edge: int = 0
 
     LAYOUT = (
         ("last_grant", 0, 16),
@@ -122,9 +129,14 @@ class StateEntry:
         ("fc_edge", 225, 1),
         ("rate_shift", 226, 2),
         ("rescale_hold", 228, 1),
+        ("lp_last", 229, 1),
+        ("lp_prior", 230, 1),
+        ("lp_cycle", 231, 1),
+        ("awake_cycle", 232, 1),
+        ("lp_edge", 233, 1),
     )
     SIGNED = ("deficit_be", "deficit_na")
-    WIDTH = 229
+    WIDTH = 234
     VALID_BIT = 131
 
     def pack(self):

@@ -13,6 +13,8 @@ from .entries import FrameList, Record, SlaEntry, StateEntry
 from .forecast import (FC_COUNTERS, IRQ_FORECAST_DROP, IRQ_FORECAST_LATE, FcConfig, ForecastModel,
                        ForecastPort)
 from .params import Params
+from .power import (IRQ_ONU_WAKE, POWER_COUNTERS, PowerModel, PowerPort,
+                    power_fields, power_value)
 from . import regs
 from .regs import ID_VALUE
 from .surplus import BE, DEFICIT_ONE, NA, TIERS, Claim, saturate, surplus_rounds
@@ -53,7 +55,7 @@ IRQ_COMMIT_REFUSED = 1 << 3
 IRQ_ASSURED_SCALED = 1 << 4
 IRQ_QUIET_LATE = 1 << 5
 IRQ_GUARANTEE_DROP = 1 << 6
-IRQ_BITS = 0x1FF
+IRQ_BITS = 0x3FF
 
 COUNTER_NAMES = (
     "MISSES", "OVERRUNS", "FIFO_OVERFLOWS", "UNMAPPED", "HEADER_ERRORS", "LOST_BURSTS",
@@ -135,6 +137,12 @@ class Computation:
         self.fc_dropped = 0
         self.onus = {}
         self.rescaled = set()
+        self.power = None
+        self.window = (0, 0)
+        self.lowpower = {}
+        self.probes_placed = 0
+        self.woken = set()
+        self.wakes = []
 
 
 class Allocation:
@@ -277,6 +285,9 @@ class PortModel:
         # Forecast intake and calendar
         self.fc = ForecastPort(params.fc_channels)
 
+        # ONU modes, wake flags and the low-power counters
+        self.power = PowerPort(params.onus)
+
     # Per-port fields
     @property
     def enabled(self):
@@ -298,7 +309,12 @@ class PortModel:
         return self.onu_active[onu], self.onu_ploam[onu]
 
     def snapshot_cfg(self):
+        probe_size, doze_log2, sleep_log2 = power_fields(self.power.power)
         return {
+            "probe_size": probe_size,
+            "doze_log2": doze_log2,
+            "sleep_log2": sleep_log2,
+            "wake_threshold": self.power.wake_threshold,
             "cycle_log2": self.cycle_log2,
             "idle_setpoint": self.setpoints & 0xFFFF,
             "saturation_setpoint": self.setpoints >> 16,
@@ -332,7 +348,7 @@ class Engine:
         self.busy_high = -1
 
 
-class CqModel(ReportModel, StatsModel, ForecastModel):
+class CqModel(ReportModel, StatsModel, ForecastModel, PowerModel):
     """Reference model; every call names the clock cycle (rising edge) that samples the event."""
 
     def __init__(self, params=None, latency_min=None, latency_max=None):
@@ -365,6 +381,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         self.engines = [Engine(), Engine()]
         self.now = 0
         self._fc_reset()
+        self._power_reset()
 
     def finish_init(self):
         self.init_done = True
@@ -408,7 +425,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             return self._write_global(address, data, mask, cycle)
         if 0x100 <= address < 0x500:
             port, offset = divmod(address - 0x100, 0x40)
-            if port >= params.num_ports or offset > regs.PROFILES:
+            if port >= params.num_ports or offset > regs.WAKE:
                 return 2
             self._write_port(self.ports[port], offset, data, mask)
             self._fc_config_write(self.ports[port], cycle, self.ports[port].fc_config())
@@ -422,7 +439,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             return 0
         if UTILIZATION_BASE <= address:
             port_number, offset = divmod(address - UTILIZATION_BASE, 0x40)
-            if port_number < params.num_ports and offset in FC_COUNTERS:
+            if port_number < params.num_ports and (offset in FC_COUNTERS or offset in POWER_COUNTERS):
                 return 0
             return self.utilization_write(address)
         return 2
@@ -495,6 +512,10 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
                 self.profile_refused |= 1 << port.number
             else:
                 port.profiles = value
+        elif offset == regs.POWER:
+            port.power.power = power_value(_merge(port.power.power, data, mask))
+        elif offset == regs.WAKE:
+            port.power.wake_threshold = _merge(port.power.wake_threshold, data, mask) & 0xFFFF
 
     def axi_read(self, address, cycle):
         """Return (response, value, compare mask) expected for a read."""
@@ -505,7 +526,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             return self._read_global(address, cycle)
         if 0x100 <= address < 0x500:
             port_number, offset = divmod(address - 0x100, 0x40)
-            if port_number >= params.num_ports or offset > regs.PROFILES:
+            if port_number >= params.num_ports or offset > regs.WAKE:
                 return 2, 0, MASK32
             port = self.ports[port_number]
             values = {
@@ -514,6 +535,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
                 0x1C: port.quiet_frame, 0x20: port.quiet_window,
                 0x24: port.quiet_armed | port.quiet_applied << 1 | port.quiet_late << 2,
                 0x28: port.fc.forecast, 0x2C: port.fc.slot_epoch, regs.PROFILES: port.profiles,
+                regs.POWER: port.power.power, regs.WAKE: port.power.wake_threshold,
             }
             return 0, values[offset], MASK32
         if 0x800 <= address < 0xC00:
@@ -531,6 +553,8 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             port_number, offset = divmod(address - UTILIZATION_BASE, 0x40)
             if port_number < params.num_ports and offset in FC_COUNTERS:
                 return self._fc_counter_read(self.ports[port_number], offset, cycle)
+            if port_number < params.num_ports and offset in POWER_COUNTERS:
+                return self._power_counter_read(self.ports[port_number], offset, cycle)
             return self.utilization_read(address)
         return 2, 0, MASK32
 
@@ -548,6 +572,8 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             unknown = self.fc_irq_unknown
             if cycle is not None and self._fc_irq_in_flight(cycle):
                 unknown |= IRQ_FORECAST_LATE & ~self.irq_status
+            if cycle is not None and self._wake_irq_in_flight(cycle):
+                unknown |= IRQ_ONU_WAKE
             return 0, self.irq_status, MASK32 & ~unknown
         if address == 0x014:
             return 0, self.irq_enable, MASK32
@@ -594,8 +620,8 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             return
         port = self.ports[port_number]
         limit = params.onus if table == 4 else params.tconts
-        known = {(0, 0), (0, 1), (1, 0), (2, 0), (3, 0), (3, 1), (3, 2), (4, 0), (4, 1), (5, 1), (6, 0),
-                 (6, 1)}
+        known = {(0, 0), (0, 1), (1, 0), (2, 0), (3, 0), (3, 1), (3, 2), (4, 0), (4, 1), (4, 2), (5, 1),
+                 (6, 0), (6, 1)}
         if (table, operation) not in known or (table != 3 and index >= limit) \
                 or (table == 3 and operation == 1 and index >= params.tconts):
             self.tbl_result = BAD_COMMAND
@@ -634,10 +660,14 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         elif (table, operation) == (3, 2):
             result = port.alloc_map.delete(alloc_id)
         elif (table, operation) == (4, 0):
+            mode, mask = self._mode_read_value(port, index, cycle)
             value = (port.onu_shadow[index] | port.onu_ploam[index] << 2
-                     | port.onu_active[index] << 4)
+                     | port.onu_active[index] << 4 | mode)
             self.tbl_data = [value] + [0] * (TABLE_WORDS - 1)
-            self.tbl_data_mask = [MASK32] * TABLE_WORDS
+            self.tbl_data_mask = [mask] + [MASK32] * (TABLE_WORDS - 1)
+        elif (table, operation) == (4, 2):
+            if self._mode_write(port, index, self.tbl_data[0], cycle) == "bad":
+                result = BAD_COMMAND
         elif (table, operation) == (4, 1):
             if port.commit_busy:
                 result = BUSY
@@ -774,6 +804,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         if finished is not None and finished[1] > cycle:
             # The computation ran and its list is discarded
             port.fc.late = True
+        self._probes_sync(port, frame, cycle)
         port.requested.discard(frame)
 
         # Queue the request for n+1
@@ -912,8 +943,12 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             port.commit_busy = False
         order = [(port.start_pointer + step) % params.tconts for step in range(params.tconts)]
         work = Computation(request, order)
-        self._report_pass_start(port, finish_low - self.latency_min, finish_high)
-        self._fc_pass_start(port, finish_low - self.latency_min, finish_high)
+        start_low = finish_low - self.latency_min
+        start_high = finish_high - self.latency_max
+        work.window = (start_low, finish_high)
+        work.power = self._power_view(port, request, start_low, start_high)
+        self._report_pass_start(port, start_low, finish_high)
+        self._fc_pass_start(port, start_low, finish_high)
 
         self._estimate_pass(port, request, work)
         self._fc_pass_end(port)
@@ -922,6 +957,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         records = self._placement_pass(port, request, work)
         port.onu_start = (port.onu_start + 1) % params.onus
         self._stats_finish(port, request)
+        self._probes_finish(port, request, work, finish_low, finish_high)
         port.last_computation = work
 
         # List and its figures
@@ -962,7 +998,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         if burst is None:
             index, profile = self._onu_profile(port, request, onu)
             burst = OnuBurst(self.params.variant, index, profile.gap, profile.shift, profile.fec,
-                             port.onu_ploam[onu])
+                             work.power.ploam[onu])
             work.onus[onu] = burst
         return burst
 
@@ -983,7 +1019,10 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         closed_bank = port.banks[1 - port.open_bank]
         gaps = cfg["gaps"]
         grant_limit = max(params.frame - max(gaps) - params.ploamu, 0)
-        budget = max(params.records - cfg["surplus_reserve"], 0)
+        budget = params.records - cfg["surplus_reserve"]
+        power = work.power
+        probe_size = cfg["probe_size"]
+        wake_threshold = cfg["wake_threshold"]
         poll_size = cfg["poll_size"]
         poll_interval = cfg["poll_interval"]
         polling = poll_size > 0 and poll_interval > 0
@@ -1020,9 +1059,26 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             forecast = units is not None
             if forecast and params.variant == fec.HIGH_SPEED:
                 units = fec.forecast_quanta(shift, units)
+
+            # Low power: a dozing ONU's forecast frame is served as if it were awake
+            lowpower = onu in power.lowpower
+            served_low = lowpower and not (forecast and onu in power.doze)
+            probed = served_low and sla.probe and onu in power.probe_frames
+
+            # Wake rules 1 and 3, on the flags and the closed entry as the pass reads them
+            wakes = False
+            if lowpower and not initialized:
+                wakes = (request.opens_cycle and not closed_bank.invalid[index]
+                         and closed_bank.data[index] > wake_threshold
+                         and state.lp_edge and not state.awake_cycle)
+                wakes = wakes or (forecast and onu in power.doze and units > wake_threshold)
+            was_lowpower = state.lp_last and state.lp_prior
+            sequence = state.dbru_seq
             if request.opens_cycle:
-                # A forecast since the last boundary but one holds the PI loop, as does a rescale
-                hold = state.fc_cycle or state.fc_edge or state.rescale_hold
+                # A forecast or a low-power computation since the last boundary but one holds the
+                # PI loop, as does a rescale
+                hold = (state.fc_cycle or state.fc_edge or state.rescale_hold or state.lp_cycle
+                        or state.lp_edge)
                 if state.rescale_hold and not rescaled:
                     state.rescale_hold = 0
                 state.integral, state.demand, state.climb, state.settle = pi_update(
@@ -1033,15 +1089,29 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
                 state.cycle_granted = 0
             self._report_demand(port, index, sla, state, initialized, request, low, high, shift)
 
-            # Forecast flags
+            # Wake rule 2: a new report with data sent in a low-power allocation
+            if lowpower and not initialized and was_lowpower and state.dbru_seq != sequence \
+                    and state.remaining > 0:
+                wakes = True
+            if wakes:
+                self._wake(port, work, onu)
+
+            # Forecast and low-power flags
             was_last = state.fc_last
             if request.opens_cycle:
                 state.fc_edge = state.fc_last
                 state.fc_cycle = 0
+                state.lp_edge = state.lp_last
+                state.lp_cycle = 0
+                state.awake_cycle = 0
             state.fc_last = int(forecast)
             state.fc_cycle |= state.fc_last
+            state.lp_prior = state.lp_last
+            state.lp_last = int(lowpower)
+            state.lp_cycle |= state.lp_last
+            state.awake_cycle |= 1 - state.lp_last
 
-            # Fixed grant
+            # Fixed grant, skipped in low power
             if sla.fixed_size == 0:
                 state.countdown = 0
                 fixed = 0
@@ -1051,9 +1121,20 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             else:
                 fixed = 0
                 state.countdown -= 1
+            if served_low:
+                fixed = 0
+
+            # Forecast need of a sleeping ONU waits in the backlog
+            if served_low and forecast:
+                backlog = state.backlog + (state.last_grant if request.late and was_last else 0)
+                need = min(units + backlog, high)
+                work.fc_dropped += units + backlog - need
+                state.backlog = need
+            elif served_low:
+                state.backlog = 0
 
             # Forecast need in place of the demand
-            if forecast:
+            elif forecast:
                 backlog = state.backlog + (state.last_grant if request.late and was_last else 0)
                 need = min(units + backlog, high)
                 kept = min(units + backlog - need, high)
@@ -1070,7 +1151,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
 
             # Poll
             poll_due = False
-            if forecast:
+            if forecast and not served_low:
                 pass
             elif polling and state.demand < poll_size:
                 if state.poll_countdown == 0:
@@ -1080,9 +1161,14 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
                     state.poll_countdown -= 1
             else:
                 state.poll_countdown = 0
+            if served_low:
+                poll_due = False
 
-            # Carry age: a carry held at the end of a whole window of computations is dropped
-            if state.carry == 0:
+            # Carry age: a carry held at the end of a whole window of computations is dropped;
+            # it waits through low power without ageing
+            if served_low:
+                pass
+            elif state.carry == 0:
                 state.carry_age = 0
             elif state.carry_age + 1 == CARRY_WINDOW:
                 work.dropped += state.carry
@@ -1091,8 +1177,10 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             else:
                 state.carry_age += 1
 
-            # Guaranteed total and record budget
-            if forecast:
+            # Guaranteed total and record budget; a probe takes records from the whole 512
+            if served_low:
+                total = probe_size if probed else 0
+            elif forecast:
                 total = fixed + assured_part + state.carry
             else:
                 total = fixed + min(assured_scaled, state.demand) + state.carry
@@ -1100,10 +1188,11 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
                 total = max(total, poll_size)
             grant = min(total, grant_limit)
             records = 0
+            limit = params.records if served_low else budget
+            carry = state.carry
             if grant > 0:
                 needed = records_needed(grant, params.split)
-                if budget >= needed:
-                    budget -= needed
+                if records_taken + needed <= limit:
                     records = needed
                     records_taken += needed
                     burst = self._onu_burst(port, request, work, onu)
@@ -1112,19 +1201,28 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
                     charged += burst.cost(grant)
                     burst.grow(grant)
                     work.holding.add(onu)
-                    state.carry = self._carry(work, total - grant)
+                    carry = total - grant
                     state.last_grant = grant
                 else:
-                    state.carry = self._carry(work, total)
+                    carry = total
                     state.last_grant = 0
                     if first_refused is None:
                         first_refused = index
             else:
-                state.carry = self._carry(work, total)
+                carry = total
                 state.last_grant = 0
 
-            # Surplus need in two tiers
-            if forecast:
+            # The carry waits unchanged while the T-CONT is served in low power
+            if not served_low:
+                state.carry = self._carry(work, carry)
+            else:
+                work.lowpower[index] = dict(probed=probed, grant=grant if records else 0,
+                                            allowance=probe_size if probed else 0)
+
+            # Surplus need in two tiers, none in low power
+            if served_low:
+                need = 0
+            elif forecast:
                 need = lack - assured_part
             else:
                 need = min(max(state.demand - low, 0) + state.unserved, UNIT_MAX)
@@ -1232,9 +1330,12 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
             state = port.state[index]
             forecast = work.forecast.get(index)
             placed_surplus = 0
+            probe = work.lowpower.get(index)
             if claim.records:
                 placed, returned = self._place(port, work, claim, sla, state, slots,
-                                               forecast is None)
+                                               forecast is None, probe is None)
+                if probe is not None and placed > 0:
+                    work.probes_placed += 1
                 state.cycle_granted = min(state.cycle_granted + placed, CYCLE_UNITS_MAX)
                 state.remaining = max(state.remaining - placed, 0)
                 placed_surplus = claim.given[NA] + claim.given[BE] - returned
@@ -1255,9 +1356,10 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         # Drop the unused slots of a trimmed burst, the last ones of the list
         return [record for record in slots if record is not None]
 
-    def _place(self, port, work, claim, sla, state, slots, returns=True):
+    def _place(self, port, work, claim, sla, state, slots, returns=True, carries=True):
         """Place one T-CONT's grant in its burst; return the placed units and the shortfall
-        taken out of the surplus, which goes back to the deficits when `returns` is set."""
+        taken out of the surplus, which goes back to the deficits when `returns` is set. The rest
+        of the shortfall goes to the carry when `carries` is set; a probe's is lost."""
         params = self.params
         burst = work.bursts.get(claim.onu)
         grant = claim.grant
@@ -1277,7 +1379,8 @@ class CqModel(ReportModel, StatsModel, ForecastModel):
         if returns:
             claim.deficit[BE] = saturate(claim.deficit[BE] + returned_be * DEFICIT_ONE)
             claim.deficit[NA] = saturate(claim.deficit[NA] + (returned - returned_be) * DEFICIT_ONE)
-        state.carry = self._carry(work, state.carry + shortfall - returned)
+        if carries:
+            state.carry = self._carry(work, state.carry + shortfall - returned)
         state.last_grant = placed
         if placed == 0:
             return 0, returned

@@ -16,10 +16,10 @@ COMMIT_PENDING = 0x044
 COMMIT_REFUSED = 0x048
 COMMIT_SCALED = 0x04C
 
-# Identification, release 1.2
+# Identification, release 1.3
 ID_PREFIX = 0x4351
 RELEASE_MAJOR = 1
-RELEASE_MINOR = 2
+RELEASE_MINOR = 3
 ID_VALUE = ID_PREFIX << 16 | RELEASE_MAJOR << 8 | RELEASE_MINOR
 
 # Per-port parameter block
@@ -38,6 +38,8 @@ QUIET_STATUS = 0x24
 FORECAST = 0x28
 SLOT_EPOCH = 0x2C
 PROFILES = 0x30
+POWER = 0x34
+WAKE = 0x38
 
 # Per-port counter block
 COUNTER_BASE = 0x800
@@ -69,6 +71,10 @@ FC_REFUSED_UNBOUND = 0x18
 FC_REFUSED_DISABLED = 0x1C
 FC_DROPPED_UNITS = 0x20
 
+# Per-port utilization block, low-power counters
+PROBES = 0x24
+WAKES = 0x28
+
 # Tables and operations
 TABLE_SHADOW = 0
 TABLE_ACTIVE = 1
@@ -82,6 +88,12 @@ OP_LOOKUP = 0
 OP_INSERT = 1
 OP_DELETE = 2
 OP_DEACTIVATE = 1
+OP_MODE = 2
+
+# ONU modes of table 4
+MODE_AWAKE = 0
+MODE_DOZE = 1
+MODE_SLEEP = 2
 
 
 def port_register(port, offset):

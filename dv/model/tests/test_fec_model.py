@@ -332,7 +332,7 @@ def test_profile_registers_refusal_and_onu_table():
     bench.write(regs.PROFILE_REFUSED, 0b10)
     assert bench.read(regs.PROFILE_REFUSED) == 0
     assert bench.read(regs.port_register(0, regs.PROFILES)) == 0x404
-    assert model.axi_read(regs.port_register(0, 0x34), bench.tick())[0] == 2
+    assert model.axi_read(regs.port_register(0, 0x3C), bench.tick())[0] == 2
 
     # Table 4 reads the shadow index, the PLOAM request and the active index
     bench.onu(0, 3, profile=2, ploam=1)
@@ -355,7 +355,7 @@ def test_profile_registers_refusal_and_onu_table():
     # The 25G/50G variant takes shifts up to 2 and refuses 3
     bench = make_bench(variant=2)
     assert bench.read(regs.CONFIG0) == 2 | 2 << 8
-    assert bench.read(regs.ID) == 0x4351_0102
+    assert bench.read(regs.ID) == 0x4351_0103
     bench.port(0, regs.PROFILES, profiles((2, 1), (1, 0)))
     assert bench.read(regs.port_register(0, regs.PROFILES)) == 0x16
     bench.port(0, regs.PROFILES, profiles((3, 0)))

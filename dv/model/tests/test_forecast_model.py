@@ -459,17 +459,17 @@ def test_sync_clears_the_column_of_its_frame():
 def test_forecast_registers_counters_and_identification():
     bench = bound_bench()
     model = bench.model
-    assert bench.read(regs.ID) == 0x43510102
+    assert bench.read(regs.ID) == 0x43510103
     bench.port(0, regs.FORECAST, 0xFFFFFFFF)
     assert bench.read(regs.port_register(0, regs.FORECAST)) == 0xFFFF0031
     bench.port(0, regs.SLOT_EPOCH, 0xFFFFFFFF)
     assert bench.read(regs.port_register(0, regs.SLOT_EPOCH)) == 0xFFFF
-    assert model.axi_read(regs.port_register(0, 0x34), bench.tick())[0] == 2
+    assert model.axi_read(regs.port_register(0, 0x3C), bench.tick())[0] == 2
     bench.port(0, regs.FORECAST, 0)
     bench.record(100, 4)
     assert bench.read(regs.utilization_register(0, regs.FC_REFUSED_DISABLED)) == 1
     assert bench.read(regs.utilization_register(0, regs.FC_RECORDS)) == 0
-    assert model.axi_read(regs.utilization_register(0, 0x24), bench.tick())[0] == 2
+    assert model.axi_read(regs.utilization_register(0, 0x2C), bench.tick())[0] == 2
     assert bench.read(regs.IRQ_STATUS) >> 7 & 1
     # Counters are read-only
     assert bench.write(regs.utilization_register(0, regs.FC_REFUSED_DISABLED), 0) == 0

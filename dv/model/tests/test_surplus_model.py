@@ -323,5 +323,5 @@ def test_wide_table_data_and_counter_map():
     # Bit 131 is the valid bit of an entry read before its first computation
     assert bench.command(regs.TABLE_STATE, regs.OP_READ, 0, 5) == 0
     masks = [model.axi_read(address, bench.tick())[2] for address in regs.TBL_DATA]
-    # The rate shift and the rescale hold end the entry at bit 228
-    assert masks == [0, 0, 0, 0, 1 << 3, 0, 0, 0xFFFF_FFE0]
+    # The five low-power flags end the entry at bit 233
+    assert masks == [0, 0, 0, 0, 1 << 3, 0, 0, 0xFFFF_FC00]
