@@ -6,22 +6,17 @@ from cocotb.triggers import Lock
 from cqmodel import regs
 from cqmodel.dbru import STORE_LATENCY
 
-MODE_AWAKE = 0
-MODE_DOZE = 1
-MODE_SLEEP = 2
+from cqmodel.regs import MODE_AWAKE, MODE_DOZE, MODE_SLEEP, OP_MODE, POWER, PROBES, WAKE, WAKES
+
 MODE_NAMES = {MODE_AWAKE: "awake", MODE_DOZE: "doze", MODE_SLEEP: "sleep"}
 
-# Table 4 operation 2 writes the mode from DATA0[9:8]; a read gives the wake flag in bit 12
-OP_MODE = 2
+# Table 4 gives the mode in DATA0[9:8] and the wake flag in bit 12
 MODE_SHIFT = 8
 WAKE_BIT = 12
-
-# Per-port registers, utilization counters and the interrupt bit of ONU doze and cyclic sleep
-POWER = 0x34
-WAKE = 0x38
-PROBES = 0x24
-WAKES = 0x28
 IRQ_ONU_WAKE = 1 << 9
+
+__all__ = ["MODE_AWAKE", "MODE_DOZE", "MODE_SLEEP", "POWER", "PROBES", "WAKE", "WAKES",
+           "DozeOnu", "PowerBench", "PowerSoftware", "SleepOnu", "power_register", "probe_frame"]
 
 # Clock cycles a table access of the software keeps clear of the port's next sync
 WRITE_MARGIN = 400

@@ -12,7 +12,7 @@ from cqmodel import regs
 
 from top.powercommon import ListWatch, placed, power_port, set_probe, write_power
 
-PERIOD = 4000
+PERIOD = 3000
 PROBE_SIZE = 64
 WAKE_THRESHOLD = 16
 ARRIVAL_UNITS = 800
