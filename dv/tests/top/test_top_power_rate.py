@@ -38,6 +38,7 @@ class PowerRateChange(CqBaseTest):
         port = 0
         cycle = 1 << CYCLE_LOG2
         software = PowerSoftware(self, request_delay=40)
+        self.software = software
         PowerBench(self, software)
         watch = ListWatch(self, [port])
         profiles = [(0, 0), (1, 0), (2, 1), (0, 1)]
@@ -89,7 +90,9 @@ class PowerRateChange(CqBaseTest):
         population.tconts[0x300].sdus.arrive(1500)
         arrival = self.model.ports[port].frame_counter
         awake = None
-        while awake is None or len(history) < 4 * cycle + 4 or history[-1][0] < awake + 3 * cycle + 2:
+        while awake is None or history[-1][0] < awake + 3 * cycle + 2:
+            self.scoreboard.check(history[-1][0] < arrival + 40,
+                                  f"ONU {ONU} not awake 40 frames after the traffic of frame {arrival}")
             await self.follow(port, history, 1)
             if awake is None:
                 frames = sorted(frame for frame in watch.lists[port] if frame > arrival)
@@ -109,12 +112,9 @@ class PowerRateChange(CqBaseTest):
         """Read the states of the ONU's T-CONTs after each of `count` computations."""
         for _ in range(count):
             await self.frames(port, 1)
-            async with self.software_lock():
+            async with self.software.lock:
                 states = await read_states(self, port, [0, 1])
             history.append((self.model.ports[port].frame_counter, states))
-
-    def software_lock(self):
-        return self.env.deframer.answer.__self__.software.lock
 
     def check_held(self, history, start, end, before):
         """PI figures of every state read from computation `start` to before `end` (open when
