@@ -661,3 +661,75 @@ Timing review
        ``surplus_alloc_*``, ``burst_packer_*``, ``sla_ctrl_smoke*``, the
        ``top_fec_records*`` and ``top_fec_edges*`` rows and the rest of
        ``make ci``; ``make pnr``
+
+Doze and cyclic sleep review
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - DBA cycle of 4 frames, doze written during frame 5. The bank closed
+       at sync 7 holds frames 3 to 6, all granted while awake, with the
+       ONU's last data in it. The low-power computation of list 8 read data
+       above zero and woke the ONU before it was ever probed. A DBRu sent in
+       frame 6 did the same, and every management answer carried in a later
+       probe woke it again.
+     - high
+     - Only evidence from allocations granted in low power wakes an ONU. An
+       observation entry counts only when every computation it covers was a
+       low-power computation (``lp_edge`` set, ``awake_cycle`` clear), a
+       report only when the T-CONT's last two computations were low-power
+       ones, and data must exceed the port's wake threshold.
+     - ``top_power_entry``
+   * - D2
+     - Dozing ONU with its default T-CONT probed and a best-effort T-CONT
+       whose traffic arrives. Only the probe T-CONT was granted, so the
+       other's traffic gave no observation or report, and a wake bound that
+       claimed to cover every T-CONT was false.
+     - medium
+     - The probe bit may be set on several T-CONTs of an ONU, and each is
+       probed. The specification's wake bound, ``2^kd + L + 2`` frames,
+       covers traffic on a probe T-CONT. Other traffic wakes the ONU through
+       its wake request and the software's mode write, which the block does
+       not bound.
+     - ``top_power_wake``
+   * - D3
+     - ONU moved from 12.4416 to 49.7664 Gb/s while asleep, demand 1,000 and
+       carry 200 quanta. A factor of ``2^(old - new)`` gave 4,000 and 800
+       instead of 250 and 50, and a single PI hold let the second opening
+       read old-rate observations.
+     - high for a plan; none in the block
+     - The rescale already uses ``2^(new - old)`` and holds two openings.
+       The low-power hold clears at the first opening whose observations come
+       wholly from awake computations, and the update resumes only when both
+       holds allow it.
+     - ``top_power_rate``
+   * - D4
+     - XGS-PON port with about 1,000 assured T-CONTs and a surplus reserve of
+       0. The guaranteed start pointer moved the served half every frame, and
+       a sleeping ONU's probe T-CONT in the half served only in even frames,
+       with odd probe frames, was refused a record in every probe frame.
+     - medium
+     - A probe takes its record from the whole 512, so it draws on the
+       surplus reserve once the guaranteed budget is spent. The
+       specification gives the reserve that covers a frame's probes, and
+       asks for ``2^ks`` at or below half of ``Iaware`` so that a lost probe
+       leaves another in the same aware period.
+     - ``top_power_cyclic``
+   * - D5
+     - Sleeping ONU with a bound forecast channel whose source sends
+       zero-byte records while the cell is idle. Every slot counted as a
+       forecast frame, woke the ONU and granted all its T-CONTs while its
+       receiver was off.
+     - medium
+     - Only forecast units above the wake threshold wake an ONU, and only
+       while it dozes. A sleeping ONU's forecast frame is not granted and
+       its need waits in the forecast backlog.
+     - ``top_power_forecast``
