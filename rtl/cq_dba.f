@@ -35,6 +35,9 @@ rtl/cq_surplus_update.sv
 rtl/cq_surplus_alloc.sv
 rtl/cq_rescale.sv
 rtl/cq_power_gate.sv
+rtl/cq_est_charge.sv
+rtl/cq_fc_need.sv
+rtl/cq_est_sums.sv
 rtl/cq_est_pipe.sv
 rtl/cq_round_pipe.sv
 rtl/cq_place_pipe.sv

@@ -48,10 +48,7 @@ module cq_est_pipe
     // ONU figures lookup, answered one clock cycle after an enabled lookup
     output logic                      o_charge_en,
     output logic         [OIDX_W-1:0] o_charge_onu,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The profile index is not needed for the charges
     input  cq_onu_view_t              i_charge,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Write-back
     output logic                     o_wb,
@@ -90,14 +87,7 @@ module cq_est_pipe
   localparam int NEED_SUM_W = UNIT_W + 2;
   localparam logic [UNIT_W-1:0] UNIT_MAX = '1;
   localparam int FC_STAGE = READ_STAGE + FC_READ_LATENCY + 1;
-  localparam int FC_DEPTH = FC_READ_LATENCY + 1;
   localparam int BACKLOG_W = UNIT_W + 1;
-  localparam int FC_SUM_W = UNIT_W + 2;
-  localparam int WEIGHTED_W = WEIGHT_W + COST_W;
-  localparam int PARITY_BASE = fec_parity(VARIANT, 0);
-  localparam int PLOAM_BASE = ploamu_at(VARIANT, 0);
-  localparam logic [COST_W-1:0] FACTOR_PLAIN = COST_W'(1 << COST_FRAC);
-  localparam logic [COST_W-1:0] FACTOR_FEC = COST_W'((1 << COST_FRAC) + fec_cost(VARIANT));
   localparam int RESCALE_STAGE = CHARGE_STAGE;
 
   if (WRITE_STAGE != GUAR_STAGE + GUAR_LATENCY || GUAR_STAGE != DBRU_STAGE + DBRU_LATENCY
@@ -109,11 +99,6 @@ module cq_est_pipe
   // The rate and the backlog of the state are settled before the calendar answer is taken
   if (RESCALE_STAGE + 2 > FC_STAGE) begin : g_rescale_stage_check
     $error("cq_est_pipe rescales the state after the forecast stage");
-  end
-
-  // The need takes the two clock cycles of the report stage
-  if (DBRU_LATENCY != 2 || FC_STAGE >= DBRU_STAGE) begin : g_fc_stage_check
-    $error("cq_est_pipe forecast stages do not fit beside the report stage");
   end
 
   // T-CONT figures carried past the PI lane
@@ -136,12 +121,6 @@ module cq_est_pipe
     cq_report_t            report;
     cq_state_t             state;
   } side_t;
-
-  // Calendar answer
-  typedef struct packed {
-    logic              hit;
-    logic [UNIT_W-1:0] amount;
-  } fc_answer_t;
 
   // ONU figures in force, from the lookup to the write stage
   typedef struct packed {
@@ -177,62 +156,34 @@ module cq_est_pipe
   side_t side_r[READ_STAGE+1:WRITE_STAGE];
   onu_figures_t charge_r[CHARGE_STAGE+1:WRITE_STAGE];
   onu_figures_t charge_figures;
-  logic [CHARGE_W-1:0] burst_start;
-  logic [SHIFT_W-1:0] charge_shift;
   logic [INTEGRAL_W-1:0] integral_r[GUAR_STAGE+1:WRITE_STAGE];
   logic [UNIT_W-1:0] demand_r[GUAR_STAGE+1:WRITE_STAGE];
   logic [UNIT_W-1:0] need_r[GUAR_STAGE+1:WRITE_STAGE];
   tracking_t tracking_r[GUAR_STAGE+1:WRITE_STAGE];
-  logic [UNIT_W-1:0] assured_scaled_r;
   logic [UNIT_W-1:0] lo_r[DBRU_STAGE+1:GUAR_STAGE];
   logic [UNIT_W-1:0] residual_na_r;
   logic [UNIT_W-1:0] residual_be_r;
   logic hungry_na_r;
   logic hungry_be_r;
 
-  // Forecast need, from the calendar answer to the write stage
-  logic fc_hit_r[FC_STAGE+1:WRITE_STAGE];
+  // Service decisions and forecast need, from the calendar answer to the write stage
   power_t power_r[FC_STAGE+1:WRITE_STAGE];
   power_t power;
-  logic fc_sleep;
-  logic [UNIT_W-1:0] fc_need_held;
-  logic [FC_SUM_W-1:0] fc_sum_r[FC_STAGE+1:DBRU_STAGE+1];
-  logic [UNIT_W-1:0] fc_hi_r[DBRU_STAGE+1:WRITE_STAGE];
-  logic [FC_SUM_W-1:0] fc_over_r;
-  logic [UNIT_W-1:0] fc_lack_r[DBRU_STAGE+1:GUAR_STAGE];
-  logic [UNIT_W-1:0] fc_surplus_r;
-  logic [UNIT_W-1:0] fc_keep_r[GUAR_STAGE:WRITE_STAGE];
-  logic [FC_SUM_W-1:0] fc_drop_r[GUAR_STAGE:WRITE_STAGE];
-  logic [FC_READ_LATENCY-1:0] fc_land_r;
-  fc_answer_t fc_head;
-  logic fc_pop;
-  logic fc_full;
-  logic fc_empty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The fill level is only checked through the full flag
-  logic [$clog2(FC_DEPTH+1)-1:0] fc_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic fc_hit;
-  logic [FC_SUM_W-1:0] fc_sum;
-  logic [UNIT_W-1:0] fc_need;
-  logic [FC_SUM_W-1:0] fc_over;
-  logic [UNIT_W-1:0] fc_fixed;
-  logic [UNIT_W-1:0] fc_lack;
-  logic fc_capped;
-  logic [UNIT_W-1:0] fc_lack_hi;
-  logic [UNIT_W-1:0] fc_lack_sum;
-  logic [UNIT_W-1:0] fc_keep;
-  logic [FC_SUM_W-1:0] fc_drop;
-  logic [UNIT_W-1:0] fc_surplus_need;
+  logic calendar_hit;
+  logic [UNIT_W-1:0] calendar_units;
+  logic [UNIT_W-1:0] forecast_lack;
+  logic [UNIT_W-1:0] forecast_surplus;
+  logic forecast_hit;
+  logic [UNIT_W-1:0] forecast_backlog;
+  logic [UNIT_W-1:0] forecast_hi;
   logic [UNIT_W-1:0] alloc_demand;
   logic [UNIT_W-1:0] assured_grant;
-  logic [FIGURE_W-1:0] fc_dropped_r;
+  logic [UNIT_W-1:0] alloc_lack;
   side_t side;
   side_t rescaled;
   side_t backlogged;
   cq_state_t rescale_state;
   logic rescale_freeze;
-  logic [UNIT_W-1:0] fc_amount;
   // The allocator inputs ride along to the write stage unused
   /* verilator lint_off UNUSEDSIGNAL */
   side_t last;
@@ -282,16 +233,6 @@ module cq_est_pipe
   logic [LOCAL_W-1:0] first_refused;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Pass figures
-  logic [COUNT_W-1:0] records_taken_r;
-  logic [COST_SUM_W-1:0] weight_na_r;
-  logic [COST_SUM_W-1:0] weight_be_r;
-  logic [WEIGHTED_W-1:0] weighted;
-  logic [WEIGHTED_W-1:0] weighted_na_r;
-  logic [WEIGHTED_W-1:0] weighted_be_r;
-  logic [FIGURE_W-1:0] dropped_r;
-  logic [DROP_W-1:0] dropped_step_r;
-
   // Advance the pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -321,7 +262,6 @@ module cq_est_pipe
       for (int stage = CHARGE_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
         charge_r[stage] <= charge_r[stage-1];
       end
-      assured_scaled_r   <= lane_assured_scaled;
       lo_r[DBRU_STAGE+1] <= lane_lo;
       for (int stage = DBRU_STAGE + 2; stage <= GUAR_STAGE; stage++) begin
         lo_r[stage] <= lo_r[stage-1];
@@ -329,7 +269,7 @@ module cq_est_pipe
       spare_r <= NEED_SUM_W'(side_r[GUAR_STAGE-1].state.unserved) - NEED_SUM_W'(lo_r[GUAR_STAGE-1]);
       integral_r[GUAR_STAGE+1] <= dbru_integral;
       demand_r[GUAR_STAGE+1] <= dbru_demand;
-      need_r[GUAR_STAGE+1] <= power_r[GUAR_STAGE].forecast ? fc_surplus_r
+      need_r[GUAR_STAGE+1] <= power_r[GUAR_STAGE].forecast ? forecast_surplus
           : power_r[GUAR_STAGE].lowpower ? '0 : need;
       tracking_r[GUAR_STAGE+1] <= dbru_tracking;
       for (int stage = GUAR_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
@@ -338,29 +278,9 @@ module cq_est_pipe
         need_r[stage] <= need_r[stage-1];
         tracking_r[stage] <= tracking_r[stage-1];
       end
-      fc_hit_r[FC_STAGE+1] <= fc_hit;
-      power_r[FC_STAGE+1]  <= power;
-      fc_sum_r[FC_STAGE+1] <= fc_sum;
+      power_r[FC_STAGE+1] <= power;
       for (int stage = FC_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
-        fc_hit_r[stage] <= fc_hit_r[stage-1];
-        power_r[stage]  <= power_r[stage-1];
-      end
-      for (int stage = FC_STAGE + 2; stage <= DBRU_STAGE + 1; stage++) begin
-        fc_sum_r[stage] <= fc_sum_r[stage-1];
-      end
-      fc_hi_r[DBRU_STAGE+1] <= lane_hi;
-      for (int stage = DBRU_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
-        fc_hi_r[stage] <= fc_hi_r[stage-1];
-      end
-      fc_over_r <= fc_over;
-      fc_lack_r[DBRU_STAGE+1] <= fc_lack;
-      fc_lack_r[GUAR_STAGE] <= fc_lack_r[DBRU_STAGE+1];
-      fc_surplus_r <= fc_surplus_need;
-      fc_keep_r[GUAR_STAGE] <= fc_keep;
-      fc_drop_r[GUAR_STAGE] <= fc_drop;
-      for (int stage = GUAR_STAGE + 1; stage <= WRITE_STAGE; stage++) begin
-        fc_keep_r[stage] <= fc_keep_r[stage-1];
-        fc_drop_r[stage] <= fc_drop_r[stage-1];
+        power_r[stage] <= power_r[stage-1];
       end
       residual_na_r <= residual_na;
       residual_be_r <= need_r[NEED_STAGE] - residual_na;
@@ -368,16 +288,8 @@ module cq_est_pipe
           & (residual_na != '0);
       hungry_be_r <= side_r[NEED_STAGE].active & (side_r[NEED_STAGE].weight != '0)
           & (need_r[NEED_STAGE] != residual_na);
-
-      weighted_na_r <= (side_r[NEED_STAGE].active & (residual_na != '0)) ? weighted : '0;
-      weighted_be_r <= (side_r[NEED_STAGE].active & (need_r[NEED_STAGE] != residual_na))
-          ? weighted : '0;
     end
   end
-
-  // Weigh the T-CONT with its ONU's cost factor
-  assign weighted = WEIGHTED_W'(side_r[NEED_STAGE].weight)
-      * WEIGHTED_W'(charge_r[NEED_STAGE].fec ? FACTOR_FEC : FACTOR_PLAIN);
 
   // Take the SLA entry, state and observation of one T-CONT
   assign o_consume = valid_r[READ_STAGE] & ~i_hold;
@@ -418,7 +330,7 @@ module cq_est_pipe
       .i_active     (side_r[RESCALE_STAGE].active),
       .i_init       (side_r[RESCALE_STAGE].init),
       .i_opens_cycle(i_req.opens_cycle),
-      .i_shift      (charge_shift),
+      .i_shift      (charge_figures.shift),
       .i_state      (side_r[RESCALE_STAGE].state),
       .o_state      (rescale_state),
       .o_freeze     (rescale_freeze)
@@ -441,76 +353,48 @@ module cq_est_pipe
     end
   end
 
-  // Read the calendar for an active T-CONT with a channel, in the consuming clock cycle
-  assign o_fc_rd_valid   = o_consume & i_sla.active & i_sla.channel_valid;
-  assign o_fc_rd_channel = i_sla.channel;
-
-  // Follow the calendar reads to their answers
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fc_land_r <= '0;
-    end else begin
-      fc_land_r <= {fc_land_r[FC_READ_LATENCY-2:0], o_fc_rd_valid};
-    end
-  end
-
-  cq_fifo #(
-      .WIDTH($bits(fc_answer_t)),
-      .DEPTH(FC_DEPTH)
-  ) u_fc_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (fc_land_r[FC_READ_LATENCY-1]),
-      .i_data ({i_fc_rd_hit, i_fc_rd_units}),
-      .o_full (fc_full),
-      .i_pop  (fc_pop),
-      .o_data (fc_head),
-      .o_empty(fc_empty),
-      .o_count(fc_count)
+  // Form the forecast need from the calendar answer
+  cq_fc_need #(
+      .VARIANT    (VARIANT),
+      .READ_STAGE (READ_STAGE),
+      .DBRU_STAGE (DBRU_STAGE),
+      .GUAR_STAGE (GUAR_STAGE),
+      .WRITE_STAGE(WRITE_STAGE)
+  ) u_fc_need (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_hold                (i_hold),
+      .i_comp_start          (i_comp_start),
+      .i_consume             (o_consume),
+      .i_active              (i_sla.active),
+      .i_channel_valid       (i_sla.channel_valid),
+      .i_channel             (i_sla.channel),
+      .o_rd_valid            (o_fc_rd_valid),
+      .o_rd_channel          (o_fc_rd_channel),
+      .i_rd_hit              (i_fc_rd_hit),
+      .i_rd_units            (i_fc_rd_units),
+      .i_fc_valid            (valid_r[FC_STAGE]),
+      .i_fc_read             (side_r[FC_STAGE].fc_read),
+      .i_fc_backlog          (side_r[FC_STAGE].fc_backlog),
+      .i_fc_rate_shift       (side_r[FC_STAGE].state.rate_shift),
+      .o_fc_hit              (calendar_hit),
+      .o_fc_units            (calendar_units),
+      .i_dbru_valid          (valid_r[DBRU_STAGE]),
+      .i_dbru_hi             (lane_hi),
+      .i_dbru_assured_scaled (lane_assured_scaled),
+      .i_dbru_fixed_size     (side_r[DBRU_STAGE].fixed_size),
+      .i_dbru_fixed_countdown(side_r[DBRU_STAGE].state.fixed_countdown),
+      .o_dbru_lack           (forecast_lack),
+      .i_sleep               (power_r[DBRU_STAGE+1].lowpower),
+      .o_guar_surplus        (forecast_surplus),
+      .o_guar_lack           (alloc_lack),
+      .i_write               (o_wb),
+      .i_write_active        (last.active),
+      .o_write_hit           (forecast_hit),
+      .o_write_backlog       (forecast_backlog),
+      .o_write_hi            (forecast_hi),
+      .o_dropped             (o_fc_dropped)
   );
-
-  // Read a forecast at the T-CONT's rate, min(amount x 2^s, 65535) in the 25G/50G variant
-  if (VARIANT == VARIANT_50G) begin : g_fc_rate
-    logic [UNIT_W+2:0] fc_raised;
-
-    assign fc_raised = (UNIT_W + 3)'(fc_head.amount) << side_r[FC_STAGE].state.rate_shift;
-    assign fc_amount = (fc_raised > (UNIT_W + 3)'(UNIT_MAX)) ? UNIT_MAX : fc_raised[UNIT_W-1:0];
-  end else begin : g_fc_units
-    assign fc_amount = fc_head.amount;
-  end
-
-  // Take the answer and add the backlog to its units
-  assign fc_pop = valid_r[FC_STAGE] & side_r[FC_STAGE].fc_read & ~i_hold;
-  assign fc_hit = side_r[FC_STAGE].fc_read & fc_head.hit;
-  assign fc_sum = (fc_hit ? FC_SUM_W'(fc_amount) : '0) + FC_SUM_W'(side_r[FC_STAGE].fc_backlog);
-
-  // Cap the need at hi and find what the fixed grant leaves, beside the report stage's first
-  // clock cycle, which takes the lack to the allocator
-  assign fc_capped = fc_sum_r[DBRU_STAGE] > FC_SUM_W'(lane_hi);
-  assign fc_need = fc_capped ? lane_hi : fc_sum_r[DBRU_STAGE][UNIT_W-1:0];
-  assign fc_over = fc_capped ? fc_sum_r[DBRU_STAGE] - FC_SUM_W'(lane_hi) : '0;
-  assign fc_fixed = (side_r[DBRU_STAGE].fixed_size != '0)
-      && (side_r[DBRU_STAGE].state.fixed_countdown == '0) ? side_r[DBRU_STAGE].fixed_size : '0;
-
-  // Form the lack of hi and of the sum before the cap picks one, so the cap's compare does not
-  // run ahead of the lack's compare and subtract
-  assign fc_lack_hi = (lane_hi > fc_fixed) ? lane_hi - fc_fixed : '0;
-  assign fc_lack_sum = (fc_sum_r[DBRU_STAGE] > FC_SUM_W'(fc_fixed))
-      ? UNIT_W'(fc_sum_r[DBRU_STAGE] - FC_SUM_W'(fc_fixed)) : '0;
-  assign fc_lack = fc_capped ? fc_lack_hi : fc_lack_sum;
-
-  // Keep the excess up to hi and find the surplus need, lack - min(As, lack), in the second
-  // A sleeping ONU's forecast frame keeps the need N as its backlog and drops the whole excess.
-  assign fc_surplus_need = (fc_lack_r[DBRU_STAGE+1] > assured_scaled_r)
-      ? fc_lack_r[DBRU_STAGE+1] - assured_scaled_r : '0;
-  assign fc_sleep = power_r[DBRU_STAGE+1].lowpower;
-  assign fc_need_held = (fc_over_r != '0) ? fc_hi_r[DBRU_STAGE+1]
-      : fc_sum_r[DBRU_STAGE+1][UNIT_W-1:0];
-  assign fc_keep = fc_sleep ? fc_need_held
-      : (fc_over_r > FC_SUM_W'(fc_hi_r[DBRU_STAGE+1])) ? fc_hi_r[DBRU_STAGE+1]
-      : fc_over_r[UNIT_W-1:0];
-  assign fc_drop = fc_sleep ? fc_over_r : (fc_over_r > FC_SUM_W'(fc_hi_r[DBRU_STAGE+1]))
-      ? fc_over_r - FC_SUM_W'(fc_hi_r[DBRU_STAGE+1]) : '0;
 
   // Hold the PI update after a forecast frame or a low-power computation in this or the last DBA
   // cycle
@@ -520,29 +404,19 @@ module cq_est_pipe
   assign o_charge_en = ~i_hold;
   assign o_charge_onu = side_r[READ_STAGE+1].onu;
 
-  // Take the rate shift only in the variant that has rates
-  assign charge_shift = (VARIANT == VARIANT_50G) ? i_charge.shift : '0;
-
-  // Charge an ONU that first holds records its gap and the FEC length of its PLOAMu
-  // The PLOAMu fills less than one codeword, so it opens exactly one.
-  always_comb begin
-    burst_start = '0;
-    if (i_charge.ploam_request) begin
-      burst_start = CHARGE_W'(PLOAM_BASE) << charge_shift;
-      if (i_charge.fec) begin
-        burst_start = burst_start + (CHARGE_W'(PARITY_BASE) << charge_shift);
-      end
-    end
-    charge_figures.open = CHARGE_W'(i_charge.gap) + burst_start;
-    charge_figures.shift = charge_shift;
-    charge_figures.fec = i_charge.fec;
-    charge_figures.ploam = i_charge.ploam_request;
-
-    // Take the ONU's modes of the computation
-    charge_figures.lowpower = i_charge.lowpower;
-    charge_figures.doze = i_charge.doze;
-    charge_figures.probe_frame = i_charge.probe_frame;
-  end
+  // Find the ONU's charges and modes
+  cq_est_charge #(
+      .VARIANT(VARIANT)
+  ) u_est_charge (
+      .i_view       (i_charge),
+      .o_open       (charge_figures.open),
+      .o_shift      (charge_figures.shift),
+      .o_fec        (charge_figures.fec),
+      .o_ploam      (charge_figures.ploam),
+      .o_lowpower   (charge_figures.lowpower),
+      .o_doze       (charge_figures.doze),
+      .o_probe_frame(charge_figures.probe_frame)
+  );
 
   // Sum the closed observation
   always_comb begin
@@ -564,7 +438,7 @@ module cq_est_pipe
       .i_init               (init),
       .i_update             (i_sla.active & i_req.opens_cycle),
       .i_freeze             (i_req.opens_cycle & (i_obs.invalid | pi_hold)),
-      .i_shift              (charge_shift),
+      .i_shift              (charge_figures.shift),
       .i_gsum               (gsum),
       .i_isum               (isum),
       .i_count              (i_obs_count),
@@ -622,7 +496,7 @@ module cq_est_pipe
       .i_climb           (lane_climb),
       .i_settle          (lane_settle),
       .i_forecast        (power_r[DBRU_STAGE].forecast),
-      .i_need            (fc_lack),
+      .i_need            (forecast_lack),
       .o_valid           (dbru_valid),
       .o_demand          (dbru_demand),
       .o_alloc_demand    (alloc_demand),
@@ -702,8 +576,8 @@ module cq_est_pipe
       .i_fc_doze          (charge_r[FC_STAGE].doze),
       .i_fc_probe_frame   (charge_r[FC_STAGE].probe_frame),
       .i_fc_probe         (side_r[FC_STAGE].probe),
-      .i_fc_hit           (fc_hit),
-      .i_fc_units         (fc_amount),
+      .i_fc_hit           (calendar_hit),
+      .i_fc_units         (calendar_units),
       .o_fc_lowpower      (power.lowpower),
       .o_fc_probe         (power.probe),
       .o_fc_forecast      (power.forecast),
@@ -761,9 +635,9 @@ module cq_est_pipe
         o_state.fc_edge  = last.state.fc_last;
         o_state.fc_cycle = 1'b0;
       end
-      o_state.fc_last = fc_hit_r[WRITE_STAGE];
-      o_state.fc_cycle = o_state.fc_cycle | fc_hit_r[WRITE_STAGE];
-      o_state.fc_backlog = fc_hit_r[WRITE_STAGE] ? fc_keep_r[WRITE_STAGE] : '0;
+      o_state.fc_last = forecast_hit;
+      o_state.fc_cycle = o_state.fc_cycle | forecast_hit;
+      o_state.fc_backlog = forecast_hit ? forecast_backlog : '0;
 
       // Move the low-power flags past the boundary, then record this computation
       o_state.lp_last = write_lp_last;
@@ -776,7 +650,7 @@ module cq_est_pipe
     o_scratch = '0;
     o_scratch.forecast = last.active & power_r[WRITE_STAGE].forecast;
     o_scratch.probe = guar_took & power_r[WRITE_STAGE].probe;
-    o_scratch.hi = fc_hi_r[WRITE_STAGE];
+    o_scratch.hi = forecast_hi;
     o_scratch.alloc_id = last.alloc_id;
     o_scratch.onu = ONU_W'(last.onu);
     o_scratch.dbru = last.reporting;
@@ -811,53 +685,29 @@ module cq_est_pipe
   assign o_wake_onu = last.onu;
 
   // Sum the figures of the pass
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      records_taken_r <= '0;
-      weight_na_r <= '0;
-      weight_be_r <= '0;
-      fc_dropped_r <= '0;
-    end else if (i_comp_start) begin
-      fc_dropped_r <= '0;
-      records_taken_r <= '0;
-      weight_na_r <= '0;
-      weight_be_r <= '0;
-    end else if (o_wb) begin
-      if (guar_took) begin
-        records_taken_r <= records_taken_r + COUNT_W'(guar_records);
-      end
-      weight_na_r <= weight_na_r + COST_SUM_W'(weighted_na_r);
-      weight_be_r <= weight_be_r + COST_SUM_W'(weighted_be_r);
-      if (last.active && fc_hit_r[WRITE_STAGE]) begin
-        fc_dropped_r <= fc_dropped_r + FIGURE_W'(fc_drop_r[WRITE_STAGE]);
-      end
-    end
-  end
-
-  // Add the dropped units to the pass's figure a clock cycle after their write-back
-  // The allocator picks them and adds the aged carry after its output register, so the figure's
-  // adder takes them from a register of their own. The figure is read only when the list is
-  // done, long after the pass.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dropped_step_r <= '0;
-      dropped_r <= '0;
-    end else begin
-      dropped_step_r <= o_wb ? guar_dropped : '0;
-      if (i_comp_start) begin
-        dropped_r <= '0;
-      end else begin
-        dropped_r <= dropped_r + FIGURE_W'(dropped_step_r);
-      end
-    end
-  end
+  cq_est_sums #(
+      .VARIANT(VARIANT)
+  ) u_est_sums (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_hold            (i_hold),
+      .i_comp_start      (i_comp_start),
+      .i_need_active     (side_r[NEED_STAGE].active),
+      .i_need_weight     (side_r[NEED_STAGE].weight),
+      .i_need_fec        (charge_r[NEED_STAGE].fec),
+      .i_need            (need_r[NEED_STAGE]),
+      .i_need_residual_na(residual_na),
+      .i_write           (o_wb),
+      .i_took            (guar_took),
+      .i_records         (guar_records),
+      .i_dropped         (guar_dropped),
+      .o_records_taken   (o_records_taken),
+      .o_weight_na       (o_weight_na),
+      .o_weight_be       (o_weight_be),
+      .o_dropped         (o_dropped)
+  );
 
   assign o_first_refused = first_refused[LIDX_W-1:0];
-  assign o_records_taken = records_taken_r;
-  assign o_weight_na = weight_na_r;
-  assign o_weight_be = weight_be_r;
-  assign o_dropped = dropped_r;
-  assign o_fc_dropped = fc_dropped_r;
 
 `ifndef SYNTHESIS
   // Units keep the fixed latencies
@@ -867,27 +717,12 @@ module cq_est_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       guar_valid |-> guar_index == LOCAL_W'(index_r[WRITE_STAGE]));
 
-  // The records taken stay inside the frame's records
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      records_taken_r <= COUNT_W'(RECORDS_PER_FRAME));
-
   // Residuals split the need
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wb |-> (NEED_SUM_W'(o_scratch.residual_na) + NEED_SUM_W'(o_scratch.residual_be))
       == NEED_SUM_W'(o_scratch.need));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wb && !last.active |-> !o_scratch.hungry && o_scratch.records == '0);
-
-  // No dropped units wait to be added when a computation starts
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_comp_start |-> dropped_step_r == '0);
-
-  // Calendar answers land before their stage and never overflow the queue
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fc_land_r[FC_READ_LATENCY-1] |-> !fc_full);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fc_pop |-> !fc_empty);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_comp_start |-> fc_empty && fc_land_r == '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fc_rd_valid |-> !i_hold);
 
   // In low power only a probe takes records, and no T-CONT is hungry
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -909,16 +744,11 @@ module cq_est_pipe
       && (o_state.lp_cycle || !last.state.lp_cycle)
       && (o_state.awake_cycle || !last.state.awake_cycle));
 
-  // The need and the excess add up to the units and backlog
-  logic [FC_SUM_W-1:0] check_fc_sum;
-  assign check_fc_sum = fc_sum_r[DBRU_STAGE];
+  // The allocator takes the lack in a forecast frame, and the backlog stays within hi
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[DBRU_STAGE] && fc_hit_r[DBRU_STAGE] |->
-      FC_SUM_W'(fc_need) + fc_over == check_fc_sum && fc_lack <= fc_need);
+      dbru_valid && power_r[GUAR_STAGE].forecast |-> alloc_demand == alloc_lack);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dbru_valid && power_r[GUAR_STAGE].forecast |-> alloc_demand == fc_lack_r[GUAR_STAGE]);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wb && fc_hit_r[WRITE_STAGE] |-> o_state.fc_backlog <= fc_hi_r[WRITE_STAGE]);
+      o_wb && forecast_hit |-> o_state.fc_backlog <= forecast_hi);
 `endif
 
 endmodule
