@@ -91,6 +91,14 @@ between units; the behaviour seen outside is in the interface specification.
      - per engine (in ``cq_est_pipe``)
      - low-power service, probes, wakes and low-power flags of the estimate
        pass
+   * - ``cq_fc_need``
+     - per engine (in ``cq_est_pipe``)
+     - calendar reads and answer queue, forecast need, lack, kept backlog and
+       dropped units of the estimate pass
+   * - ``cq_est_charge``, ``cq_est_sums``
+     - per engine (in ``cq_est_pipe``)
+     - the ONU's charges and modes, and the estimate pass's records taken,
+       weight sums and dropped guaranteed units
    * - ``cq_surplus_alloc``
      - per engine
      - surplus round pipeline, remaining capacity and free records
@@ -875,8 +883,8 @@ packer's records on their way to the list buffer and counts them.
 ``cq_pass_ctrl`` keeps the per-port bank selects, the guaranteed, non-assured
 and best-effort start pointers, the ONU start pointers and each tier's
 first-round charges of the port's last computation. ``cq_est_pipe``
-holds ``cq_pi_lane``, ``cq_rescale``, ``cq_dbru_demand``, ``cq_guar_alloc``
-and ``cq_power_gate``.
+holds ``cq_pi_lane``, ``cq_rescale``, ``cq_dbru_demand``, ``cq_guar_alloc``,
+``cq_power_gate``, ``cq_fc_need``, ``cq_est_charge`` and ``cq_est_sums``.
 
 Each pass issues one T-CONT per clock cycle and writes back the T-CONT issued
 an odd, fixed number of clock cycles earlier, so the read and the write fall
@@ -1743,12 +1751,12 @@ quanta at its ONU's rate shift ``s``.
 Engine hookup of the calendar
 -----------------------------
 
-The estimate pass sends a calendar read when it consumes an SLA head whose
-entry is active with ``channel_valid`` set, in the consuming clock cycle,
-with ``req.frame``, and never in a frozen clock cycle. The answer lands
-``FC_READ_LATENCY`` clock cycles later in a queue of ``FC_READ_LATENCY +
-1`` entries that the pipeline pops at ``EST_READ_STAGE + FC_READ_LATENCY +
-1``, the same landing rule as the observation and report queues, and it is
+The estimate pass's ``cq_fc_need`` sends a calendar read when it consumes
+an SLA head whose entry is active with ``channel_valid`` set, in the
+consuming clock cycle, with ``req.frame``, and never in a frozen clock
+cycle. The answer lands ``FC_READ_LATENCY`` clock cycles later in a queue
+of ``FC_READ_LATENCY + 1`` entries that the pipeline pops at
+``EST_READ_STAGE + FC_READ_LATENCY + 1``, the same landing rule as the observation and report queues, and it is
 carried with the T-CONT to ``EST_DBRU_STAGE`` and ``EST_GUAR_STAGE``, where
 the need replaces the demand. The PI hold does not wait for the answer,
 because it depends only on the stored ``fc_cycle`` and ``fc_edge``: the
@@ -1756,7 +1764,8 @@ state consumed at ``EST_READ_STAGE`` ORs them into the PI lane's freeze
 input. ``o_fc_pass_start`` pulses with the pass's first issue and
 ``o_fc_pass_end`` after its last consume.
 
-The need is formed beside the report stage, so no stage is added:
+``cq_fc_need`` forms the need beside the report stage, so no stage is
+added:
 
 .. list-table::
    :header-rows: 1
@@ -1845,9 +1854,10 @@ whether it is probed, and whether it wakes its ONU:
   the allocator take the forecast service in place of the calendar hit, so a
   sleeping ONU's forecast frame takes its demand, its poll countdown and its
   need as any T-CONT in low power, while the hit still sets ``fc_last`` and
-  ``fc_cycle``. Beside the demand stage's second clock cycle such a frame
-  keeps ``B = N`` instead of ``K`` and drops the whole excess into the pass's
-  forecast drop figure, and its scratch has the forecast flag low.
+  ``fc_cycle``. Beside the demand stage's second clock cycle
+  ``cq_fc_need`` keeps ``B = N`` for such a frame instead of ``K`` and drops
+  the whole excess into the pass's forecast drop figure, and its scratch has
+  the forecast flag low.
 * ``cq_guar_alloc`` takes ``i_lowpower`` and ``i_probe`` from those registers
   with the port's probe size (see Guaranteed allocator).
 * The need is 0 in low power, so hungry, weights and deficits clear through
@@ -1936,6 +1946,40 @@ stored ``i_write_lp_last``, ``i_write_lp_cycle``, ``i_write_awake_cycle``,
 ``i_write_lp_edge``; outputs the five new flags ``o_write_lp_last``,
 ``o_write_lp_prior``, ``o_write_lp_cycle``, ``o_write_awake_cycle``,
 ``o_write_lp_edge``.
+
+``cq_fc_need #(VARIANT, READ_STAGE, DBRU_STAGE, GUAR_STAGE, WRITE_STAGE)``:
+``i_hold`` holds the stage registers, and ``i_comp_start`` clears the
+dropped units. Read stage: ``i_consume``, ``i_active``, ``i_channel_valid`` and
+``i_channel`` [``FC_CHANNEL_W``]; outputs the calendar read ``o_rd_valid``
+and ``o_rd_channel``, answered by ``i_rd_hit`` and ``i_rd_units``
+[``UNIT_W``] exactly ``FC_READ_LATENCY`` clock cycles later. Forecast stage:
+``i_fc_valid``, ``i_fc_read``, ``i_fc_backlog`` [``UNIT_W + 1``] and
+``i_fc_rate_shift`` [``SHIFT_W``]; outputs ``o_fc_hit`` and ``o_fc_units``
+[``UNIT_W``] at the T-CONT's rate. Demand stage: ``i_dbru_valid`` (for the
+assertions only), the lane's ``i_dbru_hi`` and ``i_dbru_assured_scaled``,
+the SLA entry's ``i_dbru_fixed_size`` and the state's
+``i_dbru_fixed_countdown`` [3]; output ``o_dbru_lack`` [``UNIT_W``] to
+``cq_dbru_demand``. Its second clock cycle takes ``i_sleep`` (served in low
+power). Allocator stage: ``o_guar_surplus`` (``lack - min(As, lack)``) and
+``o_guar_lack`` [``UNIT_W``], the lack for the check of the allocator's
+demand. Write stage: ``i_write`` and ``i_write_active``; outputs
+``o_write_hit``, ``o_write_backlog`` (``K``, or ``N`` when asleep) and
+``o_write_hi`` [``UNIT_W``]. Held output: ``o_dropped`` [32], the pass's
+dropped forecast units.
+
+``cq_est_charge #(VARIANT)``: combinational. It takes the lookup's
+``i_view`` (``cq_onu_view_t``) and gives the opening charge ``o_open``
+[``UNIT_W + 1``], ``o_shift`` [``SHIFT_W``] (0 outside the 25G/50G
+variant), ``o_fec``, ``o_ploam``, ``o_lowpower``, ``o_doze`` and
+``o_probe_frame``.
+
+``cq_est_sums #(VARIANT)``: ``i_hold`` holds the need stage's weights, and
+``i_comp_start`` clears the sums. Need stage: ``i_need_active``,
+``i_need_weight`` [``WEIGHT_W``], ``i_need_fec``, ``i_need`` and ``i_need_residual_na`` [``UNIT_W``]. Write stage:
+``i_write``, ``i_took``, ``i_records`` [2] and ``i_dropped`` [``UNIT_W +
+2``]. Held outputs: ``o_records_taken`` [``COUNT_W``], ``o_weight_na`` and
+``o_weight_be`` [``COST_SUM_W``] and ``o_dropped`` [32], the dropped
+guaranteed units added a clock cycle after their write-back.
 
 ``cq_dbru_demand``: a pipeline of exactly ``DBRU_LATENCY`` (2) clock cycles
 that takes one T-CONT per clock cycle, placed after the PI lane. ``i_stall``
