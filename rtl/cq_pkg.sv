@@ -527,23 +527,23 @@ package cq_pkg;
 
   // Per-port parameters, sampled into every request
   typedef struct packed {
-    logic                                enable;
-    logic [1:0]                          cycle_log2;
-    logic [SETPOINT_W-1:0]               idle_setpoint;
-    logic [SETPOINT_W-1:0]               saturation_setpoint;
-    logic [GAIN_W-1:0]                   kp;
-    logic [GAIN_W-1:0]                   ki;
-    logic [UNIT_W-1:0]                   poll_size;
-    logic [7:0]                          poll_interval;
-    logic [AGE_W-1:0]                    stale_limit;
-    logic [NUM_PROFILES-1:0][UNIT_W-1:0] gap;
+    logic                                 enable;
+    logic [1:0]                           cycle_log2;
+    logic [SETPOINT_W-1:0]                idle_setpoint;
+    logic [SETPOINT_W-1:0]                saturation_setpoint;
+    logic [GAIN_W-1:0]                    kp;
+    logic [GAIN_W-1:0]                    ki;
+    logic [UNIT_W-1:0]                    poll_size;
+    logic [7:0]                           poll_interval;
+    logic [AGE_W-1:0]                     stale_limit;
+    logic [NUM_PROFILES-1:0][UNIT_W-1:0]  gap;
     logic [NUM_PROFILES-1:0][SHIFT_W-1:0] shift;
-    logic [NUM_PROFILES-1:0]             fec;
-    logic [COUNT_W-1:0]                  surplus_reserve;
-    logic [UNIT_W-1:0]                   probe_size;
-    logic [PROBE_LOG2_W-1:0]             doze_log2;
-    logic [PROBE_LOG2_W-1:0]             sleep_log2;
-    logic [UNIT_W-1:0]                   wake_threshold;
+    logic [NUM_PROFILES-1:0]              fec;
+    logic [COUNT_W-1:0]                   surplus_reserve;
+    logic [UNIT_W-1:0]                    probe_size;
+    logic [PROBE_LOG2_W-1:0]              doze_log2;
+    logic [PROBE_LOG2_W-1:0]              sleep_log2;
+    logic [UNIT_W-1:0]                    wake_threshold;
   } cq_port_cfg_t;
 
   // Quiet window as programmed
