@@ -77,7 +77,8 @@ class PowerWake(CqBaseTest):
         self.env.sync.listeners.append(self.on_sync)
         self.watch.hooks.append(self.on_list)
         self.start_syncs({port: PERIOD for port in ports}, {1: PERIOD // 2})
-        await self.frames_all(ports, 4)
+        await self.wait_commits(ports)
+        await self.frames_all(ports, 2)
         self.software.start(ports)
 
         for doze_log2, wakes in PHASES:
@@ -121,6 +122,24 @@ class PowerWake(CqBaseTest):
         population = self.env.deframer.population(port)
         for onu in list(PROBED_ONUS) + list(UNPROBED_ONUS):
             self.software.add(DozeOnu(port, onu, population, [probe_id(onu)]))
+
+    async def wait_commits(self, ports):
+        """Wait for a list of each port that grants the marker T-CONT of every ONU. A commit takes
+        effect at the port's first DBA-cycle opening after it, frame 8 on port 1, and an ONU
+        written into doze before then would have no active T-CONT to probe."""
+        markers = {marker_id(onu) for onu in list(PROBED_ONUS) + list(UNPROBED_ONUS)}
+        waiting = set(ports)
+        for _ in range((1 << max(CYCLE_LOG2.values())) + 4):
+            await self.frames_all(ports, 1)
+            for port in list(waiting):
+                frame = max(self.watch.lists[port])
+                records = self.watch.records(port, frame)
+                if markers <= {record.alloc_id for record in records}:
+                    self.logger.info(f"port {port}: commit in force from list {frame}")
+                    waiting.discard(port)
+            if not waiting:
+                return
+        self.scoreboard.check(False, f"ports {sorted(waiting)}: no list grants every ONU's marker")
 
     def frame_of(self, port):
         """The list that the port's last sync started streaming."""
