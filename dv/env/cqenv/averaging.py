@@ -43,12 +43,14 @@ allowance of each T-CONT served in low power."""
 
 class WindowFacts:
     """One computation's run, states after it, active SLA bank, GUARANTEE_DROPS, its own number
-    among the port's computations, the units it dropped and the T-CONTs whose state it found
-    not valid. Nothing changes it later, so model branches share it instead of copying it."""
+    among the port's computations, the units it dropped, the T-CONTs whose state it found not
+    valid and those it served in low power. Nothing changes it later, so model branches share it
+    instead of copying it."""
 
-    __slots__ = ("window", "states", "active", "drops", "sequence", "dropped", "fresh")
+    __slots__ = ("window", "states", "active", "drops", "sequence", "dropped", "fresh", "lowpower")
 
-    def __init__(self, window, states, active, drops, sequence=0, dropped=0, fresh=()):
+    def __init__(self, window, states, active, drops, sequence=0, dropped=0, fresh=(),
+                 lowpower=()):
         self.window = window
         self.states = states
         self.active = active
@@ -56,6 +58,7 @@ class WindowFacts:
         self.sequence = sequence
         self.dropped = dropped
         self.fresh = fresh
+        self.lowpower = lowpower
 
     def __deepcopy__(self, memo):
         return self
@@ -89,9 +92,10 @@ class WindowModel(CqModel):
         port.window_sequence = getattr(port, "window_sequence", 0) + 1
         fresh = frozenset(index for index, state in enumerate(before)
                           if state is None or not state.valid)
+        served_low = frozenset(getattr(port.last_computation, "lowpower", {}))
         result.window = WindowFacts(window, list(port.state), list(port.active),
                                     port.counters["GUARANTEE_DROPS"], port.window_sequence,
-                                    port.last_computation.dropped, fresh)
+                                    port.last_computation.dropped, fresh, served_low)
         return result
 
 
@@ -127,7 +131,9 @@ class AveragingWindow:
         After CARRY_WINDOW of them the next computation must count that carry as dropped. A
         T-CONT whose run cannot be followed, after a computation that was not seen, is checked
         again from a computation that leaves its carry at 0, and one whose state the computation
-        found not valid, after a deactivation, starts a new run."""
+        found not valid, after a deactivation, starts a new run. A computation that serves the
+        T-CONT in low power leaves its run as it was, because the carry waits there without
+        ageing."""
         track = self.carry_runs.pop(port, None)
         if facts is None:
             return []
@@ -145,6 +151,9 @@ class AveragingWindow:
             run = track["runs"].get(index, 0) if follow else None
             if index in facts.fresh:
                 run = 0
+            elif index in facts.lowpower:
+                runs[index] = run
+                continue
             if run == CARRY_WINDOW:
                 carry = _rescaled(track["carries"][index], getattr(state, "rate_shift", 0)
                                   - track["shifts"].get(index, 0))
