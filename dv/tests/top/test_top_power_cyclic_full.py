@@ -20,8 +20,9 @@ ASSURED = 40
 
 @pyuvm.test()
 class CyclicSleepFullPopulation(CqBaseTest):
-    """Port 0 of the full-size build: 224 ONUs sleep, each with one probe T-CONT at every eighth
-    local index, so probes sit on both halves of the guaranteed start pointer's turn, and 32
+    """Port 0 of the full-size build: 224 ONUs sleep, each with one probe T-CONT at every fourth
+    local index from 0 to 892, so probes sit on both halves of the guaranteed start pointer's
+    turn, and 32
     awake ONUs carry 512 assured T-CONTs on the other indices, more records than the guaranteed
     budget of 480. With 2^ks = 8, half of the aware period of 16 frames, 28 probes share each
     probe frame, inside the surplus reserve of 32. Every due probe is granted, every aware period
@@ -43,7 +44,7 @@ class CyclicSleepFullPopulation(CqBaseTest):
         sleep_watch = SleepWatch(self, watch, software, PROBE_SIZE)
         specs = []
         for number, onu in enumerate(sleepers):
-            specs.append(set_probe(TcontSpec(8 * number, 0x1000 + onu, onu, assured=20, maximum=400,
+            specs.append(set_probe(TcontSpec(4 * number, 0x1000 + onu, onu, assured=20, maximum=400,
                                              weight=1)))
         assured_indices = [index for index in range(params.tconts) if index % 2 == 1][:512]
         for number, index in enumerate(assured_indices):
@@ -67,8 +68,15 @@ class CyclicSleepFullPopulation(CqBaseTest):
         due, granted, periods = sleep_watch.finish()
         self.logger.info(f"{due} probes due, {granted} granted, {periods} aware periods checked")
         self.scoreboard.check(periods >= len(sleepers), f"only {periods} aware periods checked")
-        refused = self.model.ports[port].last_computation
-        self.logger.info(f"last computation: {getattr(refused, 'refused', '?')} refused")
+
+        # The assured T-CONTs spend the guaranteed budget: at least the 32 that its 480 records
+        # leave out are refused and end the last computation with their guarantee in the carry
+        states = self.model.ports[port].state
+        refused = sum(1 for index in assured_indices
+                      if states[index] is not None and states[index].carry > 0)
+        self.logger.info(f"last computation: {refused} assured T-CONTs refused")
+        self.scoreboard.check(refused >= 32, f"only {refused} assured T-CONTs refused, the guaranteed "
+                                             f"record budget was not spent")
         async with software.lock:
             await self.settle(port)
             await self.regs.read_utilization(port, PROBES)
