@@ -17,12 +17,15 @@ PROBE_SIZE = 48
 WAKE_THRESHOLD = 16
 ONU = 1
 PI_FIELDS = ("demand", "integral")
+# Polls of 64 units every second frame, staleness limit 4 as at reset
+POLL = 4 << 24 | 2 << 16 | 64
 
 
 @pyuvm.test()
 class PowerRateChange(CqBaseTest):
     """ONU 1 of the 25G/50G build carries a probe T-CONT with an assured figure, an estimated
-    T-CONT and a T-CONT with a fixed grant in every frame. Its traffic stops, it goes to cyclic
+    T-CONT without a guarantee, which the port's polls start, and a T-CONT with a fixed grant in
+    every frame. Its traffic stops, it goes to cyclic
     sleep (aware 4 frames of 8, 2^ks = 2), and while it sleeps a commit moves it from 49.7664
     Gb/s to 24.8832 Gb/s through a new profile index. Traffic then reaches its probe T-CONT, and
     the probe of its next aware period wakes it. The states of its T-CONTs, read after every
@@ -52,6 +55,8 @@ class PowerRateChange(CqBaseTest):
         others = [TcontSpec(4 + number, 0x400 + number, onu, assured=400, maximum=3000,
                             nonassured=1000, weight=8, source=CbrSource(1500))
                   for number, onu in enumerate((0, 2, 3))]
+        # The estimated T-CONT has no guarantee, so only polls let its estimator see its traffic
+        await self.regs.write_port(port, regs.POLL, POLL)
         await power_port(self, port, moved + others, PROBE_SIZE, 3, 1, WAKE_THRESHOLD,
                          cycle_log2=CYCLE_LOG2, gains=FAST_GAINS, profiles=profiles,
                          onu_profiles=onu_profiles, ploam=(0,))
