@@ -13,9 +13,10 @@ UNIT_MAX = 0xFFFF
 class OpenWindow:
     """What one model branch knows of a port's running window: the states its first computation
     read, the assured scale, the poll size of each computation, the dropped units so far and, per
-    computation, the fixed grant and assured part ``a`` of each T-CONT in a forecast frame."""
+    computation, the fixed grant and assured part ``a`` of each T-CONT in a forecast frame and the
+    allowance of each T-CONT served in low power."""
 
-    __slots__ = ("first", "count", "start", "scale", "polls", "dropped", "forecasts")
+    __slots__ = ("first", "count", "start", "scale", "polls", "dropped", "forecasts", "lowpower")
 
     def __init__(self, first, start, scale):
         self.first = first
@@ -25,27 +26,31 @@ class OpenWindow:
         self.polls = ()
         self.dropped = 0
         self.forecasts = ()
+        self.lowpower = ()
 
     def __deepcopy__(self, memo):
         return self
 
-    def extended(self, poll, dropped, forecasts):
+    def extended(self, poll, dropped, forecasts, lowpower=None):
         window = OpenWindow(self.first, self.start, self.scale)
         window.count = self.count + 1
         window.polls = self.polls + (poll,)
         window.dropped = self.dropped + dropped
         window.forecasts = self.forecasts + (forecasts,)
+        window.lowpower = self.lowpower + (lowpower or {},)
         return window
 
 
 class WindowFacts:
     """One computation's run, states after it, active SLA bank, GUARANTEE_DROPS, its own number
     among the port's computations, the units it dropped and the T-CONTs whose state it found
-    not valid. Nothing changes it later, so model branches share it instead of copying it."""
+    not valid, and the T-CONTs it served in low power. Nothing changes it later, so model branches
+    share it instead of copying it."""
 
-    __slots__ = ("window", "states", "active", "drops", "sequence", "dropped", "fresh")
+    __slots__ = ("window", "states", "active", "drops", "sequence", "dropped", "fresh", "lowpower")
 
-    def __init__(self, window, states, active, drops, sequence=0, dropped=0, fresh=()):
+    def __init__(self, window, states, active, drops, sequence=0, dropped=0, fresh=(),
+                 lowpower=frozenset()):
         self.window = window
         self.states = states
         self.active = active
@@ -53,6 +58,7 @@ class WindowFacts:
         self.sequence = sequence
         self.dropped = dropped
         self.fresh = fresh
+        self.lowpower = lowpower
 
     def __deepcopy__(self, memo):
         return self
@@ -79,14 +85,17 @@ class WindowModel(CqModel):
         if window is not None:
             forecasts = {index: (facts["fixed"], facts["assured"])
                          for index, facts in port.last_computation.forecast.items()}
-            window = window.extended(poll, port.last_computation.dropped, forecasts)
+            lowpower = {index: facts["allowance"]
+                        for index, facts in getattr(port.last_computation, "lowpower", {}).items()}
+            window = window.extended(poll, port.last_computation.dropped, forecasts, lowpower)
         port.window = window
         port.window_sequence = getattr(port, "window_sequence", 0) + 1
         fresh = frozenset(index for index, state in enumerate(before)
                           if state is None or not state.valid)
         result.window = WindowFacts(window, list(port.state), list(port.active),
                                     port.counters["GUARANTEE_DROPS"], port.window_sequence,
-                                    port.last_computation.dropped, fresh)
+                                    port.last_computation.dropped, fresh,
+                                    frozenset(getattr(port.last_computation, "lowpower", {})))
         return result
 
 
@@ -140,6 +149,10 @@ class AveragingWindow:
             run = track["runs"].get(index, 0) if follow else None
             if index in facts.fresh:
                 run = 0
+            if index in facts.lowpower:
+                # The carry waits through low power without ageing
+                runs[index] = run
+                continue
             if run == CARRY_WINDOW:
                 carry = _rescaled(track["carries"][index], getattr(state, "rate_shift", 0)
                                   - track["shifts"].get(index, 0))
@@ -176,12 +189,19 @@ class AveragingWindow:
             del self.runs[port]
             return []
 
-        # Placed grant per alloc-ID, PLOAMu left out
+        # Placed grant per alloc-ID, PLOAMu left out, and the placed grant of each probe, which
+        # the window owes as well
         granted = run["granted"]
+        probes = run.setdefault("probes", {})
+        lowpower = window.lowpower[-1] if window.lowpower else {}
+        served_low = {facts.active[index].alloc_id for index in lowpower
+                      if facts.active[index] is not None}
         ploamu = self.params.ploamu
         for record in actual.records:
             units = record.size - ((ploamu_of(record) if ploamu_of else ploamu) if record.ploam else 0)
             granted[record.alloc_id] = granted.get(record.alloc_id, 0) + units
+            if record.alloc_id in served_low:
+                probes[record.alloc_id] = probes.get(record.alloc_id, 0) + units
         run["facts"] = facts
         run["last"] = frame
         if frame % WINDOW_FRAMES != WINDOW_FRAMES - 1:
@@ -227,16 +247,24 @@ class AveragingWindow:
                                                          (carry_in, unserved_in, backlog_in))
             carry_out = end[index].carry
             _, assured, low, high = figures(sla, window.scale)
+
+            # A computation that serves the T-CONT in low power owes nothing but its probe's
+            # placed grant, and a fixed service that falls due in it is not counted
+            lowpower = {position: facts[index] for position, facts in enumerate(window.lowpower)
+                        if index in facts}
             services = 0
-            if sla.fixed_size and countdown < computations:
-                services = 1 + (computations - 1 - countdown) // (sla.fixed_interval + 1)
+            if sla.fixed_size:
+                services = sum(1 for position in range(countdown, computations,
+                                                       sla.fixed_interval + 1)
+                               if position not in lowpower)
             fixed = services * sla.fixed_size
 
             # A forecast frame owes its fixed grant and a in place of As
             forecast = {position: facts[index] for position, facts in enumerate(window.forecasts)
                         if index in facts}
-            owed = fixed + computations * assured - sum(assured - part
-                                                        for _, part in forecast.values())
+            probed = run.get("probes", {}).get(sla.alloc_id, 0)
+            owed = (fixed + (computations - len(lowpower)) * assured + probed
+                    - sum(assured - part for _, part in forecast.values()))
             received = granted.get(sla.alloc_id, 0)
             where = f"index {index} alloc-ID {sla.alloc_id}"
 
@@ -251,13 +279,14 @@ class AveragingWindow:
 
             # Maximum, poll grants and what the window started owing included; a forecast frame
             # allows max(hi, fixed grant) in place of its hi - lo, poll and fixed service
-            ceiling = (fixed + (computations - len(forecast)) * (high - low) + carry_in
-                       + unserved_in + backlog_in
+            ceiling = (fixed + (computations - len(forecast) - len(lowpower)) * (high - low)
+                       + carry_in + unserved_in + backlog_in
                        + sum(max(assured, poll if low < poll else 0)
                              for position, poll in enumerate(window.polls)
-                             if position not in forecast)
+                             if position not in forecast and position not in lowpower)
                        + sum(max(high, given) - (sla.fixed_size if given else 0)
-                             for given, _ in forecast.values()))
+                             for given, _ in forecast.values())
+                       + sum(lowpower.values()))
             if received > ceiling:
                 problems.append(f"{where} granted {received}, above its maximum of {ceiling} "
                                 f"(fixed {fixed}, As {assured}, lo {low}, hi {high}, carry "

@@ -11,12 +11,13 @@ def burst_profiles(gaps, profiles=None):
 
 
 def list_violations(frame_list, params, gaps, onu_of, quiet_start=0, quiet_end=0, spill=0,
-                    profiles=None):
+                    profiles=None, lowpower=None):
     """Return a list of messages, one per broken invariant of one streamed list.
 
     `profiles` gives the (gap, shift, fec) of each profile in force for the list; without it
     `gaps` gives the gaps and no profile has FEC. `onu_of` may give the SLA entry's ONU field,
-    which names ONU ``field mod ONUS_PER_PORT``.
+    which names ONU ``field mod ONUS_PER_PORT``. `lowpower` names the ONUs in low power in the
+    list's computation (see lowpower_violations).
     """
     problems = []
 
@@ -89,4 +90,49 @@ def list_violations(frame_list, params, gaps, onu_of, quiet_start=0, quiet_end=0
             problems.append(f"ONU {onu} burst [{burst_start}, {burst_end}) with its gap and "
                             f"parity in the quiet region")
         previous_end = burst_end
+    if lowpower:
+        problems += lowpower_violations(frame_list, params, onu_named, lowpower, figures)
+    return problems
+
+
+def lowpower_violations(frame_list, params, onu_named, lowpower, figures=None):
+    """No grant to an ONU in low power but its probes and a dozing ONU's forecast frames.
+
+    `lowpower` holds the ONUs that doze and sleep in the list's computation (``doze``,
+    ``sleep``), the exponents ``doze_log2`` and ``sleep_log2``, the probe size ``probe_size``,
+    the alloc-IDs of the port's probe T-CONTs (``probes``) and those with a forecast frame in
+    the computation (``forecasts``). A probe is a record of a probe T-CONT in a probe frame of
+    its ONU, ``(frame + onu) mod 2^k = 0``, whose grant, PLOAMu left out, is at most ``Pz``; a
+    probe T-CONT of a dozing ONU in its forecast frame is granted as an awake one.
+    """
+    problems = []
+    frame = frame_list.frame
+    probe_size = lowpower["probe_size"]
+    granted = {}
+    for number, record in enumerate(frame_list.records):
+        onu = onu_named(record.alloc_id)
+        dozes = onu in lowpower["doze"]
+        if not dozes and onu not in lowpower["sleep"]:
+            continue
+        if dozes and record.alloc_id in lowpower["forecasts"]:
+            continue
+        exponent = lowpower["doze_log2"] if dozes else lowpower["sleep_log2"]
+        mode = "dozing" if dozes else "sleeping"
+        if record.alloc_id not in lowpower["probes"]:
+            problems.append(f"record {number} alloc-ID {record.alloc_id} granted to {mode} ONU "
+                            f"{onu}, not a probe T-CONT")
+            continue
+        if (frame + onu) % (1 << exponent):
+            problems.append(f"record {number} alloc-ID {record.alloc_id} of {mode} ONU {onu} "
+                            f"outside its probe frames (frame {frame}, exponent {exponent})")
+            continue
+        ploamu = 0
+        if record.ploam:
+            shift = figures[record.profile][1] if figures is not None else 0
+            ploamu = fec.ploamu(params.variant, shift)
+        granted[record.alloc_id] = granted.get(record.alloc_id, 0) + record.size - ploamu
+    for alloc_id, units in granted.items():
+        if units > probe_size:
+            problems.append(f"probe of alloc-ID {alloc_id} granted {units} units, above the "
+                            f"probe size {probe_size}")
     return problems

@@ -228,6 +228,34 @@ class RegisterAgent(uvm_component):
         _, words = await self.command(regs.TABLE_ONU, regs.OP_READ, port, onu)
         return words[0] & 3, words[0] >> 2 & 1, words[0] >> 4 & 3
 
+    async def onu_mode_write(self, port, onu, mode):
+        """Write an ONU's mode with table 4 operation 2; return (result code, TBL_CMD handshake
+        cycle)."""
+        result, _ = await self.command(regs.TABLE_ONU, regs.OP_MODE, port, onu,
+                                       [(mode & 3) << 8, None, None, None])
+        return result, self.last_command_cycle
+
+    async def onu_mode_read(self, port, onu):
+        """Return the ONU's (mode, wake flag), checked against the model."""
+        _, words = await self.command(regs.TABLE_ONU, regs.OP_READ, port, onu)
+        return words[0] >> 8 & 3, words[0] >> 12 & 1
+
+    async def write_power(self, port, probe_size, doze_log2, sleep_log2):
+        """Write POWER: probe size Pz in units and the doze and sleep exponents."""
+        return await self.write_port(port, regs.POWER,
+                                     (probe_size & 0xFFFF) | (doze_log2 & 7) << 16
+                                     | (sleep_log2 & 7) << 20)
+
+    async def write_wake(self, port, threshold):
+        """Write WAKE, the wake threshold Wt in units."""
+        return await self.write_port(port, regs.WAKE, threshold & 0xFFFF)
+
+    async def read_probes(self, port, check=True):
+        return await self.read_utilization(port, regs.PROBES, check=check)
+
+    async def read_wakes(self, port, check=True):
+        return await self.read_utilization(port, regs.WAKES, check=check)
+
     async def write_profiles(self, port, profiles):
         """Write PROFILES with four (rate shift, FEC enable) pairs; return (response, cycle)."""
         return await self.write_port(port, PROFILES, pack_profiles(profiles))

@@ -35,6 +35,7 @@ class Scoreboard(uvm_component):
         self.skip_commands = {}
         self.table_requests = {}
         self.contexts = {}
+        self.mode_branches = {}
 
     def attach(self, params, latency_min, latency_max):
         self.params = params
@@ -67,8 +68,21 @@ class Scoreboard(uvm_component):
             raise AssertionError(message)
 
     # Model inputs
+    def branch_mode_write(self, command, orders):
+        """Follow every outcome in `orders` (the model's ``mode_order`` dicts) of the next write
+        of `command` to TBL_CMD, a mode write that may meet a computation of its port."""
+        self.mode_branches[command] = list(orders)
+
     def axi_write(self, address, data, strobe, cycle):
         self.profiles.write(address, data, strobe, cycle)
+        orders = self.mode_branches.pop(data, None) if address == 0x020 else None
+        if orders:
+            for parent, model in enumerate(list(self.models)):
+                for order in orders[1:]:
+                    twin = model.clone()
+                    twin.mode_order = dict(order)
+                    self._add_branch(parent, twin)
+                model.mode_order = dict(orders[0])
         responses = []
         for branch, model in enumerate(self.models):
             skip = self.skip_commands.get(branch)
@@ -254,6 +268,9 @@ class Scoreboard(uvm_component):
         population = self.deframer.populations.get(port) if self.deframer else None
         onu_of = population.onu_of if population is not None else (lambda alloc_id: alloc_id)
         extra = {} if profiles.plain() else {"profiles": profiles.figures()}
+        lowpower = getattr(context, "lowpower", None)
+        if lowpower and not actual.missed:
+            extra["lowpower"] = lowpower
         problems = list_violations(actual, self.params, gaps, onu_of,
                                    context.quiet_start if context else 0,
                                    context.quiet_end if context else 0,

@@ -109,6 +109,7 @@ class Request:
         self.cfg = cfg
         self.sync_cycle = sync_cycle
         self.late = late
+        self.lowpower = None
 
     def __repr__(self):
         return (f"Request(port={self.port}, frame={self.frame}, opens={self.opens_cycle}, "
@@ -951,6 +952,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel, PowerModel):
         self._fc_pass_start(port, start_low, finish_high)
 
         self._estimate_pass(port, request, work)
+        request.lowpower = self._lowpower_facts(port, request, work)
         self._fc_pass_end(port)
         self._surplus(port, request, work)
         self._layout(port, request, work)
@@ -979,6 +981,22 @@ class CqModel(ReportModel, StatsModel, ForecastModel, PowerModel):
                         f"{granted} units, C {work.capacity_left} left, {work.dropped} dropped, "
                         f"{request}")
         return result
+
+    def _lowpower_facts(self, port, request, work):
+        """What the list checker needs to tell a probe or a dozing forecast frame from any other
+        grant to an ONU in low power, or None when every ONU is awake."""
+        view = work.power
+        if not view.lowpower:
+            return None
+        probes = set()
+        for entry in port.active:
+            if entry is not None and entry.active and entry.probe:
+                probes.add(entry.alloc_id)
+        forecasts = {port.active[index].alloc_id for index in work.forecast}
+        cfg = request.cfg
+        return dict(doze=set(view.doze), sleep=view.lowpower - view.doze,
+                    doze_log2=cfg["doze_log2"], sleep_log2=cfg["sleep_log2"],
+                    probe_size=cfg["probe_size"], probes=probes, forecasts=forecasts)
 
     def _onu_profile(self, port, request, onu):
         """Active profile index and profile of `onu` (the SLA field modulo ONUS_PER_PORT) in the

@@ -49,8 +49,10 @@ class SmokeReset(CqBaseTest):
         await self.wait_init()
         await self.regs.read(regs.STATUS)
         for port in range(self.params.num_ports):
-            for offset in range(0, PROFILES + 4, 4):
+            for offset in range(0, regs.WAKE + 4, 4):
                 await self.regs.read_port(port, offset)
+            await self.regs.read_probes(port)
+            await self.regs.read_wakes(port)
             await self.check_counters(port)
         self.logger.info("reset values match")
 
@@ -64,8 +66,8 @@ class SmokeAddressMap(CqBaseTest):
 
     async def body(self):
         ports = self.params.num_ports
-        unmapped = [0x028, 0x02C, 0x060, 0x0FC, 0x100 + 0x28, 0x100 + 0x34, 0x100 + 0x3C, 0x800 + 0x3C,
-                    0x500, 0x7FC, 0xC08, 0xFFC]
+        unmapped = [0x028, 0x02C, 0x060, 0x0FC, 0x100 + 0x28, 0x100 + 0x3C, 0x800 + 0x3C,
+                    0x500, 0x7FC, 0xC08, 0xC2C, 0xFFC]
 
         # Blocks of the ports that the build does not have
         if ports < 16:
@@ -94,7 +96,8 @@ class SmokeAddressMap(CqBaseTest):
         # Write and read back every read-write port register on the first and the last port
         for port in sorted({0, ports - 1}):
             for offset in (regs.SETPOINTS, regs.GAINS, regs.POLL, regs.GAPS01, regs.GAPS23,
-                           regs.GUARANTEE, regs.QUIET_FRAME, regs.QUIET_WINDOW, PROFILES):
+                           regs.GUARANTEE, regs.QUIET_FRAME, regs.QUIET_WINDOW, PROFILES,
+                           regs.POWER, regs.WAKE):
                 await self.regs.write_port(port, offset, self.rng.getrandbits(32))
                 await self.regs.read_port(port, offset)
 
@@ -129,7 +132,7 @@ class SmokeTables(CqBaseTest):
         from cqenv import TcontSpec
 
         params = self.params
-        bad = [(7, 0, 0, 0), (1, 1, 0, 0), (2, 1, 0, 0), (5, 0, 0, 0), (3, 3, 0, 0)]
+        bad = [(7, 0, 0, 0), (1, 1, 0, 0), (2, 1, 0, 0), (5, 0, 0, 0), (3, 3, 0, 0), (4, 3, 0, 0)]
 
         # A T-CONT index and a port past the build's, where the command's fields can hold them
         if params.tconts < TABLE_INDICES:
@@ -155,6 +158,13 @@ class SmokeTables(CqBaseTest):
         # ONU config and SLA shadow
         await self.regs.onu_write(1, 3, profile=2, ploam=1)
         await self.regs.command(regs.TABLE_ONU, regs.OP_READ, 1, 3)
+
+        # ONU modes: doze, sleep, the refused value 3, and awake again
+        for mode in (regs.MODE_DOZE, regs.MODE_SLEEP, 3, regs.MODE_AWAKE):
+            await self.regs.onu_mode_write(1, 3, mode)
+            await self.regs.onu_mode_read(1, 3)
+        await self.regs.onu_mode_write(0, params.onus - 1, regs.MODE_SLEEP)
+        await self.regs.onu_mode_read(0, params.onus - 1)
         spec = TcontSpec(7, 0x123, 3, fixed_size=200, interval=4, assured=300, maximum=900,
                          reporting=1, weight=17, nonassured=55)
         await self.regs.shadow_write(1, 7, spec.entry)
