@@ -79,17 +79,23 @@ class DozeBase(CqBaseTest):
         while self.model.ports[port].frame_counter < entry + DOZE_CYCLES - 1:
             await self.frames(port, 1)
 
-        # Awake with the new load; the first two openings hold, the third updates
+        # Awake, with the load back from the frame of the first awake list, so that nothing
+        # waits in the queue that a low-power list could not grant
         await self.wait_sync(port, MODE_OFFSET)
-        set_rate(population, PROBE_ALLOC_ID, self.AFTER_LOAD, QUEUE_CYCLES, PROBE_MAXIMUM)
         await write_mode(self, port, 0, regs.MODE_AWAKE)
         wake = (self.model.ports[port].frame_counter + 1) & 0xFFFF
-        await self.frames(port, 3)
-        state = await self.read_state(port)
-        self.logger.info(f"held demand {held.demand}, integral {held.integral}; after two "
-                         f"openings awake {state.demand}, {state.integral}")
-        self.scoreboard.check((state.demand, state.integral) == (held.demand, held.integral),
-                              "demand and integral moved in the two held openings")
+        await self.wait_sync(port, 100)
+        set_rate(population, PROBE_ALLOC_ID, self.AFTER_LOAD, QUEUE_CYCLES, PROBE_MAXIMUM)
+
+        # The first two openings awake hold, the third updates
+        for opening in range(2):
+            if opening:
+                await self.wait_sync(port, 100)
+            state = await self.read_state(port)
+            self.logger.info(f"held demand {held.demand}, integral {held.integral}; at awake "
+                             f"opening {opening} {state.demand}, {state.integral}")
+            self.scoreboard.check((state.demand, state.integral) == (held.demand, held.integral),
+                                  f"demand and integral moved at held opening {opening}")
         while not grants.has(range(wake, wake + AFTER)):
             await self.ticker.wait(256)
         for _ in range(3):
