@@ -125,6 +125,16 @@ class PowerModel:
         power.wakes = [wake for wake in power.wakes if wake["high"] >= horizon]
         return "done"
 
+    def forget_mode_writes(self, port_number, cycle):
+        """Drop the mode writes and wakes of a port that ended before `cycle`, once no request
+        of the port waits, so that branches that differ only in the order of a write that met
+        nothing are the same model again."""
+        if any(request.port == port_number for engine in self.engines for request in engine.queue):
+            return
+        power = self.power_port(self.ports[port_number])
+        power.changes = [change for change in power.changes if change["high"] >= cycle]
+        power.wakes = [wake for wake in power.wakes if wake["high"] >= cycle]
+
     def _mode_read_value(self, port, onu, cycle):
         """Bits 9:8 and 12 of a table 4 read, and the mask of the bits the model knows."""
         power = self.power_port(port)

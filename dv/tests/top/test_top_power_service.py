@@ -72,6 +72,12 @@ class ServiceBase(CqBaseTest):
             pass
         return taken
 
+    def forget(self, port):
+        """Follow once the branches that differ only in the order of a write that met nothing."""
+        for model in self.scoreboard.models:
+            model.forget_mode_writes(port, self.ticker.cycle)
+        self.scoreboard.keep_models(lambda model: True, "the mode writes settled")
+
     async def decide(self, port, onu):
         """Keep the model branches that agree with WAKES, the wake flag and IRQ_STATUS."""
         await self.settle(port)
@@ -89,6 +95,7 @@ class ServiceBase(CqBaseTest):
         await self.regs.read_wakes(port)
         await self.regs.onu_mode_read(port, onu)
         await self.check_irq()
+        self.forget(port)
         return wakes, flag
 
 
@@ -124,7 +131,8 @@ class ModeWriteAtComputationStart(ServiceBase):
             await self.settle(port)
 
             # The list of the sync shows which mode its computation took, for both T-CONTs
-            seen = granted[frame] & {probe, fixed}
+            self.forget(port)
+            seen = granted.get(frame, set()) & {probe, fixed}
             sleeping = seen == {probe}
             self.scoreboard.check(seen in ({probe}, {fixed}),
                                   f"list {frame}: ONU 1 granted {seen}, not as one ONU")
@@ -172,15 +180,18 @@ class ModeWriteMeetsWake(ServiceBase):
         for lead in range(-8, 140, 4):
             await self.enter(port)
             sync = self.env.sync.upcoming(port)
+            before = self.model.ports[port].power.counters["WAKES"]
             taken = await self.timed_mode_write(0, regs.MODE_DOZE, sync + offset - lead, WAKE_ORDERS)
             wakes, flag = await self.decide(port, 0)
-            change = self.model.ports[port].power.changes[-1]
-            outcome = change["wake"] if change["onu"] == 0 else None
-            outcomes.setdefault(outcome or "clear of the wake", []).append(taken - sync)
+            outcome = {(1, 1): "write first: flag set, counted",
+                       (1, 0): "wake first: flag clear, counted",
+                       (0, 0): "one clock cycle: flag clear, not counted"}.get(
+                           ((wakes - before) & 0xFFFFFFFF, flag), f"{wakes - before} wakes, flag {flag}")
+            outcomes.setdefault(outcome, []).append(taken - sync)
         self.logger.info(f"outcomes by TBL_CMD handshake cycle from the sync: {outcomes}")
         self.scoreboard.check(len(outcomes) >= 2,
                               f"stimulus: the sweep saw one outcome only: {outcomes}")
-        if "same" not in outcomes:
+        if not any(outcome.startswith("one clock cycle") for outcome in outcomes):
             self.logger.info("no write took effect in the clock cycle of the wake")
         await self.check_counters(port)
 
