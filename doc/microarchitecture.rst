@@ -86,7 +86,11 @@ between units; the behaviour seen outside is in the interface specification.
      - report sequence and age, demand of status-reporting T-CONTs, rate freeze
    * - ``cq_guar_alloc``
      - per engine
-     - fixed and assured grants, record budget
+     - fixed and assured grants, probes, record budget
+   * - ``cq_power_gate``
+     - per engine (in ``cq_est_pipe``)
+     - low-power service, probes, wakes and low-power flags of the estimate
+       pass
    * - ``cq_surplus_alloc``
      - per engine
      - surplus round pipeline, remaining capacity and free records
@@ -234,6 +238,11 @@ shift 0 and FEC off. It takes ``i_pending_*`` in the clock cycle of
 commit. The snapshot of that sync already holds the pending set, because
 ``cq_frame_seq`` selects it itself (see Frame sequencer).
 
+Each ``cq_port_regs`` also holds ``POWER`` and ``WAKE``, which drive
+``o_port_cfg[P].probe_size``, ``.doze_log2``, ``.sleep_log2`` and
+``.wake_threshold`` and reach the engines through the snapshot. A ``POWER``
+write whose merged probe size, after the byte strobes, is 0 stores 1.
+
 The list figures of both engines (``i_list_done``, ``i_list_port``,
 ``i_list_granted``, ``i_list_capacity``, ``i_list_dropped`` and the deferred
 count) are registered once inside ``cq_regs``, with the port they hit
@@ -245,11 +254,17 @@ same way. Both counters add the figure in two halves of 16 bits, the upper
 half formed for both carries in, because a 32-bit carry chain behind the
 list's hit left too little of the clock cycle. A write to ``LATENCY_MAX``
 clears it in the next clock cycle, and a latency that arrives in the clock
-cycle of the write is kept.
+cycle of the write is kept. ``i_list_probes`` (``COUNT_W`` bits) adds to
+``PROBES`` in the same way, but only when the done comes with
+``i_list_in_time`` (the sequencer's ``o_done_in_time``), and raises nothing.
 
 The port events (``cq_port_events_t``) and the replaced requests are
 registered once inside ``cq_regs`` too, so every event counts and raises its
-interrupt one clock cycle after its pulse. A miss, an overrun and a replaced
+interrupt one clock cycle after its pulse. The wakes of both engines
+(``i_wake_event[2]`` with ``i_wake_port[2]``, the port in the engine) are
+registered in the same way with the port they hit decoded, so two engines
+can wake ONUs of two ports in one clock cycle. Each counts in its port's
+``WAKES`` and sets ``IRQ.ONU_WAKE``. A miss, an overrun and a replaced
 request come straight from the frame sync inputs, and with the counters'
 carry chains behind them they left too little of the clock cycle.
 
@@ -300,6 +315,13 @@ word offsets of the three blocks are named in ``cq_pkg``.
    * - ``i_list_fc_dropped``
      - in
      - registered dropped forecast units of the port's engine, 32 bits
+   * - ``i_probes_hit``, ``i_list_probes``
+     - in
+     - registered list done in time that is this port's, and the probe count
+       of the port's engine
+   * - ``i_wake_hit``
+     - in
+     - registered wake of an ONU of this port, pulse
    * - ``i_fc_events``
      - in
      - the port's forecast event pulses (``cq_fc_events_t``)
@@ -324,7 +346,7 @@ word offsets of the three blocks are named in ``cq_pkg``.
      - ``REG_BLOCK_WORDS`` (16) read words of each block, zero where unmapped
    * - ``o_util_view``
      - out
-     - ``UTIL_WORDS`` (9) read words of the utilization block
+     - ``UTIL_WORDS`` (11) read words of the utilization block
 
 The table access engine runs one command at a time and answers busy while
 ``init_done`` is low. It reaches the other units through these ports.
@@ -423,16 +445,24 @@ takes a slot read and a slot write. ``i_shadow_busy[P]`` from
 ONU config lives in the packer. The table engine writes it with
 ``o_onu_we[2]``, ``o_onu_addr`` (``{port in engine, ONU}``) and
 ``o_onu_wdata`` (``cq_onu_cfg_t``), and reads it with ``o_onu_re[2]`` and
-``i_onu_rdata[2]``, valid one clock cycle after the read. A write carries
-``shadow_profile`` and ``ploam_request`` from ``TBL_DATA0`` bits 1:0 and 2,
-with ``profile`` zero, and the packer keeps the active index. A read returns
-``shadow_profile`` in bits 1:0, ``ploam_request`` in bit 2 and ``profile`` in
-bits 5:4. A write of a port whose ``i_shadow_busy`` is high in the check's
-clock cycle answers busy and writes nothing. An accepted write also pulses
+``i_onu_rdata[2]``, valid one clock cycle after the read. A write of
+operation 1 carries ``shadow_profile`` and ``ploam_request`` from
+``TBL_DATA0`` bits 1:0 and 2, with ``o_onu_mode`` low, and the packer keeps
+the active index, the mode and the wake flag. A read returns
+``shadow_profile`` in bits 1:0, ``ploam_request`` in bit 2, ``profile`` in
+bits 5:4, ``mode`` in bits 9:8 and ``wake`` in bit 12. A write of operation
+1 of a port whose ``i_shadow_busy`` is high in the check's clock cycle
+answers busy and writes nothing. An accepted write also pulses
 ``o_index_valid`` with ``o_index_port``, ``o_index_onu`` and
 ``o_index_profile`` to ``cq_sla_ctrl`` in the clock cycle of the ONU write,
 one clock cycle after the busy check. The command then ends two clock cycles
 later, so index and sum updates stay four clock cycles apart.
+
+A mode write (operation 2) is checked as a write of operation 1 for the
+port and the ONU, answers bad command for ``TBL_DATA0`` bits 9:8 at 3, and
+ignores ``i_shadow_busy``. It raises ``o_onu_we`` with ``o_onu_mode``
+(one bit, shared by both engines) high and ``o_onu_wdata.mode`` from bits
+9:8, sends no index update, and takes as long as a write of operation 1.
 
 SLA control
 -----------
@@ -796,6 +826,10 @@ request register per port, so a replacing request keeps the queue position.
    * - ``i_done[2]``, ``i_done_port[2]``
      - in
      - a computation finished, pulse
+   * - ``o_done_in_time[2]``
+     - out
+     - with ``i_done``, no sync of the port came from the clock cycle of the
+       pop to the clock cycle before the done, so the list finished in time
    * - ``o_obs_sync[P]``, ``o_obs_opens_cycle[P]``
      - out
      - to the observation stores, at each sync
@@ -841,7 +875,8 @@ packer's records on their way to the list buffer and counts them.
 ``cq_pass_ctrl`` keeps the per-port bank selects, the guaranteed, non-assured
 and best-effort start pointers, the ONU start pointers and each tier's
 first-round charges of the port's last computation. ``cq_est_pipe``
-holds ``cq_pi_lane``, ``cq_rescale``, ``cq_dbru_demand`` and ``cq_guar_alloc``.
+holds ``cq_pi_lane``, ``cq_rescale``, ``cq_dbru_demand``, ``cq_guar_alloc``
+and ``cq_power_gate``.
 
 Each pass issues one T-CONT per clock cycle and writes back the T-CONT issued
 an odd, fixed number of clock cycles earlier, so the read and the write fall
@@ -849,8 +884,9 @@ on different halves. The estimate pass writes the state and one scratch
 entry per T-CONT with its per-frame figures: ``Gt``, ``Rt``, the residuals,
 the deficits (cleared for a tier where it is not hungry), the weight, the
 ONU's opening charge ``open_o``, rate shift, FEC enable and PLOAM request,
-the need, the surplus given per tier, and the forecast flag and ``hi`` of a
-forecast frame. The surplus rounds
+the need, the surplus given per tier, the forecast flag and ``hi`` of a
+forecast frame, and the probe bit of a probe that took records. The surplus
+rounds
 read and write only the scratch RAM, so they never touch the state or SLA
 RAMs, never freeze and hold no software slot. The placement pass reads the
 state and the scratch entry and writes the state of every T-CONT. A slot
@@ -969,7 +1005,8 @@ PI lane
 ``cq_pi_lane`` is a pipeline of exactly ``PI_LATENCY`` clock cycles that
 takes one T-CONT per clock cycle and stalls with ``i_stall``. Inputs:
 ``i_valid``, ``i_init`` (state invalid), ``i_update`` (run the PI update),
-``i_freeze`` (observation invalid), ``i_gsum`` and ``i_isum`` (21 bits),
+``i_freeze`` (observation invalid, or the PI hold of forecasts or of low
+power), ``i_gsum`` and ``i_isum`` (21 bits),
 ``i_count``, the SLA figures (fixed size and interval, assured, maximum),
 ``i_scale``, the setpoints and gains, ``i_integral``, ``i_demand``,
 ``i_climb`` and ``i_settle``. Outputs: ``o_valid``, ``o_integral``,
@@ -1050,9 +1087,11 @@ Guaranteed allocator
 grant ``min(As, demand)``, with the fixed size, interval, countdown, poll
 countdown, carry and carry age, and gives the fixed grant,
 the new countdowns, ``g``, ``r``, the new carry and carry age,
-``last_grant``, the units dropped and whether records were taken. The
-record budget is its one loop-carried value and is loaded at the start of
-each estimate pass. It also reports the first refused index of the pass.
+``last_grant``, the units dropped and whether records were taken. Its two
+loop-carried values are the record budget, ``512 - SURPLUS_RESERVE`` less the
+records taken, and the free records, 512 less the records taken. Both are
+loaded at the start of each estimate pass and lowered by every taking. It
+also reports the first refused index of the pass.
 
 The carry age is decided in the first stage from the age alone: an age of 7
 clears the carry ahead of the guaranteed total's adder and registers the
@@ -1073,7 +1112,21 @@ records are picked by one cap compare. The budget's compares with one to
 three records and what each leaves are formed from the budget register, and
 the records only pick them. The carry and the drops for a grant that fits
 the budget and for one that does not are both registered, and the budget
-compare picks one after the register. The estimate pass registers each
+compare picks one after the register.
+
+A T-CONT served in low power comes with ``i_lowpower``, and a probe with
+``i_probe`` as well, both from registers. The first stage then masks the
+fixed grant, the assured grant and the carry ahead of the adder, so the sum
+is 0, keeps the carry's age, and registers the probe size and its record
+count and cap compare in place of the poll size's, with the probe as the due
+flag. The second stage raises the total to the probe size by the same pick
+as a poll and caps it. A probe's compares with one to three records are
+formed from the free records instead of the budget, and its taking lowers
+the budget to no less than 0, so the budget stays ``max(512 -
+SURPLUS_RESERVE - taken, 0)``. The output register passes the carry through
+with no drops in low power, so a probe's carry and drops are never formed.
+
+The estimate pass registers each
 T-CONT's dropped units once more before it adds them to the pass's figure,
 because that pick and the aged carry's add come first, so the figure is
 complete one clock cycle after the last write-back, long before the list is
@@ -1310,8 +1363,9 @@ its read port between the phases and connects the units below.
      - Work
    * - ``cq_packer_config``
      - the ONU config table of the engine (flops, with the software port),
-       the commit copy, the PLOAM requests taken at the computation start,
-       the profile figures and the ONU view
+       the commit copy, the modes and wake flags, the PLOAM requests and low
+       power taken at the computation start, the profile figures, the ONU
+       view and the wake port
    * - ``cq_packer_acc``
      - the accumulate read and add stages
    * - ``cq_burst_layout``
@@ -1328,14 +1382,18 @@ The packer's ports work as follows.
   shifts and FEC enables of the four profiles (``i_gap``, ``i_shift``,
   ``i_fec``), the quiet window, the spill and the ONU start. With
   ``i_commit`` set, every ONU of ``i_port`` copies its shadow profile index
-  to its active index in the same clock cycle. The PLOAM requests of the port
-  are copied into a flop per ONU, so the estimate pass and the layout use the
-  same requests whatever software writes during the computation.
+  to its active index in the same clock cycle. The effective PLOAM requests
+  of the port, with low power, doze and the probe frame (see Low power), are
+  copied into flops per ONU, so the estimate pass and the layout use the same
+  figures whatever software writes during the computation. ``i_frame``,
+  ``i_doze_log2`` and ``i_sleep_log2`` give the request's frame number and
+  exponents for the probe frames.
 * ONU view: ``i_charge_en`` with ``i_charge_onu`` gives the ONU's
   ``cq_onu_view_t`` on ``o_onu_view`` one clock cycle later, held while
   ``i_charge_en`` is low: the active profile index, that profile's gap, rate
-  shift and FEC enable, and the PLOAM request taken at the computation start.
-  The estimate pass forms the charges from it.
+  shift and FEC enable, and the effective PLOAM request, low power, doze and
+  probe frame taken at the computation start. The estimate pass forms the
+  charges from it.
 * Accumulate, during the estimate pass: ``i_acc_valid``, ``i_acc_onu``,
   ``i_acc_units`` (``g``), ``i_acc_records`` (``r``), one per clock cycle.
   An accumulate without records is ignored unless ``i_acc_surplus`` is set,
@@ -1753,7 +1811,8 @@ flag with the other fields.
 
 At ``i_comp_start`` the packer config takes, for every ONU of the port, four
 flops beside the PLOAM request it already took: low power (mode not awake and
-the flag clear), doze, the probe frame and the effective PLOAM request. The
+the flag clear), doze (low power with the mode doze), the probe frame (low
+power in a frame that probes the ONU) and the effective PLOAM request. The
 probe frame needs no adder per ONU: ``(f + o) mod 2^k = 0`` is ``o mod 2^k =
 (-f) mod 2^k``, so the start forms ``-f`` masked to ``kd`` and to ``ks`` bits
 once and each ONU compares its constant index with one of them. The ONU view
@@ -1768,7 +1827,8 @@ ONU's flag unless a mode write of the same ONU comes in the same clock cycle.
 A flag that goes from clear to set pulses ``o_wake_event`` with
 ``o_wake_port`` [``PIE_W``] one clock cycle later.
 
-``cq_est_pipe`` reads the view at ``CHARGE_STAGE`` as before, and its
+``cq_est_pipe`` reads the view at ``CHARGE_STAGE`` as before and carries
+``lowpower``, ``doze`` and ``probe_frame`` with the ONU's figures. Its
 ``cq_power_gate`` decides per T-CONT whether it is served in low power,
 whether it is probed, and whether it wakes its ONU:
 
@@ -1776,34 +1836,41 @@ whether it is probed, and whether it wakes its ONU:
   ``lp_cycle`` and ``lp_edge`` alone.
 * The observation and report rules of Wake are formed at the read stage from
   the landed entry, the report and the state flags, and ride in the side
-  figures. The forecast rule is formed where the calendar answer lands
-  (``FC_STAGE``).
-* Service in low power is known once both the view and the calendar answer
-  have landed, well ahead of ``GUAR_STAGE``. ``cq_guar_alloc`` takes
-  ``i_lowpower`` and ``i_probe`` with the port's probe size: in low power the
-  fixed and assured grants, the carry in the total and the poll are masked,
-  and the carry and its age pass through. A probe raises the total to the
-  probe size in place of a poll and checks its records against ``i_free``,
-  the whole frame's records less those taken, a second loop-carried count
-  beside the budget that every taking lowers.
+  figures with the SLA entry's probe bit. The forecast rule is formed where
+  the calendar answer lands (``FC_STAGE``), on the units at the T-CONT's
+  rate.
+* Service in low power, the probe and the forecast service are decided at
+  ``FC_STAGE``, where the view and the calendar answer have both landed, and
+  are registered there, well ahead of ``DBRU_STAGE``. The demand stage and
+  the allocator take the forecast service in place of the calendar hit, so a
+  sleeping ONU's forecast frame takes its demand, its poll countdown and its
+  need as any T-CONT in low power, while the hit still sets ``fc_last`` and
+  ``fc_cycle``. Beside the demand stage's second clock cycle such a frame
+  keeps ``B = N`` instead of ``K`` and drops the whole excess into the pass's
+  forecast drop figure, and its scratch has the forecast flag low.
+* ``cq_guar_alloc`` takes ``i_lowpower`` and ``i_probe`` from those registers
+  with the port's probe size (see Guaranteed allocator).
 * The need is 0 in low power, so hungry, weights and deficits clear through
-  the existing path.
-* The write stage updates the five low-power flags, writes the scratch's
-  ``probe`` bit, and raises ``o_wake`` with ``o_wake_onu`` for the packer
-  config.
+  the existing path. The zero is a third pick, from registers, beside the
+  forecast need's pick into the need register.
+* The write stage updates the five low-power flags, sets the scratch's
+  ``probe`` bit for a probe that took records, and raises ``o_wake`` with
+  ``o_wake_onu`` (the T-CONT's ONU) with ``o_wb`` for the packer config, at
+  most one per clock cycle.
 
 ``cq_place_pipe`` places a probe as any grant. It drops a probe's shortfall
-instead of returning it to the deficits or the carry, and counts the probes
-it places with ``p > 0``. The count goes out with the list's done as
+instead of returning it to the deficits or the carry, leaves it out of the
+dropped guaranteed units, and counts the probes it places with ``p > 0``, one
+clock cycle after the answer as it sums the drops. The count goes out with the list's done as
 ``o_list_probes`` [``COUNT_W``].
 
 ``cq_regs`` holds ``POWER`` and ``WAKE`` in each ``cq_port_regs``, which
 drive ``o_port_cfg[p].probe_size``, ``.doze_log2``, ``.sleep_log2`` and
 ``.wake_threshold`` into the snapshot. It counts ``WAKES`` from each
 engine's ``o_wake_event`` and ``o_wake_port``, and adds ``o_list_probes`` to
-``PROBES`` when the list's done comes with ``i_list_in_time`` from the frame
-sequencer, which is high when no sync of the port came while the computation
-ran (the late flag it keeps for the next request). A wake sets
+``PROBES`` when the list's done comes with ``o_done_in_time`` from the frame
+sequencer. A flag per port, set by a sync while the computation runs or in the
+clock cycle that pops its request, keeps it low. A wake sets
 ``IRQ.ONU_WAKE`` (bit 9). The table engine's operation 2 of table
 4 checks the mode value, answers bad command for 3 and writes with
 ``o_onu_mode`` high. It is not checked against the commit window.
@@ -1836,14 +1903,39 @@ budget from ``i_budget`` [``COUNT_W``] and clears the first-refused record;
 (``min(As, demand)``), ``i_demand``, ``i_forecast`` (no poll is due and the
 poll countdown becomes 0), ``i_carry``, ``i_grant_cap`` [``UNIT_W``]
 (``FRAME - GMAX - PLOAMU``), ``i_poll_size`` [``UNIT_W``], ``i_poll_interval``,
-``i_poll_countdown`` [``POLL_W``], ``i_carry_age`` [``CARRY_AGE_W``].
+``i_poll_countdown`` [``POLL_W``], ``i_carry_age`` [``CARRY_AGE_W``],
+``i_lowpower`` (served in low power, never with ``i_forecast``), ``i_probe``
+(probed) and ``i_probe_size`` [``UNIT_W``].
 Outputs after exactly ``GUAR_LATENCY`` unstalled clock cycles: ``o_valid``,
 ``o_index``, ``o_countdown``, ``o_grant`` (``g``), ``o_records`` [2],
 ``o_took``, ``o_carry``, ``o_last_grant``, ``o_poll_countdown``
 [``POLL_W``], ``o_carry_age`` [``CARRY_AGE_W``], ``o_dropped`` [``UNIT_W +
 2``, cap and age drops together]. Held outputs:
 ``o_refused_any`` and ``o_first_refused`` [``LOCAL_W``]. An inactive T-CONT
-passes with zero grant and is never refused.
+passes with zero grant and is never refused. A T-CONT in low power keeps its
+carry and carry age, drops nothing, and takes records only as a probe with
+``g > 0``, when the free records hold them; a probe that does not fit is
+refused as any grant.
+
+``cq_power_gate``: combinational, with ``i_clk``, ``i_rst_n``, ``i_fc_valid``
+and ``i_write_valid`` for its assertions only. Request: ``i_opens_cycle``,
+``i_wake_threshold`` [``UNIT_W``] (``Wt``). Read stage: ``i_read_known``
+(active T-CONT with valid state), the stored flags ``i_read_lp_last``,
+``i_read_lp_prior``, ``i_read_lp_cycle``, ``i_read_awake_cycle``,
+``i_read_lp_edge``, ``i_read_dbru_seq`` [``SEQ_W``], the closed observation's
+``i_read_obs_invalid`` and ``i_read_obs_data`` [``OBS_W``] and the report
+``i_read_report``; outputs ``o_read_hold`` (``lp_cycle | lp_edge``) and
+``o_read_evidence`` (wake rule 1 or 2 of a known T-CONT). Forecast stage:
+``i_fc_known``, ``i_fc_evidence``, the view's ``i_fc_lowpower``,
+``i_fc_doze`` and ``i_fc_probe_frame``, the SLA entry's ``i_fc_probe``, the
+calendar's ``i_fc_hit`` and ``i_fc_units`` [``UNIT_W``] at the T-CONT's
+rate; outputs ``o_fc_lowpower`` (served in low power), ``o_fc_probe``,
+``o_fc_forecast`` (a forecast frame served as such) and ``o_fc_wake``. Write
+stage: ``i_write_lowpower`` (a low-power computation of the ONU) and the
+stored ``i_write_lp_last``, ``i_write_lp_cycle``, ``i_write_awake_cycle``,
+``i_write_lp_edge``; outputs the five new flags ``o_write_lp_last``,
+``o_write_lp_prior``, ``o_write_lp_cycle``, ``o_write_awake_cycle``,
+``o_write_lp_edge``.
 
 ``cq_dbru_demand``: a pipeline of exactly ``DBRU_LATENCY`` (2) clock cycles
 that takes one T-CONT per clock cycle, placed after the PI lane. ``i_stall``
@@ -1869,14 +1961,16 @@ because the compare in front of the allocator's adder left too little of its
 clock cycle.
 
 ``cq_burst_packer #(VARIANT, PPE, ONUS_PER_PORT)``: ONU config port
-``i_onu_we``, ``i_onu_re``, ``i_onu_addr`` [``PIE_W + OIDX_W``],
+``i_onu_we``, ``i_onu_mode``, ``i_onu_re``, ``i_onu_addr`` [``PIE_W + OIDX_W``],
 ``i_onu_wdata``, ``o_onu_rdata`` (``cq_onu_cfg_t``, one clock cycle after
 ``i_onu_re``); computation ``i_comp_start``, ``i_commit``, ``i_port``
-[``PIE_W``], ``i_gap`` [``NUM_PROFILES``][``UNIT_W``], ``i_shift``
+[``PIE_W``], ``i_frame`` [``FRAME_NUM_W``], ``i_doze_log2``,
+``i_sleep_log2`` [``PROBE_LOG2_W``], ``i_gap`` [``NUM_PROFILES``][``UNIT_W``], ``i_shift``
 [``NUM_PROFILES``][``SHIFT_W``], ``i_fec`` [``NUM_PROFILES``],
 ``i_quiet_start``, ``i_quiet_end``, ``i_spill`` [``UNIT_W``], ``i_onu_start``
 [``OIDX_W``]; ONU view ``i_charge_en``, ``i_charge_onu`` [``OIDX_W``],
-``o_onu_view`` (``cq_onu_view_t``); accumulate ``i_acc_valid``, ``i_acc_onu`` [``OIDX_W``],
+``o_onu_view`` (``cq_onu_view_t``); wake ``i_wake``, ``i_wake_onu``
+[``OIDX_W``], ``o_wake_event``, ``o_wake_port`` [``PIE_W``]; accumulate ``i_acc_valid``, ``i_acc_onu`` [``OIDX_W``],
 ``i_acc_units`` [``UNIT_W``], ``i_acc_records`` [2], ``i_acc_surplus``; layout ``i_layout_start``,
 ``o_layout_done``, ``o_deferred_count`` [``COUNT_W``], ``o_gap_total`` [24],
 ``o_records_used`` [``COUNT_W``]; placement ``i_place_valid``,
@@ -2086,15 +2180,17 @@ T-CONT's ``o_valid``.
 ``o_fc_pass_end``, ``o_fc_pass_port`` [``PORT_W``], ``o_fc_pass_frame``
 [``FRAME_NUM_W``]; ``i_slot_req``, ``i_slot_op``,
 ``i_slot_shadow``, ``i_slot_index`` [``EIDX_W``], ``i_slot_wdata``
-[``TABLE_DATA_W``], ``o_slot_done``, ``o_slot_rdata`` [``TABLE_DATA_W``]; ``i_onu_we``, ``i_onu_re``,
-``i_onu_addr``, ``i_onu_wdata``, ``o_onu_rdata`` (to the packer);
+[``TABLE_DATA_W``], ``o_slot_done``, ``o_slot_rdata`` [``TABLE_DATA_W``]; ``i_onu_we``,
+``i_onu_mode``, ``i_onu_re``, ``i_onu_addr``, ``i_onu_wdata``, ``o_onu_rdata``
+(to the packer); ``o_wake_event``, ``o_wake_port`` [``PIE_W``] (from the
+packer);
 ``o_copy_done``, ``o_copy_port`` [``PORT_W``]; ``o_list_port``
 [``PORT_W``], ``o_list_frame``, ``o_list_start``, ``o_list_wr_en``,
 ``o_list_wr_slot``, ``o_list_wr_data``, ``o_list_done``, ``o_list_count``
 [``COUNT_W``], ``o_list_granted`` [32], ``o_list_capacity`` [32],
 ``o_list_deferred`` [``COUNT_W``], ``o_list_dropped`` [32],
-``o_list_fc_dropped`` [32], ``o_list_opens``, ``o_list_used``,
-``o_list_idle`` [32]. Ports are global numbers on every
+``o_list_fc_dropped`` [32], ``o_list_probes`` [``COUNT_W``],
+``o_list_opens``, ``o_list_used``, ``o_list_idle`` [32]. Ports are global numbers on every
 output. ``i_obs_count`` is the closed count of the port on ``o_obs_port``.
 
 ``cq_state_store #(NUM_PORTS, TCONTS_PER_PORT)``: ``o_init_done``;

@@ -1,120 +1,138 @@
-"""Low-power populations, reports in DBRu allocations and the probe and utilization checks."""
+"""Shared scenarios of the low-power top-level tests."""
 
-from cqmodel import regs
+from cqenv.power import POWER, WAKE, power_register, probe_frame
+from cqmodel import SlaEntry
 
-MODES = {regs.MODE_AWAKE: "awake", regs.MODE_DOZE: "doze", regs.MODE_SLEEP: "sleep"}
-OCCUPANCY_MAX = (1 << 24) - 1
+PROBE_FIELD = "probe"
 
 
-class DbruOnus:
-    """The ONUs answer every record with the DBRu flag with a report of the T-CONT's queue,
-    sent `offset` clock cycles after the sync that streamed the list, when the list has ended
-    by then, so that no report meets a pass of its port."""
+def set_probe(spec, probe=1):
+    """Set the probe bit of a T-CONT's SLA entry."""
+    fields = [name for name, _, _ in SlaEntry.LAYOUT]
+    if PROBE_FIELD not in fields:
+        raise AssertionError("the model's SLA entry has no probe bit (bit 106)")
+    spec.entry.probe = probe
+    return spec
 
-    def __init__(self, test, port, offset):
+
+async def power_port(test, port, specs, probe_size, doze_log2, sleep_log2, wake_threshold,
+                     cycle_log2=0, ploam=(), reserve=32, capacity=None, gains=None,
+                     onu_profiles=None, profiles=None, gaps=(0, 0, 0, 0)):
+    """Configure a port with its POWER and WAKE registers, provision and commit it, enable it."""
+    await test.configure_port(port, cycle_log2=cycle_log2, reserve=reserve, capacity=capacity,
+                              gains=gains, profiles=profiles, gaps=gaps)
+    await write_power(test, port, probe_size, doze_log2, sleep_log2, wake_threshold)
+    await test.provision(port, specs, onu_profiles=onu_profiles, ploam=ploam)
+    await test.regs.commit(1 << port)
+    await test.enable(port, cycle_log2)
+
+
+async def write_power(test, port, probe_size, doze_log2, sleep_log2, wake_threshold):
+    await test.regs.write_port(port, POWER, power_register(probe_size, doze_log2, sleep_log2))
+    await test.regs.write_port(port, WAKE, wake_threshold)
+    await test.regs.read_port(port, POWER)
+    await test.regs.read_port(port, WAKE)
+
+
+class ListWatch:
+    """Records of every streamed list of the watched ports, by port and frame."""
+
+    def __init__(self, test, ports):
         self.test = test
-        self.port = port
-        self.offset = offset
-        self.sent = 0
+        self.ports = set(ports)
+        self.lists = {port: {} for port in ports}
+        self.hooks = []
+        test.scoreboard.list_hooks.append(self._on_list)
 
-    def on_list(self, port, frame_list, start_cycle, end_cycle):
-        if port != self.port or frame_list.missed:
+    def _on_list(self, port, frame_list, start_cycle=0, end_cycle=0):
+        if port not in self.ports:
             return
-        test = self.test
-        sync = test.env.sync.last(port)
-        when = sync + self.offset
-        if end_cycle + 8 > when:
-            return
-        population = test.env.deframer.population(port)
-        reports = []
-        for record in frame_list.records:
-            traffic = population.tconts.get(record.alloc_id)
-            if record.dbru and traffic is not None:
-                reports.append((record.alloc_id, min(traffic.queue, OCCUPANCY_MAX), 0))
-        test.env.reports.send_many(port, reports, when)
-        self.sent += len(reports)
+        self.lists[port][frame_list.frame] = (frame_list.missed, list(frame_list.records))
+        for hook in self.hooks:
+            hook(port, frame_list)
+
+    def records(self, port, frame, alloc_ids=None):
+        """Records of a list, only those of `alloc_ids` where given; None for a list not seen."""
+        seen = self.lists[port].get(frame)
+        if seen is None:
+            return None
+        return [record for record in seen[1] if alloc_ids is None or record.alloc_id in alloc_ids]
 
 
-class PowerWatch:
-    """Checks every list of a port against the low-power view of its computation: each due probe
-    is granted, and the awake ONUs get the capacity that gaps, probes and quiet windows leave.
+def placed(test, port, record):
+    """A record's grant without the PLOAMu of its ONU's profile."""
+    profiles = test.scoreboard.profiles
+    return record.size - (profiles.ploamu(port, record.profile) if record.ploam else 0)
 
-    The share of a list is the awake ONUs' granted units over ``FRAME - spill - (quiet_end -
-    quiet_start) - (gaps of the bursts in the list) - (units of the probe bursts)``.
+
+class SleepWatch:
+    """Checks the lists of sleeping ONUs: a probe of Pz units in each of its probe frames while
+    the ONU is in low power, nothing else, and a probe in each of its aware periods.
+
+    An ONU is in low power from the first list of its sleep to the list before the first one
+    that grants it anything but its probe, or the first list of a later mode write.
     """
 
-    def __init__(self, test, port, specs):
+    def __init__(self, test, watch, software, probe_size):
         self.test = test
-        self.port = port
-        self.params = test.params
-        self.probe_onus = {}
-        for spec in specs:
-            if spec.entry.probe:
-                self.probe_onus.setdefault(spec.onu % self.params.onus, set()).add(spec.alloc_id)
-        self.shares = []
-        self.probes_due = 0
-        self.probes_seen = 0
-        self.lowpower_lists = 0
-        self.problems = []
+        self.software = software
+        self.probe_size = probe_size
+        self.due = 0
+        self.granted = 0
+        self.periods = 0
+        self.spans = {}
+        watch.hooks.append(self._on_list)
 
-    def on_list(self, port, frame_list, start_cycle, end_cycle):
-        if port != self.port or frame_list.missed:
-            return
-        context = self.test.scoreboard.contexts.get(port)
-        if context is None or context.frame != frame_list.frame:
-            return
-        population = self.test.env.deframer.population(port)
-        onus = self.params.onus
-        lowpower = context.lowpower
+    def _on_list(self, port, frame_list):
         frame = frame_list.frame
-        sleeping = set() if lowpower is None else lowpower["doze"] | lowpower["sleep"]
-        if lowpower:
-            self.lowpower_lists += 1
+        for (onu_port, onu), model in self.software.onus.items():
+            if onu_port != port or model.kind != "sleep":
+                continue
+            mode, log2 = model.mode_at(frame)
+            span = self.spans.get((port, onu))
+            first = model.modes[-1][0]
+            if mode != 2 or (span is not None and span["first"] == first and span["end"] is not None):
+                continue
+            if span is None or span["first"] != first:
+                span = {"first": first, "end": None, "probes": [], "log2": log2}
+                self.spans[(port, onu)] = span
+            records = [record for record in frame_list.records
+                       if self.test.env.deframer.population(port).onu_of(record.alloc_id) == onu]
+            others = [record for record in records if record.alloc_id not in model.probes]
+            if others:
+                span["end"] = frame
+                self._close(port, onu, model, span)
+                continue
+            due = probe_frame(frame, onu, log2)
+            sizes = sorted((record.alloc_id, placed(self.test, port, record), record.ploam)
+                           for record in records)
+            expected = sorted((alloc_id, self.probe_size, 1) for alloc_id in model.probes) if due else []
+            self.due += len(expected)
+            self.granted += len(sizes) if due else 0
+            self.test.scoreboard.check(
+                sizes == expected,
+                f"port {port} list {frame}: sleeping ONU {onu} granted {sizes}, expected {expected}")
+            if sizes:
+                span["probes"].append(frame)
+            span["last"] = frame
 
-        # Every due probe of the computation is in the list
-        granted = {record.alloc_id for record in frame_list.records}
-        if lowpower:
-            active = lowpower["probes"]
-            for onu in sleeping:
-                exponent = lowpower["doze_log2"] if onu in lowpower["doze"] else lowpower["sleep_log2"]
-                if (frame + onu) % (1 << exponent):
-                    continue
-                for alloc_id in self.probe_onus.get(onu, set()) & active:
-                    self.probes_due += 1
-                    if alloc_id in granted:
-                        self.probes_seen += 1
-                    else:
-                        self.problems.append(f"port {port} list {frame}: due probe of alloc-ID "
-                                             f"{alloc_id} (ONU {onu}) not granted")
+    def _close(self, port, onu, model, span):
+        last = span.get("last")
+        if last is None:
+            return
+        for begin, end in model.aware_periods(span["first"], last):
+            self.periods += 1
+            probes = [frame for frame in span["probes"] if begin <= frame <= end]
+            self.test.scoreboard.check(probes, f"port {port} ONU {onu}: no probe in its aware period "
+                                               f"{begin}..{end}")
+            self.test.scoreboard.check(
+                any(begin <= frame <= end for frame in model.answered),
+                f"port {port} ONU {onu}: answered no probe in its aware period {begin}..{end}")
 
-        # Capacity left by gaps, probes and quiet windows, and what the awake ONUs got
-        gaps = context.cfg["gaps"]
-        room = self.params.frame - context.spill - (context.quiet_end - context.quiet_start)
-        awake = 0
-        seen = set()
-        for record in frame_list.records:
-            onu = population.onu_of(record.alloc_id) % onus
-            if onu not in seen:
-                room -= gaps[record.profile]
-                seen.add(onu)
-            if onu in sleeping:
-                room -= record.size
-            else:
-                awake += record.size
-        self.shares.append((frame, awake, room, awake / room if room > 0 else 1.0))
-
-    def utilization(self, after, target):
-        """Lowest share of the lists after frame `after`, and the lists below `target`."""
-        steady = [share for share in self.shares if share[0] > after]
-        low = [(frame, f"{100 * share:.1f}%") for frame, _, _, share in steady if share < target]
-        lowest = min((share for *_, share in steady), default=None)
-        return steady, lowest, low
-
-
-async def write_mode(test, port, onu, mode):
-    """Write an ONU's mode and check the result against the model."""
-    result, cycle = await test.regs.onu_mode_write(port, onu, mode)
-    test.scoreboard.check(result == test.model.tbl_result, f"mode write answered {result}")
-    test.logger.info(f"port {port} ONU {onu} {MODES.get(mode, mode)} from cycle {cycle}, "
-                     f"frame counter {test.model.ports[port].frame_counter}")
-    return cycle
+    def finish(self):
+        """Close the spans still open and return (probes due, probes granted, aware periods)."""
+        for (port, onu), span in self.spans.items():
+            if span["end"] is None:
+                span["end"] = span.get("last")
+                self._close(port, onu, self.software.onus[(port, onu)], span)
+        return self.due, self.granted, self.periods

@@ -5,7 +5,7 @@ import pyuvm
 from cqenv import CbrSource, CqBaseTest, TcontSpec
 from cqmodel import regs
 
-from top.powercommon import DbruOnus, PowerWatch, write_mode
+from top.powerwatch import DbruOnus, PowerWatch, write_mode
 
 PERIOD = 4000
 REPORT_OFFSET = 2200

@@ -11,7 +11,7 @@ from cqmodel.arith import figures
 from top.loopcommon import (PROBE_ALLOC_ID, PROBE_INDEX, PROBE_MAXIMUM, QUEUE_CYCLES,
                             RECOMMENDED_GAINS, RECOMMENDED_SETPOINTS, SETTLE_BAND, SETTLE_TARGET,
                             GrantLog, set_rate, step_loop, step_population)
-from top.powercommon import write_mode
+from top.powerwatch import write_mode
 
 PERIOD = 2500
 GAPS = (32, 48, 64, 64)

@@ -6,7 +6,7 @@ import pyuvm
 from cqenv import CbrSource, CqBaseTest, TcontSpec
 from cqmodel import regs
 
-from top.powercommon import write_mode
+from top.powerwatch import write_mode
 
 PERIOD = 4000
 MODE_OFFSET = 2000
