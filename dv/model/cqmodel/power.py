@@ -158,7 +158,7 @@ class PowerModel:
                 raise self._ambiguity(
                     f"port {port.number} ONU {change['onu']} mode write in [{change['low']}, "
                     f"{change['high']}] meets the start of the computation of frame "
-                    f"{request.frame} in [{start_low}, {start_high}]")
+                    f"{request.frame} in [{start_low}, {start_high}] with no order for it")
             if change["start"] == "old":
                 modes[change["onu"]], wakes[change["onu"]] = change["before"]
         cfg = request.cfg

@@ -111,6 +111,25 @@ class PowerWatch:
         return steady, lowest, low
 
 
+async def seen_flags(test, port, onus):
+    """Read WAKES and the mode and wake flag of `onus` as the design has them, without comparing
+    them with the model, so that a test can say which ONU woke before it compares."""
+    wakes = await test.regs.read_wakes(port, check=False)
+    flags = {}
+    for onu in onus:
+        await test.regs.write(regs.TBL_CMD, regs.table_command(regs.TABLE_ONU, regs.OP_READ, port,
+                                                                onu))
+        while (await test.regs.read(regs.TBL_STATUS, check=False)) & 1:
+            pass
+        word = await test.regs.read(regs.TBL_DATA[0], check=False)
+        flags[onu] = (word >> 8 & 3, word >> 12 & 1)
+    expected = {onu: test.model.onu_mode(port, onu) for onu in onus}
+    test.logger.info(f"port {port}: WAKES {wakes} (model "
+                     f"{test.model.ports[port].power.counters['WAKES']}), (mode, wake flag) per "
+                     f"ONU {flags}, model {expected}")
+    return wakes, flags
+
+
 async def write_mode(test, port, onu, mode):
     """Write an ONU's mode and check the result against the model."""
     result, cycle = await test.regs.onu_mode_write(port, onu, mode)

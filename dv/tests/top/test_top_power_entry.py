@@ -5,7 +5,7 @@ import pyuvm
 from cqenv import CbrSource, CqBaseTest, TcontSpec
 from cqmodel import regs
 
-from top.powerwatch import DbruOnus, PowerWatch, write_mode
+from top.powerwatch import DbruOnus, PowerWatch, seen_flags, write_mode
 
 PERIOD = 4000
 REPORT_OFFSET = 2200
@@ -101,8 +101,11 @@ class EntryBase(CqBaseTest):
                                  if (frame + onu) % (1 << exponent) == 0)
                        for onu, exponent in ((DOZING, self.DOZE_LOG2), (SLEEPING, SLEEP_LOG2),
                                              (LOADED, self.DOZE_LOG2))}
-        await self.frames(port, max(first_probe.values()) - entry + 1)
-        await self.settle(port)
+        # The design's WAKES and flags after each computation, logged before they are compared
+        for _ in range(max(first_probe.values()) - entry + 1):
+            await self.frames(port, 1)
+            await self.settle(port)
+            await seen_flags(self, port, (DOZING, SLEEPING, LOADED))
         wakes = await self.regs.read_wakes(port)
         self.scoreboard.check(wakes == 0, f"{wakes} wakes before the first probes")
         await self.frames(port, HELD)

@@ -6,7 +6,7 @@ import pyuvm
 from cqenv import CbrSource, CqBaseTest, TcontSpec
 from cqmodel import regs
 
-from top.powerwatch import write_mode
+from top.powerwatch import seen_flags, write_mode
 
 PERIOD = 4000
 MODE_OFFSET = 2000
@@ -65,7 +65,12 @@ class ServiceBase(CqBaseTest):
         """Issue the TBL_CMD write of a mode write so that its handshake comes at `cycle` or
         as close after it as the bus allows, following every outcome in `orders`."""
         await self.regs.write(regs.TBL_DATA[0], mode << 8)
-        self.scoreboard.branch_mode_write(self.mode_command(onu), orders)
+        if orders:
+            self.scoreboard.branch_mode_write(self.mode_command(onu), orders)
+        else:
+            # The design takes the modes a few clock cycles after the sync, so a write just after
+            # it may still reach the computation: follow a twin that runs it ahead of the pass
+            self.scoreboard.branch_table_command(0, self.mode_command(onu))
         await self.ticker.until(cycle - 2)
         _, taken = await self.regs.write(regs.TBL_CMD, self.mode_command(onu))
         while (await self.regs.read(regs.TBL_STATUS, check=False)) & 1:
@@ -84,8 +89,8 @@ class ServiceBase(CqBaseTest):
         wakes = await self.regs.read_wakes(port, check=False)
         self.scoreboard.keep_models(
             lambda model: model.ports[port].power.counters["WAKES"] == wakes, f"WAKES {wakes}")
-        await self.regs.command(regs.TABLE_ONU, regs.OP_READ, port, onu)
-        flag = (await self.regs.read(regs.TBL_DATA[0], check=False)) >> 12 & 1
+        _, flags = await seen_flags(self, port, (onu,))
+        flag = flags[onu][1]
         self.scoreboard.keep_models(lambda model: model.onu_mode(port, onu)[1] == flag,
                                     f"wake flag {flag}")
         status = await self.regs.read(regs.IRQ_STATUS, check=False)
@@ -101,9 +106,11 @@ class ServiceBase(CqBaseTest):
 
 @pyuvm.test()
 class ModeWriteAtComputationStart(ServiceBase):
-    """A mode write whose TBL_CMD handshake comes from 140 clock cycles before to 4 after a
+    """A mode write whose TBL_CMD handshake comes from 140 clock cycles before to 16 after a
     sync: the computation takes the old or the new mode, the same for every T-CONT of the ONU
-    (ONU 1 alternates between awake and sleep; its probe and fixed T-CONTs are granted as one)."""
+    (ONU 1 alternates between awake and sleep; its probe and fixed T-CONTs are granted as one).
+    A write from the sync on is followed both ways, as the design's computation starts a few
+    clock cycles after its sync."""
 
     SEED = 1331
 
@@ -120,13 +127,14 @@ class ModeWriteAtComputationStart(ServiceBase):
 
         self.scoreboard.list_hooks.append(collect)
         mode = regs.MODE_SLEEP
-        for lead in list(range(140, -5, -6)):
+        for lead in list(range(140, 8, -12)) + list(range(8, -17, -1)):
             sync = self.env.sync.upcoming(port)
             if sync - self.ticker.cycle < lead + 400:
                 await self.wait_sync(port, 200)
                 sync = self.env.sync.upcoming(port)
             frame = (self.model.ports[port].frame_counter + 1) & 0xFFFF
-            taken = await self.timed_mode_write(1, mode, sync - lead, START_ORDERS)
+            taken = await self.timed_mode_write(1, mode, sync - lead,
+                                                START_ORDERS if lead >= 0 else None)
             await self.frames(port, 2)
             await self.settle(port)
 
@@ -137,6 +145,9 @@ class ModeWriteAtComputationStart(ServiceBase):
             self.scoreboard.check(seen in ({probe}, {fixed}),
                                   f"list {frame}: ONU 1 granted {seen}, not as one ONU")
             outcome = "new" if sleeping == (mode == regs.MODE_SLEEP) else "old"
+            self.logger.info(f"mode write {lead} clock cycles before the sync of list {frame}, "
+                             f"taken at {taken - sync}: {outcome} mode, "
+                             f"{len(self.scoreboard.models)} model branches")
             outcomes.setdefault(outcome, []).append(taken - sync)
             mode = regs.MODE_AWAKE if mode == regs.MODE_SLEEP else regs.MODE_SLEEP
         self.logger.info(f"outcomes by TBL_CMD handshake cycle from the sync: {outcomes}")
@@ -188,6 +199,8 @@ class ModeWriteMeetsWake(ServiceBase):
                        (0, 0): "one clock cycle: flag clear, not counted"}.get(
                            ((wakes - before) & 0xFFFFFFFF, flag), f"{wakes - before} wakes, flag {flag}")
             outcomes.setdefault(outcome, []).append(taken - sync)
+            self.logger.info(f"mode write taken {taken - sync} clock cycles after the sync, "
+                             f"wake at about {offset}: {outcome}")
         self.logger.info(f"outcomes by TBL_CMD handshake cycle from the sync: {outcomes}")
         self.scoreboard.check(len(outcomes) >= 2,
                               f"stimulus: the sweep saw one outcome only: {outcomes}")
@@ -201,13 +214,11 @@ class ModeWriteMeetsWake(ServiceBase):
         while True:
             await self.wait_sync(port, MODE_OFFSET)
             mode, flag = self.model.onu_mode(port, 0)
-            state = self.model.ports[port].state[0]
-            ready = (mode == regs.MODE_DOZE and not flag and state.lp_edge and state.lp_last
-                     and not state.awake_cycle)
-            if ready:
-                return
             if mode != regs.MODE_DOZE or flag:
                 await write_mode(self, port, 0, regs.MODE_DOZE)
+            state = self.model.ports[port].state[0]
+            if state.lp_edge and state.lp_last and not state.awake_cycle:
+                return
 
 
 @pyuvm.test()
@@ -260,7 +271,6 @@ class DeactivateProbeInSleep(ServiceBase):
         first, second = self.specs[0], self.specs[1]
         await self.wait_sync(port, MODE_OFFSET)
         await self.regs.deactivate(port, first.index, first.alloc_id)
-        self.env.deframer.population(port).remove(first.alloc_id)
         await self.frames(port, 3)
         await self.regs.read_probes(port)
 
@@ -273,9 +283,7 @@ class DeactivateProbeInSleep(ServiceBase):
         await self.regs.write(regs.TBL_CMD, command)
         while (await self.regs.read(regs.TBL_STATUS, check=False)) & 1:
             pass
-        await self.frames(port, 3)
-        self.env.deframer.population(port).remove(second.alloc_id)
-        await self.frames(port, 2)
+        await self.frames(port, 5)
         await self.settle(port)
         await self.regs.read_probes(port)
         await self.regs.read_state(port, first.index)
