@@ -14,7 +14,7 @@ class OpenWindow:
     """What one model branch knows of a port's running window: the states its first computation
     read, the assured scale, the poll size of each computation, the dropped units so far and, per
     computation, the fixed grant and assured part ``a`` of each T-CONT in a forecast frame and the
-allowance of each T-CONT served in low power."""
+    allowance of each T-CONT served in low power."""
 
     __slots__ = ("first", "count", "start", "scale", "polls", "dropped", "forecasts", "lowpower")
 
@@ -31,26 +31,26 @@ allowance of each T-CONT served in low power."""
     def __deepcopy__(self, memo):
         return self
 
-    def extended(self, poll, dropped, forecasts, lowpower):
+    def extended(self, poll, dropped, forecasts, lowpower=None):
         window = OpenWindow(self.first, self.start, self.scale)
         window.count = self.count + 1
         window.polls = self.polls + (poll,)
         window.dropped = self.dropped + dropped
         window.forecasts = self.forecasts + (forecasts,)
-        window.lowpower = self.lowpower + (lowpower,)
+        window.lowpower = self.lowpower + (lowpower or {},)
         return window
 
 
 class WindowFacts:
     """One computation's run, states after it, active SLA bank, GUARANTEE_DROPS, its own number
-    among the port's computations, the units it dropped, the T-CONTs whose state it found not
-    valid and those it served in low power. Nothing changes it later, so model branches share it
-    instead of copying it."""
+    among the port's computations, the units it dropped and the T-CONTs whose state it found
+    not valid, and the T-CONTs it served in low power. Nothing changes it later, so model branches
+    share it instead of copying it."""
 
     __slots__ = ("window", "states", "active", "drops", "sequence", "dropped", "fresh", "lowpower")
 
     def __init__(self, window, states, active, drops, sequence=0, dropped=0, fresh=(),
-                 lowpower=()):
+                 lowpower=frozenset()):
         self.window = window
         self.states = states
         self.active = active
@@ -95,7 +95,8 @@ class WindowModel(CqModel):
         served_low = frozenset(getattr(port.last_computation, "lowpower", {}))
         result.window = WindowFacts(window, list(port.state), list(port.active),
                                     port.counters["GUARANTEE_DROPS"], port.window_sequence,
-                                    port.last_computation.dropped, fresh, served_low)
+                                    port.last_computation.dropped, fresh,
+                                    frozenset(getattr(port.last_computation, "lowpower", {})))
         return result
 
 
@@ -151,7 +152,8 @@ class AveragingWindow:
             run = track["runs"].get(index, 0) if follow else None
             if index in facts.fresh:
                 run = 0
-            elif index in facts.lowpower:
+            if index in facts.lowpower:
+                # The carry waits through low power without ageing
                 runs[index] = run
                 continue
             if run == CARRY_WINDOW:
@@ -181,7 +183,7 @@ class AveragingWindow:
         run = self.runs.get(port)
         window = None if facts is None else facts.window
         if window is not None and window.first == frame:
-            run = {"first": frame, "granted": {}, "probes": {}}
+            run = {"first": frame, "granted": {}}
             self.runs[port] = run
         elif run is None or (run["last"] + 1) & 0xFFFF != frame:
             self.runs.pop(port, None)
@@ -190,18 +192,18 @@ class AveragingWindow:
             del self.runs[port]
             return []
 
-        # Placed grant per alloc-ID, PLOAMu left out, and apart from it the probes of T-CONTs
-        # served in low power
+        # Placed grant per alloc-ID, PLOAMu left out, and the placed grant of each probe, which
+        # the window owes as well
         granted = run["granted"]
-        probes = run["probes"]
+        probes = run.setdefault("probes", {})
         lowpower = window.lowpower[-1] if window.lowpower else {}
-        probed = {facts.active[index].alloc_id for index in lowpower
-                  if facts.active[index] is not None}
+        served_low = {facts.active[index].alloc_id for index in lowpower
+                      if facts.active[index] is not None}
         ploamu = self.params.ploamu
         for record in actual.records:
             units = record.size - ((ploamu_of(record) if ploamu_of else ploamu) if record.ploam else 0)
             granted[record.alloc_id] = granted.get(record.alloc_id, 0) + units
-            if record.alloc_id in probed:
+            if record.alloc_id in served_low:
                 probes[record.alloc_id] = probes.get(record.alloc_id, 0) + units
         run["facts"] = facts
         run["last"] = frame
@@ -249,22 +251,23 @@ class AveragingWindow:
             carry_out = end[index].carry
             _, assured, low, high = figures(sla, window.scale)
 
-            # A computation served in low power owes nothing but its probe's placed grant, and
-            # a fixed service that falls due in it is skipped
+            # A computation that serves the T-CONT in low power owes nothing but its probe's
+            # placed grant, and a fixed service that falls due in it is not counted
             lowpower = {position: facts[index] for position, facts in enumerate(window.lowpower)
                         if index in facts}
             services = 0
             if sla.fixed_size:
-                services = sum(1 for position in range(countdown, computations, sla.fixed_interval + 1)
+                services = sum(1 for position in range(countdown, computations,
+                                                       sla.fixed_interval + 1)
                                if position not in lowpower)
             fixed = services * sla.fixed_size
 
             # A forecast frame owes its fixed grant and a in place of As
             forecast = {position: facts[index] for position, facts in enumerate(window.forecasts)
                         if index in facts}
-            probe_units = run["probes"].get(sla.alloc_id, 0)
-            owed = (fixed + (computations - len(lowpower)) * assured
-                    - sum(assured - part for _, part in forecast.values()) + probe_units)
+            probed = run.get("probes", {}).get(sla.alloc_id, 0)
+            owed = (fixed + (computations - len(lowpower)) * assured + probed
+                    - sum(assured - part for _, part in forecast.values()))
             received = granted.get(sla.alloc_id, 0)
             where = f"index {index} alloc-ID {sla.alloc_id}"
 
@@ -279,8 +282,8 @@ class AveragingWindow:
 
             # Maximum, poll grants and what the window started owing included; a forecast frame
             # allows max(hi, fixed grant) in place of its hi - lo, poll and fixed service
-            ceiling = (fixed + (computations - len(forecast) - len(lowpower)) * (high - low) + carry_in
-                       + unserved_in + backlog_in
+            ceiling = (fixed + (computations - len(forecast) - len(lowpower)) * (high - low)
+                       + carry_in + unserved_in + backlog_in
                        + sum(max(assured, poll if low < poll else 0)
                              for position, poll in enumerate(window.polls)
                              if position not in forecast and position not in lowpower)
