@@ -748,7 +748,10 @@ The cover points of the top-level tests are cover properties in
 ``dv/cover/cq_cover_bind.sv``. ``make coverage`` binds them into the top-level
 builds only, on the ports of ``cq_dba_top`` and the nets between its units,
 on the ports of the table access engine and on the ports of the observation
-store, so the RTL files carry none of them. Verilator counts each cover
+store, so the RTL files carry none of them. The cover points of doze and
+cyclic sleep sit in the estimate pass, on its ONU view, its read and write
+stages and its pipeline registers, and on the packer config's mode write and
+wake ports. Verilator counts each cover
 property in the coverage data of every row, and the coverage report sums the
 counts over the rows and prints every cover point as hit or not hit. A cover
 point that no row hits fails ``make coverage`` unless the README lists it
@@ -818,6 +821,51 @@ under the known issues with its reason.
    * - ``top_hs_smoke*``, ``top_rate_move``
      - ``c_rate_shift_0``, ``c_rate_shift_1``, ``c_rate_shift_2``,
        ``c_rate_rescale``
+   * - ``top_power_wake``
+     - ``c_power_view_doze``, ``c_power_probe_doze``,
+       ``c_power_wake_observation``, ``c_power_wake_report``
+   * - ``top_power_cyclic``, ``top_power_cyclic_full``
+     - ``c_power_view_sleep``, ``c_power_probe_sleep``,
+       ``c_power_hold_clear`` (``top_power_cyclic``)
+   * - ``top_power_forecast``
+     - ``c_power_view_doze``, ``c_power_view_sleep``, ``c_power_probe_doze``,
+       ``c_power_probe_sleep``, ``c_power_forecast_doze``,
+       ``c_power_forecast_sleep``, ``c_power_wake_forecast``,
+       ``c_power_hold_clear``
+   * - ``top_power_rate``
+     - ``c_power_view_sleep``, ``c_power_probe_sleep``,
+       ``c_power_wake_observation``, ``c_power_hold_clear``
+   * - ``top_power_mix`` (planned)
+     - ``c_power_wake_mode_write``
+   * - ``top_power_entry`` (planned)
+     - ``c_power_view_doze``, ``c_power_probe_doze``
+   * - ``top_power_estimator`` (planned)
+     - ``c_power_hold_clear``, ``c_power_wake_observation``,
+       ``c_power_wake_report``
+   * - ``top_power_service`` (planned)
+     - ``c_power_probe_doze``, ``c_power_probe_sleep``
+
+The low-power cover points mean the following. ``c_power_view_doze`` and
+``c_power_view_sleep``: the estimate pass takes the ONU view of an active
+T-CONT whose ONU is in low power and dozes or sleeps.
+``c_power_probe_doze`` and ``c_power_probe_sleep``: a probe takes its records
+in each mode. ``c_power_wake_observation``, ``c_power_wake_report`` and
+``c_power_wake_forecast``: a T-CONT wakes its ONU on each rule of Wake, the
+first two on the evidence that the cover module forms from the read stage
+itself and carries to the write stage, the third with neither of them, a
+dozing ONU and a forecast hit. ``c_power_wake_mode_write``: a wake of an ONU
+in the clock cycle of a mode write of the same ONU, which loses the wake.
+``c_power_forecast_doze`` and ``c_power_forecast_sleep``: a forecast hit of a
+T-CONT whose ONU dozes or sleeps. ``c_power_hold_clear``: a DBA-cycle opening
+that was held by ``lp_cycle`` or ``lp_edge`` writes both flags clear, so the
+next opening is not held by them unless the ONU goes back to low power.
+These points read the estimate pass's pipeline registers, so a renamed
+register stops the coverage build rather than leaving a point unhit.
+
+The rows marked planned are not written yet, so their points are expected of
+them but not checked. ``c_power_wake_mode_write`` needs a row that writes a
+mode in the clock cycle in which the estimate pass wakes the same ONU, and no
+written row does.
 
 The start pointer, the grant cap, the carry, the PI clamp and the shares of
 ``top_loop``, ``top_tiers``, ``top_utilization_*``, ``top_fairness`` and

@@ -570,7 +570,7 @@ module cq_packer_cover (
 
 endmodule
 
-bind cq_burst_packer cq_packer_cover u_packer_cover (
+bind cq_burst_layout cq_packer_cover u_packer_cover (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
     .i_trim_fec(trim_fec)
@@ -602,4 +602,169 @@ bind cq_rescale cq_rescale_cover u_rescale_cover (
     .i_init  (i_init),
     .i_shift (i_shift),
     .i_state (i_state)
+);
+
+// Doze and cyclic sleep in the estimate pass: modes at the ONU view, probes, forecasts, wakes and
+// the low-power PI hold
+module cq_power_cover
+  import cq_pkg::*;
+#(
+    parameter int READ_STAGE  = 5,
+    parameter int WRITE_STAGE = 25
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_hold,
+
+    // Request and read stage
+    input cq_request_t i_req,
+    input logic        i_read_valid,
+    input cq_sla_t     i_sla,
+    input cq_state_t   i_state,
+    input cq_obs_t     i_obs,
+    input cq_report_t  i_report,
+
+    // ONU view
+    input logic         i_view_valid,
+    input logic         i_view_active,
+    input cq_onu_view_t i_view,
+
+    // Write stage
+    input logic        i_wb,
+    input logic        i_write_lowpower,
+    input logic        i_write_doze,
+    input cq_state_t   i_write_read_state,
+    input cq_state_t   i_write_state,
+    input cq_scratch_t i_scratch,
+    input logic        i_wake
+);
+
+  logic known;
+  logic observed;
+  logic reported;
+  logic observed_r[READ_STAGE+1:WRITE_STAGE];
+  logic reported_r[READ_STAGE+1:WRITE_STAGE];
+  logic view_taken;
+  logic written;
+  logic hit;
+  logic opening;
+  logic held;
+  logic hold_left;
+
+  // Find the evidence of the observation and report wake rules at the read stage
+  assign known = i_read_valid && i_sla.active && i_state.valid;
+  assign observed = known && i_req.opens_cycle && !i_obs.invalid && i_state.lp_edge
+      && !i_state.awake_cycle && (i_obs.data_units > OBS_W'(i_req.cfg.wake_threshold));
+  assign reported = known && (i_report.seq != i_state.dbru_seq) && (i_report.occupancy != '0)
+      && i_state.lp_last && i_state.lp_prior;
+
+  // Carry the evidence to the write stage with the T-CONT
+  always_ff @(posedge i_clk) begin
+    if (!i_hold) begin
+      observed_r[READ_STAGE+1] <= observed;
+      reported_r[READ_STAGE+1] <= reported;
+      for (int stage = READ_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
+        observed_r[stage] <= observed_r[stage-1];
+        reported_r[stage] <= reported_r[stage-1];
+      end
+    end
+  end
+
+  // Name the view taken, the forecast hit that the written state records and the hold that an
+  // opening leaves
+  assign view_taken = i_rst_n && i_view_valid && !i_hold && i_view_active && i_view.lowpower;
+  assign written = i_rst_n && i_wb && i_scratch.active;
+  assign hit = written && i_write_state.fc_last;
+  assign opening = written && i_req.opens_cycle;
+  assign held = i_write_read_state.lp_cycle || i_write_read_state.lp_edge;
+  assign hold_left = i_write_state.lp_cycle || i_write_state.lp_edge;
+
+  c_power_view_doze : cover property (@(posedge i_clk) view_taken && i_view.doze);
+  c_power_view_sleep : cover property (@(posedge i_clk) view_taken && !i_view.doze);
+  c_power_probe_doze : cover property (@(posedge i_clk) written && i_scratch.probe && i_write_doze);
+  c_power_probe_sleep : cover property (@(posedge i_clk)
+      written && i_scratch.probe && !i_write_doze);
+  c_power_forecast_doze : cover property (@(posedge i_clk) hit && i_write_lowpower && i_write_doze);
+  c_power_forecast_sleep : cover property (@(posedge i_clk)
+      hit && i_write_lowpower && !i_write_doze);
+  c_power_wake_observation : cover property (@(posedge i_clk)
+      i_rst_n && i_wake && observed_r[WRITE_STAGE]);
+  c_power_wake_report : cover property (@(posedge i_clk)
+      i_rst_n && i_wake && reported_r[WRITE_STAGE]);
+  c_power_wake_forecast : cover property (@(posedge i_clk)
+      hit && i_wake && !observed_r[WRITE_STAGE] && !reported_r[WRITE_STAGE] && i_write_doze);
+  c_power_hold_clear : cover property (@(posedge i_clk) opening && held && !hold_left);
+
+endmodule
+
+bind cq_est_pipe cq_power_cover #(
+    .READ_STAGE (READ_STAGE),
+    .WRITE_STAGE(WRITE_STAGE)
+) u_power_cover (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_hold            (i_hold),
+    .i_req             (i_req),
+    .i_read_valid      (valid_r[READ_STAGE]),
+    .i_sla             (i_sla),
+    .i_state           (i_state),
+    .i_obs             (i_obs),
+    .i_report          (i_report),
+    .i_view_valid      (valid_r[CHARGE_STAGE]),
+    .i_view_active     (side_r[CHARGE_STAGE].active),
+    .i_view            (i_charge),
+    .i_wb              (o_wb),
+    .i_write_lowpower  (charge_r[WRITE_STAGE].lowpower),
+    .i_write_doze      (charge_r[WRITE_STAGE].doze),
+    .i_write_read_state(side_r[WRITE_STAGE].state),
+    .i_write_state     (o_state),
+    .i_scratch         (o_scratch),
+    .i_wake            (o_wake)
+);
+
+// Wake of an ONU in the clock cycle of a mode write of the same ONU, in the packer config
+module cq_power_mode_cover #(
+    parameter  int PPE           = 4,
+    parameter  int ONUS_PER_PORT = 256,
+    localparam int PIE_W         = (PPE > 1) ? $clog2(PPE) : 1,
+    localparam int OIDX_W        = $clog2(ONUS_PER_PORT)
+) (
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic                    i_onu_we,
+    input logic                    i_onu_mode,
+    input logic [PIE_W+OIDX_W-1:0] i_onu_addr,
+    input logic                    i_comp_start,
+    input logic [       PIE_W-1:0] i_port,
+    input logic                    i_wake,
+    input logic [      OIDX_W-1:0] i_wake_onu
+);
+
+  logic [PIE_W-1:0] port_r;
+
+  // Keep the port of the running computation
+  always_ff @(posedge i_clk) begin
+    if (i_comp_start) begin
+      port_r <= i_port;
+    end
+  end
+
+  c_power_wake_mode_write : cover property (@(posedge i_clk)
+      i_rst_n && i_wake && i_onu_we && i_onu_mode && i_onu_addr == {port_r, i_wake_onu});
+
+endmodule
+
+bind cq_packer_config cq_power_mode_cover #(
+    .PPE          (PPE),
+    .ONUS_PER_PORT(ONUS_PER_PORT)
+) u_power_mode_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_onu_we    (i_onu_we),
+    .i_onu_mode  (i_onu_mode),
+    .i_onu_addr  (i_onu_addr),
+    .i_comp_start(i_comp_start),
+    .i_port      (i_port),
+    .i_wake      (i_wake),
+    .i_wake_onu  (i_wake_onu)
 );
