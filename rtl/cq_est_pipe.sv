@@ -114,7 +114,6 @@ module cq_est_pipe
     logic                  init;
     logic                  probe;
     logic                  known;
-    logic                  evidence;
     logic                  fc_read;
     logic [BACKLOG_W-1:0]  fc_backlog;
     logic                  rate_freeze;
@@ -161,6 +160,7 @@ module cq_est_pipe
   logic [UNIT_W-1:0] need_r[GUAR_STAGE+1:WRITE_STAGE];
   tracking_t tracking_r[GUAR_STAGE+1:WRITE_STAGE];
   logic [UNIT_W-1:0] lo_r[DBRU_STAGE+1:GUAR_STAGE];
+  logic evidence_r[READ_STAGE+1:FC_STAGE];
   logic [UNIT_W-1:0] residual_na_r;
   logic [UNIT_W-1:0] residual_be_r;
   logic hungry_na_r;
@@ -266,6 +266,10 @@ module cq_est_pipe
       for (int stage = DBRU_STAGE + 2; stage <= GUAR_STAGE; stage++) begin
         lo_r[stage] <= lo_r[stage-1];
       end
+      evidence_r[READ_STAGE+1] <= evidence;
+      for (int stage = READ_STAGE + 2; stage <= FC_STAGE; stage++) begin
+        evidence_r[stage] <= evidence_r[stage-1];
+      end
       spare_r <= NEED_SUM_W'(side_r[GUAR_STAGE-1].state.unserved) - NEED_SUM_W'(lo_r[GUAR_STAGE-1]);
       integral_r[GUAR_STAGE+1] <= dbru_integral;
       demand_r[GUAR_STAGE+1] <= dbru_demand;
@@ -308,7 +312,6 @@ module cq_est_pipe
     side.init = init;
     side.probe = i_sla.probe;
     side.known = i_sla.active & i_state.valid;
-    side.evidence = evidence;
     side.report = i_report;
     side.state = i_state;
     if (init) begin
@@ -571,7 +574,7 @@ module cq_est_pipe
       .o_read_hold        (lowpower_hold),
       .o_read_evidence    (evidence),
       .i_fc_known         (side_r[FC_STAGE].known),
-      .i_fc_evidence      (side_r[FC_STAGE].evidence),
+      .i_fc_evidence      (evidence_r[FC_STAGE]),
       .i_fc_lowpower      (charge_r[FC_STAGE].lowpower),
       .i_fc_doze          (charge_r[FC_STAGE].doze),
       .i_fc_probe_frame   (charge_r[FC_STAGE].probe_frame),
@@ -734,6 +737,18 @@ module cq_est_pipe
       o_wb && power_r[WRITE_STAGE].lowpower |-> charge_r[WRITE_STAGE].lowpower);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wake |-> charge_r[WRITE_STAGE].lowpower && last.active && !last.init);
+
+  // The evidence is that of the T-CONT it rides with, by its report and its flags
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[FC_STAGE] && evidence_r[FC_STAGE] |-> side_r[FC_STAGE].known
+      && ((side_r[FC_STAGE].state.lp_last && side_r[FC_STAGE].state.lp_prior)
+      || (i_req.opens_cycle && side_r[FC_STAGE].state.lp_edge
+      && !side_r[FC_STAGE].state.awake_cycle)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[FC_STAGE] && side_r[FC_STAGE].known && side_r[FC_STAGE].state.lp_last
+      && side_r[FC_STAGE].state.lp_prior && (side_r[FC_STAGE].report.occupancy != '0)
+      && (side_r[FC_STAGE].report.seq != side_r[FC_STAGE].state.dbru_seq)
+      |-> evidence_r[FC_STAGE]);
 
   // The low-power flags follow the ONU's computations
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
