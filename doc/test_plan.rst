@@ -391,6 +391,54 @@ checks the part it streams.
        before, in or after the cycle of the previous check's results, a
        profile write landing inside a check, and the commit registers read
        across the end of the check
+   * - ``top_power_mix``
+     - backlogged T-CONTs on both ports, a third of the ONUs dozing and a
+       third sleeping, entering and leaving low power at random frames, both
+       exponents varied, DBA cycles of 1, 2 and 8 frames: no grant to a
+       low-power ONU but its probes and dozing forecast frames, every due
+       probe granted, at least 95% of the frame outside the spill, quiet
+       window, the listed bursts' gaps and the probe bursts granted to the
+       awake ONUs in every list after frame 24, the averaging window on
+       every awake computation
+   * - ``top_power_entry``
+     - doze and sleep written right after traffic and a report, on DBA
+       cycles of 1 and 4 frames: no wake before the first probe, probes
+       follow, and a probe carrying data at or below the wake threshold does
+       not wake (design review D1)
+   * - ``top_power_estimator``
+     - a non-reporting T-CONT at 60% of its maximum dozes for 50 DBA cycles
+       and returns to the same load, its demand and integral read through
+       table 2 against the model and its grant within 5% of the offered
+       rate from the first update after the hold; a step from 20% to 80% at
+       the wake settles within 16 DBA cycles
+   * - ``top_power_service``
+     - a mode write swept across the start of a computation and across a
+       wake of the same ONU, a commit meeting a mode change, a probe
+       T-CONT deactivated while its ONU sleeps, and a reset with ONUs
+       asleep in mid-traffic with a register access in the first clock
+       cycle after it
+   * - ``top_power_wake``
+     - traffic arriving at dozing ONUs' probe T-CONTs with ``2^kd`` of 1, 8
+       and 128 and DBA cycles of 1 and 8: the first awake list within the
+       specification's wake bound, worst and mean printed, for T-CONTs that
+       wake by observation and by report; traffic on an unprobed T-CONT
+       waits for the software model's mode write (design review D2)
+   * - ``top_power_cyclic``, ``top_power_cyclic_full``
+     - the cyclic sleep model with ``2^ks`` at half its aware period gets a
+       probe in every aware period and answers it; on the full-size build,
+       224 sleeping ONUs with probe T-CONTs on both halves of the
+       guaranteed start pointer's turn and 512 assured T-CONTs that spend
+       the guaranteed record budget: every due probe granted (design review
+       D4)
+   * - ``top_power_forecast``
+     - zero-byte and non-zero forecasts to a dozing and a sleeping ONU:
+       lists, backlogs, forecast counters and wake flags against the model
+       (design review D5)
+   * - ``top_power_rate``
+     - a profile commit that moves a sleeping ONU's rate on the 25G/50G
+       build, then its wake: states against the model after every
+       computation, the PI held until the hold rule clears it (design
+       review D3)
 
 Measured with ``make test`` on the deadline rows, where the latency is the
 largest ``LATENCY_MAX`` of any port over nine frames and the utilization the
