@@ -28,22 +28,24 @@ streams one allocation list per port every 125 us frame, on one clock near
               +---------+
 ```
 
-This is release 1.2. The ID register reads 0x4351_0102, its low half giving
+This is release 1.3. The ID register reads 0x4351_0103, its low half giving
 the release as major and minor number (Casiquiare-DBA interface
 specification, Registers). Every unit of the requirements is built. Release
 1.1 added cooperative DBA: grants driven by a mobile scheduler's per-slot
-forecasts (interface specification, Forecasts). Release 1.2 adds burst
+forecasts (interface specification, Forecasts). Release 1.2 added burst
 profiles with FEC in every variant and a third variant for 25G/50G PON ports
 whose ONUs send at 49.7664, 24.8832 or 12.4416 Gb/s (interface
-specification, Burst profiles and FEC, and 25G/50G variant). This revision
-of release 1.2 restructures every path that came within 150 ps of the clock
-in the synthesized netlists, so the three full builds meet the clock again,
-and splits the burst packer, the SLA control and the surplus allocator into
-modules of their own (`syn/README.rst`). The measured
-results below name the make target that measured each, and the revision
-where it is not this one. Every target that is missed or measured only in
-part stands in the known issues with its best figure. None of the known
-issues is data corruption or a hang.
+specification, Burst profiles and FEC, and 25G/50G variant), and its last
+revision restructured every path that came within 150 ps of the clock in the
+synthesized netlists. Release 1.3 adds grants aware of ONU doze and cyclic
+sleep: an ONU in low power gets only small probes at a rate you set, its
+share of the frame goes to the ONUs that are awake, its estimators hold, and
+it is granted in full again as soon as its probes show traffic (interface
+specification, ONU doze and cyclic sleep). The measured results below name
+the make target that measured each, and the revision where it is not this
+one. Every target that is missed or measured only in part stands in the
+known issues with its best figure. None of the known issues is data
+corruption or a hang.
 
 The design is described in `doc/`:
 
@@ -148,6 +150,23 @@ Only what works today is listed here.
   grant and the rest to the surplus tiers. The backlog takes what a frame
   could not place or a missed list lost, and the PI update holds while its
   observations hold a forecast frame.
+- ONU doze and cyclic sleep. Software writes each ONU's mode (awake, doze or
+  sleep) through table 4 at once, without a commit, and every computation
+  takes the modes of its port at its start. A T-CONT of an ONU in low power
+  gets no fixed, assured, carry, poll or surplus grant, keeps its carry
+  without ageing and clears its deficits, so the capacity, records and gaps
+  go to the awake ONUs. The T-CONTs marked with the SLA entry's probe bit get
+  a probe of the port's probe size in their ONU's probe frames, staggered by
+  ONU over `2^k` frames with one exponent for doze and one for sleep, with
+  the PLOAMu and the DBRu flag, taking their record from the whole 512. A
+  dozing ONU's forecast frame is granted as if awake, a sleeping one's need
+  waits in the forecast backlog. The PI update holds from the first
+  low-power computation until the observations come wholly from awake ones.
+  The block wakes an ONU on probe data above the port's wake threshold in an
+  observation that covers only low-power computations, on a new report with
+  data that answers a probe, or on a dozing ONU's forecast, sets its wake
+  flag, counts the wake and raises `IRQ.ONU_WAKE`. `PROBES` and `WAKES`
+  count per port.
 
 ## Build and test
 
