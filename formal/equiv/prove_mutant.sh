@@ -44,6 +44,7 @@ mapfile -t builds < <(awk -F'\t' -v top="$top" -v mod="$test_module" \
 # The line may have moved: take the one place the old text stands, nearest the row's number.
 rm -rf "$out"
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
 found=$(awk -v old="$old" '{ text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text)
   if (text == old) print FNR }' "$src_root/$file")
 [ -n "$found" ] || fail "the text of $file:$line is gone: $old"
@@ -58,7 +59,8 @@ apply() {
 }
 
 negate() {
-  printf '%s\n' "$1" | sed -E 's/(^|[^a-z_])if \((.*)\) begin$/\1if (!(\2)) begin/'
+  printf '%s\n' "$1" | sed -E 's/(^|[^a-z_])if \((.*)\) begin$/\1if (!(\2)) begin/
+    s/^([a-z_]+ <= )([^;]* (<|<=|>|>=|==|!=) [^;]*);$/\1!(\2);/'
 }
 
 # The mutant, and a control fault that negates the line's condition and must be told apart
@@ -74,6 +76,22 @@ if [ "$control" = "$old" ]; then
   echo "prove_mutant $id: the control negates the condition at $file:$control_at"
 fi
 apply control "$control" "$control_at"
+
+# A row with a sequential proof of its own, ID.sby in this folder, runs that on the unit and each
+# copy renamed, in place of the miter below; its task NAME proves the registry row NAME, and
+# NAME_control must find the control's counterexample
+sequential=""
+if [ -f "$here/$id.sby" ]; then
+  sequential=$here/$id.sby
+  for copy in gate control; do
+    mkdir -p "$out/$copy/sby"
+    cp "$src_root"/rtl/*.sv "$here"/*.sv "$sequential" "$out/$copy/sby/"
+    sed -E "s/^module $module([ #(]|\$)/module ${module}_mutant\1/" "$out/$copy/$module.sv" \
+      >"$out/$copy/sby/${module}_mutant.sv"
+    grep -q "^module ${module}_mutant" "$out/$copy/sby/${module}_mutant.sv" ||
+      fail "no module $module to rename in $file"
+  done
+fi
 
 # Sources with the unit's file replaced by a copy
 sources() {
@@ -153,17 +171,29 @@ for build in "${builds[@]}"; do
   fi
   for copy in $copies; do
     label=$copy.$name
-    miter_script "$copy" "$gparams" >"$out/$label.ys"
     where=$at
     [ $copy = control ] && where=$control_at
     echo "prove_mutant $id: $label ($top ${params#-}) at $file:$where"
-    timeout --kill-after=10 "$limit" yosys -q -l "$out/$label.log" "$out/$label.ys" >/dev/null 2>&1
-    rc=$?
+    if [ -n "$sequential" ]; then
+      task=$name
+      [ $copy = control ] && task=${name}_control
+      (cd "$out/$copy/sby" && timeout --kill-after=10 "$limit" sby -f -d "$out/$label" "$id.sby" "$task") \
+        >"$out/$label.log" 2>&1
+      rc=$?
+      pass='DONE (PASS, rc=0)'
+      model='DONE (FAIL, rc=2)'
+    else
+      miter_script "$copy" "$gparams" >"$out/$label.ys"
+      timeout --kill-after=10 "$limit" yosys -q -l "$out/$label.log" "$out/$label.ys" >/dev/null 2>&1
+      rc=$?
+      pass='SAT proof finished - no model found: SUCCESS'
+      model='SAT proof finished - model found: FAIL'
+    fi
     if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
       result="timed out after $limit s"
-    elif [ $rc -eq 0 ] && grep -q 'SAT proof finished - no model found: SUCCESS' "$out/$label.log"; then
+    elif [ $rc -eq 0 ] && grep -q -F "$pass" "$out/$label.log"; then
       result=equal
-    elif grep -q 'SAT proof finished - model found: FAIL' "$out/$label.log"; then
+    elif grep -q -F "$model" "$out/$label.log"; then
       result=different
     else
       result="no verdict (exit $rc, see $out/$label.log)"
