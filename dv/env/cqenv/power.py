@@ -20,6 +20,8 @@ __all__ = ["MODE_AWAKE", "MODE_DOZE", "MODE_SLEEP", "POWER", "PROBES", "WAKE", "
 
 # Clock cycles a table access of the software keeps clear of the port's next sync
 WRITE_MARGIN = 400
+# Clock cycles the read and clear of IRQ_STATUS keep clear of every port's next sync
+IRQ_MARGIN = 64
 
 
 def power_register(probe_size, doze_log2, sleep_log2):
@@ -165,11 +167,13 @@ class PowerSoftware:
 
     It writes an ONU's mode with table 4 operation 2 when the test commands it, turns each wake
     request that an ONU sends in a PLOAMu into a mode write of awake `request_delay` frames later
-    (`request_delay[port]` where given), and, at every frame, reads IRQ.ONU_WAKE and the table 4
-    entry of every ONU in low power, each compared with the model, to find the ONUs that the
-    block woke, whose mode it then writes awake. It writes table entries
-    only between the computations of their port, and takes `lock`, which the test also takes for
-    its own table commands.
+    (`request_delay[port]` where given), and, at every frame, reads IRQ.ONU_WAKE and, when it is
+    set, clears it and reads the table 4 entry of every ONU in low power of every port, each
+    compared with the model, to find the ONUs that the block woke, whose mode it then writes
+    awake. The interrupt is global, so it reads and clears it only while no computation of any
+    port runs, and a wake is never on either side of the clear. It writes table entries only
+    between the computations of their port, and takes `lock`, which the test also takes for its
+    own table commands.
     """
 
     def __init__(self, test, request_delay=2):
@@ -204,6 +208,20 @@ class PowerSoftware:
             if upcoming is None or upcoming - test.ticker.cycle >= WRITE_MARGIN:
                 return
             await test.ticker.until(upcoming + 1)
+
+    async def between_all_passes(self, margin=IRQ_MARGIN):
+        """Return once no computation of any watched port runs and no sync of one is within
+        `margin` clock cycles."""
+        test = self.test
+        while True:
+            start = test.ticker.cycle
+            for port in self.ports:
+                await test.settle(port)
+                upcoming = test.env.sync.upcoming(port)
+                if upcoming is not None and upcoming - test.ticker.cycle < margin:
+                    await test.ticker.until(upcoming + 1)
+            if test.ticker.cycle == start:
+                return
 
     async def write_mode(self, port, onu, mode, why="command"):
         """Write the mode of one ONU between computations; return the first list it applies to."""
@@ -253,10 +271,12 @@ class PowerSoftware:
         test = self.test
         while self.running:
             await test.frames_all(self.ports, 1)
+            if not self.running:
+                return
+            await self.poll_wakes()
             for port in self.ports:
                 if not self.running:
                     return
-                await self.poll_wakes(port)
                 self.take_requests()
                 counter = self.frame_counter(port)
                 for entry in sorted(self.pending):
@@ -264,26 +284,28 @@ class PowerSoftware:
                     if entry_port == port and due < counter and entry in self.pending:
                         await self.write_mode(port, onu, mode, why)
 
-    async def poll_wakes(self, port):
+    async def poll_wakes(self):
         """Read IRQ.ONU_WAKE and clear it; when it was set, read table 4 of every ONU that the
-        software holds in low power and note those whose wake flag is set."""
+        software holds in low power, on every port, and note those whose wake flag is set."""
         test = self.test
         async with self.lock:
-            await self.between_passes(port)
+            await self.between_all_passes()
             status = await test.regs.read(regs.IRQ_STATUS)
             if not status & IRQ_ONU_WAKE:
                 return
             await test.regs.write(regs.IRQ_STATUS, IRQ_ONU_WAKE)
-            for (onu_port, onu), model in sorted(self.onus.items()):
-                if onu_port != port or model.mode == MODE_AWAKE:
-                    continue
-                mode, wake = await self.read_onu(port, onu)
-                self.wake_reads += 1
-                if wake and not any(entry[:2] == (port, onu) and entry[3] == model.modes[-1][0]
-                                    for entry in self.woken):
-                    self.woken.append((port, onu, self.frame_counter(port), model.modes[-1][0]))
-                    if not any(entry[1:3] == (port, onu) for entry in self.pending):
-                        self.pending.append((0, port, onu, MODE_AWAKE, "woken by the block"))
+            for port in self.ports:
+                await self.between_passes(port)
+                for (onu_port, onu), model in sorted(self.onus.items()):
+                    if onu_port != port or model.mode == MODE_AWAKE:
+                        continue
+                    mode, wake = await self.read_onu(port, onu)
+                    self.wake_reads += 1
+                    if wake and not any(entry[:2] == (port, onu) and entry[3] == model.modes[-1][0]
+                                        for entry in self.woken):
+                        self.woken.append((port, onu, self.frame_counter(port), model.modes[-1][0]))
+                        if not any(entry[1:3] == (port, onu) for entry in self.pending):
+                            self.pending.append((0, port, onu, MODE_AWAKE, "woken by the block"))
 
 
 class PowerBench:
