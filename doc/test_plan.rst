@@ -835,15 +835,14 @@ under the known issues with its reason.
    * - ``top_power_rate``
      - ``c_power_view_sleep``, ``c_power_probe_sleep``,
        ``c_power_wake_observation``, ``c_power_hold_clear``
-   * - ``top_power_mix`` (planned)
-     - ``c_power_wake_mode_write``
    * - ``top_power_entry`` (planned)
      - ``c_power_view_doze``, ``c_power_probe_doze``
    * - ``top_power_estimator`` (planned)
      - ``c_power_hold_clear``, ``c_power_wake_observation``,
        ``c_power_wake_report``
-   * - ``top_power_service`` (planned)
-     - ``c_power_probe_doze``, ``c_power_probe_sleep``
+   * - ``top_power_service``
+     - ``c_power_probe_doze``, ``c_power_probe_sleep``,
+       ``c_power_wake_mode_write``
 
 The low-power cover points mean the following. ``c_power_view_doze`` and
 ``c_power_view_sleep``: the estimate pass takes the ONU view of an active
@@ -863,9 +862,10 @@ These points read the estimate pass's pipeline registers, so a renamed
 register stops the coverage build rather than leaving a point unhit.
 
 The rows marked planned are not written yet, so their points are expected of
-them but not checked. ``c_power_wake_mode_write`` needs a row that writes a
-mode in the clock cycle in which the estimate pass wakes the same ONU, and no
-written row does.
+them but not checked. ``top_power_service`` reaches ``c_power_wake_mode_write``
+by sweeping the mode writes one clock cycle apart around the interrupt of the
+wake, which it finds in a first computation, and it fails unless the sweep
+meets the wake in one clock cycle.
 
 The start pointer, the grant cap, the carry, the PI clamp and the shares of
 ``top_loop``, ``top_tiers``, ``top_utilization_*``, ``top_fairness`` and

@@ -161,38 +161,43 @@ class ModeWriteAtComputationStart(ServiceBase):
 class ModeWriteMeetsWake(ServiceBase):
     """ONU 0 dozes and its probe carries data above the wake threshold, so every computation from
     the third in doze wakes it. Mode writes of ONU 0 are swept across the pass that wakes it, one
-    per trial, 4 clock cycles apart: the write decides in its own clock cycle, and every outcome
+    per trial: one clock cycle apart from 12 clock cycles before the interrupt of the wake to 2
+    after it, and 8 apart further out. The write decides in its own clock cycle, and every outcome
     (write first: flag set and counted; same cycle: flag clear, not counted; wake first: flag
-    clear, counted) is followed by the model and kept by WAKES, the flag and IRQ_STATUS."""
+    clear, counted) is followed by the model and kept by WAKES, the flag and IRQ_STATUS. The
+    sweep must meet each outcome, the same clock cycle included."""
 
     SEED = 1332
     WATCHDOG_CYCLES = 1200000
+    FINE = range(-2, 13)
+    COARSE = (-10, 20, 28, 44, 60, 76, 92, 108, 124, 140)
 
     async def body(self):
         port = 0
         await self.start()
 
-        # Find the clock cycle of the wake: poll WAKES through the pass that wakes
+        # Find the clock cycle of the wake from the interrupt line
         await self.enter(port)
         sync = self.env.sync.upcoming(port)
         await self.ticker.until(sync)
-        woken_at = None
-        while woken_at is None and self.ticker.cycle < sync + 1500:
-            value = await self.regs.read_wakes(port, check=False)
-            if value:
-                woken_at = self.regs.last_read[2]
-        self.scoreboard.check(woken_at is not None, "stimulus: the probe data did not wake ONU 0")
-        offset = woken_at - sync
-        self.logger.info(f"WAKES read 1 at {offset} clock cycles after the sync")
+        while not int(self.dut.o_irq.value) and self.ticker.cycle < sync + 1500:
+            await self.ticker.wait(1)
+        self.scoreboard.check(int(self.dut.o_irq.value) == 1,
+                              "stimulus: the probe data did not wake ONU 0")
+        offset = self.ticker.cycle - sync
+        self.logger.info(f"o_irq set {offset} clock cycles after the sync")
         await self.decide(port, 0)
 
         # Sweep the mode writes across the wake, allowing for the command's own latency
         outcomes = {}
-        for lead in range(-8, 140, 4):
+        for lead in sorted(set(self.FINE) | set(self.COARSE)):
             await self.enter(port)
             sync = self.env.sync.upcoming(port)
             before = self.model.ports[port].power.counters["WAKES"]
             taken = await self.timed_mode_write(0, regs.MODE_DOZE, sync + offset - lead, WAKE_ORDERS)
+
+            # Decide only on the computation of this sync, which a write before it precedes
+            await self.ticker.until(sync + 1)
             wakes, flag = await self.decide(port, 0)
             outcome = {(1, 1): "write first: flag set, counted",
                        (1, 0): "wake first: flag clear, counted",
@@ -200,12 +205,10 @@ class ModeWriteMeetsWake(ServiceBase):
                            ((wakes - before) & 0xFFFFFFFF, flag), f"{wakes - before} wakes, flag {flag}")
             outcomes.setdefault(outcome, []).append(taken - sync)
             self.logger.info(f"mode write taken {taken - sync} clock cycles after the sync, "
-                             f"wake at about {offset}: {outcome}")
+                             f"o_irq at {offset}: {outcome}")
         self.logger.info(f"outcomes by TBL_CMD handshake cycle from the sync: {outcomes}")
-        self.scoreboard.check(len(outcomes) >= 2,
-                              f"stimulus: the sweep saw one outcome only: {outcomes}")
-        if not any(outcome.startswith("one clock cycle") for outcome in outcomes):
-            self.logger.info("no write took effect in the clock cycle of the wake")
+        self.scoreboard.check(len(outcomes) == 3,
+                              f"stimulus: the sweep did not meet all three outcomes: {outcomes}")
         await self.check_counters(port)
 
     async def enter(self, port):
