@@ -883,11 +883,16 @@ under the known issues with its reason.
    * - ``top_power_rate``
      - ``c_power_view_sleep``, ``c_power_probe_sleep``,
        ``c_power_wake_observation``, ``c_power_hold_clear``
-   * - ``top_power_entry`` (planned)
-     - ``c_power_view_doze``, ``c_power_probe_doze``
-   * - ``top_power_estimator`` (planned)
-     - ``c_power_hold_clear``, ``c_power_wake_observation``,
-       ``c_power_wake_report``
+   * - ``top_power_mix``
+     - ``c_power_view_doze``, ``c_power_view_sleep``, ``c_power_probe_doze``,
+       ``c_power_probe_sleep``, ``c_power_wake_observation``,
+       ``c_power_wake_report``, ``c_power_hold_clear``
+   * - ``top_power_entry``
+     - ``c_power_view_doze``, ``c_power_view_sleep``, ``c_power_probe_doze``,
+       ``c_power_probe_sleep``, ``c_power_wake_observation``,
+       ``c_power_hold_clear``
+   * - ``top_power_estimator``
+     - ``c_power_view_doze``, ``c_power_probe_doze``, ``c_power_hold_clear``
    * - ``top_power_service``
      - ``c_power_probe_doze``, ``c_power_probe_sleep``,
        ``c_power_wake_mode_write``
@@ -909,8 +914,7 @@ next opening is not held by them unless the ONU goes back to low power.
 These points read the estimate pass's pipeline registers, so a renamed
 register stops the coverage build rather than leaving a point unhit.
 
-The rows marked planned are not written yet, so their points are expected of
-them but not checked. ``top_power_service`` reaches ``c_power_wake_mode_write``
+``top_power_service`` reaches ``c_power_wake_mode_write``
 by sweeping the mode writes one clock cycle apart around the interrupt of the
 wake, which it finds in a first computation, and it fails unless the sweep
 meets the wake in one clock cycle.
