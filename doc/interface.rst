@@ -1851,7 +1851,8 @@ served in low power. For the limits of Averaging window, such a computation:
 
 A dozing forecast frame is checked as any forecast frame (see Guarantees with
 forecasts). The carry terms ``c0`` and ``c1`` are unchanged, because the carry
-waits through low power without ageing. The commit check is unchanged and
+waits through low power without ageing, and the carry age limit counts only
+the computations that do not serve the T-CONT in low power. The commit check is unchanged and
 charges every guaranteed ONU in full, because any ONU can wake in the next
 frame.
 
