@@ -1865,7 +1865,8 @@ and the probe bit of the SLA entry are given under Registers and Indirect
 tables. ``POWER`` and ``WAKE`` go through the request snapshot. ``PROBES``
 adds, when a computation finishes in time, the number of probes that its
 placement pass placed with ``p > 0``. A list that misses its sync adds
-nothing. No pass is added and no computation is longer.
+nothing, while a list finished in time counts even if its sync then skips it
+because the previous list still streams, or finds the port disabled. No pass is added and no computation is longer.
 
 .. list-table:: Errors in low power
    :header-rows: 1
