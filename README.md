@@ -297,7 +297,12 @@ they name, and the closed-loop rows answer every list with ONU models whose
 queues send one XGEM frame per SDU and fill the rest of a grant with idle XGEM (test plan, Closed-loop targets). The forecast rows drive the
 forecast stream with a valid-ready agent and a mobile-scheduler model whose
 links send one record per slot ahead of time and put exactly the forecast
-bytes into their ONU queues in each frame of the slot. The hardest units (observation store, alloc-ID
+bytes into their ONU queues in each frame of the slot. The low-power rows
+answer the lists with doze and cyclic sleep ONU models (a dozing ONU answers
+only its probes until traffic arrives, a sleeping one only in its aware
+periods) that send their wake request in a probe's PLOAMu, and a model of the
+power-management software turns each request into a mode write after a set
+delay (`dv/env/cqenv/power.py`). The hardest units (observation store, alloc-ID
 map, PI lane, guaranteed and surplus allocators, burst packer, DBRu intake,
 statistics, engine) have testbenches of their own.
 
@@ -305,10 +310,18 @@ SymbiYosys proves, at small sizes and without a depth bound, that the
 observation store loses and duplicates nothing, that the packer's bursts stay
 inside the frame, outside the quiet region and apart, with their FEC parity
 and every profile's FEC enable and rate shift left free, in each of the three
-variants, and that the frame
-sequencer serves requests oldest first (`make formal`, `formal/README.rst`).
+variants, that the frame
+sequencer serves requests oldest first, and that an ONU in low power is
+granted only its probes and a dozing forecast frame, with every taking inside
+the 512 records and every other taking inside the guaranteed budget (`make
+formal`, `formal/README.rst`).
 The mutants in `dv/mutants/mutants.tsv` are deliberate test bugs, applied to a
-copy of `rtl/` only. The table has 75 rows. Release 1.2 added 14, drawn with
+copy of `rtl/` only. The table has 89 rows. Release 1.3 added 14, drawn with
+`dv/mutants/draw.sh -s` over the lines that changed since release 1.2 (the
+low-power decisions, the guaranteed allocator, the packer's ONU config, the
+placement pass, the registers, the table engine and the estimate pass): 13
+are killed and `guar_alloc-03` is proved equivalent by a sequential proof of
+its own (`formal/README.rst`). Release 1.2 added 14, drawn with
 `dv/mutants/draw.sh -s` over the lines that changed since release 1.1 (the
 charge units, the commit check's charge, the rescale, burst accounting, the
 surplus allocator, the packer, the constant divider, the registers, the table
@@ -316,8 +329,9 @@ engine, the estimate pass and the report demand), and moved the rows of
 earlier draws whose lines moved. Two survivors are waived by reasoning:
 `regs-02` changes only a reset value that is never observed, and
 `dbru_demand-03` differs only when `lo` lies above `hi`, which the estimate
-pass never gives but the unit's miter leaves free. Three are proved
-equivalent (`surplus_alloc-02`, `pi_lane-01`, `forecast-04`). The timing work
+pass never gives but the unit's miter leaves free. Four are proved
+equivalent (`surplus_alloc-02`, `pi_lane-01`, `forecast-04` and
+`guar_alloc-03`). The timing work
 of this revision moved the rows whose lines moved to their new files and
 lines, and `make mutants` in its two-core CI run (revision 766ad80) gave the
 same verdicts as the runs of revisions 22c58c7 and 09d82b5: it killed 70 of
@@ -355,6 +369,10 @@ out of the miter (`formal/README.rst`).
 | Best-effort shares over 256 DBA cycles under oversubscription, weights 1 to 8 | within 2% of the weight ratios, guarantees met in every cycle | every T-CONT and every weight group within 0.01%, every fixed and assured figure met | `make test T=top_fairness` |
 | Best-effort shares with records run out, 1,024 T-CONTs with weights 3 and 1, 256 DBA cycles after 48 of start-up | within 2% for each T-CONT | single T-CONTs from -1.23% to +0.52%, weight groups within 0.12%, longest wait for surplus 15 DBA cycles | `make test T=top_records_out` |
 | Shares inside each tier at full population: 1,024 T-CONTs, non-assured and best-effort on alternate indices, 256 with guarantees, records run out, 256 DBA cycles | each T-CONT within 2% of its weight share inside its tier, guarantees met in every cycle | busy non-assured T-CONTs each +0.00% (every one got its whole need), best-effort T-CONTs from -0.90% to +0.82%, weight groups within 0.07%, no fixed or assured shortfall in 344 lists, every list against the model (before the timing work of this revision: -1.82% to +0.82% and 0.06%, see the known issues) | `make fairness-full` |
+| Wake latency: traffic on a dozing ONU's probe T-CONT, `2^kd` of 1, 8 and 128, DBA cycles `L` of 1 and 8, T-CONTs waking by observation and by report | first awake list within the specification's bound, `2^kd + L + 2` frames from the arrival (`2^kd + 3` by report), worst and mean over at least 64 wakes | 90 wakes, worst 127 frames (`2^kd` 128, `L` 8, bound 138), mean 17.4, at most the bound less 1 in every setting. Observation: worst 3, 7, 10, 14, 83 and 127 frames (means 3.0, 5.0, 6.7, 11.3, 60.2, 74.6) for `2^kd` 1, 8, 128 each at `L` 1 and 8; report: worst 3, 3, 8, 9, 122 and 56 (means 3.0, 3.0, 4.4, 6.6, 97.8, 26.3). Traffic on unprobed T-CONTs woke through the software model's mode write (30 wakes, worst 222 frames, a delay the block does not bound) | `make test T=top_power_wake` |
+| Power-save mix: backlogged ports, a third of the ONUs dozing and a third sleeping from random frames, both exponents varied, DBA cycles of 1, 2 and 8 frames | no grant to a low-power ONU outside its probes and dozing forecast frames, every due probe granted, at least 95% of the capacity outside gaps, probes and quiet windows granted to the awake ONUs, every guarantee of an awake computation met | lowest share 100.0% on both ports in every list after frame 24, 580 of 580 due probes granted, no other grant to a low-power ONU, every list against the model, no averaging-window limit broken | `make test T=top_power_mix` |
+| Cyclic sleep at full population: 224 sleeping ONUs with `2^ks` at half their aware period on both halves of the guaranteed pointer's turn, 512 assured T-CONTs spending the guaranteed record budget | every due probe granted, a probe in every aware period | 1,996 of 1,996 due probes granted, 388 aware periods each with a probe, 59 assured T-CONTs refused by the budget | `make test T=top_power_cyclic_full` |
+| Estimator through doze: a non-reporting T-CONT at 60% of its maximum dozes for 50 DBA cycles, then the same load, and one at 20% that returns to 80% | demand and integral as the model's through the doze, grant within 5% of the offered rate from the first update after the hold, the step within 16 DBA cycles | demand 6,263 and integral 1,603,936 held through the doze and the two held openings after it; grants 6,263 to 6,268 for 6,000 units offered (+4.4%, band 313); the step to 80% settled within 5% of its final grant 16 DBA cycles after the wake | `make test T=top_power_estimator` |
 | The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 300 to 65,535, `lo` at 0 and 5% of the maximum, DBA cycles of 1 to 8 frames | 16 DBA cycles | to within 5% of the final grant at most 16, 8 and 8 DBA cycles, 16, 8 and 7 for the `top_loop` probe; within 5% of the units sent 16, 8 and 8 from a maximum of 2,000 up (with 300 see the known issues). With a queue of 8 DBA cycles (information) at most 16, 8 and 14 | `make model-check` |
 | Steps between every two of 11 loads from 1% to 100% of the maximum on the bit-exact loop model, maxima 300 to 65,535, `lo` at 0 and 5% | every step settles (no limit cycle), worst settling reported | every one of the 880 steps settles into the 5% band around its final grant; worst 31 DBA cycles (2,000 units, `lo` 0, 95% to 1%), 25 for steps up, 11 for steps down to 10% or more | `make model-check` |
 | Queueing delay of forecast traffic: eight links of about 600 words a frame, slots of 1, 2, 4 and 8 frames, leads from 2 frames to the largest, beside the same traffic on a port with forecasts disabled | none set | with forecasts mean 0.00 frames and worst 0 (every unit leaves in the frame in which it reaches the ONU); estimator alone mean 0.39 frames and worst 4 frames | `make test T=top_forecast` |
@@ -364,12 +382,12 @@ out of the miter (`formal/README.rst`).
 | Best-effort shares over 256 DBA cycles, weights 1 to 8 on ONUs of four profiles (12.5G, 50G with FEC, 25G with FEC, 50G without), reduced 25G/50G build | within 2% of the weight ratios, guarantees met | every T-CONT within 0.26% of its weight share of data quanta, every fixed and assured figure met in every DBA cycle | `make test T=top_fairness_hs` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over the rows on the four reduced builds (two ports of 64 T-CONTs in each variant, four ports with 16 forecast channels), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv`; cover points over every row marked `verilator` | 90% each, every cover point of the test plan hit | 93.1% of lines (3,110 of 3,340 points), 92.2% of branches (4,666 of 5,060) over 54 rows; every cover point hit, over 68 rows, but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues). From the two-core CI run of revision 09d82b5. Release 1.2 before the rows on full-size builds took `COVERAGE=points` counted every build's lines and branches, 93.0% and 90.1% of 7,835 and 11,994 points; the figures are not comparable | `make coverage` |
-| Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +295.9 ps (slow) and +653.1 ps (fast), hold +44.8 ps (slow) and +17.6 ps (fast), shortest period 2,057 ps, 0 router violations, 0 wiring faults, routed netlist proved equal; 417,124 cells and +77.6 ps netlist slack in synthesis | `make pnr` |
+| Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +429.8 ps (slow) and +716.7 ps (fast), hold +42.2 ps (slow) and +12.8 ps (fast), shortest period 1,923 ps, 0 router violations, 0 wiring faults, routed netlist proved equal; 424,008 cells and +120.3 ps netlist slack in synthesis; on revision 447f735, whose RTL is this revision's | `make pnr` |
 | Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity), on the same revision as the layout | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320); on the same revision as the layout | `make netlist-reset` (run by `make pnr`) |
-| Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 731,676 cells, 362 macros, +140 ps by the synthesis estimate, +179.7 ps netlist slack before repair, no endpoint within 150 ps (328 on revision 58110f7, before the restructuring) | `make synth BUILD=xgs` |
-| Full GPON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 993,515 cells, 486 macros, +28 ps by the synthesis estimate, +41.5 ps netlist slack before repair (the PI lane's `hi` through the forecast need), 23 endpoints within 150 ps (4,459 on revision 58110f7), see the known issues | `make synth BUILD=gpon` |
-| Full 25G/50G build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 748,366 cells, 362 macros, +32 ps by the synthesis estimate, +4.3 ps netlist slack before repair (the PI lane's `hi` through the forecast need), 44 endpoints within 150 ps (9,130 on revision 58110f7), see the known issues | `make synth BUILD=hs` |
+| Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 793,997 cells, 362 macros, +106 ps by the synthesis estimate, +144.2 ps netlist slack before repair, 7 endpoints within 150 ps (the PI lane's `hi` through the forecast need), see the known issues; release 1.2: +179.7 ps, none | `make synth BUILD=xgs` |
+| Full GPON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 1,051,019 cells, 486 macros, +53 ps by the synthesis estimate, +56.5 ps netlist slack before repair (the forecast unit's read port into its intake), 23 endpoints within 150 ps, see the known issues; release 1.2: +41.5 ps, 23 | `make synth BUILD=gpon` |
+| Full 25G/50G build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 808,366 cells, 362 macros, +105 ps by the synthesis estimate, +80.0 ps netlist slack before repair (the estimate pass's write stage into the ONU totals), 9 endpoints within 150 ps, see the known issues; release 1.2: +4.3 ps, 44 | `make synth BUILD=hs` |
 
 The deadline loads split no grant and grant no software slot, so the latency
 figures stay below the worst case of the budget (Casiquiare-DBA
@@ -392,6 +410,7 @@ microarchitecture, Scheduling engine).
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | CI time on two cores near or over 45 minutes | The two-core `.ci/run` of this revision took 32 min 25 s with the machine's other cores running the layout and single simulations, but that of revision 09d82b5, with another CI run on the other cores, took 52 min 28 s against the aim of 45 minutes (Build and test), and a later session's machine may be loaded as much. In that run the coverage step alone took 31 min 33 s: its nine model builds cost about 180 to 220 CPU seconds each with link-time optimization, and the longest rows (`top_records_out`, the three full-size deadline rows, `top_loop_hs`, `top_reports_*`) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. A profile of the full XGS-PON build found the logic that depends on the top-level inputs evaluated again in every evaluation step, which Verilator does for input-driven logic, and RTL blocks that read every entry of a table each cycle (the packer's work table); both were left as they are. Release 1.1 took the run from 91 to 48 minutes, and the changes of release 1.2 listed under Build and test took its steps from more than 72 minutes to 52 min 28 s. |
-| Paths within 150 ps of the clock in three builds | Every build meets the 2,353 ps clock at the netlist, but 14 (small), 23 (GPON) and 44 (25G/50G) endpoints stay within 150 ps of it, against none in the aim, on four paths (`make synth`, `make synth BUILD=gpon`, `BUILD=hs`): the PI lane's `hi` through the forecast need of the estimate pass into the demand stage's need register (+4.3 ps 25G/50G with 32 endpoints, +41.5 ps GPON, +77.6 ps small), the placement pipe's answer queue into its write-back backlog (+84.6 ps small, +115.5 ps GPON), the commit check's late step into the charge's first product register (+50.8 ps 25G/50G), and single endpoints in the forecast excess, the ONU totals' charge sum and the placement's fetch (+100.9 to +147.9 ps). The forecast need was shortened once (the lack of `hi` and of the sum formed before the cap picks one), and synthesis then shares one subtractor behind the cap's compare. Each restructured unit went through two rounds of changes and full-build runs, and the paths left are listed here with their best figures. Between runs that change one unit, the worst slack of another moves by up to about 130 ps, because synthesis spends on area what its estimate leaves (`syn/README.rst`). |
+| Paths within 150 ps of the clock in every build | Every build meets the 2,353 ps clock at the netlist, but 12 (small), 23 (GPON), 7 (XGS-PON) and 9 (25G/50G) endpoints stay within 150 ps of it, against none in the aim, on three paths (`make synth`, `make synth BUILD=gpon`, `BUILD=xgs`, `BUILD=hs`): the PI lane's `hi` through the forecast need of the estimate pass into the demand stage's need register in every build (+119.6 to +144.2 ps), the forecast unit's read port into its intake's write queue in the GPON build (+56.5 ps, 16 endpoints, a unit that release 1.3 did not change), and the estimate pass's write stage into the ONU totals' scaled want in the 25G/50G build (+80.0 ps, 7 endpoints). Release 1.2 left four paths and 81 endpoints within 150 ps. The forecast need was shortened once (the lack of `hi` and of the sum formed before the cap picks one), and synthesis then shares one subtractor behind the cap's compare. Between runs that change one unit, the worst slack of another moves by up to about 130 ps, because synthesis spends on area what its estimate leaves (`syn/README.rst`): the small build gave +4.6 ps on the stats write path in a run on the release 1.3 RTL before its last estimate-pass fix and +120.3 ps on this RTL. |
 | The packer's layout split not proved at XGS-PON size | The three units past the split size were split into modules of their own and each split was proved equal to the unit before it with `make equiv-unit` in all four builds, except the move of the packer's layout walk and trim into `cq_burst_layout` and `cq_burst_trim` at XGS-PON size, where the equivalence checker gave no answer twice (registers free, then the reset named with 900 s). That move was proved equal in the small, GPON and 25G/50G builds, the last with the same ONU count and more logic, and rests at XGS-PON size on the packer's unit rows, the engine row and the packer proofs (`syn/README.rst`). |
+| The reference model takes a clear of `IRQ.ONU_WAKE` inside a computation that wakes an ONU as a clear | The block sets the bit when the wake happens during the computation, so a clear written in that window may or may not leave it set, while the model applies the wake at the window's start and lets the clear remove it. The power-management software model of the rows reads and clears the bit only while no computation of any port runs, so no row meets the case; a test that clears it inside a window would fail falsely. Found by the verifier of `top_power_wake`. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
