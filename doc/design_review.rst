@@ -687,7 +687,10 @@ Doze and cyclic sleep review
        low-power computation (``lp_edge`` set, ``awake_cycle`` clear), a
        report only when the T-CONT's last two computations were low-power
        ones, and data must exceed the port's wake threshold.
-     - ``top_power_entry``
+     - ``top_power_entry`` (doze and sleep written right after traffic and a
+       report on DBA cycles of 1 and 4: no wake before the first probe, a
+       probe with data at the threshold does not wake, lists against the
+       model)
    * - D2
      - Dozing ONU with its default T-CONT probed and a best-effort T-CONT
        whose traffic arrives. Only the probe T-CONT was granted, so the
@@ -699,7 +702,9 @@ Doze and cyclic sleep review
        covers traffic on a probe T-CONT. Other traffic wakes the ONU through
        its wake request and the software's mode write, which the block does
        not bound.
-     - ``top_power_wake``
+     - ``top_power_wake`` (90 wakes by the block within the bound, worst 127
+       frames against 138; unprobed traffic waits for the software's mode
+       write)
    * - D3
      - ONU moved from 12.4416 to 49.7664 Gb/s while asleep, demand 1,000 and
        carry 200 quanta. A factor of ``2^(old - new)`` gave 4,000 and 800
@@ -710,7 +715,8 @@ Doze and cyclic sleep review
        The low-power hold clears at the first opening whose observations come
        wholly from awake computations, and the update resumes only when both
        holds allow it.
-     - ``top_power_rate``
+     - ``top_power_rate`` (states read after every computation against the
+       model, the PI held until the rule clears it)
    * - D4
      - XGS-PON port with about 1,000 assured T-CONTs and a surplus reserve of
        0. The guaranteed start pointer moved the served half every frame, and
@@ -722,7 +728,10 @@ Doze and cyclic sleep review
        specification gives the reserve that covers a frame's probes, and
        asks for ``2^ks`` at or below half of ``Iaware`` so that a lost probe
        leaves another in the same aware period.
-     - ``top_power_cyclic``
+     - ``top_power_cyclic_full`` (224 sleeping ONUs on both halves of the
+       pointer's turn, the guaranteed budget spent by 512 assured T-CONTs:
+       1,996 of 1,996 due probes granted, every aware period with a probe);
+       ``top_power_cyclic``; the low-power proof of ``make formal``
    * - D5
      - Sleeping ONU with a bound forecast channel whose source sends
        zero-byte records while the cell is idle. Every slot counted as a
@@ -732,4 +741,5 @@ Doze and cyclic sleep review
      - Only forecast units above the wake threshold wake an ONU, and only
        while it dozes. A sleeping ONU's forecast frame is not granted and
        its need waits in the forecast backlog.
-     - ``top_power_forecast``
+     - ``top_power_forecast`` (zero-byte and non-zero forecasts to a dozing
+       and a sleeping ONU: lists, backlogs and wake flags against the model)
