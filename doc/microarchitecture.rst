@@ -1844,8 +1844,11 @@ whether it is probed, and whether it wakes its ONU:
 * The low-power hold joins ``pi_hold`` at the read stage from the state's
   ``lp_cycle`` and ``lp_edge`` alone.
 * The observation and report rules of Wake are formed at the read stage from
-  the landed entry, the report and the state flags, and ride in the side
-  figures with the SLA entry's probe bit. The forecast rule is formed where
+  the landed entry, the report and the state flags, and ride to
+  ``FC_STAGE`` in registers of their own. They are not a field of the side
+  figures, because the gate reads its inputs from that record, and a field
+  written back into it makes a combinational loop through one variable that
+  the simulator may evaluate in the wrong order. The forecast rule is formed where
   the calendar answer lands (``FC_STAGE``), on the units at the T-CONT's
   rate.
 * Service in low power, the probe and the forecast service are decided at
