@@ -122,20 +122,21 @@ their cover points but not their lines and branches (see Coverage).
      - Rows
    * - 2 ports of 64 T-CONTs and 16 ONUs, XGS-PON and GPON
      - most rows of the in-service and closed-loop cases, ``top_fec_smoke*``,
-       ``top_profiles``, ``top_fec_edges`` and ``top_fec_edges_gpon``
+       ``top_profiles``, ``top_fec_edges``, ``top_fec_edges_gpon`` and the
+       low-power rows but three
    * - 2 ports of 64 T-CONTs and 16 ONUs, 25G/50G
      - ``top_smoke_hs``, ``top_hs_smoke*``, ``top_fec_utilization``,
        ``top_rate_move``, ``top_loop_hs``, ``top_fairness_hs``,
-       ``top_fec_edges_hs`` and the eleven reduced-build rows that also run
-       here (``*_hs``)
+       ``top_fec_edges_hs``, ``top_power_rate`` and the eleven reduced-build
+       rows that also run here (``*_hs``)
    * - 2 ports of 1,024 T-CONTs and 256 ONUs, XGS-PON
      - ``top_main``, ``top_deactivate``, ``top_replace``, the full-port rows
        of guarantees, tiers, utilization, best effort, records out and the
-       two-port deadline, ``top_fec_records``
+       two-port deadline, ``top_fec_records``, ``top_power_cyclic_full``
    * - 2 ports of 512 T-CONTs and 128 ONUs, GPON
      - ``top_main_gpon``, ``top_utilization_gpon``
    * - 4 ports of 64 T-CONTs, 16 ONUs and 16 forecast channels
-     - ``top_ports_four`` and the forecast rows
+     - ``top_ports_four``, the forecast rows and ``top_power_forecast``
    * - 16 GPON ports of 16 T-CONTs and 4 ONUs, on the simulator
      - ``top_ports_sixteen``
    * - full XGS-PON, full GPON and full 25G/50G
