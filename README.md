@@ -209,30 +209,29 @@ row hits and is not listed below, or on a failing row. It ends with the same
 `N passed, N failed` line (Test plan, Coverage). The tools behind each step
 are listed in `tools/README.rst`.
 
-`.ci/run` on a clean clone of revision 766ad80 (whose RTL, tests and scripts
-are this revision's apart from the summary of a synthesis run; later commits
-changed documents) with an empty HOME, restricted to two cores (`taskset -c
-0,1 .ci/run`) on an 8-core machine whose other six cores ran `make pnr`, unit
-synthesis and the closed-loop rows outside CI, passed in 32 min 25 s (742
-passed, 0 failed). The step times below are read from the times of the
-steps' output folders, so they are close but not exact. The earlier column
-is the run of revision 09d82b5 of release 1.2 before its timing work, on two
-cores of a 6-core machine whose other cores ran another CI run, which loaded
-the machine more, so the two columns do not compare the sources alone.
+`.ci/run` on a clean clone of revision 90880b3 (whose RTL, tests and scripts
+are this revision's; later commits changed documents) with an empty HOME,
+restricted to two cores (`taskset -c 0,1 .ci/run`) on an 8-core machine whose
+other six cores ran `make pnr` and the synthesis of every build and unit,
+passed in 36 min 36 s (806 passed, 0 failed). The step times below are read
+from the times of the steps' output folders, so they are close but not exact.
+The earlier column is the two-core run of revision 766ad80 of release 1.2, on
+the same kind of machine with its other cores running the layout and single
+simulations.
 
-| Step | Two-core wall time | Revision 09d82b5 |
+| Step | Two-core wall time | Revision 766ad80 |
 | --- | --- | --- |
-| package installs, `make lint` and `make test SIM=simulator` | about 3 min 30 s, all passed | 8 min 24 s |
-| `make coverage` | about 23 min 15 s, 256 passed, 0 failed (one case skipped by design), 93.6% of lines and 92.9% of branches | 31 min 33 s |
-| `make model-check` and `make elab` | about 20 s, all passed | 36 s |
-| `make formal` | about 2 min 25 s, 26 passed, 0 failed | 4 min 36 s |
-| `make mutants` | about 2 min 55 s, 75 passed, 0 failed | 7 min 22 s |
+| package installs, `make lint` and `make test SIM=simulator` | about 3 min 45 s, all passed | about 3 min 30 s |
+| `make coverage` | about 26 min 50 s, 282 passed, 0 failed (one case skipped by design), 93.8% of lines and 92.7% of branches | about 23 min 15 s |
+| `make model-check` and `make elab` | about 15 s, all passed | about 20 s |
+| `make formal` | about 2 min 35 s, 33 passed, 0 failed | about 2 min 25 s |
+| `make mutants` | about 3 min 20 s, 89 passed, 0 failed | about 2 min 55 s |
 
-That is under the aim of 45 minutes. The earlier run, on a more loaded
-machine, took 20 minutes longer, and how much of that was the load was not
-measured, so the aim stays among the known issues. Every row, proof
-and mutant of release 1.2 still runs, and the rows `top_fec_records`,
-`top_fec_records_hs` and `top_fec_edges` (with `_gpon` and `_hs`) are new. These changes
+That is under the aim of 45 minutes and under the 60 minutes that a two-core
+run must stay within. Every row, proof and mutant of release 1.2 still runs,
+and the nine `top_power_*` rows, the low-power proof with its three planted
+faults and harness simulation, the unit rows `power_gate`, `place_pipe` and
+`place_pipe_gpon`, and 14 mutant rows are new. These changes
 keep the time down:
 
 - The top-level rows under Verilator share nine builds. The rows on the
@@ -275,9 +274,10 @@ smoke test on the netlist, and `make netlist-reset` starts the netlist from
 unknown values and checks every valid, ready, interrupt and AXI response
 output in every clock cycle of reset, the init sweep, register accesses and
 three lists a port. `syn/README.rst` describes both. `make pnr JOBS=4` took
-23 minutes on six cores of a machine whose other two ran a CI run. The
-netlist test ran for 1,353 s of them, beside the layout (346 s), timing and
-equivalence proof.
+25 minutes on six cores of a machine whose other two ran a CI run, while the
+same six cores also ran the synthesis of the full builds and of every unit.
+The netlist test ran for 1,481 s of them, beside the layout (394 s), timing
+and equivalence proof.
 
 ## Verification
 
@@ -331,12 +331,8 @@ earlier draws whose lines moved. Two survivors are waived by reasoning:
 `dbru_demand-03` differs only when `lo` lies above `hi`, which the estimate
 pass never gives but the unit's miter leaves free. Four are proved
 equivalent (`surplus_alloc-02`, `pi_lane-01`, `forecast-04` and
-`guar_alloc-03`). The timing work
-of this revision moved the rows whose lines moved to their new files and
-lines, and `make mutants` in its two-core CI run (revision 766ad80) gave the
-same verdicts as the runs of revisions 22c58c7 and 09d82b5: it killed 70 of
-the 75 rows, proved 3 equivalent and counted the 2 waived, and a run with one job
-on the RTL of this release gave the same verdicts.
+`guar_alloc-03`). `make mutants` in the two-core CI run of revision 90880b3
+killed 83 of the 89 rows, proved 4 equivalent and counted the 2 waived.
 For each equivalent row,
 `formal/equiv/prove_mutant.sh ID DIR` builds a miter of the unit and its
 mutant in which every register becomes a state input shared by both sides, and
@@ -381,7 +377,7 @@ out of the miter (`formal/README.rst`).
 | PI steps on the RTL in closed loop on the reduced 25G/50G build, a 12.4416 Gb/s ONU and a 49.7664 Gb/s ONU with FEC, the ONU models sending at their profile's rate: 20% to 80% and 80% to 20% of the maximum, and a step down after 100 DBA cycles pinned at the maximum | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 16, 8 and 7 DBA cycles at both rates, the same as the floating-point loop; the grant never passes the maximum | `make test T=top_loop_hs` |
 | Best-effort shares over 256 DBA cycles, weights 1 to 8 on ONUs of four profiles (12.5G, 50G with FEC, 25G with FEC, 50G without), reduced 25G/50G build | within 2% of the weight ratios, guarantees met | every T-CONT within 0.26% of its weight share of data quanta, every fixed and assured figure met in every DBA cycle | `make test T=top_fairness_hs` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
-| Line and branch coverage of the RTL over the rows on the four reduced builds (two ports of 64 T-CONTs in each variant, four ports with 16 forecast channels), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv`; cover points over every row marked `verilator` | 90% each, every cover point of the test plan hit | 93.1% of lines (3,110 of 3,340 points), 92.2% of branches (4,666 of 5,060) over 54 rows; every cover point hit, over 68 rows, but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues). From the two-core CI run of revision 09d82b5. Release 1.2 before the rows on full-size builds took `COVERAGE=points` counted every build's lines and branches, 93.0% and 90.1% of 7,835 and 11,994 points; the figures are not comparable | `make coverage` |
+| Line and branch coverage of the RTL over the rows on the four reduced builds (two ports of 64 T-CONTs in each variant, four ports with 16 forecast channels), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv`; cover points over every row marked `verilator` | 90% each, every cover point of the test plan hit | 93.8% of lines (3,171 of 3,380 points), 92.7% of branches (4,838 of 5,220); every cover point hit over the 82 rows, the eleven of doze and cyclic sleep included, but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues). From the two-core CI run of revision 90880b3. Release 1.2 before the rows on full-size builds took `COVERAGE=points` counted every build's lines and branches, 93.0% and 90.1% of 7,835 and 11,994 points; the figures are not comparable | `make coverage` |
 | Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +429.8 ps (slow) and +716.7 ps (fast), hold +42.2 ps (slow) and +12.8 ps (fast), shortest period 1,923 ps, 0 router violations, 0 wiring faults, routed netlist proved equal; 424,008 cells and +120.3 ps netlist slack in synthesis; on revision 447f735, whose RTL is this revision's | `make pnr` |
 | Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity), on the same revision as the layout | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320); on the same revision as the layout | `make netlist-reset` (run by `make pnr`) |
@@ -409,7 +405,7 @@ microarchitecture, Scheduling engine).
 | A forecast backlog that a frame without a forecast clears is not counted | The interface specification (Forecasts, Forecast need) clears the backlog in any computation without a forecast frame and hands the T-CONT back to its estimator or reports at once, so the units an isolated forecast frame could not place are left to the estimator, which sees them only through its loop delay, and `FC_DROPPED_UNITS` counts only what the backlog cap removes. Found by the top-level test writer while building `top_forecast_congestion`, whose stimulus keeps the forecasts running until the backlogs drain. Traffic that was queued at the ONU before its link starts forecasting is likewise asked for only by the estimator, which holds during the forecasts. |
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
-| CI time on two cores near or over 45 minutes | The two-core `.ci/run` of this revision took 32 min 25 s with the machine's other cores running the layout and single simulations, but that of revision 09d82b5, with another CI run on the other cores, took 52 min 28 s against the aim of 45 minutes (Build and test), and a later session's machine may be loaded as much. In that run the coverage step alone took 31 min 33 s: its nine model builds cost about 180 to 220 CPU seconds each with link-time optimization, and the longest rows (`top_records_out`, the three full-size deadline rows, `top_loop_hs`, `top_reports_*`) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. A profile of the full XGS-PON build found the logic that depends on the top-level inputs evaluated again in every evaluation step, which Verilator does for input-driven logic, and RTL blocks that read every entry of a table each cycle (the packer's work table); both were left as they are. Release 1.1 took the run from 91 to 48 minutes, and the changes of release 1.2 listed under Build and test took its steps from more than 72 minutes to 52 min 28 s. |
+| CI time on two cores near or over 45 minutes | The two-core `.ci/run` of this revision took 36 min 36 s with the machine's other cores running the layout and synthesis (release 1.2's last revision: 32 min 25 s), but that of revision 09d82b5, with another CI run on the other cores, took 52 min 28 s against the aim of 45 minutes (Build and test), and a later session's machine may be loaded as much. In that run the coverage step alone took 31 min 33 s: its nine model builds cost about 180 to 220 CPU seconds each with link-time optimization, and the longest rows (`top_records_out`, the three full-size deadline rows, `top_loop_hs`, `top_reports_*`) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. A profile of the full XGS-PON build found the logic that depends on the top-level inputs evaluated again in every evaluation step, which Verilator does for input-driven logic, and RTL blocks that read every entry of a table each cycle (the packer's work table); both were left as they are. Release 1.1 took the run from 91 to 48 minutes, and the changes of release 1.2 listed under Build and test took its steps from more than 72 minutes to 52 min 28 s. |
 | Paths within 150 ps of the clock in every build | Every build meets the 2,353 ps clock at the netlist, but 12 (small), 23 (GPON), 7 (XGS-PON) and 9 (25G/50G) endpoints stay within 150 ps of it, against none in the aim, on three paths (`make synth`, `make synth BUILD=gpon`, `BUILD=xgs`, `BUILD=hs`): the PI lane's `hi` through the forecast need of the estimate pass into the demand stage's need register in every build (+119.6 to +144.2 ps), the forecast unit's read port into its intake's write queue in the GPON build (+56.5 ps, 16 endpoints, a unit that release 1.3 did not change), and the estimate pass's write stage into the ONU totals' scaled want in the 25G/50G build (+80.0 ps, 7 endpoints). Release 1.2 left four paths and 81 endpoints within 150 ps. The forecast need was shortened once (the lack of `hi` and of the sum formed before the cap picks one), and synthesis then shares one subtractor behind the cap's compare. Between runs that change one unit, the worst slack of another moves by up to about 130 ps, because synthesis spends on area what its estimate leaves (`syn/README.rst`): the small build gave +4.6 ps on the stats write path in a run on the release 1.3 RTL before its last estimate-pass fix and +120.3 ps on this RTL. |
 | The packer's layout split not proved at XGS-PON size | The three units past the split size were split into modules of their own and each split was proved equal to the unit before it with `make equiv-unit` in all four builds, except the move of the packer's layout walk and trim into `cq_burst_layout` and `cq_burst_trim` at XGS-PON size, where the equivalence checker gave no answer twice (registers free, then the reset named with 900 s). That move was proved equal in the small, GPON and 25G/50G builds, the last with the same ONU count and more logic, and rests at XGS-PON size on the packer's unit rows, the engine row and the packer proofs (`syn/README.rst`). |
 | The reference model takes a clear of `IRQ.ONU_WAKE` inside a computation that wakes an ONU as a clear | The block sets the bit when the wake happens during the computation, so a clear written in that window may or may not leave it set, while the model applies the wake at the window's start and lets the clear remove it. The power-management software model of the rows reads and clears the bit only while no computation of any port runs, so no row meets the case; a test that clears it inside a window would fail falsely. Found by the verifier of `top_power_wake`. |
