@@ -398,7 +398,7 @@ microarchitecture, Scheduling engine).
 | Steps other than those of the requirements can take longer than 16 DBA cycles | The level sweep of the bit-exact loop model steps between every two of 11 loads from 1% to 100% of the maximum (`make model-check`). Every step settles, but steps up from 1% to 80% take up to 25 DBA cycles, because the backlog built while the grant climbs drains at only the maximum less the offered rate, and steps down from 95% to 1% up to 31. With `lo` 0, 53 of the 440 steps pass through a grant of 0 on the way down, which leaves the T-CONT to its port's poll grants. |
 | Single T-CONT shares with records run out depend on the turn of the free records | A T-CONT without a guaranteed record gets its surplus in one taking every `P` frames, `P` being the T-CONTs that take turns over the free records of a frame, so over 256 DBA cycles its share can be off by up to about `P / 512` of it when 256 is not a multiple of `P` (interface specification, Known limits). `top_records_out` has `P = 16`. Found by reasoning and by the reference model alone with other record reserves, not by a registry row. |
 | Records-out and mixed-tier windows start after 48 lists | Every T-CONT starts from a poll at the same time, and the takings of free records settle into their turn after about 40 lists. The 48 lists were chosen after a first `top_records_out` run that measured from list 32 gave one T-CONT -2.27%. |
-| Mixed-tier row outside CI | `make fairness-full` runs `top_mixed_full` from `dv/tests/long.tsv`, which CI does not run. It took 913 s on this revision, on one core of a machine whose other cores ran the layout and CI (2,658 s on an earlier revision on a more loaded machine). The T-CONTs without a guarantee are brought up in batches of 224, because polling all 768 at once takes more records than the guaranteed budget leaves, and the reference model alone then refused some guarantees in the first lists. |
+| Mixed-tier row outside CI | `make fairness-full` runs `top_mixed_full` from `dv/tests/long.tsv`, which CI does not run. It took 781 s on this revision, on one core of a machine whose other cores ran the idle seeds (2,658 s on an earlier revision on a more loaded machine). The T-CONTs without a guarantee are brought up in batches of 224, because polling all 768 at once takes more records than the guaranteed budget leaves, and the reference model alone then refused some guarantees in the first lists. |
 | Best-effort shares in the mixed-tier row can come close to the target | With the estimator of this release the busy non-assured T-CONTs of `make fairness-full` get their whole need (+0.00%), so the surplus left over for the best-effort tier follows their PI demand. On this revision the lowest single best-effort share is -0.90% off its weight share (weight groups within 0.07%), but before its timing work it was -1.82%, inside the 2% target but near it. Which of the timing changes moved it was not looked into. |
 | Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants and the guaranteed record budget can leave guaranteed units in the carry, and so can the parity of an assured figure that the check charged unscaled and the commit then scaled down. Profile changes take effect only with a commit, after the check. The carry is granted ahead of any surplus, and a carry held at the end of 8 consecutive computations is dropped by the next one and counted in `GUARANTEE_DROPS` with `IRQ.GUARANTEE_DROP`, as are the units past the carry cap (interface specification, Estimate pass and Guarantee drops). While a port's frames stay full a T-CONT can therefore still fall up to one frame of units behind its guarantee, but for no longer than an averaging window before the units are counted. The carry has one age, restarted only when it is empty, so units that join an aging carry are dropped with it although they waited less than a window, and `GUARANTEE_DROPS` counts more than a per-unit age would. `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame (no carry held over more than 2 lists in a row), and, when quiet windows leave no room for ten frames, 131,122 of the 229,468 dropped units counted from carries held through a whole window and no carry left at the end. |
 | Frame-number wrap with forecasts outside CI | The frame counter cannot be set, so `top_forecast_wrap` runs all 65,536 frames, on the smallest four-port build (16 T-CONTs, 4 ONUs and 4 forecast channels per port), with a frame period of 306 clock cycles, the longest computation of that population. It took 1,656 s under Verilator with coverage on a machine loaded by other jobs (`make test REGISTRY=dv/tests/long.tsv T=top_forecast_wrap`, on the RTL before this release's timing restructuring and not run again since), too long for CI, and passed: every list of every port matched the model (65,613 lists of port 0), the silent channel stayed silent from frame 41 to frame 76 after the wrap, so its T-CONT went 65,572 lists (more than 2^16 frames) without a forecast and no grant of it reached half its old forecast, and afterwards every record was counted, none late or refused, with the counters as the model's. The cover point `c_fc_frame_wrap` was hit in that run but by no CI row. The slot-number wrap is covered in CI by `top_forecast`, and the rebinding case of design review row C4 by `top_forecast_modes`. |
