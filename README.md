@@ -364,7 +364,7 @@ out of the miter (`formal/README.rst`).
 | Idle words with on-off sources and ONU queues of SDUs that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | port: worst 8.61% and median 7.80% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen); worst 12.68% and median 12.22% over every DBA cycle. On-off T-CONTs alone: worst 11.40% and median 10.02% converged, 16.39% and 15.52% over every DBA cycle. Seed 133: 9.39% and 13.84%, the on-off T-CONTs alone 13.03% and 18.34% (see the known issues). The eight seeds gave the same figures again after the forecast, timing and carry-age changes joined, and again on this revision | `make idle-seeds`; `make test T=top_idle` runs seed 133 |
 | Best-effort shares over 256 DBA cycles under oversubscription, weights 1 to 8 | within 2% of the weight ratios, guarantees met in every cycle | every T-CONT and every weight group within 0.01%, every fixed and assured figure met | `make test T=top_fairness` |
 | Best-effort shares with records run out, 1,024 T-CONTs with weights 3 and 1, 256 DBA cycles after 48 of start-up | within 2% for each T-CONT | single T-CONTs from -1.23% to +0.52%, weight groups within 0.12%, longest wait for surplus 15 DBA cycles | `make test T=top_records_out` |
-| Shares inside each tier at full population: 1,024 T-CONTs, non-assured and best-effort on alternate indices, 256 with guarantees, records run out, 256 DBA cycles | each T-CONT within 2% of its weight share inside its tier, guarantees met in every cycle | busy non-assured T-CONTs each +0.00% (every one got its whole need), best-effort T-CONTs from -0.90% to +0.82%, weight groups within 0.07%, no fixed or assured shortfall in 344 lists, every list against the model (before the timing work of this revision: -1.82% to +0.82% and 0.06%, see the known issues) | `make fairness-full` |
+| Shares inside each tier at full population: 1,024 T-CONTs, non-assured and best-effort on alternate indices, 256 with guarantees, records run out, 256 DBA cycles | each T-CONT within 2% of its weight share inside its tier, guarantees met in every cycle | busy non-assured T-CONTs each +0.00% (every one got its whole need), best-effort T-CONTs from -0.90% to +0.82%, weight groups within 0.07%, no fixed or assured shortfall in 344 lists, every list against the model (before the timing work of release 1.2's last revision: -1.82% to +0.82% and 0.06%, see the known issues) | `make fairness-full` |
 | Wake latency: traffic on a dozing ONU's probe T-CONT, `2^kd` of 1, 8 and 128, DBA cycles `L` of 1 and 8, T-CONTs waking by observation and by report | first awake list within the specification's bound, `2^kd + L + 2` frames from the arrival (`2^kd + 3` by report), worst and mean over at least 64 wakes | 90 wakes, worst 127 frames (`2^kd` 128, `L` 8, bound 138), mean 17.4, at most the bound less 1 in every setting. Observation: worst 3, 7, 10, 14, 83 and 127 frames (means 3.0, 5.0, 6.7, 11.3, 60.2, 74.6) for `2^kd` 1, 8, 128 each at `L` 1 and 8; report: worst 3, 3, 8, 9, 122 and 56 (means 3.0, 3.0, 4.4, 6.6, 97.8, 26.3). Traffic on unprobed T-CONTs woke through the software model's mode write (30 wakes, worst 222 frames, a delay the block does not bound) | `make test T=top_power_wake` |
 | Power-save mix: backlogged ports, a third of the ONUs dozing and a third sleeping from random frames, both exponents varied, DBA cycles of 1, 2 and 8 frames | no grant to a low-power ONU outside its probes and dozing forecast frames, every due probe granted, at least 95% of the capacity outside gaps, probes and quiet windows granted to the awake ONUs, every guarantee of an awake computation met | lowest share 100.0% on both ports in every list after frame 24, 580 of 580 due probes granted, no other grant to a low-power ONU, every list against the model, no averaging-window limit broken | `make test T=top_power_mix` |
 | Cyclic sleep at full population: 224 sleeping ONUs with `2^ks` at half their aware period on both halves of the guaranteed pointer's turn, 512 assured T-CONTs spending the guaranteed record budget | every due probe granted, a probe in every aware period | 1,996 of 1,996 due probes granted, 388 aware periods each with a probe, 59 assured T-CONTs refused by the budget | `make test T=top_power_cyclic_full` |
@@ -399,9 +399,9 @@ microarchitecture, Scheduling engine).
 | Single T-CONT shares with records run out depend on the turn of the free records | A T-CONT without a guaranteed record gets its surplus in one taking every `P` frames, `P` being the T-CONTs that take turns over the free records of a frame, so over 256 DBA cycles its share can be off by up to about `P / 512` of it when 256 is not a multiple of `P` (interface specification, Known limits). `top_records_out` has `P = 16`. Found by reasoning and by the reference model alone with other record reserves, not by a registry row. |
 | Records-out and mixed-tier windows start after 48 lists | Every T-CONT starts from a poll at the same time, and the takings of free records settle into their turn after about 40 lists. The 48 lists were chosen after a first `top_records_out` run that measured from list 32 gave one T-CONT -2.27%. |
 | Mixed-tier row outside CI | `make fairness-full` runs `top_mixed_full` from `dv/tests/long.tsv`, which CI does not run. It took 781 s on this revision, on one core of a machine whose other cores ran the idle seeds (2,658 s on an earlier revision on a more loaded machine). The T-CONTs without a guarantee are brought up in batches of 224, because polling all 768 at once takes more records than the guaranteed budget leaves, and the reference model alone then refused some guarantees in the first lists. |
-| Best-effort shares in the mixed-tier row can come close to the target | With the estimator of this release the busy non-assured T-CONTs of `make fairness-full` get their whole need (+0.00%), so the surplus left over for the best-effort tier follows their PI demand. On this revision the lowest single best-effort share is -0.90% off its weight share (weight groups within 0.07%), but before its timing work it was -1.82%, inside the 2% target but near it. Which of the timing changes moved it was not looked into. |
+| Best-effort shares in the mixed-tier row can come close to the target | With the estimator of this release the busy non-assured T-CONTs of `make fairness-full` get their whole need (+0.00%), so the surplus left over for the best-effort tier follows their PI demand. On this revision the lowest single best-effort share is -0.90% off its weight share (weight groups within 0.07%), but before the timing work of release 1.2's last revision it was -1.82%, inside the 2% target but near it. Which of the timing changes moved it was not looked into. |
 | Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants and the guaranteed record budget can leave guaranteed units in the carry, and so can the parity of an assured figure that the check charged unscaled and the commit then scaled down. Profile changes take effect only with a commit, after the check. The carry is granted ahead of any surplus, and a carry held at the end of 8 consecutive computations is dropped by the next one and counted in `GUARANTEE_DROPS` with `IRQ.GUARANTEE_DROP`, as are the units past the carry cap (interface specification, Estimate pass and Guarantee drops). While a port's frames stay full a T-CONT can therefore still fall up to one frame of units behind its guarantee, but for no longer than an averaging window before the units are counted. The carry has one age, restarted only when it is empty, so units that join an aging carry are dropped with it although they waited less than a window, and `GUARANTEE_DROPS` counts more than a per-unit age would. `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame (no carry held over more than 2 lists in a row), and, when quiet windows leave no room for ten frames, 131,122 of the 229,468 dropped units counted from carries held through a whole window and no carry left at the end. |
-| Frame-number wrap with forecasts outside CI | The frame counter cannot be set, so `top_forecast_wrap` runs all 65,536 frames, on the smallest four-port build (16 T-CONTs, 4 ONUs and 4 forecast channels per port), with a frame period of 306 clock cycles, the longest computation of that population. It took 1,656 s under Verilator with coverage on a machine loaded by other jobs (`make test REGISTRY=dv/tests/long.tsv T=top_forecast_wrap`, on the RTL before this release's timing restructuring and not run again since), too long for CI, and passed: every list of every port matched the model (65,613 lists of port 0), the silent channel stayed silent from frame 41 to frame 76 after the wrap, so its T-CONT went 65,572 lists (more than 2^16 frames) without a forecast and no grant of it reached half its old forecast, and afterwards every record was counted, none late or refused, with the counters as the model's. The cover point `c_fc_frame_wrap` was hit in that run but by no CI row. The slot-number wrap is covered in CI by `top_forecast`, and the rebinding case of design review row C4 by `top_forecast_modes`. |
+| Frame-number wrap with forecasts outside CI | The frame counter cannot be set, so `top_forecast_wrap` runs all 65,536 frames, on the smallest four-port build (16 T-CONTs, 4 ONUs and 4 forecast channels per port), with a frame period of 306 clock cycles, the longest computation of that population. It took 1,656 s under Verilator with coverage on a machine loaded by other jobs (`make test REGISTRY=dv/tests/long.tsv T=top_forecast_wrap`, on the RTL before release 1.2's timing restructuring and not run again since), too long for CI, and passed: every list of every port matched the model (65,613 lists of port 0), the silent channel stayed silent from frame 41 to frame 76 after the wrap, so its T-CONT went 65,572 lists (more than 2^16 frames) without a forecast and no grant of it reached half its old forecast, and afterwards every record was counted, none late or refused, with the counters as the model's. The cover point `c_fc_frame_wrap` was hit in that run but by no CI row. The slot-number wrap is covered in CI by `top_forecast`, and the rebinding case of design review row C4 by `top_forecast_modes`. |
 | A forecast backlog that a frame without a forecast clears is not counted | The interface specification (Forecasts, Forecast need) clears the backlog in any computation without a forecast frame and hands the T-CONT back to its estimator or reports at once, so the units an isolated forecast frame could not place are left to the estimator, which sees them only through its loop delay, and `FC_DROPPED_UNITS` counts only what the backlog cap removes. Found by the top-level test writer while building `top_forecast_congestion`, whose stimulus keeps the forecasts running until the backlogs drain. Traffic that was queued at the ONU before its link starts forecasting is likewise asked for only by the estimator, which holds during the forecasts. |
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
