@@ -482,10 +482,11 @@ Each T-CONT leaves the pass with its grant ``Gt`` (``g`` if it took
 records, else 0) and record count ``Rt`` (``r`` or 0). The port leaves it
 with the capacity for surplus
 
-``C = max(FRAME - spill - (quiet_end - quiet_start) - OH - sum(g), 0)``
+``C = max(FRAME - Q - OH - sum(g), 0)``
 
-where ``OH`` is the sum of ``gap[profile] + (PLOAMU if the PLOAM request is
-set)`` over the ONUs marked as holding records and ``sum(g)`` is over the
+where ``Q`` is the quiet length of Burst layout, ``OH`` is the sum of
+``gap[profile] + (PLOAMU if the PLOAM request is set)`` over the ONUs marked
+as holding records and ``sum(g)`` is over the
 T-CONTs that took records, and with the free records ``Fr = 512 - (records
 taken)``. Where a profile has FEC, the charges of Burst profiles and FEC
 replace ``OH`` and ``sum(g)``, and the hungry weights carry each ONU's cost
@@ -759,7 +760,10 @@ of bursts whose profile has FEC, which reduce to these without it.
 Each ONU that holds records has a burst length ``B = gap[profile] + (sum of
 its T-CONTs' Gt) + (PLOAMU if its PLOAM request is set)`` and a record count
 (sum of its T-CONTs' ``Rt``). The quiet region of the frame is ``[0, spill)``
-and ``[quiet_start, quiet_end)`` from the request. The cursor starts at
+and ``[quiet_start, quiet_end)`` from the request. Its length, the quiet
+length ``Q``, counts a unit that lies in both once: ``Q = max(spill,
+quiet_end)`` when ``quiet_start <= spill``, and ``Q = spill + quiet_end -
+quiet_start`` otherwise. The cursor starts at
 ``spill`` and the records used at 0. For each ONU in layout order that holds
 records:
 
@@ -820,8 +824,7 @@ keeps the record slots of its whole count and the slots it leaves unused are
 not streamed. It ends at the frame end, so the unused slots are always the
 last ones.
 ``GRANTED_UNITS`` is the sum of their sizes and ``CAPACITY_UNITS`` is
-``FRAME - spill - (quiet_end - quiet_start) - (sum of the gaps of ONUs
-holding records)``. The gap of an ONU whose burst was deferred still counts,
+``FRAME - Q - (sum of the gaps of ONUs holding records)``. The gap of an ONU whose burst was deferred still counts,
 because the capacity is fixed before the layout.
 
 Guarantee drops
@@ -907,12 +910,16 @@ sets the age itself.
 Quiet windows
 ~~~~~~~~~~~~~
 
-A port's quiet window has a target frame ``f``, a start ``s`` and a length
-``len`` (at most ``FRAME``). Writing ``QUIET_WINDOW`` arms it. At sync ``n``
-the request for frame ``n+1`` takes an armed window whose target is ``n+1``:
-its ``quiet_start = s`` and ``quiet_end = min(s + len, FRAME)``, and the
-window's spill into frame ``n+2`` is ``max(s + len - FRAME, 0)``, which the
-next request takes. The window is then disarmed and ``applied`` is set. An
+A port's quiet window has a target frame ``f``, a start ``s`` (at most
+``FRAME``, a later start is forbidden) and a length ``len`` (at most
+``FRAME``). Writing ``QUIET_WINDOW`` arms it. At sync ``n`` the request for
+frame ``n+1`` takes an armed window whose target is ``n+1``: its
+``quiet_start = s`` and ``quiet_end = min(s + len, FRAME)`` when ``len > 0``
+and ``s < FRAME``, and no window otherwise. The window's spill into frame
+``n+2`` is ``max(s + len - FRAME, 0)`` in either case, which the next request
+takes, so a window that starts at ``FRAME`` lies wholly in frame ``n+2``. A
+window of length 0 is no window and has no spill. The window is then
+disarmed and ``applied`` is set. An
 armed window whose target lies before ``n+1`` (the 16-bit difference ``f -
 (n+1)`` is negative) is disarmed, ``late`` is set and ``IRQ.QUIET_LATE``
 raised. A window armed in the clock cycle of the sync that queues its frame
@@ -1002,7 +1009,7 @@ A T-CONT that takes records in step 9 of the estimate pass charges
 ``cost_o(g)`` and grows ``d_o`` by ``g``, and its ONU charges ``open_o``
 when it is first marked. The capacity for surplus is
 
-``C = max(FRAME - spill - (quiet_end - quiet_start) - OH - CG, 0)``
+``C = max(FRAME - Q - OH - CG, 0)``
 
 where ``OH`` is the sum of ``open_o`` over the ONUs marked as holding
 records and ``CG`` is the sum of ``cost_o(g)`` over the T-CONTs that took
@@ -1080,7 +1087,7 @@ sent after the record's data, inside the burst. The shortfall, carry, deficit
 and record rules of the Placement pass are unchanged.
 
 ``GRANTED_UNITS`` is still the sum of record sizes, and ``CAPACITY_UNITS``
-still subtracts only spill, window and gaps, so parity counts as capacity
+still subtracts only the quiet length and the gaps, so parity counts as capacity
 not granted. In the Averaging window, ``R`` subtracts ``PLOAMU_o`` on a record
 with the PLOAM flag.
 
@@ -2110,7 +2117,8 @@ and take effect with the port's commit (see Profiles and the commit).
      - 0
    * - 0x20
      - QUIET_WINDOW
-     - [15:0] start, [31:16] length; a write arms the window
+     - [15:0] start (at most ``FRAME``), [31:16] length; a write arms the
+       window
      - 0
    * - 0x24
      - QUIET_STATUS
