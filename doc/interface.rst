@@ -496,13 +496,45 @@ PI update
 ~~~~~~~~~
 
 The PI update estimates the demand of a T-CONT from what it did with the
-grants of the last DBA cycle. It keeps two state fields besides the demand
-and the integral, both 2 bits wide and both 0 when the state is initialized:
+grants of the last DBA cycle. A grant with idle units above one header shows
+that the ONU's queue ran empty, so every unit that reached the queue since it
+was last empty has been sent and the data units give the arrival rate
+exactly. A fully used grant shows only that the ONU had at least that much.
+The update therefore collects the fully used readings of a T-CONT in an
+epoch, which ends at the first reading that shows the queue empty, and
+integrates the idle error of the whole epoch at its end. While the readings
+stay fully used it probes: after a number of fully used readings in a row it
+grants the maximum until the queue runs empty. The number depends on what
+earlier probes found, so a source whose SDUs arrive whole and fill a grant
+near its rate now and then stops being probed.
 
-* ``climb``, the number of consecutive updates, saturating at 2, that saw
-  fully used grants
-* ``settle``, the snap sequence: 0 none, 1 second snap due, 2 hold after a
-  first snap, 3 hold after a second snap
+The update keeps these state fields besides the demand and the integral, all
+0 when the state is initialized:
+
+.. list-table:: PI state fields
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``epoch_mean``
+     - 16
+     - mean data rate of the readings in the open epoch or low run
+   * - ``epoch_count``
+     - 5
+     - readings in the open epoch or low run, 0 when none is open
+   * - ``low``
+     - 1
+     - the readings counted are a low run, not an epoch
+   * - ``probe``
+     - 1
+     - the T-CONT is being granted its maximum to empty its queue
+   * - ``caution``
+     - 2
+     - the number of probes that found no more than a short backlog
+   * - ``fresh``
+     - 1
+     - the last epoch ended a probe that found the rate changed
 
 The closed observation entry gives ``Gsum = data + idle`` and ``Isum =
 idle``, and the closed bank its frame count ``c``:
@@ -511,82 +543,86 @@ idle``, and the closed bank its frame count ``c``:
 * ``I = min((Isum x RECIP[c]) >> 16, 65535)``
 * the data rate ``D = G - I``
 
-The setpoints and gains are U4.12: ``Ssat`` is the saturation setpoint,
-``Sidle`` the idle setpoint, ``Kp`` and ``Ki`` the gains. ``H`` is the size of
-one XGEM header in grant units, 2 for XGS-PON (4-byte words) and 5 for GPON
-(bytes), and the idle allowance is ``A = H + 1``. The update takes the first
-case of the table that applies. ``climb`` and ``settle`` in a condition or
-formula are the values before the update.
+The setpoint and gains are U4.12: ``Sidle`` is the idle setpoint, ``Kp`` and
+``Ki`` the gains. ``H`` is the size of one XGEM header in grant units, 2 for
+XGS-PON (4-byte words) and 5 for GPON (bytes), and the idle allowance is ``A
+= H + 1``. The update uses these figures, with every field at its value
+before the update:
+
+* the grant estimate ``E = integral >> 8``
+* the target grant of a data rate ``x``, ``T(x) = x + ((Sidle x x) >> 12) +
+  A``
+* the probe threshold ``K = 2 << caution`` (2, 4, 8 or 16), or ``2 <<
+  max(caution - 2, 0)`` when ``fresh`` is set
+* the mean step ``mean(x)``: ``epoch_count`` becomes ``n = min(epoch_count
+  + 1, 31)`` and ``epoch_mean`` becomes ``epoch_mean + (((x - epoch_mean) x
+  RECIP[n]) >> 16)``, the difference and the product signed, so the first
+  reading of an epoch sets ``epoch_mean = x``
+
+A reading is fully used when ``I = 0``, or when ``0 < I <= H`` while an epoch
+is open (``epoch_count > 0`` and ``low = 0``). An ONU with a backlog fills its
+grant up to the end and splits the SDU that does not fit, so its allocation
+ends with no idle or with a pad of at most ``H`` units where the rest is too
+short for a header and data. A pad outside an epoch is taken as an empty
+queue, because a T-CONT that sends about its grant pads now and then. A
+reading is low when it is not fully used and ``4 x D < 3 x E``.
+
+The update takes the first case of the table that applies.
 
 .. list-table:: PI update cases
    :header-rows: 1
 
    * - Case
      - Condition
-     - Demand and integral
-     - New ``climb``
-     - New ``settle``
+     - Update
    * - freeze
      - the entry is invalid
      - held
-     - unchanged
-     - stepped
    * - hold
      - ``G = 0``
      - held
-     - unchanged
-     - stepped
-   * - settle
-     - ``settle`` is 2 or 3
-     - held
-     - 0
-     - stepped
    * - full
-     - ``I = 0`` and ``climb = 0``
-     - PI with the idle error
-     - 1
-     - 0
-   * - climb
-     - ``I = 0`` and ``climb > 0``
-     - PI with the boosted error
-     - 2
-     - 0
-   * - pad
-     - ``0 < I <= H`` and ``climb > 0``
-     - held
-     - unchanged
-     - 0
-   * - snap
-     - ``I > H``, and ``climb > 0`` or ``settle = 1``
-     - snapped
-     - 0
-     - 2 if ``climb > 0``, else 3
+     - the reading is fully used
+     - If ``low = 1``: ``epoch_count = 0`` and ``low = 0``. Then
+       ``mean(D)``. If ``probe = 1`` or the new ``epoch_count >= K``:
+       ``probe = 1``, ``demand = hi`` and the integral held. Otherwise held.
+   * - epoch
+     - ``epoch_count > 0`` and ``low = 0``
+     - ``mean(D)``, giving ``n`` and the epoch's rate ``r = epoch_mean``. If
+       ``probe = 1`` and ``n > K + 2``: snapped to ``r`` and ``fresh = 1``.
+       Otherwise PI with the rate ``r`` and the weight ``n``, ``caution =
+       min(caution + 1, 3)`` if ``probe = 1``, and ``fresh = 0``. Then
+       ``probe = 0``, ``epoch_count = 0`` and ``epoch_mean = 0``.
+   * - low
+     - the reading is low
+     - If ``low = 0``: ``epoch_count = 0``, ``epoch_mean = 0`` and ``low =
+       1``. Then ``mean(D)``. If the new ``epoch_count`` is 2: snapped to
+       ``epoch_mean``, ``low = 0``, ``epoch_count = 0`` and ``epoch_mean =
+       0``. Otherwise PI with the rate ``D`` and the weight 1.
    * - plain
      - every other reading
-     - PI with the idle error
-     - 0
-     - 0
+     - ``low = 0``, ``epoch_count = 0``, ``epoch_mean = 0``, then PI with the
+       rate ``D`` and the weight 1
 
-The figures of the table are:
+Fields that a case does not name keep their value. The figures of the table
+are:
 
 * held: ``demand = clamp(demand, lo, hi)``, ``integral = clamp(integral, lo
   << 8, hi << 8)``
-* stepped: ``settle`` 2 becomes 1 and 3 becomes 0, while 0 and 1 keep their
-  value
-* boosted error: ``e0 = (Ssat x G) >> 12`` and ``e = min(e0 << (3 x climb),
-  2^23 - 1)``, a shift of 3 or 6 bits saturated to the largest positive
-  24-bit signed value
-* idle error: ``e = ((Sidle x G) >> 12) + A - I``, signed 24 bits
-* snapped: ``demand = clamp(D + ((Sidle x D) >> 12) + A, lo, hi)`` and
-  ``integral = demand << 8``
-* PI with an error ``e``:
+* snapped to ``x``: ``demand = clamp(T(x), lo, hi)`` and ``integral = demand
+  << 8``
+* PI with the rate ``r`` and the weight ``n``:
 
-  - ``P = (Kp x e) >> 12``, signed
-  - ``u = P + (integral >> 8)``, signed
+  - the idle error ``e = ((Sidle x E) >> 12) + A - (E - r)``, signed 24
+    bits, the error of a grant of ``E`` that carried the data rate ``r``
+  - the weighted gains ``Kpn = min(n x Kp, 4096)`` and ``Kin = min(n x Ki,
+    4096)``
+  - ``P = (Kpn x e) >> 12``, signed
+  - ``u = P + E``, signed
   - ``demand = clamp(u, lo, hi)``
   - the update integrates when ``lo <= u <= hi``, or ``u > hi`` and ``e <
     0``, or ``u < lo`` and ``e > 0``. Then ``integral = clamp(integral +
-    ((Ki x e) >> 4), lo << 8, hi << 8)`` (the sum signed). Otherwise
+    ((Kin x e) >> 4), lo << 8, hi << 8)`` (the sum signed). Otherwise
     ``integral = clamp(integral, lo << 8, hi << 8)``.
 
 The integral is U16.8 in 24 bits and the demand is in units per frame. Both
@@ -594,54 +630,36 @@ always lie inside ``[lo, hi]`` (the integral scaled by 256).
 
 The loop has a delay of two DBA cycles: the update at the start of DBA cycle
 ``t+1`` reads the observation of cycle ``t``, and its demand is the grant of
-cycle ``t+2``. While a T-CONT uses every unit it is granted, its grant shows
-only that it offers more, and the backlog its queue builds during the climb
-must drain once the grant passes the offered rate. The boost therefore
-multiplies the error by 8 on the second and by 64 on every further fully
-used update in a row, so the grant reaches the offered rate in a few DBA
-cycles.
+cycle ``t+2``. The error is therefore taken against the grant estimate rather
+than the grants of the epoch, which were decided from older estimates, and
+an epoch of ``n`` readings weighs like ``n`` readings of its mean rate, up
+to a whole step.
 
-A single fully used reading does not boost. An ONU sends one XGEM frame per
-SDU, so the data units of a T-CONT at a steady rate vary from frame to frame
-with the number of SDUs that arrive, by a header or two. At a low rate that
-is more than the idle above the setpoint's share, and a grant at its settled
-value can read fully used now and then. The first fully used reading
-therefore takes the plain PI with no idle, which raises the grant by a few
-units, and only a second one in a row starts the boost. If the reading after
-it has idle, the snap below sets the grant from the data rate.
+A probe that lasts more than two readings past its threshold found a
+backlog that the old rate cannot explain: the queue was still full when the
+maximum granted at the threshold reached it. The epoch's mean is then the
+arrival rate since the queue was last empty, and the update snaps to it. A
+probe that ends sooner found only the backlog that whole SDUs leave now and
+then, and raises ``caution``, so the next probe waits for twice as many fully
+used readings. ``caution`` falls only when the state is initialized. The
+epoch after a snap probes two caution steps sooner, because a queue that
+overflowed while the rate rose makes the snapped rate too low.
 
-The first update that sees more idle than one header after a climb snaps the
-demand and the integral to the grant that carries the data rate with the
-setpoint's share idle plus the allowance. The snap takes the data rate
-rather than the grant, because the grant in force after a climb is often far
-above the offered rate. Its data can still hold backlog that the queue built
-during the climb, so the snap is taken twice. The observation that the
-update after a snap reads is of a grant decided before the snap, so that
-update holds the demand, and the update after it snaps again on a reading
-that carries no backlog. After the second snap one more update holds, and
-the plain loop then takes over. The settled grant is about ``(D + A) / (1 -
-Sidle)``.
+Two low readings in a row, each with its data rate below three quarters of
+the grant estimate, snap to their mean, so a fall in the offered rate is
+followed within two DBA cycles. A single low reading, which a frame that
+received only small SDUs gives, takes the plain update.
 
-An ONU with a backlog fills its allocation up to the end, and splits the SDU
-that does not fit, so the allocation ends with no idle or with an idle pad
-of at most ``H`` units where the rest is too short for a header and data. A
-reading with ``0 < I <= H`` during a climb therefore holds the demand and
-keeps the climb, so a T-CONT pinned at its maximum stays there. Without a
-climb such a reading takes the plain case. The allowance is one unit above a
-header, so a backlogged ONU that pads always gives a positive idle error and
-raises its grant, and a settled T-CONT does not read its own idle as a pad.
-A freeze or a hold skips the observation that a settle hold would have
-skipped, so it steps ``settle`` the same way. A freeze in the middle of a
-climb keeps the climb, as for a lost burst, so a lost burst during a climb
-lengthens the settling. A T-CONT whose demand falls to 0, which ``lo = 0``
-allows, is granted nothing for its demand and holds until a grant gives it
-an observation again. That is a poll grant when its port polls (see
-Estimate pass), a fixed grant, or the grant of a fresh report.
+A freeze or a hold keeps every field of this section. A freeze in the middle
+of an epoch therefore keeps the epoch open, as for a lost burst. A T-CONT
+whose demand falls to 0, which ``lo = 0`` allows, is granted nothing for its
+demand and holds until a grant gives it an observation again. That is a poll
+grant when its port polls (see Estimate pass), a fixed grant, or the grant
+of a fresh report.
 
-The recommended settings are ``Kp = 0x0C00`` (0.75), ``Ki = 0x0600``
-(0.375), a saturation setpoint of ``0x1000`` (1.0) and an idle setpoint of
-``0x0080`` (1/32), that is ``SETPOINTS = 0x1000_0080`` and ``GAINS =
-0x0600_0C00``. The reset value of ``GAINS`` is lower, so you program it.
+The recommended settings are ``Kp = Ki = 0x0100`` (1/16) and an idle setpoint
+of ``0x0080`` (1/32), that is ``SETPOINTS = 0x0000_0080`` and ``GAINS =
+0x0100_0100``. The reset value of ``GAINS`` is higher, so you program it.
 
 Reported demand
 ~~~~~~~~~~~~~~~
@@ -665,13 +683,13 @@ T-CONT whose SLA entry is status-reporting and whose report is fresh takes
 
 * ``demand = clamp(remaining, lo, hi)``
 * ``integral = demand << 8``
-* ``climb = 0`` and ``settle = 0``
+* ``epoch_count``, ``epoch_mean``, ``low``, ``probe`` and ``fresh`` 0
 
 in place of the figures of steps 2 and 3, whether or not the request opens a
-DBA cycle. Every other T-CONT keeps the figures of steps 2 and 3. Because the
-integral follows the reported demand, a T-CONT whose reports go stale starts
-its PI updates from the last reported figure with ``climb`` and ``settle``
-at 0.
+DBA cycle. ``caution`` keeps its value. Every other T-CONT keeps the figures
+of steps 2 and 3. Because the integral follows the reported demand, a T-CONT
+whose reports go stale starts its PI updates from the last reported figure
+with no epoch open.
 
 The placement pass lowers ``remaining`` by each frame's placed grant (see
 Placement pass), so the demand of the frames after a report is what the
@@ -1178,8 +1196,8 @@ Rate changes
 The T-CONT state records the rate shift ``rate_shift`` its figures are in.
 State initialization sets it to the ONU's ``s_o``. When an estimate pass
 finds a valid T-CONT whose ONU is at another shift, before step 3, it
-rescales by ``2^(s_o - rate_shift)``: ``demand``, ``carry``, ``unserved``
-and ``B`` (16 bits), ``integral`` and the remaining reported occupancy (24
+rescales by ``2^(s_o - rate_shift)``: ``demand``, ``carry``, ``unserved``,
+``B`` and ``epoch_mean`` (16 bits), ``integral`` and the remaining reported occupancy (24
 bits) are shifted left and saturate at their largest
 value, or shifted right with the bits shifted out dropped, and the two
 deficits are shifted in the same way as signed values and saturate to
@@ -2089,8 +2107,8 @@ and take effect with the port's commit (see Profiles and the commit).
      - 0
    * - 0x04
      - SETPOINTS
-     - [15:0] idle setpoint, [31:16] saturation setpoint, U4.12
-     - 0x1000_0080
+     - [15:0] idle setpoint, U4.12
+     - 0x0000_0080
    * - 0x08
      - GAINS
      - [15:0] Kp, [31:16] Ki, U4.12 (recommended values under PI update)
@@ -2367,9 +2385,11 @@ The SLA entry is the packed record below, bit 0 in ``TBL_DATA0[0]``.
    * - 199:180
      - units granted in the running DBA cycle
    * - 201:200
-     - PI climb count
-   * - 203:202
-     - PI settle
+     - ``caution``
+   * - 202
+     - ``probe``
+   * - 203
+     - ``fresh``
    * - 206:204
      - carry age
    * - 222:207
@@ -2394,6 +2414,12 @@ The SLA entry is the packed record below, bit 0 in ``TBL_DATA0[0]``.
      - ``awake_cycle``
    * - 233
      - ``lp_edge``
+   * - 249:234
+     - ``epoch_mean``
+   * - 254:250
+     - ``epoch_count``
+   * - 255
+     - ``low``
 
 The alloc-ID map of a port holds two halves of ``TCONTS_PER_PORT / 4``
 four-way buckets and an 8-entry stash. An insert goes to the emptier of the
