@@ -457,11 +457,12 @@ For each T-CONT in visiting order:
    least ``r`` of the guaranteed record budget are left, it takes them, its
    ONU is marked as holding records, ``carry = min(T - g, FRAME)``, and
    ``last_grant = g``. If not, it takes none, ``carry = min(T, FRAME)``,
-   ``last_grant = 0``, and it is refused. The budget is ``512 - SURPLUS_RESERVE -
-   taken``, or 0 where that is negative, with ``taken`` the records that the
-   pass has taken so far, probes included (see Probes). The units that
-   the ``min`` with ``FRAME`` removes from the carry are dropped guaranteed
-   units (see Guarantee drops).
+   ``last_grant = 0``, and it is refused. If ``g = 0`` it takes no record, is
+   not refused, ``carry = min(T, FRAME)`` and ``last_grant = 0``. The budget
+   is ``512 - SURPLUS_RESERVE - taken``, or 0 where that is negative, with
+   ``taken`` the records that the pass has taken so far, probes included (see
+   Probes). The units that the ``min`` with ``FRAME`` removes from the carry
+   are dropped guaranteed units (see Guarantee drops).
 10. Surplus need: ``need = min(max(demand - lo, 0) + unserved, 65535)``,
     split into the non-assured residual ``Lna = min(nonassured, need)`` and
     the best-effort residual ``Lbe = need - Lna``. The T-CONT is hungry in a
@@ -1842,6 +1843,12 @@ report of the probe in frame ``P`` is new in the computation of frame ``P +
 1`` or ``P + 2``, so the first awake list is at most ``P + 3``, or ``a + 2^kd
 + 3``.
 
+A sleeping ONU is held to both bounds with ``2^ks`` in place of ``2^kd``,
+for traffic that reaches it while it is aware and on the further condition
+that it reads the bandwidth map of frame ``P``. No bound is given for traffic
+that reaches a sleeping ONU while its receiver is off, because the ONU
+decides when it next reads the map.
+
 Guarantees in low power
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1971,11 +1978,13 @@ of an armed port checks it again, and a refusal then disarms it.
 Deactivation
 ~~~~~~~~~~~~
 
-A deactivation command names the port, the local index and the alloc-ID. It
-deletes the alloc-ID from the port's map, clears the active bit in both SLA
-entries, takes the shadow entry out of the shadow sums and the guaranteed
-ONUs if it was active,
-and clears the T-CONT state's valid bit. A list already finished keeps the
+A deactivation command names the port, the local index and the alloc-ID
+mapped to the index. It deletes the alloc-ID from the port's map, clears the
+active bit in both SLA entries, takes the shadow entry out of the shadow sums
+and the guaranteed ONUs if it was active, and clears the T-CONT state entry
+to zero. An alloc-ID that is not in the map leaves the map unchanged, the
+index is still deactivated and the result is map not found (4). An alloc-ID
+mapped to another index is forbidden. A list already finished keeps the
 T-CONT's grant, lists whose computation starts after the command has
 finished do not have it, and a computation already running may go either
 way. Descriptors for the old alloc-ID then count as unmapped. The next
@@ -2252,9 +2261,11 @@ commit window busy. A command takes at most 128 clock cycles.
      - lookup
      - insert
      - delete
-     - DATA0 [13:0] alloc-ID (GPON ignores bits 13:12); the lookup returns DATA0 [25:16] index and
-       [31] found, with result 4 when nothing is found; the insert takes the
-       index from ``TBL_CMD``
+     - DATA0 [13:0] alloc-ID (GPON ignores bits 13:12). A lookup writes
+       DATA0 alone: bits 13:0 keep the alloc-ID as written, [25:16] take the
+       index and [31] found (both 0 when nothing is found, with result 4), and
+       the other bits are 0. ``TBL_DATA1..7`` keep their values. The insert
+       takes the index from ``TBL_CMD``.
    * - 4 ONU config
      - read
      - write
@@ -2414,6 +2425,10 @@ commit window (see ONU doze and cyclic sleep).
 Where requests meet
 -------------------
 
+Where a row below counts clock cycles, cycle 0 is the clock cycle in which
+the later of the register write's address and data handshakes completes, as
+for ``COMMIT``.
+
 .. list-table::
    :header-rows: 1
 
@@ -2491,8 +2506,17 @@ Where requests meet
    * - Mode write and the start of a computation of its port
      - the computation takes the old or the new mode, the same for all of its
        T-CONTs
-   * - Mode write and a wake of the same ONU in one clock cycle
-     - the write decides: the flag is clear and the wake is not counted
+   * - Table 4 command and a wake of the same ONU
+     - the command reaches the ONU's entry in cycle 2. A read returns the
+       wake flag with every wake up to cycle 1. A mode write takes effect in
+       cycle 2: a wake in cycle 2 is lost and not counted, the write clears
+       the flag of an earlier wake, and a later wake sets the flag again
+   * - ``IRQ_STATUS`` clear of ``ONU_WAKE`` and a wake
+     - a wake that sets a clear flag in clock cycle ``w`` sets ``ONU_WAKE``
+       and counts in ``WAKES`` in cycle ``w + 2``, and ``o_irq`` follows in
+       cycle ``w + 3``. The clear takes effect in cycle 0 and a bit set in
+       that cycle stays set, so the clear removes ``ONU_WAKE`` for a wake in
+       cycle -3 or earlier and not for a later one
    * - Mode write or wake during a computation of the ONU's port
      - the computation keeps the modes and flags it took at its start; the
        next computation takes the new ones
@@ -2516,7 +2540,9 @@ RAM. It ends within ``max(TCONTS_PER_PORT x NUM_PORTS / 4, 32 x
 FORECAST_CHANNELS) + 64`` clock cycles,
 and ``STATUS.init_done`` goes high. Until then syncs, descriptors and reports
 are ignored and table commands answer busy. Register reads and writes work
-from the first clock cycle after reset.
+from the first clock cycle after reset. A reset ends a list in flight without
+its last beat and drops any AXI access in progress with its response, so
+reset the framer and the AXI master with the block.
 
 Known limits
 ------------
