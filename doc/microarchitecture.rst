@@ -165,7 +165,8 @@ Engine ``e`` owns ports ``e x PPE`` to ``e x PPE + PPE - 1`` with ``PPE =
 NUM_PORTS / 2``. An engine-local T-CONT index is ``{port in engine, local
 index}``. Every RAM wrapper returns read data exactly ``RAM_LATENCY`` (2)
 clock cycles after the read, already registered, and takes one access per
-clock cycle.
+clock cycle. A read of ``cq_ram_1r1w`` in the clock cycle of a write to the
+same word returns the old word.
 
 Every unit that owns RAM runs its own init sweep after reset and raises
 ``o_init_done`` at its end. ``cq_state_store``, ``cq_stats`` and
@@ -947,7 +948,8 @@ The engine pops a request and pulses ``o_list_start`` two clock cycles
 later. The pass lengths for ``T`` T-CONTs are in the table below. From
 ``o_list_start`` to ``o_list_done`` a computation takes ``2T +
 ONUS_PER_PORT + 51 + R x (T + 35)`` clock cycles for ``R`` running rounds
-(0 to 4), plus one per extra record, one per software slot granted in the
+(0 to 4), plus one for each record beyond its first that a T-CONT holds
+after the surplus rounds, placed or not, one per software slot granted in the
 estimate or placement pass, four when the layout trims a burst with FEC
 (at most once a list, because a trim moves the layout's cursor to the frame
 end), and the surplus allocator's holds (only with FEC, at most 112, see
@@ -994,8 +996,8 @@ deadline itself.
        burst with FEC is trimmed
    * - placement pass
      - ``T + 9``
-     - the packer's ``PLACE_LATENCY`` of four, plus one per extra record of
-       a split grant, then two to finish
+     - the packer's ``PLACE_LATENCY`` of four, plus one per extra record
+       as counted above, then two to finish
 
 The layout and the placement pass each take two clock cycles of their own
 for the clock: the packer registers the codeword count and the burst length
