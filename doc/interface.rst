@@ -554,14 +554,15 @@ before the update:
 * the target grant of a data rate ``x``, ``T(x) = x + ((Sidle x x) >> 12) +
   A``
 * the probe threshold ``K = 2 << caution`` (2, 4, 8 or 16), or ``2 <<
-  max(caution - 2, 0)`` when ``fresh`` is set
+  max(caution - 2, 0)`` when ``fresh`` is set (2, 2, 2 or 4)
 * the mean step ``mean(x)``: ``epoch_count`` becomes ``n = min(epoch_count
   + 1, 31)`` and ``epoch_mean`` becomes ``epoch_mean + (((x - epoch_mean) x
   RECIP[n]) >> 16)``, the difference and the product signed, so the first
   reading of an epoch sets ``epoch_mean = x``
 
 A reading is fully used when ``I = 0``, or when ``0 < I <= H`` while an epoch
-is open (``epoch_count > 0`` and ``low = 0``). An ONU with a backlog fills its
+is open (``epoch_count > 0`` and ``low = 0``). ``I`` is the idle per frame,
+so the pad of a grant split into several records counts once. An ONU with a backlog fills its
 grant up to the end and splits the SDU that does not fit, so its allocation
 ends with no idle or with a pad of at most ``H`` units where the rest is too
 short for a header and data. A pad outside an epoch is taken as an empty
@@ -586,11 +587,13 @@ The update takes the first case of the table that applies.
      - the reading is fully used
      - If ``low = 1``: ``epoch_count = 0`` and ``low = 0``. Then
        ``mean(D)``. If ``probe = 1`` or the new ``epoch_count >= K``:
-       ``probe = 1``, ``demand = hi`` and the integral held. Otherwise held.
+       ``probe = 1``, ``demand = hi`` and ``integral = clamp(integral, lo
+       << 8, hi << 8)``. Otherwise held.
    * - epoch
      - ``epoch_count > 0`` and ``low = 0``
      - ``mean(D)``, giving ``n`` and the epoch's rate ``r = epoch_mean``. If
-       ``probe = 1`` and ``n > K + 2``: snapped to ``r`` and ``fresh = 1``.
+       ``probe = 1``, and ``n > K + 2`` or ``T(r) > E + (E >> 2)``: snapped
+       to ``r`` and ``fresh = 1``.
        Otherwise PI with the rate ``r`` and the weight ``n``, ``caution =
        min(caution + 1, 3)`` if ``probe = 1``, and ``fresh = 0``. Then
        ``probe = 0``, ``epoch_count = 0`` and ``epoch_mean = 0``.
@@ -608,8 +611,8 @@ The update takes the first case of the table that applies.
 Fields that a case does not name keep their value. The figures of the table
 are:
 
-* held: ``demand = clamp(demand, lo, hi)``, ``integral = clamp(integral, lo
-  << 8, hi << 8)``
+* held: ``demand = clamp(demand, lo, hi)``, or ``clamp(E, lo, hi)`` while
+  ``probe = 1``, and ``integral = clamp(integral, lo << 8, hi << 8)``
 * snapped to ``x``: ``demand = clamp(T(x), lo, hi)`` and ``integral = demand
   << 8``
 * PI with the rate ``r`` and the weight ``n``:
@@ -619,7 +622,8 @@ are:
   - the weighted gains ``Kpn = min(n x Kp, 4096)`` and ``Kin = min(n x Ki,
     4096)``
   - ``P = (Kpn x e) >> 12``, signed
-  - ``u = P + E``, signed
+  - ``u = P + E``, signed, with no overflow (it lies between ``-2^20`` and
+    ``2^21``)
   - ``demand = clamp(u, lo, hi)``
   - the update integrates when ``lo <= u <= hi``, or ``u > hi`` and ``e <
     0``, or ``u < lo`` and ``e > 0``. Then ``integral = clamp(integral +
@@ -631,28 +635,35 @@ always lie inside ``[lo, hi]`` (the integral scaled by 256).
 
 The loop has a delay of two DBA cycles: the update at the start of DBA cycle
 ``t+1`` reads the observation of cycle ``t``, and its demand is the grant of
-cycle ``t+2``. The error is therefore taken against the grant estimate rather
-than the grants of the epoch, which were decided from older estimates, and
-an epoch of ``n`` readings weighs like ``n`` readings of its mean rate, up
-to a whole step.
+cycle ``t+2``. The error is therefore the idle setpoint times the grant less
+the observed idle with both taken at the grant estimate, that is the idle
+that a grant of ``E`` leaves for the data rate read, rather than at the
+grants of the epoch, which were decided from older estimates. An epoch of
+``n`` readings weighs like ``n`` readings of its mean rate, up to a whole
+step.
 
 A probe that lasts more than two readings past its threshold found a
 backlog that the old rate cannot explain: the queue was still full when the
-maximum granted at the threshold reached it. The epoch's mean is then the
-arrival rate since the queue was last empty, and the update snaps to it. A
-probe that ends sooner found only the backlog that whole SDUs leave now and
+maximum granted at the threshold reached it. So did a probe whose epoch rate
+needs a grant more than a quarter above the estimate. The epoch's mean is
+then the arrival rate since the queue was last empty, and the update snaps
+to it. Any other probe found only the backlog that whole SDUs leave now and
 then, and raises ``caution``, so the next probe waits for twice as many fully
-used readings. ``caution`` falls only when the state is initialized. The
-epoch after a snap probes two caution steps sooner, because a queue that
-overflowed while the rate rose makes the snapped rate too low.
+used readings. ``caution`` falls only when the state is initialized, so a
+T-CONT that has learned it follows a rise only after ``K`` fully used
+readings. The epoch after a snap probes with the threshold of two caution
+steps less, because a queue that overflowed while the rate rose makes the
+snapped rate too low. A freeze or a hold during a probe grants the estimate
+rather than the maximum, so a probe never outlasts the readings that end it.
 
 Two low readings in a row, each with its data rate below three quarters of
 the grant estimate, snap to their mean, so a fall in the offered rate is
 followed within two DBA cycles. A single low reading, which a frame that
 received only small SDUs gives, takes the plain update.
 
-A freeze or a hold keeps every field of this section. A freeze in the middle
-of an epoch therefore keeps the epoch open, as for a lost burst. A T-CONT
+A freeze or a hold keeps every field of this section but the demand and the
+integral. A freeze in the middle of an epoch therefore keeps the epoch open,
+as for a lost burst. A T-CONT
 whose demand falls to 0, which ``lo = 0`` allows, is granted nothing for its
 demand and holds until a grant gives it an observation again. That is a poll
 grant when its port polls (see Estimate pass), a fixed grant, or the grant
@@ -687,7 +698,7 @@ T-CONT whose SLA entry is status-reporting and whose report is fresh takes
 * ``epoch_count``, ``epoch_mean``, ``low``, ``probe`` and ``fresh`` 0
 
 in place of the figures of steps 2 and 3, whether or not the request opens a
-DBA cycle. ``caution`` keeps its value. Every other T-CONT keeps the figures
+DBA cycle. ``caution`` keeps the value that step 3 left. Every other T-CONT keeps the figures
 of steps 2 and 3. Because the integral follows the reported demand, a T-CONT
 whose reports go stale starts its PI updates from the last reported figure
 with no epoch open.
