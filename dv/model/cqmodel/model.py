@@ -111,6 +111,13 @@ class Request:
         self.late = late
         self.lowpower = None
 
+    @property
+    def quiet_length(self):
+        """The units of the spill and the window, a unit that lies in both counted once."""
+        if self.quiet_start <= self.spill:
+            return max(self.spill, self.quiet_end)
+        return self.spill + self.quiet_end - self.quiet_start
+
     def __repr__(self):
         return (f"Request(port={self.port}, frame={self.frame}, opens={self.opens_cycle}, "
                 f"commit={self.commit}, scale={self.assured_scale}, quiet=[{self.quiet_start},"
@@ -847,8 +854,10 @@ class CqModel(ReportModel, StatsModel, ForecastModel, PowerModel):
             start = port.quiet_window & 0xFFFF
             length = port.quiet_window >> 16
             if difference == 0:
-                quiet_start = start
-                quiet_end = min(start + length, self.params.frame)
+                # Take a window that starts at the frame end as spill alone
+                if length > 0 and start < self.params.frame:
+                    quiet_start = start
+                    quiet_end = min(start + length, self.params.frame)
                 port.pending_spill = max(start + length - self.params.frame, 0)
                 port.quiet_armed = 0
                 port.quiet_applied = 1
@@ -967,8 +976,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel, PowerModel):
         port.lists[request.frame] = (result, finish_low, finish_high)
         port.latency_bound = finish_high - request.sync_cycle
         granted = sum(record.size for record in records)
-        capacity = (params.frame - request.spill - (request.quiet_end - request.quiet_start)
-                    - work.gap_sum) & MASK32
+        capacity = (params.frame - request.quiet_length - work.gap_sum) & MASK32
         port.counters["GRANTED_UNITS"] = granted & MASK32
         port.counters["CAPACITY_UNITS"] = capacity
         if work.dropped > 0:
@@ -1263,8 +1271,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel, PowerModel):
             closed_bank.unread = 0
 
         # Capacity and records left for the surplus
-        quiet = request.quiet_end - request.quiet_start
-        work.capacity = max(params.frame - request.spill - quiet - overhead - charged, 0)
+        work.capacity = max(params.frame - request.quiet_length - overhead - charged, 0)
         work.free = params.records - records_taken
 
     def _surplus(self, port, request, work):

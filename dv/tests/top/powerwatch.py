@@ -39,8 +39,8 @@ class PowerWatch:
     """Checks every list of a port against the low-power view of its computation: each due probe
     is granted, and the awake ONUs get the capacity that gaps, probes and quiet windows leave.
 
-    The share of a list is the awake ONUs' granted units over ``FRAME - spill - (quiet_end -
-    quiet_start) - (gaps of the bursts in the list) - (units of the probe bursts)``.
+    The share of a list is the awake ONUs' granted units over ``FRAME - Q - (gaps of the bursts
+    in the list) - (units of the probe bursts)``, ``Q`` being the quiet length.
     """
 
     def __init__(self, test, port, specs):
@@ -89,7 +89,7 @@ class PowerWatch:
 
         # Capacity left by gaps, probes and quiet windows, and what the awake ONUs got
         gaps = context.cfg["gaps"]
-        room = self.params.frame - context.spill - (context.quiet_end - context.quiet_start)
+        room = self.params.frame - context.quiet_length
         awake = 0
         seen = set()
         for record in frame_list.records:
