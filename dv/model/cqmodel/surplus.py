@@ -59,6 +59,8 @@ class RoundEvents:
       ``AFFORD_o`` of the allowance binds; ``fec_shortfall_far`` counts those whose allowance
       ``A`` reaches ``r + K_o + P_o``, ``r`` being the room left in the ONU's open codeword,
       and ``fec_shortfall_far_shift_s`` those of ONUs at rate shift ``s``.
+      ``fec_shortfall_far_residual`` counts the far shortfalls of a first round whose allowance
+      less one codeword's parity, ``A - P_o``, still exceeds the T-CONT's residual in the tier.
     * ``stale_records``: a first-round T-CONT of an ONU with FEC needs extra records that the
       free records covered before the last three T-CONTs ahead of it in visiting order were
       handled, but not at its own turn; ``stale_followers`` counts the T-CONTs of the same ONU
@@ -92,8 +94,9 @@ class RoundEvents:
                                       for position, onu in self.stale):
             self.counter["stale_followers"] += 1
 
-    def short(self, burst, target, affordable, allowance):
-        """`target` units wanted, `affordable` of them paid for by `allowance`."""
+    def short(self, burst, target, affordable, allowance, residual=None):
+        """`target` units wanted, `affordable` of them paid for by `allowance`; `residual` is the
+        T-CONT's residual in a first round."""
         if not getattr(burst, "fec", 0) or affordable >= target:
             return
         self.counter["fec_shortfall"] += 1
@@ -102,6 +105,8 @@ class RoundEvents:
         if allowance >= room + block + parity:
             self.counter["fec_shortfall_far"] += 1
             self.counter[f"fec_shortfall_far_shift_{burst.shift}"] += 1
+            if residual is not None and allowance - parity > residual:
+                self.counter["fec_shortfall_far_residual"] += 1
 
 
 class RoundOutcome:
@@ -206,7 +211,7 @@ class Round:
                 events.decide(claim, burst, extra, self.free)
             if extra <= self.free and affordable > 0:
                 if events is not None:
-                    events.short(burst, want, affordable, allowance)
+                    events.short(burst, want, affordable, allowance, residual)
                 given = min(want, affordable)
                 self.capacity = allowance - burst.cost(given)
                 burst.grow(given)
@@ -217,7 +222,7 @@ class Round:
             elif claim.records > 0:
                 if events is not None:
                     events.short(burst, min(want, claim.room(split)), burst.afford(self.capacity),
-                                 self.capacity)
+                                 self.capacity, residual)
                 given = min(want, claim.room(split), burst.afford(self.capacity))
                 self.capacity -= burst.cost(given)
                 burst.grow(given)
