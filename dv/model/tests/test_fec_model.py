@@ -626,6 +626,19 @@ def test_round_events_count_far_shortfalls_and_stale_records():
     first_round([a], BE, 1000, 0, 1, {2}, None, SPLIT, 0, {2: burst}.get, events=events)
     assert a.given[BE] == 872
     assert (events["fec_shortfall"], events["fec_shortfall_far"]) == (1, 1)
+    assert events["fec_shortfall_far_residual"] == 0
+
+    # The same ONU with residuals of 900 and 995: cost(900) = L(1000) - L(100) = 1036 and
+    # cost(995) = L(1095) - 116 = 1147 exceed C, both are far shortfalls given 872, and only
+    # the residual 900 lies below A - P = 992
+    for residual, past in ((900, 1), (995, 0)):
+        events = Counter()
+        burst = OnuBurst(0, 1, 0, 0, 1, 0)
+        burst.grow(100)
+        a = Claim(0, 2, 1, 100, 1, (0, residual), (0, 0))
+        first_round([a], BE, 1000, 0, 1, {2}, None, SPLIT, 0, {2: burst}.get, events=events)
+        assert a.given[BE] == 872
+        assert (events["fec_shortfall_far"], events["fec_shortfall_far_residual"]) == (1, past)
 
     # One free record: ONU 0 takes it, so both T-CONTs of ONU 1 need a record that was still
     # free three places before them and are stale, and the second one follows the first
