@@ -819,6 +819,12 @@ assured scale in force, and two ages in clock cycles, counted from the sync
 of the waiting request and from that of the running one. Per engine it keeps a queue of port numbers in sync order and one
 request register per port, so a replacing request keeps the queue position.
 
+A snapshot that applies a quiet window takes it as its own window only when
+its length is nonzero and it starts inside the frame. The part of the window
+past the frame end becomes the next request's spill for any start up to
+``FRAME``, so a window that starts at the frame end lies wholly in the next
+frame.
+
 .. list-table::
    :header-rows: 1
 

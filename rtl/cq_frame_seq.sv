@@ -123,8 +123,11 @@ module cq_frame_seq
         snapshot[p].quiet_start = i_quiet[p].start;
         snapshot[p].quiet_end = (quiet_stop > (UNIT_W + 1)'(FRAME)) ? UNIT_W'(FRAME) :
             quiet_stop[UNIT_W-1:0];
-        spill_nxt[p] = (quiet_stop > (UNIT_W + 1)'(FRAME)) ? UNIT_W'(quiet_stop - (UNIT_W + 1)'(FRAME)) :
-            '0;
+      end
+
+      // Spill the part past the frame end, also of a window that starts at the frame end
+      if (applied[p] && (i_quiet[p].start <= UNIT_W'(FRAME)) && (quiet_stop > (UNIT_W + 1)'(FRAME))) begin
+        spill_nxt[p] = UNIT_W'(quiet_stop - (UNIT_W + 1)'(FRAME));
       end
     end
   end
