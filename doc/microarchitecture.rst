@@ -906,9 +906,18 @@ RAMs, never freeze and hold no software slot. The placement pass reads the
 state and the scratch entry and writes the state of every T-CONT. A slot
 freezes the estimate and placement pipelines for one clock cycle.
 
+Before the estimate pass ``cq_pass_ctrl`` forms the capacity base
+``o_capacity_base``, ``FRAME - Q`` with ``Q`` the quiet length of the request.
+In the first clock cycle it forms ``FRAME - spill`` and the part of the quiet
+window that lies past the spill (the whole window when it starts past the
+spill, else ``max(quiet_end - spill, 0)``), and in the second their
+difference, so a unit in both the spill and the window counts once. The
+base less the gaps of the ONUs holding records is the list's
+``CAPACITY_UNITS``.
+
 Between the estimate pass and the layout ``cq_pass_ctrl`` forms ``C`` from
-the charges that the surplus allocator summed over the pass's takings and
-loads ``C`` and ``Fr`` into the allocator. Each round then starts the
+the base and the charges that the surplus allocator summed over the pass's
+takings and loads ``C`` and ``Fr`` into the allocator. Each round then starts the
 quantum division on ``cq_div_serial`` (24 quotient bits) or, when ``C = 0``
 or ``W = 0``, is passed over in one clock cycle. A later round divides ``C
 x 65536`` and a first round ``max(C - K, 0) x 65536`` by ``W`` in 1/256

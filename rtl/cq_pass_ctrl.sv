@@ -178,7 +178,9 @@ module cq_pass_ctrl
   logic [COUNT_W-1:0] budget_r;
   logic [UNIT_W-1:0] grant_cap_r;
   logic [CAPACITY_W-1:0] frame_less_spill_r;
-  logic [CAPACITY_W-1:0] quiet_length_r;
+  logic [UNIT_W:0] end_past_spill;
+  logic [UNIT_W-1:0] window_past_spill;
+  logic [CAPACITY_W-1:0] window_past_spill_r;
   logic [CAPACITY_W-1:0] capacity_base_r;
 
   // Pass progress
@@ -291,6 +293,19 @@ module cq_pass_ctrl
   assign gap_max = (gap_pair_r[0] > gap_pair_r[1]) ? gap_pair_r[0] : gap_pair_r[1];
   assign grant_room = GRANT_ROOM - (UNIT_W + 1)'(gap_max);
 
+  // Count the window only where it lies past the spill, so the quiet length is their union
+  assign end_past_spill = {1'b0, req_r.quiet_end} - {1'b0, req_r.spill};
+
+  always_comb begin
+    if (req_r.quiet_start > req_r.spill) begin
+      window_past_spill = req_r.quiet_end - req_r.quiet_start;
+    end else if (end_past_spill[UNIT_W]) begin
+      window_past_spill = '0;
+    end else begin
+      window_past_spill = end_past_spill[UNIT_W-1:0];
+    end
+  end
+
   // Both passes visit from the start pointer the computation began with
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -307,11 +322,11 @@ module cq_pass_ctrl
       budget_r <= ({1'b0, req_r.cfg.surplus_reserve} > RECORD_BUDGET) ? '0
           : COUNT_W'(RECORD_BUDGET - {1'b0, req_r.cfg.surplus_reserve});
       frame_less_spill_r <= FRAME - CAPACITY_W'(req_r.spill);
-      quiet_length_r <= CAPACITY_W'(req_r.quiet_end) - CAPACITY_W'(req_r.quiet_start);
+      window_past_spill_r <= CAPACITY_W'(window_past_spill);
     end
     if (state_r == ST_PREP) begin
       grant_cap_r <= grant_room[UNIT_W] ? '0 : grant_room[UNIT_W-1:0];
-      capacity_base_r <= frame_less_spill_r - quiet_length_r;
+      capacity_base_r <= frame_less_spill_r - window_past_spill_r;
     end
   end
 

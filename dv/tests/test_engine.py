@@ -90,6 +90,12 @@ def clamp(value, low, high):
     return min(max(value, low), high)
 
 
+def quiet_length(req):
+    """Units of the frame in the spill or the window, a unit in both counted once."""
+    region = set(range(req["spill"])) | set(range(req["quiet_start"], req["quiet_end"]))
+    return len(region)
+
+
 def new_state():
     return {name: 0 for name, _ in STATE_FIELDS}
 
@@ -368,8 +374,7 @@ class EngineModel:
                     overhead += open_charge(s["onu"])
                 overhead += cost(s["onu"], s["grant"])
                 totals[s["onu"]] += s["grant"]
-        capacity = max(self.frame - req["spill"] - (req["quiet_end"] - req["quiet_start"])
-                       - overhead, 0)
+        capacity = max(self.frame - quiet_length(req) - overhead, 0)
         free = RECORDS_PER_FRAME - sum(s["records"] for s in scratch.values())
 
         # Surplus rounds, first and later round of each tier
@@ -546,8 +551,7 @@ class EngineModel:
             st["cycle_granted"] = min(st["cycle_granted"] + part, CYCLE_MAX)
             st["remaining"] = max(st["remaining"] - part, 0)
         self.onu_start = (self.onu_start + 1) % self.onus
-        capacity = (self.frame - req["spill"] - (req["quiet_end"] - req["quiet_start"])
-                    - gap_total) & 0xFFFFFFFF
+        capacity = (self.frame - quiet_length(req) - gap_total) & 0xFFFFFFFF
         granted = sum(r["size"] for r in records.values())
         return {"records": records, "count": len(records), "granted": granted,
                 "opens": self.sums[0], "used": self.sums[1], "idle": self.sums[2],
@@ -1059,6 +1063,47 @@ async def test_lists(dut):
         await bench.run(req)
     await bench.check_state()
     bench.dut._log.info("surplus: %d rounds", bench.model.rounds)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_quiet_in_spill(dut):
+    """Windows inside, across and beside the spill, and spills up to the whole frame, with
+    demand above the frame so that the surplus rounds share what lies outside both."""
+    bench, rng = await setup(dut, 67)
+    for index in range(bench.tconts):
+        assured = rng.randint(50, 300)
+        bench.banks[0][index] = {
+            "weight": rng.randint(1, 255), "maximum": assured + rng.randint(20000, 30000),
+            "nonassured": rng.randint(2000, 9000), "assured": assured, "fixed_size": 0,
+            "fixed_interval": 0, "reporting": 0, "onu": rng.randrange(bench.onus),
+            "alloc_id": 3000 + index, "active": 1, "channel_valid": 0, "channel": 0}
+    gaps = (40, 120, 8, 300)
+    whole = bench.model.frame
+    half, eighth = whole // 2, whole // 8
+    cases = [
+        (half, (eighth, eighth + 2 * eighth)),
+        (half, (2 * eighth, half)),
+        (half, (half, half + eighth)),
+        (3000, (2000, 9000)),
+        (3000, (0, 3000)),
+        (whole, (eighth, whole)),
+        (whole - 1, (whole - 1, whole)),
+    ]
+    for _ in range(5):
+        spill = rng.randint(0, whole)
+        start = rng.randint(0, min(spill, whole - 1))
+        cases.append((spill, (start, rng.randint(start + 1, whole))))
+    for frame, (spill, quiet) in enumerate(cases, start=1):
+        for index in range(bench.tconts):
+            bench.obs[index] = {"data": rng.randint(20000, 60000), "idle": 0, "invalid": 0}
+        bench.obs_count = 1
+        dut.i_obs_count.value = bench.obs_count
+        dut._log.info("spill %d, window [%d, %d), quiet length %d", spill, quiet[0], quiet[1],
+                      quiet_length({"spill": spill, "quiet_start": quiet[0], "quiet_end": quiet[1]}))
+        await bench.run(bench.request(frame, opens_cycle=1, gaps=gaps, quiet=quiet, spill=spill,
+                                      kp=0x2000, ki=0x1000))
+    await bench.check_state()
+    report_surplus(bench)
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
