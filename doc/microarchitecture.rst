@@ -1358,7 +1358,10 @@ decision's logic:
   codewords, and in the fourth clock cycle gives the grant and the ``C`` after
   it. They replace the decision's in the given stage, in ``C`` and in the
   ONU's write, and ``o_hold`` holds the whole round for those 4 clock cycles
-  from the clock cycle after the decision. No compare of ``C`` therefore
+  from the clock cycle after the decision. Until then the given stage holds
+  the decision's provisional grant, which can lie above the residual, so the
+  update stage checks a grant against the residual and three records only
+  in the clock cycle it goes on. No compare of ``C`` therefore
   decides whether the stages hold. After the fit ``C`` is at most ``P_o``,
   below ``K + P`` of every profile, so this happens at most once per
   computation (asserted).

@@ -531,6 +531,7 @@ module cq_surplus_alloc
   ) u_update (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_advance  (back_advance),
       .i_later    (later_r),
       .i_valid    (valid_r[GIVEN_STAGE]),
       .i_tcont    (stage_r[GIVEN_STAGE].tcont),

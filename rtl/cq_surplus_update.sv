@@ -6,9 +6,10 @@ module cq_surplus_update
     parameter  int VARIANT    = VARIANT_XGS,
     localparam int WEIGHTED_W = WEIGHT_W + COST_W
 ) (
-    // Clock and reset, for the assertions only
+    // Clock, reset and the stage's advance, for the assertions only
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_advance,
 
     // The T-CONT in the given stage and its grant; the credit holds the deficit in a later round
     input logic                                     i_later,
@@ -76,8 +77,11 @@ module cq_surplus_update
 
 `ifndef SYNTHESIS
   // A grant never passes the residual or three records
+  // A fit holds the stage with its provisional grant until the fitted one replaces it, so only
+  // the grant that goes on is checked.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_handled |-> i_given <= i_tcont.residual && grant_after <= SPLIT_THRICE);
+      i_valid && i_handled && i_advance |-> i_given <= i_tcont.residual
+      && grant_after <= SPLIT_THRICE);
 `endif
 
 endmodule

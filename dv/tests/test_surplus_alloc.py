@@ -815,3 +815,32 @@ async def test_fec_directed(dut):
                   bench.holds, dict(bench.events))
     assert bench.events["fits"] > 0 and bench.events["shortfalls"] > bench.events["fits"]
     assert bench.holds > 0
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_fec_fit_above_residual(dut):
+    """A large shortfall whose capacity less one parity lies above the T-CONT's residual: the
+    round holds the T-CONT for its fit, and the fitted grant, below the residual, goes on."""
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    bench = await fec_start(dut, 13)
+    bench.new_profiles(0.0)
+    profile = Profile(bench.variant, 1, 0, 0, 8)
+    bench.profiles[0] = profile
+    bench.totals[0] = profile.start
+
+    # Twenty codewords wanted, and C after the opening charge halfway between them and their cost
+    want = 20 * profile.data
+    spare = (want + profile.cost(profile.start, want)) // 2
+    assert profile.cost(profile.start, want) > spare and spare - profile.parity > want, \
+        "case built wrong"
+    tconts = [bench.fec_tcont(0, 0, 0, want, 0, 1), bench.fec_tcont(1, 1, 0, 100, 0, 1)]
+    await bench.fec_computation(tconts)
+    await bench.fec_load(profile.open + spare, 10)
+    holds = bench.holds
+    await bench.fec_round(False, 2 * want * 256, tconts)
+
+    fitted = profile.afford(profile.start, spare)
+    dut._log.info("want %d, C %d after the charge: granted %d (fit %d), %d hold cycles", want,
+                  spare, bench.granted[0], fitted, bench.holds - holds)
+    assert bench.step.fits == 1 and bench.holds > holds
+    assert bench.granted[0] == fitted < want
