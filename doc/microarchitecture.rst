@@ -403,9 +403,13 @@ The table engine keeps the forecast channel bindings of the shadow bank in
 words at ``{port, channel}``, each a bound bit and the owner's local index.
 Its init sweep of one word per clock cycle gives ``cq_regs``'s
 ``o_init_done``, and commands answer busy until it ends. A shadow write
-reads the word of its new channel in the check's clock cycle and decides
-channel held, then commit window busy, two clock cycles later, before it
-reads the old entry. An accepted write clears the old entry's binding in the
+whose port, index and channel lie within the build reads the word of its
+new channel in the check's clock cycle and decides channel held, then
+commit window busy, two clock cycles later, before it reads the old entry.
+A command that the check refuses as bad reaches neither this table nor any
+slot, map, ONU or sum port, so every request carries a port, index and
+channel within the build. The port and index of every request after the
+check are asserted. An accepted write clears the old entry's binding in the
 clock cycle of its slot write request and sets the new one at the slot's
 done, so the two writes never meet and a rewrite of the same channel ends
 bound. The shadow clear of a deactivation clears the binding of the entry it

@@ -288,9 +288,10 @@ ONUS_PER_PORT
   assign channel_ok = ~new_entry.channel_valid |
       ({1'b0, new_entry.channel} < (FC_CHANNEL_W + 1)'(FORECAST_CHANNELS));
 
-  // Look up the channel's owner while the command is checked
+  // Look up the channel's owner while a shadow write within the build is checked
   assign init_ready = i_init_done & owners_init_done;
-  assign owner_rd_en = (state_r == ST_CHECK) & init_ready & is_shadow_write;
+  assign owner_rd_en = (state_r == ST_CHECK) & init_ready & is_shadow_write & port_ok & index_ok &
+      channel_ok;
   assign channel_held = new_entry.active & new_entry.channel_valid & owner_bound &
       (owner_index != index_r[LIDX_W-1:0]);
 
@@ -817,6 +818,11 @@ ONUS_PER_PORT
   // Index and sum updates are at least four clock cycles apart
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_index_valid || o_sum_valid |=> !(o_index_valid || o_sum_valid) [* 3]);
+
+  // Every request after the check carries a port and an index within the build
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      owner_wr_en || (|o_slot_req) || (|o_onu_we) || (|o_onu_re) || (|o_map_req) || o_sum_valid
+      || o_index_valid |-> port_ok && index_ok);
 
   // One request of each kind at a time
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_slot_req));

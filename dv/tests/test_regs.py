@@ -871,6 +871,19 @@ async def test_table_commands(dut):
         assert result == 6, f"table {table} op {op} port {cmd_port} index {cmd_index}: {result}"
         assert bench.slot_log == [] and bench.map_log == []
 
+    # Shadow writes of a binding entry beyond the build, refused before any table or owner access
+    dut._log.info("shadow writes beyond the build")
+    bound = sla_entry(alloc_id=0x44, onu=2, assured=5, channel_valid=1, channel=1)
+    beyond = sla_entry(alloc_id=0x44, onu=2, assured=5, channel_valid=1, channel=63)
+    cases = [(NUM_PORTS, 0, bound), (15, index, bound), (port, TCONTS_PER_PORT, bound),
+             (15, TCONTS_PER_PORT, bound)]
+    if bench.channels < 64:
+        cases += [(NUM_PORTS, index, beyond), (port, index, beyond)]
+    for cmd_port, cmd_index, value in cases:
+        result, _ = await bench.command(0, 1, cmd_port, cmd_index, value)
+        assert result == 6, f"shadow write port {cmd_port} index {cmd_index}: {result}"
+        assert bench.slot_log == [] and bench.map_log == [] and bench.sum_log == []
+
     # Statistics read, then read and clear through a take and a clear slot
     dut._log.info("statistics")
     counts = (0x123456789ABC, 0xFEDCBA987654, 0x111122223333)
