@@ -122,8 +122,9 @@ their cover points but not their lines and branches (see Coverage).
      - Rows
    * - 2 ports of 64 T-CONTs and 16 ONUs, XGS-PON and GPON
      - most rows of the in-service and closed-loop cases, ``top_fec_smoke*``,
-       ``top_profiles``, ``top_fec_edges``, ``top_fec_edges_gpon`` and the
-       low-power rows but three
+       ``top_profiles``, ``top_fec_edges``, ``top_fec_edges_gpon``,
+       ``top_fec_fit``, ``top_table_range_gpon`` and the low-power rows but
+       three
    * - 2 ports of 64 T-CONTs and 16 ONUs, 25G/50G
      - ``top_smoke_hs``, ``top_hs_smoke*``, ``top_fec_utilization``,
        ``top_rate_move``, ``top_loop_hs``, ``top_fairness_hs``,
@@ -136,7 +137,8 @@ their cover points but not their lines and branches (see Coverage).
    * - 2 ports of 512 T-CONTs and 128 ONUs, GPON
      - ``top_main_gpon``, ``top_utilization_gpon``
    * - 4 ports of 64 T-CONTs, 16 ONUs and 16 forecast channels
-     - ``top_ports_four``, the forecast rows and ``top_power_forecast``
+     - ``top_ports_four``, ``top_table_range_four``, the forecast rows and
+       ``top_power_forecast``
    * - 16 GPON ports of 16 T-CONTs and 4 ONUs, on the simulator
      - ``top_ports_sixteen``
    * - full XGS-PON, full GPON and full 25G/50G
@@ -177,6 +179,23 @@ checks the part it streams.
    * - ``top_quiet``
      - windows inside and across the frame end, armed around the sync, late
        windows
+   * - ``top_quiet_spill*``
+     - four backlogged T-CONTs on four ONUs with gaps 0: windows that start
+       exactly at the frame end with lengths of 1, a third of the frame and
+       the whole frame, so that their frame has no window and the next one
+       starts with the whole length as spill; windows of a quarter frame
+       starting from an eighth to a quarter of the frame inside a spill of
+       half a frame, where ``CAPACITY_UNITS`` is half the frame and at least
+       95% of it is granted; a window of length 0, which is none
+   * - ``top_table_range*``
+     - every table and operation with every port number from
+       ``NUM_PORTS`` to 15, T-CONT and ONU indices past the build up to
+       1,023 on every port, and shadow writes with forecast channels past
+       the build, with their valid bit set on active and inactive entries
+       and beside a fixed size above ``MAX_GRANT``: every one answers bad
+       command with data that would change an entry, no assertion fires,
+       and every provisioned entry, map entry, ONU config and statistics
+       entry reads back as the model has it
    * - ``top_lost``
      - lost bursts cutting off later allocations with one- and two-frame
        cycles, descriptor floods
@@ -392,6 +411,14 @@ checks the part it streams.
        before, in or after the cycle of the previous check's results, a
        profile write landing inside a check, and the commit registers read
        across the end of the check
+   * - ``top_fec_fit``
+     - four T-CONTs on four ONUs of an XGS-PON port with gaps up to 3,000
+       words and FEC on two profiles; after a frame quiet from start to end
+       the non-assured T-CONT of an FEC ONU wants its whole residual in
+       every first round, its burst with parity does not fit, and the
+       allocator holds the round for the fit while the allowance, less one
+       codeword's parity, exceeds the residual, in at least 5 of 8 lists,
+       with the assertions on
    * - ``top_power_mix``
      - backlogged T-CONTs on both ports, a third of the ONUs dozing and a
        third sleeping, entering and leaving low power at random frames, both
@@ -952,11 +979,12 @@ free three T-CONTs before them but is gone at their turn, and the T-CONTs of
 the same ONU in the three turns after such a T-CONT, whose running data total
 the surplus allocator must form again; shortfalls of FEC ONUs where
 ``AFFORD_o`` binds, and those whose allowance reaches past the codeword after
-the open one, per rate shift; trimmed FEC bursts, per rate shift, with a
+the open one, per rate shift, and those of a first round whose allowance less
+one codeword's parity still exceeds the residual; trimmed FEC bursts, per rate shift, with a
 PLOAMu and in a frame with a quiet window or spill; and FEC bursts deferred
-for too little room before the frame end. ``top_fec_records*`` and
-``top_fec_edges*`` print these counts as they run and fail below a minimum of
-each case they are built for.
+for too little room before the frame end. ``top_fec_records*``,
+``top_fec_edges*`` and ``top_fec_fit`` print these counts as they run and fail
+below a minimum of each case they are built for.
 
 .. list-table:: Rare cases counted by the model on this revision, over 60 lists of two ports
    (``top_fec_records*``) and 150 (``top_fec_edges*``)

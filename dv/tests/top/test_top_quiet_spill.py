@@ -81,7 +81,8 @@ class QuietSpillBase(CqBaseTest):
 class FrameEndWindows(QuietSpillBase):
     """Windows that start exactly at the frame end, of length 1, a third of the frame and the
     whole frame: the frame they are armed for has no window, and the next one keeps its first
-    `length` units free and leaves them out of CAPACITY_UNITS."""
+    `length` units free and leaves them out of CAPACITY_UNITS. Then a window of length 0 inside
+    the frame, which is no window and has no spill."""
 
     SEED = 71
 
@@ -101,6 +102,16 @@ class FrameEndWindows(QuietSpillBase):
                                   f"list {frame + 1}: CAPACITY_UNITS {capacity} with a spill of "
                                   f"{length}")
             await self.frames(0, 2)
+
+        # A window of length 0 inside the frame is no window and spills nothing
+        frame = await self.arm_next(frame_units // 3, 0)
+        for listed in (frame, frame + 1):
+            _, capacity, request = await self.list_figures(listed)
+            self.scoreboard.check((request.quiet_start, request.quiet_end, request.spill)
+                                  == (0, 0, 0), f"stimulus: list {listed} has {request}")
+            self.scoreboard.check(capacity == frame_units,
+                                  f"list {listed}: CAPACITY_UNITS {capacity} after a window of "
+                                  f"length 0")
 
 
 @pyuvm.test()

@@ -201,6 +201,7 @@ class ChannelsBeyondBuild(RangeBase):
         entry.channel_valid = 0
         entry.channel = channels[-1]
         result = await self.regs.shadow_write(0, 1, entry)
-        self.scoreboard.check(result == 0, f"shadow write with an unbound channel answered {result}")
+        self.scoreboard.check(result == 0,
+                              f"shadow write with an unbound channel answered {result}")
         await self.regs.read_sla(0, 1)
         await self.check_unchanged()
