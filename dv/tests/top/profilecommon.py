@@ -244,6 +244,7 @@ EVENT_NAMES = {
     "stale_followers": "T-CONTs of the same ONU in the three turns behind them",
     "fec_shortfall": "FEC shortfalls",
     "fec_shortfall_far": "FEC shortfalls past the codeword after the open one",
+    "fec_shortfall_far_residual": "of them in a first round with the allowance past the residual",
     "fec_trim": "trimmed FEC bursts",
     "fec_trim_ploam": "trimmed FEC bursts with a PLOAMu",
     "fec_trim_quiet": "trimmed FEC bursts in frames with a quiet window or spill",

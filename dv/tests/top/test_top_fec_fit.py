@@ -22,6 +22,7 @@ LISTS = 8
 NONASSURED = 24500
 REPORTED_ALLOC_ID = 0x503
 REPORTED_OCCUPANCY = 60000
+NAMES = ("fec_shortfall_far", "fec_shortfall_far_residual")
 
 
 def fit_population():
@@ -73,8 +74,7 @@ class FitPastResidual(CqBaseTest):
             await self.next_list()
             claim = self.model.ports[0].last_computation.claims[0]
             self.logger.info(f"list {self.model.ports[0].last_computation.request.frame}: "
-                             f"{claim}; {event_line(self, ('fec_shortfall_far',))}, past the "
-                             f"residual {self.model.events['fec_shortfall_far_residual']}")
+                             f"{claim}; {event_line(self, NAMES)}")
         require_events(self, {"fec_shortfall_far_residual": LISTS - 3})
         await check_states(self, 0, range(4))
         await self.check_counters(0)
