@@ -404,9 +404,13 @@ The table engine keeps the forecast channel bindings of the shadow bank in
 words at ``{port, channel}``, each a bound bit and the owner's local index.
 Its init sweep of one word per clock cycle gives ``cq_regs``'s
 ``o_init_done``, and commands answer busy until it ends. A shadow write
-reads the word of its new channel in the check's clock cycle and decides
-channel held, then commit window busy, two clock cycles later, before it
-reads the old entry. An accepted write clears the old entry's binding in the
+whose port, index and channel lie within the build reads the word of its
+new channel in the check's clock cycle and decides channel held, then
+commit window busy, two clock cycles later, before it reads the old entry.
+A command that the check refuses as bad reaches neither this table nor any
+slot, map, ONU or sum port, so every request carries a port, index and
+channel within the build. The port and index of every request after the
+check are asserted. An accepted write clears the old entry's binding in the
 clock cycle of its slot write request and sets the new one at the slot's
 done, so the two writes never meet and a rewrite of the same channel ends
 bound. The shadow clear of a deactivation clears the binding of the entry it
@@ -820,6 +824,12 @@ assured scale in force, and two ages in clock cycles, counted from the sync
 of the waiting request and from that of the running one. Per engine it keeps a queue of port numbers in sync order and one
 request register per port, so a replacing request keeps the queue position.
 
+A snapshot that applies a quiet window takes it as its own window only when
+its length is nonzero and it starts inside the frame. The part of the window
+past the frame end becomes the next request's spill for any start up to
+``FRAME``, so a window that starts at the frame end lies wholly in the next
+frame.
+
 .. list-table::
    :header-rows: 1
 
@@ -901,9 +911,18 @@ RAMs, never freeze and hold no software slot. The placement pass reads the
 state and the scratch entry and writes the state of every T-CONT. A slot
 freezes the estimate and placement pipelines for one clock cycle.
 
+Before the estimate pass ``cq_pass_ctrl`` forms the capacity base
+``o_capacity_base``, ``FRAME - Q`` with ``Q`` the quiet length of the request.
+In the first clock cycle it forms ``FRAME - spill`` and the part of the quiet
+window that lies past the spill (the whole window when it starts past the
+spill, else ``max(quiet_end - spill, 0)``), and in the second their
+difference, so a unit in both the spill and the window counts once. The
+base less the gaps of the ONUs holding records is the list's
+``CAPACITY_UNITS``.
+
 Between the estimate pass and the layout ``cq_pass_ctrl`` forms ``C`` from
-the charges that the surplus allocator summed over the pass's takings and
-loads ``C`` and ``Fr`` into the allocator. Each round then starts the
+the base and the charges that the surplus allocator summed over the pass's
+takings and loads ``C`` and ``Fr`` into the allocator. Each round then starts the
 quantum division on ``cq_div_serial`` (24 quotient bits) or, when ``C = 0``
 or ``W = 0``, is passed over in one clock cycle. A later round divides ``C
 x 65536`` and a first round ``max(C - K, 0) x 65536`` by ``W`` in 1/256
@@ -1345,7 +1364,10 @@ decision's logic:
   codewords, and in the fourth clock cycle gives the grant and the ``C`` after
   it. They replace the decision's in the given stage, in ``C`` and in the
   ONU's write, and ``o_hold`` holds the whole round for those 4 clock cycles
-  from the clock cycle after the decision. No compare of ``C`` therefore
+  from the clock cycle after the decision. Until then the given stage holds
+  the decision's provisional grant, which can lie above the residual, so the
+  update stage checks a grant against the residual and three records only
+  in the clock cycle it goes on. No compare of ``C`` therefore
   decides whether the stages hold. After the fit ``C`` is at most ``P_o``,
   below ``K + P`` of every profile, so this happens at most once per
   computation (asserted).
