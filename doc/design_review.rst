@@ -743,3 +743,93 @@ Doze and cyclic sleep review
        its need waits in the forecast backlog.
      - ``top_power_forecast`` (zero-byte and non-zero forecasts to a dozing
        and a sleeping ONU: lists, backlogs and wake flags against the model)
+
+Estimator review
+----------------
+
+The PI update was redesigned for SDUs that arrive whole, and the new plan
+was reviewed the same way. The figures come from the reviewer's own
+closed-loop model of the plan at the recommended settings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - Maximum 10,000, settled at 2,000 units with ``caution`` 0, load
+       steps to 3,000. The first maximum grant drained the backlog, so the
+       epoch ended two readings past the threshold and the plan took the
+       weighted PI instead of a snap, raised ``caution`` and crept up over
+       epochs of doubling length: 42 DBA cycles.
+     - high
+     - A probe also snaps when its epoch's rate needs a grant more than a
+       quarter above the estimate, whatever its length, and only a probe
+       that found neither raises ``caution``.
+     - the model's hand-worked cases "short probe that found a rise snaps"
+       and "short probe below a quarter's rise takes the PI"; the level sweep
+       of ``make model-check`` (worst step 29 DBA cycles)
+   * - E2
+     - ``caution`` never falls, and a step from 20% to 80% of a 10,000 unit
+       maximum settles in 14, 22, 53 and 46 DBA cycles at ``caution`` 0 to
+       3, because the grant stays at the old rate for ``K + 1`` cycles and
+       the backlog then drains at the maximum less the rate.
+     - high
+     - None in the update. Letting ``caution`` fall at each rise took the
+       idle words of the whole-SDU on-off case from about 10% to 18%,
+       because every switch on then costs a false probe again. The trade is
+       stated in the specification and the slower step of a cautious T-CONT
+       stands in the known issues.
+     - ``pi_loop.sdu_*`` cases of ``make model-check`` (steps at 2,000 words
+       and 4,000 bytes listed as known failures)
+   * - E3
+     - DBA cycle of ``L`` of 2 to 8 frames. The opening at frame ``m``
+       reads lists ``m - L - 1`` to ``m - 2``, so the first reading at the
+       probe's grant is ``K + 1`` and the step's own reading carries idle
+       from before the step. At ``L = 8`` a step from 2,000 to 5,000 took
+       31 DBA cycles and one to 8,000 took 32.
+     - medium
+     - None. The loop model, the settling rows and the README's figures use a
+       loop delay of two whole DBA cycles, which this frame-level timing
+       does not follow; the difference stands in the known issues.
+     - not yet covered
+   * - E4
+     - Settled at 8,000, load falls to 6,500 or 7,000. Only a fall below
+       three quarters of the estimate snaps, so these took 43 and 35 DBA
+       cycles by the plain update.
+     - medium
+     - None. A band of one sixteenth made single readings of frames that
+       received only small SDUs snap too low, and the whole-SDU steps and
+       idle cases got worse. Falls of less than a quarter follow the plain
+       update; this stands in the known issues.
+     - not yet covered
+   * - E5
+     - ``epoch_count`` saturates at 31, so an epoch longer than that keeps a
+       moving mean weighted to its last readings. A queue of 200,000 units
+       stepped from 2,000 to 8,000 at ``caution`` 3 snapped 8.6% high and
+       took 98 DBA cycles.
+     - medium
+     - None. The specification states that the mean of a longer epoch
+       weighs its last 31 readings.
+     - not yet covered
+   * - E6
+     - A T-CONT probing at its maximum when a forecast, low-power or rescale
+       hold begins kept its demand at the maximum for the whole hold, mostly
+       as idle words.
+     - medium
+     - A freeze or hold of a probing T-CONT grants its estimate and keeps
+       the epoch open.
+     - the model's cases "freeze during a probe grants the estimate" and
+       "hold during a probe grants the estimate"; the model's
+       ``test_estimator_holds_through_low_power``
+   * - E7
+     - A non-reporting T-CONT with ``lo = 0`` on a port that does not poll
+       starts with demand 0 and is never granted.
+     - low
+     - None: the same held before this redesign. Such a T-CONT needs its
+       port's poll grants, as the specification says.
+     - the estimate pass's poll rule in every top-level row with polling
