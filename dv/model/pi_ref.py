@@ -1,21 +1,23 @@
 """PI lane arithmetic, bit-exact reference."""
 
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
+from typing import NamedTuple
 
 UNIT_MAX = 65535
 INTEGRAL_FRAC = 8
 SETPOINT_FRAC = 12
 GAIN_FRAC = 12
+GAIN_CAP = 1 << GAIN_FRAC
 ERROR_W = 24
-ERROR_MAX = (1 << (ERROR_W - 1)) - 1
-CLIMB_MAX = 2
-BOOST_SHIFT = 3
-SETTLE_NONE = 0
-SETTLE_DUE = 1
-SETTLE_FIRST = 2
-SETTLE_SECOND = 3
+MEAN_W = 16
+COUNT_MAX = 31
+CAUTION_MAX = 3
 # One XGEM header in grant units: XGS-PON words, GPON bytes
 HEADER_UNITS = (2, 5)
+
+# Cases of the update in the order they are tried, and what each can do
+CASES = ("freeze", "hold", "full", "epoch", "low", "plain")
+ACTIONS = ("held", "probe", "snap", "pi")
 
 
 def recip(n):
@@ -33,39 +35,33 @@ def wrap_signed(x, width):
 
 
 @dataclass
-class LaneIn:
-    init: bool
-    update: bool
-    freeze: bool
-    gsum: int
-    isum: int
-    count: int
-    fixed_size: int
-    fixed_interval: int
-    assured: int
-    maximum: int
-    scale: int
-    idle_setpoint: int
-    saturation_setpoint: int
-    kp: int
-    ki: int
-    integral: int
-    demand: int
-    climb: int = 0
-    settle: int = 0
-    header: int = HEADER_UNITS[0]
+class PiState:
+    """The PI fields of one T-CONT state entry."""
+    integral: int = 0
+    demand: int = 0
+    epoch_mean: int = 0
+    epoch_count: int = 0
+    low: int = 0
+    probe: int = 0
+    caution: int = 0
+    fresh: int = 0
+
+    @classmethod
+    def initial(cls, lo):
+        """The fields as state initialization leaves them."""
+        return cls(integral=lo << INTEGRAL_FRAC, demand=lo)
 
 
-@dataclass
-class LaneOut:
-    integral: int
-    demand: int
-    assured_scaled: int
-    lo: int
-    hi: int
-    branch: str = "pass"
-    climb: int = 0
-    settle: int = 0
+class Case(NamedTuple):
+    """The case of the update table taken, what it did and, for the PI, its branch.
+
+    `action` is held, probe (demand to hi), snap or pi. `branch` is inside,
+    above or below with _integrate appended when the integral moved, and
+    empty unless the action is pi.
+    """
+    name: str
+    action: str
+    branch: str = ""
 
 
 def figures(fixed_size, fixed_interval, assured, maximum, scale):
@@ -84,102 +80,208 @@ def averages(gsum, isum, count):
     return received, idle
 
 
-def pi_step(integral, lo, hi, error, kp, ki):
-    """Return the (integral, demand, branch) of the plain PI with error `error`."""
+def estimate(integral):
+    """The grant estimate E."""
+    return integral >> INTEGRAL_FRAC
+
+
+def target(rate, idle_setpoint, header):
+    """T(x), the grant that carries the data rate x with the setpoint's share and the allowance
+    idle."""
+    return rate + ((idle_setpoint * rate) >> SETPOINT_FRAC) + header + 1
+
+
+def threshold(caution, fresh):
+    """K, the fully used readings in a row that start a probe."""
+    return 2 << (max(caution - 2, 0) if fresh else caution)
+
+
+def mean_step(mean, count, rate):
+    """Return the new (epoch_mean, epoch_count) after one reading of `rate`."""
+    count = min(count + 1, COUNT_MAX)
+    return mean + (((rate - mean) * recip(count)) >> 16), count
+
+
+def fully_used(state, idle, header):
+    """No idle, or an idle pad of at most one header while an epoch is open."""
+    epoch_open = state.epoch_count > 0 and not state.low
+    return idle == 0 or (idle <= header and epoch_open)
+
+
+def idle_error(integral, rate, idle_setpoint, header):
+    """e, the error of a grant of E that carried the data rate `rate`, signed 24 bits."""
+    grant = estimate(integral)
+    raw = ((idle_setpoint * grant) >> SETPOINT_FRAC) + header + 1 - (grant - rate)
+    return wrap_signed(raw, ERROR_W)
+
+
+def held(state, lo, hi):
+    """Demand and integral put inside [lo, hi], every other field kept."""
+    return replace(state, integral=clamp(state.integral, lo << INTEGRAL_FRAC, hi << INTEGRAL_FRAC),
+                   demand=clamp(state.demand, lo, hi))
+
+
+def snapped(state, rate, lo, hi, idle_setpoint, header):
+    """Demand and integral set to the target grant of `rate`."""
+    demand = clamp(target(rate, idle_setpoint, header), lo, hi)
+    return replace(state, integral=demand << INTEGRAL_FRAC, demand=demand)
+
+
+def pi_step(state, rate, weight, lo, hi, idle_setpoint, kp, ki, header):
+    """Return the state after the PI with the rate `rate` and the weight `weight`, and its
+    branch."""
     lo_integral = lo << INTEGRAL_FRAC
     hi_integral = hi << INTEGRAL_FRAC
-    proportional = (kp * error) >> GAIN_FRAC
-    control = proportional + (integral >> INTEGRAL_FRAC)
-    new_demand = clamp(control, lo, hi)
+    grant = estimate(state.integral)
+    error = idle_error(state.integral, rate, idle_setpoint, header)
+    kp_weighted = min(weight * kp, GAIN_CAP)
+    ki_weighted = min(weight * ki, GAIN_CAP)
+    control = ((kp_weighted * error) >> GAIN_FRAC) + grant
+    demand = clamp(control, lo, hi)
 
-    integrate = (lo <= control <= hi) or (control > hi and error < 0) \
-        or (control < lo and error > 0)
     if control > hi:
         branch = "above"
     elif control < lo:
         branch = "below"
     else:
         branch = "inside"
-    if integrate:
-        increment = (ki * error) >> (GAIN_FRAC - INTEGRAL_FRAC)
-        new_integral = clamp(integral + increment, lo_integral, hi_integral)
+    integrates = branch == "inside" or (branch == "above" and error < 0) \
+        or (branch == "below" and error > 0)
+    if integrates:
+        increment = (ki_weighted * error) >> (GAIN_FRAC - INTEGRAL_FRAC)
+        integral = clamp(state.integral + increment, lo_integral, hi_integral)
         branch += "_integrate"
     else:
-        new_integral = clamp(integral, lo_integral, hi_integral)
-    return new_integral, new_demand, branch
+        integral = clamp(state.integral, lo_integral, hi_integral)
+    return replace(state, integral=integral, demand=demand), branch
 
 
-def settle_step(settle):
-    """Return the settle state after an update that skips its observation."""
-    return {SETTLE_FIRST: SETTLE_DUE, SETTLE_SECOND: SETTLE_NONE}.get(settle, settle)
-
-
-def pi_update(integral, demand, lo, hi, received, idle, freeze,
-              idle_setpoint, saturation_setpoint, kp, ki, climb=0, settle=0,
+def pi_update(state, lo, hi, received, idle, freeze, idle_setpoint, kp, ki,
               header=HEADER_UNITS[0]):
-    """Return the new (integral, demand, climb, settle, branch) of one PI update.
+    """Return the new PiState of one PI update and the Case taken.
 
-    `header` is one XGEM header of the variant (HEADER_UNITS); the idle
-    allowance is one unit more.
+    `received` and `idle` are G and I of the closed observation entry,
+    `freeze` is set when the entry is invalid or a hold of Forecasts, low
+    power or a rate change applies, and `header` is H of the variant and
+    rate. The state passed in is not changed.
     """
-    allowance = header + 1
-    lo_integral = lo << INTEGRAL_FRAC
-    hi_integral = hi << INTEGRAL_FRAC
-    held = clamp(integral, lo_integral, hi_integral), clamp(demand, lo, hi)
+    # Freeze and hold keep every field
+    if freeze:
+        return held(state, lo, hi), Case("freeze", "held")
+    if received == 0:
+        return held(state, lo, hi), Case("hold", "held")
 
-    # Freeze or hold keeps the climb and steps the settle
-    if freeze or received == 0:
-        return (*held, climb, settle_step(settle), "freeze" if freeze else "hold")
+    rate = received - idle
+    grant = estimate(state.integral)
+    limit = threshold(state.caution, state.fresh)
 
-    # Skip the observation of a grant decided before a snap
-    if settle in (SETTLE_FIRST, SETTLE_SECOND):
-        return (*held, 0, settle_step(settle), "settle")
+    # Fully used: count it in the epoch and probe from the threshold on
+    if fully_used(state, idle, header):
+        new = replace(state, epoch_count=0, low=0) if state.low else replace(state)
+        new.epoch_mean, new.epoch_count = mean_step(new.epoch_mean, new.epoch_count, rate)
+        if state.probe or new.epoch_count >= limit:
+            new = held(new, lo, hi)
+            new.probe = 1
+            new.demand = hi
+            return new, Case("full", "probe")
+        return held(new, lo, hi), Case("full", "held")
 
-    idle_error = wrap_signed(((idle_setpoint * received) >> SETPOINT_FRAC) + allowance - idle,
-                             ERROR_W)
+    # End of an epoch: snap after a long probe, otherwise the PI weighted by the readings
+    if state.epoch_count > 0 and not state.low:
+        mean, count = mean_step(state.epoch_mean, state.epoch_count, rate)
+        if state.probe and count > limit + 2:
+            new = snapped(state, mean, lo, hi, idle_setpoint, header)
+            new.fresh = 1
+            case = Case("epoch", "snap")
+        else:
+            new, branch = pi_step(state, mean, count, lo, hi, idle_setpoint, kp, ki, header)
+            if state.probe:
+                new.caution = min(state.caution + 1, CAUTION_MAX)
+            new.fresh = 0
+            case = Case("epoch", "pi", branch)
+        new.probe = 0
+        new.epoch_count = 0
+        new.epoch_mean = 0
+        return new, case
 
-    # Fully used grants: the first takes the plain PI, the rest the boosted error
-    if idle == 0:
-        if climb == 0:
-            new_integral, new_demand, branch = pi_step(integral, lo, hi, idle_error, kp, ki)
-            return new_integral, new_demand, 1, SETTLE_NONE, branch + "_full"
-        error = (saturation_setpoint * received) >> SETPOINT_FRAC
-        error = min(error << (BOOST_SHIFT * min(climb, CLIMB_MAX)), ERROR_MAX)
-        new_integral, new_demand, branch = pi_step(integral, lo, hi, error, kp, ki)
-        return new_integral, new_demand, CLIMB_MAX, SETTLE_NONE, \
-            branch + f"_boost{min(climb, CLIMB_MAX)}"
+    # Low reading: the second in a row snaps to their mean
+    if 4 * rate < 3 * grant:
+        new = replace(state) if state.low else replace(state, epoch_count=0, epoch_mean=0, low=1)
+        new.epoch_mean, new.epoch_count = mean_step(new.epoch_mean, new.epoch_count, rate)
+        if new.epoch_count == 2:
+            new = snapped(new, new.epoch_mean, lo, hi, idle_setpoint, header)
+            new.low = 0
+            new.epoch_count = 0
+            new.epoch_mean = 0
+            return new, Case("low", "snap")
+        new, branch = pi_step(new, rate, 1, lo, hi, idle_setpoint, kp, ki, header)
+        return new, Case("low", "pi", branch)
 
-    # Hold a padded allocation end during a climb
-    if idle <= header and climb:
-        return (*held, climb, SETTLE_NONE, "pad")
+    # Plain
+    new = replace(state, low=0, epoch_count=0, epoch_mean=0)
+    new, branch = pi_step(new, rate, 1, lo, hi, idle_setpoint, kp, ki, header)
+    return new, Case("plain", "pi", branch)
 
-    # Snap to the data rate after a climb, and once more after its hold
-    if idle > header and (climb or settle == SETTLE_DUE):
-        rate = received - idle
-        new_demand = clamp(rate + ((idle_setpoint * rate) >> SETPOINT_FRAC) + allowance, lo, hi)
-        if climb:
-            return new_demand << INTEGRAL_FRAC, new_demand, 0, SETTLE_FIRST, "snap"
-        return new_demand << INTEGRAL_FRAC, new_demand, 0, SETTLE_SECOND, "snap2"
 
-    # Plain PI towards the idle setpoint plus the allowance
-    new_integral, new_demand, branch = pi_step(integral, lo, hi, idle_error, kp, ki)
-    return new_integral, new_demand, 0, SETTLE_NONE, branch
+@dataclass
+class LaneIn:
+    init: bool
+    update: bool
+    freeze: bool
+    gsum: int
+    isum: int
+    count: int
+    fixed_size: int
+    fixed_interval: int
+    assured: int
+    maximum: int
+    scale: int
+    idle_setpoint: int
+    kp: int
+    ki: int
+    integral: int
+    demand: int
+    epoch_mean: int = 0
+    epoch_count: int = 0
+    low: int = 0
+    probe: int = 0
+    caution: int = 0
+    fresh: int = 0
+    header: int = HEADER_UNITS[0]
+
+
+@dataclass
+class LaneOut:
+    integral: int
+    demand: int
+    assured_scaled: int
+    lo: int
+    hi: int
+    epoch_mean: int = 0
+    epoch_count: int = 0
+    low: int = 0
+    probe: int = 0
+    caution: int = 0
+    fresh: int = 0
+    case: Case = Case("pass", "")
 
 
 def lane(x: LaneIn) -> LaneOut:
-    """One T-CONT through the PI lane."""
+    """One T-CONT through the PI lane: initialization, then the update."""
     _, assured_scaled, lo, hi = figures(x.fixed_size, x.fixed_interval,
                                         x.assured, x.maximum, x.scale)
-    integral, demand, climb, settle = x.integral, x.demand, x.climb, x.settle
-    branch = "pass"
+    state = PiState(integral=x.integral, demand=x.demand, epoch_mean=x.epoch_mean,
+                    epoch_count=x.epoch_count, low=x.low, probe=x.probe, caution=x.caution,
+                    fresh=x.fresh)
+    case = Case("pass", "")
     if x.init:
-        integral, demand, climb, settle = lo << INTEGRAL_FRAC, lo, 0, 0
+        state = PiState.initial(lo)
     if x.update:
         received, idle = averages(x.gsum, x.isum, x.count)
-        integral, demand, climb, settle, branch = pi_update(
-            integral, demand, lo, hi, received, idle, x.freeze, x.idle_setpoint,
-            x.saturation_setpoint, x.kp, x.ki, climb, settle, x.header)
+        state, case = pi_update(state, lo, hi, received, idle, x.freeze, x.idle_setpoint,
+                                x.kp, x.ki, x.header)
     # The lane's As output is a unit field, saturated like every other figure
-    return LaneOut(integral=integral, demand=demand,
+    return LaneOut(integral=state.integral, demand=state.demand,
                    assured_scaled=min(assured_scaled, UNIT_MAX), lo=lo, hi=hi,
-                   branch=branch, climb=climb, settle=settle)
+                   epoch_mean=state.epoch_mean, epoch_count=state.epoch_count, low=state.low,
+                   probe=state.probe, caution=state.caution, fresh=state.fresh, case=case)

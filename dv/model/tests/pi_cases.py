@@ -1,0 +1,244 @@
+"""PI update cases worked out by hand from the specification."""
+
+from dataclasses import dataclass, field
+
+# Recommended settings, XGS-PON header: Sidle = 1/32, Kp = Ki = 1/16, H = 2, A = 3
+REC = dict(idle_setpoint=0x0080, kp=0x0100, ki=0x0100, header=2)
+FIELDS = ("integral", "demand", "epoch_mean", "epoch_count", "low", "probe", "caution", "fresh")
+
+
+@dataclass
+class PiCase:
+    """One update: the PI fields before, the observation as raw sums (data, idle, frames),
+    and the fields after with the case name and action."""
+    title: str
+    before: dict
+    lo: int
+    hi: int
+    observation: tuple
+    after: dict
+    case: tuple
+    freeze: int = 0
+    settings: dict = field(default_factory=lambda: dict(REC))
+
+    def state_before(self):
+        return {name: self.before.get(name, 0) for name in FIELDS}
+
+    def state_after(self):
+        before = self.state_before()
+        return {name: self.after.get(name, before[name]) for name in FIELDS}
+
+
+def _settings(**changes):
+    return {**REC, **changes}
+
+
+CLEARED = dict(epoch_mean=0, epoch_count=0, probe=0)
+CASES = []
+
+
+def case(*args, **kwargs):
+    CASES.append(PiCase(*args, **kwargs))
+
+
+# Freeze and hold put demand and integral inside [lo, hi] and keep every other field
+OPEN = dict(epoch_mean=700, epoch_count=3, low=0, probe=1, caution=2, fresh=1)
+case("freeze below lo", dict(integral=50 << 8, demand=50, **OPEN), 100, 1000, (400, 0, 1),
+     dict(integral=100 << 8, demand=100), ("freeze", "held"), freeze=1)
+case("freeze above hi", dict(integral=2000 << 8, demand=2000, **OPEN), 100, 1000, (400, 200, 1),
+     dict(integral=1000 << 8, demand=1000), ("freeze", "held"), freeze=1)
+LOW_RUN = dict(epoch_mean=900, epoch_count=2, low=1, probe=0, caution=3, fresh=0)
+case("hold, no units", dict(integral=2000 << 8, demand=2000, **LOW_RUN), 100, 1000, (0, 0, 1),
+     dict(integral=1000 << 8, demand=1000), ("hold", "held"))
+case("hold, frame count 0", dict(integral=2000 << 8, demand=2000, **LOW_RUN), 100, 1000,
+     (400, 200, 0), dict(integral=1000 << 8, demand=1000), ("hold", "held"))
+
+# Full: D = 1000 opens an epoch, n = 1 sets the mean, K = 2 not reached
+case("full opens an epoch", dict(integral=1000 << 8, demand=1000), 100, 5000, (1000, 0, 1),
+     dict(epoch_mean=1000, epoch_count=1), ("full", "held"))
+# G = 4000 x 16384 >> 16 = 1000 over four frames
+case("full over four frames", dict(integral=1000 << 8, demand=1000), 100, 5000, (4000, 0, 4),
+     dict(epoch_mean=1000, epoch_count=1), ("full", "held"))
+# held clamps the demand and the integral into [lo, hi]
+case("full held clamps", dict(integral=6000 << 8, demand=6000), 100, 5000, (1000, 0, 1),
+     dict(integral=5000 << 8, demand=5000, epoch_mean=1000, epoch_count=1), ("full", "held"))
+# I = H inside an epoch is a pad: D = 998, mean 1000 + (-2 x 32768 >> 16) = 999, n = 2 = K
+case("pad inside an epoch probes", dict(integral=1000 << 8, demand=1000, epoch_mean=1000,
+                                        epoch_count=1), 100, 5000, (998, 2, 1),
+     dict(demand=5000, probe=1, epoch_mean=999, epoch_count=2), ("full", "probe"))
+# GPON pad of 5: D = 995, 1000 + floor(-5 x 32768 / 65536) = 1000 - 3 = 997
+case("GPON pad inside an epoch", dict(integral=1000 << 8, demand=1000, epoch_mean=1000,
+                                      epoch_count=1), 100, 5000, (995, 5, 1),
+     dict(demand=5000, probe=1, epoch_mean=997, epoch_count=2), ("full", "probe"),
+     settings=_settings(header=5))
+
+# Thresholds: D = 1004 against a mean of 1000; K = 2 << caution, or 2 << max(caution - 2, 0)
+# with fresh. Means: n = 2 +2, n = 3 and 4 +1, n = 7, 8, 15 and 16 +0
+BASE = dict(integral=1000 << 8, demand=1000, epoch_mean=1000)
+for caution, fresh, count, mean, probes in (
+        (0, 0, 1, 1002, True), (1, 0, 2, 1001, False), (1, 0, 3, 1001, True),
+        (2, 0, 6, 1000, False), (2, 0, 7, 1000, True), (3, 0, 14, 1000, False),
+        (3, 0, 15, 1000, True), (3, 1, 2, 1001, False), (3, 1, 3, 1001, True),
+        (2, 1, 1, 1002, True), (1, 1, 1, 1002, True), (0, 1, 1, 1002, True)):
+    after = dict(epoch_mean=mean, epoch_count=count + 1)
+    if probes:
+        after.update(probe=1, demand=5000)
+    case(f"threshold caution {caution} fresh {fresh} reading {count + 1}",
+         dict(BASE, epoch_count=count, caution=caution, fresh=fresh), 100, 5000, (1004, 0, 1),
+         after, ("full", "probe" if probes else "held"))
+case("first reading of an epoch", dict(integral=1000 << 8, demand=1000), 100, 5000,
+     (1004, 0, 1), dict(epoch_mean=1004, epoch_count=1), ("full", "held"))
+# A probe keeps granting hi below its threshold; the integral is held, clamped to hi << 8
+case("probe continues", dict(integral=6000 << 8, demand=5000, epoch_mean=1000, epoch_count=1,
+                             probe=1, caution=3), 100, 5000, (1004, 0, 1),
+     dict(integral=5000 << 8, epoch_mean=1002, epoch_count=2), ("full", "probe"))
+# epoch_count saturates at 31: n = 31, RECIP[31] = 2114, 310 x 2114 >> 16 = 9
+case("full at 31 readings", dict(integral=2000 << 8, demand=5000, epoch_mean=2000,
+                                 epoch_count=31, probe=1), 100, 5000, (2310, 0, 1),
+     dict(epoch_mean=2009), ("full", "probe"))
+
+# Epoch ending a long probe: G = 5000, I = 3000, D = 2000; n = 5, 500 x 13107 >> 16 = 99,
+# r = 1599 and n > K + 2 = 4: T(1599) = 1599 + (128 x 1599 >> 12) + 3 = 1599 + 49 + 3 = 1651
+PROBED = dict(integral=1000 << 8, demand=5000, epoch_mean=1500, epoch_count=4, probe=1)
+case("probe snap", PROBED, 100, 5000, (2000, 3000, 1),
+     dict(integral=1651 << 8, demand=1651, fresh=1, **CLEARED), ("epoch", "snap"))
+case("GPON probe snap", PROBED, 100, 5000, (2000, 3000, 1),
+     dict(integral=1654 << 8, demand=1654, fresh=1, **CLEARED), ("epoch", "snap"),
+     settings=_settings(header=5))
+case("probe snap clamps to hi", PROBED, 100, 1600, (2000, 3000, 1),
+     dict(integral=1600 << 8, demand=1600, fresh=1, **CLEARED), ("epoch", "snap"))
+case("probe snap clamps to lo", PROBED, 1700, 5000, (2000, 3000, 1),
+     dict(integral=1700 << 8, demand=1700, fresh=1, **CLEARED), ("epoch", "snap"))
+# caution 3 with fresh: K = 4, n = 7 > 6; 500 x 9362 >> 16 = 71, r = 1571, T = 1571 + 49 + 3
+case("fresh probe snap keeps caution", dict(PROBED, epoch_count=6, caution=3, fresh=1), 100, 5000,
+     (2000, 3000, 1), dict(integral=1623 << 8, demand=1623, **CLEARED), ("epoch", "snap"))
+
+# Epoch ending a short probe: D = 1200 = r, n = 4 = K + 2, no snap. E = 1000,
+# e = (128 x 1000 >> 12) + 3 - (1000 - 1200) = 31 + 3 + 200 = 234, Kpn = Kin = 1024,
+# P = 239616 >> 12 = 58, u = 1058, integral += 239616 >> 4 = 14976
+SHORT = dict(integral=1000 << 8, demand=5000, epoch_mean=1200, epoch_count=3, probe=1)
+case("short probe raises caution", SHORT, 100, 5000, (1200, 3800, 1),
+     dict(integral=256000 + 14976, demand=1058, caution=1, **CLEARED),
+     ("epoch", "pi", "inside_integrate"))
+# caution 3 stays 3: K = 16, n = 18 = K + 2; Kpn = min(18 x 256, 4096) = 4096, P = 234,
+# integral += 4096 x 234 >> 4 = 59904
+case("short probe at caution 3", dict(SHORT, epoch_count=17, caution=3), 100, 5000,
+     (1200, 3800, 1), dict(integral=256000 + 59904, demand=1234, **CLEARED),
+     ("epoch", "pi", "inside_integrate"))
+# fresh, caution 3: K = 4, n = 6 = K + 2; Kpn = 1536, P = 359424 >> 12 = 87, += 22464
+case("short probe clears fresh", dict(SHORT, epoch_count=5, caution=3, fresh=1), 100, 5000,
+     (1200, 3800, 1), dict(integral=256000 + 22464, demand=1087, fresh=0, **CLEARED),
+     ("epoch", "pi", "inside_integrate"))
+
+# Epoch without a probe: D = 940, n = 3, 60 x 21845 >> 16 = 19, r = 899;
+# e = 31 + 3 - (1000 - 899) = -67, Kpn = Kin = 768, P = floor(-51456 / 4096) = -13, u = 987,
+# integral += -51456 >> 4 = -3216; caution kept, fresh cleared
+case("epoch weight 3", dict(integral=1000 << 8, demand=1000, epoch_mean=880, epoch_count=2,
+                            caution=1, fresh=1), 100, 5000, (940, 100, 1),
+     dict(integral=256000 - 3216, demand=987, fresh=0, **CLEARED),
+     ("epoch", "pi", "inside_integrate"))
+# I = H + 1 ends an epoch: D = 997, n = 2, 1000 + floor(-3 x 32768 / 65536) = 998;
+# e = 31 + 3 - 2 = 32, Kpn = 512, P = 4, integral += 16384 >> 4 = 1024
+case("idle of one header and one unit ends the epoch",
+     dict(integral=1000 << 8, demand=1000, epoch_mean=1000, epoch_count=1), 100, 5000,
+     (997, 3, 1), dict(integral=256000 + 1024, demand=1004, **CLEARED),
+     ("epoch", "pi", "inside_integrate"))
+# n at 31 with Kp = Ki = 1/64: D = 2310, r = 2009; e = 62 + 3 + 9 = 74, Kpn = 31 x 64 = 1984,
+# P = 146816 >> 12 = 35, u = 2035, integral += 146816 >> 4 = 9176
+case("epoch weight 31", dict(integral=2000 << 8, demand=2000, epoch_mean=2000, epoch_count=31),
+     100, 5000, (2310, 100, 1), dict(integral=512000 + 9176, demand=2035, **CLEARED),
+     ("epoch", "pi", "inside_integrate"), settings=_settings(kp=0x0040, ki=0x0040))
+
+# Weighted gains capped at 4096: D = 3000 = r, n = 5, E = 3000, e = 93 + 3 = 96
+EVEN = dict(integral=3000 << 8, demand=3000, epoch_mean=3000, epoch_count=4)
+# Kpn = min(5 x 1024, 4096) = 4096, P = 96; Kin = 5 x 768 = 3840, += 368640 >> 4 = 23040
+case("Kpn capped", EVEN, 100, 5000, (3000, 200, 1),
+     dict(integral=768000 + 23040, demand=3096, **CLEARED), ("epoch", "pi", "inside_integrate"),
+     settings=_settings(kp=0x0400, ki=0x0300))
+# Kpn = 3840, P = 368640 >> 12 = 90; Kin = 4096, += 24576
+case("Kin capped", EVEN, 100, 5000, (3000, 200, 1),
+     dict(integral=768000 + 24576, demand=3090, **CLEARED), ("epoch", "pi", "inside_integrate"),
+     settings=_settings(kp=0x0300, ki=0x0400))
+# weight 1 caps a gain above 1.0 as well
+case("gains above one capped at weight 1", dict(integral=3000 << 8, demand=3000), 100, 5000,
+     (3000, 200, 1), dict(integral=768000 + 24576, demand=3096), ("plain", "pi", "inside_integrate"),
+     settings=_settings(kp=0x2000, ki=0x2000))
+
+# Low: E = 2000, D = 1200, 4800 < 6000. e = 62 + 3 - 800 = -735, P = floor(-188160 / 4096)
+# = -46, u = 1954, integral += -188160 >> 4 = -11760
+case("first low reading", dict(integral=2000 << 8, demand=2000, epoch_mean=777), 100, 5000,
+     (1200, 800, 1), dict(integral=512000 - 11760, demand=1954, low=1, epoch_count=1,
+                          epoch_mean=1200), ("low", "pi", "inside_integrate"))
+# 4 x 1499 = 5996 < 6000: low; e = -436, P = -28, integral += -6976
+case("low just below three quarters", dict(integral=2000 << 8, demand=2000), 100, 5000,
+     (1499, 501, 1), dict(integral=512000 - 6976, demand=1972, low=1, epoch_count=1,
+                          epoch_mean=1499), ("low", "pi", "inside_integrate"))
+# 4 x 1500 = 6000 is not below: plain, e = -435, P = -28, integral += -6960
+case("three quarters is not low", dict(integral=2000 << 8, demand=2000), 100, 5000,
+     (1500, 500, 1), dict(integral=512000 - 6960, demand=1972), ("plain", "pi", "inside_integrate"))
+# Second low: E = 500240 >> 8 = 1954, D = 1100; n = 2, 1200 + (-100 x 32768 >> 16) = 1150,
+# T(1150) = 1150 + 35 + 3 = 1188
+AFTER_LOW = dict(integral=500240, demand=1954, low=1, epoch_count=1, epoch_mean=1200)
+case("second low reading snaps", AFTER_LOW, 100, 5000, (1100, 854, 1),
+     dict(integral=1188 << 8, demand=1188, low=0, **CLEARED), ("low", "snap"))
+case("GPON second low reading snaps", AFTER_LOW, 100, 5000, (1100, 854, 1),
+     dict(integral=1191 << 8, demand=1191, low=0, **CLEARED), ("low", "snap"),
+     settings=_settings(header=5))
+# A low run ended by a reading that is not low: plain, e = 65 - 100 = -35, P = -3, += -560
+LOW_ONE = dict(integral=2000 << 8, demand=2000, low=1, epoch_count=1, epoch_mean=1200)
+case("low run then plain", LOW_ONE, 100, 5000, (1900, 100, 1),
+     dict(integral=512000 - 560, demand=1997, low=0, **CLEARED), ("plain", "pi", "inside_integrate"))
+# A fully used reading after a low run opens an epoch: D = 2000, n = 1
+case("low run then full", LOW_ONE, 100, 5000, (2000, 0, 1),
+     dict(low=0, epoch_count=1, epoch_mean=2000), ("full", "held"))
+# A pad in a low run is no pad: plain, e = 65 - 2 = 63, P = 3, += 1008
+case("pad in a low run is plain", LOW_ONE, 100, 5000, (1998, 2, 1),
+     dict(integral=512000 + 1008, demand=2003, low=0, **CLEARED), ("plain", "pi", "inside_integrate"))
+
+# Plain: E = 7500, D = 7400, e = 234 + 3 - 100 = 137, P = 8, integral += 2192
+PLAIN = dict(integral=7500 << 8, demand=7500)
+case("plain", PLAIN, 500, 10000, (7400, 600, 1), dict(integral=1920000 + 2192, demand=7508),
+     ("plain", "pi", "inside_integrate"))
+# GPON: e = 234 + 6 - 100 = 140, P = 8, += 2240
+case("GPON plain", PLAIN, 500, 10000, (7400, 600, 1), dict(integral=1920000 + 2240, demand=7508),
+     ("plain", "pi", "inside_integrate"), settings=_settings(header=5))
+# A pad with no epoch open reads as an empty queue: the same error, e does not take I
+case("pad outside an epoch is plain", PLAIN, 500, 10000, (7400, 2, 1),
+     dict(integral=1920000 + 2192, demand=7508), ("plain", "pi", "inside_integrate"))
+
+# Clamps and integration
+# E = 1000, D = 1000, e = 34, P = 2, u = 1002 > hi with e > 0: no integration
+case("above hi, e > 0 holds the integral", dict(integral=1000 << 8, demand=1000), 100, 1000,
+     (1000, 100, 1), dict(demand=1000), ("plain", "pi", "above"))
+# E = 1200 > hi, D = 900 (3600 is not below 3600), e = 37 + 3 - 300 = -260, P = -17,
+# u = 1183 > hi with e < 0: integral += 4096 x -260 >> 4 = -66560
+case("above hi, e < 0 integrates", dict(integral=1200 << 8, demand=1000), 100, 1000,
+     (900, 300, 1), dict(integral=307200 - 66560, demand=1000),
+     ("plain", "pi", "above_integrate"), settings=_settings(ki=0x1000))
+# E = 900 < lo, D = 1100, e = 28 + 3 + 200 = 231, P = 14, u = 914 < lo with e > 0:
+# integral += 4096 x 231 >> 4 = 59136
+case("below lo, e > 0 integrates", dict(integral=900 << 8, demand=1000), 1000, 5000,
+     (1100, 100, 1), dict(integral=230400 + 59136, demand=1000),
+     ("plain", "pi", "below_integrate"), settings=_settings(ki=0x1000))
+# E = 1010, D = 800, e = 31 + 3 - 210 = -176, P = -11, u = 999 < lo with e < 0: held
+case("below lo, e < 0 holds the integral", dict(integral=1010 << 8, demand=1010), 1000, 5000,
+     (800, 100, 1), dict(demand=1000), ("plain", "pi", "below"))
+# Kp = 0: u = E = 999 inside, integral 255744 + 8704 clamped to hi << 8
+case("integral clamped to hi", dict(integral=999 << 8, demand=999), 100, 1000, (999, 100, 1),
+     dict(integral=1000 << 8), ("plain", "pi", "inside_integrate"),
+     settings=_settings(kp=0, ki=0x1000))
+# Kp = 0: E = 1001, D = 900, e = -67, integral 256256 - 17152 clamped to lo << 8
+case("integral clamped to lo", dict(integral=1001 << 8, demand=1001), 1000, 5000, (900, 100, 1),
+     dict(integral=1000 << 8), ("plain", "pi", "inside_integrate"),
+     settings=_settings(kp=0, ki=0x1000))
+
+# Error at its extremes: 24 bits hold it. Largest: Sidle = 0xFFFF, E = 65535, D = 65532,
+# e = (65535 x 65535 >> 12) + 3 - 3 = 1048544, Kpn capped at 4096: u far above hi
+TOP = dict(integral=65535 << 8, demand=65535)
+case("largest error", TOP, 0, 65535, (65532, 3, 1), dict(), ("plain", "pi", "above"),
+     settings=_settings(idle_setpoint=0xFFFF, kp=0xFFFF, ki=0))
+# Smallest: Sidle = 0, E = 65535, D = 0 (low), e = 3 - 65535 = -65532, P = -65532, u = 3,
+# integral += 4096 x -65532 >> 4 = -16776192, leaving 768
+case("smallest error", TOP, 0, 65535, (0, 65535, 1),
+     dict(integral=768, demand=3, low=1, epoch_count=1, epoch_mean=0),
+     ("low", "pi", "inside_integrate"), settings=_settings(idle_setpoint=0, kp=0x1000, ki=0x1000))
