@@ -4,7 +4,9 @@ UNIT_MAX = 0xFFFF
 OBS_MAX = (1 << 20) - 1
 FRAME_COUNT_MAX = 31
 ERROR_MAX = (1 << 23) - 1
-CLIMB_MAX = 2
+COUNT_MAX = 31
+CAUTION_MAX = 3
+GAIN_ONE = 1 << 12
 XGS_HEADER = 2
 
 
@@ -30,73 +32,101 @@ def figures(sla, assured_scale):
     return fixed_rate, assured_scaled, low, high
 
 
-def _pi_terms(integral, low, high, error, kp, ki):
-    """Return the (integral, demand) of the plain PI with error `error`."""
-    proportional = (kp * error) >> 12
-    output = proportional + (integral >> 8)
-    new_demand = clamp(output, low, high)
-    integrates = (low <= output <= high) or (output > high and error < 0) or (output < low and error > 0)
-    if integrates:
-        new_integral = clamp(integral + ((ki * error) >> 4), low << 8, high << 8)
-    else:
-        new_integral = clamp(integral, low << 8, high << 8)
-    return new_integral, new_demand
+def pi_update(state, low, high, data, idle, invalid, frames, idle_setpoint, kp, ki,
+              header=XGS_HEADER):
+    """Run the PI update of one T-CONT at a DBA-cycle boundary on the PI fields of `state`
+    (demand, integral, epoch_mean, epoch_count, low, probe, caution, fresh) and return the name
+    of the case taken.
 
-
-def settle_step(settle):
-    """Return the settle state after an update that skips its observation."""
-    return {2: 1, 3: 0}.get(settle, settle)
-
-
-def pi_update(integral, demand, low, high, data, idle, invalid, frames,
-              idle_setpoint, saturation_setpoint, kp, ki, climb=0, settle=0, header=XGS_HEADER):
-    """Return the new (integral, demand, climb, settle) of one T-CONT at a DBA-cycle boundary.
-
-    `header` is one XGEM header in the variant's units; the idle allowance is one unit more.
+    `data` and `idle` are the sums of the closed observation entry over `frames` frames, and
+    `header` is one XGEM header in the units of the T-CONT's rate.
     """
+    received = min(((data + idle) * recip(frames)) >> 16, UNIT_MAX)
+    idle_rate = min((idle * recip(frames)) >> 16, UNIT_MAX)
+    rate = received - idle_rate
+    estimate = state.integral >> 8
     allowance = header + 1
-    g_sum = data + idle
-    i_sum = idle
-    served = min((g_sum * recip(frames)) >> 16, UNIT_MAX)
-    idle_rate = min((i_sum * recip(frames)) >> 16, UNIT_MAX)
-    held_integral = clamp(integral, low << 8, high << 8)
-    held_demand = clamp(demand, low, high)
+    epoch_open = state.epoch_count > 0 and state.low == 0
+    fully_used = idle_rate == 0 or (idle_rate <= header and epoch_open)
+    threshold = 2 << (max(state.caution - 2, 0) if state.fresh else state.caution)
 
-    # Freeze or hold, the skipped reading was the stale one
-    if invalid or served == 0:
-        return held_integral, held_demand, climb, settle_step(settle)
+    def hold():
+        state.demand = clamp(state.demand, low, high)
+        state.integral = clamp(state.integral, low << 8, high << 8)
 
-    # Hold the reading of a grant decided before a snap
-    if settle in (2, 3):
-        return held_integral, held_demand, 0, settle_step(settle)
+    def snap(value):
+        state.demand = clamp(value + ((idle_setpoint * value) >> 12) + allowance, low, high)
+        state.integral = state.demand << 8
 
-    idle_error = signed(((idle_setpoint * served) >> 12) + allowance - idle_rate, 24)
+    def add_reading():
+        state.epoch_count = min(state.epoch_count + 1, COUNT_MAX)
+        state.epoch_mean += ((rate - state.epoch_mean) * recip(state.epoch_count)) >> 16
 
-    # First fully used reading, plain PI with no idle
-    if idle_rate == 0 and climb == 0:
-        new_integral, new_demand = _pi_terms(integral, low, high, idle_error, kp, ki)
-        return new_integral, new_demand, 1, 0
+    def control(value, weight):
+        error = signed(((idle_setpoint * estimate) >> 12) + allowance - estimate + value, 24)
+        output = ((min(weight * kp, GAIN_ONE) * error) >> 12) + estimate
+        state.demand = clamp(output, low, high)
+        if low <= output <= high or (output > high and error < 0) or (output < low and error > 0):
+            state.integral += (min(weight * ki, GAIN_ONE) * error) >> 4
+        state.integral = clamp(state.integral, low << 8, high << 8)
 
-    # Fully used again, boosted by 8 and then 64
-    if idle_rate == 0:
-        shift = 3 * min(climb, CLIMB_MAX)
-        error = min(((saturation_setpoint * served) >> 12) << shift, ERROR_MAX)
-        new_integral, new_demand = _pi_terms(integral, low, high, error, kp, ki)
-        return new_integral, new_demand, CLIMB_MAX, 0
+    def close():
+        state.epoch_count = 0
+        state.epoch_mean = 0
 
-    # An idle pad of at most one header while climbing
-    if idle_rate <= header and climb:
-        return held_integral, held_demand, climb, 0
+    # Freeze and hold keep the epoch, the low run and the probe as they are
+    if invalid:
+        hold()
+        return "freeze"
+    if received == 0:
+        hold()
+        return "hold"
 
-    # Snap to the data rate after a climb, and once more after the hold
-    if idle_rate > header and (climb or settle == 1):
-        rate = served - idle_rate
-        new_demand = clamp(rate + ((idle_setpoint * rate) >> 12) + allowance, low, high)
-        return new_demand << 8, new_demand, 0, 2 if climb else 3
+    # Fully used: one more reading of the epoch, a probe from the threshold on
+    if fully_used:
+        if state.low:
+            state.epoch_count = 0
+            state.low = 0
+        add_reading()
+        hold()
+        if state.probe or state.epoch_count >= threshold:
+            state.probe = 1
+            state.demand = high
+        return "full"
 
-    # Plain PI towards the idle setpoint plus the allowance
-    new_integral, new_demand = _pi_terms(integral, low, high, idle_error, kp, ki)
-    return new_integral, new_demand, 0, 0
+    # The queue ran empty: close the epoch
+    if epoch_open:
+        add_reading()
+        if state.probe and state.epoch_count > threshold + 2:
+            snap(state.epoch_mean)
+            state.fresh = 1
+        else:
+            control(state.epoch_mean, state.epoch_count)
+            if state.probe:
+                state.caution = min(state.caution + 1, CAUTION_MAX)
+            state.fresh = 0
+        state.probe = 0
+        close()
+        return "epoch"
+
+    # Below three quarters of the estimate: the second such reading in a row snaps
+    if 4 * rate < 3 * estimate:
+        if not state.low:
+            close()
+            state.low = 1
+        add_reading()
+        if state.epoch_count == 2:
+            snap(state.epoch_mean)
+            state.low = 0
+            close()
+        else:
+            control(rate, 1)
+        return "low"
+
+    state.low = 0
+    close()
+    control(rate, 1)
+    return "plain"
 
 
 def records_needed(grant, split):
@@ -105,7 +135,7 @@ def records_needed(grant, split):
 
 # Rate-change rescale: the state fields in units per frame and their widths
 RESCALED_UNSIGNED = (("demand", 16), ("carry", 16), ("unserved", 16), ("backlog", 16),
-                     ("integral", 24), ("remaining", 24))
+                     ("epoch_mean", 16), ("integral", 24), ("remaining", 24))
 RESCALED_SIGNED = ("deficit_na", "deficit_be")
 
 

@@ -93,8 +93,11 @@ def report_demand(state, reporting, initialized, opens_cycle, stale_limit, seque
         return False
     state.demand = clamp(state.remaining, low, high)
     state.integral = state.demand << 8
-    state.climb = 0
-    state.settle = 0
+    state.epoch_count = 0
+    state.epoch_mean = 0
+    state.low = 0
+    state.probe = 0
+    state.fresh = 0
     return True
 
 

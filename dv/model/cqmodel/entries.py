@@ -90,8 +90,9 @@ class StateEntry:
     poll_countdown: int = 0
     remaining: int = 0
     cycle_granted: int = 0
-    climb: int = 0
-    settle: int = 0
+    caution: int = 0
+    probe: int = 0
+    fresh: int = 0
     carry_age: int = 0
     backlog: int = 0
     fc_last: int = 0
@@ -104,6 +105,9 @@ class StateEntry:
     lp_cycle: int = 0
     awake_cycle: int = 0
     lp_edge: int = 0
+    epoch_mean: int = 0
+    epoch_count: int = 0
+    low: int = 0
 
     LAYOUT = (
         ("last_grant", 0, 16),
@@ -120,8 +124,9 @@ class StateEntry:
         ("poll_countdown", 148, 8),
         ("remaining", 156, 24),
         ("cycle_granted", 180, 20),
-        ("climb", 200, 2),
-        ("settle", 202, 2),
+        ("caution", 200, 2),
+        ("probe", 202, 1),
+        ("fresh", 203, 1),
         ("carry_age", 204, 3),
         ("backlog", 207, 16),
         ("fc_last", 223, 1),
@@ -134,9 +139,12 @@ class StateEntry:
         ("lp_cycle", 231, 1),
         ("awake_cycle", 232, 1),
         ("lp_edge", 233, 1),
+        ("epoch_mean", 234, 16),
+        ("epoch_count", 250, 5),
+        ("low", 255, 1),
     )
     SIGNED = ("deficit_be", "deficit_na")
-    WIDTH = 234
+    WIDTH = 256
     VALID_BIT = 131
 
     def pack(self):

@@ -229,7 +229,7 @@ class PortModel:
 
         # Parameter registers
         self.ctrl = 0
-        self.setpoints = 0x10000080
+        self.setpoints = 0x00000080
         self.gains = 0x04000400
         self.poll = 0x04080000
         self.gaps01 = 0
@@ -317,8 +317,7 @@ class PortModel:
             "sleep_log2": sleep_log2,
             "wake_threshold": self.power.wake_threshold,
             "cycle_log2": self.cycle_log2,
-            "idle_setpoint": self.setpoints & 0xFFFF,
-            "saturation_setpoint": self.setpoints >> 16,
+            "idle_setpoint": self.setpoints,
             "kp": self.gains & 0xFFFF,
             "ki": self.gains >> 16,
             "gaps": [profile.gap for profile in self.active_profiles],
@@ -484,7 +483,7 @@ class CqModel(ReportModel, StatsModel, ForecastModel, PowerModel):
         if offset == 0x00:
             port.ctrl = _merge(port.ctrl, data, mask) & 0x31
         elif offset == 0x04:
-            port.setpoints = _merge(port.setpoints, data, mask)
+            port.setpoints = _merge(port.setpoints, data, mask) & 0xFFFF
         elif offset == 0x08:
             port.gains = _merge(port.gains, data, mask)
         elif offset == 0x0C:
@@ -1099,11 +1098,9 @@ class CqModel(ReportModel, StatsModel, ForecastModel, PowerModel):
                         or state.lp_edge)
                 if state.rescale_hold and not rescaled:
                     state.rescale_hold = 0
-                state.integral, state.demand, state.climb, state.settle = pi_update(
-                    state.integral, state.demand, low, high, closed_bank.data[index],
-                    closed_bank.idle[index], closed_bank.invalid[index] or hold, closed_bank.count,
-                    cfg["idle_setpoint"], cfg["saturation_setpoint"], cfg["kp"], cfg["ki"],
-                    state.climb, state.settle, params.header_of(shift))
+                pi_update(state, low, high, closed_bank.data[index], closed_bank.idle[index],
+                          closed_bank.invalid[index] or hold, closed_bank.count,
+                          cfg["idle_setpoint"], cfg["kp"], cfg["ki"], params.header_of(shift))
                 state.cycle_granted = 0
             self._report_demand(port, index, sla, state, initialized, request, low, high, shift)
 

@@ -361,15 +361,32 @@ def feed_one_allocation(bench, data, idle):
 
 def test_descriptors_feed_pi_update():
     # one allocation of 400 data and 200 idle units in frame 1, one unmapped
-    # Default gains Kp = Ki = 0.25: G = 600, I = 200, e = 18 + 3 - 200 = -179
-    # P = 1024 x -179 >> 12 = -45, u = 55 below lo = 100 with a negative error: no integration
+    # Plain case with the default gains Kp = Ki = 0.25: E = 100, D = 400,
+    # e = (128 x 100 >> 12) + 3 - (100 - 400) = 306, P = 1024 x 306 >> 12 = 76, u = 176,
+    # integral = 25600 + (1024 x 306 >> 4) = 25600 + 19584
     state = feed_one_allocation(make_bench(), 400, 200)
-    assert state.demand == 100 and state.integral == 100 << 8
+    assert (state.demand, state.integral, state.epoch_count, state.low) == (176, 45184, 0, 0)
 
 
-@pytest.mark.parametrize("variant, integral", [(0, 100 << 8), (1, (100 << 8) + 192)])
-def test_pi_update_takes_the_variant_header(variant, integral):
-    # G = 600, I = 21, e = 18 + H + 1 - 21: 0 for XGS-PON, 3 for GPON
-    # P = 1024 x e >> 12 = 0, u = 100 inside [lo, hi], integral += 1024 x e >> 4
+@pytest.mark.parametrize("variant, demand, integral", [(0, 221, 56640), (1, 222, 56832)])
+def test_pi_update_takes_the_variant_header(variant, demand, integral):
+    # D = 579, e = 3 + H + 1 - (100 - 579): 485 for XGS-PON, 488 for GPON
+    # P = 1024 x e >> 12: 121 and 122; integral = 25600 + (1024 x e >> 4): + 31040 and + 31232
     state = feed_one_allocation(make_bench(variant=variant), 579, 21)
-    assert state.demand == 100 and state.integral == integral
+    assert state.demand == demand and state.integral == integral
+
+
+def test_setpoints_register_holds_the_idle_setpoint_alone():
+    # Reset 0x0000_0080; bits 31:16 read 0 whatever is written, GAINS resets to 0x0400_0400
+    bench = make_bench()
+    setpoints = regs.port_register(1, regs.SETPOINTS)
+    assert bench.read(setpoints) == 0x0000_0080
+    assert bench.read(regs.port_register(1, regs.GAINS)) == 0x0400_0400
+    bench.write(setpoints, 0xFFFF_FFFF)
+    assert bench.read(setpoints) == 0x0000_FFFF
+    bench.write(setpoints, 0x1234_5678, strobe=0b1100)
+    assert bench.read(setpoints) == 0x0000_FFFF
+    bench.write(setpoints, 0x1234_5678, strobe=0b0010)
+    assert bench.read(setpoints) == 0x0000_56FF
+    assert bench.model.ports[1].snapshot_cfg()["idle_setpoint"] == 0x56FF
+    assert "saturation_setpoint" not in bench.model.ports[1].snapshot_cfg()

@@ -14,8 +14,9 @@ from helpers import Bench, fixed_entry
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "env"))
 from cqenv.invariants import list_violations  # noqa: E402
 
-FAST_GAINS = 0x0400_4000
-FAST_SETPOINTS = 0x1000_1000
+# Kp = 1.0 with an idle setpoint of 1.0: D data units and one idle unit lift demand to lo + D + 3
+FAST_GAINS = 0x0400_1000
+FAST_SETPOINTS = 0x0000_1000
 XGS_FRAME = 38880
 SPLIT = 16371
 
@@ -70,10 +71,11 @@ def test_estimate_and_first_round_charge_fec_on_a_small_port():
     bench.commit(1)
     bench.port(0, regs.PORT_CTRL, 1)
     bench.sync(0)
-    bench.model.descriptor(0, bench.tick(), 0x21, 1000, burst_start=1, burst_end=1)
+    bench.model.descriptor(0, bench.tick(), 0x21, 3000, burst_start=1)
+    bench.model.descriptor(0, bench.tick(), 0x21, 1, idle=1, burst_end=1)
     bench.sync(0)
 
-    # Estimate: ONU 0 opens at 100 and its 1000 words cost 1000, C = 37780
+    # Estimate: demand = min(3000 + 3, 3000); ONU 0 opens at 100 and its 1000 words cost 1000, C = 37780
     # BE1: W = 1 x (256 + 38), q = floor(37780 x 65536 / 294), want 3000
     # ONU 1 opens at 100, A = 37680 affords all 3000 at L(3000) = 3000 + 56 x 8 = 3448
     port = bench.model.ports[0]
@@ -434,10 +436,10 @@ def test_rate_change_rescale_and_two_pi_holds():
     bench.tick(20)
     bench.sync(0)
 
-    # Full case: e = ((128 x 800) >> 12) + 1 + 1 = 27, P = (1024 x 27) >> 12 = 6,
-    # integral = (1024 x 27) >> 4 = 1728
+    # Full case: the 800 quanta open an epoch, demand and integral held at lo = 0
     first = state(1)
-    assert (first.demand, first.integral, first.climb, first.rate_shift) == (6, 1728, 1, 0)
+    assert (first.demand, first.integral, first.epoch_mean, first.epoch_count,
+            first.rate_shift) == (0, 0, 800, 1, 0)
     assert state(2).remaining == 1 << 22
 
     # ONU 0 moves to s = 2 with the next commit: x 4, and the PI update holds
@@ -446,7 +448,8 @@ def test_rate_change_rescale_and_two_pi_holds():
     model.descriptor(0, bench.tick(), 0x91, 3200, burst_start=1, burst_end=1, profile=0)
     bench.sync(0)
     rescaled = state(1)
-    assert (rescaled.demand, rescaled.integral, rescaled.climb) == (24, 6912, 1)
+    assert (rescaled.demand, rescaled.integral, rescaled.epoch_mean,
+            rescaled.epoch_count) == (0, 0, 3200, 1)
     assert (rescaled.rate_shift, rescaled.rescale_hold) == (2, 1)
     assert state(2).remaining == (1 << 24) - 1
 
@@ -454,14 +457,17 @@ def test_rate_change_rescale_and_two_pi_holds():
     model.descriptor(0, bench.tick(), 0x91, 800, burst_start=1, burst_end=1, profile=1)
     bench.sync(0)
     held = state(1)
-    assert (held.demand, held.integral, held.climb, held.rescale_hold) == (24, 6912, 1, 0)
+    assert (held.demand, held.epoch_mean, held.epoch_count, held.rescale_hold) == (0, 3200, 1, 0)
 
-    # Then the loop runs: climb case, e = min((4096 x 800 >> 12) << 3, 2^23 - 1) = 6400,
-    # P = (1024 x 6400) >> 12 = 1600, u = 1600 + (6912 >> 8), integral + (1024 x 6400) >> 4
-    model.descriptor(0, bench.tick(), 0x91, 800, burst_start=1, burst_end=1, profile=1)
+    # Then the loop runs: 800 words read as 800 quanta at s = 2 with 100 idle end the epoch.
+    # n = 2, r = 3200 + (-2400 x 32768 >> 16) = 2000; H = 2 at s = 2, E = 0, e = 3 + 2000,
+    # Kpn = Kin = 2 x 1024, P = 2048 x 2003 >> 12 = 1001, integral = 2048 x 2003 >> 4 = 256384
+    model.descriptor(0, bench.tick(), 0x91, 800, burst_start=1, profile=1)
+    model.descriptor(0, bench.tick(), 0x91, 100, idle=1, burst_end=1)
     bench.sync(0)
     running = state(1)
-    assert (running.demand, running.integral, running.climb) == (1627, 6912 + 409600, 2)
+    assert (running.demand, running.integral, running.epoch_mean,
+            running.epoch_count) == (1001, 256384, 0, 0)
 
 
 def test_forecast_blocks_read_at_the_onu_rate():

@@ -405,7 +405,7 @@ def test_missed_list_adds_its_grant_to_the_backlog():
 ])
 def test_pi_hold_window(cycle_log2, forecast_frame, held):
     """The PI update of boundary m holds when a computation from m - L - 1 to m - 1 was a
-    forecast frame; every other boundary climbs on fully used observations."""
+    forecast frame; every other boundary counts its fully used observation in the epoch."""
     bench = bound_bench(cycle_log2=cycle_log2, entry=forecast_entry(maximum=60000))
     length = 1 << cycle_log2
     model = bench.model
@@ -413,13 +413,15 @@ def test_pi_hold_window(cycle_log2, forecast_frame, held):
     seen = set()
     for _ in range(26):
         frame = bench.counter_now + 1
-        before = model.state_of(0, INDEX).integral
+        before = model.state_of(0, INDEX).epoch_count
         model.descriptor(0, bench.tick(), ALLOC, 10, burst_start=1, burst_end=1)
         bench.frame()
-        after = model.state_of(0, INDEX).integral
+        after = model.state_of(0, INDEX).epoch_count
         if frame % length == 0:
             if after == before:
                 seen.add(frame)
+            else:
+                assert after == before + 1
     assert seen == {frame for frame in held if frame < bench.counter_now}
 
 

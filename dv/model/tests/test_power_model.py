@@ -334,13 +334,15 @@ def test_estimator_holds_through_low_power():
     # The first low-power computation still updates from the awake observation
     bench.sync(0)
     answer(bench, 0x70, 0, 100)
+    # Three fully used readings, the second of which started a probe at hi
     held = model.state_of(0, 0)
-    assert held.demand > 200 and held.lp_cycle == 1
+    assert (held.demand, held.probe, held.epoch_count, held.lp_cycle) == (3000, 1, 3, 1)
     for _ in range(6):
         bench.sync(0)
         answer(bench, 0x70, 0, 100)
         state = model.state_of(0, 0)
-        assert (state.demand, state.integral) == (held.demand, held.integral)
+        assert (state.demand, state.integral, state.epoch_mean, state.epoch_count, state.probe) \
+            == (held.demand, held.integral, held.epoch_mean, held.epoch_count, held.probe)
     assert model.expected_list(0, model.ports[0].frame_counter).records == []
 
     # Awake again: the first opening still holds (lp_cycle), the next one too (lp_edge)

@@ -246,16 +246,19 @@ def answer(bench, alloc_id, data, idle):
         model.descriptor(0, bench.tick(), alloc_id, idle, idle=1, burst_end=1)
 
 
-def climb_and_settle(bench, index):
+def pi_fields(bench, index):
     state = bench.model.state_of(0, index)
-    return state.climb, state.settle, state.demand, state.integral
+    return (state.epoch_mean, state.epoch_count, state.low, state.probe, state.caution,
+            state.fresh, state.demand, state.integral)
 
 
-def test_fresh_report_clears_climb_and_settle():
-    # T-CONT 0 never reports; T-CONT k reports once, at step k, whatever its climb and settle
+def test_fresh_report_clears_the_epoch():
+    # T-CONT 0 never reports; T-CONT k reports once, in the step that leaves T-CONT 0 with an
+    # open epoch (1), a probe (2), fresh set (3), a low run (4) and caution raised (5).
+    # Fields: epoch_mean, epoch_count, low, probe, caution, fresh, demand, integral
     bench = make_bench(stale_limit=1)
-    bench.port(0, regs.GAINS, 0x0600_0C00)
-    ids = (0x43, 0x44, 0x45, 0x46, 0x47)
+    bench.port(0, regs.GAINS, 0x0100_0100)
+    ids = (0x43, 0x44, 0x45, 0x46, 0x47, 0x48)
     for index, alloc_id in enumerate(ids):
         bench.onu(0, index)
         provision(bench, index, entry(alloc_id, index, assured=100, maximum=3000,
@@ -263,45 +266,50 @@ def test_fresh_report_clears_climb_and_settle():
     bench.commit(1)
     bench.port(0, regs.PORT_CTRL, 1)
     bench.sync(0)
-    assert climb_and_settle(bench, 0) == (0, 0, 100, 100 << 8)
+    assert pi_fields(bench, 0) == (0, 0, 0, 0, 0, 0, 100, 100 << 8)
 
-    def step(data, idle, reporter, occupancy):
+    def step(data, idle, reporter=0, occupancy=0):
         for alloc_id in ids:
             answer(bench, alloc_id, data, idle)
         report(bench, ids[reporter], occupancy)
         bench.sync(0)
 
-    # Fully used once: e = 3 + 3 = 6, P = 4, u = 104, integral 25600 + 576; a report clears
-    # the climb
+    # Fully used, D = 100: the epoch opens, K = 2 not reached; the report clears it
     step(100, 0, 1, 700)
-    assert climb_and_settle(bench, 0) == (1, 0, 104, 26176)
-    assert climb_and_settle(bench, 2) == (1, 0, 104, 26176)
-    assert climb_and_settle(bench, 1) == (0, 0, 700, 700 << 8)
+    assert pi_fields(bench, 0) == (100, 1, 0, 0, 0, 0, 100, 100 << 8)
+    assert pi_fields(bench, 1) == (0, 0, 0, 0, 0, 0, 700, 700 << 8)
 
-    # Fully used again, with no fresh report: e = 100 << 3 = 800, P = 600, u = 702,
-    # integral 26176 + 76800
-    step(100, 0, 0, 0)
-    assert climb_and_settle(bench, 0) == (2, 0, 702, 102976)
-    assert climb_and_settle(bench, 2) == (2, 0, 702, 102976)
+    # The second fully used reading probes at hi; the report ends the probe. Stale, T-CONT 1
+    # opens an epoch from its reported figure
+    step(100, 0, 2, 600)
+    assert pi_fields(bench, 0) == (100, 2, 0, 1, 0, 0, 3000, 100 << 8)
+    assert pi_fields(bench, 2) == (0, 0, 0, 0, 0, 0, 600, 600 << 8)
+    assert pi_fields(bench, 1) == (100, 1, 0, 0, 0, 0, 700, 700 << 8)
+    step(100, 0)
+    step(100, 0)
+    assert pi_fields(bench, 0) == (100, 4, 0, 1, 0, 0, 3000, 100 << 8)
 
-    # First idle: G = 100, I = 50, D = 50, the snap gives clamp(50 + 1 + 3, 100, 3000)
-    step(50, 50, 2, 600)
-    assert climb_and_settle(bench, 0) == (0, 2, 100, 100 << 8)
-    assert climb_and_settle(bench, 3) == (0, 2, 100, 100 << 8)
-    assert climb_and_settle(bench, 2) == (0, 0, 600, 600 << 8)
+    # D = 50 ends the epoch at n = 5 > K + 2: mean 100 + (-50 x 13107 >> 16) = 90,
+    # T(90) = 90 + 2 + 3 clamped to lo = 100, fresh set; the report clears fresh
+    step(50, 50, 3, 500)
+    assert pi_fields(bench, 0) == (0, 0, 0, 0, 0, 1, 100, 100 << 8)
+    assert pi_fields(bench, 3) == (0, 0, 0, 0, 0, 0, 500, 500 << 8)
 
-    # Fully used: the hold after the first snap makes the second snap due
-    step(100, 0, 3, 500)
-    assert climb_and_settle(bench, 0) == (0, 1, 100, 100 << 8)
-    assert climb_and_settle(bench, 4) == (0, 1, 100, 100 << 8)
-    assert climb_and_settle(bench, 3) == (0, 0, 500, 500 << 8)
-
-    # Idle again: the second snap, and a report clears the due snap of T-CONT 4
+    # D = 50 is low against E = 100: e = 3 + 3 - 50 = -44, P = -3, u = 97 below lo with
+    # e < 0, so the integral holds; the report clears the low run
     step(50, 50, 4, 400)
-    assert climb_and_settle(bench, 0) == (0, 3, 100, 100 << 8)
-    assert climb_and_settle(bench, 4) == (0, 0, 400, 400 << 8)
+    assert pi_fields(bench, 0) == (50, 1, 1, 0, 0, 1, 100, 100 << 8)
+    assert pi_fields(bench, 4) == (0, 0, 0, 0, 0, 0, 400, 400 << 8)
 
-    # Stale again: the plain update climbs from the reported figure
-    step(100, 0, 0, 0)
-    assert climb_and_settle(bench, 0) == (0, 0, 100, 100 << 8)
-    assert climb_and_settle(bench, 4)[:2] == (1, 0)
+    # Fully used after the low run: a new epoch, and with fresh K = 2 again
+    step(100, 0)
+    assert pi_fields(bench, 0) == (100, 1, 0, 0, 0, 1, 100, 100 << 8)
+    step(100, 0)
+    assert pi_fields(bench, 0) == (100, 2, 0, 1, 0, 1, 3000, 100 << 8)
+
+    # D = 50 ends the probe at n = 3: r = 100 - 17 = 83, e = 3 + 3 - 17 = -11, Kpn = 768,
+    # P = -3, u = 97 below lo, so the integral holds; caution rises and fresh clears. The
+    # report keeps caution
+    step(50, 50, 5, 300)
+    assert pi_fields(bench, 0) == (0, 0, 0, 0, 1, 0, 100, 100 << 8)
+    assert pi_fields(bench, 5) == (0, 0, 0, 0, 1, 0, 300, 300 << 8)

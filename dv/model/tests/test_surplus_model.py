@@ -5,10 +5,11 @@ from cqmodel import regs
 
 from helpers import Bench, fixed_entry
 
-# Kp = 4.0 and Ki = 0.25 with an idle setpoint of 1.0: one fully used allocation of G units
-# takes the plain PI with e = G + 3 and lifts demand to lo + 4 (G + 3)
-FAST_GAINS = 0x0400_4000
-FAST_SETPOINTS = 0x1000_1000
+# Kp = 1.0 and Ki = 0.25 with an idle setpoint of 1.0: one allocation of D data units and one
+# idle unit, with no epoch open, takes the plain PI with e = E + 3 - (E - D) = D + 3 and lifts
+# demand from E = lo to lo + D + 3
+FAST_GAINS = 0x0400_1000
+FAST_SETPOINTS = 0x0000_1000
 FRAME = 38880
 
 
@@ -32,8 +33,9 @@ def provision(bench, index, sla):
 
 
 def pump(bench, alloc_id, units):
-    """One allocation of `units` data units, seen by the next DBA cycle."""
-    bench.model.descriptor(0, bench.tick(), alloc_id, units, burst_start=1, burst_end=1)
+    """One allocation of `units` data units and one idle unit, seen by the next DBA cycle."""
+    bench.model.descriptor(0, bench.tick(), alloc_id, units, burst_start=1)
+    bench.model.descriptor(0, bench.tick(), alloc_id, 1, idle=1, burst_end=1)
 
 
 def quiet(bench, start, length):
@@ -53,7 +55,7 @@ def fixed_and_best_effort_bench():
     bench.commit(1)
     bench.port(0, regs.PORT_CTRL, 1)
     bench.sync(0)
-    pump(bench, 0x21, 1000)
+    pump(bench, 0x21, 3000)
     bench.sync(0)
     return bench
 
@@ -61,7 +63,7 @@ def fixed_and_best_effort_bench():
 def test_first_round_takes_and_charges_a_new_onu():
     bench = fixed_and_best_effort_bench()
 
-    # demand = min(4 x 1000, 3000): need 3000, all best-effort
+    # demand = min(0 + 3000 + 3, 3000): need 3000, all best-effort
     # C = 38880 - 100 - 1000 = 37780, BE1 alone: want 3000, charge 100 for ONU 1
     model = bench.model
     state = model.state_of(0, 1)
@@ -104,7 +106,7 @@ def test_refusal_unserved_growth_and_pointer():
     bench.port(0, regs.PORT_CTRL, 1)
     quiet(bench, 0, 38500)
     bench.sync(0)
-    pump(bench, 0x33, 10000)
+    pump(bench, 0x33, 30000)
 
     def after(window):
         if window is not None:
@@ -196,11 +198,12 @@ def test_trimmed_burst_returns_surplus_then_carries():
     bench.commit(1)
     bench.port(0, regs.PORT_CTRL, 1)
     bench.sync(0)
-    pump(bench, 0x50, 20000)
+    pump(bench, 0x50, 55000)
     quiet(bench, 34000, 1000)
     bench.sync(0)
 
-    # g = 5000, need = 60000 - 5000 = 55000: Lna 3000, Lbe 52000
+    # demand = min(5000 + 55000 + 3, 60000), g = 5000, need = 60000 - 5000 = 55000: Lna 3000,
+    # Lbe 52000
     # C = 38880 - 1000 - 100 - 5000 = 32780: NA1 gives 3000, BE1 gives 29780 (two extra records)
     # The burst of 37880 moves behind the window to 35000 and keeps 3780 units:
     # 34000 short, 29780 back to the best-effort deficit, 3000 to the non-assured one, 1220 carried
@@ -232,10 +235,10 @@ def test_no_free_record_fills_the_held_one():
     bench.commit(1)
     bench.port(0, regs.PORT_CTRL, 1)
     bench.sync(0)
-    pump(bench, 0x300, 20000)
+    pump(bench, 0x300, 59000)
     bench.sync(0)
 
-    # 511 records taken, Fr = 1; C = 38880 - 510 - 1000 = 37370, need 59000
+    # demand = min(1000 + 59000 + 3, 60000); 511 records taken, Fr = 1; C = 38880 - 510 - 1000 = 37370, need 59000
     # want 37370 needs two extra records, so it only fills its own: 16371 - 1000 = 15371
     state = model.state_of(0, 600)
     assert (state.last_grant, state.deficit_be) == (16371, (37370 - 15371) * 256)
@@ -297,7 +300,7 @@ def test_wide_table_data_and_counter_map():
     assert model.axi_write(regs.counter_register(0, 0x3C), 0, 0xF, bench.tick()) == 2
     assert model.axi_read(regs.counter_register(1, regs.GUARANTEE_DROPS), bench.tick())[:2] == (0, 0)
 
-    # A state entry fills seven words and zero-extends the eighth
+    # A state entry fills all eight words
     bench.port(0, regs.GAPS01, 100)
     bench.onu(0, 0)
     provision(bench, 0, entry(0x60, 0, weight=9, maximum=3000, fixed=1000))
@@ -305,16 +308,15 @@ def test_wide_table_data_and_counter_map():
     bench.port(0, regs.PORT_CTRL, 1)
     bench.port(0, regs.POLL, 5 << 16 | 2000)
     bench.sync(0)
-    pump(bench, 0x60, 500)
+    pump(bench, 0x60, 2000)
     bench.sync(0)
     assert bench.command(regs.TABLE_STATE, regs.OP_READ, 0, 0) == 0
     words = [model.axi_read(address, bench.tick()) for address in regs.TBL_DATA]
     assert all(mask == 0xFFFF_FFFF for _, _, mask in words)
     value = sum(word << (32 * number) for number, (_, word, _) in enumerate(words))
-    assert value >> StateEntry.WIDTH == 0
     state = StateEntry.unpack(value)
 
-    # demand = 1000 + 4 x 500 = 3000 is above the poll size, so no poll and countdown 0
+    # demand = min(1000 + 2000 + 3, 3000) is above the poll size, so no poll and countdown 0
     # need 2000 best-effort, C = 38880 - 100 - 1000 = 37780: 2000 more in its record
     assert (state.valid, state.demand, state.last_grant, state.poll_countdown) == (1, 3000, 3000, 0)
     assert (state.cycle_granted, state.unserved, state.remaining, state.deficit_be) == (3000, 0, 0, 0)
@@ -323,5 +325,5 @@ def test_wide_table_data_and_counter_map():
     # Bit 131 is the valid bit of an entry read before its first computation
     assert bench.command(regs.TABLE_STATE, regs.OP_READ, 0, 5) == 0
     masks = [model.axi_read(address, bench.tick())[2] for address in regs.TBL_DATA]
-    # The five low-power flags end the entry at bit 233
-    assert masks == [0, 0, 0, 0, 1 << 3, 0, 0, 0xFFFF_FC00]
+    # The PI fields end the entry at bit 255, so no bit is known to be zero
+    assert masks == [0, 0, 0, 0, 1 << 3, 0, 0, 0]
