@@ -28,47 +28,35 @@ module cq_dbru_demand
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Rate freeze and the stored figures it holds
-    input logic                        i_freeze,
-    input logic       [    UNIT_W-1:0] i_stored_demand,
-    input logic       [INTEGRAL_W-1:0] i_stored_integral,
-    input logic       [   CLIMB_W-1:0] i_stored_climb,
-    input cq_settle_t                  i_stored_settle,
+    input logic                          i_freeze,
+    input logic         [    UNIT_W-1:0] i_stored_demand,
+    input logic         [INTEGRAL_W-1:0] i_stored_integral,
+    input cq_pi_state_t                  i_stored_pi,
 
     // PI lane results
-    input logic       [    UNIT_W-1:0] i_assured_scaled,
-    input logic       [    UNIT_W-1:0] i_lo,
-    input logic       [    UNIT_W-1:0] i_hi,
-    input logic       [    UNIT_W-1:0] i_demand,
-    input logic       [INTEGRAL_W-1:0] i_integral,
-    input logic       [   CLIMB_W-1:0] i_climb,
-    input cq_settle_t                  i_settle,
+    input logic         [    UNIT_W-1:0] i_assured_scaled,
+    input logic         [    UNIT_W-1:0] i_lo,
+    input logic         [    UNIT_W-1:0] i_hi,
+    input logic         [    UNIT_W-1:0] i_demand,
+    input logic         [INTEGRAL_W-1:0] i_integral,
+    input cq_pi_state_t                  i_pi,
 
     // Forecast frame and what its need lacks after the fixed grant
     input logic              i_forecast,
     input logic [UNIT_W-1:0] i_need,
 
-    output logic                         o_valid,
-    output logic       [     UNIT_W-1:0] o_demand,
-    output logic       [     UNIT_W-1:0] o_alloc_demand,
-    output logic       [     UNIT_W-1:0] o_assured_grant,
-    output logic       [ INTEGRAL_W-1:0] o_integral,
-    output logic       [    CLIMB_W-1:0] o_climb,
-    output cq_settle_t                   o_settle,
-    output logic       [      SEQ_W-1:0] o_dbru_seq,
-    output logic       [      AGE_W-1:0] o_dbru_age,
-    output logic       [OCCUPANCY_W-1:0] o_remaining
+    output logic                           o_valid,
+    output logic         [     UNIT_W-1:0] o_demand,
+    output logic         [     UNIT_W-1:0] o_alloc_demand,
+    output logic         [     UNIT_W-1:0] o_assured_grant,
+    output logic         [ INTEGRAL_W-1:0] o_integral,
+    output cq_pi_state_t                   o_pi,
+    output logic         [      SEQ_W-1:0] o_dbru_seq,
+    output logic         [      AGE_W-1:0] o_dbru_age,
+    output logic         [OCCUPANCY_W-1:0] o_remaining
 );
 
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
-
-  // Settle after an update that skips its observation
-  function automatic cq_settle_t settle_stepped(input cq_settle_t settle);
-    case (settle)
-      SETTLE_FIRST: return SETTLE_DUE;
-      SETTLE_SECOND: return SETTLE_NONE;
-      default: return settle;
-    endcase
-  endfunction
 
   // Words to quanta at a rate shift, rounded up
   function automatic logic [OCCUPANCY_W-1:0] words_to_quanta(input logic [OCCUPANCY_W-1:0] words,
@@ -101,8 +89,7 @@ module cq_dbru_demand
   logic [UNIT_W-1:0] hi_r;
   logic [UNIT_W-1:0] lane_demand_r;
   logic [INTEGRAL_W-1:0] lane_integral_r;
-  logic [CLIMB_W-1:0] lane_climb_r;
-  cq_settle_t lane_settle_r;
+  cq_pi_state_t lane_pi_r;
   logic forecast_r;
   logic [UNIT_W-1:0] need_r;
 
@@ -114,8 +101,8 @@ module cq_dbru_demand
   logic [UNIT_W-1:0] alloc_demand_r;
   logic [UNIT_W-1:0] assured_grant_r;
   logic [INTEGRAL_W-1:0] integral_r;
-  logic [CLIMB_W-1:0] climb_r;
-  cq_settle_t settle_r;
+  cq_pi_state_t reported_pi;
+  cq_pi_state_t pi_r;
   logic [SEQ_W-1:0] out_seq_r;
   logic [AGE_W-1:0] out_age_r;
   logic [OCCUPANCY_W-1:0] out_remaining_r;
@@ -190,10 +177,7 @@ module cq_dbru_demand
       hi_r <= i_hi;
       lane_demand_r <= i_freeze ? held_demand : i_demand;
       lane_integral_r <= i_freeze ? held_integral : i_integral;
-      lane_climb_r <= i_freeze ? i_stored_climb : i_climb;
-      lane_settle_r <= i_freeze ? (update ? settle_stepped(
-          i_stored_settle
-      ) : i_stored_settle) : i_settle;
+      lane_pi_r <= i_freeze ? i_stored_pi : i_pi;
       forecast_r <= i_forecast;
       need_r <= i_need;
     end
@@ -208,6 +192,12 @@ module cq_dbru_demand
     end else begin
       reported_demand = remaining_r[UNIT_W-1:0];
     end
+  end
+
+  // Close the epoch under a fresh report, keeping the caution that earlier probes learnt
+  always_comb begin
+    reported_pi = '0;
+    reported_pi.caution = lane_pi_r.caution;
   end
 
   // Pick the reported or the estimated demand, the allocator's demand and its assured part
@@ -229,8 +219,7 @@ module cq_dbru_demand
       alloc_demand_r <= alloc_demand;
       assured_grant_r <= (assured_scaled_r < alloc_demand) ? assured_scaled_r : alloc_demand;
       integral_r <= fresh_r ? {reported_demand, INTEGRAL_FRAC'(0)} : lane_integral_r;
-      climb_r <= fresh_r ? '0 : lane_climb_r;
-      settle_r <= fresh_r ? SETTLE_NONE : lane_settle_r;
+      pi_r <= fresh_r ? reported_pi : lane_pi_r;
       out_seq_r <= seq_r;
       out_age_r <= age_r;
       out_remaining_r <= remaining_r;
@@ -242,8 +231,7 @@ module cq_dbru_demand
   assign o_alloc_demand = alloc_demand_r;
   assign o_assured_grant = assured_grant_r;
   assign o_integral = integral_r;
-  assign o_climb = climb_r;
-  assign o_settle = settle_r;
+  assign o_pi = pi_r;
   assign o_dbru_seq = out_seq_r;
   assign o_dbru_age = out_age_r;
   assign o_remaining = out_remaining_r;
@@ -280,7 +268,10 @@ module cq_dbru_demand
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r && fresh_r && !i_stall |=> o_integral == {o_demand, INTEGRAL_FRAC'(0)});
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r && fresh_r && !i_stall |=> o_climb == '0 && o_settle == SETTLE_NONE);
+      valid_r && fresh_r && !i_stall |=> o_pi.epoch_count == '0 && o_pi.epoch_mean == '0
+      && !o_pi.low && !o_pi.probe && !o_pi.fresh && o_pi.caution == $past(
+      lane_pi_r.caution
+  ));
 
   // A new sequence starts the age at zero, an initialized state starts stale
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -297,8 +288,8 @@ module cq_dbru_demand
       i_valid && i_freeze && update |-> held_demand >= i_lo && held_demand <= i_hi
       && held_integral >= integral_lo && held_integral <= integral_hi);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_freeze && !i_stall |=> lane_climb_r == $past(
-      i_stored_climb
+      i_valid && i_freeze && !i_stall |=> lane_pi_r == $past(
+      i_stored_pi
   ));
 
   // A new report's occupancy becomes the rounded-up quanta of its words

@@ -140,13 +140,12 @@ module cq_est_pipe
     logic wake;
   } power_t;
 
-  // Report tracking and PI climb fields, from the demand stage to the write stage
+  // Report tracking and PI fields, from the demand stage to the write stage
   typedef struct packed {
     logic [SEQ_W-1:0]       seq;
     logic [AGE_W-1:0]       age;
     logic [OCCUPANCY_W-1:0] remaining;
-    logic [CLIMB_W-1:0]     climb;
-    cq_settle_t             settle;
+    cq_pi_state_t           pi;
   } tracking_t;
 
   // Pipeline
@@ -208,8 +207,9 @@ module cq_est_pipe
   logic lane_valid;
   logic [INTEGRAL_W-1:0] lane_integral;
   logic [UNIT_W-1:0] lane_demand;
-  logic [CLIMB_W-1:0] lane_climb;
-  cq_settle_t lane_settle;
+  cq_pi_state_t lane_pi;
+  cq_pi_state_t read_pi;
+  cq_pi_state_t stored_pi;
   logic [UNIT_W-1:0] lane_assured_scaled;
   logic [UNIT_W-1:0] lane_lo;
   logic [UNIT_W-1:0] lane_hi;
@@ -431,41 +431,54 @@ module cq_est_pipe
     end
   end
 
+  // Gather the PI fields of the state as read and of the rescaled state
+  always_comb begin
+    read_pi.epoch_mean = i_state.epoch_mean;
+    read_pi.epoch_count = i_state.epoch_count;
+    read_pi.low = i_state.low;
+    read_pi.probe = i_state.probe;
+    read_pi.caution = i_state.caution;
+    read_pi.fresh = i_state.fresh;
+    stored_pi.epoch_mean = side_r[DBRU_STAGE].state.epoch_mean;
+    stored_pi.epoch_count = side_r[DBRU_STAGE].state.epoch_count;
+    stored_pi.low = side_r[DBRU_STAGE].state.low;
+    stored_pi.probe = side_r[DBRU_STAGE].state.probe;
+    stored_pi.caution = side_r[DBRU_STAGE].state.caution;
+    stored_pi.fresh = side_r[DBRU_STAGE].state.fresh;
+  end
+
   cq_pi_lane #(
       .VARIANT(VARIANT)
   ) u_pi_lane (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
-      .i_stall              (i_hold),
-      .i_valid              (valid_r[READ_STAGE]),
-      .i_init               (init),
-      .i_update             (i_sla.active & i_req.opens_cycle),
-      .i_freeze             (i_req.opens_cycle & (i_obs.invalid | pi_hold)),
-      .i_shift              (charge_figures.shift),
-      .i_gsum               (gsum),
-      .i_isum               (isum),
-      .i_count              (i_obs_count),
-      .i_fixed_size         (i_sla.fixed_size),
-      .i_fixed_interval     (i_sla.fixed_interval),
-      .i_assured            (i_sla.assured),
-      .i_maximum            (i_sla.maximum),
-      .i_scale              (i_req.assured_scale),
-      .i_idle_setpoint      (i_req.cfg.idle_setpoint),
-      .i_saturation_setpoint(i_req.cfg.saturation_setpoint),
-      .i_kp                 (i_req.cfg.kp),
-      .i_ki                 (i_req.cfg.ki),
-      .i_integral           (i_state.integral),
-      .i_demand             (i_state.demand),
-      .i_climb              (i_state.climb),
-      .i_settle             (i_state.settle),
-      .o_valid              (lane_valid),
-      .o_integral           (lane_integral),
-      .o_demand             (lane_demand),
-      .o_climb              (lane_climb),
-      .o_settle             (lane_settle),
-      .o_assured_scaled     (lane_assured_scaled),
-      .o_lo                 (lane_lo),
-      .o_hi                 (lane_hi)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_stall         (i_hold),
+      .i_valid         (valid_r[READ_STAGE]),
+      .i_init          (init),
+      .i_update        (i_sla.active & i_req.opens_cycle),
+      .i_freeze        (i_req.opens_cycle & (i_obs.invalid | pi_hold)),
+      .i_shift         (charge_figures.shift),
+      .i_gsum          (gsum),
+      .i_isum          (isum),
+      .i_count         (i_obs_count),
+      .i_fixed_size    (i_sla.fixed_size),
+      .i_fixed_interval(i_sla.fixed_interval),
+      .i_assured       (i_sla.assured),
+      .i_maximum       (i_sla.maximum),
+      .i_scale         (i_req.assured_scale),
+      .i_idle_setpoint (i_req.cfg.idle_setpoint),
+      .i_kp            (i_req.cfg.kp),
+      .i_ki            (i_req.cfg.ki),
+      .i_integral      (i_state.integral),
+      .i_demand        (i_state.demand),
+      .i_pi            (read_pi),
+      .o_valid         (lane_valid),
+      .o_integral      (lane_integral),
+      .o_demand        (lane_demand),
+      .o_pi            (lane_pi),
+      .o_assured_scaled(lane_assured_scaled),
+      .o_lo            (lane_lo),
+      .o_hi            (lane_hi)
   );
 
   cq_dbru_demand #(
@@ -489,15 +502,13 @@ module cq_est_pipe
       .i_freeze          (side_r[DBRU_STAGE].rate_freeze),
       .i_stored_demand   (side_r[DBRU_STAGE].state.demand),
       .i_stored_integral (side_r[DBRU_STAGE].state.integral),
-      .i_stored_climb    (side_r[DBRU_STAGE].state.climb),
-      .i_stored_settle   (side_r[DBRU_STAGE].state.settle),
+      .i_stored_pi       (stored_pi),
       .i_assured_scaled  (lane_assured_scaled),
       .i_lo              (lane_lo),
       .i_hi              (lane_hi),
       .i_demand          (lane_demand),
       .i_integral        (lane_integral),
-      .i_climb           (lane_climb),
-      .i_settle          (lane_settle),
+      .i_pi              (lane_pi),
       .i_forecast        (power_r[DBRU_STAGE].forecast),
       .i_need            (forecast_lack),
       .o_valid           (dbru_valid),
@@ -505,8 +516,7 @@ module cq_est_pipe
       .o_alloc_demand    (alloc_demand),
       .o_assured_grant   (assured_grant),
       .o_integral        (dbru_integral),
-      .o_climb           (dbru_tracking.climb),
-      .o_settle          (dbru_tracking.settle),
+      .o_pi              (dbru_tracking.pi),
       .o_dbru_seq        (dbru_tracking.seq),
       .o_dbru_age        (dbru_tracking.age),
       .o_remaining       (dbru_tracking.remaining)
@@ -621,8 +631,12 @@ module cq_est_pipe
     o_state.dbru_seq = tracking_r[WRITE_STAGE].seq;
     o_state.dbru_age = tracking_r[WRITE_STAGE].age;
     o_state.remaining = tracking_r[WRITE_STAGE].remaining;
-    o_state.climb = tracking_r[WRITE_STAGE].climb;
-    o_state.settle = tracking_r[WRITE_STAGE].settle;
+    o_state.epoch_mean = tracking_r[WRITE_STAGE].pi.epoch_mean;
+    o_state.epoch_count = tracking_r[WRITE_STAGE].pi.epoch_count;
+    o_state.low = tracking_r[WRITE_STAGE].pi.low;
+    o_state.probe = tracking_r[WRITE_STAGE].pi.probe;
+    o_state.caution = tracking_r[WRITE_STAGE].pi.caution;
+    o_state.fresh = tracking_r[WRITE_STAGE].pi.fresh;
     if (last.active) begin
       o_state.fixed_countdown = guar_countdown;
       o_state.carry = guar_carry;

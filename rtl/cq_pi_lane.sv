@@ -6,38 +6,35 @@ module cq_pi_lane
     parameter int VARIANT = VARIANT_XGS,
     localparam int INTERVAL_W = 3
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_stall,
-    input  logic                         i_valid,
-    input  logic                         i_init,
-    input  logic                         i_update,
-    input  logic                         i_freeze,
-    input  logic       [        OBS_W:0] i_gsum,
-    input  logic       [        OBS_W:0] i_isum,
-    input  logic       [FRAME_CNT_W-1:0] i_count,
-    input  logic       [     UNIT_W-1:0] i_fixed_size,
-    input  logic       [ INTERVAL_W-1:0] i_fixed_interval,
-    input  logic       [     UNIT_W-1:0] i_assured,
-    input  logic       [     UNIT_W-1:0] i_maximum,
-    input  logic       [    SCALE_W-1:0] i_scale,
-    input  logic       [ SETPOINT_W-1:0] i_idle_setpoint,
-    input  logic       [ SETPOINT_W-1:0] i_saturation_setpoint,
-    input  logic       [     GAIN_W-1:0] i_kp,
-    input  logic       [     GAIN_W-1:0] i_ki,
-    input  logic       [ INTEGRAL_W-1:0] i_integral,
-    input  logic       [     UNIT_W-1:0] i_demand,
-    input  logic       [    CLIMB_W-1:0] i_climb,
-    input  cq_settle_t                   i_settle,
-    input  logic       [    SHIFT_W-1:0] i_shift,
-    output logic                         o_valid,
-    output logic       [ INTEGRAL_W-1:0] o_integral,
-    output logic       [     UNIT_W-1:0] o_demand,
-    output logic       [    CLIMB_W-1:0] o_climb,
-    output cq_settle_t                   o_settle,
-    output logic       [     UNIT_W-1:0] o_assured_scaled,
-    output logic       [     UNIT_W-1:0] o_lo,
-    output logic       [     UNIT_W-1:0] o_hi
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_stall,
+    input  logic                           i_valid,
+    input  logic                           i_init,
+    input  logic                           i_update,
+    input  logic                           i_freeze,
+    input  logic         [        OBS_W:0] i_gsum,
+    input  logic         [        OBS_W:0] i_isum,
+    input  logic         [FRAME_CNT_W-1:0] i_count,
+    input  logic         [     UNIT_W-1:0] i_fixed_size,
+    input  logic         [ INTERVAL_W-1:0] i_fixed_interval,
+    input  logic         [     UNIT_W-1:0] i_assured,
+    input  logic         [     UNIT_W-1:0] i_maximum,
+    input  logic         [    SCALE_W-1:0] i_scale,
+    input  logic         [ SETPOINT_W-1:0] i_idle_setpoint,
+    input  logic         [     GAIN_W-1:0] i_kp,
+    input  logic         [     GAIN_W-1:0] i_ki,
+    input  logic         [ INTEGRAL_W-1:0] i_integral,
+    input  logic         [     UNIT_W-1:0] i_demand,
+    input  cq_pi_state_t                   i_pi,
+    input  logic         [    SHIFT_W-1:0] i_shift,
+    output logic                           o_valid,
+    output logic         [ INTEGRAL_W-1:0] o_integral,
+    output logic         [     UNIT_W-1:0] o_demand,
+    output cq_pi_state_t                   o_pi,
+    output logic         [     UNIT_W-1:0] o_assured_scaled,
+    output logic         [     UNIT_W-1:0] o_lo,
+    output logic         [     UNIT_W-1:0] o_hi
 );
 
   // Operand widths
@@ -56,17 +53,15 @@ module cq_pi_lane
   localparam int SUM_PRODUCT_W = SUM_W + RECIP_W;
   localparam int AVERAGE_W = SUM_PRODUCT_W - RECIP_FRAC;
   localparam int LO_SUM_W = RATE_W + 1;
+  localparam int WEIGHTED_W = EPOCH_COUNT_W + GAIN_W;
+  localparam int TRIPLE_UNIT_W = UNIT_W + 2;
+  localparam int COMPARE_W = UNIT_W + 2;
+  localparam int STEP_W = UNIT_W + 1;
+  localparam int OFFSET_W = UNIT_W + 2;
+  localparam int MULTIPLY_W = 34;
+  localparam int SCALED_W = 2 * UNIT_W - SETPOINT_FRAC;
+  localparam int TARGET_W = SCALED_W + 1;
   localparam int DIGIT_W = 2;
-  localparam int FACTOR_DIGITS = UNIT_W / DIGIT_W;
-  localparam int FACTOR_DIGITS_PER_HALF = FACTOR_DIGITS / 2;
-  localparam int TARGET_PART_W = SETPOINT_W + DIGIT_W;
-  localparam int TARGET_HALF_W = SETPOINT_W + HALF_W;
-  localparam int TARGET_PRODUCT_W = SETPOINT_W + UNIT_W;
-  localparam int TARGET_W = TARGET_PRODUCT_W - SETPOINT_FRAC;
-  localparam int IDLE_LESS_W = UNIT_W + 1;
-  localparam int SNAP_W = TARGET_W + 1;
-  localparam int BOOST_STEP = 3;
-  localparam int BOOST_W = TARGET_W + 2 * BOOST_STEP;
   localparam int TRIPLE_W = ERROR_W + 2;
   localparam int DIGITS = GAIN_W / DIGIT_W;
   localparam int DIGITS_PER_HALF = DIGITS / 2;
@@ -82,6 +77,12 @@ module cq_pi_lane
   localparam int INTEGRAL_SUM_W = INTEGRAL_W + 3;
   localparam int LAST = PI_LATENCY - 1;
 
+  // Stages whose logic feeds each multiplier, which answers three stages later
+  localparam int ESTIMATE_STAGE = 4;
+  localparam int MEAN_STAGE = 5;
+  localparam int SNAP_STAGE = 8;
+  localparam int MULTIPLY_LATENCY = 3;
+
   // One XGEM header in units at each rate shift, and the idle allowance one unit above it
   localparam int HEADER_W = 3;
   localparam logic [HEADER_W-1:0] HEADER_AT_0 = HEADER_W'(header_units(VARIANT, 0));
@@ -92,18 +93,12 @@ module cq_pi_lane
   localparam logic signed [INCREMENT_W-1:0] INCREMENT_MAX = INCREMENT_W'(1 << INTEGRAL_W);
   localparam logic signed [INCREMENT_W-1:0] INCREMENT_MIN = -INCREMENT_MAX;
 
-  // Largest boosted error, the top of the signed error range
-  localparam logic [BOOST_W-1:0] BOOST_MAX = BOOST_W'((1 << (ERROR_W - 1)) - 1);
-  localparam logic [CLIMB_W-1:0] CLIMB_MAX = CLIMB_W'(2);
-
-  // Settle after an update that skips its observation
-  function automatic cq_settle_t settle_stepped(input cq_settle_t settle);
-    case (settle)
-      SETTLE_FIRST: return SETTLE_DUE;
-      SETTLE_SECOND: return SETTLE_NONE;
-      default: return settle;
-    endcase
-  endfunction
+  // Epoch and gain limits
+  localparam logic [EPOCH_COUNT_W-1:0] COUNT_MAX = '1;
+  localparam logic [CAUTION_W-1:0] CAUTION_MAX = '1;
+  localparam logic [GAIN_W-1:0] GAIN_UNIT = GAIN_W'(1 << GAIN_FRAC);
+  localparam logic [EPOCH_COUNT_W-1:0] PROBE_BASE = EPOCH_COUNT_W'(2);
+  localparam int FRESH_STEPS = 2;
 
   if (DIGITS_PER_HALF != 4 || GAIN_LOWER_W + GAIN_UPPER_W + HALF_W != GAIN_PRODUCT_W)
   begin : g_gain_check
@@ -113,6 +108,22 @@ module cq_pi_lane
   if (SUM_PARTS * SUM_PART_W != SUM_W) begin : g_sum_check
     $error("cq_pi_lane needs the sums in whole parts of %0d bits", SUM_PART_W);
   end
+
+  if (ESTIMATE_STAGE + MULTIPLY_LATENCY != 7 || MEAN_STAGE + MULTIPLY_LATENCY != 8
+      || SNAP_STAGE + MULTIPLY_LATENCY != 11)
+  begin : g_stage_check
+    $error("cq_pi_lane multipliers do not fit the stages");
+  end
+
+  // Update cases; a plain reading becomes low in stage 5, once 4 x D is compared with 3 x E
+  typedef enum logic [2:0] {
+    CASE_PASS  = 3'd0,
+    CASE_HELD  = 3'd1,
+    CASE_FULL  = 3'd2,
+    CASE_EPOCH = 3'd3,
+    CASE_LOW   = 3'd4,
+    CASE_PLAIN = 3'd5
+  } update_case_e;
 
   // Reciprocal table
   typedef logic [RECIP_W-1:0] recip_table_t[2**FRAME_CNT_W];
@@ -133,10 +144,6 @@ module cq_pi_lane
   // Products of a half of F or As and a half of its factor
   typedef logic [FIXED_PART_W-1:0] fixed_part_t;
   typedef logic [ASSURED_PART_W-1:0] assured_part_t;
-
-  // Products of the setpoint and two bits, and eight bits, of G or D
-  typedef logic [TARGET_PART_W-1:0] target_part_t;
-  typedef logic [TARGET_HALF_W-1:0] target_half_t;
 
   // Products of the error and two bits, and eight bits, of a gain
   typedef logic signed [GAIN_PART_W-1:0] gain_part_t;
@@ -193,16 +200,27 @@ module cq_pi_lane
     return split_sum(sum_second, carry_second);
   endfunction
 
+  // Saturated F + As
+  function automatic logic [UNIT_W-1:0] saturated_lo(input logic [RATE_W-1:0] fixed_rate,
+                                                     input logic [RATE_W-1:0] assured);
+    logic [LO_SUM_W-1:0] sum;
+    sum = LO_SUM_W'(fixed_rate) + LO_SUM_W'(assured);
+    return (|sum[LO_SUM_W-1:UNIT_W]) ? '1 : sum[UNIT_W-1:0];
+  endfunction
+
+  // An epoch is open while it counts fully used readings
+  function automatic logic epoch_open(input logic [EPOCH_COUNT_W-1:0] count, input logic low);
+    return (count != '0) && !low;
+  endfunction
+
   // Pipeline payload, grouped by the stage that first sets each field
   typedef struct packed {
     logic                               init;
     logic                               update;
     logic                               freeze;
-    logic [CLIMB_W-1:0]                 climb;
-    cq_settle_t                         settle;
+    cq_pi_state_t                       pi;
     logic [UNIT_W-1:0]                  maximum;
-    logic [SETPOINT_W-1:0]              idle_setpoint;
-    logic [SETPOINT_W-1:0]              saturation_setpoint;
+    logic [SETPOINT_W-1:0]              setpoint;
     logic [GAIN_W-1:0]                  kp;
     logic [GAIN_W-1:0]                  ki;
     logic [INTEGRAL_W-1:0]              integral;
@@ -219,6 +237,10 @@ module cq_pi_lane
     assured_part_t [3:0]                assured_part;
     sum_part_t [2*SUM_PARTS-1:0]        gsum_part;
     sum_part_t [2*SUM_PARTS-1:0]        isum_part;
+    logic [EPOCH_COUNT_W-1:0]           count;
+    logic [UNIT_W-1:0]                  recip_mean;
+    logic [EPOCH_COUNT_W-1:0]           threshold;
+    logic [TRIPLE_UNIT_W-1:0]           setpoint_triple;
     // stage 2
     logic [HEADER_W-1:0]                header;
     logic [HEADER_W-1:0]                allowance;
@@ -226,34 +248,38 @@ module cq_pi_lane
     logic [RATE_W-1:0]                  assured_full;
     logic [AVERAGE_W-1:0]               received_full;
     logic [AVERAGE_W-1:0]               idle_full;
+    logic [WEIGHTED_W-1:0]              kp_weighted;
+    logic [WEIGHTED_W-1:0]              ki_weighted;
+    logic [GAIN_W-1:0]                  kp_single;
+    logic [GAIN_W-1:0]                  ki_single;
+    logic [TRIPLE_UNIT_W-1:0]           recip_triple;
+    logic signed [OFFSET_W-1:0]         mean_less_recip;
+    logic                               probe_due;
+    logic                               probe_snap;
+    logic                               low_snap;
     // stage 3
-    logic [LO_SUM_W-1:0]                lo_sum;
+    logic [GAIN_W-1:0]                  kp_epoch;
+    logic [GAIN_W-1:0]                  ki_epoch;
     logic [UNIT_W-1:0]                  assured_scaled;
     logic [UNIT_W-1:0]                  received;
     logic [UNIT_W-1:0]                  idle;
-    logic [SETPOINT_W-1:0]              setpoint;
-    logic                               hold;
-    logic                               boost;
-    logic                               snap;
-    logic [CLIMB_W-1:0]                 climb_next;
-    cq_settle_t                         settle_next;
-    // stage 4
     logic [UNIT_W-1:0]                  lo;
-    logic [UNIT_W-1:0]                  rate;
-    logic [UNIT_W-1:0]                  factor;
-    logic signed [IDLE_LESS_W-1:0]      idle_less;
-    // stage 5
+    update_case_e                       update_case;
+    logic                               first;
+    // stage 4
     logic [UNIT_W-1:0]                  hi;
-    target_part_t [FACTOR_DIGITS-1:0]   target_part;
-    // stage 6
-    target_half_t [1:0]                 target_half;
+    logic [UNIT_W-1:0]                  estimate;
+    logic [COMPARE_W-1:0]               estimate_triple;
+    logic [UNIT_W-1:0]                  rate;
+    logic signed [STEP_W-1:0]           mean_step;
+    logic [GAIN_W-1:0]                  kp_gain;
+    logic [GAIN_W-1:0]                  ki_gain;
     // stage 7
-    logic [TARGET_W-1:0]                target;
+    logic signed [ERROR_W-1:0]          error_base;
     // stage 8
     logic signed [ERROR_W-1:0]          error;
-    logic [SNAP_W-1:0]                  snap_sum;
+    logic [UNIT_W-1:0]                  mean;
     // stage 9
-    logic [UNIT_W-1:0]                  snap_demand;
     logic signed [TRIPLE_W-1:0]         error_triple;
     // stage 10
     gain_part_t [DIGITS-1:0]            kp_part;
@@ -261,9 +287,11 @@ module cq_pi_lane
     // stage 11
     gain_half_t [1:0]                   kp_half;
     gain_half_t [1:0]                   ki_half;
+    logic [TARGET_W-1:0]                target;
     // stage 12
     logic signed [PROPORTIONAL_W-1:0]   proportional;
     logic signed [INCREMENT_FULL_W-1:0] increment_full;
+    logic [UNIT_W-1:0]                  snap_demand;
     // stage 13
     logic signed [CONTROL_W-1:0]        control;
     logic signed [INCREMENT_W-1:0]      increment;
@@ -284,28 +312,32 @@ module cq_pi_lane
   logic [ASSURED_PRODUCT_W-1:0] assured_product;
   logic [SUM_PRODUCT_W-1:0] received_product;
   logic [SUM_PRODUCT_W-1:0] idle_product;
-  logic [TARGET_PRODUCT_W-1:0] target_product;
+  logic [MULTIPLY_W-1:0] estimate_product;
+  logic [MULTIPLY_W-1:0] mean_product;
+  logic [MULTIPLY_W-1:0] snap_product;
   logic signed [GAIN_PRODUCT_W-1:0] kp_product;
   logic signed [GAIN_PRODUCT_W-1:0] ki_product;
   // verilator lint_on UNUSEDSIGNAL
-  logic [BOOST_W-1:0] boosted;
-  logic signed [ERROR_W-1:0] idle_error;
+  logic [EPOCH_COUNT_W-1:0] full_count;
+  logic [CAUTION_W-1:0] threshold_steps;
+  logic signed [OFFSET_W-1:0] mean_offset;
+  logic [UNIT_W-1:0] mean_rate;
+  logic pi_runs;
+  logic snap;
   logic signed [INTEGRAL_SUM_W-1:0] candidate;
   logic signed [INTEGRAL_SUM_W-1:0] lo_wide;
   logic signed [INTEGRAL_SUM_W-1:0] hi_wide;
 
   always_comb begin
     // Register the inputs and their reciprocals
-    // A state being initialized starts with no climb and no settle.
+    // A state being initialized starts with every PI field at zero.
     stage_nxt[0] = '0;
     stage_nxt[0].init = i_init;
     stage_nxt[0].update = i_update;
     stage_nxt[0].freeze = i_freeze;
-    stage_nxt[0].climb = i_init ? '0 : i_climb;
-    stage_nxt[0].settle = i_init ? SETTLE_NONE : i_settle;
+    stage_nxt[0].pi = i_init ? '0 : i_pi;
     stage_nxt[0].maximum = i_maximum;
-    stage_nxt[0].idle_setpoint = i_idle_setpoint;
-    stage_nxt[0].saturation_setpoint = i_saturation_setpoint;
+    stage_nxt[0].setpoint = i_idle_setpoint;
     stage_nxt[0].kp = i_kp;
     stage_nxt[0].ki = i_ki;
     stage_nxt[0].integral = i_integral;
@@ -318,7 +350,7 @@ module cq_pi_lane
     stage_nxt[0].assured = i_assured;
     stage_nxt[0].scale = i_scale;
 
-    // Start the products of F, As, G and I
+    // Start the products of F, As, G and I, find n = min(epoch_count + 1, 31), RECIP[n] and K
     stage_nxt[1] = stage_r[0];
     // Each half of F and As times each half of its factor, indexed {half, factor half}
     for (int half = 0; half < 2; half++) begin
@@ -346,8 +378,20 @@ module cq_pi_lane
           stage_r[0].isum[part*SUM_PART_W+:SUM_PART_W] *
           stage_r[0].recip_count[RECIP_W-1:RECIP_LOW_W]);
     end
+    stage_nxt[1].count = (stage_r[0].pi.epoch_count == COUNT_MAX) ? COUNT_MAX
+        : stage_r[0].pi.epoch_count + 1'b1;
+    // RECIP[1] = 2^16 reads as 0 here, where the mean step takes D itself
+    stage_nxt[1].recip_mean = RECIP[stage_nxt[1].count][UNIT_W-1:0];
+    threshold_steps = stage_r[0].pi.caution;
+    if (stage_r[0].pi.fresh) begin
+      threshold_steps = (stage_r[0].pi.caution > CAUTION_W'(FRESH_STEPS)) ?
+          stage_r[0].pi.caution - CAUTION_W'(FRESH_STEPS) : '0;
+    end
+    stage_nxt[1].threshold = PROBE_BASE << threshold_steps;
+    stage_nxt[1].setpoint_triple = TRIPLE_UNIT_W'(stage_r[0].setpoint) +
+        (TRIPLE_UNIT_W'(stage_r[0].setpoint) << 1);
 
-    // Sum the partial products of F, As, G and I
+    // Sum the partial products of F, As, G and I, weigh the gains, decide the probe and the snaps
     stage_nxt[2] = stage_r[1];
 
     // Take the header size at the ONU's rate shift, which arrives with the T-CONT in stage 1
@@ -381,129 +425,111 @@ module cq_pi_lane
     stage_nxt[2].assured_full = assured_product[ASSURED_PRODUCT_W-1-:RATE_W];
     stage_nxt[2].received_full = received_product[SUM_PRODUCT_W-1:RECIP_FRAC];
     stage_nxt[2].idle_full = idle_product[SUM_PRODUCT_W-1:RECIP_FRAC];
+    stage_nxt[2].kp_weighted = WEIGHTED_W'(stage_r[1].count) * WEIGHTED_W'(stage_r[1].kp);
+    stage_nxt[2].ki_weighted = WEIGHTED_W'(stage_r[1].count) * WEIGHTED_W'(stage_r[1].ki);
+    stage_nxt[2].kp_single = (stage_r[1].kp > GAIN_UNIT) ? GAIN_UNIT : stage_r[1].kp;
+    stage_nxt[2].ki_single = (stage_r[1].ki > GAIN_UNIT) ? GAIN_UNIT : stage_r[1].ki;
+    stage_nxt[2].recip_triple = TRIPLE_UNIT_W'(stage_r[1].recip_mean) +
+        (TRIPLE_UNIT_W'(stage_r[1].recip_mean) << 1);
+    stage_nxt[2].mean_less_recip = $signed(OFFSET_W'(stage_r[1].pi.epoch_mean)) -
+        $signed(OFFSET_W'(stage_r[1].recip_mean));
+    // A fully used reading after a low run restarts the count at 1
+    full_count = stage_r[1].pi.low ? EPOCH_COUNT_W'(1) : stage_r[1].count;
+    stage_nxt[2].probe_due = stage_r[1].pi.probe | (full_count >= stage_r[1].threshold);
+    stage_nxt[2].probe_snap = stage_r[1].pi.probe &
+        (stage_r[1].count > stage_r[1].threshold + EPOCH_COUNT_W'(2));
+    stage_nxt[2].low_snap = stage_r[1].count == EPOCH_COUNT_W'(2);
 
-    // Saturate G and I, pick the setpoint and the update case
+    // Saturate G, I, As, lo and the weighted gains, pick the update case but for a low reading
+    // I <= H is compared on the unsaturated idle average, which is the same test.
     stage_nxt[3] = stage_r[2];
-    stage_nxt[3].lo_sum = LO_SUM_W'(stage_r[2].fixed_rate) + LO_SUM_W'(stage_r[2].assured_full);
+    stage_nxt[3].kp_epoch = (stage_r[2].kp_weighted > WEIGHTED_W'(GAIN_UNIT)) ? GAIN_UNIT
+        : stage_r[2].kp_weighted[GAIN_W-1:0];
+    stage_nxt[3].ki_epoch = (stage_r[2].ki_weighted > WEIGHTED_W'(GAIN_UNIT)) ? GAIN_UNIT
+        : stage_r[2].ki_weighted[GAIN_W-1:0];
     stage_nxt[3].assured_scaled = stage_r[2].assured_full[UNIT_W] ? '1
         : stage_r[2].assured_full[UNIT_W-1:0];
     stage_nxt[3].received = (|stage_r[2].received_full[AVERAGE_W-1:UNIT_W]) ? '1
         : stage_r[2].received_full[UNIT_W-1:0];
     stage_nxt[3].idle = (|stage_r[2].idle_full[AVERAGE_W-1:UNIT_W]) ? '1
         : stage_r[2].idle_full[UNIT_W-1:0];
-    stage_nxt[3].setpoint = (stage_r[2].idle_full == '0 && stage_r[2].climb != '0) ?
-        stage_r[2].saturation_setpoint : stage_r[2].idle_setpoint;
-    stage_nxt[3].hold = 1'b0;
-    stage_nxt[3].boost = 1'b0;
-    stage_nxt[3].snap = 1'b0;
-    stage_nxt[3].climb_next = stage_r[2].climb;
-    stage_nxt[3].settle_next = stage_r[2].settle;
-    if (stage_r[2].update) begin
-      if (stage_r[2].freeze || stage_r[2].received_full == '0) begin
-        stage_nxt[3].hold = 1'b1;
-        stage_nxt[3].settle_next = settle_stepped(stage_r[2].settle);
-      end else if (stage_r[2].settle == SETTLE_FIRST || stage_r[2].settle == SETTLE_SECOND) begin
-        stage_nxt[3].hold = 1'b1;
-        stage_nxt[3].climb_next = '0;
-        stage_nxt[3].settle_next = settle_stepped(stage_r[2].settle);
-      end else if (stage_r[2].idle_full == '0 && stage_r[2].climb != '0) begin
-        stage_nxt[3].boost = 1'b1;
-        stage_nxt[3].climb_next = CLIMB_MAX;
-        stage_nxt[3].settle_next = SETTLE_NONE;
-      end else if (stage_r[2].idle_full == '0) begin
-        // Take a single fully used reading as SDU jitter, the plain PI with no idle
-        stage_nxt[3].climb_next  = CLIMB_W'(1);
-        stage_nxt[3].settle_next = SETTLE_NONE;
-      end else if (stage_r[2].idle_full <= AVERAGE_W'(stage_r[2].header)) begin
-        // Idle of at most one header pads a backlogged allocation, so hold it during a climb
-        stage_nxt[3].hold = stage_r[2].climb != '0;
-        stage_nxt[3].settle_next = SETTLE_NONE;
-      end else if (stage_r[2].climb != '0 || stage_r[2].settle == SETTLE_DUE) begin
-        stage_nxt[3].snap = 1'b1;
-        stage_nxt[3].climb_next = '0;
-        stage_nxt[3].settle_next = (stage_r[2].climb != '0) ? SETTLE_FIRST : SETTLE_SECOND;
-      end else begin
-        stage_nxt[3].climb_next  = '0;
-        stage_nxt[3].settle_next = SETTLE_NONE;
-      end
+    stage_nxt[3].lo = saturated_lo(stage_r[2].fixed_rate, stage_r[2].assured_full);
+    if (!stage_r[2].update) begin
+      stage_nxt[3].update_case = CASE_PASS;
+    end else if (stage_r[2].freeze || stage_r[2].received_full == '0) begin
+      stage_nxt[3].update_case = CASE_HELD;
+    end else if (stage_r[2].idle_full == '0 || (stage_r[2].idle_full <= AVERAGE_W'(
+        stage_r[2].header) && epoch_open(
+            stage_r[2].pi.epoch_count, stage_r[2].pi.low
+        ))) begin
+      stage_nxt[3].update_case = CASE_FULL;
+    end else if (epoch_open(stage_r[2].pi.epoch_count, stage_r[2].pi.low)) begin
+      stage_nxt[3].update_case = CASE_EPOCH;
+    end else begin
+      stage_nxt[3].update_case = CASE_PLAIN;
     end
+    stage_nxt[3].first = (stage_r[2].count == EPOCH_COUNT_W'(1)) |
+        ((stage_nxt[3].update_case == CASE_FULL) & stage_r[2].pi.low);
 
-    // Saturate lo, form D = G - I and I - A, pick the setpoint's factor
-    // The snap multiplies the idle setpoint by D and every other case by G, so one multiplier
-    // serves both once its factor is chosen here, a stage ahead.
+    // Find hi and E, apply the init values, form D, D - epoch_mean and 3 x E, pick the gains
     stage_nxt[4] = stage_r[3];
-    stage_nxt[4].lo = (|stage_r[3].lo_sum[LO_SUM_W-1:UNIT_W]) ? '1 : stage_r[3].lo_sum[UNIT_W-1:0];
+    stage_nxt[4].hi = (stage_r[3].maximum > stage_r[3].lo) ? stage_r[3].maximum : stage_r[3].lo;
+    stage_nxt[4].estimate = stage_r[3].integral[INTEGRAL_W-1:INTEGRAL_FRAC];
+    if (stage_r[3].init) begin
+      stage_nxt[4].integral = {stage_r[3].lo, INTEGRAL_FRAC'(0)};
+      stage_nxt[4].demand   = stage_r[3].lo;
+      stage_nxt[4].estimate = stage_r[3].lo;
+    end
+    stage_nxt[4].estimate_triple = COMPARE_W'(stage_nxt[4].estimate) +
+        (COMPARE_W'(stage_nxt[4].estimate) << 1);
     stage_nxt[4].rate = stage_r[3].received - stage_r[3].idle;
-    stage_nxt[4].factor = stage_r[3].snap ? stage_nxt[4].rate : stage_r[3].received;
-    stage_nxt[4].idle_less = $signed({1'b0, stage_r[3].idle}) - IDLE_LESS_W'(stage_r[3].allowance);
+    stage_nxt[4].mean_step = $signed(STEP_W'(stage_r[3].received)) -
+        $signed(STEP_W'(stage_r[3].idle)) - $signed(STEP_W'(stage_r[3].pi.epoch_mean));
+    if (stage_r[3].update_case == CASE_EPOCH) begin
+      stage_nxt[4].kp_gain = stage_r[3].kp_epoch;
+      stage_nxt[4].ki_gain = stage_r[3].ki_epoch;
+    end else begin
+      stage_nxt[4].kp_gain = stage_r[3].kp_single;
+      stage_nxt[4].ki_gain = stage_r[3].ki_single;
+    end
 
-    // Find hi, apply the init values, start s x G or s x D two bits of the factor at a time
+    // Take a low reading, 4 x D < 3 x E, from the plain case
     stage_nxt[5] = stage_r[4];
-    stage_nxt[5].hi = (stage_r[4].maximum > stage_r[4].lo) ? stage_r[4].maximum : stage_r[4].lo;
-    if (stage_r[4].init) begin
-      stage_nxt[5].integral = {stage_r[4].lo, INTEGRAL_FRAC'(0)};
-      stage_nxt[5].demand   = stage_r[4].lo;
-    end
-    for (int d = 0; d < FACTOR_DIGITS; d++) begin
-      stage_nxt[5].target_part[d] = stage_r[4].setpoint * stage_r[4].factor[d*DIGIT_W+:DIGIT_W];
+    if (stage_r[4].update_case == CASE_PLAIN &&
+        {stage_r[4].rate, 2'b00} < stage_r[4].estimate_triple) begin
+      stage_nxt[5].update_case = CASE_LOW;
     end
 
-    // Sum the digits of each factor half
+    // Wait for Sidle x E and the mean step's product
     stage_nxt[6] = stage_r[5];
-    for (int half = 0; half < 2; half++) begin
-      stage_nxt[6].target_half[half] = '0;
-      for (int d = 0; d < FACTOR_DIGITS_PER_HALF; d++) begin
-        stage_nxt[6].target_half[half] = stage_nxt[6].target_half[half] +
-            (TARGET_HALF_W'(stage_r[5].target_part[half*FACTOR_DIGITS_PER_HALF+d]) << (d * DIGIT_W));
-      end
-    end
 
-    // Finish s x G or s x D
+    // Form ((Sidle x E) >> 12) + A - E, the idle error less the rate
     stage_nxt[7] = stage_r[6];
-    target_product = TARGET_PRODUCT_W'(stage_r[6].target_half[0]) +
-        (TARGET_PRODUCT_W'(stage_r[6].target_half[1]) << HALF_W);
-    stage_nxt[7].target = target_product[TARGET_PRODUCT_W-1:SETPOINT_FRAC];
+    stage_nxt[7].error_base = $signed(ERROR_W'(estimate_product[SETPOINT_FRAC+:SCALED_W])) +
+        $signed(ERROR_W'(stage_r[6].allowance)) - $signed(ERROR_W'(stage_r[6].estimate));
 
-    // Form the boosted or the idle error and the snap grant D + ((s x D) >> 12) + A
-    // A boost reads no idle units, so its error is s x G alone and the shift takes the unsigned
-    // target. Only a climb of one or two boosts.
+    // Finish the mean step and add the rate to the idle error, the epoch's mean or D
     stage_nxt[8] = stage_r[7];
-    if (stage_r[7].climb[1]) begin
-      boosted = BOOST_W'(stage_r[7].target) << (2 * BOOST_STEP);
-    end else begin
-      boosted = BOOST_W'(stage_r[7].target) << BOOST_STEP;
-    end
-    idle_error = $signed(ERROR_W'(stage_r[7].target)) - ERROR_W'(stage_r[7].idle_less);
-    if (stage_r[7].boost) begin
-      stage_nxt[8].error = (boosted > BOOST_MAX) ? BOOST_MAX[ERROR_W-1:0] : boosted[ERROR_W-1:0];
-    end else begin
-      stage_nxt[8].error = idle_error;
-    end
-    stage_nxt[8].snap_sum = SNAP_W'(stage_r[7].rate) + SNAP_W'(stage_r[7].target) +
-        SNAP_W'(stage_r[7].allowance);
+    mean_rate = mean_product[RECIP_FRAC+:UNIT_W];
+    stage_nxt[8].mean = stage_r[7].first ? stage_r[7].rate : mean_rate;
+    stage_nxt[8].error = stage_r[7].error_base +
+        $signed(ERROR_W'((stage_r[7].update_case == CASE_EPOCH) ? mean_rate : stage_r[7].rate));
 
-    // Clamp the snap grant, triple the error
+    // Triple the error
     stage_nxt[9] = stage_r[8];
-    if (stage_r[8].snap_sum > SNAP_W'(stage_r[8].hi)) begin
-      stage_nxt[9].snap_demand = stage_r[8].hi;
-    end else if (stage_r[8].snap_sum < SNAP_W'(stage_r[8].lo)) begin
-      stage_nxt[9].snap_demand = stage_r[8].lo;
-    end else begin
-      stage_nxt[9].snap_demand = stage_r[8].snap_sum[UNIT_W-1:0];
-    end
     stage_nxt[9].error_triple = TRIPLE_W'(stage_r[8].error) + (TRIPLE_W'(stage_r[8].error) <<< 1);
 
-    // Start Kp x e and Ki x e, two bits of each gain at a time
+    // Start Kpn x e and Kin x e, two bits of each gain at a time
     // The error's multiples by a digit are selected, so no add remains in this stage.
     stage_nxt[10] = stage_r[9];
     for (int d = 0; d < DIGITS; d++) begin
       stage_nxt[10].kp_part[d] = digit_product(stage_r[9].error, stage_r[9].error_triple,
-                                               stage_r[9].kp[d*DIGIT_W+:DIGIT_W]);
+                                               stage_r[9].kp_gain[d*DIGIT_W+:DIGIT_W]);
       stage_nxt[10].ki_part[d] = digit_product(stage_r[9].error, stage_r[9].error_triple,
-                                               stage_r[9].ki[d*DIGIT_W+:DIGIT_W]);
+                                               stage_r[9].ki_gain[d*DIGIT_W+:DIGIT_W]);
     end
 
-    // Sum the digits of each gain half
+    // Sum the digits of each gain half, form the snap target T(epoch_mean)
     stage_nxt[11] = stage_r[10];
     for (int half = 0; half < 2; half++) begin
       stage_nxt[11].kp_half[half] =
@@ -511,8 +537,11 @@ module cq_pi_lane
       stage_nxt[11].ki_half[half] =
           half_sum(stage_r[10].ki_part[half*DIGITS_PER_HALF+:DIGITS_PER_HALF]);
     end
+    stage_nxt[11].target = TARGET_W'(stage_r[10].mean) +
+        TARGET_W'(snap_product[SETPOINT_FRAC+:SCALED_W]) + TARGET_W'(stage_r[10].allowance);
 
-    // Finish Kp x e and Ki x e, the lower half's eight low bits passing straight through
+    // Finish Kpn x e and Kin x e, the lower half's eight low bits passing straight through, and
+    // clamp the snap target
     stage_nxt[12] = stage_r[11];
     kp_product = {
       split_sum(GAIN_HALF_W'($signed(stage_r[11].kp_half[0]) >>> HALF_W), stage_r[11].kp_half[1]),
@@ -524,11 +553,18 @@ module cq_pi_lane
     };
     stage_nxt[12].proportional = kp_product[GAIN_PRODUCT_W-1:GAIN_FRAC];
     stage_nxt[12].increment_full = ki_product[GAIN_PRODUCT_W-1:GAIN_FRAC-INTEGRAL_FRAC];
+    if (stage_r[11].target > TARGET_W'(stage_r[11].hi)) begin
+      stage_nxt[12].snap_demand = stage_r[11].hi;
+    end else if (stage_r[11].target < TARGET_W'(stage_r[11].lo)) begin
+      stage_nxt[12].snap_demand = stage_r[11].lo;
+    end else begin
+      stage_nxt[12].snap_demand = stage_r[11].target[UNIT_W-1:0];
+    end
 
-    // Form u, bound the increment
+    // Form u = P + E, bound the increment
     stage_nxt[13] = stage_r[12];
     stage_nxt[13].control = CONTROL_W'(stage_r[12].proportional) +
-        $signed(CONTROL_W'(stage_r[12].integral[INTEGRAL_W-1:INTEGRAL_FRAC]));
+        $signed(CONTROL_W'(stage_r[12].estimate));
     if (stage_r[12].increment_full > INCREMENT_FULL_W'(INCREMENT_MAX)) begin
       stage_nxt[13].increment = INCREMENT_MAX;
     end else if (stage_r[12].increment_full < INCREMENT_FULL_W'(INCREMENT_MIN)) begin
@@ -537,7 +573,7 @@ module cq_pi_lane
       stage_nxt[13].increment = stage_r[12].increment_full[INCREMENT_W-1:0];
     end
 
-    // Clamp u, decide whether to integrate
+    // Clamp u, decide whether to integrate, clamp the held demand
     stage_nxt[14] = stage_r[13];
     if (stage_r[13].control > $signed(CONTROL_W'(stage_r[13].hi))) begin
       stage_nxt[14].demand_control = stage_r[13].hi;
@@ -559,17 +595,19 @@ module cq_pi_lane
     stage_nxt[14].integral_sum = $signed(INTEGRAL_SUM_W'(stage_r[13].integral)) +
         INTEGRAL_SUM_W'(stage_r[13].increment);
 
-    // Clamp the integral, select the results
+    // Clamp the integral, select the held, probe, snapped or PI results and the new PI fields
     stage_nxt[15] = stage_r[14];
+    snap = (stage_r[14].update_case == CASE_EPOCH && stage_r[14].probe_snap) ||
+        (stage_r[14].update_case == CASE_LOW && stage_r[14].low_snap);
+    pi_runs = !snap && (stage_r[14].update_case == CASE_EPOCH ||
+        stage_r[14].update_case == CASE_LOW || stage_r[14].update_case == CASE_PLAIN);
     lo_wide = $signed(INTEGRAL_SUM_W'({stage_r[14].lo, INTEGRAL_FRAC'(0)}));
     hi_wide = $signed(INTEGRAL_SUM_W'({stage_r[14].hi, INTEGRAL_FRAC'(0)}));
-    if (!stage_r[14].hold && stage_r[14].integrate) begin
+    if (pi_runs && stage_r[14].integrate) begin
       candidate = stage_r[14].integral_sum;
     end else begin
       candidate = $signed(INTEGRAL_SUM_W'(stage_r[14].integral));
     end
-    stage_nxt[15].climb  = stage_r[14].climb_next;
-    stage_nxt[15].settle = stage_r[14].settle_next;
     if (stage_r[14].update) begin
       if (candidate < lo_wide) begin
         stage_nxt[15].integral = {stage_r[14].lo, INTEGRAL_FRAC'(0)};
@@ -578,14 +616,94 @@ module cq_pi_lane
       end else begin
         stage_nxt[15].integral = candidate[INTEGRAL_W-1:0];
       end
-      stage_nxt[15].demand = stage_r[14].hold ? stage_r[14].demand_held
-          : stage_r[14].demand_control;
-      if (stage_r[14].snap) begin
+      stage_nxt[15].demand = pi_runs ? stage_r[14].demand_control : stage_r[14].demand_held;
+      if (snap) begin
         stage_nxt[15].integral = {stage_r[14].snap_demand, INTEGRAL_FRAC'(0)};
         stage_nxt[15].demand   = stage_r[14].snap_demand;
       end
     end
+    case (stage_r[14].update_case)
+      CASE_FULL: begin
+        stage_nxt[15].pi.epoch_count = stage_r[14].pi.low ? EPOCH_COUNT_W'(1) : stage_r[14].count;
+        stage_nxt[15].pi.epoch_mean = stage_r[14].mean;
+        stage_nxt[15].pi.low = 1'b0;
+        stage_nxt[15].pi.probe = stage_r[14].probe_due;
+        if (stage_r[14].probe_due) begin
+          stage_nxt[15].demand = stage_r[14].hi;
+        end
+      end
+      CASE_EPOCH: begin
+        if (stage_r[14].probe_snap) begin
+          stage_nxt[15].pi.fresh = 1'b1;
+        end else begin
+          if (stage_r[14].pi.probe && stage_r[14].pi.caution != CAUTION_MAX) begin
+            stage_nxt[15].pi.caution = stage_r[14].pi.caution + 1'b1;
+          end
+          stage_nxt[15].pi.fresh = 1'b0;
+        end
+        stage_nxt[15].pi.probe = 1'b0;
+        stage_nxt[15].pi.epoch_count = '0;
+        stage_nxt[15].pi.epoch_mean = '0;
+      end
+      CASE_LOW: begin
+        stage_nxt[15].pi.low = !stage_r[14].low_snap;
+        stage_nxt[15].pi.epoch_count = stage_r[14].low_snap ? '0 : stage_r[14].count;
+        stage_nxt[15].pi.epoch_mean = stage_r[14].low_snap ? '0 : stage_r[14].mean;
+      end
+      CASE_PLAIN: begin
+        stage_nxt[15].pi.low = 1'b0;
+        stage_nxt[15].pi.epoch_count = '0;
+        stage_nxt[15].pi.epoch_mean = '0;
+      end
+      default: ;
+    endcase
   end
+
+  // Multiply Sidle x E, the mean step (D - epoch_mean) x RECIP[n] with epoch_mean << 16 added,
+  // and Sidle x epoch_mean
+  // The step's 17-bit difference is taken as its low 16 bits less 2^16 when negative, so that
+  // offset is folded into the added mean a stage ahead (mean_less_recip).
+  assign mean_offset = stage_r[MEAN_STAGE-1].mean_step[STEP_W-1] ?
+      stage_r[MEAN_STAGE-1].mean_less_recip
+      : $signed(
+      OFFSET_W'(stage_r[MEAN_STAGE-1].pi.epoch_mean)
+  );
+
+  cq_pi_multiply u_estimate_multiply (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_stall       (i_stall),
+      .i_valid       (valid_r[ESTIMATE_STAGE-1]),
+      .i_multiplicand(stage_r[ESTIMATE_STAGE-1].setpoint),
+      .i_triple      (stage_r[ESTIMATE_STAGE-1].setpoint_triple),
+      .i_factor      (stage_nxt[ESTIMATE_STAGE].estimate),
+      .i_offset      ('0),
+      .o_product     (estimate_product)
+  );
+
+  cq_pi_multiply u_mean_multiply (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_stall       (i_stall),
+      .i_valid       (valid_r[MEAN_STAGE-1]),
+      .i_multiplicand(stage_r[MEAN_STAGE-1].recip_mean),
+      .i_triple      (stage_r[MEAN_STAGE-1].recip_triple),
+      .i_factor      (stage_r[MEAN_STAGE-1].mean_step[UNIT_W-1:0]),
+      .i_offset      (mean_offset),
+      .o_product     (mean_product)
+  );
+
+  cq_pi_multiply u_snap_multiply (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_stall       (i_stall),
+      .i_valid       (valid_r[SNAP_STAGE-1]),
+      .i_multiplicand(stage_r[SNAP_STAGE-1].setpoint),
+      .i_triple      (stage_r[SNAP_STAGE-1].setpoint_triple),
+      .i_factor      (stage_nxt[SNAP_STAGE].mean),
+      .i_offset      ('0),
+      .o_product     (snap_product)
+  );
 
   // Advance valid
   always_ff @(posedge i_clk) begin
@@ -608,30 +726,36 @@ module cq_pi_lane
   assign o_valid = valid_r[LAST];
   assign o_integral = stage_r[LAST].integral;
   assign o_demand = stage_r[LAST].demand;
-  assign o_climb = stage_r[LAST].climb;
-  assign o_settle = stage_r[LAST].settle;
+  assign o_pi = stage_r[LAST].pi;
   assign o_assured_scaled = stage_r[LAST].assured_scaled;
   assign o_lo = stage_r[LAST].lo;
   assign o_hi = stage_r[LAST].hi;
 
 `ifndef SYNTHESIS
+  function automatic logic between(input logic [UNIT_W-1:0] value, input logic [UNIT_W-1:0] a,
+                                   input logic [UNIT_W-1:0] b);
+    return (a <= b) ? (value >= a && value <= b) : (value >= b && value <= a);
+  endfunction
+
   // No unknown control
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_stall, i_valid}));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
       {i_init, i_update, i_freeze}
   ));
 
-  // A state holds a climb of at most two and none while it settles
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && !i_init |-> i_climb <= CLIMB_MAX && (i_settle == SETTLE_NONE || i_climb == '0));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid |-> o_climb <= CLIMB_MAX && (o_settle == SETTLE_NONE || o_climb == '0));
-
   // The idle units are part of the received units, so D = G - I never wraps
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_isum <= i_gsum);
 
-  // Bounds ordered
+  // Bounds ordered, weighted gains at most 1.0
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_lo <= o_hi);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[ESTIMATE_STAGE] |-> stage_r[ESTIMATE_STAGE].kp_gain <= GAIN_UNIT
+      && stage_r[ESTIMATE_STAGE].ki_gain <= GAIN_UNIT);
+
+  // The mean step lands between the old mean and the reading
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[SNAP_STAGE] |-> between(
+      stage_r[SNAP_STAGE].mean, stage_r[SNAP_STAGE].pi.epoch_mean, stage_r[SNAP_STAGE].rate
+  ));
 
   // Updated state inside the bounds
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -640,6 +764,13 @@ module cq_pi_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && stage_r[LAST].update
       |-> o_integral >= {o_lo, INTEGRAL_FRAC'(0)} && o_integral <= {o_hi, INTEGRAL_FRAC'(0)});
+
+  // A probe grants hi, and the end of an epoch closes it
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && stage_r[LAST].update_case == CASE_FULL && o_pi.probe |-> o_demand == o_hi);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && stage_r[LAST].update_case == CASE_EPOCH |-> o_pi.epoch_count == '0
+      && o_pi.epoch_mean == '0 && !o_pi.probe && !o_pi.low);
 `endif
 
 endmodule

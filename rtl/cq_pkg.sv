@@ -43,20 +43,22 @@ package cq_pkg;
   localparam int SCALE_FRAC = 16;
   localparam int DEFICIT_W = 24;
   localparam int DEFICIT_FRAC = 8;
-  localparam int CLIMB_W = 2;
-  localparam int SETTLE_W = 2;
+  localparam int EPOCH_COUNT_W = 5;
+  localparam int CAUTION_W = 2;
 
   // Carry aging, in computations of an averaging window
   localparam int CARRY_WINDOW = 8;
   localparam int CARRY_AGE_W = $clog2(CARRY_WINDOW);
 
-  // PI snap sequence
-  typedef enum logic [SETTLE_W-1:0] {
-    SETTLE_NONE   = 2'd0,
-    SETTLE_DUE    = 2'd1,
-    SETTLE_FIRST  = 2'd2,
-    SETTLE_SECOND = 2'd3
-  } cq_settle_t;
+  // PI update fields besides the demand and the integral
+  typedef struct packed {
+    logic [UNIT_W-1:0]        epoch_mean;
+    logic [EPOCH_COUNT_W-1:0] epoch_count;
+    logic                     low;
+    logic                     probe;
+    logic [CAUTION_W-1:0]     caution;
+    logic                     fresh;
+  } cq_pi_state_t;
 
   // Surplus formats
   localparam int WEIGHT_W = 8;
@@ -383,8 +385,11 @@ package cq_pkg;
 
   localparam int SLA_W = $bits(cq_sla_t);
 
-  // T-CONT state, one per T-CONT
+  // T-CONT state, one per T-CONT, exactly the 256 bits of the table data words
   typedef struct packed {
+    logic                        low;
+    logic [EPOCH_COUNT_W-1:0]    epoch_count;
+    logic [UNIT_W-1:0]           epoch_mean;
     logic                        lp_edge;
     logic                        awake_cycle;
     logic                        lp_cycle;
@@ -397,8 +402,9 @@ package cq_pkg;
     logic                        fc_last;
     logic [UNIT_W-1:0]           fc_backlog;
     logic [CARRY_AGE_W-1:0]      carry_age;
-    cq_settle_t                  settle;
-    logic [CLIMB_W-1:0]          climb;
+    logic                        fresh;
+    logic                        probe;
+    logic [CAUTION_W-1:0]        caution;
     logic [CYCLE_UNITS_W-1:0]    cycle_granted;
     logic [OCCUPANCY_W-1:0]      remaining;
     logic [POLL_W-1:0]           poll_countdown;
@@ -530,7 +536,6 @@ package cq_pkg;
     logic                                 enable;
     logic [1:0]                           cycle_log2;
     logic [SETPOINT_W-1:0]                idle_setpoint;
-    logic [SETPOINT_W-1:0]                saturation_setpoint;
     logic [GAIN_W-1:0]                    kp;
     logic [GAIN_W-1:0]                    ki;
     logic [UNIT_W-1:0]                    poll_size;

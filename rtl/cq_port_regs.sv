@@ -65,7 +65,7 @@ module cq_port_regs
   localparam int NIBBLE_W = 4;
 
   // Reset values
-  localparam logic [31:0] SETPOINTS_RESET = 32'h1000_0080;
+  localparam logic [SETPOINT_W-1:0] SETPOINT_RESET = 16'h0080;
   localparam logic [31:0] GAINS_RESET = 32'h0400_0400;
   localparam logic [27:0] POLL_RESET = 28'h408_0000;
   localparam logic [25:0] GUARANTEE_RESET = {10'd32, UNIT_W'(FRAME)};
@@ -94,7 +94,7 @@ module cq_port_regs
   // Parameters
   logic enable_r;
   logic [1:0] cycle_log2_r;
-  logic [31:0] setpoints_r;
+  logic [SETPOINT_W-1:0] setpoint_r;
   logic [31:0] gains_r;
   logic [27:0] poll_r;
   logic [31:0] gaps01_r;
@@ -182,7 +182,7 @@ module cq_port_regs
     if (!i_rst_n) begin
       enable_r <= 1'b0;
       cycle_log2_r <= '0;
-      setpoints_r <= SETPOINTS_RESET;
+      setpoint_r <= SETPOINT_RESET;
       gains_r <= GAINS_RESET;
       poll_r <= POLL_RESET;
       gaps01_r <= '0;
@@ -206,7 +206,7 @@ module cq_port_regs
           enable_r <= param_merged[0];
           cycle_log2_r <= param_merged[5:4];
         end
-        PARAM_SETPOINTS: setpoints_r <= param_merged;
+        PARAM_SETPOINTS: setpoint_r <= param_merged[SETPOINT_W-1:0];
         PARAM_GAINS: gains_r <= param_merged;
         PARAM_POLL: poll_r <= param_merged[27:0];
         PARAM_GAPS01: gaps01_r <= param_merged;
@@ -396,7 +396,7 @@ module cq_port_regs
   always_comb begin
     o_param_view = '0;
     o_param_view[PARAM_PORT_CTRL] = {26'd0, cycle_log2_r, 3'd0, enable_r};
-    o_param_view[PARAM_SETPOINTS] = setpoints_r;
+    o_param_view[PARAM_SETPOINTS] = 32'(setpoint_r);
     o_param_view[PARAM_GAINS] = gains_r;
     o_param_view[PARAM_POLL] = {4'd0, poll_r};
     o_param_view[PARAM_GAPS01] = gaps01_r;
@@ -455,8 +455,7 @@ module cq_port_regs
     o_port_cfg = '0;
     o_port_cfg.enable = enable_r;
     o_port_cfg.cycle_log2 = cycle_log2_r;
-    o_port_cfg.idle_setpoint = setpoints_r[15:0];
-    o_port_cfg.saturation_setpoint = setpoints_r[31:16];
+    o_port_cfg.idle_setpoint = setpoint_r;
     o_port_cfg.kp = gains_r[15:0];
     o_port_cfg.ki = gains_r[31:16];
     o_port_cfg.poll_size = poll_r[15:0];

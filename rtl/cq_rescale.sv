@@ -98,6 +98,7 @@ module cq_rescale
         o_state.carry = scale_units(i_state.carry, steps);
         o_state.unserved = scale_units(i_state.unserved, steps);
         o_state.fc_backlog = scale_units(i_state.fc_backlog, steps);
+        o_state.epoch_mean = scale_units(i_state.epoch_mean, steps);
         o_state.integral = scale_wide(i_state.integral, steps);
         o_state.remaining = scale_wide(i_state.remaining, steps);
         o_state.deficit_na = scale_deficit(i_state.deficit_na, steps);

@@ -237,6 +237,9 @@ ONUS_PER_PORT
   if (NUM_PORTS < 2 || NUM_PORTS > MAX_PORTS || NUM_PORTS % 2 != 0) begin : g_ports_check
     $error("cq_table_engine needs an even NUM_PORTS from 2 to MAX_PORTS");
   end
+  if (STATE_W > DATA_W) begin : g_state_width_check
+    $error("cq_table_engine returns the state entry in the table data words");
+  end
   if (RAM_LATENCY != 2) begin : g_latency_check
     $error("cq_table_engine waits one clock cycle between the owner read and its check");
   end

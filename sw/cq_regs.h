@@ -128,6 +128,11 @@
 #define CQ_PORT_CTRL_ENABLE     (1u << 0)
 #define CQ_PORT_CTRL_CYCLE_LOG2(n) (((uint32_t)(n) & 0x3u) << 4)
 
+/* SETPOINTS holds the idle setpoint (U4.12) in bits 15:0, and bits 31:16 read 0 */
+#define CQ_SETPOINTS_RESET      0x00000080u
+#define CQ_SETPOINTS_IDLE(s)    ((uint32_t)(s) & 0xFFFFu)
+#define CQ_SETPOINTS_IDLE_OF(v) ((v) & 0xFFFFu)
+
 #define CQ_QUIET_ARMED          (1u << 0)
 #define CQ_QUIET_APPLIED        (1u << 1)
 #define CQ_QUIET_LATE           (1u << 2)
@@ -279,5 +284,16 @@ static inline void cq_sla_set_probe(uint32_t data[4], uint32_t probe)
 #define CQ_STATE_LP_CYCLE       (1u << 7)
 #define CQ_STATE_AWAKE_CYCLE    (1u << 8)
 #define CQ_STATE_LP_EDGE        (1u << 9)
+
+/* PI fields of a T-CONT state entry, which fills all eight table data words: caution, probe and
+   fresh at bits 203:200 in word 6, epoch_mean, epoch_count and low at bits 255:234 in word 7 */
+#define CQ_STATE_PI_WORD        6u
+#define CQ_STATE_CAUTION_OF(v)  (((v) >> 8) & 0x3u)
+#define CQ_STATE_PROBE          (1u << 10)
+#define CQ_STATE_FRESH          (1u << 11)
+#define CQ_STATE_EPOCH_WORD     7u
+#define CQ_STATE_EPOCH_MEAN_OF(v) (((v) >> 10) & 0xFFFFu)
+#define CQ_STATE_EPOCH_COUNT_OF(v) (((v) >> 26) & 0x1Fu)
+#define CQ_STATE_LOW            (1u << 31)
 
 #endif
