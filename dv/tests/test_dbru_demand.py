@@ -22,15 +22,47 @@ OCCUPANCY_MAX = (1 << 24) - 1
 INTEGRAL_MAX = (1 << 24) - 1
 INTEGRAL_FRAC = 8
 VARIANT_50G = 2
-SETTLE_STEPPED = {0: 0, 1: 1, 2: 1, 3: 0}
+
+# PI fields of i_pi, i_stored_pi and o_pi (cq_pi_state_t), (name, width) from bit 0 upwards
+PI_FIELDS = (("fresh", 1), ("caution", 2), ("probe", 1), ("low", 1), ("epoch_count", 5),
+             ("epoch_mean", 16))
 
 INPUTS = ("i_valid", "i_active", "i_init", "i_reporting", "i_opens_cycle", "i_stale_limit",
           "i_report_seq", "i_report_occupancy", "i_dbru_seq", "i_dbru_age", "i_remaining", "i_lo",
-          "i_hi", "i_demand", "i_integral", "i_climb", "i_settle", "i_forecast", "i_need",
-          "i_shift", "i_freeze", "i_stored_demand", "i_stored_integral", "i_stored_climb",
-          "i_stored_settle", "i_assured_scaled")
-OUTPUTS = ("o_demand", "o_integral", "o_dbru_seq", "o_dbru_age", "o_remaining", "o_climb",
-           "o_settle", "o_alloc_demand", "o_assured_grant")
+          "i_hi", "i_demand", "i_integral", "i_pi", "i_forecast", "i_need", "i_shift",
+          "i_freeze", "i_stored_demand", "i_stored_integral", "i_stored_pi", "i_assured_scaled")
+OUTPUTS = ("o_demand", "o_integral", "o_dbru_seq", "o_dbru_age", "o_remaining", "o_pi",
+           "o_alloc_demand", "o_assured_grant")
+
+
+def pack_pi(values):
+    word, shift = 0, 0
+    for name, width in PI_FIELDS:
+        word |= (values.get(name, 0) & ((1 << width) - 1)) << shift
+        shift += width
+    return word
+
+
+def unpack_pi(word):
+    values, shift = {}, 0
+    for name, width in PI_FIELDS:
+        values[name] = (word >> shift) & ((1 << width) - 1)
+        shift += width
+    return values
+
+
+def random_pi(rng):
+    """Packed PI fields: none open, an epoch, a low run, or any bits at all."""
+    pick = rng.random()
+    values = dict(caution=rng.randrange(4), fresh=rng.randrange(2))
+    if pick < 0.3:
+        values.update(epoch_count=rng.randrange(1, 32), epoch_mean=rng.randrange(UNIT_MAX + 1),
+                      probe=rng.randrange(2))
+    elif pick < 0.5:
+        values.update(epoch_count=1, epoch_mean=rng.randrange(UNIT_MAX + 1), low=1)
+    elif pick < 0.7:
+        values = {name: rng.randrange(1 << width) for name, width in PI_FIELDS}
+    return pack_pi(values)
 
 
 def occupancy_units(item, variant):
@@ -42,35 +74,33 @@ def occupancy_units(item, variant):
 
 
 def pi_results(item, counts):
-    """Demand, integral, climb and settle after the PI update, a rate freeze holding the stored
-    figures: inside [lo, hi] with settle stepped when the update runs, unchanged otherwise."""
+    """Demand, integral and PI fields after the PI update, a rate freeze holding the stored
+    figures: demand and integral inside [lo, hi] when the update runs, unchanged otherwise, and
+    every other PI field kept."""
     if not item["i_freeze"]:
-        return item["i_demand"], item["i_integral"], item["i_climb"], item["i_settle"]
+        return item["i_demand"], item["i_integral"], item["i_pi"]
     lo, hi = item["i_lo"], item["i_hi"]
     demand, integral = item["i_stored_demand"], item["i_stored_integral"]
-    climb, settle = item["i_stored_climb"], item["i_stored_settle"]
     if item["i_active"] and item["i_opens_cycle"]:
         counts["freeze_update"] += 1
         demand = min(max(demand, lo), hi)
         integral = min(max(integral, lo << INTEGRAL_FRAC), hi << INTEGRAL_FRAC)
-        settle = SETTLE_STEPPED[settle]
     else:
         counts["freeze_kept"] += 1
-    return demand, integral, climb, settle
+    return demand, integral, item["i_stored_pi"]
 
 
 def model_demand(item, variant, counts):
     """The same fields from the reference model's reported-demand step, for an active T-CONT."""
-    demand, integral, climb, settle = pi_results(item, dict.fromkeys(counts, 0))
+    demand, integral, pi = pi_results(item, dict.fromkeys(counts, 0))
     state = StateEntry(dbru_seq=item["i_dbru_seq"], dbru_age=item["i_dbru_age"],
                        remaining=item["i_remaining"], demand=demand,
-                       integral=integral, climb=climb,
-                       settle=settle, valid=1)
+                       integral=integral, valid=1, **unpack_pi(pi))
     report_demand(state, item["i_reporting"], item["i_init"], item["i_opens_cycle"],
                   item["i_stale_limit"], item["i_report_seq"], occupancy_units(item, variant),
                   item["i_lo"], item["i_hi"])
     return (state.demand, state.integral, state.dbru_seq, state.dbru_age, state.remaining,
-            state.climb, state.settle)
+            pack_pi({name: getattr(state, name) for name, _ in PI_FIELDS}))
 
 
 def reported_demand(item, counts, variant):
@@ -95,10 +125,10 @@ def reported_demand(item, counts, variant):
 def rule_demand(item, counts, variant):
     """The reported-demand rule written out, with its branches counted."""
     seq, age, remaining = item["i_dbru_seq"], item["i_dbru_age"], item["i_remaining"]
-    demand, integral, climb, settle = pi_results(item, counts)
+    demand, integral, pi = pi_results(item, counts)
     if not item["i_active"]:
         counts["inactive"] += 1
-        return demand, integral, seq, age, remaining, climb, settle
+        return demand, integral, seq, age, remaining, pi
     if item["i_init"]:
         seq, age, remaining = item["i_report_seq"], AGE_MAX, 0
         counts["init"] += 1
@@ -113,9 +143,13 @@ def rule_demand(item, counts, variant):
         demand = min(max(remaining, item["i_lo"]), item["i_hi"])
         counts["clamp_lo" if remaining < item["i_lo"] else
                "clamp_hi" if remaining > item["i_hi"] else "reported"] += 1
-        return demand, demand << INTEGRAL_FRAC, seq, age, remaining, 0, 0
+        # A fresh report closes the epoch and the low run and keeps caution
+        caution = unpack_pi(pi)["caution"]
+        if caution:
+            counts["caution_kept"] += 1
+        return demand, demand << INTEGRAL_FRAC, seq, age, remaining, pack_pi(dict(caution=caution))
     counts["stale" if item["i_reporting"] else "estimated"] += 1
-    return demand, integral, seq, age, remaining, climb, settle
+    return demand, integral, seq, age, remaining, pi
 
 
 def random_item(rng, variant):
@@ -123,8 +157,6 @@ def random_item(rng, variant):
     hi = max(lo, rng.choice((UNIT_MAX, rng.randrange(UNIT_MAX + 1), lo + rng.randrange(3000))))
     hi = min(hi, UNIT_MAX)
     seq = rng.randrange(SEQ_MAX + 1)
-    climb = rng.choice((0, 0, 1, 2))
-    stored_climb = rng.choice((0, 0, 1, 2))
     item = {
         "i_valid": 1,
         "i_active": int(rng.random() < 0.92),
@@ -145,8 +177,7 @@ def random_item(rng, variant):
                                         UNIT_MAX)),
         "i_demand": rng.randrange(lo, hi + 1),
         "i_integral": rng.randrange(INTEGRAL_MAX + 1),
-        "i_climb": climb,
-        "i_settle": rng.choice((1, 2, 3)) if climb == 0 and rng.random() < 0.6 else 0,
+        "i_pi": random_pi(rng),
         "i_forecast": int(rng.random() < 0.25),
         "i_need": rng.randrange(UNIT_MAX + 1),
         "i_shift": rng.randrange(3 if variant == VARIANT_50G else 4),
@@ -155,9 +186,7 @@ def random_item(rng, variant):
                                        UNIT_MAX)),
         "i_stored_integral": rng.choice((rng.randrange(INTEGRAL_MAX + 1),
                                          rng.randrange(3000 << INTEGRAL_FRAC), INTEGRAL_MAX)),
-        "i_stored_climb": stored_climb,
-        "i_stored_settle": rng.choice((1, 2, 3)) if stored_climb == 0 and rng.random() < 0.6
-        else 0,
+        "i_stored_pi": random_pi(rng),
     }
     # A rate freeze holds a valid state only
     if not item["i_active"] or item["i_init"]:
@@ -183,7 +212,7 @@ async def test_random_items(dut, seed):
     counts = {key: 0 for key in ("inactive", "init", "new", "age_saturated", "clamp_lo",
                                  "clamp_hi", "reported", "stale", "estimated", "forecast",
                                  "freeze_update", "freeze_kept", "assured_part",
-                                 "assured_whole")}
+                                 "assured_whole", "caution_kept")}
     stages = [None, None]
     checked = 0
     errors = []
@@ -236,7 +265,7 @@ async def test_report_lifetime(dut):
 
     counts = {key: 0 for key in ("inactive", "init", "new", "age_saturated", "clamp_lo",
                                  "clamp_hi", "reported", "stale", "estimated", "freeze_update",
-                                 "freeze_kept")}
+                                 "freeze_kept", "caution_kept")}
     state = {"seq": 0, "age": 0, "remaining": 0, "demand": 100, "integral": 100 << 8}
     store_seq, store_occupancy = 5, 0
     limit, lo, hi = 3, 100, 9000
@@ -254,11 +283,12 @@ async def test_report_lifetime(dut):
                 "i_report_occupancy": store_occupancy, "i_dbru_seq": state["seq"],
                 "i_dbru_age": state["age"], "i_remaining": state["remaining"], "i_lo": lo,
                 "i_hi": hi, "i_demand": state["demand"], "i_integral": state["integral"],
-                "i_climb": len(log) % 3,
-                "i_settle": 1 + (len(log) // 3) % 3 if len(log) % 3 == 0 else 0,
+                "i_pi": pack_pi(dict(epoch_mean=300 + len(log), epoch_count=len(log) % 4,
+                                     low=len(log) % 4 == 1, probe=len(log) % 2,
+                                     caution=len(log) % 4, fresh=len(log) % 3 == 0)),
                 "i_forecast": 0, "i_need": 0, "i_shift": 2, "i_freeze": 0,
-                "i_stored_demand": 0, "i_stored_integral": 0, "i_stored_climb": 0,
-                "i_stored_settle": 0, "i_assured_scaled": 60}
+                "i_stored_demand": 0, "i_stored_integral": 0, "i_stored_pi": 0,
+                "i_assured_scaled": 60}
         expected = reported_demand(item, counts, variant)
         for name in INPUTS:
             getattr(dut, name).value = item[name]
@@ -268,9 +298,10 @@ async def test_report_lifetime(dut):
         got = tuple(int(getattr(dut, name).value) for name in OUTPUTS)
         assert int(dut.o_valid.value) == 1
         assert got == expected, f"frame {len(log)}: got {got}, expected {expected}"
-        demand, integral, seq, age, remaining, climb, settle, _, _ = got
+        demand, integral, seq, age, remaining, pi, _, _ = got
         if item["i_reporting"] and age < limit:
-            assert (climb, settle) == (0, 0), f"frame {len(log)}: climb and settle not cleared"
+            assert pi == pack_pi(dict(caution=unpack_pi(item["i_pi"])["caution"])), \
+                f"frame {len(log)}: PI fields {unpack_pi(pi)} not cleared with caution kept"
         state = {"seq": seq, "age": age, "remaining": max(remaining - 1000, 0),
                  "demand": demand, "integral": integral}
         log.append((demand, age))
@@ -299,13 +330,14 @@ async def test_rates(dut):
     dut.i_rst_n.value = 1
 
     counts = dict.fromkeys(("inactive", "init", "new", "age_saturated", "clamp_lo", "clamp_hi",
-                            "reported", "stale", "estimated", "freeze_update", "freeze_kept"), 0)
+                            "reported", "stale", "estimated", "freeze_update", "freeze_kept",
+                            "caution_kept"), 0)
     base = {"i_valid": 1, "i_active": 1, "i_init": 0, "i_reporting": 1, "i_opens_cycle": 0,
             "i_stale_limit": 8, "i_dbru_seq": 0, "i_dbru_age": 0, "i_remaining": 0, "i_lo": 0,
-            "i_hi": UNIT_MAX, "i_demand": 77, "i_integral": 77 << INTEGRAL_FRAC, "i_climb": 1,
-            "i_settle": 0, "i_forecast": 0, "i_need": 0, "i_freeze": 0, "i_stored_demand": 0,
-            "i_stored_integral": 0, "i_stored_climb": 0, "i_stored_settle": 0,
-            "i_assured_scaled": 30}
+            "i_hi": UNIT_MAX, "i_demand": 77, "i_integral": 77 << INTEGRAL_FRAC,
+            "i_pi": pack_pi(dict(epoch_mean=70, epoch_count=2, probe=1, caution=1)),
+            "i_forecast": 0, "i_need": 0, "i_freeze": 0, "i_stored_demand": 0,
+            "i_stored_integral": 0, "i_stored_pi": 0, "i_assured_scaled": 30}
     cases = []
     # Every rate with occupancies around the rounding steps and at the top of the range
     for shift in (0, 1, 2):
@@ -315,13 +347,14 @@ async def test_rates(dut):
     for opens in (0, 1):
         for stored_demand, stored_integral in ((50, 60000), (500, 500 << INTEGRAL_FRAC),
                                                (9000, 100)):
-            for stored_settle in (0, 1, 2, 3):
+            for stored_pi in (dict(), dict(epoch_mean=4100, epoch_count=31, probe=1, caution=3),
+                              dict(epoch_mean=90, epoch_count=1, low=1, fresh=1)):
                 cases.append(dict(base, i_shift=1, i_report_seq=0, i_report_occupancy=0,
                                   i_reporting=0, i_opens_cycle=opens, i_lo=100, i_hi=4000,
                                   i_demand=200, i_integral=200 << INTEGRAL_FRAC, i_freeze=1,
                                   i_stored_demand=stored_demand,
-                                  i_stored_integral=stored_integral, i_stored_climb=0,
-                                  i_stored_settle=stored_settle))
+                                  i_stored_integral=stored_integral,
+                                  i_stored_pi=pack_pi(stored_pi)))
     for item in cases:
         expected = reported_demand(item, counts, variant)
         for name in INPUTS:
@@ -333,3 +366,4 @@ async def test_rates(dut):
         assert got == expected, f"{item}: got {got}, expected {expected}"
     dut._log.info("%d cases in variant %d, %s", len(cases), variant, counts)
     assert counts["freeze_update"] and counts["freeze_kept"] and counts["new"]
+    assert counts["caution_kept"], "no fresh report with caution to keep"

@@ -1,6 +1,7 @@
 """Scheduling engine pipeline against an independent computation model."""
 
 import random
+from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
@@ -37,9 +38,14 @@ SLA_FIELDS = (("weight", 8), ("maximum", 16), ("nonassured", 16), ("assured", 16
 STATE_FIELDS = (("last_grant", 16), ("dbru_age", 4), ("dbru_seq", 4), ("deficit_be", 24),
                 ("deficit_na", 24), ("carry", 16), ("countdown", 3), ("demand", 16),
                 ("integral", 24), ("valid", 1), ("unserved", 16), ("poll_countdown", 8),
-                ("remaining", 24), ("cycle_granted", 20), ("climb", 2), ("settle", 2),
-                ("carry_age", 3), ("fc_backlog", 16), ("fc_last", 1), ("fc_cycle", 1),
-                ("fc_edge", 1))
+                ("remaining", 24), ("cycle_granted", 20), ("caution", 2), ("probe", 1),
+                ("fresh", 1), ("carry_age", 3), ("fc_backlog", 16), ("fc_last", 1),
+                ("fc_cycle", 1), ("fc_edge", 1), ("rate_shift", 2), ("rescale_hold", 1),
+                ("lp_last", 1), ("lp_prior", 1), ("lp_cycle", 1), ("awake_cycle", 1),
+                ("lp_edge", 1), ("epoch_mean", 16), ("epoch_count", 5), ("low", 1))
+# PI fields of the state, as the PI reference keeps them
+PI_NAMES = ("integral", "demand", "epoch_mean", "epoch_count", "low", "probe", "caution",
+            "fresh")
 DEFICIT_W = 24
 DEFICIT_MAX = (1 << (DEFICIT_W - 1)) - 1
 DEFICIT_MIN = -(1 << (DEFICIT_W - 1))
@@ -58,7 +64,7 @@ CFG_FIELDS = (("wake_threshold", 16), ("sleep_log2", 3), ("doze_log2", 3), ("pro
               ("shift0", 2), ("shift1", 2), ("shift2", 2), ("shift3", 2),
               ("gap0", 16), ("gap1", 16), ("gap2", 16), ("gap3", 16),
               ("stale_limit", 4), ("poll_interval", 8), ("poll_size", 16), ("ki", 16),
-              ("kp", 16), ("saturation_setpoint", 16), ("idle_setpoint", 16),
+              ("kp", 16), ("idle_setpoint", 16),
               ("cycle_log2", 2), ("enable", 1))
 CFG_W = sum(width for _, width in CFG_FIELDS)
 REQUEST_FIELDS = (("cfg", CFG_W), ("spill", 16), ("quiet_end", 16), ("quiet_start", 16),
@@ -153,14 +159,16 @@ class EngineModel:
         self.fc_held = 0
         self.fc_kept = 0
         self.fc_short = 0
+        self.pi_cases = Counter()
 
     def pi_update(self, st, low, high, obs, frames, cfg):
         """The PI update of the bit-exact PI reference."""
         served, idle = pi_ref.averages(obs["data"] + obs["idle"], obs["idle"], frames)
-        st["integral"], st["demand"], st["climb"], st["settle"], _ = pi_ref.pi_update(
-            st["integral"], st["demand"], low, high, served, idle, obs["invalid"],
-            cfg["idle_setpoint"], cfg["saturation_setpoint"], cfg["kp"], cfg["ki"],
-            st["climb"], st["settle"], self.header)
+        state = pi_ref.PiState(**{name: st[name] for name in PI_NAMES})
+        state, case = pi_ref.pi_update(state, low, high, served, idle, obs["invalid"],
+                                       cfg["idle_setpoint"], cfg["kp"], cfg["ki"], self.header)
+        st.update({name: getattr(state, name) for name in PI_NAMES})
+        self.pi_cases[case.name, case.action] += 1
 
     def reported_demand(self, st, entry, report, initialized, low, high, req):
         """Follow the report entry and take a fresh report's demand."""
@@ -175,7 +183,7 @@ class EngineModel:
         if entry["reporting"] and st["dbru_age"] < req["cfg"]["stale_limit"]:
             st["demand"] = clamp(st["remaining"], low, high)
             st["integral"] = st["demand"] << 8
-            st.update(climb=0, settle=0)
+            st.update(epoch_count=0, epoch_mean=0, low=0, probe=0, fresh=0)
             self.fresh += 1
 
     def add_stats(self, req, obs):
@@ -343,6 +351,8 @@ class EngineModel:
                 st["fc_backlog"] = 0
             st["fc_last"] = int(forecast)
             st["fc_cycle"] |= st["fc_last"]
+            # Every ONU is awake, so each computation marks the DBA cycle awake
+            st["awake_cycle"] = 1
             residual_na = min(entry["nonassured"], need)
             residual = {"na": residual_na, "be": need - residual_na}
             hungry = {tier: residual[tier] > 0 and entry["weight"] > 0 for tier in residual}
@@ -818,9 +828,8 @@ class Bench:
         self.onu_cfg[onu] = (self.onu_cfg[onu][0], ploam)
 
     def request(self, frame, opens_cycle=0, commit=0, scale=65536, quiet=(0, 0), spill=0,
-                gaps=(0, 0, 0, 0), reserve=32, kp=0x0400, ki=0x0800, idle_sp=0x0080,
-                sat_sp=0x4000, late=0):
-        cfg = {"enable": 1, "idle_setpoint": idle_sp, "saturation_setpoint": sat_sp, "kp": kp,
+                gaps=(0, 0, 0, 0), reserve=32, kp=0x0400, ki=0x0800, idle_sp=0x0080, late=0):
+        cfg = {"enable": 1, "idle_setpoint": idle_sp, "kp": kp,
                "ki": ki, "poll_size": 0, "poll_interval": 8, "stale_limit": 4,
                "surplus_reserve": reserve, "probe_size": 8, "doze_log2": 3, "sleep_log2": 3,
                "wake_threshold": 0}
@@ -1011,6 +1020,9 @@ def report_surplus(bench):
     bench.dut._log.info(
         "surplus: %d rounds, %d takings, %d later gifts, %d returns, %d unserved",
         model.rounds, model.takings, model.later_given, model.returned, model.unserved)
+    bench.dut._log.info("PI update cases %s", dict(model.pi_cases))
+    assert model.pi_cases["full", "probe"] and model.pi_cases["epoch", "snap"], \
+        "no probe or probe snap in the estimate pass"
     assert model.rounds > 0 and model.takings > 0, "no surplus round gave records"
     bench.dut._log.info("pass lengths checked on %d lists", bench.lengths_checked)
 
@@ -1059,6 +1071,7 @@ async def test_lists(dut):
         await bench.run(req)
     await bench.check_state()
     bench.dut._log.info("surplus: %d rounds", bench.model.rounds)
+    bench.dut._log.info("PI update cases %s", dict(bench.model.pi_cases))
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
@@ -1360,6 +1373,7 @@ async def test_reports_and_stats(dut):
     await bench.check_stats()
     model = bench.model
     dut._log.info("%d new reports, %d fresh reported demands", model.new_reports, model.fresh)
+    dut._log.info("PI update cases %s", dict(model.pi_cases))
     assert model.new_reports > 0 and model.fresh > 0, "no report was used"
     assert any(entry[0] for entry in model.stats), "no granted units counted"
 

@@ -13,7 +13,8 @@ from pi_ref import LaneIn
 
 PI_LATENCY = 16
 UNIT_MAX = 65535
-CLIMB_MAX = pi_ref.CLIMB_MAX
+COUNT_MAX = pi_ref.COUNT_MAX
+CAUTION_MAX = pi_ref.CAUTION_MAX
 MAX_GRANT = 19440
 SEEDS = (11, 23, 47)
 RANDOM_ITEMS = 3000
@@ -21,17 +22,41 @@ RANDOM_ITEMS = 3000
 # Variant of the lane under test, read from its parameter at the start of each test
 variant = 0
 
-FIELDS = ("integral", "demand", "assured_scaled", "lo", "hi", "climb", "settle")
+# PI fields of i_pi and o_pi (cq_pi_state_t), (name, width) from bit 0 upwards
+PI_FIELDS = (("fresh", 1), ("caution", 2), ("probe", 1), ("low", 1), ("epoch_count", 5),
+             ("epoch_mean", 16))
+PI_NAMES = tuple(name for name, _ in PI_FIELDS)
+FIELDS = ("integral", "demand", "assured_scaled", "lo", "hi")
 INPUTS = {
     "init": "i_init", "update": "i_update", "freeze": "i_freeze",
     "gsum": "i_gsum", "isum": "i_isum", "count": "i_count",
     "fixed_size": "i_fixed_size", "fixed_interval": "i_fixed_interval",
     "assured": "i_assured", "maximum": "i_maximum", "scale": "i_scale",
     "idle_setpoint": "i_idle_setpoint",
-    "saturation_setpoint": "i_saturation_setpoint",
     "kp": "i_kp", "ki": "i_ki", "integral": "i_integral", "demand": "i_demand",
-    "climb": "i_climb", "settle": "i_settle",
 }
+
+# Every case and action the update table gives, and the branches of the PI
+TABLE_CASES = (("freeze", "held"), ("hold", "held"), ("full", "held"), ("full", "probe"),
+               ("epoch", "snap"), ("epoch", "pi"), ("low", "snap"), ("low", "pi"),
+               ("plain", "pi"))
+BRANCHES = ("inside_integrate", "above", "above_integrate", "below", "below_integrate")
+
+
+def pack_pi(values):
+    word, shift = 0, 0
+    for name, width in PI_FIELDS:
+        word |= (int(values[name]) & ((1 << width) - 1)) << shift
+        shift += width
+    return word
+
+
+def unpack_pi(word):
+    values, shift = {}, 0
+    for name, width in PI_FIELDS:
+        values[name] = (word >> shift) & ((1 << width) - 1)
+        shift += width
+    return values
 
 
 def bind_variant(dut):
@@ -64,23 +89,37 @@ def wide_value(rng, width):
     return rng.randint(0, top)
 
 
-def climb_state(rng):
-    """A climb count and settle state that a state can hold: settle only with no climb."""
+def pi_fields(rng, near=None):
+    """PI fields a state can hold: none open, an epoch (probing or not) or a low run, and now and
+    then any bits at all. `near` is a rate the open mean lies close to."""
+    mean = wide_value(rng, 16) if near is None else max(0, min(UNIT_MAX, near + rng.randint(
+        -near // 4 - 2, near // 4 + 2)))
+    caution = rng.randint(0, CAUTION_MAX)
+    fresh = int(rng.random() < 0.3)
     pick = rng.random()
-    if pick < 0.4:
-        return 0, pi_ref.SETTLE_NONE
-    if pick < 0.6:
-        return 0, rng.choice((pi_ref.SETTLE_DUE, pi_ref.SETTLE_FIRST, pi_ref.SETTLE_SECOND))
-    return rng.randint(1, CLIMB_MAX), pi_ref.SETTLE_NONE
+    if pick < 0.3:
+        return dict(epoch_mean=0, epoch_count=0, low=0, probe=0, caution=caution, fresh=fresh)
+    if pick < 0.7:
+        count = rng.choice((rng.randint(1, 4), rng.randint(1, COUNT_MAX), COUNT_MAX))
+        probe = int(count >= pi_ref.threshold(caution, fresh) or rng.random() < 0.2)
+        return dict(epoch_mean=mean, epoch_count=count, low=0, probe=probe, caution=caution,
+                    fresh=fresh)
+    if pick < 0.9:
+        return dict(epoch_mean=mean, epoch_count=1, low=1, probe=0, caution=caution, fresh=fresh)
+    return dict(epoch_mean=wide_value(rng, 16), epoch_count=rng.randint(0, COUNT_MAX),
+                low=rng.randint(0, 1), probe=rng.randint(0, 1), caution=caution, fresh=fresh)
 
 
-def idle_sum(rng, gsum):
-    """An idle sum that the received sum holds, edges weighted up."""
+def idle_sum(rng, gsum, count):
+    """An idle sum that the received sum holds: none, a pad of up to one header a frame, or any,
+    edges weighted up."""
     pick = rng.random()
     if pick < 0.1:
         return gsum
-    if pick < 0.2:
+    if pick < 0.25:
         return 0
+    if pick < 0.45:
+        return min(gsum, rng.randint(1, (header() + 1) * max(count, 1)))
     return rng.randint(0, gsum)
 
 
@@ -94,44 +133,46 @@ def random_item(rng):
     else:
         scale = rng.randint(0, (1 << 17) - 1)
     gsum = wide_value(rng, 21)
-    climb, settle = climb_state(rng)
+    count = rng.randint(0, 31)
     return LaneIn(
         init=rng.random() < 0.2, update=rng.random() < 0.7,
         freeze=rng.random() < 0.1, gsum=gsum,
-        isum=idle_sum(rng, gsum),
-        count=rng.randint(0, 31), fixed_size=rng.choice((0, wide_value(rng, 16))),
+        isum=idle_sum(rng, gsum, count),
+        count=count, fixed_size=rng.choice((0, wide_value(rng, 16))),
         fixed_interval=rng.randint(0, 7), assured=wide_value(rng, 16),
         maximum=wide_value(rng, 16), scale=scale,
-        idle_setpoint=wide_value(rng, 16), saturation_setpoint=wide_value(rng, 16),
-        kp=wide_value(rng, 16), ki=wide_value(rng, 16),
-        integral=wide_value(rng, 24), demand=wide_value(rng, 16), climb=climb, settle=settle)
+        idle_setpoint=wide_value(rng, 16), kp=wide_value(rng, 16), ki=wide_value(rng, 16),
+        integral=wide_value(rng, 24), demand=wide_value(rng, 16), **pi_fields(rng))
 
 
 def operating_item(rng):
-    """Operands of a T-CONT in service, near its setpoint."""
+    """Operands of a T-CONT in service, its readings near its grant estimate."""
     lo = rng.randint(0, 4000)
     hi = lo + rng.randint(0, 12000)
     count = rng.choice((1, 2, 4, 8))
-    received = rng.randint(1, hi + 2000)
-    idle = rng.choice((0, rng.randint(0, max(1, received // 8))))
     integral = rng.randint(max(0, lo - 200) << 8, (hi + 200) << 8)
-    climb, settle = climb_state(rng)
+    grant = integral >> 8
+    received = max(1, grant + rng.randint(-grant // 2 - 1, grant // 8 + 2))
+    idle = rng.choice((0, 0, rng.randint(1, header()), rng.randint(0, max(1, received // 8)),
+                       rng.randint(0, received)))
+    idle = min(idle, received)
     return LaneIn(
         init=False, update=True, freeze=rng.random() < 0.05,
         gsum=received * count, isum=idle * count, count=count,
         fixed_size=0, fixed_interval=0, assured=lo, maximum=hi, scale=65536,
         idle_setpoint=rng.choice((0x0080, rng.randint(0, 0x0400))),
-        saturation_setpoint=rng.choice((0x4000, rng.randint(0x1000, 0x8000))),
-        kp=rng.randint(0, 0x2000), ki=rng.randint(0, 0x2000),
-        integral=integral, demand=rng.randint(0, UNIT_MAX), climb=climb, settle=settle)
+        kp=rng.choice((0x0100, rng.randint(0, 0x1400))),
+        ki=rng.choice((0x0100, rng.randint(0, 0x1400))),
+        integral=integral, demand=rng.randint(0, UNIT_MAX),
+        **pi_fields(rng, near=received - idle))
 
 
 def directed_items():
     """Cases at the clamps and the table edges."""
     base = dict(init=False, update=True, freeze=False, gsum=8000, isum=0, count=1,
                 fixed_size=0, fixed_interval=0, assured=1000, maximum=5000,
-                scale=65536, idle_setpoint=0x0080, saturation_setpoint=0x4000,
-                kp=0x0800, ki=0x0400, integral=2000 << 8, demand=2000)
+                scale=65536, idle_setpoint=0x0080, kp=0x0800, ki=0x0400,
+                integral=2000 << 8, demand=2000)
     items = []
 
     def add(**changes):
@@ -140,21 +181,21 @@ def directed_items():
         items.append(LaneIn(**fields))
 
     # u far above hi, e of each sign
-    add(gsum=60000, isum=0, kp=0xFFFF)
-    add(gsum=60000, isum=0, integral=0xFFFFFF, kp=0x0010, saturation_setpoint=0x0100)
+    add(gsum=60000, isum=50000, kp=0xFFFF)
     add(gsum=60000, isum=59000, integral=0xFFFFFF, kp=0x0001, idle_setpoint=0)
-    add(gsum=60000, isum=1, integral=0xFFFFFF, kp=0, idle_setpoint=0x1000)
+    add(gsum=60000, isum=1000, integral=0xFFFFFF, kp=0, idle_setpoint=0x1000)
+    add(gsum=60000, isum=30000, integral=0xFFFFFF, kp=0x1000, idle_setpoint=0)
 
     # u far below lo, e of each sign
     add(gsum=60000, isum=50000, integral=0, kp=0xFFFF, idle_setpoint=0)
-    add(gsum=60000, isum=0, integral=0, kp=0, saturation_setpoint=0x1000)
-    add(gsum=60000, isum=0, integral=0, kp=0x0001, saturation_setpoint=0xFFFF)
+    add(gsum=60000, isum=100, integral=0, kp=0, idle_setpoint=0)
     add(gsum=100, isum=100, integral=0, kp=0, idle_setpoint=0)
     add(gsum=100, isum=99, integral=0, kp=0, idle_setpoint=0)
+    add(gsum=100, isum=99, integral=300 << 8, kp=0xFFFF, idle_setpoint=0)
 
     # integral at the bounds
     for integral in (1000 << 8, 5000 << 8, (1000 << 8) - 1, (5000 << 8) + 1):
-        for isum in (0, 4000):
+        for isum in (0, 100, 4000):
             add(integral=integral, isum=isum, ki=0xFFFF)
             add(integral=integral, isum=isum, ki=0x0001, kp=0)
 
@@ -186,23 +227,30 @@ def directed_items():
     add(freeze=True, demand=0, integral=0)
     add(freeze=True, demand=UNIT_MAX, integral=0xFFFFFF)
 
-    # init with and without update, pass-through
-    add(init=True, update=False, integral=123, demand=456)
-    add(init=True, update=True, integral=123, demand=456)
-    add(init=True, update=True, gsum=0, integral=123, demand=456)
-    add(init=False, update=False, integral=0xFFFFFF, demand=UNIT_MAX)
+    # init with and without update, pass-through, with every PI field set
+    full_fields = dict(epoch_mean=UNIT_MAX, epoch_count=COUNT_MAX, low=1, probe=1,
+                       caution=CAUTION_MAX, fresh=1)
+    add(init=True, update=False, integral=123, demand=456, **full_fields)
+    add(init=True, update=True, integral=123, demand=456, **full_fields)
+    add(init=True, update=True, gsum=0, integral=123, demand=456, **full_fields)
+    add(init=True, update=True, gsum=8000, isum=7000, integral=123, demand=456, **full_fields)
+    add(init=False, update=False, integral=0xFFFFFF, demand=UNIT_MAX, **full_fields)
     add(init=False, update=False, freeze=True, integral=7, demand=0)
 
     # largest error and gains, widest products
-    add(gsum=(1 << 21) - 1, isum=0, saturation_setpoint=0xFFFF, kp=0xFFFF,
-        ki=0xFFFF, maximum=UNIT_MAX, integral=0)
-    add(gsum=(1 << 21) - 1, isum=(1 << 21) - 1, idle_setpoint=0, kp=0xFFFF,
+    add(gsum=(1 << 21) - 1, isum=(1 << 20), idle_setpoint=0xFFFF, kp=0xFFFF,
         ki=0xFFFF, maximum=UNIT_MAX, integral=0xFFFFFF)
+    add(gsum=(1 << 21) - 1, isum=(1 << 21) - 1, idle_setpoint=0, kp=0xFFFF,
+        ki=0xFFFF, maximum=UNIT_MAX, integral=0)
+    add(gsum=(1 << 21) - 1, isum=(1 << 20), idle_setpoint=0xFFFF, kp=0xFFFF, ki=0xFFFF,
+        maximum=UNIT_MAX, integral=0xFFFFFF, epoch_mean=UNIT_MAX, epoch_count=COUNT_MAX)
+    add(gsum=(1 << 21) - 1, isum=(1 << 20), idle_setpoint=0xFFFF, kp=0xFFFF, ki=0xFFFF,
+        maximum=UNIT_MAX, integral=0xFFFFFF, epoch_mean=0, epoch_count=COUNT_MAX, probe=1)
     return items
 
 
 # Recommended settings of the interface specification
-RECOMMENDED = dict(idle_setpoint=0x0080, saturation_setpoint=0x1000, kp=0x0C00, ki=0x0600)
+RECOMMENDED = dict(idle_setpoint=0x0080, kp=0x0100, ki=0x0100)
 
 
 def follow(item, **observation):
@@ -210,7 +258,7 @@ def follow(item, **observation):
     out = reference(item)
     fields = dict(vars(item))
     fields.update(init=False, update=True, freeze=False, integral=out.integral,
-                  demand=out.demand, climb=out.climb, settle=out.settle)
+                  demand=out.demand, **{name: getattr(out, name) for name in PI_NAMES})
     fields.update(observation)
     return LaneIn(**fields)
 
@@ -223,22 +271,12 @@ def chain(first, observations):
     return items
 
 
-def boost_saturates(item):
-    """True when the boosted error of a fully used update hits the 24-bit limit."""
-    received, idle = pi_ref.averages(item.gsum, item.isum, item.count)
-    holding = item.settle in (pi_ref.SETTLE_FIRST, pi_ref.SETTLE_SECOND)
-    if not item.update or item.freeze or received == 0 or holding or idle > 0 or item.climb == 0:
-        return False
-    target = (item.saturation_setpoint * received) >> pi_ref.SETPOINT_FRAC
-    shift = pi_ref.BOOST_SHIFT * min(item.climb, CLIMB_MAX)
-    return (target << shift) > pi_ref.ERROR_MAX
-
-
-def estimator_items():
-    """Climb runs, boost saturation, snap, settle, and freeze or hold around them."""
+def table_items():
+    """Epochs, probes at each caution with and without fresh, snaps, low runs, pads, and freeze
+    and hold in the middle of them."""
     base = dict(init=False, update=True, freeze=False, gsum=2000, isum=0, count=1,
                 fixed_size=0, fixed_interval=0, assured=500, maximum=20000, scale=65536,
-                integral=500 << 8, demand=500, climb=0, settle=0, **RECOMMENDED)
+                integral=2000 << 8, demand=2000, **RECOMMENDED)
     items = []
 
     def item(**changes):
@@ -246,158 +284,97 @@ def estimator_items():
         fields.update(changes)
         return LaneIn(**fields)
 
-    # Fully used runs of 1, 2, 3 and 5 updates, each grant used in full, then idle, then plain
-    for run, count in ((1, 1), (2, 1), (3, 2), (5, 8)):
-        start = item(count=count, gsum=600 * count)
-        observations = []
-        grant = 600
-        for step in range(run - 1):
-            grant = min(grant * 2 + step * 100, 20000)
-            observations.append(dict(gsum=grant * count, isum=0))
-        observations += [dict(gsum=9000 * count, isum=1500 * count),
-                         dict(gsum=12000 * count, isum=3000 * count),
-                         dict(gsum=8000 * count, isum=400 * count),
-                         dict(gsum=8000 * count, isum=0)]
-        items += chain(start, observations)
+    def used(grant, count=1):
+        return dict(gsum=grant * count, isum=0, count=count)
 
-    # Each shift at small and large received rates, and at the largest gains
-    for climb in range(CLIMB_MAX + 1):
-        for received in (1, 37, 1000, 16383, 65535):
-            items.append(item(climb=climb, gsum=received, maximum=65535))
-        items.append(item(climb=climb, gsum=(1 << 21) - 1, count=1, maximum=65535,
-                          saturation_setpoint=0xFFFF, kp=0xFFFF, ki=0xFFFF, integral=0))
-        items.append(item(climb=climb, gsum=30000, maximum=65535, integral=0xFFFFFF,
-                          kp=0x0001, ki=0xFFFF))
+    def emptied(data, idle, count=1):
+        return dict(gsum=(data + idle) * count, isum=idle * count, count=count)
 
-    # The 24-bit limit of the boosted error, below, at and past it
-    for setpoint, received in ((0x8000, 16383), (0x8000, 16384), (0x4000, 40000),
-                               (0xFFFF, 65535), (0x1000, 65535), (0x2000, 65535)):
-        for climb in (1, 2):
-            items.append(item(climb=climb, gsum=received, saturation_setpoint=setpoint,
-                              maximum=65535, integral=1000 << 8))
+    # A rate step up: fully used readings until the probe, the probe, then the queue empties
+    # after a short or a long probe, at each caution with and without fresh
+    for caution in range(CAUTION_MAX + 1):
+        for fresh in (0, 1):
+            limit = pi_ref.threshold(caution, fresh)
+            for extra in (0, 1, 2, 3, 5):
+                readings = [used(2000 + 40 * k) for k in range(limit + extra)]
+                start = item(caution=caution, fresh=fresh)
+                items += chain(start, readings + [emptied(2600, 900), emptied(2500, 300),
+                                                  emptied(2480, 100)])
 
-    # First snap (after a climb) and second snap (settle 1): inside, at hi, at lo, D = 0
-    for climb, settle in ((1, 0), (2, 0), (0, 1)):
-        state = dict(climb=climb, settle=settle)
-        items.append(item(gsum=8000, isum=800, **state))
-        items.append(item(gsum=8000, isum=800, maximum=3000, **state))
-        items.append(item(gsum=8000, isum=7990, assured=6000, **state))
-        items.append(item(gsum=100, isum=100, **state))
-        items.append(item(gsum=100, isum=100, assured=0, **state))
-        items.append(item(gsum=30, isum=header() + 1, assured=0, **state))
-        items.append(item(gsum=65535, isum=header() + 1, idle_setpoint=0xFFFF, maximum=65535,
-                          **state))
-        items.append(item(gsum=65535, isum=header() + 1, idle_setpoint=0xFFFF, maximum=0,
-                          assured=0, **state))
-        items.append(item(gsum=(1 << 21) - 1, isum=(1 << 20), count=3, maximum=65535,
-                          **state))
+    # Probe lengths past the threshold up to the count limit, and a long probe over four frames
+    for run in (12, 20, 30, 31, 34):
+        items += chain(item(caution=3), [used(3000 + 11 * k) for k in range(run)]
+                       + [emptied(3100, 1500)])
+    items += chain(item(caution=1, **used(2000, count=4)),
+                   [used(2100 + 50 * k, count=4) for k in range(9)]
+                   + [emptied(2300, 700, count=4)])
 
-    # Settle states 1, 2 and 3 under each kind of observation
-    for settle in (pi_ref.SETTLE_DUE, pi_ref.SETTLE_FIRST, pi_ref.SETTLE_SECOND):
-        for observation in (dict(gsum=8000, isum=0), dict(gsum=8000, isum=800),
-                            dict(gsum=0, isum=0), dict(gsum=0, isum=0, count=0),
-                            dict(freeze=True), dict(freeze=True, gsum=8000, isum=0),
-                            dict(update=False), dict(init=True)):
-            items.append(item(settle=settle, demand=7000, integral=7000 << 8, **observation))
-            items.append(item(settle=settle, demand=9, integral=30000 << 8, **observation))
+    # Epochs that end before any probe, with n from 1 to 31 and gains that n pushes to the cap
+    for count in range(1, COUNT_MAX + 1):
+        for kp, ki in ((0x0100, 0x0100), (0x0C00, 0x0600), (0x0001, 0xFFFF)):
+            items.append(item(epoch_mean=1990 + count, epoch_count=count, caution=3, kp=kp,
+                              ki=ki, **emptied(2050, 400)))
+    for count in (1, 2, 15, 16, 17, 30, 31):
+        items.append(item(epoch_mean=65000, epoch_count=count, caution=CAUTION_MAX, probe=0,
+                          **emptied(60000, 40, count=1), maximum=UNIT_MAX))
+        items.append(item(epoch_mean=0, epoch_count=count, **emptied(1, 3000)))
 
-    # The whole snap sequence, with a freeze or a hold at each settle state
-    climb_run = [dict(gsum=4000, isum=0), dict(gsum=9000, isum=0)]
-    sequence = [dict(gsum=20000, isum=6000), dict(gsum=9000, isum=1000),
-                dict(gsum=7000, isum=400), dict(gsum=7300, isum=300),
-                dict(gsum=7400, isum=250), dict(gsum=7400, isum=230)]
-    items += chain(item(gsum=2000), climb_run + sequence)
-    for position in range(1, 5):
-        for skip in (dict(freeze=True), dict(gsum=0, isum=0),
-                     dict(freeze=True, gsum=0, isum=0)):
-            observations = climb_run + sequence[:position] + [skip] + sequence[position:]
-            items += chain(item(gsum=2000), observations)
+    # A probe at caution 3 that raises no further, and a snap that keeps caution
+    items += chain(item(caution=3, probe=1, epoch_count=2, epoch_mean=2000),
+                   [emptied(2000, 600)])
+    items += chain(item(caution=3, fresh=1, probe=1, epoch_count=7, epoch_mean=2400),
+                   [emptied(2500, 800), used(2600), used(2600), used(2600), used(2600),
+                    used(2600), emptied(2550, 900)])
 
-    # Plain updates around the idle setpoint's share plus the allowance, at low and high rates
-    for received in (30, 31, 300, 1000, 8000, 65535):
-        share = (RECOMMENDED["idle_setpoint"] * received) >> pi_ref.SETPOINT_FRAC
-        for idle in range(share, share + header() + 2):
-            if 0 < idle <= received:
-                items.append(item(gsum=received, isum=idle, assured=0, maximum=65535,
-                                  integral=received << 8, demand=received))
+    # Pads: inside an epoch a pad of one header counts as fully used, one unit more ends it;
+    # outside an epoch a pad is an empty queue
+    for pad in (1, header(), header() + 1):
+        items += chain(item(), [used(2000), emptied(1990, pad), emptied(1990, pad),
+                                emptied(1990, pad), emptied(1990, pad)])
+        items.append(item(**emptied(2000, pad)))
+        items.append(item(epoch_count=3, epoch_mean=2000, **emptied(2000, pad)))
+        items.append(item(epoch_count=1, low=1, epoch_mean=600, **emptied(2000, pad)))
+        items.append(item(epoch_count=2, epoch_mean=2000, **emptied(2000, pad, count=4)))
 
-    # A low rate that the first rule drove to a limit cycle, with idle of one header and one more
-    items += chain(item(gsum=30, isum=0, assured=0, maximum=1000, integral=30 << 8, demand=30),
-                   [dict(gsum=30, isum=0), dict(gsum=60, isum=30), dict(gsum=31, isum=1),
-                    dict(gsum=31, isum=1), dict(gsum=31, isum=1), dict(gsum=31, isum=1)])
-    padded = 31 + header()
-    items += chain(item(gsum=30, isum=0, assured=0, maximum=1000, integral=30 << 8, demand=30),
-                   [dict(gsum=30, isum=0), dict(gsum=padded, isum=header()),
-                    dict(gsum=padded, isum=header()), dict(gsum=padded + 1, isum=header() + 1),
-                    dict(gsum=padded, isum=header())])
+    # A rate step down: two low readings snap to their mean, one low reading takes the PI, and a
+    # low run ends with a plain or a fully used reading
+    for first, second in ((800, 820), (1400, 1300), (100, 0), (1499, 1499), (1500, 1500)):
+        items += chain(item(), [emptied(first, 1000), emptied(second, 1000),
+                                emptied(second, 300), emptied(second, 200)])
+    items += chain(item(), [emptied(800, 1200), emptied(1900, 150), emptied(800, 1200),
+                            used(2100), emptied(700, 1300), emptied(700, 1300)])
+    items += chain(item(), [emptied(800, 1200), used(2000), used(2000), emptied(1900, 200)])
 
-    # Idle of exactly one header and of one unit more, after a climb and with settle 1,
-    # as one frame and as an average over four
-    for climb, settle in ((1, 0), (2, 0), (0, 1)):
-        state = dict(climb=climb, settle=settle)
-        for idle in (1, header(), header() + 1):
-            items.append(item(gsum=8000, isum=idle, **state))
-            items.append(item(gsum=90, isum=idle, assured=0, **state))
-            items.append(item(gsum=8000, isum=idle, maximum=3000, assured=3000, **state))
-        items.append(item(gsum=32000, count=4, isum=4 * header() + 3, **state))
-        items.append(item(gsum=32000, count=4, isum=4 * header() + 4, **state))
+    # Snaps at the bounds: a low snap and a probe snap clamped to lo and to hi
+    for assured, maximum in ((900, 20000), (100, 850), (3000, 20000), (100, 2500)):
+        items += chain(item(assured=assured, maximum=maximum, integral=2000 << 8),
+                       [emptied(800, 1200), emptied(810, 1200)])
+        items += chain(item(assured=assured, maximum=maximum, integral=2000 << 8,
+                            probe=1, epoch_count=6, epoch_mean=2500, caution=0),
+                       [emptied(2600, 500)])
 
-    # A backlogged climb padded by one header, then by one unit more
-    for padding in (header(), header() + 1):
-        items += chain(item(gsum=2000), [dict(gsum=4000, isum=0), dict(gsum=9000, isum=0),
-                                         dict(gsum=9000, isum=padding),
-                                         dict(gsum=9000, isum=padding),
-                                         dict(gsum=9000, isum=0)])
+    # A low run whose first reading lay above the maximum snaps to hi
+    items.append(item(maximum=1000, integral=1000 << 8, demand=1000, low=1, epoch_count=1,
+                      epoch_mean=1400, **emptied(700, 1300)))
 
-    # Freeze and hold in the middle of a climb and right after a snap
-    for climb in (1, 2):
-        for observation in (dict(freeze=True), dict(gsum=0, isum=0), dict(gsum=0, isum=0),
-                            dict(gsum=5, isum=5)):
-            items += chain(item(climb=climb - 1, gsum=3000),
-                           [observation, dict(gsum=6000, isum=0)])
-    for observation in (dict(freeze=True), dict(gsum=0, isum=0)):
-        items += chain(item(climb=2, gsum=8000, isum=900),
-                       [observation, dict(gsum=5000, isum=300), dict(gsum=5000, isum=0)])
+    # Freeze and hold in the middle of an epoch, of a probe and of a low run
+    for skip in (dict(freeze=True), dict(gsum=0, isum=0), dict(gsum=500, isum=500, count=0)):
+        items += chain(item(), [used(2100), skip, used(2150), skip, used(2200), used(2200),
+                                skip, emptied(2200, 300)])
+        items += chain(item(), [emptied(900, 1100), skip, emptied(950, 1100), emptied(950, 100)])
 
-    # Pass-through and init with a climb or settle held
-    for climb, settle in ((1, 0), (2, 0), (0, 1), (0, 2), (0, 3)):
-        items.append(item(update=False, climb=climb, settle=settle))
-        items.append(item(init=True, update=False, climb=climb, settle=settle))
-        items.append(item(init=True, climb=climb, settle=settle))
+    # Low readings and PI branches against the bounds, from estimates inside and outside them
+    for assured, maximum in ((1900, 20000), (100, 2100), (0, 0), (2300, 20000), (100, 1700)):
+        for data, idle in ((1400, 800), (1600, 500), (2050, 60), (10, 2000)):
+            items.append(item(assured=assured, maximum=maximum, **emptied(data, idle)))
+
+    # Pass-through and init with every kind of PI fields held
+    for fields in (dict(epoch_count=3, epoch_mean=700), dict(low=1, epoch_count=1),
+                   dict(probe=1, epoch_count=9, caution=2, fresh=1)):
+        items.append(item(update=False, **fields))
+        items.append(item(init=True, update=False, **fields))
+        items.append(item(init=True, **fields))
     return items
-
-
-def snap_clamps(items):
-    """Count the snaps of `items` by branch and by the bound that clamped them, if any."""
-    counts = Counter()
-    for x in items:
-        out = reference(x)
-        if out.branch not in ("snap", "snap2"):
-            continue
-        received, idle = pi_ref.averages(x.gsum, x.isum, x.count)
-        rate = received - idle
-        raw = rate + ((x.idle_setpoint * rate) >> pi_ref.SETPOINT_FRAC) + header()
-        side = "lo" if raw < out.lo else "hi" if raw > out.hi else "inside"
-        counts[(out.branch, side)] += 1
-    return counts
-
-
-def allowance_cases(items):
-    """Count the updates after a climb or with settle 1 whose idle is one header or one more."""
-    counts = Counter()
-    for x in items:
-        if x.init or not x.update or x.freeze or not (x.climb or x.settle == pi_ref.SETTLE_DUE):
-            continue
-        received, idle = pi_ref.averages(x.gsum, x.isum, x.count)
-        if received and idle - header() in (0, 1):
-            kind = "climb" if x.climb else "settle"
-            counts[(kind, idle - header(), reference(x).branch.startswith("snap"))] += 1
-    return counts
-
-
-def branch_states(items):
-    """Count the (branch, settle before) pairs that the reference gives for `items`."""
-    return Counter((reference(x).branch, x.settle if not x.init else 0) for x in items)
 
 
 class LaneBench:
@@ -408,10 +385,12 @@ class LaneBench:
         self.rng = rng
         self.pipe = [None] * PI_LATENCY
         self.checked = 0
+        self.cases = Counter()
         self.branches = Counter()
         # Look up the handles once; every clock cycle writes every input and reads every output.
         # The outputs are looked up at their first check, where the simulator warns about them.
         self.inputs = [(field, getattr(dut, port)) for field, port in INPUTS.items()]
+        self.pi_input = dut.i_pi
         self.outputs = None
 
     async def reset(self):
@@ -430,6 +409,7 @@ class LaneBench:
     def drive(self, item):
         for field, handle in self.inputs:
             handle.value = int(getattr(item, field))
+        self.pi_input.value = pack_pi(vars(item))
 
     def check_outputs(self, advanced):
         dut = self.dut
@@ -445,7 +425,12 @@ class LaneBench:
         for field, handle in self.outputs:
             got = int(handle.value)
             assert got == getattr(want, field), \
-                f"o_{field} {got}, expected {getattr(want, field)} for {item}"
+                f"o_{field} {got}, expected {getattr(want, field)} ({want.case}) for {item}"
+        got_pi = unpack_pi(int(dut.o_pi.value))
+        for name in PI_NAMES:
+            assert got_pi[name] == getattr(want, name), \
+                f"o_pi.{name} {got_pi[name]}, expected {getattr(want, name)} ({want.case}) " \
+                f"for {item}"
         # Held outputs of a stalled clock cycle are checked again, counted once
         if advanced:
             self.checked += 1
@@ -468,7 +453,8 @@ class LaneBench:
                 dut.i_valid.value = 1
                 self.drive(item)
                 want = reference(item)
-                self.branches[want.branch] += 1
+                self.cases[want.case.name, want.case.action] += 1
+                self.branches[want.case.branch] += 1
                 entry = (item, want)
             await RisingEdge(dut.i_clk)
             if not stall:
@@ -479,63 +465,97 @@ class LaneBench:
         dut.i_valid.value = 0
 
 
+def expect_table(log, bench, where):
+    """Every case and action of the update table and every PI branch was met."""
+    log.info("%s: cases %s", where, dict(bench.cases))
+    log.info("%s: PI branches %s", where, dict(bench.branches))
+    for name, action in TABLE_CASES:
+        assert bench.cases[name, action] > 0, f"{where}: no {name} case with {action}"
+    assert bench.cases["pass", ""] > 0, f"{where}: no pass-through"
+    for branch in BRANCHES:
+        assert bench.branches[branch] > 0, f"{where}: no PI branch {branch}"
+
+
+def table_coverage(items):
+    """Count what the reference does with `items`: epoch PI updates by n, probe decisions by
+    caution and fresh, caution raised at its limit, and weighted gains at the cap."""
+    counts = Counter()
+    for x in items:
+        if x.init or not x.update:
+            continue
+        out = reference(x)
+        name, action = out.case.name, out.case.action
+        _, idle = pi_ref.averages(x.gsum, x.isum, x.count)
+        if name == "epoch" and action == "pi":
+            weight = min(x.epoch_count + 1, COUNT_MAX)
+            counts["epoch_n", weight] += 1
+            if weight * x.kp > pi_ref.GAIN_CAP:
+                counts["gain_capped"] += 1
+            if x.probe:
+                counts["caution_raised", x.caution] += 1
+        if name == "full":
+            counts["threshold", x.caution, x.fresh, action] += 1
+            if x.epoch_count == COUNT_MAX:
+                counts["count_saturated"] += 1
+        if name == "epoch" and action == "snap":
+            counts["snap_caution", x.caution] += 1
+        if action == "snap":
+            received, idle = pi_ref.averages(x.gsum, x.isum, x.count)
+            mean, _ = pi_ref.mean_step(x.epoch_mean, x.epoch_count, received - idle)
+            raw = pi_ref.target(mean, x.idle_setpoint, header())
+            side = "lo" if raw < out.lo else "hi" if raw > out.hi else "inside"
+            counts["snap_bound", name, side] += 1
+        if 0 < idle <= header():
+            counts["pad_inside" if name == "full" else "pad_outside"] += 1
+    return counts
+
+
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_directed(dut):
-    """Clamp, table and init cases, back to back."""
+    """Clamp and init cases, back to back."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
     bind_variant(dut)
     bench = LaneBench(dut, random.Random(1))
     await bench.reset()
     items = directed_items()
     await bench.run(items)
-    dut._log.info("directed: %d items checked, branches %s",
-                  bench.checked, dict(bench.branches))
+    dut._log.info("directed: %d items checked, cases %s", bench.checked, dict(bench.cases))
     assert bench.checked == len(items)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
-async def test_estimator(dut):
-    """Climb runs, boost saturation, snap, settle, freeze and hold, back to back."""
+async def test_table(dut):
+    """Epochs, probes, snaps, low runs, pads, freeze and hold, back to back."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
     bind_variant(dut)
     bench = LaneBench(dut, random.Random(2))
     await bench.reset()
-    items = estimator_items()
+    items = table_items()
     await bench.run(items)
-    dut._log.info("estimator: %d items checked, branches %s",
-                  bench.checked, dict(bench.branches))
+    dut._log.info("table: %d items checked", bench.checked)
     assert bench.checked == len(items)
-    saturated = sum(boost_saturates(item) for item in items)
-    dut._log.info("estimator: %d items with the boosted error saturated", saturated)
-    assert saturated >= 4, "too few saturated boosts"
-    for branch in ("freeze", "hold", "settle", "snap", "snap2", "pass"):
-        assert bench.branches[branch] > 0, f"no {branch} case"
-    states = branch_states(items)
-    for settle in (pi_ref.SETTLE_DUE, pi_ref.SETTLE_FIRST, pi_ref.SETTLE_SECOND):
-        for branch in ("freeze", "hold"):
-            assert states[(branch, settle)] > 0, f"no {branch} with settle {settle}"
-    for settle in (pi_ref.SETTLE_FIRST, pi_ref.SETTLE_SECOND):
-        assert states[("settle", settle)] > 0, f"no settle hold from settle {settle}"
-    assert states[("snap2", pi_ref.SETTLE_DUE)] > 0, "no second snap"
-    clamps = snap_clamps(items)
-    dut._log.info("estimator: snaps by bound %s", dict(clamps))
-    for branch in ("snap", "snap2"):
+    expect_table(dut._log, bench, "table")
+    counts = table_coverage(items)
+    dut._log.info("table: coverage %s", dict(sorted(counts.items(), key=str)))
+    for weight in range(2, COUNT_MAX + 1):
+        assert counts["epoch_n", weight] > 0, f"no epoch PI with n = {weight}"
+    for caution in range(CAUTION_MAX + 1):
+        for fresh in (0, 1):
+            for action in ("held", "probe"):
+                assert counts["threshold", caution, fresh, action] > 0, \
+                    f"no full reading {action} at caution {caution} fresh {fresh}"
+        assert counts["caution_raised", caution] > 0, f"no short probe at caution {caution}"
+        assert counts["snap_caution", caution] > 0, f"no probe snap at caution {caution}"
+    for name in ("epoch", "low"):
         for side in ("lo", "hi", "inside"):
-            assert clamps[(branch, side)] > 0, f"no {branch} {side}"
-    for climb in range(1, CLIMB_MAX + 1):
-        assert any(branch.endswith(f"_boost{climb}") for branch in bench.branches), \
-            f"no update with a climb of {climb}"
-    allowance = allowance_cases(items)
-    dut._log.info("estimator: idle of one header (0) or one more (1) by kind and snap %s",
-                  dict(allowance))
-    for kind in ("climb", "settle"):
-        assert allowance[(kind, 0, False)] > 0, f"no plain update after {kind} at idle H"
-        assert allowance[(kind, 1, True)] > 0, f"no snap after {kind} at idle H + 1"
+            assert counts["snap_bound", name, side] > 0, f"no {name} snap at {side}"
+    for key in ("gain_capped", "count_saturated", "pad_inside", "pad_outside"):
+        assert counts[key] > 0, f"no {key.replace('_', ' ')} case"
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_random_full_rate(dut):
-    """Random operands at one T-CONT per clock cycle."""
+    """Random operands and PI fields at one T-CONT per clock cycle."""
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
     bind_variant(dut)
     for seed in SEEDS:
@@ -545,12 +565,9 @@ async def test_random_full_rate(dut):
         items = [random_item(rng) if rng.random() < 0.5 else operating_item(rng)
                  for _ in range(RANDOM_ITEMS)]
         await bench.run(items)
-        dut._log.info("seed %d: %d items checked, branches %s",
-                      seed, bench.checked, dict(bench.branches))
+        dut._log.info("seed %d: %d items checked", seed, bench.checked)
         assert bench.checked == len(items)
-        for branch in ("hold", "freeze", "pass", "inside_integrate", "above",
-                       "above_integrate", "below", "below_integrate", "settle", "snap"):
-            assert bench.branches[branch] > 0, f"seed {seed}: no {branch} case"
+        expect_table(dut._log, bench, f"seed {seed}")
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -564,7 +581,7 @@ async def test_random_stalls(dut):
         await bench.reset()
         items = [random_item(rng) if rng.random() < 0.5 else operating_item(rng)
                  for _ in range(RANDOM_ITEMS)]
-        items += directed_items() + estimator_items()
+        items += directed_items() + table_items()
         await bench.run(items, stall_rate=0.25, bubble_rate=0.2)
         dut._log.info("seed %d with stalls: %d items checked", seed, bench.checked)
         assert bench.checked == len(items)

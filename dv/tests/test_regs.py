@@ -449,7 +449,7 @@ async def test_identity_and_reset_values(dut):
     assert await bench.read_ok(PROFILE_REFUSED) == 0
     for port in range(NUM_PORTS):
         dut._log.info("checking reset values of port %d", port)
-        expected = {0x00: 0, 0x04: 0x10000080, 0x08: 0x04000400, 0x0C: 0x04080000, 0x10: 0,
+        expected = {0x00: 0, 0x04: 0x00000080, 0x08: 0x04000400, 0x0C: 0x04080000, 0x10: 0,
                     0x14: 0, 0x18: 32 << 16 | FRAME, 0x1C: 0, 0x20: 0, 0x24: 0, FORECAST: 0,
                     SLOT_EPOCH: 0, PROFILES: 0, POWER: POWER_RESET, WAKE: 0}
         for offset, value in expected.items():
@@ -471,8 +471,9 @@ async def test_read_write_strobes_and_errors(dut):
     await bench.start()
 
     # Full writes and readback
+    # SETPOINTS holds the idle setpoint alone, so bits 31:16 read 0
     await bench.write_ok(param(1, 0x04), 0x12345678)
-    assert await bench.read_ok(param(1, 0x04)) == 0x12345678
+    assert await bench.read_ok(param(1, 0x04)) == 0x00005678
     await bench.write_ok(param(0, 0x00), 0xFFFFFFFF)
     assert await bench.read_ok(param(0, 0x00)) == 0x31
 
@@ -513,7 +514,7 @@ async def test_read_write_strobes_and_errors(dut):
         assert resp == AxiResp.SLVERR, f"read of 0x{address:03x} answered {resp}"
         assert value == 0
         assert await bench.write(address, 0xFFFFFFFF) == AxiResp.SLVERR
-    assert await bench.read_ok(param(1, 0x04)) == 0x12345678
+    assert await bench.read_ok(param(1, 0x04)) == 0x00005678
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
@@ -622,7 +623,10 @@ async def test_back_to_back(dut):
              for index in range(8)]
     results = [await task for task in reads]
     for index, result in enumerate(results):
-        assert int.from_bytes(result.data, "little") == values[index], f"read {index} mismatch"
+        # SETPOINTS (offset 0x04) reads its idle setpoint, bits 15:0, alone
+        mask = 0xFFFF if offsets[index // 2] == 0x04 else 0xFFFFFFFF
+        assert int.from_bytes(result.data, "little") == values[index] & mask, \
+            f"read {index} mismatch"
     dut._log.info("handshake cycles %s", handshakes)
     for response, request in (("b", "aw"), ("r", "ar")):
         for cycle in handshakes[response][:-1]:
@@ -842,13 +846,15 @@ async def test_table_commands(dut):
     # Reads of shadow, active and state
     dut._log.info("table reads")
     bench.sla[(engine, 0, local)] = sla_entry(fixed_size=9)
-    bench.state[(engine, local)] = (1 << 199) | (1 << 123) | 0xABCDEF
+    # The state entry fills all 256 bits of TBL_DATA0..7, low at bit 255 and epoch_mean from 234
+    state_entry = (1 << 255) | (0x8001 << 234) | (1 << 199) | (1 << 123) | 0xABCDEF
+    bench.state[(engine, local)] = state_entry
     result, _ = await bench.command(0, 0, port, index)
     assert result == 0 and await bench.data() == second
     result, _ = await bench.command(1, 0, port, index)
     assert result == 0 and await bench.data() == sla_entry(fixed_size=9)
     result, _ = await bench.command(2, 0, port, index)
-    assert result == 0 and await bench.data() == (1 << 199) | (1 << 123) | 0xABCDEF
+    assert result == 0 and await bench.data() == state_entry
 
     # Refusals
     dut._log.info("refused commands")
