@@ -49,11 +49,14 @@ module cq_pi_lane
   localparam int SCALE_LOW_W = 9;
   localparam int ASSURED_PART_W = HALF_W + SCALE_LOW_W;
   localparam int ASSURED_PRODUCT_W = UNIT_W + SCALE_W;
-  localparam int SUM_PART_PRODUCT_W = SUM_PART_W + RECIP_LOW_W;
+  localparam int RECIP_PART_W = 6;
+  localparam int RECIP_PARTS = 3;
+  localparam int SUM_PART_PRODUCT_W = SUM_PART_W + RECIP_PART_W;
   localparam int SUM_PRODUCT_W = SUM_W + RECIP_W;
   localparam int AVERAGE_W = SUM_PRODUCT_W - RECIP_FRAC;
   localparam int LO_SUM_W = RATE_W + 1;
   localparam int WEIGHTED_W = EPOCH_COUNT_W + GAIN_W;
+  localparam int WEIGHTED_HALF_W = EPOCH_COUNT_W + HALF_W;
   localparam int TRIPLE_UNIT_W = UNIT_W + 2;
   localparam int COMPARE_W = UNIT_W + 2;
   localparam int STEP_W = UNIT_W + 1;
@@ -208,6 +211,11 @@ module cq_pi_lane
     return (|sum[LO_SUM_W-1:UNIT_W]) ? '1 : sum[UNIT_W-1:0];
   endfunction
 
+  // A weighted gain bounded at 1.0
+  function automatic logic [GAIN_W-1:0] bounded_gain(input logic [WEIGHTED_W-1:0] weighted);
+    return (weighted > WEIGHTED_W'(GAIN_UNIT)) ? GAIN_UNIT : weighted[GAIN_W-1:0];
+  endfunction
+
   // An epoch is open while it counts fully used readings
   function automatic logic epoch_open(input logic [EPOCH_COUNT_W-1:0] count, input logic low);
     return (count != '0) && !low;
@@ -215,91 +223,91 @@ module cq_pi_lane
 
   // Pipeline payload, grouped by the stage that first sets each field
   typedef struct packed {
-    logic                               init;
-    logic                               update;
-    logic                               freeze;
-    cq_pi_state_t                       pi;
-    logic [UNIT_W-1:0]                  maximum;
-    logic [SETPOINT_W-1:0]              setpoint;
-    logic [GAIN_W-1:0]                  kp;
-    logic [GAIN_W-1:0]                  ki;
-    logic [INTEGRAL_W-1:0]              integral;
-    logic [UNIT_W-1:0]                  demand;
-    logic [SUM_W-1:0]                   gsum;
-    logic [SUM_W-1:0]                   isum;
-    logic [RECIP_W-1:0]                 recip_count;
-    logic [UNIT_W-1:0]                  fixed_size;
-    logic [RECIP_W-1:0]                 recip_interval;
-    logic [UNIT_W-1:0]                  assured;
-    logic [SCALE_W-1:0]                 scale;
+    logic                                  init;
+    logic                                  update;
+    logic                                  freeze;
+    cq_pi_state_t                          pi;
+    logic [UNIT_W-1:0]                     maximum;
+    logic [SETPOINT_W-1:0]                 setpoint;
+    logic [GAIN_W-1:0]                     kp;
+    logic [GAIN_W-1:0]                     ki;
+    logic [INTEGRAL_W-1:0]                 integral;
+    logic [UNIT_W-1:0]                     demand;
+    logic [SUM_W-1:0]                      gsum;
+    logic [SUM_W-1:0]                      isum;
+    logic [RECIP_W-1:0]                    recip_count;
+    logic [UNIT_W-1:0]                     fixed_size;
+    logic [RECIP_W-1:0]                    recip_interval;
+    logic [UNIT_W-1:0]                     assured;
+    logic [SCALE_W-1:0]                    scale;
     // stage 1
-    fixed_part_t [3:0]                  fixed_part;
-    assured_part_t [3:0]                assured_part;
-    sum_part_t [2*SUM_PARTS-1:0]        gsum_part;
-    sum_part_t [2*SUM_PARTS-1:0]        isum_part;
-    logic [EPOCH_COUNT_W-1:0]           count;
-    logic [UNIT_W-1:0]                  recip_mean;
-    logic [EPOCH_COUNT_W-1:0]           threshold;
-    logic [TRIPLE_UNIT_W-1:0]           setpoint_triple;
+    fixed_part_t [3:0]                     fixed_part;
+    assured_part_t [3:0]                   assured_part;
+    sum_part_t [RECIP_PARTS*SUM_PARTS-1:0] gsum_part;
+    sum_part_t [RECIP_PARTS*SUM_PARTS-1:0] isum_part;
+    logic [EPOCH_COUNT_W-1:0]              count;
+    logic [UNIT_W-1:0]                     recip_mean;
+    logic [EPOCH_COUNT_W-1:0]              threshold;
+    logic [TRIPLE_UNIT_W-1:0]              setpoint_triple;
     // stage 2
-    logic [HEADER_W-1:0]                header;
-    logic [HEADER_W-1:0]                allowance;
-    logic [RATE_W-1:0]                  fixed_rate;
-    logic [RATE_W-1:0]                  assured_full;
-    logic [AVERAGE_W-1:0]               received_full;
-    logic [AVERAGE_W-1:0]               idle_full;
-    logic [WEIGHTED_W-1:0]              kp_weighted;
-    logic [WEIGHTED_W-1:0]              ki_weighted;
-    logic [GAIN_W-1:0]                  kp_single;
-    logic [GAIN_W-1:0]                  ki_single;
-    logic [TRIPLE_UNIT_W-1:0]           recip_triple;
-    logic signed [OFFSET_W-1:0]         mean_less_recip;
-    logic                               probe_due;
-    logic                               probe_snap;
-    logic                               low_snap;
+    logic [HEADER_W-1:0]                   header;
+    logic [HEADER_W-1:0]                   allowance;
+    logic [RATE_W-1:0]                     fixed_rate;
+    logic [RATE_W-1:0]                     assured_full;
+    logic [AVERAGE_W-1:0]                  received_full;
+    logic [AVERAGE_W-1:0]                  idle_full;
+    logic [1:0][WEIGHTED_HALF_W-1:0]       kp_weighted_half;
+    logic [1:0][WEIGHTED_HALF_W-1:0]       ki_weighted_half;
+    logic [GAIN_W-1:0]                     kp_single;
+    logic [GAIN_W-1:0]                     ki_single;
+    logic [TRIPLE_UNIT_W-1:0]              recip_triple;
+    logic signed [OFFSET_W-1:0]            mean_less_recip;
+    logic                                  probe_due;
+    logic                                  probe_snap;
+    logic                                  low_snap;
     // stage 3
-    logic [GAIN_W-1:0]                  kp_epoch;
-    logic [GAIN_W-1:0]                  ki_epoch;
-    logic [UNIT_W-1:0]                  assured_scaled;
-    logic [UNIT_W-1:0]                  received;
-    logic [UNIT_W-1:0]                  idle;
-    logic [UNIT_W-1:0]                  lo;
-    update_case_e                       update_case;
-    logic                               first;
+    logic [WEIGHTED_W-1:0]                 kp_weighted;
+    logic [WEIGHTED_W-1:0]                 ki_weighted;
+    logic [UNIT_W-1:0]                     assured_scaled;
+    logic [UNIT_W-1:0]                     received;
+    logic [UNIT_W-1:0]                     idle;
+    logic [UNIT_W-1:0]                     lo;
+    update_case_e                          update_case;
+    logic                                  first;
     // stage 4
-    logic [UNIT_W-1:0]                  hi;
-    logic [UNIT_W-1:0]                  estimate;
-    logic [COMPARE_W-1:0]               estimate_triple;
-    logic [UNIT_W-1:0]                  rate;
-    logic signed [STEP_W-1:0]           mean_step;
-    logic [GAIN_W-1:0]                  kp_gain;
-    logic [GAIN_W-1:0]                  ki_gain;
+    logic [UNIT_W-1:0]                     hi;
+    logic [UNIT_W-1:0]                     estimate;
+    logic [COMPARE_W-1:0]                  estimate_triple;
+    logic [UNIT_W-1:0]                     rate;
+    logic signed [STEP_W-1:0]              mean_step;
+    logic [GAIN_W-1:0]                     kp_gain;
+    logic [GAIN_W-1:0]                     ki_gain;
     // stage 7
-    logic signed [ERROR_W-1:0]          error_base;
+    logic signed [ERROR_W-1:0]             error_base;
     // stage 8
-    logic signed [ERROR_W-1:0]          error;
-    logic [UNIT_W-1:0]                  mean;
+    logic signed [ERROR_W-1:0]             error;
+    logic [UNIT_W-1:0]                     mean;
     // stage 9
-    logic signed [TRIPLE_W-1:0]         error_triple;
+    logic signed [TRIPLE_W-1:0]            error_triple;
     // stage 10
-    gain_part_t [DIGITS-1:0]            kp_part;
-    gain_part_t [DIGITS-1:0]            ki_part;
+    gain_part_t [DIGITS-1:0]               kp_part;
+    gain_part_t [DIGITS-1:0]               ki_part;
     // stage 11
-    gain_half_t [1:0]                   kp_half;
-    gain_half_t [1:0]                   ki_half;
-    logic [TARGET_W-1:0]                target;
+    gain_half_t [1:0]                      kp_half;
+    gain_half_t [1:0]                      ki_half;
+    logic [TARGET_W-1:0]                   target;
     // stage 12
-    logic signed [PROPORTIONAL_W-1:0]   proportional;
-    logic signed [INCREMENT_FULL_W-1:0] increment_full;
-    logic [UNIT_W-1:0]                  snap_demand;
+    logic signed [PROPORTIONAL_W-1:0]      proportional;
+    logic signed [INCREMENT_FULL_W-1:0]    increment_full;
+    logic [UNIT_W-1:0]                     snap_demand;
     // stage 13
-    logic signed [CONTROL_W-1:0]        control;
-    logic signed [INCREMENT_W-1:0]      increment;
+    logic signed [CONTROL_W-1:0]           control;
+    logic signed [INCREMENT_W-1:0]         increment;
     // stage 14
-    logic [UNIT_W-1:0]                  demand_control;
-    logic [UNIT_W-1:0]                  demand_held;
-    logic                               integrate;
-    logic signed [INTEGRAL_SUM_W-1:0]   integral_sum;
+    logic [UNIT_W-1:0]                     demand_control;
+    logic [UNIT_W-1:0]                     demand_held;
+    logic                                  integrate;
+    logic signed [INTEGRAL_SUM_W-1:0]      integral_sum;
   } stage_t;
 
   logic [LAST:0] valid_r;
@@ -318,6 +326,7 @@ module cq_pi_lane
   logic signed [GAIN_PRODUCT_W-1:0] kp_product;
   logic signed [GAIN_PRODUCT_W-1:0] ki_product;
   // verilator lint_on UNUSEDSIGNAL
+  logic [RECIP_PARTS*RECIP_PART_W-1:0] recip_parts;
   logic [EPOCH_COUNT_W-1:0] full_count;
   logic [CAUTION_W-1:0] threshold_steps;
   logic signed [OFFSET_W-1:0] mean_offset;
@@ -364,19 +373,17 @@ module cq_pi_lane
       stage_nxt[1].assured_part[2*half+1] = ASSURED_PART_W'(
           stage_r[0].assured[half*HALF_W+:HALF_W] * stage_r[0].scale[SCALE_W-1:SCALE_LOW_W]);
     end
-    // Thirds of G and I times each half of the reciprocal keep each product short enough for
-    // the clock
+    // Take each 7-bit third of the sums times each 6-bit third of the reciprocal
+    // The products stay short because the reciprocal's fan-out to all 18 of them takes much of
+    // the clock cycle.
+    recip_parts = (RECIP_PARTS * RECIP_PART_W)'(stage_r[0].recip_count);
     for (int part = 0; part < SUM_PARTS; part++) begin
-      stage_nxt[1].gsum_part[2*part] = stage_r[0].gsum[part*SUM_PART_W+:SUM_PART_W] *
-          stage_r[0].recip_count[RECIP_LOW_W-1:0];
-      stage_nxt[1].gsum_part[2*part+1] = SUM_PART_PRODUCT_W'(
-          stage_r[0].gsum[part*SUM_PART_W+:SUM_PART_W] *
-          stage_r[0].recip_count[RECIP_W-1:RECIP_LOW_W]);
-      stage_nxt[1].isum_part[2*part] = stage_r[0].isum[part*SUM_PART_W+:SUM_PART_W] *
-          stage_r[0].recip_count[RECIP_LOW_W-1:0];
-      stage_nxt[1].isum_part[2*part+1] = SUM_PART_PRODUCT_W'(
-          stage_r[0].isum[part*SUM_PART_W+:SUM_PART_W] *
-          stage_r[0].recip_count[RECIP_W-1:RECIP_LOW_W]);
+      for (int r = 0; r < RECIP_PARTS; r++) begin
+        stage_nxt[1].gsum_part[RECIP_PARTS*part+r] = stage_r[0].gsum[part*SUM_PART_W+:SUM_PART_W] *
+            recip_parts[r*RECIP_PART_W+:RECIP_PART_W];
+        stage_nxt[1].isum_part[RECIP_PARTS*part+r] = stage_r[0].isum[part*SUM_PART_W+:SUM_PART_W] *
+            recip_parts[r*RECIP_PART_W+:RECIP_PART_W];
+      end
     end
     stage_nxt[1].count = (stage_r[0].pi.epoch_count == COUNT_MAX) ? COUNT_MAX
         : stage_r[0].pi.epoch_count + 1'b1;
@@ -414,19 +421,21 @@ module cq_pi_lane
     received_product = '0;
     idle_product = '0;
     for (int part = 0; part < SUM_PARTS; part++) begin
-      received_product = received_product +
-          (SUM_PRODUCT_W'(stage_r[1].gsum_part[2*part]) << (part * SUM_PART_W)) +
-          (SUM_PRODUCT_W'(stage_r[1].gsum_part[2*part+1]) << (part * SUM_PART_W + RECIP_LOW_W));
-      idle_product = idle_product +
-          (SUM_PRODUCT_W'(stage_r[1].isum_part[2*part]) << (part * SUM_PART_W)) +
-          (SUM_PRODUCT_W'(stage_r[1].isum_part[2*part+1]) << (part * SUM_PART_W + RECIP_LOW_W));
+      for (int r = 0; r < RECIP_PARTS; r++) begin
+        received_product = received_product + (SUM_PRODUCT_W'(
+            stage_r[1].gsum_part[RECIP_PARTS*part+r]) << (part * SUM_PART_W + r * RECIP_PART_W));
+        idle_product = idle_product + (SUM_PRODUCT_W'(
+            stage_r[1].isum_part[RECIP_PARTS*part+r]) << (part * SUM_PART_W + r * RECIP_PART_W));
+      end
     end
     stage_nxt[2].fixed_rate = fixed_product[FIXED_PRODUCT_W-1-:RATE_W];
     stage_nxt[2].assured_full = assured_product[ASSURED_PRODUCT_W-1-:RATE_W];
     stage_nxt[2].received_full = received_product[SUM_PRODUCT_W-1:RECIP_FRAC];
     stage_nxt[2].idle_full = idle_product[SUM_PRODUCT_W-1:RECIP_FRAC];
-    stage_nxt[2].kp_weighted = WEIGHTED_W'(stage_r[1].count) * WEIGHTED_W'(stage_r[1].kp);
-    stage_nxt[2].ki_weighted = WEIGHTED_W'(stage_r[1].count) * WEIGHTED_W'(stage_r[1].ki);
+    for (int half = 0; half < 2; half++) begin
+      stage_nxt[2].kp_weighted_half[half] = stage_r[1].count * stage_r[1].kp[half*HALF_W+:HALF_W];
+      stage_nxt[2].ki_weighted_half[half] = stage_r[1].count * stage_r[1].ki[half*HALF_W+:HALF_W];
+    end
     stage_nxt[2].kp_single = (stage_r[1].kp > GAIN_UNIT) ? GAIN_UNIT : stage_r[1].kp;
     stage_nxt[2].ki_single = (stage_r[1].ki > GAIN_UNIT) ? GAIN_UNIT : stage_r[1].ki;
     stage_nxt[2].recip_triple = TRIPLE_UNIT_W'(stage_r[1].recip_mean) +
@@ -440,13 +449,13 @@ module cq_pi_lane
         (stage_r[1].count > stage_r[1].threshold + EPOCH_COUNT_W'(2));
     stage_nxt[2].low_snap = stage_r[1].count == EPOCH_COUNT_W'(2);
 
-    // Saturate G, I, As, lo and the weighted gains, pick the update case but for a low reading
+    // Saturate G, I, As and lo, sum the weighted gains, pick the update case but for a low reading
     // I <= H is compared on the unsaturated idle average, which is the same test.
     stage_nxt[3] = stage_r[2];
-    stage_nxt[3].kp_epoch = (stage_r[2].kp_weighted > WEIGHTED_W'(GAIN_UNIT)) ? GAIN_UNIT
-        : stage_r[2].kp_weighted[GAIN_W-1:0];
-    stage_nxt[3].ki_epoch = (stage_r[2].ki_weighted > WEIGHTED_W'(GAIN_UNIT)) ? GAIN_UNIT
-        : stage_r[2].ki_weighted[GAIN_W-1:0];
+    stage_nxt[3].kp_weighted = WEIGHTED_W'(stage_r[2].kp_weighted_half[0]) +
+        (WEIGHTED_W'(stage_r[2].kp_weighted_half[1]) << HALF_W);
+    stage_nxt[3].ki_weighted = WEIGHTED_W'(stage_r[2].ki_weighted_half[0]) +
+        (WEIGHTED_W'(stage_r[2].ki_weighted_half[1]) << HALF_W);
     stage_nxt[3].assured_scaled = stage_r[2].assured_full[UNIT_W] ? '1
         : stage_r[2].assured_full[UNIT_W-1:0];
     stage_nxt[3].received = (|stage_r[2].received_full[AVERAGE_W-1:UNIT_W]) ? '1
@@ -471,7 +480,8 @@ module cq_pi_lane
     stage_nxt[3].first = (stage_r[2].count == EPOCH_COUNT_W'(1)) |
         ((stage_nxt[3].update_case == CASE_FULL) & stage_r[2].pi.low);
 
-    // Find hi and E, apply the init values, form D, D - epoch_mean and 3 x E, pick the gains
+    // Find hi and E, apply the init values, form D, D - epoch_mean and 3 x E, bound and pick the
+    // gains
     stage_nxt[4] = stage_r[3];
     stage_nxt[4].hi = (stage_r[3].maximum > stage_r[3].lo) ? stage_r[3].maximum : stage_r[3].lo;
     stage_nxt[4].estimate = stage_r[3].integral[INTEGRAL_W-1:INTEGRAL_FRAC];
@@ -486,8 +496,8 @@ module cq_pi_lane
     stage_nxt[4].mean_step = $signed(STEP_W'(stage_r[3].received)) -
         $signed(STEP_W'(stage_r[3].idle)) - $signed(STEP_W'(stage_r[3].pi.epoch_mean));
     if (stage_r[3].update_case == CASE_EPOCH) begin
-      stage_nxt[4].kp_gain = stage_r[3].kp_epoch;
-      stage_nxt[4].ki_gain = stage_r[3].ki_epoch;
+      stage_nxt[4].kp_gain = bounded_gain(stage_r[3].kp_weighted);
+      stage_nxt[4].ki_gain = bounded_gain(stage_r[3].ki_weighted);
     end else begin
       stage_nxt[4].kp_gain = stage_r[3].kp_single;
       stage_nxt[4].ki_gain = stage_r[3].ki_single;
