@@ -22,6 +22,7 @@ rtl/cq_dbru_demand.sv
 rtl/cq_obs_store.sv
 rtl/cq_frame_seq.sv
 rtl/cq_pi_multiply.sv
+rtl/cq_pi_gain_multiply.sv
 rtl/cq_pi_lane.sv
 rtl/cq_stats.sv
 rtl/cq_guar_alloc.sv

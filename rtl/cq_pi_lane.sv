@@ -64,15 +64,7 @@ module cq_pi_lane
   localparam int MULTIPLY_W = 34;
   localparam int SCALED_W = 2 * UNIT_W - SETPOINT_FRAC;
   localparam int TARGET_W = SCALED_W + 1;
-  localparam int DIGIT_W = 2;
-  localparam int TRIPLE_W = ERROR_W + 2;
-  localparam int DIGITS = GAIN_W / DIGIT_W;
-  localparam int DIGITS_PER_HALF = DIGITS / 2;
-  localparam int GAIN_PART_W = ERROR_W + DIGIT_W + 1;
-  localparam int GAIN_HALF_W = ERROR_W + HALF_W + 1;
   localparam int GAIN_PRODUCT_W = ERROR_W + GAIN_W + 1;
-  localparam int GAIN_LOWER_W = 16;
-  localparam int GAIN_UPPER_W = GAIN_HALF_W - GAIN_LOWER_W;
   localparam int PROPORTIONAL_W = GAIN_PRODUCT_W - GAIN_FRAC;
   localparam int INCREMENT_FULL_W = GAIN_PRODUCT_W - (GAIN_FRAC - INTEGRAL_FRAC);
   localparam int CONTROL_W = PROPORTIONAL_W + 1;
@@ -80,11 +72,13 @@ module cq_pi_lane
   localparam int INTEGRAL_SUM_W = INTEGRAL_W + 3;
   localparam int LAST = PI_LATENCY - 1;
 
-  // Stages whose logic feeds each multiplier, which answers three stages later
+  // Stages whose logic feeds each multiplier, and the multipliers' latencies
   localparam int ESTIMATE_STAGE = 4;
   localparam int MEAN_STAGE = 5;
   localparam int SNAP_STAGE = 8;
   localparam int MULTIPLY_LATENCY = 3;
+  localparam int GAIN_STAGE = 9;
+  localparam int GAIN_LATENCY = 4;
 
   // One XGEM header in units at each rate shift, and the idle allowance one unit above it
   localparam int HEADER_W = 3;
@@ -103,17 +97,12 @@ module cq_pi_lane
   localparam logic [EPOCH_COUNT_W-1:0] PROBE_BASE = EPOCH_COUNT_W'(2);
   localparam int FRESH_STEPS = 2;
 
-  if (DIGITS_PER_HALF != 4 || GAIN_LOWER_W + GAIN_UPPER_W + HALF_W != GAIN_PRODUCT_W)
-  begin : g_gain_check
-    $error("cq_pi_lane sums a gain half as four digits in two carry-save steps");
-  end
-
   if (SUM_PARTS * SUM_PART_W != SUM_W) begin : g_sum_check
     $error("cq_pi_lane needs the sums in whole parts of %0d bits", SUM_PART_W);
   end
 
   if (ESTIMATE_STAGE + MULTIPLY_LATENCY != 7 || MEAN_STAGE + MULTIPLY_LATENCY != 8
-      || SNAP_STAGE + MULTIPLY_LATENCY != 11)
+      || SNAP_STAGE + MULTIPLY_LATENCY != 11 || GAIN_STAGE + GAIN_LATENCY != 13)
   begin : g_stage_check
     $error("cq_pi_lane multipliers do not fit the stages");
   end
@@ -147,61 +136,6 @@ module cq_pi_lane
   // Products of a half of F or As and a half of its factor
   typedef logic [FIXED_PART_W-1:0] fixed_part_t;
   typedef logic [ASSURED_PART_W-1:0] assured_part_t;
-
-  // Products of the error and two bits, and eight bits, of a gain
-  typedef logic signed [GAIN_PART_W-1:0] gain_part_t;
-  typedef logic signed [GAIN_HALF_W-1:0] gain_half_t;
-
-  // Error times one digit of a gain, from the error and its triple
-  function automatic gain_part_t digit_product(input logic signed [ERROR_W-1:0] error,
-                                               input logic signed [TRIPLE_W-1:0] triple,
-                                               input logic [DIGIT_W-1:0] digit);
-    case (digit)
-      2'd0: return '0;
-      2'd1: return GAIN_PART_W'(error);
-      2'd2: return GAIN_PART_W'(error) <<< 1;
-      default: return GAIN_PART_W'(triple);
-    endcase
-  endfunction
-
-  // Sum of two words of a gain product, modulo 2^33
-  // A 33-bit carry chain is too long for the clock cycle, so the lower 16 bits and the upper 17
-  // bits are added apart, the upper part for both carries in, and the lower carry picks one.
-  function automatic logic [GAIN_HALF_W-1:0] split_sum(input logic [GAIN_HALF_W-1:0] a,
-                                                       input logic [GAIN_HALF_W-1:0] b);
-    logic [  GAIN_LOWER_W:0] lower;
-    logic [GAIN_UPPER_W-1:0] upper_plain;
-    // The low bit of the carried sum only brings the carry in
-    // verilator lint_off UNUSEDSIGNAL
-    logic [  GAIN_UPPER_W:0] upper_carried;
-    // verilator lint_on UNUSEDSIGNAL
-    lower = {1'b0, a[GAIN_LOWER_W-1:0]} + {1'b0, b[GAIN_LOWER_W-1:0]};
-    upper_plain = a[GAIN_HALF_W-1-:GAIN_UPPER_W] + b[GAIN_HALF_W-1-:GAIN_UPPER_W];
-    upper_carried = {a[GAIN_HALF_W-1-:GAIN_UPPER_W], 1'b1} + {b[GAIN_HALF_W-1-:GAIN_UPPER_W], 1'b1};
-    return {
-      lower[GAIN_LOWER_W] ? upper_carried[GAIN_UPPER_W:1] : upper_plain, lower[GAIN_LOWER_W-1:0]
-    };
-  endfunction
-
-  // Sum of the four digit products of a gain half, each at its digit's weight
-  // Two carry-save steps take the four words to two, so one split sum remains.
-  function automatic logic [GAIN_HALF_W-1:0] half_sum(
-      input gain_part_t [DIGITS_PER_HALF-1:0] parts);
-    logic [GAIN_HALF_W-1:0] term[DIGITS_PER_HALF];
-    logic [GAIN_HALF_W-1:0] sum_first;
-    logic [GAIN_HALF_W-1:0] carry_first;
-    logic [GAIN_HALF_W-1:0] sum_second;
-    logic [GAIN_HALF_W-1:0] carry_second;
-    for (int d = 0; d < DIGITS_PER_HALF; d++) begin
-      term[d] = GAIN_HALF_W'(parts[d]) << (d * DIGIT_W);
-    end
-    sum_first = term[0] ^ term[1] ^ term[2];
-    carry_first = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) << 1;
-    sum_second = sum_first ^ carry_first ^ term[3];
-    carry_second = ((sum_first & carry_first) | (sum_first & term[3]) | (carry_first & term[3]))
-        << 1;
-    return split_sum(sum_second, carry_second);
-  endfunction
 
   // Saturated F + As
   function automatic logic [UNIT_W-1:0] saturated_lo(input logic [RATE_W-1:0] fixed_rate,
@@ -287,18 +221,9 @@ module cq_pi_lane
     // stage 8
     logic signed [ERROR_W-1:0]             error;
     logic [UNIT_W-1:0]                     mean;
-    // stage 9
-    logic signed [TRIPLE_W-1:0]            error_triple;
-    // stage 10
-    gain_part_t [DIGITS-1:0]               kp_part;
-    gain_part_t [DIGITS-1:0]               ki_part;
     // stage 11
-    gain_half_t [1:0]                      kp_half;
-    gain_half_t [1:0]                      ki_half;
     logic [TARGET_W-1:0]                   target;
     // stage 12
-    logic signed [PROPORTIONAL_W-1:0]      proportional;
-    logic signed [INCREMENT_FULL_W-1:0]    increment_full;
     logic [UNIT_W-1:0]                     snap_demand;
     // stage 13
     logic signed [CONTROL_W-1:0]           control;
@@ -323,14 +248,14 @@ module cq_pi_lane
   logic [MULTIPLY_W-1:0] estimate_product;
   logic [MULTIPLY_W-1:0] mean_product;
   logic [MULTIPLY_W-1:0] snap_product;
-  logic signed [GAIN_PRODUCT_W-1:0] kp_product;
-  logic signed [GAIN_PRODUCT_W-1:0] ki_product;
   // verilator lint_on UNUSEDSIGNAL
   logic [RECIP_PARTS*RECIP_PART_W-1:0] recip_parts;
   logic [EPOCH_COUNT_W-1:0] full_count;
   logic [CAUTION_W-1:0] threshold_steps;
   logic signed [OFFSET_W-1:0] mean_offset;
   logic [UNIT_W-1:0] mean_rate;
+  logic signed [PROPORTIONAL_W-1:0] proportional;
+  logic signed [INCREMENT_FULL_W-1:0] increment_full;
   logic pi_runs;
   logic snap;
   logic signed [INTEGRAL_SUM_W-1:0] candidate;
@@ -525,44 +450,13 @@ module cq_pi_lane
     stage_nxt[8].error = stage_r[7].error_base +
         $signed(ERROR_W'((stage_r[7].update_case == CASE_EPOCH) ? mean_rate : stage_r[7].rate));
 
-    // Triple the error
+    // Wait for Kpn x e and Kin x e, form the snap target T(epoch_mean) and clamp it
     stage_nxt[9] = stage_r[8];
-    stage_nxt[9].error_triple = TRIPLE_W'(stage_r[8].error) + (TRIPLE_W'(stage_r[8].error) <<< 1);
-
-    // Start Kpn x e and Kin x e, two bits of each gain at a time
-    // The error's multiples by a digit are selected, so no add remains in this stage.
     stage_nxt[10] = stage_r[9];
-    for (int d = 0; d < DIGITS; d++) begin
-      stage_nxt[10].kp_part[d] = digit_product(stage_r[9].error, stage_r[9].error_triple,
-                                               stage_r[9].kp_gain[d*DIGIT_W+:DIGIT_W]);
-      stage_nxt[10].ki_part[d] = digit_product(stage_r[9].error, stage_r[9].error_triple,
-                                               stage_r[9].ki_gain[d*DIGIT_W+:DIGIT_W]);
-    end
-
-    // Sum the digits of each gain half, form the snap target T(epoch_mean)
     stage_nxt[11] = stage_r[10];
-    for (int half = 0; half < 2; half++) begin
-      stage_nxt[11].kp_half[half] =
-          half_sum(stage_r[10].kp_part[half*DIGITS_PER_HALF+:DIGITS_PER_HALF]);
-      stage_nxt[11].ki_half[half] =
-          half_sum(stage_r[10].ki_part[half*DIGITS_PER_HALF+:DIGITS_PER_HALF]);
-    end
     stage_nxt[11].target = TARGET_W'(stage_r[10].mean) +
         TARGET_W'(snap_product[SETPOINT_FRAC+:SCALED_W]) + TARGET_W'(stage_r[10].allowance);
-
-    // Finish Kpn x e and Kin x e, the lower half's eight low bits passing straight through, and
-    // clamp the snap target
     stage_nxt[12] = stage_r[11];
-    kp_product = {
-      split_sum(GAIN_HALF_W'($signed(stage_r[11].kp_half[0]) >>> HALF_W), stage_r[11].kp_half[1]),
-      stage_r[11].kp_half[0][HALF_W-1:0]
-    };
-    ki_product = {
-      split_sum(GAIN_HALF_W'($signed(stage_r[11].ki_half[0]) >>> HALF_W), stage_r[11].ki_half[1]),
-      stage_r[11].ki_half[0][HALF_W-1:0]
-    };
-    stage_nxt[12].proportional = kp_product[GAIN_PRODUCT_W-1:GAIN_FRAC];
-    stage_nxt[12].increment_full = ki_product[GAIN_PRODUCT_W-1:GAIN_FRAC-INTEGRAL_FRAC];
     if (stage_r[11].target > TARGET_W'(stage_r[11].hi)) begin
       stage_nxt[12].snap_demand = stage_r[11].hi;
     end else if (stage_r[11].target < TARGET_W'(stage_r[11].lo)) begin
@@ -573,14 +467,13 @@ module cq_pi_lane
 
     // Form u = P + E, bound the increment
     stage_nxt[13] = stage_r[12];
-    stage_nxt[13].control = CONTROL_W'(stage_r[12].proportional) +
-        $signed(CONTROL_W'(stage_r[12].estimate));
-    if (stage_r[12].increment_full > INCREMENT_FULL_W'(INCREMENT_MAX)) begin
+    stage_nxt[13].control = CONTROL_W'(proportional) + $signed(CONTROL_W'(stage_r[12].estimate));
+    if (increment_full > INCREMENT_FULL_W'(INCREMENT_MAX)) begin
       stage_nxt[13].increment = INCREMENT_MAX;
-    end else if (stage_r[12].increment_full < INCREMENT_FULL_W'(INCREMENT_MIN)) begin
+    end else if (increment_full < INCREMENT_FULL_W'(INCREMENT_MIN)) begin
       stage_nxt[13].increment = INCREMENT_MIN;
     end else begin
-      stage_nxt[13].increment = stage_r[12].increment_full[INCREMENT_W-1:0];
+      stage_nxt[13].increment = increment_full[INCREMENT_W-1:0];
     end
 
     // Clamp u, decide whether to integrate, clamp the held demand
@@ -713,6 +606,19 @@ module cq_pi_lane
       .i_factor      (stage_nxt[SNAP_STAGE].mean),
       .i_offset      ('0),
       .o_product     (snap_product)
+  );
+
+  // Multiply the error by the gains, Kpn x e and Kin x e, in stages 9 to 12
+  cq_pi_gain_multiply u_gain_multiply (
+      .i_clk         (i_clk),
+      .i_stall       (i_stall),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (valid_r[GAIN_STAGE-1]),
+      .i_error       (stage_r[GAIN_STAGE-1].error),
+      .i_kp          (stage_r[GAIN_STAGE-1].kp_gain),
+      .i_ki          (stage_r[GAIN_STAGE-1].ki_gain),
+      .o_proportional(proportional),
+      .o_increment   (increment_full)
   );
 
   // Advance valid
