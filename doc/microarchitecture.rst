@@ -75,9 +75,10 @@ between units; the behaviour seen outside is in the interface specification.
    * - ``cq_pass_ctrl``
      - per engine
      - computation sequence, pass counters, pointers, quantum divider, slot arbiter
-   * - ``cq_pi_lane``
+   * - ``cq_pi_lane``, ``cq_pi_multiply``, ``cq_pi_gain_multiply``
      - per engine
-     - per-T-CONT figures and PI update
+     - per-T-CONT figures and PI update, the lane's three multipliers of 16
+       by 16 bits and its error products
    * - ``cq_rescale``
      - per engine (in ``cq_est_pipe``)
      - rate-change rescale of the T-CONT state in the 25G/50G variant
@@ -1018,28 +1019,57 @@ takes one T-CONT per clock cycle and stalls with ``i_stall``. Inputs:
 ``i_freeze`` (observation invalid, or the PI hold of forecasts or of low
 power), ``i_gsum`` and ``i_isum`` (21 bits),
 ``i_count``, the SLA figures (fixed size and interval, assured, maximum),
-``i_scale``, the setpoints and gains, ``i_integral``, ``i_demand``,
-``i_climb`` and ``i_settle``. Outputs: ``o_valid``, ``o_integral``,
-``o_demand``, ``o_climb``, ``o_settle``, ``o_assured_scaled``, ``o_lo`` and
-``o_hi``. With ``i_update`` low the integral, demand, climb and settle pass
-through (after initialization).
+``i_scale``, the idle setpoint and the gains, ``i_integral``, ``i_demand``
+and the PI fields ``i_pi``. Outputs: ``o_valid``, ``o_integral``,
+``o_demand``, ``o_pi``, ``o_assured_scaled``, ``o_lo`` and ``o_hi``. The PI
+fields travel as one ``cq_pi_state_t`` (``epoch_mean``, ``epoch_count``,
+``low``, ``probe``, ``caution`` and ``fresh``). With ``i_update`` low the
+integral, demand and PI fields pass through (after initialization).
 
 Stage ``n`` below is the register ``stage_r[n]``, written ``n + 1`` clock
-cycles after the input. The update case is decided once, in stage 3, and
-rides along to the selection in stage 15. The multiplies are split so that
-each stage holds at most one short product or one multi-operand sum. One
-multiplier forms ``Ssat x G``, ``Sidle x G`` and ``Sidle x D``, because its
-factor (``D`` for a snap, ``G`` otherwise) is selected in stage 4, a stage
-ahead of the first partial products. A sum of two 33-bit words in stages 11
-and 12 is a split sum: its lower 16 bits and its upper 17 bits are added
-apart, the upper part for both carries in, and the lower part's carry picks
-one, because a 33-bit carry chain left too little of the clock cycle. The
-header size ``H`` (2 units for XGS-PON and 5 for GPON) and the idle allowance
-``A = H + 1`` are constants of ``VARIANT``. In the 25G/50G variant ``H`` is
-1, 1 or 2 quanta by the rate shift of the T-CONT's ONU, which the estimate
-pass looks up one stage after the read, so the lane takes ``i_shift`` two
-clock cycles after ``i_valid``, with the T-CONT in stage 1, and carries ``H``
-and ``A`` from stage 2.
+cycles after the input. The update case is decided in stage 3 (pass, held
+for a freeze or a hold, full, epoch, or plain), and stage 5 turns a plain
+reading into a low one once ``4 x D`` is compared with ``3 x E``. The case
+rides along to the selection in stage 15. What the case needs from the
+state alone is formed in stages 1 and 2, beside the products of ``G`` and
+``I``: ``n = min(epoch_count + 1, 31)``, ``RECIP[n]``, the threshold ``K``,
+the probe test of a fully used reading, the two snap tests and the gains
+weighted by ``n`` (a byte of each gain at a time in stage 2, summed in stage
+3). None of this needs a stage of its own, so the update fits
+the 16 stages of ``PI_LATENCY``. ``n`` and ``RECIP[n]`` are found from the
+registered fields in stage 1, not from the inputs, because the table lookup
+behind the input stage's stall select left too little of the clock cycle.
+
+Three instances of ``cq_pi_multiply`` form the products of 16 by 16 bits,
+each in three stages: the multiplicand times each 2-bit digit of the factor,
+selected from the multiplicand, twice it and three times it (formed at least
+a stage ahead), then the sums of the digits of each factor byte, then the
+sum of the two bytes with an offset shifted left by 16. One forms ``Sidle x
+E`` from stage 4, one the mean step ``(D - epoch_mean) x RECIP[n]`` with
+``epoch_mean << 16`` as its offset from stage 5, and one ``Sidle x
+epoch_mean`` for the snap target from stage 8. The mean step's difference is
+signed, so the multiplier takes its low 16 bits and, when it is negative,
+the offset ``epoch_mean - RECIP[n]``, which stage 2 forms. ``RECIP[1] =
+2^16`` does not fit the multiplier, and a mean step with ``n = 1`` gives
+``D`` itself, so the lane takes ``D`` there, also for a fully used reading
+that restarts the count after a low run.
+
+The error ``e = ((Sidle x E) >> 12) + A - E + r`` is formed in two steps.
+Stage 7 adds the terms that depend on the estimate alone, and stage 8 adds
+the rate (the epoch's mean in the epoch case, ``D`` otherwise). The gains
+are bounded at 4,096 and picked for the case by stage 4. ``cq_pi_gain_multiply``
+forms the products ``Kpn x e`` and ``Kin x e``, 24 by 16 bits, in stages 9
+to 12, and the lane reads them in stage 13. A sum of two 33-bit words in
+stages 11 and 12 is a split sum:
+its lower 16 bits and its upper 17 bits are added apart, the upper part for
+both carries in, and the lower part's carry picks one, because a 33-bit
+carry chain left too little of the clock cycle. The header size ``H`` (2
+units for XGS-PON and 5 for GPON) and the idle allowance ``A = H + 1`` are
+constants of ``VARIANT``. In the 25G/50G variant ``H`` is 1, 1 or 2 quanta
+by the rate shift of the T-CONT's ONU, which the estimate pass looks up one
+stage after the read, so the lane takes ``i_shift`` two clock cycles after
+``i_valid``, with the T-CONT in stage 1, and carries ``H`` and ``A`` from
+stage 2.
 
 .. list-table:: PI lane stages
    :header-rows: 1
@@ -1047,48 +1077,58 @@ and ``A`` from stage 2.
    * - Stage
      - Work
    * - 0
-     - inputs, reciprocals of the frame count and the fixed interval
+     - inputs, reciprocals of the frame count and the fixed interval, the
+       PI fields cleared for a state being initialized
    * - 1
      - partial products of ``F`` and ``As`` (halves by halves) and of ``G``
-       and ``I`` (7-bit parts of the sums by halves of the reciprocal)
+       and ``I`` (7-bit parts of the sums by 6-bit parts of the reciprocal),
+       ``n``, ``RECIP[n]``, ``K`` and ``3 x Sidle``
    * - 2
-     - sums of the partial products
+     - sums of the partial products, ``n`` times each byte of ``Kp`` and of
+       ``Ki``, ``Kp`` and ``Ki`` bounded at 4,096, ``3 x RECIP[n]``,
+       ``epoch_mean - RECIP[n]``,
+       the probe test of a fully used reading (``K`` against the count,
+       which restarts at 1 after a low run) and the snap tests (``n > K +
+       2`` with ``probe`` set, and ``n = 2``)
    * - 3
-     - saturated ``G``, ``I`` and ``As``, the sum for ``lo``, the setpoint
-       (``Ssat`` for a boost, ``Sidle`` otherwise), the update case (held,
-       boost, snap or plain, with ``I <= H`` compared on the unsaturated idle
-       average, and a pad during a climb held) and the new climb and settle
+     - saturated ``G``, ``I``, ``As`` and ``lo``, ``n x Kp`` and ``n x Ki``,
+       the update case (``I <= H`` compared on the unsaturated idle
+       average), and whether the mean step gives ``D``
    * - 4
-     - saturated ``lo``, ``D = G - I``, ``I - A`` and the multiplier's
-       factor (``D`` or ``G``)
+     - ``hi``, ``E`` and the init values, ``3 x E``, ``D = G - I``, ``D -
+       epoch_mean``, the gains of the case (weighted ones bounded at 4,096),
+       and the digits of ``Sidle x E``
    * - 5
-     - ``hi``, the init values, the setpoint times each 2-bit digit of the
-       factor
+     - a low reading taken from the plain case, and the digits of the mean
+       step
    * - 6
-     - the sums of the digits of each factor byte
+     - (the multipliers)
    * - 7
-     - the product shifted right by 12
+     - ``((Sidle x E) >> 12) + A - E``
    * - 8
-     - the boosted error (shift by 3 or 6 bits and saturation) or the
-       idle error ``((Sidle x G) >> 12) - (I - A)``, and the snap grant
-       ``D + ((Sidle x D) >> 12) + A``
+     - the new ``epoch_mean`` (the mean step or ``D``), the error, and the
+       digits of ``Sidle x epoch_mean``
    * - 9
-     - the snap grant clamped to ``[lo, hi]``, three times the error
+     - three times the error (``cq_pi_gain_multiply``)
    * - 10
-     - the error times each 2-bit digit of ``Kp`` and of ``Ki``, selected
-       from the error, twice it and three times it
+     - the error times each 2-bit digit of ``Kpn`` and of ``Kin``, selected
+       from the error, twice it and three times it (``cq_pi_gain_multiply``)
    * - 11
-     - the sums of the digits of each gain byte, by two carry-save steps and a
-       split sum
+     - the sums of the digits of each gain byte, by two carry-save steps and
+       a split sum (``cq_pi_gain_multiply``), and the snap target
+       ``T(epoch_mean)``
    * - 12
-     - ``P`` and the unbounded increment, by a split sum of the two bytes' sums
+     - ``P`` and the unbounded increment, by a split sum of the two bytes'
+       sums (``cq_pi_gain_multiply``), and the snap target clamped to ``[lo,
+       hi]``
    * - 13
-     - ``u`` and the bounded increment
+     - ``u = P + E`` and the bounded increment
    * - 14
      - ``u`` clamped, the integrate decision, the held demand and the
        integral sum
    * - 15
-     - the integral clamped and the held, snapped or PI results selected
+     - the integral clamped, the held, probe, snapped or PI results selected,
+       and the new PI fields
 
 Guaranteed allocator
 ~~~~~~~~~~~~~~~~~~~~
@@ -1155,8 +1195,8 @@ at the ONU's rate. In the 25G/50G variant:
 
 * A state being initialized takes ``rate_shift = s``.
 * A valid state with ``rate_shift`` other than ``s`` has ``demand``,
-  ``carry``, ``unserved``, ``fc_backlog``, ``integral`` and ``remaining``
-  shifted by ``s - rate_shift`` bits (left with saturation, right with the
+  ``carry``, ``unserved``, ``fc_backlog``, ``epoch_mean``, ``integral`` and
+  ``remaining`` shifted by ``s - rate_shift`` bits (left with saturation, right with the
   bits dropped) and both deficits shifted arithmetically with saturation to
   24 signed bits. It takes ``rate_shift = s``, sets ``rescale_hold`` and
   raises ``o_freeze``.
@@ -1166,10 +1206,11 @@ at the ONU's rate. In the 25G/50G variant:
 The other variants pass the state through with ``o_freeze`` low. The freeze
 rides in the side figures to ``EST_DBRU_STAGE``. The PI lane has by then run
 on the state as read, so ``cq_dbru_demand`` replaces the lane's demand,
-integral, climb and settle by the freeze case of the stored, rescaled
-figures: demand and integral clamped to the lane's ``[lo, hi]`` and settle
-stepped when the update runs, all four unchanged when it does not. The
-reported demand still takes precedence after that. The late-list addition
+integral and PI fields by the freeze case of the stored, rescaled figures.
+The demand and the integral are clamped to the lane's ``[lo, hi]`` when the
+update runs and kept when it does not, and the PI fields, the rescaled
+``epoch_mean`` among them, are kept. The reported demand still takes
+precedence after that. The late-list addition
 to the forecast backlog, ``B + last_grant``, is made on the rescaled backlog
 at ``RESCALE_STAGE + 1``, so its adder does not follow the rescale in one
 clock cycle.
@@ -1902,14 +1943,26 @@ named in capitals come from ``cq_pkg``; ``LIDX_W = $clog2(TCONTS_PER_PORT)``,
 ``i_update``, ``i_freeze``; ``i_gsum``, ``i_isum`` [``OBS_W``:0];
 ``i_count`` [``FRAME_CNT_W``]; ``i_fixed_size`` [``UNIT_W``],
 ``i_fixed_interval`` [3]; ``i_assured``, ``i_maximum`` [``UNIT_W``];
-``i_scale`` [``SCALE_W``]; ``i_idle_setpoint``, ``i_saturation_setpoint``
-[``SETPOINT_W``]; ``i_kp``, ``i_ki`` [``GAIN_W``]; ``i_integral``
-[``INTEGRAL_W``], ``i_demand`` [``UNIT_W``], ``i_climb`` [``CLIMB_W``],
-``i_settle`` [``SETTLE_W``]; ``i_shift`` [``SHIFT_W``], two clock cycles
-after the rest. Outputs after exactly ``PI_LATENCY`` (16)
-unstalled clock cycles: ``o_valid``, ``o_integral``, ``o_demand``,
-``o_climb``, ``o_settle``, ``o_assured_scaled``, ``o_lo``, ``o_hi``.
+``i_scale`` [``SCALE_W``]; ``i_idle_setpoint`` [``SETPOINT_W``];
+``i_kp``, ``i_ki`` [``GAIN_W``]; ``i_integral`` [``INTEGRAL_W``],
+``i_demand`` [``UNIT_W``], ``i_pi`` (``cq_pi_state_t``); ``i_shift``
+[``SHIFT_W``], two clock cycles after the rest. Outputs after exactly
+``PI_LATENCY`` (16) unstalled clock cycles: ``o_valid``, ``o_integral``,
+``o_demand``, ``o_pi``, ``o_assured_scaled``, ``o_lo``, ``o_hi``.
 ``i_stall`` holds every stage, valid included.
+
+``cq_pi_multiply``: ``i_stall``; ``i_valid`` (for its assertion);
+``i_multiplicand`` [16], ``i_triple`` [18] (three times the multiplicand),
+``i_factor`` [16] and the signed ``i_offset`` [18]. ``o_product`` [34] is
+``(i_offset << 16) + i_multiplicand x i_factor`` modulo ``2^34``, exactly
+three unstalled clock cycles after its inputs. It has no valid of its own,
+so the lane reads each product with the stage its inputs came from.
+
+``cq_pi_gain_multiply``: ``i_stall``; ``i_valid`` (for its assertion);
+the signed ``i_error`` [``ERROR_W``], ``i_kp`` and ``i_ki`` [``GAIN_W``].
+``o_proportional`` (``(i_kp x i_error) >> 12``, signed) and ``o_increment``
+(``(i_ki x i_error) >> 4``, signed) come exactly four unstalled clock cycles
+after their inputs.
 
 ``cq_guar_alloc #(VARIANT)``: ``i_stall``; ``i_pass_start`` loads the
 budget from ``i_budget`` [``COUNT_W``] and clears the first-refused record;
@@ -1994,15 +2047,16 @@ SLA entry), ``i_init`` (state initialized in this pass), ``i_reporting``
 [``AGE_W``]; the report entry ``i_report_seq`` [``SEQ_W``] and
 ``i_report_occupancy`` [``OCCUPANCY_W``]; the state's ``i_dbru_seq``,
 ``i_dbru_age`` and ``i_remaining``; the lane's ``i_lo``, ``i_hi``,
-``i_demand`` [``UNIT_W``], ``i_integral`` [``INTEGRAL_W``], ``i_climb``
-[``CLIMB_W``], ``i_settle`` and ``i_assured_scaled`` [``UNIT_W``];
+``i_demand`` [``UNIT_W``], ``i_integral`` [``INTEGRAL_W``], ``i_pi``
+(``cq_pi_state_t``) and ``i_assured_scaled`` [``UNIT_W``];
 ``i_forecast`` and ``i_need`` [``UNIT_W``], the forecast frame and its
 ``lack``. Outputs: ``o_valid``, ``o_demand``, ``o_alloc_demand`` (``i_need``
 in a forecast frame, else ``o_demand``), ``o_assured_grant``
-(``min(i_assured_scaled, o_alloc_demand)``), ``o_integral``, ``o_climb``,
-``o_settle``, ``o_dbru_seq``, ``o_dbru_age``, ``o_remaining``. The rule is
-the interface specification's reported demand,
-which also clears climb and settle. An inactive T-CONT passes its demand,
+(``min(i_assured_scaled, o_alloc_demand)``), ``o_integral``, ``o_pi``,
+``o_dbru_seq``, ``o_dbru_age``, ``o_remaining``. The rule is
+the interface specification's reported demand, which also closes the epoch
+and the low run and clears ``probe`` and ``fresh``, keeping ``caution`` as
+the PI update left it. An inactive T-CONT passes its demand,
 integral and state fields through unchanged. The first stage settles sequence, age, remaining occupancy and
 freshness, and the second clamps and picks the demand. The second stage also
 forms the allocator's assured grant, a clock cycle ahead of the allocator,
@@ -2339,12 +2393,12 @@ with ``est_hold``. The allocator takes its demand from ``o_alloc_demand`` and
 its assured grant from ``o_assured_grant``, and the lane's ``lo`` is delayed
 by ``DBRU_LATENCY`` registers that also hold on ``est_hold``. The written
 state takes its integral and demand from the
-unit, and its ``dbru_seq``, ``dbru_age``, ``remaining``, ``climb`` and
-``settle`` from the unit's outputs carried to ``EST_WRITE_STAGE``.
+unit, and its ``dbru_seq``, ``dbru_age``, ``remaining`` and PI fields from
+the unit's outputs carried to ``EST_WRITE_STAGE``.
 
 The unit also takes the rescaled state's ``rate_shift`` (``i_shift``), the
-freeze flag of ``cq_rescale`` (``i_freeze``) and the stored demand, integral,
-climb and settle (``i_stored_*``). In the 25G/50G variant a new report's
+freeze flag of ``cq_rescale`` (``i_freeze``) and the stored demand, integral
+and PI fields (``i_stored_*``). In the 25G/50G variant a new report's
 occupancy becomes ``remaining = ceil(occupancy / 2^(2 - s))`` quanta as it is
 taken.
 

@@ -54,15 +54,17 @@ Unit tests
        skipped swaps, frame counts
    * - PI lane, guaranteed allocator
      - ``pi_lane*``, ``guar_alloc_*``
-     - random operands and every clamp against the arithmetic reference, with
-       stalls, in both variants; fully used runs of one to five updates with
-       each boost shift, the 24-bit limit of the boosted error, the first and
-       the second snap inside the bounds and at each bound, settle states 1 to
-       3 with a freeze and a hold in each, the idle allowance of one header
-       and one unit in the plain error and the snap, idle of one header (a
-       pad, held during a climb) and of one unit more after a climb and with
-       settle 1, and freeze and hold in a climb; record budget and splits; no
-       poll in a forecast frame
+     - random operands, random PI fields and every clamp against the
+       arithmetic reference, with stalls, in both variants; every case and
+       action of the update table and every branch of the PI; fully used
+       runs that reach the probe threshold at each caution with and without
+       ``fresh``, probes that end short (raising caution, also at 3) and long
+       (snapping, at each caution), epochs that end with every weight from 2
+       to 31 and weighted gains at their bound, the count saturated at 31, a
+       pad of one header inside an epoch and outside it, low runs that snap
+       and single low readings, snaps clamped at each bound, and freeze and
+       hold inside an epoch, a probe and a low run; record budget and splits;
+       no poll in a forecast frame
    * - Surplus allocator
      - ``surplus_alloc_*``
      - first and later rounds against the round function of the reference

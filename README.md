@@ -110,7 +110,7 @@ Only what works today is listed here.
 - Frame sequencer with per-port request snapshots, replaced requests, quiet
   windows with spill and late detection, and computation latency.
 - Two scheduling engines. The estimate pass runs the PI lane (bit-exact to the
-  specification's formats, with its climb boost, snap and settle step) and the guaranteed allocator with poll grants, the
+  specification's formats, with its epochs of fully used readings, probes that learn caution and snaps to the epoch's or a low run's mean) and the guaranteed allocator with poll grants, the
   record budget, carry and rotating start pointer. Four surplus rounds share
   the capacity left over between the non-assured and best-effort tiers with
   deficits, debt and their own start pointers, and carry a refused
