@@ -2,6 +2,7 @@
 """Closed-loop step response of the PI demand loop, in floating point and bit-exact."""
 
 import argparse
+import math
 import os
 import sys
 from concurrent.futures import ProcessPoolExecutor
@@ -22,10 +23,9 @@ SETTLE_TARGET = 16
 @dataclass
 class Loop:
     """One non-reporting T-CONT and its PI parameters, all in register units."""
-    kp: int = 0x0C00
-    ki: int = 0x0600
+    kp: int = 0x0100
+    ki: int = 0x0100
     idle_setpoint: int = 0x0080
-    saturation_setpoint: int = 0x1000
     maximum: int = 10000
     lo: int = 500
     frames: int = 1
@@ -41,7 +41,8 @@ def sent_rate(loop, offered):
 
 def settled_grant(loop, offered):
     """Grant at rest, G = (W + A) / (1 - s), with W the units sent and A = H + 1 idle
-    above the setpoint's share."""
+    above the setpoint's share: the grant estimate at which the idle error of the plain
+    update, s G + A - (G - W), is 0."""
     s = loop.idle_setpoint / SETPOINT_ONE
     return min(max((sent_rate(loop, offered) + loop.header + 1) / (1.0 - s), loop.lo),
                loop.maximum)
@@ -50,25 +51,25 @@ def settled_grant(loop, offered):
 def characteristic_roots(loop):
     """Poles of the small-signal loop with idle present.
 
-    With a = 1 - s, e(k) = M - a G(k - 2), D = Kp e + x and x += Ki e, the
-    loop polynomial is z^3 - z^2 + a Kp z + a (Ki - Kp).
+    With a = 1 - s, the data rate D is the offered rate M while the queue runs
+    empty, e(k) = M + A - a E(k), E += Ki e and the demand is E + Kp e, so the
+    error does not see the grant and the loop polynomial is z - (1 - a Ki).
     """
     a = 1.0 - loop.idle_setpoint / SETPOINT_ONE
-    kp = loop.kp / GAIN_ONE
-    ki = loop.ki / GAIN_ONE
-    return np.roots([1.0, -1.0, a * kp, a * (ki - kp)])
+    ki = min(loop.ki, GAIN_ONE) / GAIN_ONE
+    return np.roots([1.0, -(1.0 - a * ki)])
 
 
 def linear_step(loop, cycles):
     """Small-signal demand response to a unit step of the offered load."""
     a = 1.0 - loop.idle_setpoint / SETPOINT_ONE
-    kp = loop.kp / GAIN_ONE
-    ki = loop.ki / GAIN_ONE
+    kp = min(loop.kp, GAIN_ONE) / GAIN_ONE
+    ki = min(loop.ki, GAIN_ONE) / GAIN_ONE
     # Import SciPy here, so the testbenches that take this module's other figures skip it
     from scipy import signal
 
-    # D(z)/M(z) = (Kp z - Kp + Ki) z^2 / (z^3 - z^2 + a Kp z + a (Ki - Kp))
-    system = signal.dlti([kp, ki - kp, 0.0, 0.0], [1.0, -1.0, a * kp, a * (ki - kp)], dt=1)
+    # Grant(z)/M(z) = (Kp z - Kp + Ki) / (z^3 - (1 - a Ki) z^2), the grant two cycles late
+    system = signal.dlti([kp, ki - kp], [1.0, -(1.0 - a * ki), 0.0, 0.0], dt=1)
     _, (response,) = signal.dstep(system, n=cycles)
     return response[:, 0]
 
@@ -105,69 +106,107 @@ class Plant:
 class FloatState:
     integral: float
     demand: float
-    climb: int = 0
-    settle: int = 0
+    epoch_mean: float = 0.0
+    epoch_count: int = 0
+    low: int = 0
+    probe: int = 0
+    caution: int = 0
+    fresh: int = 0
 
 
-def float_pi(loop, state, error):
-    """The plain PI on real numbers, integral in units."""
+def float_pi(loop, state, rate, weight):
+    """The PI with the rate `rate` and the weight `weight` on real numbers, integral in units."""
     lo, hi = loop.lo, loop.maximum
-    control = loop.kp / GAIN_ONE * error + state.integral
+    s = loop.idle_setpoint / SETPOINT_ONE
+    error = s * state.integral + loop.header + 1 - (state.integral - rate)
+    control = state.integral + min(weight * loop.kp / GAIN_ONE, 1.0) * error
     state.demand = min(max(control, lo), hi)
     if lo <= control <= hi or (control > hi and error < 0) or (control < lo and error > 0):
-        state.integral += loop.ki / GAIN_ONE * error
+        state.integral += min(weight * loop.ki / GAIN_ONE, 1.0) * error
     state.integral = min(max(state.integral, lo), hi)
 
 
+def float_snap(loop, state, rate):
+    s = loop.idle_setpoint / SETPOINT_ONE
+    state.demand = min(max(rate * (1.0 + s) + loop.header + 1, loop.lo), loop.maximum)
+    state.integral = state.demand
+
+
+def float_mean(state, rate):
+    state.epoch_count = min(state.epoch_count + 1, pi_ref.COUNT_MAX)
+    state.epoch_mean += (rate - state.epoch_mean) / state.epoch_count
+
+
 def float_update(loop, state, received, idle):
-    """One PI update on real numbers with the climb boost, the pad hold, the two snaps and their
-    holds."""
+    """One PI update on real numbers, by epochs, probes and low runs.
+
+    `received` and `idle` are units per frame. The fully used, hold and low
+    tests take whole units, G and I rounded down and the grant estimate E
+    rounded down, as the bit-exact loop does; the figures are real.
+    """
     lo, hi = loop.lo, loop.maximum
-    header = loop.header
-    allowance = header + 1
-    idle_setpoint = loop.idle_setpoint / SETPOINT_ONE
-    saturation_setpoint = loop.saturation_setpoint / SETPOINT_ONE
-    stepped = {2: 1, 3: 0}.get(state.settle, state.settle)
+    whole_received = math.floor(received)
+    whole_idle = math.floor(idle)
+    rate = received - idle
+    limit = pi_ref.threshold(state.caution, state.fresh)
 
-    # Hold, or skip the reading of a grant decided before a snap
-    if received == 0 or state.settle >= 2:
+    # Hold
+    if whole_received == 0:
         state.integral = min(max(state.integral, lo), hi)
         state.demand = min(max(state.demand, lo), hi)
-        state.climb = state.climb if received == 0 else 0
-        state.settle = stepped
         return
 
-    # Fully used, less than one idle unit per frame as in the bit-exact loop: plain on the
-    # first, then boost by 8 and 64
-    if idle < 1.0:
-        if state.climb == 0:
-            float_pi(loop, state, idle_setpoint * received + allowance)
+    # Fully used: count the reading, probe from the threshold on
+    epoch_open = state.epoch_count > 0 and not state.low
+    if whole_idle == 0 or (whole_idle <= loop.header and epoch_open):
+        if state.low:
+            state.epoch_count = 0
+            state.low = 0
+        float_mean(state, rate)
+        state.integral = min(max(state.integral, lo), hi)
+        state.demand = min(max(state.demand, lo), hi)
+        if state.probe or state.epoch_count >= limit:
+            state.probe = 1
+            state.demand = hi
+        return
+
+    # End of an epoch
+    if epoch_open:
+        float_mean(state, rate)
+        if state.probe and state.epoch_count > limit + 2:
+            float_snap(loop, state, state.epoch_mean)
+            state.fresh = 1
         else:
-            float_pi(loop, state, saturation_setpoint * received * 8.0 ** min(state.climb, 2))
-        state.climb = 1 if state.climb == 0 else pi_ref.CLIMB_MAX
-        state.settle = 0
+            float_pi(loop, state, state.epoch_mean, state.epoch_count)
+            if state.probe:
+                state.caution = min(state.caution + 1, pi_ref.CAUTION_MAX)
+            state.fresh = 0
+        state.probe = 0
+        state.epoch_count = 0
+        state.epoch_mean = 0.0
         return
 
-    # Hold an idle pad of at most one header during a climb
-    if idle <= header and state.climb:
-        state.integral = min(max(state.integral, lo), hi)
-        state.demand = min(max(state.demand, lo), hi)
-        state.settle = 0
+    # Low reading, snapped on the second in a row
+    if 4 * (whole_received - whole_idle) < 3 * math.floor(state.integral):
+        if not state.low:
+            state.epoch_count = 0
+            state.epoch_mean = 0.0
+            state.low = 1
+        float_mean(state, rate)
+        if state.epoch_count == 2:
+            float_snap(loop, state, state.epoch_mean)
+            state.low = 0
+            state.epoch_count = 0
+            state.epoch_mean = 0.0
+        else:
+            float_pi(loop, state, rate, 1)
         return
 
-    # Snap to the data rate after a climb and once more after its hold
-    if idle > header and (state.climb or state.settle == 1):
-        rate = received - idle
-        state.demand = min(max(rate * (1.0 + idle_setpoint) + allowance, lo), hi)
-        state.integral = state.demand
-        state.settle = 2 if state.climb else 3
-        state.climb = 0
-        return
-
-    # Plain PI towards the allowance above the idle setpoint
-    float_pi(loop, state, idle_setpoint * received + allowance - idle)
-    state.climb = 0
-    state.settle = 0
+    # Plain
+    state.low = 0
+    state.epoch_count = 0
+    state.epoch_mean = 0.0
+    float_pi(loop, state, rate, 1)
 
 
 def run(loop, offered, exact):
@@ -180,8 +219,7 @@ def run(loop, offered, exact):
     start = settled_grant(loop, offered[0])
     if exact:
         demand = int(start)
-        integral = demand << pi_ref.INTEGRAL_FRAC
-        climb = settle = 0
+        state = pi_ref.PiState(integral=demand << pi_ref.INTEGRAL_FRAC, demand=demand)
     else:
         state = FloatState(integral=start, demand=start)
         demand = start
@@ -192,10 +230,9 @@ def run(loop, offered, exact):
         received, idle = plant.cycle(pending[0], load)
         if exact:
             g, i = pi_ref.averages(received, idle, loop.frames)
-            integral, demand, climb, settle, _ = pi_ref.pi_update(
-                integral, demand, loop.lo, loop.maximum, g, i, False,
-                loop.idle_setpoint, loop.saturation_setpoint, loop.kp, loop.ki, climb, settle,
-                loop.header)
+            state, _ = pi_ref.pi_update(state, loop.lo, loop.maximum, g, i, False,
+                                        loop.idle_setpoint, loop.kp, loop.ki, loop.header)
+            demand = state.demand
         else:
             float_update(loop, state, received / loop.frames, idle / loop.frames)
             demand = state.demand
@@ -283,20 +320,16 @@ def worst_settling(results):
                for result in results)
 
 
-SATURATION_CHOICES = (0x0400, 0x0800, 0x1000, 0x2000, 0x4000)
-
-
 def search(base):
-    """Gains in steps of 1/16 and saturation setpoints, by worst bit-exact settling."""
+    """Gains in steps of 1/16 up to 1.0, where the weighted gains cap them, by worst bit-exact
+    settling."""
     found = []
-    for saturation in SATURATION_CHOICES:
-        for kp in range(0x0100, 0x2001, 0x0100):
-            for ki in range(0x0100, 0x2001, 0x0100):
-                loop = Loop(**{**base.__dict__, "kp": kp, "ki": ki,
-                               "saturation_setpoint": saturation})
-                radius = float(np.max(np.abs(characteristic_roots(loop))))
-                worst = max(result.exact_settle for result in evaluate(loop))
-                found.append((worst, radius, kp, ki, saturation))
+    for kp in range(0x0100, 0x1001, 0x0100):
+        for ki in range(0x0100, 0x1001, 0x0100):
+            loop = Loop(**{**base.__dict__, "kp": kp, "ki": ki})
+            radius = float(np.max(np.abs(characteristic_roots(loop))))
+            worst = max(result.exact_settle for result in evaluate(loop))
+            found.append((worst, radius, kp, ki))
     found.sort()
     return found
 
@@ -439,8 +472,6 @@ def main():
     parser.add_argument("--kp", type=lambda v: int(v, 0), default=base.kp)
     parser.add_argument("--ki", type=lambda v: int(v, 0), default=base.ki)
     parser.add_argument("--idle-setpoint", type=lambda v: int(v, 0), default=base.idle_setpoint)
-    parser.add_argument("--saturation-setpoint", type=lambda v: int(v, 0),
-                        default=base.saturation_setpoint)
     parser.add_argument("--maximum", type=int, default=base.maximum)
     parser.add_argument("--lo", type=int, default=base.lo)
     parser.add_argument("--frames", type=int, default=base.frames, help="frames per DBA cycle")
@@ -454,20 +485,19 @@ def main():
     parser.add_argument("--search", action="store_true", help="search the gain grid")
     args = parser.parse_args()
 
-    loop = Loop(kp=args.kp, ki=args.ki, idle_setpoint=args.idle_setpoint,
-                saturation_setpoint=args.saturation_setpoint, maximum=args.maximum,
+    loop = Loop(kp=args.kp, ki=args.ki, idle_setpoint=args.idle_setpoint, maximum=args.maximum,
                 lo=args.lo, frames=args.frames, buffer_cycles=args.buffer_cycles,
                 header=args.header)
     print(f"Kp 0x{loop.kp:04x} ({loop.kp / GAIN_ONE:.4f}), Ki 0x{loop.ki:04x} "
           f"({loop.ki / GAIN_ONE:.4f}), idle setpoint 0x{loop.idle_setpoint:04x}, "
-          f"saturation setpoint 0x{loop.saturation_setpoint:04x}, maximum {loop.maximum}, "
+          f"maximum {loop.maximum}, "
           f"lo {loop.lo}, {loop.frames} frames per DBA cycle, "
           f"ONU queue {loop.buffer_cycles} DBA cycles at the maximum, "
           f"idle allowance {loop.header}")
     roots = characteristic_roots(loop)
     print("small-signal poles of the plain PI: " + ", ".join(f"{abs(r):.3f}" for r in roots)
           + f" (magnitude), largest {np.max(np.abs(roots)):.3f}")
-    linear = linear_step(loop, 40)
+    linear = linear_step(loop, 160)
     print(f"small-signal step of the plain PI: final {linear[-1]:.3f} x offered, settles within "
           f"{SETTLE_BAND:.0%} after {settling_cycles(linear, linear[-1])} cycles")
 
@@ -531,10 +561,9 @@ def main():
     print(f"{passed} passed, {failed} failed")
 
     if args.search:
-        print("\nbest settings (worst settling, largest pole, Kp, Ki, saturation setpoint):")
-        for worst_pair, radius, kp, ki, saturation in search(loop)[:20]:
-            print(f"  {worst_pair:3d} cycles  pole {radius:.3f}  Kp 0x{kp:04x}  Ki 0x{ki:04x}"
-                  f"  saturation 0x{saturation:04x}")
+        print("\nbest settings (worst settling, largest pole, Kp, Ki):")
+        for worst_pair, radius, kp, ki in search(loop)[:20]:
+            print(f"  {worst_pair:3d} cycles  pole {radius:.3f}  Kp 0x{kp:04x}  Ki 0x{ki:04x}")
     return 0 if failed == 0 else 1
 
 
