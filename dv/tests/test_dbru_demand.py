@@ -22,15 +22,19 @@ OCCUPANCY_MAX = (1 << 24) - 1
 INTEGRAL_MAX = (1 << 24) - 1
 INTEGRAL_FRAC = 8
 VARIANT_50G = 2
-SETTLE_STEPPED = {0: 0, 1: 1, 2: 1, 3: 0}
+
+# PI state fields besides demand and integral, with their widths; a fresh report clears all
+# but caution
+PI_FIELDS = {"epoch_mean": 16, "epoch_count": 5, "low": 1, "probe": 1, "caution": 2, "fresh": 1}
+CLEARED = ("epoch_mean", "epoch_count", "low", "probe", "fresh")
 
 INPUTS = ("i_valid", "i_active", "i_init", "i_reporting", "i_opens_cycle", "i_stale_limit",
           "i_report_seq", "i_report_occupancy", "i_dbru_seq", "i_dbru_age", "i_remaining", "i_lo",
-          "i_hi", "i_demand", "i_integral", "i_climb", "i_settle", "i_forecast", "i_need",
-          "i_shift", "i_freeze", "i_stored_demand", "i_stored_integral", "i_stored_climb",
-          "i_stored_settle", "i_assured_scaled")
-OUTPUTS = ("o_demand", "o_integral", "o_dbru_seq", "o_dbru_age", "o_remaining", "o_climb",
-           "o_settle", "o_alloc_demand", "o_assured_grant")
+          "i_hi", "i_demand", "i_integral", *(f"i_{name}" for name in PI_FIELDS), "i_forecast",
+          "i_need", "i_shift", "i_freeze", "i_stored_demand", "i_stored_integral",
+          *(f"i_stored_{name}" for name in PI_FIELDS), "i_assured_scaled")
+OUTPUTS = ("o_demand", "o_integral", "o_dbru_seq", "o_dbru_age", "o_remaining",
+           *(f"o_{name}" for name in PI_FIELDS), "o_alloc_demand", "o_assured_grant")
 
 
 def occupancy_units(item, variant):
@@ -42,35 +46,35 @@ def occupancy_units(item, variant):
 
 
 def pi_results(item, counts):
-    """Demand, integral, climb and settle after the PI update, a rate freeze holding the stored
-    figures: inside [lo, hi] with settle stepped when the update runs, unchanged otherwise."""
+    """Demand, integral and the PI fields after the PI update, a rate freeze holding the stored
+    figures: demand and integral inside [lo, hi] when the update runs, every field unchanged
+    otherwise."""
     if not item["i_freeze"]:
-        return item["i_demand"], item["i_integral"], item["i_climb"], item["i_settle"]
+        return (item["i_demand"], item["i_integral"],
+                tuple(item[f"i_{name}"] for name in PI_FIELDS))
     lo, hi = item["i_lo"], item["i_hi"]
     demand, integral = item["i_stored_demand"], item["i_stored_integral"]
-    climb, settle = item["i_stored_climb"], item["i_stored_settle"]
+    fields = tuple(item[f"i_stored_{name}"] for name in PI_FIELDS)
     if item["i_active"] and item["i_opens_cycle"]:
         counts["freeze_update"] += 1
         demand = min(max(demand, lo), hi)
         integral = min(max(integral, lo << INTEGRAL_FRAC), hi << INTEGRAL_FRAC)
-        settle = SETTLE_STEPPED[settle]
     else:
         counts["freeze_kept"] += 1
-    return demand, integral, climb, settle
+    return demand, integral, fields
 
 
 def model_demand(item, variant, counts):
     """The same fields from the reference model's reported-demand step, for an active T-CONT."""
-    demand, integral, climb, settle = pi_results(item, dict.fromkeys(counts, 0))
+    demand, integral, fields = pi_results(item, dict.fromkeys(counts, 0))
     state = StateEntry(dbru_seq=item["i_dbru_seq"], dbru_age=item["i_dbru_age"],
-                       remaining=item["i_remaining"], demand=demand,
-                       integral=integral, climb=climb,
-                       settle=settle, valid=1)
+                       remaining=item["i_remaining"], demand=demand, integral=integral, valid=1,
+                       **dict(zip(PI_FIELDS, fields)))
     report_demand(state, item["i_reporting"], item["i_init"], item["i_opens_cycle"],
                   item["i_stale_limit"], item["i_report_seq"], occupancy_units(item, variant),
                   item["i_lo"], item["i_hi"])
     return (state.demand, state.integral, state.dbru_seq, state.dbru_age, state.remaining,
-            state.climb, state.settle)
+            *(getattr(state, name) for name in PI_FIELDS))
 
 
 def reported_demand(item, counts, variant):
@@ -95,10 +99,10 @@ def reported_demand(item, counts, variant):
 def rule_demand(item, counts, variant):
     """The reported-demand rule written out, with its branches counted."""
     seq, age, remaining = item["i_dbru_seq"], item["i_dbru_age"], item["i_remaining"]
-    demand, integral, climb, settle = pi_results(item, counts)
+    demand, integral, fields = pi_results(item, counts)
     if not item["i_active"]:
         counts["inactive"] += 1
-        return demand, integral, seq, age, remaining, climb, settle
+        return demand, integral, seq, age, remaining, *fields
     if item["i_init"]:
         seq, age, remaining = item["i_report_seq"], AGE_MAX, 0
         counts["init"] += 1
@@ -113,9 +117,21 @@ def rule_demand(item, counts, variant):
         demand = min(max(remaining, item["i_lo"]), item["i_hi"])
         counts["clamp_lo" if remaining < item["i_lo"] else
                "clamp_hi" if remaining > item["i_hi"] else "reported"] += 1
-        return demand, demand << INTEGRAL_FRAC, seq, age, remaining, 0, 0
+        cleared = tuple(0 if name in CLEARED else value
+                        for name, value in zip(PI_FIELDS, fields))
+        return demand, demand << INTEGRAL_FRAC, seq, age, remaining, *cleared
     counts["stale" if item["i_reporting"] else "estimated"] += 1
-    return demand, integral, seq, age, remaining, climb, settle
+    return demand, integral, seq, age, remaining, *fields
+
+
+def pi_fields(rng, prefix):
+    """PI fields a state can hold, edges weighted up; no epoch open in about half of them."""
+    fields = {f"{prefix}{name}": rng.choice((0, (1 << width) - 1, rng.randrange(1 << width)))
+              for name, width in PI_FIELDS.items()}
+    if rng.random() < 0.5:
+        fields.update({f"{prefix}epoch_mean": 0, f"{prefix}epoch_count": 0, f"{prefix}low": 0,
+                       f"{prefix}probe": 0})
+    return fields
 
 
 def random_item(rng, variant):
@@ -123,8 +139,6 @@ def random_item(rng, variant):
     hi = max(lo, rng.choice((UNIT_MAX, rng.randrange(UNIT_MAX + 1), lo + rng.randrange(3000))))
     hi = min(hi, UNIT_MAX)
     seq = rng.randrange(SEQ_MAX + 1)
-    climb = rng.choice((0, 0, 1, 2))
-    stored_climb = rng.choice((0, 0, 1, 2))
     item = {
         "i_valid": 1,
         "i_active": int(rng.random() < 0.92),
@@ -145,8 +159,7 @@ def random_item(rng, variant):
                                         UNIT_MAX)),
         "i_demand": rng.randrange(lo, hi + 1),
         "i_integral": rng.randrange(INTEGRAL_MAX + 1),
-        "i_climb": climb,
-        "i_settle": rng.choice((1, 2, 3)) if climb == 0 and rng.random() < 0.6 else 0,
+        **pi_fields(rng, "i_"),
         "i_forecast": int(rng.random() < 0.25),
         "i_need": rng.randrange(UNIT_MAX + 1),
         "i_shift": rng.randrange(3 if variant == VARIANT_50G else 4),
@@ -155,9 +168,7 @@ def random_item(rng, variant):
                                        UNIT_MAX)),
         "i_stored_integral": rng.choice((rng.randrange(INTEGRAL_MAX + 1),
                                          rng.randrange(3000 << INTEGRAL_FRAC), INTEGRAL_MAX)),
-        "i_stored_climb": stored_climb,
-        "i_stored_settle": rng.choice((1, 2, 3)) if stored_climb == 0 and rng.random() < 0.6
-        else 0,
+        **pi_fields(rng, "i_stored_"),
     }
     # A rate freeze holds a valid state only
     if not item["i_active"] or item["i_init"]:
@@ -254,11 +265,11 @@ async def test_report_lifetime(dut):
                 "i_report_occupancy": store_occupancy, "i_dbru_seq": state["seq"],
                 "i_dbru_age": state["age"], "i_remaining": state["remaining"], "i_lo": lo,
                 "i_hi": hi, "i_demand": state["demand"], "i_integral": state["integral"],
-                "i_climb": len(log) % 3,
-                "i_settle": 1 + (len(log) // 3) % 3 if len(log) % 3 == 0 else 0,
-                "i_forecast": 0, "i_need": 0, "i_shift": 2, "i_freeze": 0,
-                "i_stored_demand": 0, "i_stored_integral": 0, "i_stored_climb": 0,
-                "i_stored_settle": 0, "i_assured_scaled": 60}
+                "i_epoch_mean": 1000 + len(log), "i_epoch_count": 1 + len(log) % 31,
+                "i_low": len(log) % 2, "i_probe": 1 - len(log) % 2, "i_caution": len(log) % 4,
+                "i_fresh": (len(log) // 2) % 2, "i_forecast": 0, "i_need": 0, "i_shift": 2,
+                "i_freeze": 0, "i_stored_demand": 0, "i_stored_integral": 0,
+                **{f"i_stored_{name}": 0 for name in PI_FIELDS}, "i_assured_scaled": 60}
         expected = reported_demand(item, counts, variant)
         for name in INPUTS:
             getattr(dut, name).value = item[name]
@@ -268,9 +279,12 @@ async def test_report_lifetime(dut):
         got = tuple(int(getattr(dut, name).value) for name in OUTPUTS)
         assert int(dut.o_valid.value) == 1
         assert got == expected, f"frame {len(log)}: got {got}, expected {expected}"
-        demand, integral, seq, age, remaining, climb, settle, _, _ = got
+        demand, integral, seq, age, remaining = got[:5]
+        fields = dict(zip(PI_FIELDS, got[5:-2]))
         if item["i_reporting"] and age < limit:
-            assert (climb, settle) == (0, 0), f"frame {len(log)}: climb and settle not cleared"
+            assert all(fields[name] == 0 for name in CLEARED), \
+                f"frame {len(log)}: PI fields {fields} not cleared"
+            assert fields["caution"] == item["i_caution"], f"frame {len(log)}: caution changed"
         state = {"seq": seq, "age": age, "remaining": max(remaining - 1000, 0),
                  "demand": demand, "integral": integral}
         log.append((demand, age))
@@ -302,26 +316,34 @@ async def test_rates(dut):
                             "reported", "stale", "estimated", "freeze_update", "freeze_kept"), 0)
     base = {"i_valid": 1, "i_active": 1, "i_init": 0, "i_reporting": 1, "i_opens_cycle": 0,
             "i_stale_limit": 8, "i_dbru_seq": 0, "i_dbru_age": 0, "i_remaining": 0, "i_lo": 0,
-            "i_hi": UNIT_MAX, "i_demand": 77, "i_integral": 77 << INTEGRAL_FRAC, "i_climb": 1,
-            "i_settle": 0, "i_forecast": 0, "i_need": 0, "i_freeze": 0, "i_stored_demand": 0,
-            "i_stored_integral": 0, "i_stored_climb": 0, "i_stored_settle": 0,
+            "i_hi": UNIT_MAX, "i_demand": 77, "i_integral": 77 << INTEGRAL_FRAC,
+            "i_epoch_mean": 70, "i_epoch_count": 2, "i_low": 0, "i_probe": 1, "i_caution": 1,
+            "i_fresh": 0, "i_forecast": 0, "i_need": 0, "i_freeze": 0, "i_stored_demand": 0,
+            "i_stored_integral": 0, **{f"i_stored_{name}": 0 for name in PI_FIELDS},
             "i_assured_scaled": 30}
     cases = []
     # Every rate with occupancies around the rounding steps and at the top of the range
     for shift in (0, 1, 2):
         for occupancy in (0, 1, 2, 3, 4, 5, 7, 8, 9, 1001, OCCUPANCY_MAX - 1, OCCUPANCY_MAX):
             cases.append(dict(base, i_shift=shift, i_report_seq=1, i_report_occupancy=occupancy))
-    # A freeze with and without an update, stored figures outside and inside the bounds
+    # A freeze with and without an update, stored figures outside and inside the bounds, an
+    # epoch, a low run and a probe kept in place of the lane's
+    stored_runs = ({"epoch_mean": 4000, "epoch_count": 3, "low": 0, "probe": 1, "caution": 2,
+                    "fresh": 1},
+                   {"epoch_mean": 65535, "epoch_count": 1, "low": 1, "probe": 0, "caution": 3,
+                    "fresh": 0},
+                   {"epoch_mean": 0, "epoch_count": 0, "low": 0, "probe": 0, "caution": 0,
+                    "fresh": 0})
     for opens in (0, 1):
         for stored_demand, stored_integral in ((50, 60000), (500, 500 << INTEGRAL_FRAC),
                                                (9000, 100)):
-            for stored_settle in (0, 1, 2, 3):
+            for stored in stored_runs:
                 cases.append(dict(base, i_shift=1, i_report_seq=0, i_report_occupancy=0,
                                   i_reporting=0, i_opens_cycle=opens, i_lo=100, i_hi=4000,
                                   i_demand=200, i_integral=200 << INTEGRAL_FRAC, i_freeze=1,
                                   i_stored_demand=stored_demand,
-                                  i_stored_integral=stored_integral, i_stored_climb=0,
-                                  i_stored_settle=stored_settle))
+                                  i_stored_integral=stored_integral,
+                                  **{f"i_stored_{name}": value for name, value in stored.items()}))
     for item in cases:
         expected = reported_demand(item, counts, variant)
         for name in INPUTS:

@@ -19,10 +19,11 @@ FIGURE_MASK = (1 << 32) - 1
 STATE_FIELDS = (("last_grant", 16), ("dbru_age", 4), ("dbru_seq", 4), ("deficit_be", 24),
                 ("deficit_na", 24), ("carry", 16), ("fixed_countdown", 3), ("demand", 16),
                 ("integral", 24), ("valid", 1), ("unserved", 16), ("poll_countdown", 8),
-                ("remaining", 24), ("cycle_granted", 20), ("climb", 2), ("settle", 2),
-                ("carry_age", 3), ("fc_backlog", 16), ("fc_last", 1), ("fc_cycle", 1),
-                ("fc_edge", 1), ("rate_shift", 2), ("rescale_hold", 1), ("lp_last", 1),
-                ("lp_prior", 1), ("lp_cycle", 1), ("awake_cycle", 1), ("lp_edge", 1))
+                ("remaining", 24), ("cycle_granted", 20), ("caution", 2), ("probe", 1),
+                ("fresh", 1), ("carry_age", 3), ("fc_backlog", 16), ("fc_last", 1),
+                ("fc_cycle", 1), ("fc_edge", 1), ("rate_shift", 2), ("rescale_hold", 1),
+                ("lp_last", 1), ("lp_prior", 1), ("lp_cycle", 1), ("awake_cycle", 1),
+                ("lp_edge", 1), ("epoch_mean", 16), ("epoch_count", 5), ("low", 1))
 SCRATCH_FIELDS = (("given_be", 16), ("given_na", 16), ("deficit_be", 24), ("deficit_na", 24),
                   ("residual_be", 16), ("residual_na", 16), ("records", 2), ("grant", 16),
                   ("need", 16), ("ploam", 1), ("fec", 1), ("shift", 2), ("charge", 17),

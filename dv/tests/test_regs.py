@@ -449,7 +449,7 @@ async def test_identity_and_reset_values(dut):
     assert await bench.read_ok(PROFILE_REFUSED) == 0
     for port in range(NUM_PORTS):
         dut._log.info("checking reset values of port %d", port)
-        expected = {0x00: 0, 0x04: 0x10000080, 0x08: 0x04000400, 0x0C: 0x04080000, 0x10: 0,
+        expected = {0x00: 0, 0x04: 0x00000080, 0x08: 0x04000400, 0x0C: 0x04080000, 0x10: 0,
                     0x14: 0, 0x18: 32 << 16 | FRAME, 0x1C: 0, 0x20: 0, 0x24: 0, FORECAST: 0,
                     SLOT_EPOCH: 0, PROFILES: 0, POWER: POWER_RESET, WAKE: 0}
         for offset, value in expected.items():
@@ -470,9 +470,11 @@ async def test_read_write_strobes_and_errors(dut):
     bench = Bench(dut)
     await bench.start()
 
-    # Full writes and readback
+    # Full writes and readback; SETPOINTS holds the idle setpoint alone and reads 0 above it
     await bench.write_ok(param(1, 0x04), 0x12345678)
-    assert await bench.read_ok(param(1, 0x04)) == 0x12345678
+    assert await bench.read_ok(param(1, 0x04)) == 0x00005678
+    await bench.write_ok(param(1, 0x08), 0x12345678)
+    assert await bench.read_ok(param(1, 0x08)) == 0x12345678
     await bench.write_ok(param(0, 0x00), 0xFFFFFFFF)
     assert await bench.read_ok(param(0, 0x00)) == 0x31
 
@@ -513,7 +515,8 @@ async def test_read_write_strobes_and_errors(dut):
         assert resp == AxiResp.SLVERR, f"read of 0x{address:03x} answered {resp}"
         assert value == 0
         assert await bench.write(address, 0xFFFFFFFF) == AxiResp.SLVERR
-    assert await bench.read_ok(param(1, 0x04)) == 0x12345678
+    assert await bench.read_ok(param(1, 0x04)) == 0x00005678
+    assert await bench.read_ok(param(1, 0x08)) == 0x12345678
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
@@ -613,6 +616,8 @@ async def test_back_to_back(dut):
 
     cocotb.start_soon(watch())
     offsets = [0x04, 0x08, 0x10, 0x14]
+    # SETPOINTS keeps bits 15:0 only
+    read_masks = {0x04: 0x0000FFFF}
     writes = [cocotb.start_soon(bench.master.write(param(index % 2, offsets[index // 2]),
                                                    value.to_bytes(4, "little")))
               for index, value in enumerate(values)]
@@ -622,7 +627,9 @@ async def test_back_to_back(dut):
              for index in range(8)]
     results = [await task for task in reads]
     for index, result in enumerate(results):
-        assert int.from_bytes(result.data, "little") == values[index], f"read {index} mismatch"
+        mask = read_masks.get(offsets[index // 2], 0xFFFFFFFF)
+        assert int.from_bytes(result.data, "little") == values[index] & mask, \
+            f"read {index} mismatch"
     dut._log.info("handshake cycles %s", handshakes)
     for response, request in (("b", "aw"), ("r", "ar")):
         for cycle in handshakes[response][:-1]:
@@ -839,16 +846,16 @@ async def test_table_commands(dut):
             f"sum update {bench.sum_log} for entry 0x{value:x}"
         previous = value
 
-    # Reads of shadow, active and state
+    # Reads of shadow, active and state, the state with its top bit 255
     dut._log.info("table reads")
     bench.sla[(engine, 0, local)] = sla_entry(fixed_size=9)
-    bench.state[(engine, local)] = (1 << 199) | (1 << 123) | 0xABCDEF
+    bench.state[(engine, local)] = (1 << 255) | (1 << 199) | (1 << 123) | 0xABCDEF
     result, _ = await bench.command(0, 0, port, index)
     assert result == 0 and await bench.data() == second
     result, _ = await bench.command(1, 0, port, index)
     assert result == 0 and await bench.data() == sla_entry(fixed_size=9)
     result, _ = await bench.command(2, 0, port, index)
-    assert result == 0 and await bench.data() == (1 << 199) | (1 << 123) | 0xABCDEF
+    assert result == 0 and await bench.data() == (1 << 255) | (1 << 199) | (1 << 123) | 0xABCDEF
 
     # Refusals
     dut._log.info("refused commands")

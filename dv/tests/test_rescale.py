@@ -1,8 +1,9 @@
 """Rate-change rescale of the T-CONT state against the Rate changes rule.
 
 The state is packed as the T-CONT state entry of the indirect tables. In the 25G/50G variant a
-valid T-CONT whose ONU is at another rate shift has demand, carry, unserved and the forecast
-backlog (16 bits), the integral and the remaining occupancy (24 bits) scaled by 2^(s - rate_shift),
+valid T-CONT whose ONU is at another rate shift has demand, carry, unserved, the forecast
+backlog and epoch_mean (16 bits), the integral and the remaining occupancy (24 bits) scaled by
+2^(s - rate_shift),
 saturating upwards and dropping bits downwards, and both deficits scaled as signed values
 saturating to [-2^23, 2^23 - 1]. It then takes rate_shift = s and sets rescale_hold. A held state
 freezes its PI update until a DBA-cycle opening clears the hold. Other variants keep the state.
@@ -22,13 +23,15 @@ LAYOUT = (
     ("last_grant", 0, 16), ("dbru_age", 16, 4), ("dbru_seq", 20, 4), ("deficit_be", 24, 24),
     ("deficit_na", 48, 24), ("carry", 72, 16), ("countdown", 88, 3), ("demand", 91, 16),
     ("integral", 107, 24), ("valid", 131, 1), ("unserved", 132, 16), ("poll_countdown", 148, 8),
-    ("remaining", 156, 24), ("cycle_granted", 180, 20), ("climb", 200, 2), ("settle", 202, 2),
-    ("carry_age", 204, 3), ("backlog", 207, 16), ("fc_last", 223, 1), ("fc_cycle", 224, 1),
-    ("fc_edge", 225, 1), ("rate_shift", 226, 2), ("rescale_hold", 228, 1),
+    ("remaining", 156, 24), ("cycle_granted", 180, 20), ("caution", 200, 2), ("probe", 202, 1),
+    ("fresh", 203, 1), ("carry_age", 204, 3), ("backlog", 207, 16), ("fc_last", 223, 1),
+    ("fc_cycle", 224, 1), ("fc_edge", 225, 1), ("rate_shift", 226, 2), ("rescale_hold", 228, 1),
+    ("lp_last", 229, 1), ("lp_prior", 230, 1), ("lp_cycle", 231, 1), ("awake_cycle", 232, 1),
+    ("lp_edge", 233, 1), ("epoch_mean", 234, 16), ("epoch_count", 250, 5), ("low", 255, 1),
 )
 SIGNED = ("deficit_be", "deficit_na")
-SCALED_UNSIGNED = {"demand": 16, "carry": 16, "unserved": 16, "backlog": 16, "integral": 24,
-                   "remaining": 24}
+SCALED_UNSIGNED = {"demand": 16, "carry": 16, "unserved": 16, "backlog": 16, "epoch_mean": 16,
+                   "integral": 24, "remaining": 24}
 DEFICIT_MAX = (1 << 23) - 1
 DEFICIT_MIN = -(1 << 23)
 
@@ -106,8 +109,6 @@ def random_state(rng, variant):
             state[name] = rng.randrange(top + 1)
     state["valid"] = 1
     state["rate_shift"] = rng.randrange(3) if variant == VARIANT_50G else rng.randrange(4)
-    if state["settle"]:
-        state["climb"] = 0
     return state
 
 
@@ -183,7 +184,8 @@ async def test_saturation(dut):
         for demand, deficit in ((0xFFFF, DEFICIT_MAX), (0x4000, DEFICIT_MIN), (0x3FFF, -1),
                                 (3, (1 << 21)), (1, -(1 << 21) - 1)):
             state = dict(base, valid=1, rate_shift=old, demand=demand, carry=demand,
-                         unserved=demand, backlog=demand, integral=demand << 8,
+                         unserved=demand, backlog=demand, epoch_mean=demand,
+                         integral=demand << 8,
                          remaining=(demand << 8) | 0xFF, deficit_na=deficit,
                          deficit_be=-deficit - 1)
             cases.append({"active": 1, "init": 0, "opens_cycle": 1, "shift": new,

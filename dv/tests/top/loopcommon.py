@@ -80,7 +80,7 @@ PROBE_ASSURED = 500
 PROBE_MAXIMUM = 10000
 RECOMMENDED = pi_loop.Loop()
 QUEUE_CYCLES = RECOMMENDED.buffer_cycles
-RECOMMENDED_SETPOINTS = RECOMMENDED.saturation_setpoint << 16 | RECOMMENDED.idle_setpoint
+RECOMMENDED_SETPOINTS = RECOMMENDED.idle_setpoint
 RECOMMENDED_GAINS = RECOMMENDED.ki << 16 | RECOMMENDED.kp
 
 
@@ -102,8 +102,7 @@ def step_population(maximum=PROBE_MAXIMUM, assured=PROBE_ASSURED):
 def step_loop(setpoints, gains, buffer_cycles=QUEUE_CYCLES, maximum=PROBE_MAXIMUM,
               lo=PROBE_ASSURED):
     return pi_loop.Loop(kp=gains & 0xFFFF, ki=gains >> 16, idle_setpoint=setpoints & 0xFFFF,
-                        saturation_setpoint=setpoints >> 16, maximum=maximum,
-                        lo=lo, frames=1, buffer_cycles=buffer_cycles)
+                        maximum=maximum, lo=lo, frames=1, buffer_cycles=buffer_cycles)
 
 
 def step_analysis(loop, measured, offered, step):

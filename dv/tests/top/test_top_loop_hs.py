@@ -84,9 +84,7 @@ class HsStepBase(CqBaseTest):
 
     def loop(self, shift):
         return pi_loop.Loop(kp=RECOMMENDED.kp, ki=RECOMMENDED.ki,
-                            idle_setpoint=RECOMMENDED.idle_setpoint,
-                            saturation_setpoint=RECOMMENDED.saturation_setpoint,
-                            maximum=self.MAXIMUM, lo=self.ASSURED, frames=1,
+                            idle_setpoint=RECOMMENDED.idle_setpoint, maximum=self.MAXIMUM, lo=self.ASSURED, frames=1,
                             buffer_cycles=QUEUE_CYCLES, header=header_quanta(shift))
 
     def offer(self, traffic, rate, words):

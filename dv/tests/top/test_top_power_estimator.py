@@ -146,7 +146,7 @@ class DozeHoldsTheEstimate(DozeBase):
 @pyuvm.test()
 class DozeThenStep(DozeBase):
     """A T-CONT settled at 20% of its maximum dozes for 50 DBA cycles and is offered 80% when it
-    is written awake: after the two held openings the loop climbs and settles within 5% of the
+    is written awake: after the two held openings the loop probes and settles within 5% of the
     final grant in 16 DBA cycles from the wake."""
 
     SEED = 1322

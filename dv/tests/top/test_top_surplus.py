@@ -105,12 +105,14 @@ class ResidualCarriesUnserved(CqBaseTest):
         await self.enable(0)
         grants = grants_by_frame(self, 0)
 
-        # One burst outside any list, once its source has queued data, starts its PI loop
-        # The first fully used reading only nudges the demand, so the climb takes two more frames.
+        # Two bursts outside any list, in two DBA cycles once its source has queued data, start
+        # its PI loop: the second fully used reading probes at the maximum
         self.start_syncs({0: PERIOD}, {})
         await self.frames(0, 1)
         self.env.deframer.send_burst(0, [(0xB0, 1500)], self.ticker.cycle + 50)
-        await self.frames(0, 9)
+        await self.frames(0, 1)
+        self.env.deframer.send_burst(0, [(0xB0, 1500)], self.ticker.cycle + 50)
+        await self.frames(0, 8)
         await check_states(self, 0, range(3))
         for _ in range(4):
             await self.frames(0, 2)

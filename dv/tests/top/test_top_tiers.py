@@ -43,12 +43,14 @@ class TierPointers(CqBaseTest):
         self.logger.info(f"{len(best_effort)} best-effort and {len(guaranteed)} guaranteed T-CONTs")
         grants = grants_by_frame(self, 0)
 
-        # One burst per best-effort T-CONT, once its source has queued data, starts its PI loop
+        # Two bursts per best-effort T-CONT, in two DBA cycles once its source has queued data,
+        # start its PI loop: the second fully used reading probes at the maximum
         self.start_syncs({0: PERIOD}, {})
-        await self.frames(0, 1)
-        first = self.ticker.cycle + 50
-        for number, spec in enumerate(best_effort):
-            self.env.deframer.send_burst(0, [(spec.alloc_id, 1000)], first + 16 * number)
+        for _ in range(2):
+            await self.frames(0, 1)
+            first = self.ticker.cycle + 50
+            for number, spec in enumerate(best_effort):
+                self.env.deframer.send_burst(0, [(spec.alloc_id, 1000)], first + 16 * number)
 
         # Pointers of every computation
         pointers = []

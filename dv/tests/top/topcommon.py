@@ -4,7 +4,8 @@ from cqenv import CbrSource, OnOffSource, PoissonSource, TcontSpec
 
 from cqmodel import regs
 
-# Kp = Ki = 1.0, so a backlogged T-CONT reaches its maximum within a few DBA cycles
+# Kp = Ki = 1.0, the largest gains the weighted gains keep; a backlogged T-CONT reaches its
+# maximum through the probe from its second fully used reading
 FAST_GAINS = 0x1000_1000
 UTILIZATION_TARGET = 0.95
 
