@@ -150,13 +150,13 @@ def float_update(loop, state, received, idle):
     rate = received - idle
     limit = pi_ref.threshold(state.caution, state.fresh)
 
-    # Hold
+    # Hold on no units
     if whole_received == 0:
         state.integral = min(max(state.integral, lo), hi)
         state.demand = min(max(state.demand, lo), hi)
         return
 
-    # Fully used: count the reading, probe from the threshold on
+    # Count a fully used reading and probe from the threshold on
     epoch_open = state.epoch_count > 0 and not state.low
     if whole_idle == 0 or (whole_idle <= loop.header and epoch_open):
         if state.low:
@@ -170,7 +170,7 @@ def float_update(loop, state, received, idle):
             state.demand = hi
         return
 
-    # End of an epoch
+    # Close the epoch
     if epoch_open:
         float_mean(state, rate)
         if state.probe and state.epoch_count > limit + 2:
@@ -186,7 +186,7 @@ def float_update(loop, state, received, idle):
         state.epoch_mean = 0.0
         return
 
-    # Low reading, snapped on the second in a row
+    # Snap on the second low reading in a row
     if 4 * (whole_received - whole_idle) < 3 * math.floor(state.integral):
         if not state.low:
             state.epoch_count = 0
@@ -202,7 +202,7 @@ def float_update(loop, state, received, idle):
             float_pi(loop, state, rate, 1)
         return
 
-    # Plain
+    # Take the plain PI
     state.low = 0
     state.epoch_count = 0
     state.epoch_mean = 0.0

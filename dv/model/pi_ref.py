@@ -165,7 +165,7 @@ def pi_update(state, lo, hi, received, idle, freeze, idle_setpoint, kp, ki,
     power or a rate change applies, and `header` is H of the variant and
     rate. The state passed in is not changed.
     """
-    # Freeze and hold keep every field
+    # Keep every field on a freeze or a hold
     if freeze:
         return held(state, lo, hi), Case("freeze", "held")
     if received == 0:
@@ -175,7 +175,7 @@ def pi_update(state, lo, hi, received, idle, freeze, idle_setpoint, kp, ki,
     grant = estimate(state.integral)
     limit = threshold(state.caution, state.fresh)
 
-    # Fully used: count it in the epoch and probe from the threshold on
+    # Count a fully used reading in the epoch and probe from the threshold on
     if fully_used(state, idle, header):
         new = replace(state, epoch_count=0, low=0) if state.low else replace(state)
         new.epoch_mean, new.epoch_count = mean_step(new.epoch_mean, new.epoch_count, rate)
@@ -186,7 +186,7 @@ def pi_update(state, lo, hi, received, idle, freeze, idle_setpoint, kp, ki,
             return new, Case("full", "probe")
         return held(new, lo, hi), Case("full", "held")
 
-    # End of an epoch: snap after a long probe, otherwise the PI weighted by the readings
+    # Close the epoch: snap after a long probe, else take the PI weighted by its readings
     if state.epoch_count > 0 and not state.low:
         mean, count = mean_step(state.epoch_mean, state.epoch_count, rate)
         if state.probe and count > limit + 2:
@@ -204,7 +204,7 @@ def pi_update(state, lo, hi, received, idle, freeze, idle_setpoint, kp, ki,
         new.epoch_mean = 0
         return new, case
 
-    # Low reading: the second in a row snaps to their mean
+    # Snap the second low reading in a row to the mean of both
     if 4 * rate < 3 * grant:
         new = replace(state) if state.low else replace(state, epoch_count=0, epoch_mean=0, low=1)
         new.epoch_mean, new.epoch_count = mean_step(new.epoch_mean, new.epoch_count, rate)
@@ -217,7 +217,7 @@ def pi_update(state, lo, hi, received, idle, freeze, idle_setpoint, kp, ki,
         new, branch = pi_step(new, rate, 1, lo, hi, idle_setpoint, kp, ki, header)
         return new, Case("low", "pi", branch)
 
-    # Plain
+    # Take the plain PI
     new = replace(state, low=0, epoch_count=0, epoch_mean=0)
     new, branch = pi_step(new, rate, 1, lo, hi, idle_setpoint, kp, ki, header)
     return new, Case("plain", "pi", branch)

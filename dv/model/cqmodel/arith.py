@@ -74,7 +74,7 @@ def pi_update(state, low, high, data, idle, invalid, frames, idle_setpoint, kp, 
         state.epoch_count = 0
         state.epoch_mean = 0
 
-    # Freeze and hold keep the epoch, the low run and the probe as they are
+    # Keep the epoch, the low run and the probe on a freeze or a hold
     if invalid:
         hold()
         return "freeze"
@@ -82,7 +82,7 @@ def pi_update(state, low, high, data, idle, invalid, frames, idle_setpoint, kp, 
         hold()
         return "hold"
 
-    # Fully used: one more reading of the epoch, a probe from the threshold on
+    # Add a fully used reading to the epoch and probe from the threshold on
     if fully_used:
         if state.low:
             state.epoch_count = 0
@@ -94,7 +94,7 @@ def pi_update(state, low, high, data, idle, invalid, frames, idle_setpoint, kp, 
             state.demand = high
         return "full"
 
-    # The queue ran empty: close the epoch
+    # Close the epoch, the queue having run empty
     if epoch_open:
         add_reading()
         if state.probe and state.epoch_count > threshold + 2:
@@ -109,7 +109,7 @@ def pi_update(state, low, high, data, idle, invalid, frames, idle_setpoint, kp, 
         close()
         return "epoch"
 
-    # Below three quarters of the estimate: the second such reading in a row snaps
+    # Snap on the second reading in a row below three quarters of the estimate
     if 4 * rate < 3 * estimate:
         if not state.low:
             close()
@@ -123,6 +123,7 @@ def pi_update(state, low, high, data, idle, invalid, frames, idle_setpoint, kp, 
             control(rate, 1)
         return "low"
 
+    # Take the plain PI
     state.low = 0
     close()
     control(rate, 1)
