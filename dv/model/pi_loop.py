@@ -173,7 +173,10 @@ def float_update(loop, state, received, idle):
     # Close the epoch
     if epoch_open:
         float_mean(state, rate)
-        if state.probe and state.epoch_count > limit + 2:
+        needed = state.epoch_mean * (1.0 + loop.idle_setpoint / SETPOINT_ONE) + loop.header + 1
+        estimate = math.floor(state.integral)
+        rose = needed > estimate * 1.25
+        if state.probe and (state.epoch_count > limit + 2 or rose):
             float_snap(loop, state, state.epoch_mean)
             state.fresh = 1
         else:

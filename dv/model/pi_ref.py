@@ -116,9 +116,11 @@ def idle_error(integral, rate, idle_setpoint, header):
 
 
 def held(state, lo, hi):
-    """Demand and integral put inside [lo, hi], every other field kept."""
+    """Demand and integral put inside [lo, hi], the demand of a probe back to the estimate, every
+    other field kept."""
+    demand = estimate(state.integral) if state.probe else state.demand
     return replace(state, integral=clamp(state.integral, lo << INTEGRAL_FRAC, hi << INTEGRAL_FRAC),
-                   demand=clamp(state.demand, lo, hi))
+                   demand=clamp(demand, lo, hi))
 
 
 def snapped(state, rate, lo, hi, idle_setpoint, header):
@@ -186,10 +188,12 @@ def pi_update(state, lo, hi, received, idle, freeze, idle_setpoint, kp, ki,
             return new, Case("full", "probe")
         return held(new, lo, hi), Case("full", "held")
 
-    # Close the epoch: snap after a long probe, else take the PI weighted by its readings
+    # Close the epoch: snap after a long probe or one that found a rise, else take the PI
+    # weighted by its readings
     if state.epoch_count > 0 and not state.low:
         mean, count = mean_step(state.epoch_mean, state.epoch_count, rate)
-        if state.probe and count > limit + 2:
+        rose = target(mean, idle_setpoint, header) > grant + (grant >> 2)
+        if state.probe and (count > limit + 2 or rose):
             new = snapped(state, mean, lo, hi, idle_setpoint, header)
             new.fresh = 1
             case = Case("epoch", "snap")

@@ -51,7 +51,7 @@ def pi_update(state, low, high, data, idle, invalid, frames, idle_setpoint, kp, 
     threshold = 2 << (max(state.caution - 2, 0) if state.fresh else state.caution)
 
     def hold():
-        state.demand = clamp(state.demand, low, high)
+        state.demand = clamp(estimate if state.probe else state.demand, low, high)
         state.integral = clamp(state.integral, low << 8, high << 8)
 
     def snap(value):
@@ -74,7 +74,8 @@ def pi_update(state, low, high, data, idle, invalid, frames, idle_setpoint, kp, 
         state.epoch_count = 0
         state.epoch_mean = 0
 
-    # Keep the epoch, the low run and the probe on a freeze or a hold
+    # Keep the epoch, the low run and the probe on a freeze or a hold, granting a probe its
+    # estimate
     if invalid:
         hold()
         return "freeze"
@@ -97,7 +98,9 @@ def pi_update(state, low, high, data, idle, invalid, frames, idle_setpoint, kp, 
     # Close the epoch, the queue having run empty
     if epoch_open:
         add_reading()
-        if state.probe and state.epoch_count > threshold + 2:
+        needed = state.epoch_mean + ((idle_setpoint * state.epoch_mean) >> 12) + allowance
+        rose = needed > estimate + (estimate >> 2)
+        if state.probe and (state.epoch_count > threshold + 2 or rose):
             snap(state.epoch_mean)
             state.fresh = 1
         else:

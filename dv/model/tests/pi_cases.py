@@ -47,6 +47,11 @@ case("freeze below lo", dict(integral=50 << 8, demand=50, **OPEN), 100, 1000, (4
      dict(integral=100 << 8, demand=100), ("freeze", "held"), freeze=1)
 case("freeze above hi", dict(integral=2000 << 8, demand=2000, **OPEN), 100, 1000, (400, 200, 1),
      dict(integral=1000 << 8, demand=1000), ("freeze", "held"), freeze=1)
+# A probing T-CONT frozen or held is granted its estimate E = 800, not its demand of hi
+case("freeze during a probe grants the estimate", dict(integral=800 << 8, demand=1000, **OPEN),
+     100, 1000, (400, 0, 1), dict(demand=800), ("freeze", "held"), freeze=1)
+case("hold during a probe grants the estimate", dict(integral=800 << 8, demand=1000, **OPEN),
+     100, 1000, (0, 0, 1), dict(demand=800), ("hold", "held"))
 LOW_RUN = dict(epoch_mean=900, epoch_count=2, low=1, probe=0, caution=3, fresh=0)
 case("hold, no units", dict(integral=2000 << 8, demand=2000, **LOW_RUN), 100, 1000, (0, 0, 1),
      dict(integral=1000 << 8, demand=1000), ("hold", "held"))
@@ -130,6 +135,16 @@ case("short probe clears fresh", dict(SHORT, epoch_count=5, caution=3, fresh=1),
      (1200, 3800, 1), dict(integral=256000 + 22464, demand=1087, fresh=0, **CLEARED),
      ("epoch", "pi", "inside_integrate"))
 
+# Epoch ending a short probe that found a rise: E = 1000, D = 1400, n = 4 = K + 2 with
+# K = 2; mean 1200 + (200 x 16384 >> 16) = 1250 = r, T(r) = 1250 + (128 x 1250 >> 12) + 3 =
+# 1250 + 39 + 3 = 1292 > 1000 + 250, so it snaps: demand 1292, fresh 1, caution kept
+case("short probe that found a rise snaps", SHORT, 100, 5000, (1400, 3600, 1),
+     dict(integral=1292 << 8, demand=1292, fresh=1, **CLEARED), ("epoch", "snap"))
+# The same epoch with D = 1236: r = 1200 + (36 x 16384 >> 16) = 1209, T = 1209 + 37 + 3 =
+# 1249, not above 1250, so the PI with n = 4: e = 31 + 3 - (1000 - 1209) = 243, Kpn = Kin =
+# 1024, P = 243 x 1024 >> 12 = 60, demand 1060, integral 256000 + (243 x 1024 >> 4) = 271552
+case("short probe below a quarter's rise takes the PI", SHORT, 100, 5000, (1236, 3764, 1),
+     dict(integral=271552, demand=1060, caution=1, fresh=0, **CLEARED), ("epoch", "pi"))
 # Epoch without a probe: D = 940, n = 3, 60 x 21845 >> 16 = 19, r = 899;
 # e = 31 + 3 - (1000 - 899) = -67, Kpn = Kin = 768, P = floor(-51456 / 4096) = -13, u = 987,
 # integral += -51456 >> 4 = -3216; caution kept, fresh cleared

@@ -337,25 +337,30 @@ def test_estimator_holds_through_low_power():
     # Three fully used readings, the second of which started a probe at hi
     held = model.state_of(0, 0)
     assert (held.demand, held.probe, held.epoch_count, held.lp_cycle) == (3000, 1, 3, 1)
+    # The low-power hold grants the probing T-CONT its estimate, 200 units, and keeps its epoch
     for _ in range(6):
         bench.sync(0)
         answer(bench, 0x70, 0, 100)
         state = model.state_of(0, 0)
         assert (state.demand, state.integral, state.epoch_mean, state.epoch_count, state.probe) \
-            == (held.demand, held.integral, held.epoch_mean, held.epoch_count, held.probe)
+            == (200, held.integral, held.epoch_mean, held.epoch_count, held.probe)
+        assert held.integral >> 8 == 200
     assert model.expected_list(0, model.ports[0].frame_counter).records == []
 
     # Awake again: the first opening still holds (lp_cycle), the next one too (lp_edge)
     mode(bench, 0, AWAKE)
     bench.sync(0)
     state = model.state_of(0, 0)
-    assert (state.demand, state.lp_last, state.lp_cycle, state.lp_edge) == (held.demand, 0, 0, 1)
+    assert (state.demand, state.lp_last, state.lp_cycle, state.lp_edge) == (200, 0, 0, 1)
     answer(bench, 0x70, 0, 100)
     bench.sync(0)
-    assert model.state_of(0, 0).demand == held.demand
+    assert model.state_of(0, 0).demand == 200
     answer(bench, 0x70, 0, 500)
     bench.sync(0)
-    assert model.state_of(0, 0).demand != held.demand
+    state = model.state_of(0, 0)
+    # The epoch closes: mean 150 needs no rise, n = 4 = K + 2, so the PI, clamped at lo = 200,
+    # and the probe raises caution
+    assert (state.probe, state.epoch_count, state.caution, state.demand) == (0, 0, 1, 200)
 
 
 def test_mode_write_meeting_a_computation_start():
