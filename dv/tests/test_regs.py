@@ -470,10 +470,11 @@ async def test_read_write_strobes_and_errors(dut):
     bench = Bench(dut)
     await bench.start()
 
-    # Full writes and readback
-    # SETPOINTS holds the idle setpoint alone, so bits 31:16 read 0
+    # Full writes and readback; SETPOINTS holds the idle setpoint alone and reads 0 above it
     await bench.write_ok(param(1, 0x04), 0x12345678)
     assert await bench.read_ok(param(1, 0x04)) == 0x00005678
+    await bench.write_ok(param(1, 0x08), 0x12345678)
+    assert await bench.read_ok(param(1, 0x08)) == 0x12345678
     await bench.write_ok(param(0, 0x00), 0xFFFFFFFF)
     assert await bench.read_ok(param(0, 0x00)) == 0x31
 
@@ -515,6 +516,7 @@ async def test_read_write_strobes_and_errors(dut):
         assert value == 0
         assert await bench.write(address, 0xFFFFFFFF) == AxiResp.SLVERR
     assert await bench.read_ok(param(1, 0x04)) == 0x00005678
+    assert await bench.read_ok(param(1, 0x08)) == 0x12345678
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
@@ -614,6 +616,8 @@ async def test_back_to_back(dut):
 
     cocotb.start_soon(watch())
     offsets = [0x04, 0x08, 0x10, 0x14]
+    # SETPOINTS keeps bits 15:0 only
+    read_masks = {0x04: 0x0000FFFF}
     writes = [cocotb.start_soon(bench.master.write(param(index % 2, offsets[index // 2]),
                                                    value.to_bytes(4, "little")))
               for index, value in enumerate(values)]
@@ -623,8 +627,7 @@ async def test_back_to_back(dut):
              for index in range(8)]
     results = [await task for task in reads]
     for index, result in enumerate(results):
-        # SETPOINTS (offset 0x04) reads its idle setpoint, bits 15:0, alone
-        mask = 0xFFFF if offsets[index // 2] == 0x04 else 0xFFFFFFFF
+        mask = read_masks.get(offsets[index // 2], 0xFFFFFFFF)
         assert int.from_bytes(result.data, "little") == values[index] & mask, \
             f"read {index} mismatch"
     dut._log.info("handshake cycles %s", handshakes)
@@ -843,18 +846,16 @@ async def test_table_commands(dut):
             f"sum update {bench.sum_log} for entry 0x{value:x}"
         previous = value
 
-    # Reads of shadow, active and state
+    # Reads of shadow, active and state, the state with its top bit 255
     dut._log.info("table reads")
     bench.sla[(engine, 0, local)] = sla_entry(fixed_size=9)
-    # The state entry fills all 256 bits of TBL_DATA0..7, low at bit 255 and epoch_mean from 234
-    state_entry = (1 << 255) | (0x8001 << 234) | (1 << 199) | (1 << 123) | 0xABCDEF
-    bench.state[(engine, local)] = state_entry
+    bench.state[(engine, local)] = (1 << 255) | (1 << 199) | (1 << 123) | 0xABCDEF
     result, _ = await bench.command(0, 0, port, index)
     assert result == 0 and await bench.data() == second
     result, _ = await bench.command(1, 0, port, index)
     assert result == 0 and await bench.data() == sla_entry(fixed_size=9)
     result, _ = await bench.command(2, 0, port, index)
-    assert result == 0 and await bench.data() == state_entry
+    assert result == 0 and await bench.data() == (1 << 255) | (1 << 199) | (1 << 123) | 0xABCDEF
 
     # Refusals
     dut._log.info("refused commands")

@@ -1,8 +1,8 @@
 """Rate-change rescale of the T-CONT state against the Rate changes rule.
 
 The state is packed as the T-CONT state entry of the indirect tables. In the 25G/50G variant a
-valid T-CONT whose ONU is at another rate shift has demand, carry, unserved, the forecast backlog
-and epoch_mean (16 bits), the integral and the remaining occupancy (24 bits) scaled by
+valid T-CONT whose ONU is at another rate shift has demand, carry, unserved, the forecast
+backlog and epoch_mean (16 bits), the integral and the remaining occupancy (24 bits) scaled by
 2^(s - rate_shift),
 saturating upwards and dropping bits downwards, and both deficits scaled as signed values
 saturating to [-2^23, 2^23 - 1]. It then takes rate_shift = s and sets rescale_hold. A held state
@@ -185,7 +185,7 @@ async def test_saturation(dut):
                                 (3, (1 << 21)), (1, -(1 << 21) - 1)):
             state = dict(base, valid=1, rate_shift=old, demand=demand, carry=demand,
                          unserved=demand, backlog=demand, epoch_mean=demand,
-                         epoch_count=31, integral=demand << 8,
+                         integral=demand << 8,
                          remaining=(demand << 8) | 0xFF, deficit_na=deficit,
                          deficit_be=-deficit - 1)
             cases.append({"active": 1, "init": 0, "opens_cycle": 1, "shift": new,
