@@ -1049,7 +1049,10 @@ E`` from stage 4, one the mean step ``(D - epoch_mean) x RECIP[n]`` with
 ``epoch_mean << 16`` as its offset from stage 5, and one ``Sidle x
 epoch_mean`` for the snap target from stage 8. The mean step's difference is
 signed, so the multiplier takes its low 16 bits and, when it is negative,
-the offset ``epoch_mean - RECIP[n]``, which stage 2 forms. ``RECIP[1] =
+the offset ``epoch_mean - RECIP[n]``, which stage 2 forms. The snap target
+``T(epoch_mean)`` also decides a probe's snap, when it lies above ``E + (E
+>> 2)``, so the epoch case's choice between snap and PI is made only in
+stage 15, from registered compares. ``RECIP[1] =
 2^16`` does not fit the multiplier, and a mean step with ``n = 1`` gives
 ``D`` itself, so the lane takes ``D`` there, also for a fully used reading
 that restarts the count after a low run.
@@ -1099,8 +1102,8 @@ stage 2.
        epoch_mean``, the gains of the case (weighted ones bounded at 4,096),
        and the digits of ``Sidle x E``
    * - 5
-     - a low reading taken from the plain case, and the digits of the mean
-       step
+     - a low reading taken from the plain case, ``E + (E >> 2)``, and the
+       digits of the mean step
    * - 6
      - (the multipliers)
    * - 7
@@ -1119,13 +1122,13 @@ stage 2.
        ``T(epoch_mean)``
    * - 12
      - ``P`` and the unbounded increment, by a split sum of the two bytes'
-       sums (``cq_pi_gain_multiply``), and the snap target clamped to ``[lo,
-       hi]``
+       sums (``cq_pi_gain_multiply``), the snap target clamped to ``[lo,
+       hi]``, and whether it lies above ``E + (E >> 2)``
    * - 13
      - ``u = P + E`` and the bounded increment
    * - 14
-     - ``u`` clamped, the integrate decision, the held demand and the
-       integral sum
+     - ``u`` clamped, the integrate decision, the held demand (from ``E``
+       while ``probe`` is set) and the integral sum
    * - 15
      - the integral clamped, the held, probe, snapped or PI results selected,
        and the new PI fields
@@ -1209,7 +1212,9 @@ on the state as read, so ``cq_dbru_demand`` replaces the lane's demand,
 integral and PI fields by the freeze case of the stored, rescaled figures.
 The demand and the integral are clamped to the lane's ``[lo, hi]`` when the
 update runs and kept when it does not, and the PI fields, the rescaled
-``epoch_mean`` among them, are kept. The reported demand still takes
+``epoch_mean`` among them, are kept. When the update runs on a probing
+T-CONT, the held demand is the rescaled integral's estimate ``E``, clamped,
+as in the lane's freeze case. The reported demand still takes
 precedence after that. The late-list addition
 to the forecast backlog, ``B + last_grant``, is made on the rescaled backlog
 at ``RESCALE_STAGE + 1``, so its adder does not follow the rescale in one

@@ -145,6 +145,8 @@ module cq_dbru_demand
   end
 
   // Hold the stored figures through a rate freeze, inside the bounds when the update runs
+  // A probing T-CONT holds at its estimate rather than at hi, as the freeze case of the update
+  // gives.
   assign update = i_active & i_opens_cycle;
   assign integral_lo = {i_lo, INTEGRAL_FRAC'(0)};
   assign integral_hi = {i_hi, INTEGRAL_FRAC'(0)};
@@ -153,9 +155,11 @@ module cq_dbru_demand
     held_demand   = i_stored_demand;
     held_integral = i_stored_integral;
     if (update) begin
-      if (i_stored_demand < i_lo) begin
+      held_demand = i_stored_pi.probe ? i_stored_integral[INTEGRAL_W-1:INTEGRAL_FRAC]
+          : i_stored_demand;
+      if (held_demand < i_lo) begin
         held_demand = i_lo;
-      end else if (i_stored_demand > i_hi) begin
+      end else if (held_demand > i_hi) begin
         held_demand = i_hi;
       end
       if (i_stored_integral < integral_lo) begin

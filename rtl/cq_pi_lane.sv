@@ -216,6 +216,8 @@ module cq_pi_lane
     logic signed [STEP_W-1:0]              mean_step;
     logic [GAIN_W-1:0]                     kp_gain;
     logic [GAIN_W-1:0]                     ki_gain;
+    // stage 5
+    logic [RATE_W-1:0]                     estimate_rise;
     // stage 7
     logic signed [ERROR_W-1:0]             error_base;
     // stage 8
@@ -225,6 +227,7 @@ module cq_pi_lane
     logic [TARGET_W-1:0]                   target;
     // stage 12
     logic [UNIT_W-1:0]                     snap_demand;
+    logic                                  rose;
     // stage 13
     logic signed [CONTROL_W-1:0]           control;
     logic signed [INCREMENT_W-1:0]         increment;
@@ -256,6 +259,8 @@ module cq_pi_lane
   logic [UNIT_W-1:0] mean_rate;
   logic signed [PROPORTIONAL_W-1:0] proportional;
   logic signed [INCREMENT_FULL_W-1:0] increment_full;
+  logic [UNIT_W-1:0] held_source;
+  logic epoch_snap;
   logic pi_runs;
   logic snap;
   logic signed [INTEGRAL_SUM_W-1:0] candidate;
@@ -428,12 +433,13 @@ module cq_pi_lane
       stage_nxt[4].ki_gain = stage_r[3].ki_single;
     end
 
-    // Take a low reading, 4 x D < 3 x E, from the plain case
+    // Take a low reading, 4 x D < 3 x E, from the plain case, form E + (E >> 2)
     stage_nxt[5] = stage_r[4];
     if (stage_r[4].update_case == CASE_PLAIN &&
         {stage_r[4].rate, 2'b00} < stage_r[4].estimate_triple) begin
       stage_nxt[5].update_case = CASE_LOW;
     end
+    stage_nxt[5].estimate_rise = RATE_W'(stage_r[4].estimate) + RATE_W'(stage_r[4].estimate >> 2);
 
     // Wait for Sidle x E and the mean step's product
     stage_nxt[6] = stage_r[5];
@@ -457,6 +463,7 @@ module cq_pi_lane
     stage_nxt[11].target = TARGET_W'(stage_r[10].mean) +
         TARGET_W'(snap_product[SETPOINT_FRAC+:SCALED_W]) + TARGET_W'(stage_r[10].allowance);
     stage_nxt[12] = stage_r[11];
+    stage_nxt[12].rose = stage_r[11].target > TARGET_W'(stage_r[11].estimate_rise);
     if (stage_r[11].target > TARGET_W'(stage_r[11].hi)) begin
       stage_nxt[12].snap_demand = stage_r[11].hi;
     end else if (stage_r[11].target < TARGET_W'(stage_r[11].lo)) begin
@@ -476,8 +483,9 @@ module cq_pi_lane
       stage_nxt[13].increment = increment_full[INCREMENT_W-1:0];
     end
 
-    // Clamp u, decide whether to integrate, clamp the held demand
+    // Clamp u, decide whether to integrate, clamp the held demand, E while probing
     stage_nxt[14] = stage_r[13];
+    held_source   = stage_r[13].pi.probe ? stage_r[13].estimate : stage_r[13].demand;
     if (stage_r[13].control > $signed(CONTROL_W'(stage_r[13].hi))) begin
       stage_nxt[14].demand_control = stage_r[13].hi;
       stage_nxt[14].integrate = stage_r[13].error < 0;
@@ -488,19 +496,21 @@ module cq_pi_lane
       stage_nxt[14].demand_control = stage_r[13].control[UNIT_W-1:0];
       stage_nxt[14].integrate = 1'b1;
     end
-    if (stage_r[13].demand > stage_r[13].hi) begin
+    if (held_source > stage_r[13].hi) begin
       stage_nxt[14].demand_held = stage_r[13].hi;
-    end else if (stage_r[13].demand < stage_r[13].lo) begin
+    end else if (held_source < stage_r[13].lo) begin
       stage_nxt[14].demand_held = stage_r[13].lo;
     end else begin
-      stage_nxt[14].demand_held = stage_r[13].demand;
+      stage_nxt[14].demand_held = held_source;
     end
     stage_nxt[14].integral_sum = $signed(INTEGRAL_SUM_W'(stage_r[13].integral)) +
         INTEGRAL_SUM_W'(stage_r[13].increment);
 
     // Clamp the integral, select the held, probe, snapped or PI results and the new PI fields
     stage_nxt[15] = stage_r[14];
-    snap = (stage_r[14].update_case == CASE_EPOCH && stage_r[14].probe_snap) ||
+    // A probe snaps when it outlasted K + 2 readings or its rate needs more than 5/4 of E
+    epoch_snap = stage_r[14].probe_snap | (stage_r[14].pi.probe & stage_r[14].rose);
+    snap = (stage_r[14].update_case == CASE_EPOCH && epoch_snap) ||
         (stage_r[14].update_case == CASE_LOW && stage_r[14].low_snap);
     pi_runs = !snap && (stage_r[14].update_case == CASE_EPOCH ||
         stage_r[14].update_case == CASE_LOW || stage_r[14].update_case == CASE_PLAIN);
@@ -536,7 +546,7 @@ module cq_pi_lane
         end
       end
       CASE_EPOCH: begin
-        if (stage_r[14].probe_snap) begin
+        if (epoch_snap) begin
           stage_nxt[15].pi.fresh = 1'b1;
         end else begin
           if (stage_r[14].pi.probe && stage_r[14].pi.caution != CAUTION_MAX) begin

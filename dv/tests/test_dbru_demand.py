@@ -75,14 +75,17 @@ def occupancy_units(item, variant):
 
 def pi_results(item, counts):
     """Demand, integral and PI fields after the PI update, a rate freeze holding the stored
-    figures: demand and integral inside [lo, hi] when the update runs, unchanged otherwise, and
-    every other PI field kept."""
+    figures: demand and integral inside [lo, hi] when the update runs, the demand of a probe
+    taken from the estimate integral >> 8, unchanged otherwise, and every other PI field kept."""
     if not item["i_freeze"]:
         return item["i_demand"], item["i_integral"], item["i_pi"]
     lo, hi = item["i_lo"], item["i_hi"]
     demand, integral = item["i_stored_demand"], item["i_stored_integral"]
     if item["i_active"] and item["i_opens_cycle"]:
         counts["freeze_update"] += 1
+        if unpack_pi(item["i_stored_pi"])["probe"]:
+            counts["freeze_probe"] += 1
+            demand = integral >> INTEGRAL_FRAC
         demand = min(max(demand, lo), hi)
         integral = min(max(integral, lo << INTEGRAL_FRAC), hi << INTEGRAL_FRAC)
     else:
@@ -211,7 +214,7 @@ async def test_random_items(dut, seed):
 
     counts = {key: 0 for key in ("inactive", "init", "new", "age_saturated", "clamp_lo",
                                  "clamp_hi", "reported", "stale", "estimated", "forecast",
-                                 "freeze_update", "freeze_kept", "assured_part",
+                                 "freeze_update", "freeze_kept", "freeze_probe", "assured_part",
                                  "assured_whole", "caution_kept")}
     stages = [None, None]
     checked = 0
@@ -265,7 +268,7 @@ async def test_report_lifetime(dut):
 
     counts = {key: 0 for key in ("inactive", "init", "new", "age_saturated", "clamp_lo",
                                  "clamp_hi", "reported", "stale", "estimated", "freeze_update",
-                                 "freeze_kept", "caution_kept")}
+                                 "freeze_kept", "freeze_probe", "caution_kept")}
     state = {"seq": 0, "age": 0, "remaining": 0, "demand": 100, "integral": 100 << 8}
     store_seq, store_occupancy = 5, 0
     limit, lo, hi = 3, 100, 9000
@@ -331,7 +334,7 @@ async def test_rates(dut):
 
     counts = dict.fromkeys(("inactive", "init", "new", "age_saturated", "clamp_lo", "clamp_hi",
                             "reported", "stale", "estimated", "freeze_update", "freeze_kept",
-                            "caution_kept"), 0)
+                            "freeze_probe", "caution_kept"), 0)
     base = {"i_valid": 1, "i_active": 1, "i_init": 0, "i_reporting": 1, "i_opens_cycle": 0,
             "i_stale_limit": 8, "i_dbru_seq": 0, "i_dbru_age": 0, "i_remaining": 0, "i_lo": 0,
             "i_hi": UNIT_MAX, "i_demand": 77, "i_integral": 77 << INTEGRAL_FRAC,
@@ -367,3 +370,4 @@ async def test_rates(dut):
     dut._log.info("%d cases in variant %d, %s", len(cases), variant, counts)
     assert counts["freeze_update"] and counts["freeze_kept"] and counts["new"]
     assert counts["caution_kept"], "no fresh report with caution to keep"
+    assert counts["freeze_probe"], "no rate freeze of a probing T-CONT at an update"

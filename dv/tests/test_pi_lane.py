@@ -319,6 +319,16 @@ def table_items():
                           **emptied(60000, 40, count=1), maximum=UNIT_MAX))
         items.append(item(epoch_mean=0, epoch_count=count, **emptied(1, 3000)))
 
+    # Probes that end within K + 2 readings on a rate whose grant lies just below, at and above
+    # 5/4 of the estimate, and a held probe granted its estimate
+    for caution, fresh, count in ((0, 0, 2), (1, 0, 4), (3, 1, 3), (2, 0, 6)):
+        for data in (2300, 2400, 2430, 2500, 3000):
+            items.append(item(probe=1, caution=caution, fresh=fresh, epoch_count=count,
+                              epoch_mean=data, demand=20000, **emptied(data, 600)))
+        for skip in (dict(freeze=True), dict(gsum=0, isum=0)):
+            items.append(item(probe=1, caution=caution, fresh=fresh, epoch_count=count,
+                              epoch_mean=2100, demand=20000, **skip))
+
     # A probe at caution 3 that raises no further, and a snap that keeps caution
     items += chain(item(caution=3, probe=1, epoch_count=2, epoch_mean=2000),
                    [emptied(2000, 600)])
@@ -499,6 +509,11 @@ def table_coverage(items):
                 counts["count_saturated"] += 1
         if name == "epoch" and action == "snap":
             counts["snap_caution", x.caution] += 1
+            weight = min(x.epoch_count + 1, COUNT_MAX)
+            long_probe = weight > pi_ref.threshold(x.caution, x.fresh) + 2
+            counts["snap_cause", "long" if long_probe else "rise"] += 1
+        if name in ("freeze", "hold") and x.probe:
+            counts["held_probe"] += 1
         if action == "snap":
             received, idle = pi_ref.averages(x.gsum, x.isum, x.count)
             mean, _ = pi_ref.mean_step(x.epoch_mean, x.epoch_count, received - idle)
@@ -549,7 +564,9 @@ async def test_table(dut):
     for name in ("epoch", "low"):
         for side in ("lo", "hi", "inside"):
             assert counts["snap_bound", name, side] > 0, f"no {name} snap at {side}"
-    for key in ("gain_capped", "count_saturated", "pad_inside", "pad_outside"):
+    for cause in ("long", "rise"):
+        assert counts["snap_cause", cause] > 0, f"no probe snap after a {cause} probe"
+    for key in ("gain_capped", "count_saturated", "pad_inside", "pad_outside", "held_probe"):
         assert counts[key] > 0, f"no {key.replace('_', ' ')} case"
 
 
