@@ -1,9 +1,12 @@
 """ONU queue that sends one XGEM frame per SDU."""
 
+import random
 from collections import deque
+from copy import deepcopy
 
 # SDU payload sizes in bytes, taken in this order and then over again
 SDU_MIX_BYTES = (1500, 64, 576, 1500, 128, 64, 1500, 576)
+FIXED_SDU_BYTES = 1500
 
 # Grant units: XGS-PON 4-byte words, GPON bytes
 UNIT_BYTES = (4, 1)
@@ -16,13 +19,18 @@ def sdu_mix(variant=0):
     return tuple(-(-size // unit) for size in SDU_MIX_BYTES)
 
 
+def sdu_fixed(variant=0):
+    """Payload of the fixed SDU in the variant's units."""
+    return -(-FIXED_SDU_BYTES // UNIT_BYTES[variant])
+
+
 class SduQueue:
     """SDUs waiting in one T-CONT's queue.
 
-    Each frame's arrivals are cut into SDUs of the mix sizes in turn, and the
-    frame's last SDU is cut short to what remains, so a steady source offers
-    the same units every frame. An SDU that would take the queue past its
-    limit is dropped.
+    `arrive` cuts each frame's arrivals into SDUs of the mix sizes in turn and
+    cuts the frame's last SDU short to what remains, so a steady source offers
+    the same units every frame. `add` queues whole SDUs as a source releases
+    them. An SDU that would take the queue past its limit is dropped.
     """
 
     def __init__(self, header, mix, limit=200000):
@@ -46,6 +54,13 @@ class SduQueue:
             size = min(mix[self.position], units)
             self.position = (self.position + 1) % len(mix)
             units -= size
+            if self.units + size <= self.limit:
+                self.sdus.append(size)
+                self.units += size
+
+    def add(self, sizes):
+        """Queue whole SDUs, dropping each one that would take the queue past its limit."""
+        for size in sizes:
             if self.units + size <= self.limit:
                 self.sdus.append(size)
                 self.units += size
@@ -82,3 +97,104 @@ def sent_rate(offered, variant=0, frames=256):
         lengths, _ = queue.send(offered + HEADER_UNITS[variant] * (len(queue.sdus) + 1))
         total += sum(lengths)
     return total / frames
+
+
+class SteadySdus:
+    """Whole SDUs at a constant rate, their sizes taken from `sizes` in turn.
+
+    Each frame adds `rate` payload units to an accumulator and releases every
+    whole SDU it holds, keeping the rest for the next frame.
+    """
+
+    def __init__(self, rate, sizes):
+        self.rate = rate
+        self.sizes = tuple(sizes)
+        self.position = 0
+        self.held = 0
+
+    def release(self):
+        self.held += self.rate
+        sizes = self.sizes
+        released = []
+        while self.held >= sizes[self.position]:
+            size = sizes[self.position]
+            self.held -= size
+            released.append(size)
+            self.position = (self.position + 1) % len(sizes)
+        return released
+
+
+class PoissonSdus:
+    """SDUs at random times, each of a size drawn from `sizes`.
+
+    The SDUs of a frame are a Poisson number whose mean carries `rate` payload
+    units on average.
+    """
+
+    def __init__(self, rate, sizes, seed):
+        self.rate = rate
+        self.sizes = tuple(sizes)
+        self.mean_size = sum(self.sizes) / len(self.sizes)
+        self.random = random.Random(seed)
+
+    def release(self):
+        released = []
+        if self.rate <= 0:
+            return released
+
+        # Step through exponential gaps between arrivals to the end of the frame
+        per_frame = self.rate / self.mean_size
+        draw = self.random
+        time = draw.expovariate(per_frame)
+        while time < 1.0:
+            released.append(draw.choice(self.sizes))
+            time += draw.expovariate(per_frame)
+        return released
+
+
+class OnOffSdus:
+    """A source of whole SDUs switched on and off, with geometric periods of the given means in
+    frames; `rate` is its rate while on."""
+
+    def __init__(self, source, mean_on, mean_off, seed, on=True):
+        self.source = source
+        self.rate = source.rate
+        self.mean_on = mean_on
+        self.mean_off = mean_off
+        self.random = random.Random(seed)
+        self.on = on
+
+    def release(self):
+        if self.on and self.random.random() < 1.0 / self.mean_on:
+            self.on = False
+        elif not self.on and self.random.random() < 1.0 / self.mean_off:
+            self.on = True
+        self.source.rate = self.rate if self.on else 0
+        return self.source.release()
+
+
+SOURCE_KINDS = ("fixed", "mix", "poisson")
+
+
+def whole_sdus(kind, rate, variant=0, seed=1):
+    """A source of whole SDUs of `rate` payload units per frame: fixed SDUs of 1,500 bytes or
+    the mix at a constant rate, or Poisson arrivals of SDUs drawn from the mix."""
+    if kind == "fixed":
+        return SteadySdus(rate, (sdu_fixed(variant),))
+    if kind == "mix":
+        return SteadySdus(rate, sdu_mix(variant))
+    if kind == "poisson":
+        return PoissonSdus(rate, sdu_mix(variant), seed)
+    raise ValueError(f"unknown source {kind!r}, want one of {', '.join(SOURCE_KINDS)}")
+
+
+def sent_units(sizes, header):
+    """Units that SDUs of `sizes` take on the line, one XGEM header each."""
+    return sum(sizes) + header * len(sizes)
+
+
+def phase_rate(source, frames, header):
+    """Mean units per frame, headers included, that a copy of `source` releases over the next
+    `frames` frames, which the source itself will release too."""
+    copy = deepcopy(source)
+    return sum(sent_units(copy.release(), header) for _ in range(frames)) / frames

@@ -51,7 +51,11 @@ class PoissonSource:
 
 
 class TcontTraffic:
-    """One T-CONT's source and its ONU queue of SDUs."""
+    """One T-CONT's source and its ONU queue of SDUs.
+
+    A source with `release` gives whole SDUs (the sources of `onu_queue`), and
+    one with `arrivals` gives units that the queue cuts into SDUs of the mix.
+    """
 
     def __init__(self, alloc_id, onu, source=None, queue_limit=200000, header=2, mix=sdu_mix(0)):
         self.alloc_id = alloc_id
@@ -72,7 +76,14 @@ class TcontTraffic:
         self.sdus.limit = limit
 
     def frame_tick(self, rng):
-        if self.source is not None:
+        if self.source is None:
+            return
+
+        # Queue the whole SDUs of a source that releases them, else cut the units into SDUs
+        release = getattr(self.source, "release", None)
+        if release is not None:
+            self.sdus.add(release())
+        else:
             self.sdus.arrive(self.source.arrivals(rng))
 
 
