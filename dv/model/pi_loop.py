@@ -101,6 +101,44 @@ class Plant:
         return grant * self.loop.frames, idle
 
 
+class SduPlant:
+    """ONU whose queue takes the whole SDUs that `source` releases, a depth of some DBA cycles at
+    the maximum, and drops the SDUs that pass it.
+
+    The offered load of a DBA cycle sets the source's rate. Each DBA cycle logs
+    the grant, the units that arrived with one header per SDU, the idle units
+    and whether the source was on.
+    """
+
+    def __init__(self, loop, source):
+        self.loop = loop
+        self.source = source
+        variant = onu_queue.HEADER_UNITS.index(loop.header)
+        depth = loop.buffer_cycles * loop.frames * loop.maximum
+        self.queue = onu_queue.SduQueue(loop.header, onu_queue.sdu_mix(variant), depth)
+        self.granted = []
+        self.arrived = []
+        self.idle = []
+        self.on = []
+
+    def cycle(self, grant, offered):
+        """Return (received, idle) units of one DBA cycle."""
+        self.source.rate = offered
+        grant = int(round(grant))
+        arrived = idle = 0
+        for _ in range(self.loop.frames):
+            sizes = self.source.release()
+            arrived += onu_queue.sent_units(sizes, self.loop.header)
+            self.queue.add(sizes)
+            _, rest = self.queue.send(grant)
+            idle += rest
+        self.granted.append(grant * self.loop.frames)
+        self.arrived.append(arrived)
+        self.idle.append(idle)
+        self.on.append(getattr(self.source, "on", True))
+        return grant * self.loop.frames, idle
+
+
 @dataclass
 class FloatState:
     integral: float
@@ -170,13 +208,14 @@ def float_update(loop, state, received, idle):
     state.settle = 0
 
 
-def run(loop, offered, exact):
+def run(loop, offered, exact, plant=None):
     """Iterate the loop over the offered load of each DBA cycle, return the grants.
 
     The observation of cycle t is read by the update at the start of cycle t + 1,
-    whose demand is the grant of cycle t + 2.
+    whose demand is the grant of cycle t + 2. The ONU is `plant`, or else a
+    Plant of the loop.
     """
-    plant = Plant(loop)
+    plant = Plant(loop) if plant is None else plant
     start = settled_grant(loop, offered[0])
     if exact:
         demand = int(start)
@@ -420,6 +459,216 @@ def level_sweep(base):
     return Result("level_sweep", worst[0], worst[0], 0.0, problems)
 
 
+VARIANT_NAMES = ("xgs", "gpon")
+SDU_MAXIMA = ((2000, 10000, 65535), (4000, 10000, 65535))
+SDU_FRAMES = (1, 2)
+SDU_SEEDS = (1, 2, 3, 4)
+SDU_BEFORE = 40
+SDU_AFTER = 40
+SDU_PINNED = 100
+SDU_CLIMB = 10
+SDU_STEPS = ("up", "down", "pinned")
+SDU_SHOWN = 4
+
+
+def sdu_scenarios(maximum):
+    """Offered loads of the three steps by name, and the cycle of the step.
+
+    The pinned case offers 150% of the maximum from an empty queue, and its
+    grant must sit on the maximum for the SDU_PINNED cycles before the step.
+    """
+    m = maximum
+    return {
+        "up": ([0.2 * m] * SDU_BEFORE + [0.8 * m] * SDU_AFTER, SDU_BEFORE),
+        "down": ([0.8 * m] * SDU_BEFORE + [0.2 * m] * SDU_AFTER, SDU_BEFORE),
+        "pinned": ([1.5 * m] * (SDU_PINNED + SDU_CLIMB) + [0.2 * m] * SDU_AFTER,
+                   SDU_PINNED + SDU_CLIMB),
+    }
+
+
+@dataclass
+class SduRun:
+    step: str
+    offered: float
+    exact_settle: int
+    float_settle: int
+    largest: float
+    problems: list
+
+
+def sdu_steps(item):
+    """The three steps of one loop fed by one source of whole SDUs, on both loops.
+
+    The offered rate is the mean of the units that arrive with their headers
+    per frame over the phase after the step. Settling counts the DBA cycles
+    from the step to the last grant outside the band around it.
+    """
+    loop, kind, seed = item
+    variant = onu_queue.HEADER_UNITS.index(loop.header)
+    runs = []
+    for step_name, (offered, step) in sdu_scenarios(loop.maximum).items():
+        grants = {}
+        for exact in (True, False):
+            plant = SduPlant(loop, onu_queue.whole_sdus(kind, offered[0], variant, seed))
+            grants[exact] = run(loop, offered, exact, plant)
+        rate = float(np.mean(plant.arrived[step:])) / loop.frames
+        settles = {exact: settling_cycles(grants[exact][step:], rate) for exact in grants}
+        largest = max(float(np.max(series)) for series in grants.values())
+        problems = []
+        for exact, kind_name in ((True, "bit-exact"), (False, "floating")):
+            if settles[exact] >= SDU_AFTER:
+                problems.append(f"{kind_name} not within {SETTLE_BAND:.0%} of {rate:.1f} "
+                                f"within the {SDU_AFTER} cycles run")
+            elif settles[exact] > SETTLE_TARGET:
+                problems.append(f"{kind_name} within {SETTLE_BAND:.0%} of {rate:.1f} after "
+                                f"{settles[exact]} cycles, target {SETTLE_TARGET}")
+            pinned = grants[exact][step - SDU_PINNED:step]
+            if step_name == "pinned" and np.any(pinned != loop.maximum):
+                problems.append(f"stimulus: {kind_name} grant not pinned at the maximum for the "
+                                f"{SDU_PINNED} cycles before the step")
+        if largest > loop.maximum:
+            problems.append(f"grant {largest:.1f} above the maximum {loop.maximum}")
+        runs.append(SduRun(step_name, rate, settles[True], settles[False], largest, problems))
+    return runs
+
+
+def sdu_sweep(base):
+    """The three steps with each source of whole SDUs, over the maxima of both variants, DBA
+    cycles of 1 and 2 frames, lo at 0 and 5% of the maximum, and several Poisson seeds.
+
+    Return a Result by source, step and variant.
+    """
+    items = []
+    for variant, maxima in enumerate(SDU_MAXIMA):
+        for maximum in maxima:
+            for frames in SDU_FRAMES:
+                for low in SWEEP_LOW:
+                    loop = Loop(**{**base.__dict__, "maximum": maximum, "lo": int(maximum * low),
+                                   "frames": frames, "header": onu_queue.HEADER_UNITS[variant]})
+                    for kind in onu_queue.SOURCE_KINDS:
+                        for seed in (SDU_SEEDS if kind == "poisson" else (0,)):
+                            items.append((loop, kind, seed))
+    found = parallel_map(sdu_steps, items)
+
+    # Print the settling of every run
+    print(f"\nwhole SDUs, ONU queue {base.buffer_cycles} DBA cycles at the maximum; DBA cycles "
+          f"to within {SETTLE_BAND:.0%} of the offered rate from the step, bit-exact/floating "
+          f"('-' not within the {SDU_AFTER} cycles run), and the largest grant")
+    print("variant maximum frames     lo source   " + "".join(f"{step:>20s}" for step in SDU_STEPS))
+
+    def shown(settle):
+        return "-" if settle >= SDU_AFTER else str(settle)
+
+    groups = {}
+    for (loop, kind, seed), runs in zip(items, found):
+        variant = VARIANT_NAMES[onu_queue.HEADER_UNITS.index(loop.header)]
+        source = f"{kind}{seed}" if kind == "poisson" else kind
+        print(f"{variant:>7s} {loop.maximum:7d} {loop.frames:6d} {loop.lo:6d} {source:9s}"
+              + "".join(f"{shown(sdu.exact_settle):>6s}/{shown(sdu.float_settle):<3s}"
+                        f"{sdu.largest:9.0f} " for sdu in runs))
+        label = f"m{loop.maximum}_f{loop.frames}_lo{loop.lo}" + (f"_s{seed}" if seed else "")
+        for sdu in runs:
+            groups.setdefault(f"sdu_{kind}_{sdu.step}_{variant}", []).append((loop, label, sdu))
+
+    # Sum up each source, step and variant
+    cases = {}
+    for name, members in groups.items():
+        runs = [sdu for _, _, sdu in members]
+        settles = [max(sdu.exact_settle, sdu.float_settle) for sdu in runs]
+        inside = sum(settle <= SETTLE_TARGET for settle in settles)
+        unsettled = sum(settle >= SDU_AFTER for settle in settles)
+        worst = {}
+        for loop, _, sdu in members:
+            worst[loop.maximum] = max(worst.get(loop.maximum, 0), sdu.exact_settle,
+                                      sdu.float_settle)
+        largest = max(sdu.largest / loop.maximum for loop, _, sdu in members)
+        print(f"  pi_loop.{name}: {inside} of {len(runs)} runs within {SETTLE_TARGET} DBA cycles "
+              f"on both loops, {unsettled} not within the {SDU_AFTER} cycles run; worst by maximum "
+              + ", ".join(f"{maximum} {shown(settle)}" for maximum, settle in worst.items())
+              + f"; largest grant {largest:.0%} of the maximum")
+        failing = sum(bool(sdu.problems) for sdu in runs)
+        problems = [f"{failing} of {len(runs)} runs fail"] if failing else []
+        problems += [f"{label}: {problem}" for _, label, sdu in members
+                     for problem in sdu.problems][:SDU_SHOWN]
+        cases[f"pi_loop.{name}"] = Result(name, max(sdu.exact_settle for sdu in runs),
+                                          max(sdu.float_settle for sdu in runs),
+                                          max(sdu.largest for sdu in runs), problems, max(settles))
+    return cases
+
+
+IDLE_LOADS = tuple(0.20 + 0.05 * number for number in range(8))
+IDLE_MAXIMA = (2000, 8000)
+IDLE_MEAN = 64
+IDLE_CONVERGE = 32
+IDLE_MEASURED = 512
+IDLE_TARGET = 0.10
+
+
+def idle_port(item):
+    """Idle and granted units of eight on-off T-CONTs of whole SDUs of the mix, each in its own
+    loop, over the measured cycles: (on periods that have lasted SETTLE_TARGET cycles, every
+    cycle), each as (idle, granted) for the bit-exact and the floating loop."""
+    base, variant, seed = item
+    maximum = IDLE_MAXIMA[variant]
+    loop = Loop(**{**base.__dict__, "maximum": maximum, "lo": int(maximum * 0.05), "frames": 1,
+                   "header": onu_queue.HEADER_UNITS[variant]})
+    totals = {}
+    for exact in (True, False):
+        converged = [0, 0]
+        every = [0, 0]
+        for number, load in enumerate(IDLE_LOADS):
+            rate = load * maximum
+            source = onu_queue.OnOffSdus(onu_queue.whole_sdus("mix", rate, variant), IDLE_MEAN,
+                                         IDLE_MEAN, seed * 100 + number, on=number % 2 == 0)
+            plant = SduPlant(loop, source)
+            run(loop, [rate] * (IDLE_CONVERGE + IDLE_MEASURED), exact, plant)
+            for cycle in range(IDLE_CONVERGE, IDLE_CONVERGE + IDLE_MEASURED):
+                every[0] += plant.idle[cycle]
+                every[1] += plant.granted[cycle]
+                if all(plant.on[cycle - back] for back in range(SETTLE_TARGET)):
+                    converged[0] += plant.idle[cycle]
+                    converged[1] += plant.granted[cycle]
+        totals[exact] = (converged, every)
+    return totals
+
+
+def sdu_idle(base):
+    """Idle share of eight on-off T-CONTs of whole SDUs at 20% to 55% of the maximum while on, on
+    several seeds; the target holds in on periods that have lasted SETTLE_TARGET cycles."""
+    items = [(base, variant, seed) for variant in range(len(IDLE_MAXIMA)) for seed in SDU_SEEDS]
+    found = parallel_map(idle_port, items)
+    print(f"\non-off T-CONTs of whole SDUs of the mix at {IDLE_LOADS[0]:.0%} to "
+          f"{IDLE_LOADS[-1]:.0%} of the maximum while on, on and off for {IDLE_MEAN} DBA cycles "
+          f"on average, {IDLE_MEASURED} cycles after {IDLE_CONVERGE}; idle over granted units in "
+          f"on periods that have lasted {SETTLE_TARGET} cycles, and over every cycle")
+    print("variant maximum seed   bit-exact on    every   floating on    every")
+    cases = {}
+    for variant, name in enumerate(VARIANT_NAMES):
+        shares = {True: [], False: []}
+        for (_, item_variant, seed), totals in zip(items, found):
+            if item_variant != variant:
+                continue
+            cells = []
+            for exact in (True, False):
+                converged, every = totals[exact]
+                pair = (converged[0] / converged[1], every[0] / every[1])
+                shares[exact].append(pair)
+                cells += [f"{pair[0]:12.2%}", f"{pair[1]:9.2%}"]
+            print(f"{name:>7s} {IDLE_MAXIMA[variant]:7d} {seed:4d}" + "".join(cells))
+        problems = []
+        for exact, kind_name in ((True, "bit-exact"), (False, "floating")):
+            on = [pair[0] for pair in shares[exact]]
+            every = [pair[1] for pair in shares[exact]]
+            print(f"  {kind_name}: on periods worst {max(on):.2%}, median {np.median(on):.2%}; "
+                  f"every cycle worst {max(every):.2%}, median {np.median(every):.2%}")
+            if max(on) > IDLE_TARGET:
+                problems.append(f"{kind_name} idle {max(on):.2%} of granted units in on periods "
+                                f"(worst of {len(on)} seeds, median {np.median(on):.2%}), target "
+                                f"{IDLE_TARGET:.0%}")
+        cases[f"pi_loop.sdu_idle_{name}"] = Result(f"sdu_idle_{name}", 0, 0, 0.0, problems)
+    return cases
+
+
 def read_known(path):
     """Case names of this check's rows in a known-failures file: row, case and reason, tab
     separated."""
@@ -450,6 +699,8 @@ def main():
                         help="idle allowance, one XGEM header: 2 XGS-PON, 5 GPON")
     parser.add_argument("--rows", type=int, default=24)
     parser.add_argument("--no-sweep", action="store_true", help="run the given loop only")
+    parser.add_argument("--sdu-only", action="store_true",
+                        help="run the cases of sources of whole SDUs only")
     parser.add_argument("--known", help="known-failures file, the rows named pi_loop")
     parser.add_argument("--search", action="store_true", help="search the gain grid")
     args = parser.parse_args()
@@ -472,9 +723,11 @@ def main():
           f"{SETTLE_BAND:.0%} after {settling_cycles(linear, linear[-1])} cycles")
 
     # The given loop in full, then the sweep
-    cases = {f"pi_loop.{result.case}": result for result in evaluate(loop, True, args.rows)}
-    cases["pi_loop.low_rate"] = low_rate(loop)
-    if not args.no_sweep:
+    cases = {}
+    if not args.sdu_only:
+        cases = {f"pi_loop.{result.case}": result for result in evaluate(loop, True, args.rows)}
+        cases["pi_loop.low_rate"] = low_rate(loop)
+    if not args.no_sweep and not args.sdu_only:
         found = sweep(loop)
         print_sweep(loop, found, "")
         for (maximum, frames, low), results in found.items():
@@ -494,9 +747,16 @@ def main():
         # Steps between levels
         cases["pi_loop.level_sweep"] = level_sweep(loop)
 
+    # Sources of whole SDUs
+    if not args.no_sweep:
+        whole = sdu_sweep(loop)
+        whole.update(sdu_idle(loop))
+    else:
+        whole = {}
+
     # Count every case, known failures apart
     known = read_known(args.known)
-    if not args.no_sweep:
+    if not args.no_sweep and not args.sdu_only:
         for case in scenarios(loop):
             swept = [result for name, result in cases.items() if name.startswith(f"pi_loop.{case}_m")]
             cases[f"pi_loop.sweep_{case}"] = Result(
@@ -507,6 +767,8 @@ def main():
                 offered_settle=max(result.offered_settle for result in swept))
             for name in [name for name in cases if name.startswith(f"pi_loop.{case}_m")]:
                 del cases[name]
+    present = [result for name, result in cases.items() if name != "pi_loop.level_sweep"]
+    cases.update(whole)
     passed = failed = known_failed = 0
     for name, result in cases.items():
         if not result.problems and name in known:
@@ -522,10 +784,12 @@ def main():
             print(f"FAIL   {name}: {'; '.join(result.problems)}")
     if not args.no_sweep:
         for name in sorted(known - set(cases)):
+            if args.sdu_only and not name.startswith("pi_loop.sdu_"):
+                continue
             failed += 1
             print(f"FAIL   {name} is listed as a known failure but did not run")
-    print(f"\nworst settling {worst_settling([result for name, result in cases.items() if name != 'pi_loop.level_sweep'])} cycles, target "
-          f"{SETTLE_TARGET}")
+    if present:
+        print(f"\nworst settling {worst_settling(present)} cycles, target {SETTLE_TARGET}")
     if known_failed:
         print(f"{known_failed} known failures, not counted below")
     print(f"{passed} passed, {failed} failed")
