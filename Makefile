@@ -75,7 +75,8 @@ help:
 	@echo "  test       every test registry row on its simulator; T=name runs one row, SIM=simulator"
 	@echo "             or SIM=verilator the rows of one"
 	@echo "  model-check  reference model self-tests and the closed-loop settling check"
-	@echo "  idle-seeds on-off idle words over seeds 1 to 8 (not in CI)"
+	@echo "  idle-seeds on-off idle words over seeds 1 to 8 (not in CI); idle-seeds-sdu the same with"
+	@echo "             sources of whole SDUs"
 	@echo "  elab       synthesis lint with chip rules and no latches on each build"
 	@echo "  mutants    mutation runs of the enabled units"
 	@echo "  ci         lint, test, coverage, model-check, elab, formal and mutants, with one total"
@@ -126,17 +127,23 @@ model-check:
 	$(call check,pi_loop,$(OUT)/model,$(PYTHON) dv/model/pi_loop.py --known $(KNOWN_FAILURES)) \
 	$(COUNT_RESULT)
 
-# On-off idle words over seeds 1 to 8, outside CI
+# On-off idle words over seeds 1 to 8, outside CI; IDLE_ROW names the row
 IDLE_SEEDS ?= 1 2 3 4 5 6 7 8
+IDLE_ROW ?= top_idle
 .PHONY: idle-seeds
 idle-seeds:
-	@row=$$($(REPORT) rows --registry $(REGISTRY) --only top_idle) || { echo "0 passed, 1 failed"; exit 1; }; \
+	@row=$$($(REPORT) rows --registry $(REGISTRY) --only $(IDLE_ROW)) || { echo "0 passed, 1 failed"; exit 1; }; \
 	mkdir -p $(OUT)/idle-seeds; \
-	echo "running top_idle on seeds $(IDLE_SEEDS), $(JOBS) at a time"; \
-	seeded="$${row/top_idle/top_idle_seed@}"; \
+	echo "running $(IDLE_ROW) on seeds $(IDLE_SEEDS), $(JOBS) at a time"; \
+	seeded="$${row/$(IDLE_ROW)/$(IDLE_ROW)_seed@}"; \
 	printf '%s\n' $(IDLE_SEEDS) | $(ROW_ENV) xargs -P $(JOBS) -I@ env IDLE_SEED=@ \
 	  $(SIM_RUN_ROW) "$$seeded" $(OUT)/idle-seeds || true; \
-	$(PYTHON) dv/tests/top/idle_seeds.py $(OUT)/idle-seeds $(IDLE_SEEDS)
+	$(PYTHON) dv/tests/top/idle_seeds.py --row $(IDLE_ROW) $(OUT)/idle-seeds $(IDLE_SEEDS)
+
+# The same with sources of whole SDUs
+.PHONY: idle-seeds-sdu
+idle-seeds-sdu:
+	@$(MAKE) --no-print-directory idle-seeds IDLE_ROW=top_idle_sdu
 
 # Synthesis lint of every build
 .PHONY: elab

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Idle-word figures of the on-off idle test over several seeds."""
 
+import argparse
 import re
 import statistics
 import sys
@@ -34,13 +35,18 @@ def seed_figures(folder):
 
 
 def main():
-    out = Path(sys.argv[1])
-    seeds = [int(seed) for seed in sys.argv[2:]]
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--row", default="top_idle", help="registry row run on each seed")
+    parser.add_argument("out", type=Path, help="folder of the seeded runs")
+    parser.add_argument("seeds", type=int, nargs="+")
+    args = parser.parse_args()
+    out = args.out
+    seeds = args.seeds
     print("seed  " + "".join(f"{name + ', ' + kind:>28s}" for name, kind in COLUMNS))
     passed = failed = 0
     table = {column: [] for column in COLUMNS}
     for seed in seeds:
-        shares, ok, problem = seed_figures(out / f"top_idle_seed{seed}")
+        shares, ok, problem = seed_figures(out / f"{args.row}_seed{seed}")
         cells = "".join(f"{shares[column]:28.2%}" if column in shares else f"{'-':>28s}"
                         for column in COLUMNS)
         print(f"{seed:4d}  {cells}  {'PASS' if ok else 'FAIL ' + problem}")

@@ -2,6 +2,7 @@
 
 import numpy as np
 
+import onu_queue
 import pi_loop
 from cqenv import CbrSource, OnOffSource, TcontSpec
 
@@ -193,6 +194,24 @@ def onoff_population():
         source.on = number % 2 == 0
         specs.append(TcontSpec(index, 0x200 + index, index % 16, assured=100, maximum=2000,
                                weight=1 + number % 3, source=source))
+    return specs
+
+
+def sdu_onoff_population(seed, variant=0):
+    """The T-CONTs of onoff_population with sources of whole SDUs.
+
+    The CBR T-CONTs take the mix at their constant rate. The on-off T-CONTs
+    take fixed SDUs, the mix and Poisson arrivals in turn while on, and each
+    source draws from a seed of its own.
+    """
+    specs = onoff_population()
+    for spec in specs[:CBR_TCONTS]:
+        spec.source = onu_queue.whole_sdus("mix", spec.source.rate, variant)
+    for number, spec in enumerate(specs[CBR_TCONTS:]):
+        kind = onu_queue.SOURCE_KINDS[number % len(onu_queue.SOURCE_KINDS)]
+        sdus = onu_queue.whole_sdus(kind, ONOFF_PEAK, variant, seed * 1000 + number)
+        spec.source = onu_queue.OnOffSdus(sdus, ONOFF_MEAN, ONOFF_MEAN, seed * 1000 + 500 + number,
+                                          on=spec.source.on)
     return specs
 
 

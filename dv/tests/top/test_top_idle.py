@@ -35,9 +35,12 @@ class OnOffIdle(CqBaseTest):
     SEED = int(os.environ.get("IDLE_SEED", "133"))
     WATCHDOG_CYCLES = 1000000
 
+    def population(self):
+        return onoff_population()
+
     async def body(self):
         params = self.params
-        specs = onoff_population()
+        specs = self.population()
         grants = GrantLog(0, params.ploamu)
         words = WordLog(0)
         sources = SourceLog(self.model, 0, specs)
