@@ -478,10 +478,7 @@ with data while the queue lasts and with idle XGEM frames after that. The
 deframer descriptors follow the granted lists, and every list is compared
 exactly with the reference model.
 
-The queue holds SDUs. Each frame's arrivals are cut into SDUs whose payloads
-take the sizes of this mix in turn, over and over, and the frame's last SDU
-is cut short to what remains, so a steady source offers the same units every
-frame:
+The queue holds SDUs, whose payloads take their sizes from this mix:
 
 .. list-table:: SDU mix
    :header-rows: 1
@@ -506,12 +503,42 @@ frame:
      - 576
 
 Sizes are rounded up to whole 4-byte words for XGS-PON and the 25G/50G
-variant and taken in bytes for GPON. The ONU sends one XGEM frame, with its own header (2 units for
+variant and taken in bytes for GPON. In most rows each frame's arrivals are
+cut into SDUs of the mix sizes in turn, over and over, and the frame's last
+SDU is cut short to what remains, so a steady source offers the same units
+every frame. The rows ending in ``_sdu`` and the whole-SDU cases of ``make
+model-check`` take SDUs that arrive whole instead, so the units that reach a
+queue vary from frame to frame by up to an SDU, and by more with Poisson
+arrivals. Their sources (``dv/model/onu_queue.py``) serve the loop model and
+the ONU models of the testbench alike:
+
+.. list-table:: Sources of whole SDUs
+   :header-rows: 1
+
+   * - Source
+     - SDUs released in a frame
+   * - Fixed
+     - The rate in payload units is added to an accumulator, and every whole
+       SDU of 1,500 payload bytes that the accumulator holds is released. The
+       rest stays for the next frame.
+   * - Mix
+     - The same, with sizes taken from the mix in turn.
+   * - Poisson
+     - A Poisson number of SDUs at random times, whose mean is the rate over
+       the mean size of the mix, each of a size drawn at random from the mix.
+       Each source draws from a seed of its own.
+   * - On-off
+     - One of the above while on, switched on and off with geometric periods
+       drawn from a seed of its own.
+
+The ONU sends one XGEM frame, with its own header (2 units for
 XGS-PON, 5 for GPON), for every SDU, and splits the SDU that does not fit
 at the end of the allocation. A rest too short for a header and one unit of
 data is sent as idle. The header count therefore follows the traffic and
 not the grant. The offered rate that a settling band is drawn around is the
-units the ONU sends per frame for its SDUs, headers included. Where an
+units the ONU sends per frame for its SDUs, headers included. For the
+sources of whole SDUs it is the mean over the phase after the step of the
+units that reach the queue in a frame with one header per SDU. Where an
 allocation holds more XGEM frames than the descriptor stream can carry in
 the short test frame, neighbouring frames share one descriptor, which
 leaves every unit count as it was. In the 25G/50G variant a mobile
@@ -543,6 +570,30 @@ the maximum) and DBA cycles of 1, 2, 4 and 8 frames. Each case must settle
 within 5% of its final grant and within 5% of the offered rate in 16 DBA
 cycles, and no grant may pass the maximum. The same sweep with a queue of 8
 DBA cycles is printed for information and not counted.
+
+The whole-SDU cases of ``make model-check`` run both loops on the same queue,
+4 DBA cycles deep at the maximum, which drops whole SDUs beyond that. Each
+source (Poisson on seeds 1 to 4) takes three steps: from 20% to 80% of the
+maximum, from 80% to 20%, and to 20% after 110 DBA cycles at 150%, whose
+grant must sit on the maximum for the last 100 of them. The first two steps
+follow 40 DBA cycles at the first load, and every step is measured over the
+40 DBA cycles after it. The maxima are 2,000, 10,000 and 65,535 words for
+XGS-PON and 4,000, 10,000 and 65,535 bytes for GPON, with DBA cycles of 1 and
+2 frames and ``lo`` at 0 and at 5% of the maximum. The settling of a step is
+counted from the step to the last DBA cycle whose grant lies outside the 5%
+band around the offered rate. It must be at most 16 DBA cycles, and no grant
+may pass the maximum. The runs are reported by source, step and variant
+(``pi_loop.sdu_mix_up_xgs``, for example). ``python3 dv/model/pi_loop.py
+--sdu-only`` runs these cases alone.
+
+The idle case of the loop model runs eight on-off T-CONTs, each in its own
+loop, whose sources release SDUs of the mix at 20%, 25% and so on up to 55%
+of the maximum while on, and are on and off for 64 DBA cycles on average. The
+maximum is 2,000 words for XGS-PON and 8,000 bytes for GPON, with ``lo`` at
+5% of it. Idle units are counted over granted units in the 512 DBA cycles
+after 32, on seeds 1 to 4, and must stay at or below 10% on every seed in the
+DBA cycles whose source has been on for 16 cycles. The share over every DBA
+cycle is printed beside it.
 
 The level sweep of ``make model-check`` steps the bit-exact loop between
 every two of the loads 1%, 2%, 5%, 10%, 20%, 35%, 50%, 65%, 80%, 95% and 100%
@@ -581,6 +632,17 @@ not those of the requirements.
        over the run must not pass the maximum. PiLowRate must hold every
        grant of its last 20 DBA cycles inside the band around its final
        grant and grant more than 0 after the step.
+   * - The same with SDUs that arrive whole
+     - ``top_loop_sdu``: the population of ``top_loop`` with a probe of
+       maximum 2,000 and assured 100 whose queue is 4 DBA cycles deep at the
+       maximum. Fixed SDUs step from 400 to 1,600 words per frame, the mix
+       from 1,600 to 400, and Poisson arrivals from 3,000 (110 DBA cycles,
+       100 on the maximum) to 400. Poisson arrivals also step from 2,000 to
+       8,000 for the probe of ``top_loop`` (maximum 10,000, assured 500).
+     - settling from the step to within 5% of the offered rate, over the 40
+       DBA cycles after it. The largest grant over the run must not pass the
+       maximum, and the grant must sit on the maximum for the 100 DBA cycles
+       before the step down.
    * - The same on the 25G/50G rates
      - ``top_loop_hs``: the probe and population of ``top_loop`` with figures
        in quanta, the probe's ONU at 12.4416 Gb/s without FEC (shift 2) or at
@@ -591,6 +653,16 @@ not those of the requirements.
        quantum at shift 0, 2 at shift 2). The floating-point loop runs on a
        copy of the ONU queue in words whose data and idle words are each
        converted to quanta with a ceiling, as burst accounting does.
+   * - The same on the 25G/50G rates with SDUs that arrive whole
+     - ``top_loop_hs_sdu``: the population of ``top_loop_hs`` with a probe of
+       maximum 2,000 quanta and assured 100, whose source releases words at
+       its rate in quanta times the words per quantum of its profile. The mix
+       steps from 400 to 1,600 quanta per frame on the 12.4416 Gb/s ONU, fixed
+       SDUs from 1,600 to 400 on the 49.7664 Gb/s ONU with FEC, Poisson
+       arrivals from 3,000 (110 DBA cycles, 100 on the maximum) to 400 on the
+       12.4416 Gb/s ONU, and Poisson arrivals from 400 to 1,600 on the
+       49.7664 Gb/s ONU with FEC.
+     - as for ``top_loop_sdu``, with the offered rate in quanta.
    * - An estimated T-CONT settles within 5% in 16 DBA cycles at the new
        rate after its ONU moves to another rate, and the grant never exceeds
        the maximum
@@ -619,6 +691,12 @@ not those of the requirements.
        figures were seen, so the figure over every cycle is given beside it.
        Every granted word counts, so the assured grant of an on-off T-CONT
        whose source is off enters the figure as idle words.
+   * - The same with SDUs that arrive whole
+     - ``top_idle_sdu``: the port of ``top_idle``. The CBR T-CONTs release
+       SDUs of the mix at their rate, and the on-off T-CONTs take fixed SDUs,
+       the mix and Poisson arrivals in turn while on. One seed runs in CI, and
+       ``make idle-seeds-sdu`` runs seeds 1 to 8.
+     - as for ``top_idle``.
    * - Best-effort shares within 2% of their weights over 256 DBA cycles
      - ``top_fairness``: 8 guaranteed T-CONTs (fixed intervals 1 to 4 and
        assured figures) and 8 backlogged best-effort T-CONTs with weights 1,
@@ -686,6 +764,16 @@ Measured with ``make test`` on these rows, and with ``make model-check``:
        models. The level sweep settles every one of its 880 steps, worst 31
        DBA cycles (maximum 2,000, ``lo`` 0, 95% to 1%), and 53 steps with
        ``lo`` 0 pass through a grant of 0
+   * - ``make model-check``, whole SDUs
+     - no run settles within 16 DBA cycles at a maximum of 2,000 words or
+       4,000 bytes, where the runs that settle within the 40 DBA cycles run
+       at all take 36 to 38, and no Poisson run settles within 16 at any
+       maximum. Over all maxima, 0 to 6 of the 12 runs of each step with
+       fixed SDUs or the mix settle within 16 DBA cycles. The grant reaches
+       the maximum and never passes it. The on-off idle case reads at worst
+       33.55% (median 31.71%) on XGS-PON and 33.95% (32.13%) on GPON in on
+       periods that have lasted 16 DBA cycles, and 40.45% and 40.94% over
+       every cycle. All 20 cases are known failures
    * - ``top_loop_hs`` (``make coverage``)
      - on the 12.4416 Gb/s ONU within 5% of the offered rate and of the
        final grant after 16 DBA cycles for the step up, 8 for the step down
@@ -700,6 +788,22 @@ Measured with ``make test`` on these rows, and with ``make model-check``:
        1,567 to 1,568 at 49.7664 Gb/s before the move. Its largest grant is
        the maximum, reached in the warm-up at 49.7664 Gb/s, and never passes
        it
+   * - ``top_loop_sdu``
+     - no step comes within 5% of the offered rate within the 40 DBA cycles
+       run, because the grant keeps returning to the maximum. The grant lies
+       outside the band in 28, 36, 40 and 40 of the 40 DBA cycles after the
+       step up with fixed SDUs (1,611.7 words offered with headers), the step
+       down with the mix (399.9), the pinned step with Poisson arrivals
+       (388.0) and the step up with Poisson arrivals at a maximum of 10,000
+       (7,817.8). It sits on the maximum for the 100 DBA cycles before the
+       step down and never passes it. All four cases are known failures
+   * - ``top_loop_hs_sdu``
+     - the step down with fixed SDUs on the 49.7664 Gb/s ONU with FEC comes
+       within 5% of the 402.9 quanta offered after 37 DBA cycles, because
+       the grant returns to the maximum every 8 to 10 DBA cycles. The other
+       three steps do not settle within the 40 DBA cycles run. The grant
+       reaches the maximum of 2,000 quanta and never passes it. All four
+       cases are known failures
    * - ``top_idle``
      - 9.39% idle words in converged cycles on seed 133; 13.84% over every
        cycle, where the transients after each switch of a source count too;
@@ -709,6 +813,15 @@ Measured with ``make test`` on these rows, and with ``make model-check``:
        converged cycles, 12.68% and 12.22% over every cycle; for the on-off
        T-CONTs alone 11.40% and 10.02% converged, 16.39% and 15.52% over
        every cycle
+   * - ``top_idle_sdu``
+     - 18.59% idle words in converged cycles on seed 184; 20.33% over every
+       cycle; 20.91% and 22.78% for the on-off T-CONTs alone. A known
+       failure
+   * - ``make idle-seeds-sdu``
+     - ``top_idle_sdu`` on seeds 1 to 8, worst and median: 19.82% and 19.43%
+       in converged cycles, 21.82% and 20.98% over every cycle; for the on-off
+       T-CONTs alone 23.40% and 22.34% converged, 25.30% and 23.90% over every
+       cycle. Every seed fails the target
    * - ``top_fairness``
      - every T-CONT and every weight group within 0.01% of its weight share;
        every guarantee met in every DBA cycle
