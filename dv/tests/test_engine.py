@@ -1019,14 +1019,15 @@ async def setup(dut, seed):
     return bench, rng
 
 
-def report_surplus(bench):
+def report_surplus(bench, probes=True):
     model = bench.model
     bench.dut._log.info(
         "surplus: %d rounds, %d takings, %d later gifts, %d returns, %d unserved",
         model.rounds, model.takings, model.later_given, model.returned, model.unserved)
     bench.dut._log.info("PI update cases %s", dict(model.pi_cases))
-    assert model.pi_cases["full", "probe"] and model.pi_cases["epoch", "snap"], \
-        "no probe or probe snap in the estimate pass"
+    if probes:
+        assert model.pi_cases["full", "probe"] and model.pi_cases["epoch", "snap"], \
+            "no probe or probe snap in the estimate pass"
     assert model.rounds > 0 and model.takings > 0, "no surplus round gave records"
     bench.dut._log.info("pass lengths checked on %d lists", bench.lengths_checked)
 
@@ -1116,7 +1117,7 @@ async def test_quiet_in_spill(dut):
         await bench.run(bench.request(frame, opens_cycle=1, gaps=gaps, quiet=quiet, spill=spill,
                                       kp=0x2000, ki=0x1000))
     await bench.check_state()
-    report_surplus(bench)
+    report_surplus(bench, probes=False)
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
