@@ -41,7 +41,12 @@ synthesized netlists. Release 1.3 adds grants aware of ONU doze and cyclic
 sleep: an ONU in low power gets only small probes at a rate you set, its
 share of the frame goes to the ONUs that are awake, its estimators hold, and
 it is granted in full again as soon as its probes show traffic (interface
-specification, ONU doze and cyclic sleep). The measured results below name
+specification, ONU doze and cyclic sleep). Its last revision replaces the
+estimator's climb boost and snaps, which never settled on ONUs whose SDUs
+arrive whole, by a PI update over epochs that end when the ONU's queue runs
+empty, with probes to the maximum whose threshold the T-CONT learns
+(interface specification, PI update), and mends four defects of quiet
+windows, an assertion and table commands. The measured results below name
 the make target that measured each, and the revision where it is not this
 one. Every target that is missed or measured only in part stands in the
 known issues with its best figure. None of the known issues is data
@@ -294,7 +299,13 @@ contiguity, start-time order and the 512-record limit, and every T-CONT is
 checked against its guarantee and maximum over the averaging window. The
 top-level tests in `dv/tests/top` cover the rows of the design review that
 they name, and the closed-loop rows answer every list with ONU models whose
-queues send one XGEM frame per SDU and fill the rest of a grant with idle XGEM (test plan, Closed-loop targets). The forecast rows drive the
+queues send one XGEM frame per SDU and fill the rest of a grant with idle
+XGEM (test plan, Closed-loop targets). The rows `top_loop`, `top_loop_hs`
+and `top_idle` feed those queues with a source that cuts each frame's last
+SDU short, so a steady source offers the same units every frame; the rows
+`top_loop_sdu`, `top_loop_hs_sdu` and `top_idle_sdu` and the `sdu` cases of
+`make model-check` use sources whose SDUs arrive whole, at a constant byte
+rate with 1,500-byte SDUs or the mix, or as Poisson arrivals. The forecast rows drive the
 forecast stream with a valid-ready agent and a mobile-scheduler model whose
 links send one record per slot ahead of time and put exactly the forecast
 bytes into their ONU queues in each frame of the slot. The low-power rows
