@@ -115,6 +115,11 @@ class PiStepDown(StepBase):
     WATCHDOG_CYCLES = 300000
     LEVELS = ((8000, 4), (2000, 30))
 
+    # Warm up for 60 DBA cycles, because the first probe's epoch also carries the arrivals queued
+    # before the first grant and snaps about 5% above the settled grant, which the plain PI takes
+    # some 35 DBA cycles to bring within half the band of the floating-point loop
+    WARM = 60
+
 
 @pyuvm.test()
 class PiStepDownFromMaximum(StepBase):

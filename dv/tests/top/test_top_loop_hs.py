@@ -281,7 +281,11 @@ class HsRateMoveSettle(HsStepBase):
     WATCHDOG_CYCLES = 300000
     RATE = "50G FEC to 12G FEC"
     OFFERED_WORDS = 6000
-    WARM = 36
+
+    # Warm up for 64 DBA cycles, because the first probe's epoch also carries the arrivals queued
+    # before the first grant and snaps about 25% above the settled grant, which the plain PI
+    # takes some 45 DBA cycles to bring within 5% of the offered rate
+    WARM = 64
     BEFORE = 6
     AFTER = 30
     MOVED_PROFILE = 3
