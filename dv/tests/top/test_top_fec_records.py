@@ -5,13 +5,16 @@ import pyuvm
 from cqenv import CbrSource, CqBaseTest, TcontSpec
 from cqenv.env import longest_computation
 from cqenv.profiles import VARIANT_50G
+from cqenv.reports import REPORT_SPACING
 from cqmodel import regs
 
 from top.profilecommon import (BurstWatch, event_line, profile_port, require_events,
                                require_profile_input, scale_sources, shift_events, vary_between)
 from top.topcommon import FAST_GAINS, check_states
 
-POLL = 64 | 8 << 16
+# Reports stay fresh for two DBA cycles
+STALENESS = 2
+POLL = 64 | 8 << 16 | STALENESS << 24
 RESERVE = 32
 GAPS = (8, 40, 24, 16)
 
@@ -29,6 +32,12 @@ HEAVY_WEIGHT = 255
 # Clock cycles that the register writes between two computations take at most
 VARY_CYCLES = 400
 
+# Reports a port sends between two computations, the list after which they start, and the clock
+# cycles they leave before the next sync
+REPORT_BATCH = 128
+REPORT_FROM = 2
+REPORT_ROOM = 100
+
 
 def records_population(rng, params, first_alloc_id=0x400):
     """Every T-CONT of the port backlogged, in runs of 1 to 8 adjacent T-CONTs per ONU, with
@@ -37,7 +46,8 @@ def records_population(rng, params, first_alloc_id=0x400):
     round and the T-CONTs of an ONU behind the one that found none may still fill their held
     records. A few runs start with two heavy T-CONTs of weight 255 and large non-assured
     figures: while the records run out before their turn they are refused and keep their
-    credit, and when their turn comes they ask for more than the capacity left."""
+    credit, and when their turn comes they ask for more than the capacity left. Every T-CONT is
+    status-reporting."""
     runs = []
     while sum(runs) < params.tconts:
         runs.append(min(rng.randint(1, 8), params.tconts - sum(runs)))
@@ -61,7 +71,8 @@ def records_population(rng, params, first_alloc_id=0x400):
                 maximum = rng.choice((rng.randint(50, 400), rng.randint(400, 3000)))
             specs.append(TcontSpec(index, first_alloc_id + index, number % params.onus,
                                    assured=assured, maximum=maximum, nonassured=nonassured,
-                                   weight=weight, source=CbrSource(2 * maximum + 100)))
+                                   weight=weight, reporting=1,
+                                   source=CbrSource(2 * maximum + 100)))
     return specs
 
 
@@ -71,10 +82,11 @@ class RecordsAndCapacityOut(CqBaseTest):
     backlogged, several T-CONTs of one ONU adjacent in T-CONT order and a third of them holding
     guaranteed records. The free records run out inside a first surplus round in most lists,
     and in the others heavy T-CONTs that waited for a record run the capacity out, so some ONU's
-    shortfall reaches past the codeword after its open one. Between every two computations
-    PLOAM requests change and a quiet window of random place and length is armed. Every list is
-    compared with the model and its invariants checked; the model's counts of these cases are
-    printed and must be reached."""
+    shortfall reaches past the codeword after its open one. Every T-CONT reports its backlog
+    once in the first lists, so its demand starts from its maximum. Between every two
+    computations PLOAM requests change and a quiet window of random place and length is armed.
+    Every list is compared with the model and its invariants checked; the model's counts of
+    these cases are printed and must be reached."""
 
     SEED = 451
     LISTS = 60
@@ -119,11 +131,17 @@ class RecordsAndCapacityOut(CqBaseTest):
                              f"records, provisioned by cycle {self.ticker.cycle}")
         watch = BurstWatch(self, setups)
         self.start_syncs({port: self.period(params) for port in setups}, {})
+        unreported = {port: list(specs) for port, specs in populations.items()}
         for done in range(1, self.LISTS + 1):
             await self.frames_all(list(setups), 1)
             await vary_between(self, setups, VARY_CYCLES)
+            if done >= REPORT_FROM:
+                self.report_backlogs(unreported)
             if done % self.REPORT_EVERY == 0:
                 self.logger.info(f"{done} of {self.LISTS} lists: {event_line(self)}")
+                self.logger.info("T-CONTs whose demand is their maximum: " + ", ".join(
+                    f"port {port} {self.at_maximum(port, specs)} of {len(specs)}"
+                    for port, specs in populations.items()))
         watch.reached("a record placed after a whole codeword", watch.parity_records > 0)
         wanted = {"stale_records": self.LISTS // 2, "stale_followers": self.LISTS // 4,
                   "fec_shortfall_far": self.LISTS // 4}
@@ -132,3 +150,35 @@ class RecordsAndCapacityOut(CqBaseTest):
         for port, specs in populations.items():
             await check_states(self, port, range(0, len(specs), 37))
             await self.check_counters(port)
+
+    def at_maximum(self, port, specs):
+        states = self.model.ports[port].state
+        return sum(1 for spec in specs if states[spec.index] is not None
+                   and states[spec.index].demand >= spec.entry.maximum)
+
+    def report_backlogs(self, unreported):
+        """Report the queues of the next REPORT_BATCH T-CONTs of each port that have not reported,
+        in 4-byte words, all before the port's next sync.
+
+        A report above the maximum sets the demand and the integral to the maximum, and the PI
+        update keeps them there once the report goes stale, because the queue never runs empty.
+        Without it a probing T-CONT that gets no grant in a frame falls back to its estimate,
+        which has stayed at lo since its state was initialized.
+        """
+        for port, specs in unreported.items():
+            batch = specs[:REPORT_BATCH]
+            del specs[:REPORT_BATCH]
+            if not batch:
+                continue
+            queues = self.env.deframer.population(port).tconts
+            first = self.ticker.cycle + 10
+            reports = [(spec.alloc_id, min(queues[spec.alloc_id].queue, (1 << 24) - 1), 0)
+                       for spec in batch]
+            self.env.reports.send_many(port, reports, first)
+            last = first + REPORT_SPACING * (len(reports) - 1)
+            sync = self.env.sync.upcoming(port)
+            self.scoreboard.check(last + REPORT_ROOM <= sync,
+                                  f"stimulus: port {port} reports run to cycle {last}, within "
+                                  f"{REPORT_ROOM} cycles of the sync at {sync}")
+            self.logger.info(f"port {port}: {len(reports)} DBRu reports from cycle {first}, "
+                             f"{len(specs)} T-CONTs still to report")
