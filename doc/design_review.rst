@@ -818,14 +818,18 @@ closed-loop model of the plan at the recommended settings.
      - not yet covered
    * - E6
      - A T-CONT probing at its maximum when a forecast, low-power or rescale
-       hold begins kept its demand at the maximum for the whole hold, mostly
+       hold begins keeps its demand at the maximum for the whole hold, mostly
        as idle words.
      - medium
-     - A freeze or hold of a probing T-CONT grants its estimate and keeps
-       the epoch open.
-     - the model's cases "freeze during a probe grants the estimate" and
-       "hold during a probe grants the estimate"; the model's
-       ``test_estimator_holds_through_low_power``
+     - None. Granting the estimate instead was tried and sent backlogged
+       T-CONTs whose queue never ran empty back to their last settled grant,
+       often ``lo``, and a frame without a grant (records run out) then held
+       them there, so their grants alternated between the maximum and 0. A
+       probe keeps the maximum through a freeze or a hold, as the
+       specification says.
+     - the model's cases "freeze during a probe keeps the maximum" and "hold
+       during a probe keeps the maximum"; ``top_fec_records``,
+       ``top_surplus``
    * - E7
      - A non-reporting T-CONT with ``lo = 0`` on a port that does not poll
        starts with demand 0 and is never granted.

@@ -611,8 +611,8 @@ The update takes the first case of the table that applies.
 Fields that a case does not name keep their value. The figures of the table
 are:
 
-* held: ``demand = clamp(demand, lo, hi)``, or ``clamp(E, lo, hi)`` while
-  ``probe = 1``, and ``integral = clamp(integral, lo << 8, hi << 8)``
+* held: ``demand = clamp(demand, lo, hi)``, ``integral = clamp(integral, lo
+  << 8, hi << 8)``
 * snapped to ``x``: ``demand = clamp(T(x), lo, hi)`` and ``integral = demand
   << 8``
 * PI with the rate ``r`` and the weight ``n``:
@@ -653,8 +653,10 @@ used readings. ``caution`` falls only when the state is initialized, so a
 T-CONT that has learned it follows a rise only after ``K`` fully used
 readings. The epoch after a snap probes with the threshold of two caution
 steps less, because a queue that overflowed while the rate rose makes the
-snapped rate too low. A freeze or a hold during a probe grants the estimate
-rather than the maximum, so a probe never outlasts the readings that end it.
+snapped rate too low. A freeze or a hold during a probe keeps the maximum,
+because the estimate has not followed the rate while the queue stayed full:
+granting it would send a backlogged T-CONT back to its last settled grant,
+and a frame without a grant would then hold it there.
 
 Two low readings in a row, each with its data rate below three quarters of
 the grant estimate, snap to their mean, so a fall in the offered rate is

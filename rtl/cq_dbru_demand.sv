@@ -155,8 +155,6 @@ module cq_dbru_demand
     held_demand   = i_stored_demand;
     held_integral = i_stored_integral;
     if (update) begin
-      held_demand = i_stored_pi.probe ? i_stored_integral[INTEGRAL_W-1:INTEGRAL_FRAC]
-          : i_stored_demand;
       if (held_demand < i_lo) begin
         held_demand = i_lo;
       end else if (held_demand > i_hi) begin

@@ -485,7 +485,7 @@ module cq_pi_lane
 
     // Clamp u, decide whether to integrate, clamp the held demand, E while probing
     stage_nxt[14] = stage_r[13];
-    held_source   = stage_r[13].pi.probe ? stage_r[13].estimate : stage_r[13].demand;
+    held_source   = stage_r[13].demand;
     if (stage_r[13].control > $signed(CONTROL_W'(stage_r[13].hi))) begin
       stage_nxt[14].demand_control = stage_r[13].hi;
       stage_nxt[14].integrate = stage_r[13].error < 0;

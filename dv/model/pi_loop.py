@@ -188,10 +188,10 @@ def float_update(loop, state, received, idle):
     rate = received - idle
     limit = pi_ref.threshold(state.caution, state.fresh)
 
-    # Hold on no units, a probe on its estimate
+    # Hold on no units
     if whole_received == 0:
         state.integral = min(max(state.integral, lo), hi)
-        state.demand = min(max(state.integral if state.probe else state.demand, lo), hi)
+        state.demand = min(max(state.demand, lo), hi)
         return
 
     # Count a fully used reading and probe from the threshold on

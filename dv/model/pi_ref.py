@@ -116,11 +116,9 @@ def idle_error(integral, rate, idle_setpoint, header):
 
 
 def held(state, lo, hi):
-    """Demand and integral put inside [lo, hi], the demand of a probe back to the estimate, every
-    other field kept."""
-    demand = estimate(state.integral) if state.probe else state.demand
+    """Demand and integral put inside [lo, hi], every other field kept."""
     return replace(state, integral=clamp(state.integral, lo << INTEGRAL_FRAC, hi << INTEGRAL_FRAC),
-                   demand=clamp(demand, lo, hi))
+                   demand=clamp(state.demand, lo, hi))
 
 
 def snapped(state, rate, lo, hi, idle_setpoint, header):

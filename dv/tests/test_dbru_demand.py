@@ -75,8 +75,8 @@ def occupancy_units(item, variant):
 
 def pi_results(item, counts):
     """Demand, integral and PI fields after the PI update, a rate freeze holding the stored
-    figures: demand and integral inside [lo, hi] when the update runs, the demand of a probe
-    taken from the estimate integral >> 8, unchanged otherwise, and every other PI field kept."""
+    figures: demand and integral inside [lo, hi] when the update runs, a probe's demand
+    included, unchanged otherwise, and every other PI field kept."""
     if not item["i_freeze"]:
         return item["i_demand"], item["i_integral"], item["i_pi"]
     lo, hi = item["i_lo"], item["i_hi"]
@@ -85,7 +85,6 @@ def pi_results(item, counts):
         counts["freeze_update"] += 1
         if unpack_pi(item["i_stored_pi"])["probe"]:
             counts["freeze_probe"] += 1
-            demand = integral >> INTEGRAL_FRAC
         demand = min(max(demand, lo), hi)
         integral = min(max(integral, lo << INTEGRAL_FRAC), hi << INTEGRAL_FRAC)
     else:

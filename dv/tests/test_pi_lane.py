@@ -320,7 +320,7 @@ def table_items():
         items.append(item(epoch_mean=0, epoch_count=count, **emptied(1, 3000)))
 
     # Probes that end within K + 2 readings on a rate whose grant lies just below, at and above
-    # 5/4 of the estimate, and a held probe granted its estimate
+    # 5/4 of the estimate, and a held probe that keeps its maximum
     for caution, fresh, count in ((0, 0, 2), (1, 0, 4), (3, 1, 3), (2, 0, 6)):
         for data in (2300, 2400, 2430, 2500, 3000):
             items.append(item(probe=1, caution=caution, fresh=fresh, epoch_count=count,

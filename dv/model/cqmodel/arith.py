@@ -51,7 +51,7 @@ def pi_update(state, low, high, data, idle, invalid, frames, idle_setpoint, kp, 
     threshold = 2 << (max(state.caution - 2, 0) if state.fresh else state.caution)
 
     def hold():
-        state.demand = clamp(estimate if state.probe else state.demand, low, high)
+        state.demand = clamp(state.demand, low, high)
         state.integral = clamp(state.integral, low << 8, high << 8)
 
     def snap(value):
@@ -74,8 +74,7 @@ def pi_update(state, low, high, data, idle, invalid, frames, idle_setpoint, kp, 
         state.epoch_count = 0
         state.epoch_mean = 0
 
-    # Keep the epoch, the low run and the probe on a freeze or a hold, granting a probe its
-    # estimate
+    # Keep the epoch, the low run and the probe on a freeze or a hold
     if invalid:
         hold()
         return "freeze"

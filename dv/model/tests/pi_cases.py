@@ -47,11 +47,11 @@ case("freeze below lo", dict(integral=50 << 8, demand=50, **OPEN), 100, 1000, (4
      dict(integral=100 << 8, demand=100), ("freeze", "held"), freeze=1)
 case("freeze above hi", dict(integral=2000 << 8, demand=2000, **OPEN), 100, 1000, (400, 200, 1),
      dict(integral=1000 << 8, demand=1000), ("freeze", "held"), freeze=1)
-# A probing T-CONT frozen or held is granted its estimate E = 800, not its demand of hi
-case("freeze during a probe grants the estimate", dict(integral=800 << 8, demand=1000, **OPEN),
-     100, 1000, (400, 0, 1), dict(demand=800), ("freeze", "held"), freeze=1)
-case("hold during a probe grants the estimate", dict(integral=800 << 8, demand=1000, **OPEN),
-     100, 1000, (0, 0, 1), dict(demand=800), ("hold", "held"))
+# A probing T-CONT frozen or held keeps its demand of hi, not its estimate E = 800
+case("freeze during a probe keeps the maximum", dict(integral=800 << 8, demand=1000, **OPEN),
+     100, 1000, (400, 0, 1), dict(demand=1000), ("freeze", "held"), freeze=1)
+case("hold during a probe keeps the maximum", dict(integral=800 << 8, demand=1000, **OPEN),
+     100, 1000, (0, 0, 1), dict(demand=1000), ("hold", "held"))
 LOW_RUN = dict(epoch_mean=900, epoch_count=2, low=1, probe=0, caution=3, fresh=0)
 case("hold, no units", dict(integral=2000 << 8, demand=2000, **LOW_RUN), 100, 1000, (0, 0, 1),
      dict(integral=1000 << 8, demand=1000), ("hold", "held"))

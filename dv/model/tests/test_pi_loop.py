@@ -18,11 +18,11 @@ def both_held(probe):
     return exact, case, floating
 
 
-def test_hold_during_a_probe_grants_the_estimate():
+def test_hold_during_a_probe_keeps_the_maximum():
     exact, case, floating = both_held(probe=1)
     assert case == ("hold", "held", "")
-    assert exact.demand == 700
-    assert floating.demand == 700.0
+    assert exact.demand == LOOP.maximum
+    assert floating.demand == float(LOOP.maximum)
     assert (floating.epoch_count, floating.probe, floating.caution) == (5, 1, 1)
 
 

@@ -337,24 +337,23 @@ def test_estimator_holds_through_low_power():
     # Three fully used readings, the second of which started a probe at hi
     held = model.state_of(0, 0)
     assert (held.demand, held.probe, held.epoch_count, held.lp_cycle) == (3000, 1, 3, 1)
-    # The low-power hold grants the probing T-CONT its estimate, 200 units, and keeps its epoch
+    # The low-power hold keeps the probing T-CONT at its maximum and keeps its epoch
     for _ in range(6):
         bench.sync(0)
         answer(bench, 0x70, 0, 100)
         state = model.state_of(0, 0)
         assert (state.demand, state.integral, state.epoch_mean, state.epoch_count, state.probe) \
-            == (200, held.integral, held.epoch_mean, held.epoch_count, held.probe)
-        assert held.integral >> 8 == 200
+            == (3000, held.integral, held.epoch_mean, held.epoch_count, held.probe)
     assert model.expected_list(0, model.ports[0].frame_counter).records == []
 
     # Awake again: the first opening still holds (lp_cycle), the next one too (lp_edge)
     mode(bench, 0, AWAKE)
     bench.sync(0)
     state = model.state_of(0, 0)
-    assert (state.demand, state.lp_last, state.lp_cycle, state.lp_edge) == (200, 0, 0, 1)
+    assert (state.demand, state.lp_last, state.lp_cycle, state.lp_edge) == (3000, 0, 0, 1)
     answer(bench, 0x70, 0, 100)
     bench.sync(0)
-    assert model.state_of(0, 0).demand == 200
+    assert model.state_of(0, 0).demand == 3000
     answer(bench, 0x70, 0, 500)
     bench.sync(0)
     state = model.state_of(0, 0)
