@@ -56,7 +56,12 @@ class BestEffortFullPopulation(CqBaseTest):
                              f"{setup['maximum']}, weights {setup['weights']}, by cycle {self.ticker.cycle}")
         grants = {port: grants_by_frame(self, port) for port in ports}
         self.start_syncs({port: PERIOD for port in ports}, {})
-        await measure_utilization(self, ports, self.LISTS, self.WARMUP)
+        # Run the share and starvation checks even when a start-up list misses the target
+        try:
+            await measure_utilization(self, ports, self.LISTS, self.WARMUP)
+            utilization_failure = None
+        except AssertionError as failure:
+            utilization_failure = failure
 
         # Units per T-CONT and the longest run of lists without a grant, over the window
         for port in ports:
@@ -88,3 +93,5 @@ class BestEffortFullPopulation(CqBaseTest):
         for port in ports:
             await check_states(self, port, range(0, params.tconts, 131))
             await self.check_counters(port)
+        if utilization_failure is not None:
+            raise utilization_failure
