@@ -405,8 +405,17 @@ microarchitecture, Scheduling engine).
 | Issue | Reason |
 | --- | --- |
 | Idle target met only once each source has held its state for 16 DBA cycles, and not for the on-off T-CONTs alone | Over seeds 1 to 8 (`make idle-seeds`, with the ONU sending one XGEM frame per SDU) the port's idle share is at most 8.61% (median 7.80%) in the DBA cycles in which a T-CONT's source has held its state for 16 cycles, but 12.68% (median 12.22%) over every cycle, the transients after each switch included. The converged reading was chosen after the first figures were seen. The on-off T-CONTs alone reach 11.40% (median 10.02%) on the converged reading and 16.39% (median 15.52%) over every cycle; on seed 133 (`make test T=top_idle`) the port reads 9.39% and 13.84% and the on-off T-CONTs alone 13.03% and 18.34%. Most of the rest is the assured grant of on-off T-CONTs whose source is off (review row 14). |
-| Settled grant more than 5% above small offered rates | The idle allowance of one XGEM header and one unit (3 units for XGS-PON, 6 for GPON) puts the settled grant at (W + A) / (1 - Sidle), with W the units the ONU sends for its SDUs, headers included. That lies within 5% of W only from about 175 units per frame for XGS-PON and 349 for GPON. With a maximum of 300 the steps down to 20% (60 units of SDUs, 63.2 sent) settle on a grant of 68.3, 8.1% above the units sent, and the step up to 80% with DBA cycles of 2 to 8 frames comes within 5% of the 245.3 units sent only after 17 DBA cycles, because its final grant of 256.3 is 4.5% above them (`make model-check`, listed known failures `pi_loop.sweep_down`, `pi_loop.sweep_pinned` and `pi_loop.sweep_up`; the step up was inside the target before the ONU model sent headers and before the allowance gained its unit). The allowance keeps a backlogged T-CONT whose grant ends in header padding from reading as over-served (design review P5), and its extra unit keeps such padding from holding a grant below the offered rate (design review P6). |
-| Steps other than those of the requirements can take longer than 16 DBA cycles | The level sweep of the bit-exact loop model steps between every two of 11 loads from 1% to 100% of the maximum (`make model-check`). Every step settles, but steps up from 1% to 80% take up to 25 DBA cycles, because the backlog built while the grant climbs drains at only the maximum less the offered rate, and steps down from 95% to 1% up to 31. With `lo` 0, 53 of the 440 steps pass through a grant of 0 on the way down, which leaves the T-CONT to its port's poll grants. |
+| Settled grant more than 5% above small offered rates | The idle allowance of one XGEM header and one unit (3 units for XGS-PON, 6 for GPON) puts the settled grant at (W + A) / (1 - Sidle), with W the units the ONU sends for its SDUs, headers included. That lies within 5% of W only from about 175 units per frame for XGS-PON and 349 for GPON. With a maximum of 300 the steps down to 20% (60 units of SDUs, 63.2 sent) settle on a grant of 68.3, 8.1% above the units sent, and the step up to 80% with DBA cycles of 1 to 8 frames comes within 5% of the 245.3 units sent only after 17 to 19 DBA cycles, because its final grant of 256.3 is 4.5% above them (`make model-check`, listed known failures `pi_loop.sweep_down`, `pi_loop.sweep_pinned` and `pi_loop.sweep_up`; the step up was inside the target before the ONU model sent headers and before the allowance gained its unit). The allowance keeps a backlogged T-CONT whose grant ends in header padding from reading as over-served (design review P5), and its extra unit keeps such padding from holding a grant below the offered rate (design review P6). |
+| Steps other than those of the requirements can take longer than 16 DBA cycles | The level sweep of the bit-exact loop model steps between every two of 11 loads from 1% to 100% of the maximum (`make model-check`). Every step settles, but the worst takes 29 DBA cycles (maximum 2,000, `lo` 0, 65% to 50%), because a fall of less than a quarter of the estimate follows the plain update (see below). No step passes through a grant of 0. |
+| Steps of traffic in whole SDUs miss 16 DBA cycles at the small maxima | With ONU sources that release whole 1,500-byte SDUs or the mix at a constant byte rate, the steps of the requirements settle within 5% of the offered rate within 16 DBA cycles at maxima of 10,000 and 65,535 words in most runs, but not at 2,000 words or 4,000 bytes (`make model-check`, listed known failures `pi_loop.sdu_*`; `make test T=top_loop_sdu` and `T=top_loop_hs_sdu`). At 20% of a 2,000-word maximum a source sends about one SDU a frame, and the frame that gets a second SDU leaves a backlog that a grant within 5% of the rate drains only over about ten fully used readings. A step to 80% must start its probe after two fully used readings for its backlog to drain at the maximum less the rate within 16 DBA cycles, so the settled state at 20% either probes on those runs, which takes the grant to the maximum and out of the band, or learns caution and follows the next rise late. The estimator sees only data and idle units, which are the same in both cases, so no setting meets both; the update takes the second course. The idle target is met with these sources (see the idle row). |
+| Poisson arrivals never stay within 5% of the offered rate | With Poisson arrivals of SDUs of the mix, none of the 96 step runs of the loop model per variant stays within the band after 16 DBA cycles at any maximum (`pi_loop.sdu_poisson_*`). The arrivals vary by about 15% a frame even at 13,107 words a frame, so a grant within 5% of the offered rate leaves the queue busy for tens of DBA cycles, and the estimate moves across the band. |
+| A T-CONT that has learned caution follows a rise late | `caution` rises with every probe that found only a short backlog and falls only when the state is initialized (interface specification, PI update). A T-CONT at `caution` 1 to 3 waits 4, 8 or 16 fully used readings before it probes, so a step from 20% to 80% of a 10,000-unit maximum settles in 22, 53 and 46 DBA cycles instead of 14 (design review E2, by the reviewer's loop model). Letting `caution` fall at each rise took the whole-SDU on-off idle share from about 10% to 18% in the loop model, so it was not done. |
+| Falls of less than a quarter follow the plain update | Only a fall of the data rate below three quarters of the grant estimate snaps. A T-CONT settled at 8,000 units whose load falls to 6,500 or 7,000 takes about 43 and 35 DBA cycles to come within 5%, by the plain update at the recommended gains (design review E4, by the reviewer's loop model). A tighter threshold snapped on single frames that received only small SDUs. |
+| A backlog queued before the first probe makes the first snap high | The epoch that a probe closes counts every unit sent since the queue was last empty, so a backlog that was queued before the T-CONT's first grant is counted as rate. In the `top_loop` warm-up the first snap landed 4.8% above the settled grant and the plain update took 26 DBA cycles to come within 1% of it, and in the 25G/50G rate-move case 24.8% above, 44 DBA cycles from within 5% of the offered rate. The two rows wait 60 and 64 DBA cycles before they measure. |
+| The loop model takes a delay of two whole DBA cycles | For DBA cycles of 2 to 8 frames the opening at frame `m` reads the lists of frames `m - L - 1` to `m - 2`, so the first reading at a probe's grant comes one reading sooner and the reading of a step carries idle from before it. The loop model of `make model-check` and its settling figures for DBA cycles of several frames do not follow this; the reviewer's frame-level model gave 22 to 32 DBA cycles for a step from 2,000 to 8,000 at `L` of 2 to 8 (design review E3). The closed-loop rows of the registry run one-frame DBA cycles. |
+| Epochs longer than 31 readings keep a moving mean | `epoch_count` saturates at 31, after which the epoch's mean weighs its last 31 readings. A queue of 200,000 units stepped from 2,000 to 8,000 at `caution` 3 snapped 8.6% high and took 98 DBA cycles (design review E5, by the reviewer's loop model). |
+| A probe keeps the maximum through a hold | A T-CONT probing when a forecast, low-power, rescale or lost-burst hold begins is granted its maximum for the whole hold, mostly as idle words (design review E6). Granting the estimate instead sent backlogged T-CONTs back to their last settled grant and let a frame without a grant hold them there. |
+| Best-effort T-CONTs started by polls reach their demand four lists later | A single fully used reading no longer raises the demand, so 1,024 best-effort T-CONTs started from polls probe only at the second round of polls. In `top_besteffort` port 0 grants 78.2%, 78.2%, 83.4% and 88.6% of `CAPACITY_UNITS` in lists 5 to 8 against 95%, and 100% from list 9 (listed known failure; the row's share and starvation checks pass). |
 | Single T-CONT shares with records run out depend on the turn of the free records | A T-CONT without a guaranteed record gets its surplus in one taking every `P` frames, `P` being the T-CONTs that take turns over the free records of a frame, so over 256 DBA cycles its share can be off by up to about `P / 512` of it when 256 is not a multiple of `P` (interface specification, Known limits). `top_records_out` has `P = 16`. Found by reasoning and by the reference model alone with other record reserves, not by a registry row. |
 | Records-out and mixed-tier windows start after 48 lists | Every T-CONT starts from a poll at the same time, and the takings of free records settle into their turn after about 40 lists. The 48 lists were chosen after a first `top_records_out` run that measured from list 32 gave one T-CONT -2.27%. |
 | Mixed-tier row outside CI | `make fairness-full` runs `top_mixed_full` from `dv/tests/long.tsv`, which CI does not run. It took 781 s on this revision, on one core of a machine whose other cores ran the idle seeds (2,658 s on an earlier revision on a more loaded machine). The T-CONTs without a guarantee are brought up in batches of 224, because polling all 768 at once takes more records than the guaranteed budget leaves, and the reference model alone then refused some guarantees in the first lists. |
