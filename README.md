@@ -214,11 +214,12 @@ row hits and is not listed below, or on a failing row. It ends with the same
 `N passed, N failed` line (Test plan, Coverage). The tools behind each step
 are listed in `tools/README.rst`.
 
-`.ci/run` on a clean clone of revision 90880b3 (whose RTL, tests and scripts
-are this revision's; later commits changed documents) with an empty HOME,
+`.ci/run` on a clean clone of revision 90880b3, an earlier revision of
+release 1.3 before the PI update by epochs, with an empty HOME,
 restricted to two cores (`taskset -c 0,1 .ci/run`) on an 8-core machine whose
 other six cores ran `make pnr` and the synthesis of every build and unit,
-passed in 36 min 36 s (806 passed, 0 failed). The step times below are read
+passed in 36 min 36 s (806 passed, 0 failed). CI has not been timed on this
+revision. The step times below are read
 from the times of the steps' output folders, so they are close but not exact.
 The earlier column is the two-core run of revision 766ad80 of release 1.2, on
 the same kind of machine with its other cores running the layout and single
@@ -278,11 +279,15 @@ also run alone after `make synth`. `make netlist-test` runs the top-level
 smoke test on the netlist, and `make netlist-reset` starts the netlist from
 unknown values and checks every valid, ready, interrupt and AXI response
 output in every clock cycle of reset, the init sweep, register accesses and
-three lists a port. `syn/README.rst` describes both. `make pnr JOBS=4` took
-25 minutes on six cores of a machine whose other two ran a CI run, while the
-same six cores also ran the synthesis of the full builds and of every unit.
-The netlist test ran for 1,481 s of them, beside the layout (394 s), timing
-and equivalence proof.
+three lists a port. `syn/README.rst` describes both. On revision 447f735,
+before the PI update by epochs, `make pnr JOBS=4` took 25 minutes on six
+cores of a machine whose other two ran a CI run, while the same six cores
+also ran the synthesis of the full builds and of every unit. The netlist test
+ran for 1,481 s of them, beside the layout (394 s), timing and equivalence
+proof. On this revision's RTL it took about 45 minutes on a machine shared
+with other runs, read from the times of its output files: the netlist test
+ran for 2,608 s, beside the layout (459 s), timing and an equivalence check
+that gave no answer (see the known issues).
 
 ## Verification
 
@@ -368,33 +373,33 @@ out of the miter (`formal/README.rst`).
 | --- | --- | --- | --- |
 | Largest computation latency, 8 ports of 1,024, one-frame DBA cycle, all syncs aligned, all four surplus rounds running, a forecast on every channel of every port in every frame | 75% of the frame | 26,377 clock cycles (49.7%), no missed list over nine frames at a 75% sync period, all 4,096 forecast records counted and none late or refused | `make test T=top_deadline_xgs` |
 | Largest computation latency, 16 GPON ports of 512, all four surplus rounds running, a forecast on every channel of every port in every frame | 75% of the frame | 27,153 clock cycles (51.1%), no missed list, all 4,096 forecast records counted and none late or refused | `make test T=top_deadline_gpon` |
-| Granted share of the capacity, every T-CONT backlogged at full population (two ports) | 95% | at least 99.5% (XGS-PON) and 99.2% (GPON) from the fifth list on | `make test T=top_utilization_xgs`, `T=top_utilization_gpon` |
-| Granted share of the capacity, 1,024 best-effort T-CONTs of at most 50 words on 256 ONUs with 32-word gaps, and weights 3 and 1 on a second port | 95%, and a weight-3 to weight-1 share between 2.5 and 3.5 | 100%, share 2.99 | `make test T=top_besteffort` |
+| Granted share of the capacity, every T-CONT backlogged at full population (two ports) | 95% | at least 99.4% (XGS-PON) and 98.9% (GPON) from the fifth list on | `make test T=top_utilization_xgs`, `T=top_utilization_gpon` |
+| Granted share of the capacity, 1,024 best-effort T-CONTs of at most 50 words on 256 ONUs with 32-word gaps, and weights 3 and 1 on a second port | 95%, and a weight-3 to weight-1 share between 2.5 and 3.5 | port 0 78.2%, 78.2%, 83.4% and 88.6% in lists 5 to 8 and 100% from list 9, port 1 88.3% in lists 5 and 6 and 100% from list 7 (listed known failure, see the known issues); share 2.96, no T-CONT left unserved from list 7 | `make test T=top_besteffort` |
 | Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 96.5% (XGS-PON) and 97.4% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
-| PI steps on the RTL in closed loop with an ONU queue of 4 DBA cycles at the maximum, one XGEM frame per SDU of the test plan's mix, and the recommended gains: 20% to 80% and 80% to 20% of the maximum, and to 20% after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 16, 8 and 7 DBA cycles to within 5% of the final grant, the same as the floating-point loop, whose grant the RTL stays within 5 units of (bands 105 and 418); 16, 8 and 7 to within 5% of the units the ONU sends with their headers; the grant never passes the maximum. The low-rate step with `lo` 0 (PiLowRate, 200 to 30 units per frame) settles in 7 DBA cycles and holds 36 to 37 units over its last 20 (band 35.0 to 38.6) | `make test T=top_loop` |
+| PI steps on the RTL in closed loop with an ONU queue of 4 DBA cycles at the maximum, one XGEM frame per SDU of the test plan's mix, and the recommended gains: 20% to 80% and 80% to 20% of the maximum, and to 20% after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 14, 3 and 7 DBA cycles to within 5% of the final grant, the same as the floating-point loop, and the RTL's grant stays within 61.3 units of that loop's in every DBA cycle compared and within 5.0 once settled (bands 104.5 and 417.6); 14, 3 and 7 to within 5% of the units the ONU sends with their headers; the grant never passes the maximum. The low-rate step with `lo` 0 (PiLowRate, 200 to 30 units per frame) settles in 3 DBA cycles and holds 36 units over its last 20 (final grant 36.8, band 1.84) | `make test T=top_loop` |
 | Idle words with on-off sources and ONU queues of SDUs that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | source that cuts each frame's last SDU short: port worst 8.86% and median 7.49% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen), worst 12.19% and median 10.86% over every DBA cycle; on-off T-CONTs alone worst 11.86% and median 9.40% converged, 15.77% and 13.56% over every DBA cycle; seed 133 7.69% and 10.66%. Sources of whole SDUs: port worst 11.55% and median 10.61% converged, 14.69% and 13.47% over every DBA cycle, one seed of eight within the target; on-off T-CONTs alone 15.61% and 13.96% converged; seed 184 9.59% and 12.76% (see the known issues) | `make idle-seeds`, `make idle-seeds-sdu`; `make test T=top_idle` runs seed 133 and `T=top_idle_sdu` seed 184 |
-| Best-effort shares over 256 DBA cycles under oversubscription, weights 1 to 8 | within 2% of the weight ratios, guarantees met in every cycle | every T-CONT and every weight group within 0.01%, every fixed and assured figure met | `make test T=top_fairness` |
-| Best-effort shares with records run out, 1,024 T-CONTs with weights 3 and 1, 256 DBA cycles after 48 of start-up | within 2% for each T-CONT | single T-CONTs from -1.23% to +0.52%, weight groups within 0.12%, longest wait for surplus 15 DBA cycles | `make test T=top_records_out` |
-| Shares inside each tier at full population: 1,024 T-CONTs, non-assured and best-effort on alternate indices, 256 with guarantees, records run out, 256 DBA cycles | each T-CONT within 2% of its weight share inside its tier, guarantees met in every cycle | busy non-assured T-CONTs each +0.00% (every one got its whole need), best-effort T-CONTs from -0.90% to +0.82%, weight groups within 0.07%, no fixed or assured shortfall in 344 lists, every list against the model (before the timing work of release 1.2's last revision: -1.82% to +0.82% and 0.06%, see the known issues) | `make fairness-full` |
-| Wake latency: traffic on a dozing ONU's probe T-CONT, `2^kd` of 1, 8 and 128, DBA cycles `L` of 1 and 8, T-CONTs waking by observation and by report | first awake list within the specification's bound, `2^kd + L + 2` frames from the arrival (`2^kd + 3` by report), worst and mean over at least 64 wakes | 90 wakes, worst 127 frames (`2^kd` 128, `L` 8, bound 138), mean 17.4, at most the bound less 1 in every setting. Observation: worst 3, 7, 10, 14, 83 and 127 frames (means 3.0, 5.0, 6.7, 11.3, 60.2, 74.6) for `2^kd` 1, 8, 128 each at `L` 1 and 8; report: worst 3, 3, 8, 9, 122 and 56 (means 3.0, 3.0, 4.4, 6.6, 97.8, 26.3). Traffic on unprobed T-CONTs woke through the software model's mode write (30 wakes, worst 222 frames, a delay the block does not bound) | `make test T=top_power_wake` |
+| Best-effort shares over 256 DBA cycles under oversubscription, weights 1 to 8 | within 2% of the weight ratios, guarantees met in every cycle | every T-CONT and every weight group within 0.00% (largest share error +0.00%), every fixed and assured figure met | `make test T=top_fairness` |
+| Best-effort shares with records run out, 1,024 T-CONTs with weights 3 and 1, 256 DBA cycles after 48 of start-up | within 2% for each T-CONT | single T-CONTs from -0.95% to +0.50%, weight groups within 0.09%, longest wait for surplus 15 DBA cycles | `make test T=top_records_out` |
+| Shares inside each tier at full population: 1,024 T-CONTs, non-assured and best-effort on alternate indices, 256 with guarantees, records run out, 256 DBA cycles | each T-CONT within 2% of its weight share inside its tier, guarantees met in every cycle | busy non-assured T-CONTs each +0.00% (every one got its whole need), best-effort T-CONTs from -0.90% to +0.82%, weight groups within 0.07%, no fixed or assured shortfall in 344 lists, every list against the model, on an earlier revision of release 1.3 before the PI update by epochs, and not run again on this revision (before the timing work of release 1.2's last revision: -1.82% to +0.82% and 0.06%, see the known issues) | `make fairness-full` |
+| Wake latency: traffic on a dozing ONU's probe T-CONT, `2^kd` of 1, 8 and 128, DBA cycles `L` of 1 and 8, T-CONTs waking by observation and by report | first awake list within the specification's bound, `2^kd + L + 2` frames from the arrival (`2^kd + 3` by report), worst and mean over at least 64 wakes | 90 wakes, worst 127 frames (`2^kd` 128, `L` 8, bound 138), mean 17.43, at most the bound less 1 in every setting. Observation: worst 3, 7, 10, 14, 83 and 127 frames (means 3.00, 5.00, 7.00, 11.30, 60.20, 74.60) for `2^kd` 1, 8, 128 each at `L` 1 and 8; report: worst 3, 3, 8, 9, 122 and 56 (means 3.00, 3.00, 4.38, 6.62, 97.75, 26.25). Traffic on unprobed T-CONTs woke through the software model's mode write (30 wakes, worst 222 frames, a delay the block does not bound) | `make test T=top_power_wake` |
 | Power-save mix: backlogged ports, a third of the ONUs dozing and a third sleeping from random frames, both exponents varied, DBA cycles of 1, 2 and 8 frames | no grant to a low-power ONU outside its probes and dozing forecast frames, every due probe granted, at least 95% of the capacity outside gaps, probes and quiet windows granted to the awake ONUs, every guarantee of an awake computation met | lowest share 100.0% on both ports in every list after frame 24, 580 of 580 due probes granted, no other grant to a low-power ONU, every list against the model, no averaging-window limit broken | `make test T=top_power_mix` |
 | Cyclic sleep at full population: 224 sleeping ONUs with `2^ks` at half their aware period on both halves of the guaranteed pointer's turn, 512 assured T-CONTs spending the guaranteed record budget | every due probe granted, a probe in every aware period | 1,996 of 1,996 due probes granted, 388 aware periods each with a probe, 59 assured T-CONTs refused by the budget | `make test T=top_power_cyclic_full` |
-| Estimator through doze: a non-reporting T-CONT at 60% of its maximum dozes for 50 DBA cycles, then the same load, and one at 20% that returns to 80% | demand and integral as the model's through the doze, grant within 5% of the offered rate from the first update after the hold, the step within 16 DBA cycles | demand 6,263 and integral 1,603,936 held through the doze and the two held openings after it; grants 6,263 to 6,268 for 6,000 units offered (+4.4%, band 313); the step to 80% settled within 5% of its final grant 16 DBA cycles after the wake | `make test T=top_power_estimator` |
-| The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 300 to 65,535, `lo` at 0 and 5% of the maximum, DBA cycles of 1 to 8 frames | 16 DBA cycles | to within 5% of the final grant at most 16, 8 and 8 DBA cycles, 16, 8 and 7 for the `top_loop` probe; within 5% of the units sent 16, 8 and 8 from a maximum of 2,000 up (with 300 see the known issues). With a queue of 8 DBA cycles (information) at most 16, 8 and 14 | `make model-check` |
-| Steps between every two of 11 loads from 1% to 100% of the maximum on the bit-exact loop model, maxima 300 to 65,535, `lo` at 0 and 5% | every step settles (no limit cycle), worst settling reported | every one of the 880 steps settles into the 5% band around its final grant; worst 31 DBA cycles (2,000 units, `lo` 0, 95% to 1%), 25 for steps up, 11 for steps down to 10% or more | `make model-check` |
-| Queueing delay of forecast traffic: eight links of about 600 words a frame, slots of 1, 2, 4 and 8 frames, leads from 2 frames to the largest, beside the same traffic on a port with forecasts disabled | none set | with forecasts mean 0.00 frames and worst 0 (every unit leaves in the frame in which it reaches the ONU); estimator alone mean 0.39 frames and worst 4 frames | `make test T=top_forecast` |
+| Estimator through doze: a non-reporting T-CONT at 60% of its maximum dozes for 50 DBA cycles, then the same load, and one at 20% that returns to 80% | demand and integral as the model's through the doze, grant within 5% of the offered rate from the first update after the hold, the step within 16 DBA cycles | demand 6,364 and integral 1,629,472 held through the doze and the two held openings after it; grants from 6,364 falling to 6,290 over the 24 lists after the wake, for 6,000 units offered and a settled grant of 6,266.0 (band 313.3); the step to 80% settled within 5% of its final grant of 8,352.0 14 DBA cycles after the wake | `make test T=top_power_estimator` |
+| The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 300 to 65,535, `lo` at 0 and 5% of the maximum, DBA cycles of 1 to 8 frames | 16 DBA cycles | to within 5% of the final grant at most 15, 3 and 8 DBA cycles, 14, 3 and 7 for the `top_loop` probe; within 5% of the units sent 14, 3 and 8 from a maximum of 2,000 up (with 300 see the known issues); the grant never passes the maximum. With a queue of 8 DBA cycles (information) at most 15, 3 and 14 | `make model-check` |
+| Steps between every two of 11 loads from 1% to 100% of the maximum on the bit-exact loop model, maxima 300 to 65,535, `lo` at 0 and 5% | every step settles (no limit cycle), worst settling reported | every one of the 880 steps settles into the 5% band around its final grant and none passes the maximum; worst 29 DBA cycles (2,000 units, `lo` 0, 65% to 50%), 26 at a maximum of 300; no step passes through a grant of 0 | `make model-check` |
+| Queueing delay of forecast traffic: eight links of about 600 words a frame, slots of 1, 2, 4 and 8 frames, leads from 2 frames to the largest, beside the same traffic on a port with forecasts disabled | none set | with forecasts mean 0.00 frames and worst 0 (every unit leaves in the frame in which it reaches the ONU); estimator alone mean 0.86 frames and worst 14 frames, with 2,069 units still queued at the end | `make test T=top_forecast` |
 | Largest computation latency on the 25G/50G build, 8 ports of 1,024 T-CONTs and 256 ONUs, one-frame DBA cycle, all syncs aligned, all four surplus rounds running, FEC on every profile of every port and the ONUs spread over the three rates | 75% of the frame | 26,377 clock cycles (49.7%), no missed list over nine frames, every list against the model with parity in the invariants | `make test T=top_deadline_hs` |
-| Granted share of the quanta outside gaps, parity and quiet windows, every T-CONT backlogged, 2 ports of 1,024 T-CONTs on 256 ONUs each: every ONU at 50G with FEC, at 25G with FEC, at 12.5G with FEC, and the rates and FEC mixed | 95% | from the fifth list on at least 99.5% (50G FEC), 99.2% (25G FEC), 100.0% (12.5G FEC) and 99.4% (mixed), on revision 10555ba. On the reduced build of 2 ports of 64 T-CONTs and 16 ONUs, which CI runs: 97.1%, 99.1%, 99.6% and 99.2% | `make test REGISTRY=dv/tests/long.tsv T=top_fec_utilization_full`; `make test T=top_fec_utilization` |
-| PI steps on the RTL in closed loop on the reduced 25G/50G build, a 12.4416 Gb/s ONU and a 49.7664 Gb/s ONU with FEC, the ONU models sending at their profile's rate: 20% to 80% and 80% to 20% of the maximum, and a step down after 100 DBA cycles pinned at the maximum | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 16, 8 and 7 DBA cycles at both rates, the same as the floating-point loop; the grant never passes the maximum | `make test T=top_loop_hs` |
-| Best-effort shares over 256 DBA cycles, weights 1 to 8 on ONUs of four profiles (12.5G, 50G with FEC, 25G with FEC, 50G without), reduced 25G/50G build | within 2% of the weight ratios, guarantees met | every T-CONT within 0.26% of its weight share of data quanta, every fixed and assured figure met in every DBA cycle | `make test T=top_fairness_hs` |
+| Granted share of the quanta outside gaps, parity and quiet windows, every T-CONT backlogged, 2 ports of 1,024 T-CONTs on 256 ONUs each: every ONU at 50G with FEC, at 25G with FEC, at 12.5G with FEC, and the rates and FEC mixed | 95% | from the fifth list on at least 99.5% (50G FEC), 99.2% (25G FEC), 100.0% (12.5G FEC) and 99.4% (mixed), on the earlier revision 10555ba, not run again since. On the reduced build of 2 ports of 64 T-CONTs and 16 ONUs, which CI runs, on this revision: 99.9%, 99.7%, 99.6% and 99.8% | `make test REGISTRY=dv/tests/long.tsv T=top_fec_utilization_full`; `make test T=top_fec_utilization` |
+| PI steps on the RTL in closed loop on the reduced 25G/50G build, a 12.4416 Gb/s ONU and a 49.7664 Gb/s ONU with FEC, the ONU models sending at their profile's rate: 20% to 80% and 80% to 20% of the maximum, and a step down after 100 DBA cycles pinned at the maximum | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 14, 3 and 7 DBA cycles at both rates, the same as the floating-point loop; the grant never passes the maximum | `make test T=top_loop_hs` |
+| Best-effort shares over 256 DBA cycles, weights 1 to 8 on ONUs of four profiles (12.5G, 50G with FEC, 25G with FEC, 50G without), reduced 25G/50G build | within 2% of the weight ratios, guarantees met | every T-CONT within 0.58% of its weight share of data quanta, each profile's pair within 0.05%, every fixed and assured figure met in every DBA cycle | `make test T=top_fairness_hs` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
-| Line and branch coverage of the RTL over the rows on the four reduced builds (two ports of 64 T-CONTs in each variant, four ports with 16 forecast channels), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv`; cover points over every row marked `verilator` | 90% each, every cover point of the test plan hit | 93.8% of lines (3,171 of 3,380 points), 92.7% of branches (4,838 of 5,220); every cover point hit over the 82 rows, the eleven of doze and cyclic sleep included, but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues). From the two-core CI run of revision 90880b3. Release 1.2 before the rows on full-size builds took `COVERAGE=points` counted every build's lines and branches, 93.0% and 90.1% of 7,835 and 11,994 points; the figures are not comparable | `make coverage` |
-| Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +429.8 ps (slow) and +716.7 ps (fast), hold +42.2 ps (slow) and +12.8 ps (fast), shortest period 1,923 ps, 0 router violations, 0 wiring faults, routed netlist proved equal; 424,008 cells and +120.3 ps netlist slack in synthesis; on revision 447f735, whose RTL is this revision's | `make pnr` |
-| Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity), on the same revision as the layout | `make netlist-test` (run by `make pnr`) |
-| Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320); on the same revision as the layout | `make netlist-reset` (run by `make pnr`) |
-| Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 793,997 cells, 362 macros, +106 ps by the synthesis estimate, +144.2 ps netlist slack before repair, 7 endpoints within 150 ps (the PI lane's `hi` through the forecast need), see the known issues; release 1.2: +179.7 ps, none | `make synth BUILD=xgs` |
-| Full GPON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 1,051,019 cells, 486 macros, +53 ps by the synthesis estimate, +56.5 ps netlist slack before repair (the forecast unit's read port into its intake), 23 endpoints within 150 ps, see the known issues; release 1.2: +41.5 ps, 23 | `make synth BUILD=gpon` |
-| Full 25G/50G build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 808,366 cells, 362 macros, +105 ps by the synthesis estimate, +80.0 ps netlist slack before repair (the estimate pass's write stage into the ONU totals), 9 endpoints within 150 ps, see the known issues; release 1.2: +4.3 ps, 44 | `make synth BUILD=hs` |
+| Line and branch coverage of the RTL over the rows on the four reduced builds (two ports of 64 T-CONTs in each variant, four ports with 16 forecast channels), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv`; cover points over every row marked `verilator` | 90% each, every cover point of the test plan hit | 94.6% of lines (3,213 of 3,398 points), 93.2% of branches (4,908 of 5,266); every cover point hit over the 90 rows, the eleven of doze and cyclic sleep included, but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues); 293 passed, 0 failed, with the 9 listed known failures of `top_besteffort`, `top_loop_sdu` and `top_loop_hs_sdu` and one case skipped by design. From a run of six rows at a time on this revision. Release 1.2 before the rows on full-size builds took `COVERAGE=points` counted every build's lines and branches, 93.0% and 90.1% of 7,835 and 11,994 points; the figures are not comparable | `make coverage` |
+| Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +380.5 ps (slow) and +693.8 ps (fast), hold +35.7 ps (slow) and +13.0 ps (fast), shortest period 1,972.49 ps, 0 router violations, 0 wiring faults; the equivalence check of the routed netlist gave no answer, which counts as a failure, so `make pnr` failed (see the known issues); 435,989 cells and +37.8877 ps netlist slack in synthesis; on revision 509c3f2, whose RTL is this revision's. Revision 447f735, before the PI update by epochs, had +429.8 ps and +716.7 ps of setup slack and its routed netlist proved equal | `make pnr` |
+| Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity) in 2,608 s, on the same revision as the layout, whose RTL is this revision's | `make netlist-test` (run by `make pnr`) |
+| Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320); on the same revision as the layout, whose RTL is this revision's | `make netlist-reset` (run by `make pnr`) |
+| Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 808,699 cells, 370 macros, +135 ps by the synthesis estimate, +117.8164 ps netlist slack before repair, 4 endpoints within 150 ps (the guaranteed allocator's frame capacity into its record budget), see the known issues; release 1.2: +179.7 ps, none | `make synth BUILD=xgs` |
+| Full GPON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 1,065,608 cells, 494 macros, +105 ps by the synthesis estimate, +144.4800 ps netlist slack before repair (the surplus allocator's ONU totals into their charge sum), 1 endpoint within 150 ps, see the known issues; release 1.2: +41.5 ps, 23 | `make synth BUILD=gpon` |
+| Full 25G/50G build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 823,111 cells, 370 macros, +88 ps by the synthesis estimate, +130.0137 ps netlist slack before repair (the forecast need's sum into the demand stage's need register), 14 endpoints within 150 ps, see the known issues; release 1.2: +4.3 ps, 44 | `make synth BUILD=hs` |
 
 The deadline loads split no grant and grant no software slot, so the latency
 figures stay below the worst case of the budget (Casiquiare-DBA
@@ -415,18 +420,19 @@ microarchitecture, Scheduling engine).
 | The loop model takes a delay of two whole DBA cycles | For DBA cycles of 2 to 8 frames the opening at frame `m` reads the lists of frames `m - L - 1` to `m - 2`, so the first reading at a probe's grant comes one reading sooner and the reading of a step carries idle from before it. The loop model of `make model-check` and its settling figures for DBA cycles of several frames do not follow this; the reviewer's frame-level model gave 22 to 32 DBA cycles for a step from 2,000 to 8,000 at `L` of 2 to 8 (design review E3). The closed-loop rows of the registry run one-frame DBA cycles. |
 | Epochs longer than 31 readings keep a moving mean | `epoch_count` saturates at 31, after which the epoch's mean weighs its last 31 readings. A queue of 200,000 units stepped from 2,000 to 8,000 at `caution` 3 snapped 8.6% high and took 98 DBA cycles (design review E5, by the reviewer's loop model). |
 | A probe keeps the maximum through a hold | A T-CONT probing when a forecast, low-power, rescale or lost-burst hold begins is granted its maximum for the whole hold, mostly as idle words (design review E6). Granting the estimate instead sent backlogged T-CONTs back to their last settled grant and let a frame without a grant hold them there. |
-| Best-effort T-CONTs started by polls reach their demand four lists later | A single fully used reading no longer raises the demand, so 1,024 best-effort T-CONTs started from polls probe only at the second round of polls. In `top_besteffort` port 0 grants 78.2%, 78.2%, 83.4% and 88.6% of `CAPACITY_UNITS` in lists 5 to 8 against 95%, and 100% from list 9 (listed known failure; the row's share and starvation checks pass). |
+| Best-effort T-CONTs started by polls reach their demand four lists later | A single fully used reading no longer raises the demand, so 1,024 best-effort T-CONTs started from polls probe only at the second round of polls. In `top_besteffort` port 0 grants 78.2%, 78.2%, 83.4% and 88.6% of `CAPACITY_UNITS` in lists 5 to 8 against 95%, and 100% from list 9 (listed known failure; the row's share and starvation checks pass). Port 1, whose 1,024 T-CONTs are also started from polls, grants 88.3% in lists 5 and 6 and 100% from list 7, which the row does not report as a failure because its check stops at port 0's. |
 | Single T-CONT shares with records run out depend on the turn of the free records | A T-CONT without a guaranteed record gets its surplus in one taking every `P` frames, `P` being the T-CONTs that take turns over the free records of a frame, so over 256 DBA cycles its share can be off by up to about `P / 512` of it when 256 is not a multiple of `P` (interface specification, Known limits). `top_records_out` has `P = 16`. Found by reasoning and by the reference model alone with other record reserves, not by a registry row. |
 | Records-out and mixed-tier windows start after 48 lists | Every T-CONT starts from a poll at the same time, and the takings of free records settle into their turn after about 40 lists. The 48 lists were chosen after a first `top_records_out` run that measured from list 32 gave one T-CONT -2.27%. |
-| Mixed-tier row outside CI | `make fairness-full` runs `top_mixed_full` from `dv/tests/long.tsv`, which CI does not run. It took 781 s on this revision, on one core of a machine whose other cores ran the idle seeds (2,658 s on an earlier revision on a more loaded machine). The T-CONTs without a guarantee are brought up in batches of 224, because polling all 768 at once takes more records than the guaranteed budget leaves, and the reference model alone then refused some guarantees in the first lists. |
-| Best-effort shares in the mixed-tier row can come close to the target | With the estimator of this release the busy non-assured T-CONTs of `make fairness-full` get their whole need (+0.00%), so the surplus left over for the best-effort tier follows their PI demand. On this revision the lowest single best-effort share is -0.90% off its weight share (weight groups within 0.07%), but before the timing work of release 1.2's last revision it was -1.82%, inside the 2% target but near it. Which of the timing changes moved it was not looked into. |
+| Mixed-tier row outside CI | `make fairness-full` runs `top_mixed_full` from `dv/tests/long.tsv`, which CI does not run. It took 781 s on an earlier revision of release 1.3, before the PI update by epochs, on one core of a machine whose other cores ran the idle seeds (2,658 s on an earlier revision on a more loaded machine), and has not been run on this revision. The T-CONTs without a guarantee are brought up in batches of 224, because polling all 768 at once takes more records than the guaranteed budget leaves, and the reference model alone then refused some guarantees in the first lists. |
+| Best-effort shares in the mixed-tier row can come close to the target | With the estimator of release 1.3 before the PI update by epochs, the busy non-assured T-CONTs of `make fairness-full` got their whole need (+0.00%), so the surplus left over for the best-effort tier followed their PI demand. On that revision, the last that ran the row, the lowest single best-effort share was -0.90% off its weight share (weight groups within 0.07%), but before the timing work of release 1.2's last revision it was -1.82%, inside the 2% target but near it. Which of the timing changes moved it was not looked into. |
 | Guarantees in frames that the commit check cannot see | A commit that passes holds every guarantee in every plain frame. Quiet windows, spill, poll grants and the guaranteed record budget can leave guaranteed units in the carry, and so can the parity of an assured figure that the check charged unscaled and the commit then scaled down. Profile changes take effect only with a commit, after the check. The carry is granted ahead of any surplus, and a carry held at the end of 8 consecutive computations is dropped by the next one and counted in `GUARANTEE_DROPS` with `IRQ.GUARANTEE_DROP`, as are the units past the carry cap (interface specification, Estimate pass and Guarantee drops). While a port's frames stay full a T-CONT can therefore still fall up to one frame of units behind its guarantee, but for no longer than an averaging window before the units are counted. The carry has one age, restarted only when it is empty, so units that join an aging carry are dropped with it although they waited less than a window, and `GUARANTEE_DROPS` counts more than a per-unit age would. `top_window` shows every cut restored within its window when the committed guarantees leave 2,500 words a frame (no carry held over more than 2 lists in a row), and, when quiet windows leave no room for ten frames, 131,122 of the 229,468 dropped units counted from carries held through a whole window and no carry left at the end. |
 | Frame-number wrap with forecasts outside CI | The frame counter cannot be set, so `top_forecast_wrap` runs all 65,536 frames, on the smallest four-port build (16 T-CONTs, 4 ONUs and 4 forecast channels per port), with a frame period of 306 clock cycles, the longest computation of that population. It took 1,656 s under Verilator with coverage on a machine loaded by other jobs (`make test REGISTRY=dv/tests/long.tsv T=top_forecast_wrap`, on the RTL before release 1.2's timing restructuring and not run again since), too long for CI, and passed: every list of every port matched the model (65,613 lists of port 0), the silent channel stayed silent from frame 41 to frame 76 after the wrap, so its T-CONT went 65,572 lists (more than 2^16 frames) without a forecast and no grant of it reached half its old forecast, and afterwards every record was counted, none late or refused, with the counters as the model's. The cover point `c_fc_frame_wrap` was hit in that run but by no CI row. The slot-number wrap is covered in CI by `top_forecast`, and the rebinding case of design review row C4 by `top_forecast_modes`. |
 | A forecast backlog that a frame without a forecast clears is not counted | The interface specification (Forecasts, Forecast need) clears the backlog in any computation without a forecast frame and hands the T-CONT back to its estimator or reports at once, so the units an isolated forecast frame could not place are left to the estimator, which sees them only through its loop delay, and `FC_DROPPED_UNITS` counts only what the backlog cap removes. Found by the top-level test writer while building `top_forecast_congestion`, whose stimulus keeps the forecasts running until the backlogs drain. Traffic that was queued at the ONU before its link starts forecasting is likewise asked for only by the estimator, which holds during the forecasts. |
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
-| CI time on two cores near or over 45 minutes | The two-core `.ci/run` of this revision took 36 min 36 s with the machine's other cores running the layout and synthesis (release 1.2's last revision: 32 min 25 s), but that of revision 09d82b5, with another CI run on the other cores, took 52 min 28 s against the aim of 45 minutes (Build and test), and a later session's machine may be loaded as much. In that run the coverage step alone took 31 min 33 s: its nine model builds cost about 180 to 220 CPU seconds each with link-time optimization, and the longest rows (`top_records_out`, the three full-size deadline rows, `top_loop_hs`, `top_reports_*`) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. A profile of the full XGS-PON build found the logic that depends on the top-level inputs evaluated again in every evaluation step, which Verilator does for input-driven logic, and RTL blocks that read every entry of a table each cycle (the packer's work table); both were left as they are. Release 1.1 took the run from 91 to 48 minutes, and the changes of release 1.2 listed under Build and test took its steps from more than 72 minutes to 52 min 28 s. |
-| Paths within 150 ps of the clock in every build | Every build meets the 2,353 ps clock at the netlist, but 12 (small), 23 (GPON), 7 (XGS-PON) and 9 (25G/50G) endpoints stay within 150 ps of it, against none in the aim, on three paths (`make synth`, `make synth BUILD=gpon`, `BUILD=xgs`, `BUILD=hs`): the PI lane's `hi` through the forecast need of the estimate pass into the demand stage's need register in every build (+119.6 to +144.2 ps), the forecast unit's read port into its intake's write queue in the GPON build (+56.5 ps, 16 endpoints, a unit that release 1.3 did not change), and the estimate pass's write stage into the ONU totals' scaled want in the 25G/50G build (+80.0 ps, 7 endpoints). Release 1.2 left four paths and 81 endpoints within 150 ps. The forecast need was shortened once (the lack of `hi` and of the sum formed before the cap picks one), and synthesis then shares one subtractor behind the cap's compare. Between runs that change one unit, the worst slack of another moves by up to about 130 ps, because synthesis spends on area what its estimate leaves (`syn/README.rst`): the small build gave +4.6 ps on the stats write path in a run on the release 1.3 RTL before its last estimate-pass fix and +120.3 ps on this RTL. |
+| CI time on two cores near or over 45 minutes | The two-core `.ci/run` of revision 90880b3, before the PI update by epochs, took 36 min 36 s with the machine's other cores running the layout and synthesis (release 1.2's last revision: 32 min 25 s), but that of revision 09d82b5, with another CI run on the other cores, took 52 min 28 s against the aim of 45 minutes (Build and test), and a later session's machine may be loaded as much. In that run the coverage step alone took 31 min 33 s: its nine model builds cost about 180 to 220 CPU seconds each with link-time optimization, and the longest rows (`top_records_out`, the three full-size deadline rows, `top_loop_hs`, `top_reports_*`) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. A profile of the full XGS-PON build found the logic that depends on the top-level inputs evaluated again in every evaluation step, which Verilator does for input-driven logic, and RTL blocks that read every entry of a table each cycle (the packer's work table); both were left as they are. Release 1.1 took the run from 91 to 48 minutes, and the changes of release 1.2 listed under Build and test took its steps from more than 72 minutes to 52 min 28 s. |
+| Paths within 150 ps of the clock in every build | Every build meets the 2,353 ps clock at the netlist, but 9 (small), 1 (GPON), 4 (XGS-PON) and 14 (25G/50G) endpoints stay within 150 ps of it, against none in the aim, on three paths (`make synth`, `make synth BUILD=gpon`, `BUILD=xgs`, `BUILD=hs`): the guaranteed allocator's frame capacity into its record budget in the small build (+37.8877 to +132.7861 ps, 9 endpoints) and the XGS-PON build (+117.8164 to +146.9221 ps, 4 endpoints), the ONU totals' marks into their charge sum in the surplus allocator of the GPON build (+144.4800 ps, 1 endpoint), and the forecast need's sum into the demand stage's need register in the 25G/50G build (+130.0137 to +138.6902 ps, 14 endpoints). None of the three units at the start of these paths changed in this revision. Release 1.2 left four paths and 81 endpoints within 150 ps, and the release 1.3 RTL before the PI update by epochs left 12 (small), 23 (GPON), 7 (XGS-PON) and 9 (25G/50G) on three other paths. The forecast need was shortened once (the lack of `hi` and of the sum formed before the cap picks one), and synthesis then shares one subtractor behind the cap's compare. Between runs that change one unit, the worst slack of another moves by more than 100 ps, because synthesis spends on area what its estimate leaves (`syn/README.rst`): the guaranteed allocator, which this revision did not change, had no endpoint within 150 ps in any build before the PI update by epochs and gives the small build's worst slack, +37.8877 ps, on this RTL. |
+| Routed netlist not proved equal to the RTL on this revision | In `make pnr` on the small build, the equivalence check of the routed netlist against the RTL ended without an answer. It found no relation between the registers of the two (50,847 registers without a partner), and its diagnosis suggests naming the reset. A check without an answer counts as a failure, so `make pnr` fails on this revision, although timing, routing, the netlist test and the netlist reset check pass. The routed netlist of revision 447f735, before the PI update by epochs, was proved equal. |
 | The packer's layout split not proved at XGS-PON size | The three units past the split size were split into modules of their own and each split was proved equal to the unit before it with `make equiv-unit` in all four builds, except the move of the packer's layout walk and trim into `cq_burst_layout` and `cq_burst_trim` at XGS-PON size, where the equivalence checker gave no answer twice (registers free, then the reset named with 900 s). That move was proved equal in the small, GPON and 25G/50G builds, the last with the same ONU count and more logic, and rests at XGS-PON size on the packer's unit rows, the engine row and the packer proofs (`syn/README.rst`). |
 | The reference model takes a clear of `IRQ.ONU_WAKE` inside a computation that wakes an ONU as a clear | The block sets the bit when the wake happens during the computation, so a clear written in that window may or may not leave it set, while the model applies the wake at the window's start and lets the clear remove it. The power-management software model of the rows reads and clears the bit only while no computation of any port runs, so no row meets the case; a test that clears it inside a window would fail falsely. Found by the verifier of `top_power_wake`. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
