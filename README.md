@@ -332,7 +332,16 @@ granted only its probes and a dozing forecast frame, with every taking inside
 the 512 records and every other taking inside the guaranteed budget (`make
 formal`, `formal/README.rst`).
 The mutants in `dv/mutants/mutants.tsv` are deliberate test bugs, applied to a
-copy of `rtl/` only. The table has 89 rows. Release 1.3 added 14, drawn with
+copy of `rtl/` only. The table has 91 rows. The last revision of release 1.3
+took out the nine rows whose lines the PI update by epochs removed
+(`pi_lane-03` to `-10` and `dbru_demand-02`) and added 11, drawn with
+`dv/mutants/draw.sh -s` over the lines changed since release 1.3 (eight in the
+PI lane and its multipliers, one each in the report demand, the pass
+controller and the table engine): 8 are killed, and `pi_lane-13`,
+`dbru_demand-04` and `pass_ctrl-03` are proved equivalent by sequential
+proofs of their own, because they differ only where `lo` lies above `hi` or a
+quiet window ends before it starts, which the design never gives
+(`formal/README.rst`). Release 1.3 first added 14, drawn with
 `dv/mutants/draw.sh -s` over the lines that changed since release 1.2 (the
 low-power decisions, the guaranteed allocator, the packer's ONU config, the
 placement pass, the registers, the table engine and the estimate pass): 13
@@ -345,10 +354,12 @@ engine, the estimate pass and the report demand), and moved the rows of
 earlier draws whose lines moved. Two survivors are waived by reasoning:
 `regs-02` changes only a reset value that is never observed, and
 `dbru_demand-03` differs only when `lo` lies above `hi`, which the estimate
-pass never gives but the unit's miter leaves free. Four are proved
-equivalent (`surplus_alloc-02`, `pi_lane-01`, `forecast-04` and
-`guar_alloc-03`). `make mutants` in the two-core CI run of revision 90880b3
-killed 83 of the 89 rows, proved 4 equivalent and counted the 2 waived.
+pass never gives but the unit's miter leaves free. Seven are proved
+equivalent (`surplus_alloc-02`, `pi_lane-01`, `forecast-04`,
+`guar_alloc-03`, `pi_lane-13`, `dbru_demand-04` and `pass_ctrl-03`). The 11
+new rows were run with `dv/mutants/run.sh` and their three proofs with
+`formal/equiv/prove_mutant.sh` on this revision's RTL; `pi_lane-13`'s proof
+took 212 s on a loaded machine.
 For each equivalent row,
 `formal/equiv/prove_mutant.sh ID DIR` builds a miter of the unit and its
 mutant in which every register becomes a state input shared by both sides, and
