@@ -287,7 +287,9 @@ ran for 1,481 s of them, beside the layout (394 s), timing and equivalence
 proof. On this revision's RTL it took about 45 minutes on a machine shared
 with other runs, read from the times of its output files: the netlist test
 ran for 2,608 s, beside the layout (459 s), timing and an equivalence check
-that gave no answer (see the known issues).
+that ran out of its 1,800 s budget on the loaded machine; the same check of
+the same routed netlist, run again on a quieter machine, proved it equal in
+about three minutes (see the known issues).
 
 ## Verification
 
@@ -405,7 +407,7 @@ out of the miter (`formal/README.rst`).
 | Best-effort shares over 256 DBA cycles, weights 1 to 8 on ONUs of four profiles (12.5G, 50G with FEC, 25G with FEC, 50G without), reduced 25G/50G build | within 2% of the weight ratios, guarantees met | every T-CONT within 0.58% of its weight share of data quanta, each profile's pair within 0.05%, every fixed and assured figure met in every DBA cycle | `make test T=top_fairness_hs` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over the rows on the four reduced builds (two ports of 64 T-CONTs in each variant, four ports with 16 forecast channels), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv`; cover points over every row marked `verilator` | 90% each, every cover point of the test plan hit | 94.6% of lines (3,213 of 3,398 points), 93.2% of branches (4,908 of 5,266); every cover point hit over the 90 rows, the eleven of doze and cyclic sleep included, but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues); 293 passed, 0 failed, with the 9 listed known failures of `top_besteffort`, `top_loop_sdu` and `top_loop_hs_sdu` and one case skipped by design. From a run of six rows at a time on this revision. Release 1.2 before the rows on full-size builds took `COVERAGE=points` counted every build's lines and branches, 93.0% and 90.1% of 7,835 and 11,994 points; the figures are not comparable | `make coverage` |
-| Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +380.5 ps (slow) and +693.8 ps (fast), hold +35.7 ps (slow) and +13.0 ps (fast), shortest period 1,972.49 ps, 0 router violations, 0 wiring faults; the equivalence check of the routed netlist gave no answer, which counts as a failure, so `make pnr` failed (see the known issues); 435,989 cells and +37.8877 ps netlist slack in synthesis; on revision 509c3f2, whose RTL is this revision's. Revision 447f735, before the PI update by epochs, had +429.8 ps and +716.7 ps of setup slack and its routed netlist proved equal | `make pnr` |
+| Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +380.5 ps (slow) and +693.8 ps (fast), hold +35.7 ps (slow) and +13.0 ps (fast), shortest period 1,972.49 ps, 0 router violations, 0 wiring faults; the routed netlist proved equal to the RTL by the same equivalence job run again after `make pnr`'s own run of it ran out of its 1,800 s budget on a loaded machine, which `make pnr` counted as a failure (see the known issues); 435,989 cells and +37.8877 ps netlist slack in synthesis; on revision 509c3f2, whose RTL is this revision's. Revision 447f735, before the PI update by epochs, had +429.8 ps and +716.7 ps of setup slack and its routed netlist proved equal | `make pnr` |
 | Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity) in 2,608 s, on the same revision as the layout, whose RTL is this revision's | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320); on the same revision as the layout, whose RTL is this revision's | `make netlist-reset` (run by `make pnr`) |
 | Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 808,699 cells, 370 macros, +135 ps by the synthesis estimate, +117.8164 ps netlist slack before repair, 4 endpoints within 150 ps (the guaranteed allocator's frame capacity into its record budget), see the known issues; release 1.2: +179.7 ps, none | `make synth BUILD=xgs` |
@@ -443,7 +445,7 @@ microarchitecture, Scheduling engine).
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | CI time on two cores near or over 45 minutes | The two-core `.ci/run` of revision 90880b3, before the PI update by epochs, took 36 min 36 s with the machine's other cores running the layout and synthesis (release 1.2's last revision: 32 min 25 s), but that of revision 09d82b5, with another CI run on the other cores, took 52 min 28 s against the aim of 45 minutes (Build and test), and a later session's machine may be loaded as much. In that run the coverage step alone took 31 min 33 s: its nine model builds cost about 180 to 220 CPU seconds each with link-time optimization, and the longest rows (`top_records_out`, the three full-size deadline rows, `top_loop_hs`, `top_reports_*`) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. A profile of the full XGS-PON build found the logic that depends on the top-level inputs evaluated again in every evaluation step, which Verilator does for input-driven logic, and RTL blocks that read every entry of a table each cycle (the packer's work table); both were left as they are. Release 1.1 took the run from 91 to 48 minutes, and the changes of release 1.2 listed under Build and test took its steps from more than 72 minutes to 52 min 28 s. |
 | Paths within 150 ps of the clock in every build | Every build meets the 2,353 ps clock at the netlist, but 9 (small), 1 (GPON), 4 (XGS-PON) and 14 (25G/50G) endpoints stay within 150 ps of it, against none in the aim, on three paths (`make synth`, `make synth BUILD=gpon`, `BUILD=xgs`, `BUILD=hs`): the guaranteed allocator's frame capacity into its record budget in the small build (+37.8877 to +132.7861 ps, 9 endpoints) and the XGS-PON build (+117.8164 to +146.9221 ps, 4 endpoints), the ONU totals' marks into their charge sum in the surplus allocator of the GPON build (+144.4800 ps, 1 endpoint), and the forecast need's sum into the demand stage's need register in the 25G/50G build (+130.0137 to +138.6902 ps, 14 endpoints). None of the three units at the start of these paths changed in this revision. Release 1.2 left four paths and 81 endpoints within 150 ps, and the release 1.3 RTL before the PI update by epochs left 12 (small), 23 (GPON), 7 (XGS-PON) and 9 (25G/50G) on three other paths. The forecast need was shortened once (the lack of `hi` and of the sum formed before the cap picks one), and synthesis then shares one subtractor behind the cap's compare. Between runs that change one unit, the worst slack of another moves by more than 100 ps, because synthesis spends on area what its estimate leaves (`syn/README.rst`): the guaranteed allocator, which this revision did not change, had no endpoint within 150 ps in any build before the PI update by epochs and gives the small build's worst slack, +37.8877 ps, on this RTL. |
-| Routed netlist not proved equal to the RTL on this revision | In `make pnr` on the small build, the equivalence check of the routed netlist against the RTL ended without an answer. It found no relation between the registers of the two (50,847 registers without a partner), and its diagnosis suggests naming the reset. A check without an answer counts as a failure, so `make pnr` fails on this revision, although timing, routing, the netlist test and the netlist reset check pass. The routed netlist of revision 447f735, before the PI update by epochs, was proved equal. |
+| The layout's equivalence check can run out of its budget on a loaded machine | In `make pnr` on this revision the equivalence check of the routed small build ran out of its 1,800 s budget while the machine ran the coverage rows, the idle seeds, the netlist test and mutant proofs beside it, and gave no answer, so `make pnr` failed. The same job on the same routed netlist, run again when the machine was quieter, proved it equal to the RTL in about three minutes. `make pnr` was not run again whole. |
 | The packer's layout split not proved at XGS-PON size | The three units past the split size were split into modules of their own and each split was proved equal to the unit before it with `make equiv-unit` in all four builds, except the move of the packer's layout walk and trim into `cq_burst_layout` and `cq_burst_trim` at XGS-PON size, where the equivalence checker gave no answer twice (registers free, then the reset named with 900 s). That move was proved equal in the small, GPON and 25G/50G builds, the last with the same ONU count and more logic, and rests at XGS-PON size on the packer's unit rows, the engine row and the packer proofs (`syn/README.rst`). |
 | The reference model takes a clear of `IRQ.ONU_WAKE` inside a computation that wakes an ONU as a clear | The block sets the bit when the wake happens during the computation, so a clear written in that window may or may not leave it set, while the model applies the wake at the window's start and lets the clear remove it. The power-management software model of the rows reads and clears the bit only while no computation of any port runs, so no row meets the case; a test that clears it inside a window would fail falsely. Found by the verifier of `top_power_wake`. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
