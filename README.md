@@ -218,8 +218,14 @@ are listed in `tools/README.rst`.
 release 1.3 before the PI update by epochs, with an empty HOME,
 restricted to two cores (`taskset -c 0,1 .ci/run`) on an 8-core machine whose
 other six cores ran `make pnr` and the synthesis of every build and unit,
-passed in 36 min 36 s (806 passed, 0 failed). CI has not been timed on this
-revision. The step times below are read
+passed in 36 min 36 s (806 passed, 0 failed). On revision fee2ce2, whose RTL,
+tests and scripts are this revision's but for the three mutant proofs that
+joined after it, the same two-core run with the other six cores running the
+coverage rows, idle seeds, layout checks and mutant proofs took 50 min 34 s
+(821 passed, 3 failed): the three failures were `pi_lane-13`,
+`dbru_demand-04` and `pass_ctrl-03`, which survive by design and whose
+proofs, run alone on this revision, pass (`pi_lane-13` in 209 s, run as a job
+of its own beside the mutants' tests). The step times below are read
 from the times of the steps' output folders, so they are close but not exact.
 The earlier column is the two-core run of revision 766ad80 of release 1.2, on
 the same kind of machine with its other cores running the layout and single
@@ -443,7 +449,7 @@ microarchitecture, Scheduling engine).
 | A forecast backlog that a frame without a forecast clears is not counted | The interface specification (Forecasts, Forecast need) clears the backlog in any computation without a forecast frame and hands the T-CONT back to its estimator or reports at once, so the units an isolated forecast frame could not place are left to the estimator, which sees them only through its loop delay, and `FC_DROPPED_UNITS` counts only what the backlog cap removes. Found by the top-level test writer while building `top_forecast_congestion`, whose stimulus keeps the forecasts running until the backlogs drain. Traffic that was queued at the ONU before its link starts forecasting is likewise asked for only by the estimator, which holds during the forecasts. |
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
-| CI time on two cores near or over 45 minutes | The two-core `.ci/run` of revision 90880b3, before the PI update by epochs, took 36 min 36 s with the machine's other cores running the layout and synthesis (release 1.2's last revision: 32 min 25 s), but that of revision 09d82b5, with another CI run on the other cores, took 52 min 28 s against the aim of 45 minutes (Build and test), and a later session's machine may be loaded as much. In that run the coverage step alone took 31 min 33 s: its nine model builds cost about 180 to 220 CPU seconds each with link-time optimization, and the longest rows (`top_records_out`, the three full-size deadline rows, `top_loop_hs`, `top_reports_*`) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. A profile of the full XGS-PON build found the logic that depends on the top-level inputs evaluated again in every evaluation step, which Verilator does for input-driven logic, and RTL blocks that read every entry of a table each cycle (the packer's work table); both were left as they are. Release 1.1 took the run from 91 to 48 minutes, and the changes of release 1.2 listed under Build and test took its steps from more than 72 minutes to 52 min 28 s. |
+| CI time on two cores near or over 45 minutes | The two-core `.ci/run` of revision fee2ce2 (this revision but for three mutant proofs) took 50 min 34 s with the machine's other cores busy. The two-core `.ci/run` of revision 90880b3, before the PI update by epochs, took 36 min 36 s with the machine's other cores running the layout and synthesis (release 1.2's last revision: 32 min 25 s), but that of revision 09d82b5, with another CI run on the other cores, took 52 min 28 s against the aim of 45 minutes (Build and test), and a later session's machine may be loaded as much. In that run the coverage step alone took 31 min 33 s: its nine model builds cost about 180 to 220 CPU seconds each with link-time optimization, and the longest rows (`top_records_out`, the three full-size deadline rows, `top_loop_hs`, `top_reports_*`) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. A profile of the full XGS-PON build found the logic that depends on the top-level inputs evaluated again in every evaluation step, which Verilator does for input-driven logic, and RTL blocks that read every entry of a table each cycle (the packer's work table); both were left as they are. Release 1.1 took the run from 91 to 48 minutes, and the changes of release 1.2 listed under Build and test took its steps from more than 72 minutes to 52 min 28 s. |
 | Paths within 150 ps of the clock in every build | Every build meets the 2,353 ps clock at the netlist, but 9 (small), 1 (GPON), 4 (XGS-PON) and 14 (25G/50G) endpoints stay within 150 ps of it, against none in the aim, on three paths (`make synth`, `make synth BUILD=gpon`, `BUILD=xgs`, `BUILD=hs`): the guaranteed allocator's frame capacity into its record budget in the small build (+37.8877 to +132.7861 ps, 9 endpoints) and the XGS-PON build (+117.8164 to +146.9221 ps, 4 endpoints), the ONU totals' marks into their charge sum in the surplus allocator of the GPON build (+144.4800 ps, 1 endpoint), and the forecast need's sum into the demand stage's need register in the 25G/50G build (+130.0137 to +138.6902 ps, 14 endpoints). None of the three units at the start of these paths changed in this revision. Release 1.2 left four paths and 81 endpoints within 150 ps, and the release 1.3 RTL before the PI update by epochs left 12 (small), 23 (GPON), 7 (XGS-PON) and 9 (25G/50G) on three other paths. The forecast need was shortened once (the lack of `hi` and of the sum formed before the cap picks one), and synthesis then shares one subtractor behind the cap's compare. Between runs that change one unit, the worst slack of another moves by more than 100 ps, because synthesis spends on area what its estimate leaves (`syn/README.rst`): the guaranteed allocator, which this revision did not change, had no endpoint within 150 ps in any build before the PI update by epochs and gives the small build's worst slack, +37.8877 ps, on this RTL. |
 | The layout's equivalence check can run out of its budget on a loaded machine | In `make pnr` on this revision the equivalence check of the routed small build ran out of its 1,800 s budget while the machine ran the coverage rows, the idle seeds, the netlist test and mutant proofs beside it, and gave no answer, so `make pnr` failed. The same job on the same routed netlist, run again when the machine was quieter, proved it equal to the RTL in about three minutes. `make pnr` was not run again whole. |
 | The packer's layout split not proved at XGS-PON size | The three units past the split size were split into modules of their own and each split was proved equal to the unit before it with `make equiv-unit` in all four builds, except the move of the packer's layout walk and trim into `cq_burst_layout` and `cq_burst_trim` at XGS-PON size, where the equivalence checker gave no answer twice (registers free, then the reset named with 900 s). That move was proved equal in the small, GPON and 25G/50G builds, the last with the same ONU count and more logic, and rests at XGS-PON size on the packer's unit rows, the engine row and the packer proofs (`syn/README.rst`). |
