@@ -145,8 +145,6 @@ module cq_dbru_demand
   end
 
   // Hold the stored figures through a rate freeze, inside the bounds when the update runs
-  // A probing T-CONT holds at its estimate rather than at hi, as the freeze case of the update
-  // gives.
   assign update = i_active & i_opens_cycle;
   assign integral_lo = {i_lo, INTEGRAL_FRAC'(0)};
   assign integral_hi = {i_hi, INTEGRAL_FRAC'(0)};
