@@ -1146,8 +1146,8 @@ stage 2.
    * - 13
      - ``u = P + E`` and the bounded increment
    * - 14
-     - ``u`` clamped, the integrate decision, the held demand (from ``E``
-       while ``probe`` is set) and the integral sum
+     - ``u`` clamped, the integrate decision, the held demand and the
+       integral sum
    * - 15
      - the integral clamped, the held, probe, snapped or PI results selected,
        and the new PI fields
@@ -1231,9 +1231,8 @@ on the state as read, so ``cq_dbru_demand`` replaces the lane's demand,
 integral and PI fields by the freeze case of the stored, rescaled figures.
 The demand and the integral are clamped to the lane's ``[lo, hi]`` when the
 update runs and kept when it does not, and the PI fields, the rescaled
-``epoch_mean`` among them, are kept. When the update runs on a probing
-T-CONT, the held demand is the rescaled integral's estimate ``E``, clamped,
-as in the lane's freeze case. The reported demand still takes
+``epoch_mean`` among them, are kept. A probing T-CONT keeps its demand, so
+the maximum, as in the lane's freeze case. The reported demand still takes
 precedence after that. The late-list addition
 to the forecast backlog, ``B + last_grant``, is made on the rescaled backlog
 at ``RESCALE_STAGE + 1``, so its adder does not follow the rescale in one

@@ -483,7 +483,7 @@ module cq_pi_lane
       stage_nxt[13].increment = increment_full[INCREMENT_W-1:0];
     end
 
-    // Clamp u, decide whether to integrate, clamp the held demand, E while probing
+    // Clamp u, decide whether to integrate, clamp the held demand
     stage_nxt[14] = stage_r[13];
     held_source   = stage_r[13].demand;
     if (stage_r[13].control > $signed(CONTROL_W'(stage_r[13].hi))) begin
