@@ -560,13 +560,13 @@ before the update:
   RECIP[n]) >> 16)``, the difference and the product signed, so the first
   reading of an epoch sets ``epoch_mean = x``
 
-A reading is fully used when ``I = 0``, or when ``0 < I <= H`` while an epoch
-is open (``epoch_count > 0`` and ``low = 0``). ``I`` is the idle per frame,
-so the pad of a grant split into several records counts once. An ONU with a backlog fills its
-grant up to the end and splits the SDU that does not fit, so its allocation
-ends with no idle or with a pad of at most ``H`` units where the rest is too
-short for a header and data. A pad outside an epoch is taken as an empty
-queue, because a T-CONT that sends about its grant pads now and then. A
+A reading is fully used when ``I <= H``. ``I`` is the idle per frame, so the
+pad of a grant split into several records counts once. An ONU with a
+backlog fills its grant up to the end and splits the SDU that does not fit,
+so its allocation ends with no idle or with a pad of at most ``H`` units
+where the rest is too short for a header and data. A backlogged ONU whose
+grant leaves such a rest pads it in every frame while its SDUs are of one
+size, so a pad is counted as fully used whether or not an epoch is open. A
 reading is low when it is not fully used and ``4 x D < 3 x E``.
 
 The update takes the first case of the table that applies.
@@ -586,9 +586,9 @@ The update takes the first case of the table that applies.
    * - full
      - the reading is fully used
      - If ``low = 1``: ``epoch_count = 0`` and ``low = 0``. Then
-       ``mean(D)``. If ``probe = 1`` or the new ``epoch_count >= K``:
-       ``probe = 1``, ``demand = hi`` and ``integral = clamp(integral, lo
-       << 8, hi << 8)``. Otherwise held.
+       ``mean(D)``. If ``probe = 1``, the new ``epoch_count >= K``, or ``D >
+       E + (E >> 2) + A``: ``probe = 1``, ``demand = hi`` and ``integral =
+       clamp(integral, lo << 8, hi << 8)``. Otherwise held.
    * - epoch
      - ``epoch_count > 0`` and ``low = 0``
      - ``mean(D)``, giving ``n`` and the epoch's rate ``r = epoch_mean``. If
@@ -657,6 +657,12 @@ snapped rate too low. A freeze or a hold during a probe keeps the maximum,
 because the estimate has not followed the rate while the queue stayed full:
 granting it would send a backlogged T-CONT back to its last settled grant,
 and a frame without a grant would then hold it there.
+
+A fully used reading whose data rate lies more than a quarter and one
+allowance above the grant estimate shows that the ONU filled a grant well
+above the estimate, such as the poll grant or fixed grant of a T-CONT whose
+demand is low, so the T-CONT probes at once. A backlogged T-CONT started
+from a demand of 0 then reaches its maximum from its first poll.
 
 Two low readings in a row, each with its data rate below three quarters of
 the grant estimate, snap to their mean, so a fall in the offered rate is

@@ -1124,7 +1124,8 @@ stage 2.
      - a low reading taken from the plain case, ``E + (E >> 2)``, and the
        digits of the mean step
    * - 6
-     - (the multipliers)
+     - the jump test of a fully used reading, ``D > E + (E >> 2) + A``,
+       which sets the probe test
    * - 7
      - ``((Sidle x E) >> 12) + A - E``
    * - 8

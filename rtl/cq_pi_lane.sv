@@ -397,10 +397,7 @@ module cq_pi_lane
       stage_nxt[3].update_case = CASE_PASS;
     end else if (stage_r[2].freeze || stage_r[2].received_full == '0) begin
       stage_nxt[3].update_case = CASE_HELD;
-    end else if (stage_r[2].idle_full == '0 || (stage_r[2].idle_full <= AVERAGE_W'(
-        stage_r[2].header) && epoch_open(
-            stage_r[2].pi.epoch_count, stage_r[2].pi.low
-        ))) begin
+    end else if (stage_r[2].idle_full <= AVERAGE_W'(stage_r[2].header)) begin
       stage_nxt[3].update_case = CASE_FULL;
     end else if (epoch_open(stage_r[2].pi.epoch_count, stage_r[2].pi.low)) begin
       stage_nxt[3].update_case = CASE_EPOCH;
@@ -441,8 +438,11 @@ module cq_pi_lane
     end
     stage_nxt[5].estimate_rise = RATE_W'(stage_r[4].estimate) + RATE_W'(stage_r[4].estimate >> 2);
 
-    // Wait for Sidle x E and the mean step's product
+    // Probe at once on a jump, D > E + (E >> 2) + A, while Sidle x E and the mean step multiply
     stage_nxt[6] = stage_r[5];
+    if (RATE_W'(stage_r[5].rate) > stage_r[5].estimate_rise + RATE_W'(stage_r[5].allowance)) begin
+      stage_nxt[6].probe_due = 1'b1;
+    end
 
     // Form ((Sidle x E) >> 12) + A - E, the idle error less the rate
     stage_nxt[7] = stage_r[6];

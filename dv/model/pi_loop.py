@@ -194,16 +194,18 @@ def float_update(loop, state, received, idle):
         state.demand = min(max(state.demand, lo), hi)
         return
 
-    # Count a fully used reading and probe from the threshold on
+    # Count a fully used reading and probe from the threshold or a jump on
     epoch_open = state.epoch_count > 0 and not state.low
-    if whole_idle == 0 or (whole_idle <= loop.header and epoch_open):
+    estimate = math.floor(state.integral)
+    jump = whole_received - whole_idle > estimate + estimate // 4 + loop.header + 1
+    if whole_idle <= loop.header:
         if state.low:
             state.epoch_count = 0
             state.low = 0
         float_mean(state, rate)
         state.integral = min(max(state.integral, lo), hi)
         state.demand = min(max(state.demand, lo), hi)
-        if state.probe or state.epoch_count >= limit:
+        if state.probe or state.epoch_count >= limit or jump:
             state.probe = 1
             state.demand = hi
         return

@@ -102,10 +102,14 @@ def mean_step(mean, count, rate):
     return mean + (((rate - mean) * recip(count)) >> 16), count
 
 
-def fully_used(state, idle, header):
-    """No idle, or an idle pad of at most one header while an epoch is open."""
-    epoch_open = state.epoch_count > 0 and not state.low
-    return idle == 0 or (idle <= header and epoch_open)
+def fully_used(idle, header):
+    """No idle, or an idle pad of at most one header."""
+    return idle <= header
+
+
+def jumped(rate, grant, header):
+    """The data rate lies more than a quarter and one allowance above the grant estimate."""
+    return rate > grant + (grant >> 2) + header + 1
 
 
 def idle_error(integral, rate, idle_setpoint, header):
@@ -175,11 +179,11 @@ def pi_update(state, lo, hi, received, idle, freeze, idle_setpoint, kp, ki,
     grant = estimate(state.integral)
     limit = threshold(state.caution, state.fresh)
 
-    # Count a fully used reading in the epoch and probe from the threshold on
-    if fully_used(state, idle, header):
+    # Count a fully used reading in the epoch and probe from the threshold or a jump on
+    if fully_used(idle, header):
         new = replace(state, epoch_count=0, low=0) if state.low else replace(state)
         new.epoch_mean, new.epoch_count = mean_step(new.epoch_mean, new.epoch_count, rate)
-        if state.probe or new.epoch_count >= limit:
+        if state.probe or new.epoch_count >= limit or jumped(rate, grant, header):
             new = held(new, lo, hi)
             new.probe = 1
             new.demand = hi

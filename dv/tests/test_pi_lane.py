@@ -336,8 +336,8 @@ def table_items():
                    [emptied(2500, 800), used(2600), used(2600), used(2600), used(2600),
                     used(2600), emptied(2550, 900)])
 
-    # Pads: inside an epoch a pad of one header counts as fully used, one unit more ends it;
-    # outside an epoch a pad is an empty queue
+    # Pads: a pad of one header counts as fully used inside and outside an epoch, one unit more
+    # ends an epoch
     for pad in (1, header(), header() + 1):
         items += chain(item(), [used(2000), emptied(1990, pad), emptied(1990, pad),
                                 emptied(1990, pad), emptied(1990, pad)])
@@ -345,6 +345,16 @@ def table_items():
         items.append(item(epoch_count=3, epoch_mean=2000, **emptied(2000, pad)))
         items.append(item(epoch_count=1, low=1, epoch_mean=600, **emptied(2000, pad)))
         items.append(item(epoch_count=2, epoch_mean=2000, **emptied(2000, pad, count=4)))
+
+    # Jumps: a fully used reading above E + (E >> 2) + A probes at once, at E = 2000 and from a
+    # demand of 0, and one at the bound holds
+    bound = 2000 + 500 + header() + 1
+    for data in (bound - 1, bound, bound + 1, UNIT_MAX):
+        items.append(item(**used(data)))
+        items.append(item(**emptied(data - header(), header())))
+        items.append(item(caution=3, epoch_count=1, epoch_mean=2000, **used(data)))
+    items += chain(item(integral=0, demand=0, assured=0, maximum=50),
+                   [used(50), used(50), emptied(30, 20), emptied(30, 20)])
 
     # A rate step down: two low readings snap to their mean, one low reading takes the PI, and a
     # low run ends with a plain or a fully used reading
@@ -520,8 +530,13 @@ def table_coverage(items):
             raw = pi_ref.target(mean, x.idle_setpoint, header())
             side = "lo" if raw < out.lo else "hi" if raw > out.hi else "inside"
             counts["snap_bound", name, side] += 1
-        if 0 < idle <= header():
-            counts["pad_inside" if name == "full" else "pad_outside"] += 1
+        if 0 < idle <= header() and name == "full":
+            opened = x.epoch_count > 0 and not x.low
+            counts["pad_in_epoch" if opened else "pad_opens_epoch"] += 1
+        if name == "full" and action == "probe" and not x.probe:
+            count = 1 if x.low else min(x.epoch_count + 1, COUNT_MAX)
+            if count < pi_ref.threshold(x.caution, x.fresh):
+                counts["jump"] += 1
     return counts
 
 
@@ -566,7 +581,8 @@ async def test_table(dut):
             assert counts["snap_bound", name, side] > 0, f"no {name} snap at {side}"
     for cause in ("long", "rise"):
         assert counts["snap_cause", cause] > 0, f"no probe snap after a {cause} probe"
-    for key in ("gain_capped", "count_saturated", "pad_inside", "pad_outside", "held_probe"):
+    for key in ("gain_capped", "count_saturated", "pad_in_epoch", "pad_opens_epoch", "jump",
+                "held_probe"):
         assert counts[key] > 0, f"no {key.replace('_', ' ')} case"
 
 

@@ -47,7 +47,8 @@ def pi_update(state, low, high, data, idle, invalid, frames, idle_setpoint, kp, 
     estimate = state.integral >> 8
     allowance = header + 1
     epoch_open = state.epoch_count > 0 and state.low == 0
-    fully_used = idle_rate == 0 or (idle_rate <= header and epoch_open)
+    fully_used = idle_rate <= header
+    jump = rate > estimate + (estimate >> 2) + allowance
     threshold = 2 << (max(state.caution - 2, 0) if state.fresh else state.caution)
 
     def hold():
@@ -82,14 +83,14 @@ def pi_update(state, low, high, data, idle, invalid, frames, idle_setpoint, kp, 
         hold()
         return "hold"
 
-    # Add a fully used reading to the epoch and probe from the threshold on
+    # Add a fully used reading to the epoch and probe from the threshold or a jump on
     if fully_used:
         if state.low:
             state.epoch_count = 0
             state.low = 0
         add_reading()
         hold()
-        if state.probe or state.epoch_count >= threshold:
+        if state.probe or state.epoch_count >= threshold or jump:
             state.probe = 1
             state.demand = high
         return "full"

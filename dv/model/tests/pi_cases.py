@@ -206,9 +206,9 @@ case("low run then plain", LOW_ONE, 100, 5000, (1900, 100, 1),
 # A fully used reading after a low run opens an epoch: D = 2000, n = 1
 case("low run then full", LOW_ONE, 100, 5000, (2000, 0, 1),
      dict(low=0, epoch_count=1, epoch_mean=2000), ("full", "held"))
-# A pad in a low run is no pad: plain, e = 65 - 2 = 63, P = 3, += 1008
-case("pad in a low run is plain", LOW_ONE, 100, 5000, (1998, 2, 1),
-     dict(integral=512000 + 1008, demand=2003, low=0, **CLEARED), ("plain", "pi", "inside_integrate"))
+# A pad after a low run is fully used and opens an epoch: D = 1998, n = 1
+case("pad after a low run opens an epoch", LOW_ONE, 100, 5000, (1998, 2, 1),
+     dict(low=0, epoch_count=1, epoch_mean=1998), ("full", "held"))
 
 # Plain: E = 7500, D = 7400, e = 234 + 3 - 100 = 137, P = 8, integral += 2192
 PLAIN = dict(integral=7500 << 8, demand=7500)
@@ -217,9 +217,26 @@ case("plain", PLAIN, 500, 10000, (7400, 600, 1), dict(integral=1920000 + 2192, d
 # GPON: e = 234 + 6 - 100 = 140, P = 8, += 2240
 case("GPON plain", PLAIN, 500, 10000, (7400, 600, 1), dict(integral=1920000 + 2240, demand=7508),
      ("plain", "pi", "inside_integrate"), settings=_settings(header=5))
-# A pad with no epoch open reads as an empty queue: the same error, e does not take I
-case("pad outside an epoch is plain", PLAIN, 500, 10000, (7400, 2, 1),
+# A pad with no epoch open is fully used: D = 7400 opens an epoch, K = 2 not reached
+case("pad outside an epoch opens one", PLAIN, 500, 10000, (7400, 2, 1),
+     dict(epoch_mean=7400, epoch_count=1), ("full", "held"))
+# One unit above a pad is idle: plain, e = 234 + 3 - 100 = 137 as for the plain case
+case("one unit above a pad is plain", PLAIN, 500, 10000, (7400, 3, 1),
      dict(integral=1920000 + 2192, demand=7508), ("plain", "pi", "inside_integrate"))
+
+# Jump: E = 100, E + (E >> 2) + A = 128, so D = 129 probes at the first reading and D = 128 holds
+JUMP = dict(integral=100 << 8, demand=100)
+case("jump probes at once", JUMP, 0, 2000, (129, 0, 1),
+     dict(demand=2000, probe=1, epoch_mean=129, epoch_count=1), ("full", "probe"))
+case("no jump at the bound", JUMP, 0, 2000, (128, 0, 1),
+     dict(epoch_mean=128, epoch_count=1), ("full", "held"))
+# GPON: A = 6, bound 131; a pad of 5 with D = 132 jumps
+case("GPON jump on a pad", JUMP, 0, 2000, (132, 5, 1),
+     dict(demand=2000, probe=1, epoch_mean=132, epoch_count=1), ("full", "probe"),
+     settings=_settings(header=5))
+# E = 0 after a fall to lo = 0: a poll of 50 that the ONU fills probes
+case("jump from a demand of 0", dict(integral=0, demand=0), 0, 50, (50, 0, 1),
+     dict(demand=50, probe=1, epoch_mean=50, epoch_count=1), ("full", "probe"))
 
 # Clamps and integration
 # E = 1000, D = 1000, e = 34, P = 2, u = 1002 > hi with e > 0: no integration

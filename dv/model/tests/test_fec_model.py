@@ -436,10 +436,11 @@ def test_rate_change_rescale_and_two_pi_holds():
     bench.tick(20)
     bench.sync(0)
 
-    # Full case: the 800 quanta open an epoch, demand and integral held at lo = 0
+    # Full case: the 800 quanta open an epoch and lie above E + (E >> 2) + A = 3 at E = lo = 0,
+    # so the T-CONT probes at hi with the integral held at 0
     first = state(1)
-    assert (first.demand, first.integral, first.epoch_mean, first.epoch_count,
-            first.rate_shift) == (0, 0, 800, 1, 0)
+    assert (first.demand, first.integral, first.epoch_mean, first.epoch_count, first.probe,
+            first.rate_shift) == (5000, 0, 800, 1, 1, 0)
     assert state(2).remaining == 1 << 22
 
     # ONU 0 moves to s = 2 with the next commit: x 4, and the PI update holds
@@ -449,7 +450,7 @@ def test_rate_change_rescale_and_two_pi_holds():
     bench.sync(0)
     rescaled = state(1)
     assert (rescaled.demand, rescaled.integral, rescaled.epoch_mean,
-            rescaled.epoch_count) == (0, 0, 3200, 1)
+            rescaled.epoch_count) == (5000, 0, 3200, 1)
     assert (rescaled.rate_shift, rescaled.rescale_hold) == (2, 1)
     assert state(2).remaining == (1 << 24) - 1
 
@@ -457,17 +458,17 @@ def test_rate_change_rescale_and_two_pi_holds():
     model.descriptor(0, bench.tick(), 0x91, 800, burst_start=1, burst_end=1, profile=1)
     bench.sync(0)
     held = state(1)
-    assert (held.demand, held.epoch_mean, held.epoch_count, held.rescale_hold) == (0, 3200, 1, 0)
+    assert (held.demand, held.epoch_mean, held.epoch_count, held.rescale_hold) == (5000, 3200, 1, 0)
 
-    # Then the loop runs: 800 words read as 800 quanta at s = 2 with 100 idle end the epoch.
-    # n = 2, r = 3200 + (-2400 x 32768 >> 16) = 2000; H = 2 at s = 2, E = 0, e = 3 + 2000,
-    # Kpn = Kin = 2 x 1024, P = 2048 x 2003 >> 12 = 1001, integral = 2048 x 2003 >> 4 = 256384
+    # Then the loop runs: 800 words read as 800 quanta at s = 2 with 100 idle end the probe's
+    # epoch. n = 2, r = 3200 + (-2400 x 32768 >> 16) = 2000; H = 2 at s = 2, T(r) = 2000 + 62 + 3
+    # = 2065 lies above E + (E >> 2) = 0, so the probe snaps to 2065
     model.descriptor(0, bench.tick(), 0x91, 800, burst_start=1, profile=1)
     model.descriptor(0, bench.tick(), 0x91, 100, idle=1, burst_end=1)
     bench.sync(0)
     running = state(1)
-    assert (running.demand, running.integral, running.epoch_mean,
-            running.epoch_count) == (1001, 256384, 0, 0)
+    assert (running.demand, running.integral, running.epoch_mean, running.epoch_count,
+            running.probe, running.fresh) == (2065, 2065 << 8, 0, 0, 0, 1)
 
 
 def test_forecast_blocks_read_at_the_onu_rate():

@@ -91,16 +91,17 @@ def lane_in(**changes):
 
 
 def test_lane_initializes_every_field():
-    # init clears caution too; an update in the same pass then opens an epoch on D = 1000
+    # init clears caution too; an update in the same pass then reads D = 1000, above
+    # E + (E >> 2) + A = 128 at E = lo = 100, and probes at once
     out = pi_ref.lane(lane_in(init=True, update=False, integral=5, demand=5, epoch_mean=9,
                               epoch_count=9, low=1, probe=1, caution=3, fresh=1))
     assert (out.integral, out.demand, out.epoch_mean, out.epoch_count, out.low, out.probe,
             out.caution, out.fresh, out.case) == (100 << 8, 100, 0, 0, 0, 0, 0, 0,
                                                    pi_ref.Case("pass", ""))
     out = pi_ref.lane(lane_in(init=True, caution=3))
-    assert (out.integral, out.demand, out.epoch_mean, out.epoch_count, out.caution) \
-        == (100 << 8, 100, 1000, 1, 0)
-    assert out.case.name == "full"
+    assert (out.integral, out.demand, out.epoch_mean, out.epoch_count, out.probe, out.caution) \
+        == (100 << 8, 5000, 1000, 1, 1, 0)
+    assert out.case == pi_ref.Case("full", "probe")
 
 
 def test_lane_takes_the_header():
