@@ -586,9 +586,10 @@ The update takes the first case of the table that applies.
    * - full
      - the reading is fully used
      - If ``low = 1``: ``epoch_count = 0`` and ``low = 0``. Then
-       ``mean(D)``. If ``probe = 1``, the new ``epoch_count >= K``, or ``D >
-       E + (E >> 2) + A``: ``probe = 1``, ``demand = hi`` and ``integral =
-       clamp(integral, lo << 8, hi << 8)``. Otherwise held.
+       ``mean(D)``. If ``probe = 1``, the new ``epoch_count >= K``, or ``E
+       <= lo + A`` and ``D > E + (E >> 2) + A``: ``probe = 1``, ``demand =
+       hi`` and ``integral = clamp(integral, lo << 8, hi << 8)``. Otherwise
+       held.
    * - epoch
      - ``epoch_count > 0`` and ``low = 0``
      - ``mean(D)``, giving ``n`` and the epoch's rate ``r = epoch_mean``. If
@@ -658,11 +659,13 @@ because the estimate has not followed the rate while the queue stayed full:
 granting it would send a backlogged T-CONT back to its last settled grant,
 and a frame without a grant would then hold it there.
 
-A fully used reading whose data rate lies more than a quarter and one
-allowance above the grant estimate shows that the ONU filled a grant well
-above the estimate, such as the poll grant or fixed grant of a T-CONT whose
-demand is low, so the T-CONT probes at once. A backlogged T-CONT started
-from a demand of 0 then reaches its maximum from its first poll.
+A T-CONT whose estimate has fallen to its floor, ``E <= lo + A``, is granted
+more than its demand only by a poll grant. When it fills a grant more than a
+quarter and one allowance above the estimate, it probes at once, so a
+backlogged T-CONT started from a demand of 0 reaches its maximum from its
+first poll. Above the floor the test is not made, because the grant that a
+reading shows was decided two DBA cycles before and can lie far above an
+estimate that a snap has since lowered.
 
 Two low readings in a row, each with its data rate below three quarters of
 the grant estimate, snap to their mean, so a fall in the offered rate is

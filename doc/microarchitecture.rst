@@ -1121,11 +1121,11 @@ stage 2.
        epoch_mean``, the gains of the case (weighted ones bounded at 4,096),
        and the digits of ``Sidle x E``
    * - 5
-     - a low reading taken from the plain case, ``E + (E >> 2)``, and the
-       digits of the mean step
+     - a low reading taken from the plain case, ``E + (E >> 2)``, ``lo + A``,
+       and the digits of the mean step
    * - 6
-     - the jump test of a fully used reading, ``D > E + (E >> 2) + A``,
-       which sets the probe test
+     - the jump test of a fully used reading, ``E <= lo + A`` and ``D > E +
+       (E >> 2) + A``, which sets the probe test
    * - 7
      - ``((Sidle x E) >> 12) + A - E``
    * - 8

@@ -218,6 +218,7 @@ module cq_pi_lane
     logic [GAIN_W-1:0]                     ki_gain;
     // stage 5
     logic [RATE_W-1:0]                     estimate_rise;
+    logic [RATE_W-1:0]                     floor;
     // stage 7
     logic signed [ERROR_W-1:0]             error_base;
     // stage 8
@@ -430,17 +431,19 @@ module cq_pi_lane
       stage_nxt[4].ki_gain = stage_r[3].ki_single;
     end
 
-    // Take a low reading, 4 x D < 3 x E, from the plain case, form E + (E >> 2)
+    // Take a low reading, 4 x D < 3 x E, from the plain case, form E + (E >> 2) and lo + A
     stage_nxt[5] = stage_r[4];
     if (stage_r[4].update_case == CASE_PLAIN &&
         {stage_r[4].rate, 2'b00} < stage_r[4].estimate_triple) begin
       stage_nxt[5].update_case = CASE_LOW;
     end
     stage_nxt[5].estimate_rise = RATE_W'(stage_r[4].estimate) + RATE_W'(stage_r[4].estimate >> 2);
+    stage_nxt[5].floor = RATE_W'(stage_r[4].lo) + RATE_W'(stage_r[4].allowance);
 
-    // Probe at once on a jump, D > E + (E >> 2) + A, while Sidle x E and the mean step multiply
+    // Probe at once on a jump from the floor while Sidle x E and the mean step multiply
     stage_nxt[6] = stage_r[5];
-    if (RATE_W'(stage_r[5].rate) > stage_r[5].estimate_rise + RATE_W'(stage_r[5].allowance)) begin
+    if (RATE_W'(stage_r[5].estimate) <= stage_r[5].floor &&
+        RATE_W'(stage_r[5].rate) > stage_r[5].estimate_rise + RATE_W'(stage_r[5].allowance)) begin
       stage_nxt[6].probe_due = 1'b1;
     end
 

@@ -197,7 +197,8 @@ def float_update(loop, state, received, idle):
     # Count a fully used reading and probe from the threshold or a jump on
     epoch_open = state.epoch_count > 0 and not state.low
     estimate = math.floor(state.integral)
-    jump = whole_received - whole_idle > estimate + estimate // 4 + loop.header + 1
+    jump = estimate <= lo + loop.header + 1 and \
+        whole_received - whole_idle > estimate + estimate // 4 + loop.header + 1
     if whole_idle <= loop.header:
         if state.low:
             state.epoch_count = 0

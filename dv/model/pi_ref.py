@@ -107,9 +107,10 @@ def fully_used(idle, header):
     return idle <= header
 
 
-def jumped(rate, grant, header):
-    """The data rate lies more than a quarter and one allowance above the grant estimate."""
-    return rate > grant + (grant >> 2) + header + 1
+def jumped(rate, grant, lo, header):
+    """The grant estimate lies at its floor, lo + A at most, and the data rate more than a
+    quarter and one allowance above it."""
+    return grant <= lo + header + 1 and rate > grant + (grant >> 2) + header + 1
 
 
 def idle_error(integral, rate, idle_setpoint, header):
@@ -183,7 +184,7 @@ def pi_update(state, lo, hi, received, idle, freeze, idle_setpoint, kp, ki,
     if fully_used(idle, header):
         new = replace(state, epoch_count=0, low=0) if state.low else replace(state)
         new.epoch_mean, new.epoch_count = mean_step(new.epoch_mean, new.epoch_count, rate)
-        if state.probe or new.epoch_count >= limit or jumped(rate, grant, header):
+        if state.probe or new.epoch_count >= limit or jumped(rate, grant, lo, header):
             new = held(new, lo, hi)
             new.probe = 1
             new.demand = hi

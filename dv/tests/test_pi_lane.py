@@ -346,13 +346,15 @@ def table_items():
         items.append(item(epoch_count=1, low=1, epoch_mean=600, **emptied(2000, pad)))
         items.append(item(epoch_count=2, epoch_mean=2000, **emptied(2000, pad, count=4)))
 
-    # Jumps: a fully used reading above E + (E >> 2) + A probes at once, at E = 2000 and from a
-    # demand of 0, and one at the bound holds
-    bound = 2000 + 500 + header() + 1
-    for data in (bound - 1, bound, bound + 1, UNIT_MAX):
-        items.append(item(**used(data)))
-        items.append(item(**emptied(data - header(), header())))
-        items.append(item(caution=3, epoch_count=1, epoch_mean=2000, **used(data)))
+    # Jumps: at the floor E <= lo + A a fully used reading above E + (E >> 2) + A probes at once,
+    # one at the bound holds, and above the floor none jumps; also from a demand of 0
+    for estimate in (500, 500 + header() + 1, 500 + header() + 2):
+        bound = estimate + (estimate >> 2) + header() + 1
+        for data in (bound, bound + 1, UNIT_MAX):
+            floor = dict(integral=estimate << 8, demand=estimate)
+            items.append(item(**floor, **used(data)))
+            items.append(item(**floor, **emptied(data - header(), header())))
+            items.append(item(**floor, caution=3, epoch_count=1, epoch_mean=600, **used(data)))
     items += chain(item(integral=0, demand=0, assured=0, maximum=50),
                    [used(50), used(50), emptied(30, 20), emptied(30, 20)])
 

@@ -48,7 +48,7 @@ def pi_update(state, low, high, data, idle, invalid, frames, idle_setpoint, kp, 
     allowance = header + 1
     epoch_open = state.epoch_count > 0 and state.low == 0
     fully_used = idle_rate <= header
-    jump = rate > estimate + (estimate >> 2) + allowance
+    jump = estimate <= low + allowance and rate > estimate + (estimate >> 2) + allowance
     threshold = 2 << (max(state.caution - 2, 0) if state.fresh else state.caution)
 
     def hold():

@@ -224,14 +224,20 @@ case("pad outside an epoch opens one", PLAIN, 500, 10000, (7400, 2, 1),
 case("one unit above a pad is plain", PLAIN, 500, 10000, (7400, 3, 1),
      dict(integral=1920000 + 2192, demand=7508), ("plain", "pi", "inside_integrate"))
 
-# Jump: E = 100, E + (E >> 2) + A = 128, so D = 129 probes at the first reading and D = 128 holds
+# Jump: E = lo = 100, E + (E >> 2) + A = 128, so D = 129 probes at the first reading and
+# D = 128 holds
 JUMP = dict(integral=100 << 8, demand=100)
-case("jump probes at once", JUMP, 0, 2000, (129, 0, 1),
+case("jump probes at once", JUMP, 100, 2000, (129, 0, 1),
      dict(demand=2000, probe=1, epoch_mean=129, epoch_count=1), ("full", "probe"))
-case("no jump at the bound", JUMP, 0, 2000, (128, 0, 1),
+case("no jump at the bound", JUMP, 100, 2000, (128, 0, 1),
      dict(epoch_mean=128, epoch_count=1), ("full", "held"))
-# GPON: A = 6, bound 131; a pad of 5 with D = 132 jumps
-case("GPON jump on a pad", JUMP, 0, 2000, (132, 5, 1),
+# The floor: E = 100 <= lo + A = 97 + 3 jumps, E = 100 > 96 + 3 holds whatever D
+case("jump at the floor's top", JUMP, 97, 2000, (1000, 0, 1),
+     dict(demand=2000, probe=1, epoch_mean=1000, epoch_count=1), ("full", "probe"))
+case("no jump above the floor", JUMP, 96, 2000, (1000, 0, 1),
+     dict(epoch_mean=1000, epoch_count=1), ("full", "held"))
+# GPON: A = 6, floor 106, bound 131; a pad of 5 with D = 132 jumps
+case("GPON jump on a pad", JUMP, 100, 2000, (132, 5, 1),
      dict(demand=2000, probe=1, epoch_mean=132, epoch_count=1), ("full", "probe"),
      settings=_settings(header=5))
 # E = 0 after a fall to lo = 0: a poll of 50 that the ONU fills probes

@@ -92,7 +92,7 @@ def lane_in(**changes):
 
 def test_lane_initializes_every_field():
     # init clears caution too; an update in the same pass then reads D = 1000, above
-    # E + (E >> 2) + A = 128 at E = lo = 100, and probes at once
+    # E + (E >> 2) + A = 128 at the floor E = lo = 100, and probes at once
     out = pi_ref.lane(lane_in(init=True, update=False, integral=5, demand=5, epoch_mean=9,
                               epoch_count=9, low=1, probe=1, caution=3, fresh=1))
     assert (out.integral, out.demand, out.epoch_mean, out.epoch_count, out.low, out.probe,
