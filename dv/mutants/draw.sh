@@ -264,11 +264,17 @@ if [ "$want_control" -gt "$control_total" ] || [ $((want_control + want_other)) 
   exit 1
 fi
 
-# Number the new rows after those of the unit
-existing=$(awk -F'\t' -v unit="$unit" '!/^#/ && index($1, unit "-") == 1' "$table" | wc -l)
+# Number the new rows after the highest of the unit, because removed rows leave gaps
+highest=$(awk -F'\t' -v unit="$unit" '
+  !/^#/ && index($1, unit "-") == 1 {
+    number = substr($1, length(unit) + 2)
+    if (number ~ /^[0-9]+$/ && number + 0 > highest) highest = number + 0
+  }
+  END { print highest + 0 }
+' "$table")
 all_rows=$(awk -F'\t' '!/^#/ && NF > 0' "$table" | wc -l)
 seed="$seed_base-$unit-$all_rows"
-number=$existing
+number=$highest
 
 # Draw lines, then one fault on each
 draw_lines() {
