@@ -340,7 +340,13 @@ granted only its probes and a dozing forecast frame, with every taking inside
 the 512 records and every other taking inside the guaranteed budget (`make
 formal`, `formal/README.rst`).
 The mutants in `dv/mutants/mutants.tsv` are deliberate test bugs, applied to a
-copy of `rtl/` only. The table has 91 rows. The last revision of release 1.3
+copy of `rtl/` only. The table has 94 rows. The pad rule of a fully used
+reading and the jump test of the PI lane added three (`pi_lane-19` to `-21`),
+drawn with `dv/mutants/draw.sh -s` over the lines they changed (two in control
+logic and one other). They were run with `dv/mutants/run.sh` beside the three
+PI lane rows whose lines moved, and all six are killed. The proofs of
+`pi_lane-01` and `pi_lane-13`, whose lines did not move, were not repeated
+for this change. The last revision of release 1.3
 took out the nine rows whose lines the PI update by epochs removed
 (`pi_lane-03` to `-10` and `dbru_demand-02`) and added 11, drawn with
 `dv/mutants/draw.sh -s` over the lines changed since release 1.3 (eight in the
