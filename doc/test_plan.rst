@@ -552,6 +552,8 @@ the ONU models of the testbench alike:
        rest stays for the next frame.
    * - Mix
      - The same, with sizes taken from the mix in turn.
+   * - Small
+     - The same, with SDUs of 64 payload bytes.
    * - Poisson
      - A Poisson number of SDUs at random times, whose mean is the rate over
        the mean size of the mix, each of a size drawn at random from the mix.
@@ -559,6 +561,9 @@ the ONU models of the testbench alike:
    * - On-off
      - One of the above while on, switched on and off with geometric periods
        drawn from a seed of its own.
+   * - Periodic on-off
+     - One of the above while on, switched on and off for periods of a fixed
+       number of frames.
 
 The ONU sends one XGEM frame, with its own header (2 units for
 XGS-PON, 5 for GPON), for every SDU, and splits the SDU that does not fit
@@ -582,8 +587,8 @@ quanta at the ONU's rate and sent as words, except those of the ONU that
 ``top_rate_move`` moves, which keep sending the same words at every rate.
 The builds are reduced (64 T-CONTs and 16 ONUs a
 port, or 1,024 and 256 for ``top_records_out``) and DBA cycles are one frame
-long. ``top_loop`` and ``top_idle`` program the recommended gains and
-setpoints of the interface specification (PI update), and the other rows
+long. The ``top_loop*`` and ``top_idle*`` rows program the recommended gains
+and setpoints of the interface specification (PI update), and the other rows
 keep the reset values.
 
 A queue takes each frame's arrivals first and drops the SDUs that pass its
@@ -606,7 +611,8 @@ source (Poisson on seeds 1 to 4) takes three steps: from 20% to 80% of the
 maximum, from 80% to 20%, and to 20% after 110 DBA cycles at 150%, whose
 grant must sit on the maximum for the last 100 of them. The first two steps
 follow 40 DBA cycles at the first load, and every step is measured over the
-40 DBA cycles after it. The maxima are 2,000, 10,000 and 65,535 words for
+40 DBA cycles after it. Small SDUs are not part of these cases. The maxima
+are 2,000, 10,000 and 65,535 words for
 XGS-PON and 4,000, 10,000 and 65,535 bytes for GPON, with DBA cycles of 1 and
 2 frames and ``lo`` at 0 and at 5% of the maximum. The settling of a step is
 counted from the step to the last DBA cycle whose grant lies outside the 5%
@@ -692,6 +698,23 @@ not those of the requirements.
        12.4416 Gb/s ONU, and Poisson arrivals from 400 to 1,600 on the
        49.7664 Gb/s ONU with FEC.
      - as for ``top_loop_sdu``, with the offered rate in quanta.
+   * - The same for a T-CONT alone on its port
+     - ``top_loop_alone`` and ``top_loop_alone_gpon``: one non-reporting
+       T-CONT alone on port 0 with an assured figure of 5% of its maximum, a
+       non-assured figure equal to the maximum and weight 1. Its ONU queue
+       is 4 DBA cycles deep at the maximum, and the port does not poll. A
+       level is a share of the maximum in units with one header per SDU, and
+       the source releases SDUs at the payload rate that gives it. Small
+       SDUs (18 words or 69 bytes with the header) take 20%, 80% and again
+       20% of the maximum, 30 DBA cycles each: 400, 1,600 and 400 words per
+       frame at a maximum of 2,000 words, and on GPON 800, 3,200 and 800
+       bytes at a maximum of 4,000 bytes. On XGS-PON fixed SDUs (377 words
+       with the header) also step from 2,000 to 8,000 words per frame at a
+       maximum of 10,000, 30 DBA cycles each. Each run starts with 4 DBA
+       cycles at its first level, in which the first list after the port is
+       enabled falls.
+     - as for ``top_loop_sdu``, for the step up and the step down, each over
+       the 30 DBA cycles after it.
    * - An estimated T-CONT settles within 5% in 16 DBA cycles at the new
        rate after its ONU moves to another rate, and the grant never exceeds
        the maximum
@@ -726,6 +749,20 @@ not those of the requirements.
        the mix and Poisson arrivals in turn while on. One seed runs in CI, and
        ``make idle-seeds-sdu`` runs seeds 1 to 8.
      - as for ``top_idle``.
+   * - The same with on and off periods of fixed length
+     - ``top_idle_periodic``: 8 on-off T-CONTs, each on its own ONU, with a
+       maximum of 2,000 words, no assured figure, a non-assured figure equal
+       to the maximum and weight 1. T-CONT ``k`` (0 to 7) releases SDUs of
+       the mix at (20 + 5k)% of the maximum in payload units while on, is on
+       for 40 + 4k frames and off for 40 + 3k, and starts off. The port
+       polls with 20 words every 8 frames. The 266 DBA cycles from the first
+       list cover two on periods of every T-CONT.
+     - idle over granted words of every T-CONT in the DBA cycles in which
+       its source has been on for 16 cycles, over the whole run. The figure
+       over every cycle, in which the poll grants of the off periods are
+       idle, and the figure over the cycles in which the source has held
+       either state for 16 cycles, as ``top_idle`` counts, are given beside
+       it.
    * - Best-effort shares within 2% of their weights over 256 DBA cycles
      - ``top_fairness``: 8 guaranteed T-CONTs (fixed intervals 1 to 4 and
        assured figures) and 8 backlogged best-effort T-CONTs with weights 1,
@@ -833,6 +870,19 @@ Measured with ``make test`` on these rows, and with ``make model-check``:
        three steps do not settle within the 40 DBA cycles run. The grant
        reaches the maximum of 2,000 quanta and never passes it. All four
        cases are known failures
+   * - ``top_loop_alone``
+     - with small SDUs the step up does not come within 5% of the 1,600.2
+       words sent per frame within the 30 DBA cycles run, so it fails the
+       target. The grant stays near 432 words for 4 DBA cycles after the
+       step, sits on the maximum for the next 13 and then falls from 1,731 to
+       1,690, still above the band's edge of 1,680.2. The step down is within
+       5% of the 399.6 words sent after 3 DBA cycles. With fixed SDUs the
+       step up is within 5% of the 7,992.4 words sent after 13 DBA cycles.
+       The grant reaches the maximum and never passes it
+   * - ``top_loop_alone_gpon``
+     - within 5% of the 3,199.3 bytes sent per frame after 13 DBA cycles for
+       the step up and of the 800.4 bytes after 8 for the step down. The
+       grant reaches the maximum of 4,000 bytes and never passes it
    * - ``top_idle``
      - 9.39% idle words in converged cycles on seed 133; 13.84% over every
        cycle, where the transients after each switch of a source count too;
@@ -851,6 +901,11 @@ Measured with ``make test`` on these rows, and with ``make model-check``:
        in converged cycles, 21.82% and 20.98% over every cycle; for the on-off
        T-CONTs alone 23.40% and 22.34% converged, 25.30% and 23.90% over every
        cycle. Every seed fails the target
+   * - ``top_idle_periodic``
+     - 12.25% idle words in on periods that have lasted 16 DBA cycles, 18.07%
+       over every cycle and 12.70% in the cycles in which the source has
+       held either state for 16 cycles, so the row fails the target. The
+       T-CONTs read from 4.58% (55% of the maximum while on) to 25.96% (20%)
    * - ``top_fairness``
      - every T-CONT and every weight group within 0.01% of its weight share;
        every guarantee met in every DBA cycle

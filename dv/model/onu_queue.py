@@ -7,6 +7,7 @@ from copy import deepcopy
 # SDU payload sizes in bytes, taken in this order and then over again
 SDU_MIX_BYTES = (1500, 64, 576, 1500, 128, 64, 1500, 576)
 FIXED_SDU_BYTES = 1500
+SMALL_SDU_BYTES = 64
 
 # Grant units: XGS-PON 4-byte words, GPON bytes
 UNIT_BYTES = (4, 1)
@@ -22,6 +23,11 @@ def sdu_mix(variant=0):
 def sdu_fixed(variant=0):
     """Payload of the fixed SDU in the variant's units."""
     return -(-FIXED_SDU_BYTES // UNIT_BYTES[variant])
+
+
+def sdu_small(variant=0):
+    """Payload of the small SDU in the variant's units."""
+    return -(-SMALL_SDU_BYTES // UNIT_BYTES[variant])
 
 
 class SduQueue:
@@ -173,14 +179,38 @@ class OnOffSdus:
         return self.source.release()
 
 
-SOURCE_KINDS = ("fixed", "mix", "poisson")
+class PeriodicSdus:
+    """A source of whole SDUs switched on for `on_frames` frames and off for `off_frames`, in
+    turn; `rate` is its rate while on."""
+
+    def __init__(self, source, on_frames, off_frames, on=True):
+        self.source = source
+        self.rate = source.rate
+        self.on_frames = on_frames
+        self.off_frames = off_frames
+        self.on = on
+        self.left = on_frames if on else off_frames
+
+    def release(self):
+        if self.left == 0:
+            self.on = not self.on
+            self.left = self.on_frames if self.on else self.off_frames
+        self.left -= 1
+        self.source.rate = self.rate if self.on else 0
+        return self.source.release()
+
+
+SOURCE_KINDS = ("fixed", "mix", "poisson", "small")
 
 
 def whole_sdus(kind, rate, variant=0, seed=1):
-    """A source of whole SDUs of `rate` payload units per frame: fixed SDUs of 1,500 bytes or
-    the mix at a constant rate, or Poisson arrivals of SDUs drawn from the mix."""
+    """A source of whole SDUs of `rate` payload units per frame: fixed SDUs of 1,500 bytes, the
+    mix or small SDUs of 64 bytes at a constant rate, or Poisson arrivals of SDUs drawn from the
+    mix."""
     if kind == "fixed":
         return SteadySdus(rate, (sdu_fixed(variant),))
+    if kind == "small":
+        return SteadySdus(rate, (sdu_small(variant),))
     if kind == "mix":
         return SteadySdus(rate, sdu_mix(variant))
     if kind == "poisson":

@@ -504,6 +504,7 @@ SDU_AFTER = 40
 SDU_PINNED = 100
 SDU_CLIMB = 10
 SDU_STEPS = ("up", "down", "pinned")
+SDU_KINDS = ("fixed", "mix", "poisson")
 SDU_SHOWN = 4
 
 
@@ -581,7 +582,7 @@ def sdu_sweep(base):
                 for low in SWEEP_LOW:
                     loop = Loop(**{**base.__dict__, "maximum": maximum, "lo": int(maximum * low),
                                    "frames": frames, "header": onu_queue.HEADER_UNITS[variant]})
-                    for kind in onu_queue.SOURCE_KINDS:
+                    for kind in SDU_KINDS:
                         for seed in (SDU_SEEDS if kind == "poisson" else (0,)):
                             items.append((loop, kind, seed))
     found = parallel_map(sdu_steps, items)

@@ -174,6 +174,7 @@ CBR_TCONTS = 8
 ONOFF_TCONTS = 24
 ONOFF_PEAK = 1200
 ONOFF_MEAN = 64
+ONOFF_KINDS = ("fixed", "mix", "poisson")
 
 
 def onoff_population():
@@ -207,7 +208,7 @@ def sdu_onoff_population(seed, variant=0):
     for spec in specs[:CBR_TCONTS]:
         spec.source = onu_queue.whole_sdus("mix", spec.source.rate, variant)
     for number, spec in enumerate(specs[CBR_TCONTS:]):
-        kind = onu_queue.SOURCE_KINDS[number % len(onu_queue.SOURCE_KINDS)]
+        kind = ONOFF_KINDS[number % len(ONOFF_KINDS)]
         sdus = onu_queue.whole_sdus(kind, ONOFF_PEAK, variant, seed * 1000 + number)
         spec.source = onu_queue.OnOffSdus(sdus, ONOFF_MEAN, ONOFF_MEAN, seed * 1000 + 500 + number,
                                           on=spec.source.on)
@@ -230,14 +231,17 @@ class SourceLog:
         self.states[frame] = {alloc_id: getattr(source, "on", True)
                               for alloc_id, source in self.sources.items()}
 
-    def converged(self, frame, alloc_id, hold):
-        """The source held its state for the `hold` frames up to and including `frame`."""
-        state = self.states[frame][alloc_id]
+    def converged(self, frame, alloc_id, hold, state=None):
+        """The source held its state, or the given `state`, for the `hold` frames up to and
+        including `frame`."""
+        if state is None:
+            state = self.states[frame][alloc_id]
         return all(self.states.get(frame - back, {}).get(alloc_id) == state for back in range(hold))
 
 
-def idle_figures(grants, words, sources, frames, alloc_ids, hold):
-    """Return (idle, granted) over every frame and over the frames in which the loop has converged."""
+def idle_figures(grants, words, sources, frames, alloc_ids, hold, state=None):
+    """Return (idle, granted) over every frame and over the frames in which the loop has converged,
+    those in which the source has held its state, or the given `state`, for `hold` frames."""
     totals = {"all": [0, 0], "converged": [0, 0]}
     for frame in frames:
         for alloc_id in alloc_ids:
@@ -245,10 +249,38 @@ def idle_figures(grants, words, sources, frames, alloc_ids, hold):
             _, idle = words.words.get(frame, {}).get(alloc_id, (0, 0))
             totals["all"][0] += idle
             totals["all"][1] += granted
-            if sources.converged(frame, alloc_id, hold):
+            if sources.converged(frame, alloc_id, hold, state):
                 totals["converged"][0] += idle
                 totals["converged"][1] += granted
     return totals
+
+
+# On-off idle words with periods of fixed length
+PERIODIC_TCONTS = 8
+PERIODIC_MAXIMUM = 2000
+PERIODIC_POLL = 20 | 8 << 16
+
+
+def periodic_timing(number):
+    """Load while on as a share of the maximum, and the on and off periods in frames."""
+    return 0.20 + 0.05 * number, 40 + 4 * number, 40 + 3 * number
+
+
+def periodic_population(variant=0):
+    """Eight on-off T-CONTs of whole SDUs of the mix, each on an ONU of its own, that start off.
+
+    T-CONT k has a maximum of 2,000, no assured figure, a non-assured figure
+    equal to the maximum and weight 1, and is offered (20 + 5k)% of the
+    maximum while on, on for 40 + 4k frames and off for 40 + 3k.
+    """
+    specs = []
+    for number in range(PERIODIC_TCONTS):
+        load, on_frames, off_frames = periodic_timing(number)
+        sdus = onu_queue.whole_sdus("mix", load * PERIODIC_MAXIMUM, variant)
+        source = onu_queue.PeriodicSdus(sdus, on_frames, off_frames, on=False)
+        specs.append(TcontSpec(number, 0x500 + number, number, maximum=PERIODIC_MAXIMUM,
+                               nonassured=PERIODIC_MAXIMUM, weight=1, source=source))
+    return specs
 
 
 # Weighted shares under oversubscription
