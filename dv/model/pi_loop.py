@@ -106,14 +106,20 @@ class SduPlant:
     """ONU whose queue takes the whole SDUs that `source` releases, a depth of some DBA cycles at
     the maximum, and drops the SDUs that pass it.
 
-    The offered load of a DBA cycle sets the source's rate. Each DBA cycle logs
-    the grant, the units that arrived with one header per SDU, the idle units
-    and whether the source was on.
+    The offered load of a DBA cycle sets the source's rate, in payload units, or
+    with `line_rate` in the units the SDUs take with their headers. Each DBA
+    cycle logs the grant, the units that arrived with one header per SDU, the
+    idle units and whether the source was on.
     """
 
-    def __init__(self, loop, source):
+    def __init__(self, loop, source, line_rate=False):
         self.loop = loop
         self.source = source
+        self.payload_share = 1.0
+        if line_rate:
+            sizes = getattr(source, "sizes", ())
+            mean = sum(sizes) / len(sizes)
+            self.payload_share = mean / (mean + loop.header)
         variant = onu_queue.HEADER_UNITS.index(loop.header)
         depth = loop.buffer_cycles * loop.frames * loop.maximum
         self.queue = onu_queue.SduQueue(loop.header, onu_queue.sdu_mix(variant), depth)
@@ -124,7 +130,7 @@ class SduPlant:
 
     def cycle(self, grant, offered):
         """Return (received, idle) units of one DBA cycle."""
-        self.source.rate = offered
+        self.source.rate = offered * self.payload_share
         grant = int(round(grant))
         arrived = idle = 0
         for _ in range(self.loop.frames):
@@ -507,7 +513,7 @@ SDU_AFTER = 40
 SDU_PINNED = 100
 SDU_CLIMB = 10
 SDU_STEPS = ("up", "down", "pinned")
-SDU_KINDS = ("fixed", "mix", "poisson")
+SDU_KINDS = ("fixed", "mix", "poisson", "small")
 SDU_SHOWN = 4
 
 
@@ -539,9 +545,11 @@ class SduRun:
 def sdu_steps(item):
     """The three steps of one loop fed by one source of whole SDUs, on both loops.
 
-    The offered rate is the mean of the units that arrive with their headers
-    per frame over the phase after the step. Settling counts the DBA cycles
-    from the step to the last grant outside the band around it.
+    The levels of the steps are units per frame with one header per SDU, so 20%
+    and 80% of the maximum are the load on the line. The offered rate is the
+    mean of the units that arrive with their headers per frame over the phase
+    after the step. Settling counts the DBA cycles from the step to the last
+    grant outside the band around it.
     """
     loop, kind, seed = item
     variant = onu_queue.HEADER_UNITS.index(loop.header)
@@ -549,7 +557,8 @@ def sdu_steps(item):
     for step_name, (offered, step) in sdu_scenarios(loop.maximum).items():
         grants = {}
         for exact in (True, False):
-            plant = SduPlant(loop, onu_queue.whole_sdus(kind, offered[0], variant, seed))
+            plant = SduPlant(loop, onu_queue.whole_sdus(kind, offered[0], variant, seed),
+                             line_rate=True)
             grants[exact] = run(loop, offered, exact, plant)
         rate = float(np.mean(plant.arrived[step:])) / loop.frames
         settles = {exact: settling_cycles(grants[exact][step:], rate) for exact in grants}
@@ -634,6 +643,61 @@ def sdu_sweep(base):
                                           max(sdu.float_settle for sdu in runs),
                                           max(sdu.largest for sdu in runs), problems, max(settles))
     return cases
+
+
+RUN_LEVELS = (0.2, 0.8)
+RUN_FRAMES = 400
+
+
+def fully_used_runs(item):
+    """Longest run of fully used readings (idle of at most one header) and the share of such
+    readings that a queue fed by one source of whole SDUs at a load on the line of `level` of the
+    maximum gives at a constant grant: the settled grant T(W) of the units sent W and the top of
+    the 5% band, 1.05 W."""
+    kind, variant, maximum, level = item
+    header = onu_queue.HEADER_UNITS[variant]
+    loop = Loop(maximum=maximum, lo=0, header=header)
+    sizes = onu_queue.whole_sdus(kind, 0, variant).sizes
+    mean = sum(sizes) / len(sizes)
+    rate = level * maximum * mean / (mean + header)
+    sent = onu_queue.phase_rate(onu_queue.whole_sdus(kind, rate, variant), RUN_FRAMES, header)
+    found = []
+    for grant in (int(settled_grant_of_sent(loop, sent)), int(1.05 * sent)):
+        source = onu_queue.whole_sdus(kind, rate, variant)
+        queue = onu_queue.SduQueue(header, onu_queue.sdu_mix(variant), 1 << 30)
+        run = longest = used = 0
+        for _ in range(RUN_FRAMES):
+            queue.add(source.release())
+            _, rest = queue.send(grant)
+            run = run + 1 if rest <= header else 0
+            used += rest <= header
+            longest = max(longest, run)
+        found.append((grant, longest, used / RUN_FRAMES))
+    return sent, found
+
+
+def settled_grant_of_sent(loop, sent):
+    """The settled grant (W + A) / (1 - Sidle) of W units sent per frame."""
+    return (sent + loop.header + 1) / (1.0 - loop.idle_setpoint / SETPOINT_ONE)
+
+
+def print_runs():
+    """Runs of fully used readings at a constant grant, by source, maximum and load, for
+    information: a step from 20% to 80% needs its probe after two fully used readings, so a
+    settled state at 20% whose runs reach two at every grant inside the band cannot both stay
+    inside the band and follow the step within the target."""
+    items = [(kind, variant, maximum, level) for kind in ("small", "fixed", "mix")
+             for variant, maxima in enumerate(SDU_MAXIMA) for maximum in maxima
+             for level in RUN_LEVELS]
+    found = parallel_map(fully_used_runs, items)
+    print(f"\nruns of fully used readings at a constant grant over {RUN_FRAMES} frames, for "
+          "information: longest run and share of fully used readings at the settled grant "
+          "T(W) and at the top of the 5% band, 1.05 W")
+    print("source  variant maximum load        W   T(W) run share  1.05W run share")
+    for (kind, variant, maximum, level), (sent, cells) in zip(items, found):
+        (settled, run, share), (top, top_run, top_share) = cells
+        print(f"{kind:7s} {VARIANT_NAMES[variant]:>7s} {maximum:7d} {level:4.0%} {sent:8.1f} "
+              f"{settled:6d} {run:3d} {share:5.0%} {top:6d} {top_run:3d} {top_share:5.0%}")
 
 
 IDLE_LOADS = tuple(0.20 + 0.05 * number for number in range(8))
@@ -788,6 +852,7 @@ def main():
     if not args.no_sweep:
         whole = sdu_sweep(loop)
         whole.update(sdu_idle(loop))
+        print_runs()
     else:
         whole = {}
 
