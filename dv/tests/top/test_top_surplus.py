@@ -106,7 +106,7 @@ class ResidualCarriesUnserved(CqBaseTest):
         grants = grants_by_frame(self, 0)
 
         # Two bursts outside any list, in two DBA cycles once its source has queued data, start
-        # its PI loop: the second fully used reading probes at the maximum
+        # its PI loop: the first fully used reading, at the estimate's floor, probes at the maximum
         self.start_syncs({0: PERIOD}, {})
         await self.frames(0, 1)
         self.env.deframer.send_burst(0, [(0xB0, 1500)], self.ticker.cycle + 50)

@@ -44,7 +44,8 @@ class TierPointers(CqBaseTest):
         grants = grants_by_frame(self, 0)
 
         # Two bursts per best-effort T-CONT, in two DBA cycles once its source has queued data,
-        # start its PI loop: the second fully used reading probes at the maximum
+        # start its PI loop: the first fully used reading, at the estimate's floor, probes at the
+        # maximum
         self.start_syncs({0: PERIOD}, {})
         for _ in range(2):
             await self.frames(0, 1)

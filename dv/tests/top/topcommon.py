@@ -5,7 +5,7 @@ from cqenv import CbrSource, OnOffSource, PoissonSource, TcontSpec
 from cqmodel import regs
 
 # Kp = Ki = 1.0, the largest gains the weighted gains keep; a backlogged T-CONT reaches its
-# maximum through the probe from its second fully used reading
+# maximum through the probe, from its first fully used reading at the estimate's floor
 FAST_GAINS = 0x1000_1000
 UTILIZATION_TARGET = 0.95
 
