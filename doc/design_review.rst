@@ -837,3 +837,109 @@ closed-loop model of the plan at the recommended settings.
      - None: the same held before this redesign. Such a T-CONT needs its
        port's poll grants, as the specification says.
      - the estimate pass's poll rule in every top-level row with polling
+
+The rules for pads and for a T-CONT at the estimate's floor were later
+changed, and a reviewer with a closed-loop model of the changed plan worked
+the rows below through it. Rows E8 and E9 are the faults that the change
+mends. The first version of the jump test had no floor, and row E10 is the
+case that added it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E8
+     - XGS-PON, maximum 2,000 words, 64-byte SDUs (18 words with the
+       header) stepping from 400 to 1,600 words a frame. The backlogged ONU
+       pads a rest of 2 words at a grant of 416 in every frame. A pad
+       outside an epoch read as an empty queue, so no epoch opened while the
+       queue grew to 4,751 words, and the step took 25 DBA cycles.
+     - high
+     - A reading is fully used when ``I <= H``, whether or not an epoch is
+       open.
+     - ``top_loop_alone`` (``AloneSmallSteps``), the model's cases "pad
+       outside an epoch opens one" and "pad after a low run opens an epoch",
+       ``pi_loop.sdu_small_*``
+   * - E9
+     - 1,024 best-effort T-CONTs with ``lo = 0`` on 256 ONUs, polls of 50
+       words every 4 frames, queues always full. A single fully used reading
+       did not raise the demand, so each T-CONT probed only at its second
+       poll, and the port granted 78.2% to 88.6% of its capacity in lists 5
+       to 8.
+     - medium
+     - A fully used reading probes at once when ``E <= lo + A`` and ``D > E
+       + (E >> 2) + A``.
+     - ``top_besteffort``, the model's jump cases, the lane's jump items
+   * - E10
+     - GPON, maximum 10,000 bytes, 1,500-byte SDUs at 2,000 bytes a frame.
+       Two frames of one SDU each snap the low run to 1,558, and the grant
+       of 2,103 decided before the snap is then fully used. A jump test
+       without the floor took ``D = 2103 > 1558 + 389 + 6`` as a jump, and
+       the T-CONT locked into a six-frame cycle of probes with about 55% of
+       its grants idle.
+     - high
+     - The jump test is made only at the floor, ``E <= lo + A``, which only
+       a low snap to a rate near 0 or the assured figure reaches.
+     - the model's cases "jump at the floor's top" and "no jump above the
+       floor", ``top_idle_sdu``
+   * - E11
+     - XGS-PON, maximum 2,000 words, 1,500-byte SDUs at 400 words a frame
+       for 300 DBA cycles. A one-SDU backlog against a grant of 413 gives
+       runs of 10 to 17 fully used readings, so ``caution`` reaches 3, and
+       the step to 1,600 waits 16 readings, overflows the queue and settles
+       after 39 DBA cycles. After a warm-up of 300 DBA cycles the 1,500-byte
+       and mix sources missed the step up at every maximum of the review
+       (23 to 50 DBA cycles).
+     - high
+     - None. The step needs its probe within about two readings, and a
+       settled state whose runs reach two at every grant inside the band
+       cannot also stay inside the band. ``make model-check`` prints these
+       runs for each source, and the misses stand in the known issues.
+     - ``pi_loop.sdu_*`` (known failures), the runs table of ``make
+       model-check``
+   * - E12
+     - GPON, maximum 4,000 bytes, ``lo = 200``, 1,500-byte SDUs at 200 bytes
+       a frame. Each SDU gives two fully used readings at ``lo`` and a probe
+       whose short epoch snaps on its rise with ``fresh`` set, so
+       ``caution`` never rises, and two empty readings then snap back to
+       ``lo``. The T-CONT is granted its maximum twice every 7 frames and
+       84% of its grants are idle; the same happens for the mix at 5% and
+       10% of small maxima.
+     - high
+     - None found. Raising ``caution`` on a low snap that follows a probe's
+       snap lowered the idle share to about 55% in the reviewer's model and
+       moved other cases both ways. The case stands in the known issues.
+     - not yet covered
+   * - E13
+     - XGS-PON, maximum 2,000 words, 64-byte SDUs at ``caution`` 2, step to
+       1,600. The snap after the long probe lands low because of the drops,
+       and the probe that follows finds a backlog within ``K + 2`` readings
+       whose rise is below a quarter, so it takes the weighted PI and raises
+       ``caution`` to 3: 53 DBA cycles.
+     - medium
+     - None. A full step after every probe helped one case and hurt
+       another in the reviewer's model.
+     - not yet covered
+   * - E14
+     - At 20% of a small maximum the setpoint takes 3.9% of the 5% band, so
+       an epoch's PI on a lumpy mean can put the grant above the band: 846
+       to 849 bytes for 1,500-byte SDUs at 800 bytes a frame (GPON, 4,000),
+       421 to 423 words at 400 (XGS-PON, 2,000).
+     - low
+     - None. This is the settled grant's allowance of the known issues.
+     - ``pi_loop.sweep_*`` (known failures)
+   * - E15
+     - On-off sources with ``lo = 0`` and no polls, on and off periods of 20
+       or 50 frames: idle 17% to 55% of the granted units at an on-rate of
+       20%, and 16% to 26% of the arrivals dropped at 80%, because ``K =
+       16`` delays the probe at every switch on. Any estimator with the
+       two-cycle loop delay grants for about three frames after a switch
+       off, which is about 13% for 20-frame periods at 80%.
+     - medium
+     - None. The rows measure on and off periods of 40 frames and more.
+     - ``top_idle``, ``top_idle_sdu``, ``top_idle_periodic``
