@@ -660,12 +660,14 @@ granting it would send a backlogged T-CONT back to its last settled grant,
 and a frame without a grant would then hold it there.
 
 A T-CONT whose estimate has fallen to its floor, ``E <= lo + A``, is granted
-more than its demand only by a poll grant. When it fills a grant more than a
-quarter and one allowance above the estimate, it probes at once, so a
-backlogged T-CONT started from a demand of 0 reaches its maximum from its
-first poll. Above the floor the test is not made, because the grant that a
-reading shows was decided two DBA cycles before and can lie far above an
-estimate that a snap has since lowered.
+more than its demand by a poll grant, or by the grant decided before the
+snap that brought it there. When it fills a grant more than a quarter and
+one allowance above the estimate, it probes at once, so a backlogged T-CONT
+started from a demand of 0 reaches its maximum from its first poll. Above
+the floor the test is not made, because there the grant that a reading
+shows, decided two DBA cycles before, often lies far above an estimate that
+a snap has since lowered, and a probe on it would mostly find the backlog of
+a few SDUs.
 
 Two low readings in a row, each with its data rate below three quarters of
 the grant estimate, snap to their mean, so a fall in the offered rate is
