@@ -61,7 +61,8 @@ Unit tests
        ``fresh``, probes that end short (raising caution, also at 3) and long
        (snapping, at each caution), epochs that end with every weight from 2
        to 31 and weighted gains at their bound, the count saturated at 31, a
-       pad of one header inside an epoch and outside it, low runs that snap
+       pad of one header inside an epoch and opening one, jumps at the
+       floor, at its top and above it and at the jump's bound, low runs that snap
        and single low readings, snaps clamped at each bound, and freeze and
        hold inside an epoch, a probe and a low run; record budget and splits;
        no poll in a forecast frame
@@ -611,7 +612,9 @@ source (Poisson on seeds 1 to 4) takes three steps: from 20% to 80% of the
 maximum, from 80% to 20%, and to 20% after 110 DBA cycles at 150%, whose
 grant must sit on the maximum for the last 100 of them. The first two steps
 follow 40 DBA cycles at the first load, and every step is measured over the
-40 DBA cycles after it. Small SDUs are not part of these cases. The maxima
+40 DBA cycles after it. The loads of the steps are units on the line, with
+one header per SDU, so a source of small SDUs takes 80% of the maximum with
+its headers. The maxima
 are 2,000, 10,000 and 65,535 words for
 XGS-PON and 4,000, 10,000 and 65,535 bytes for GPON, with DBA cycles of 1 and
 2 frames and ``lo`` at 0 and at 5% of the maximum. The settling of a step is
@@ -811,101 +814,94 @@ Measured with ``make test`` on these rows, and with ``make model-check``:
    * - Row
      - Result
    * - ``top_loop``
-     - settles within 5% of the final grant after 16 DBA cycles for the step
-       up, 8 for the step down and 7 for the step after the maximum clamp,
+     - settles within 5% of the final grant after 14 DBA cycles for the step
+       up, 3 for the step down and 7 for the step after the maximum clamp,
        each as the floating-point loop does, and within 5% of the units sent
-       after 16, 8 and 7; the grant stays within 5 units of the
-       floating-point loop's (bands of 105 and 418 units), reaches the
-       maximum and never passes it. PiLowRate settles after 7 DBA cycles and
-       holds 36 to 37 units over its last 20 (band 35.0 to 38.6)
+       after 14, 3 and 7; the grant stays within 61.3 units of the
+       floating-point loop's in every DBA cycle and within 5.7 from the
+       settling on (bands of 104.5 and 417.6 units), reaches the maximum and
+       never passes it. PiLowRate settles after 3 DBA cycles and holds 36 to
+       37 units over its last 20 (band 35.0 to 38.6)
    * - ``make model-check``
      - over the swept maxima, ``lo`` and frames per DBA cycle, the steps up,
-       down and after the maximum clamp settle in at most 16, 8 and 8 DBA
-       cycles on both loop models, and within 5% of the units sent in 16, 8
+       down and after the maximum clamp settle in at most 15, 3 and 8 DBA
+       cycles on both loop models, and within 5% of the units sent in 14, 3
        and 8 from a maximum of 2,000 up; with a maximum of 300 the settled
        grant lies too far above small rates (known failures
        ``pi_loop.sweep_up``, ``pi_loop.sweep_down`` and
-       ``pi_loop.sweep_pinned``); 16, 8 and 14 with a queue of 8 DBA cycles,
-       for information; the low-rate step of PiLowRate in 8 on both loop
-       models. The level sweep settles every one of its 880 steps, worst 31
-       DBA cycles (maximum 2,000, ``lo`` 0, 95% to 1%), and 53 steps with
-       ``lo`` 0 pass through a grant of 0
+       ``pi_loop.sweep_pinned``); 15, 3 and 14 with a queue of 8 DBA cycles,
+       for information; the low-rate step of PiLowRate in 3 on both loop
+       models. The level sweep settles every one of its 880 steps, worst 35
+       DBA cycles (maximum 2,000, ``lo`` 0, 2% to 80%), and no step passes
+       through a grant of 0
    * - ``make model-check``, whole SDUs
-     - no run settles within 16 DBA cycles at a maximum of 2,000 words or
-       4,000 bytes, where the runs that settle within the 40 DBA cycles run
-       at all take 36 to 38, and no Poisson run settles within 16 at any
-       maximum. Over all maxima, 0 to 6 of the 12 runs of each step with
-       fixed SDUs or the mix settle within 16 DBA cycles. The grant reaches
-       the maximum and never passes it. The on-off idle case reads at worst
-       33.55% (median 31.71%) on XGS-PON and 33.95% (32.13%) on GPON in on
-       periods that have lasted 16 DBA cycles, and 40.45% and 40.94% over
-       every cycle. All 20 cases are known failures
+     - with small SDUs every run of the steps down and after the maximum
+       clamp settles within 16 DBA cycles in both variants, and every run of
+       the step up on XGS-PON; on GPON the step up takes 22 at a maximum of
+       4,000 bytes with one-frame DBA cycles (known failure
+       ``pi_loop.sdu_small_up_gpon``). With fixed SDUs or the mix 2 to 8 of
+       the 12 runs of each step and variant settle within 16, and with
+       Poisson arrivals 2 of the 144 runs on XGS-PON and none on GPON. The
+       grant reaches the maximum and never passes it. The on-off idle case
+       reads at worst 9.19% (median 7.28%) on XGS-PON and 9.24% (7.40%) on
+       GPON in on periods that have lasted 16 DBA cycles. The 18 cases of
+       fixed SDUs, the mix and Poisson arrivals are known failures
    * - ``top_loop_hs`` (``make coverage``)
      - on the 12.4416 Gb/s ONU within 5% of the offered rate and of the
-       final grant after 16 DBA cycles for the step up, 8 for the step down
+       final grant after 14 DBA cycles for the step up, 3 for the step down
        and 7 after the maximum clamp; on the 49.7664 Gb/s ONU with FEC after
-       16, 8 and 7. The floating-point loop settles after the same cycles in
-       each case, and the grant stays within 4.5 quanta of it. The grant
-       reaches the maximum of 10,000 quanta, never passes it, and sits on
-       it for the 100 DBA cycles before the step down in both cases.
-       HsRateMoveSettle is within 5% of the 6,067.2 quanta sent per frame at
-       12.4416 Gb/s from the first list at the new rate, so it settles after
-       0 DBA cycles (target 16), with grants of 6,263 to 6,271 quanta against
-       1,567 to 1,568 at 49.7664 Gb/s before the move. Its largest grant is
-       the maximum, reached in the warm-up at 49.7664 Gb/s, and never passes
-       it
+       14, 3 and 7. The floating-point loop settles after the same cycles in
+       each case. The grant reaches the maximum of 10,000 quanta, never
+       passes it, and sits on it for the 100 DBA cycles before the step down
+       in both cases. HsRateMoveSettle is within 5% of the quanta sent per
+       frame at 12.4416 Gb/s from the first list at the new rate, so it
+       settles after 0 DBA cycles (target 16)
    * - ``top_loop_sdu``
-     - no step comes within 5% of the offered rate within the 40 DBA cycles
-       run, because the grant keeps returning to the maximum. The grant lies
-       outside the band in 28, 36, 40 and 40 of the 40 DBA cycles after the
-       step up with fixed SDUs (1,611.7 words offered with headers), the step
-       down with the mix (399.9), the pinned step with Poisson arrivals
-       (388.0) and the step up with Poisson arrivals at a maximum of 10,000
-       (7,817.8). It sits on the maximum for the 100 DBA cycles before the
-       step down and never passes it. All four cases are known failures
+     - within 5% of the offered rate after 32 DBA cycles for the step up
+       with fixed SDUs (1,611.7 words offered with headers) and after 34 for
+       the step down with the mix (399.9); the pinned step with Poisson
+       arrivals (388.0) and the step up with Poisson arrivals at a maximum of
+       10,000 (7,817.8) do not settle within the 40 DBA cycles run. The grant
+       sits on the maximum for the 100 DBA cycles before the step down and
+       never passes it. All four cases are known failures
    * - ``top_loop_hs_sdu``
-     - the step down with fixed SDUs on the 49.7664 Gb/s ONU with FEC comes
-       within 5% of the 402.9 quanta offered after 37 DBA cycles, because
-       the grant returns to the maximum every 8 to 10 DBA cycles. The other
-       three steps do not settle within the 40 DBA cycles run. The grant
-       reaches the maximum of 2,000 quanta and never passes it. All four
-       cases are known failures
+     - within 5% of the offered rate after 33 DBA cycles for the step up of
+       the mix on the 12.4416 Gb/s ONU, after 22 for the step down of fixed
+       SDUs on the 49.7664 Gb/s ONU with FEC and after 20 for its step up
+       with Poisson arrivals; the pinned step with Poisson arrivals on the
+       12.4416 Gb/s ONU does not settle within the 40 DBA cycles run. The
+       grant reaches the maximum of 2,000 quanta and never passes it. All
+       four cases are known failures
    * - ``top_loop_alone``
-     - with small SDUs the step up does not come within 5% of the 1,600.2
-       words sent per frame within the 30 DBA cycles run, so it fails the
-       target. The grant stays near 432 words for 4 DBA cycles after the
-       step, sits on the maximum for the next 13 and then falls from 1,731 to
-       1,690, still above the band's edge of 1,680.2. The step down is within
-       5% of the 399.6 words sent after 3 DBA cycles. With fixed SDUs the
-       step up is within 5% of the 7,992.4 words sent after 13 DBA cycles.
-       The grant reaches the maximum and never passes it
+     - with small SDUs within 5% of the 1,600.2 words sent per frame after
+       13 DBA cycles for the step up and of the 399.6 words after 3 for the
+       step down; with fixed SDUs within 5% of the 7,992.4 words after 13 for
+       the step up. The grant reaches the maximum and never passes it
    * - ``top_loop_alone_gpon``
      - within 5% of the 3,199.3 bytes sent per frame after 13 DBA cycles for
        the step up and of the 800.4 bytes after 8 for the step down. The
        grant reaches the maximum of 4,000 bytes and never passes it
    * - ``top_idle``
-     - 9.39% idle words in converged cycles on seed 133; 13.84% over every
-       cycle, where the transients after each switch of a source count too;
-       13.03% and 18.34% for the on-off T-CONTs alone
+     - 7.69% idle words in converged cycles on seed 133; 9.66% for the on-off
+       T-CONTs alone
    * - ``make idle-seeds``
-     - ``top_idle`` on seeds 1 to 8, worst and median: 8.61% and 7.80% in
-       converged cycles, 12.68% and 12.22% over every cycle; for the on-off
-       T-CONTs alone 11.40% and 10.02% converged, 16.39% and 15.52% over
+     - ``top_idle`` on seeds 1 to 8, worst and median: 8.86% and 7.65% in
+       converged cycles, 12.19% and 11.04% over every cycle; for the on-off
+       T-CONTs alone 11.86% and 9.63% converged, 15.77% and 13.81% over
        every cycle
    * - ``top_idle_sdu``
-     - 18.59% idle words in converged cycles on seed 184; 20.33% over every
-       cycle; 20.91% and 22.78% for the on-off T-CONTs alone. A known
-       failure
+     - 9.57% idle words in converged cycles on seed 184; 12.22% for the
+       on-off T-CONTs alone
    * - ``make idle-seeds-sdu``
-     - ``top_idle_sdu`` on seeds 1 to 8, worst and median: 19.82% and 19.43%
-       in converged cycles, 21.82% and 20.98% over every cycle; for the on-off
-       T-CONTs alone 23.40% and 22.34% converged, 25.30% and 23.90% over every
-       cycle. Every seed fails the target
+     - ``top_idle_sdu`` on seeds 1 to 8, worst and median: 11.50% and 10.67%
+       in converged cycles, 14.65% and 13.44% over every cycle; for the on-off
+       T-CONTs alone 15.54% and 14.04% converged. Seven seeds of eight fail
+       the target
    * - ``top_idle_periodic``
-     - 12.25% idle words in on periods that have lasted 16 DBA cycles, 18.07%
-       over every cycle and 12.70% in the cycles in which the source has
-       held either state for 16 cycles, so the row fails the target. The
-       T-CONTs read from 4.58% (55% of the maximum while on) to 25.96% (20%)
+     - 9.61% idle words in on periods that have lasted 16 DBA cycles, 19.54%
+       over every cycle and 11.57% in the cycles in which the source has
+       held either state for 16 cycles. The T-CONTs read from 4.58% (55% of
+       the maximum while on) to 19.06% (20%)
    * - ``top_fairness``
      - every T-CONT and every weight group within 0.01% of its weight share;
        every guarantee met in every DBA cycle

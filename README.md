@@ -41,12 +41,15 @@ synthesized netlists. Release 1.3 adds grants aware of ONU doze and cyclic
 sleep: an ONU in low power gets only small probes at a rate you set, its
 share of the frame goes to the ONUs that are awake, its estimators hold, and
 it is granted in full again as soon as its probes show traffic (interface
-specification, ONU doze and cyclic sleep). Its last revision replaces the
-estimator's climb boost and snaps, which never settled on ONUs whose SDUs
-arrive whole, by a PI update over epochs that end when the ONU's queue runs
-empty, with probes to the maximum whose threshold the T-CONT learns
-(interface specification, PI update), and mends four defects of quiet
-windows, an assertion and table commands. The measured results below name
+specification, ONU doze and cyclic sleep). Its estimator is a PI update
+over epochs that end when the ONU's queue runs empty, with probes to the
+maximum whose threshold the T-CONT learns (interface specification, PI
+update). Its last revision counts the pad that a backlogged ONU leaves at the
+end of a grant as a fully used reading, and lets a T-CONT whose estimate sits
+at its floor probe from the first poll it fills, which brings the steps of
+64-byte SDUs and the polled start-up of best-effort T-CONTs inside their
+targets. Steps of larger whole SDUs and of Poisson arrivals still miss the
+settling target in many cases (see the known issues). The measured results below name
 the make target that measured each, and the revision where it is not this
 one. Every target that is missed or measured only in part stands in the
 known issues with its best figure. None of the known issues is data
@@ -290,12 +293,11 @@ before the PI update by epochs, `make pnr JOBS=4` took 25 minutes on six
 cores of a machine whose other two ran a CI run, while the same six cores
 also ran the synthesis of the full builds and of every unit. The netlist test
 ran for 1,481 s of them, beside the layout (394 s), timing and equivalence
-proof. On this revision's RTL it took about 45 minutes on a machine shared
-with other runs, read from the times of its output files: the netlist test
-ran for 2,608 s, beside the layout (459 s), timing and an equivalence check
-that ran out of its 1,800 s budget on the loaded machine; the same check of
-the same routed netlist, run again on a quieter machine, proved it equal in
-about three minutes (see the known issues).
+proof. On this revision `make pnr JOBS=4` passed in 51 min 37 s on a machine
+that also ran the synthesis of the full builds, idle seeds and closed-loop
+rows: the netlist test ran for 3,009 s, beside the layout (814 s), timing and
+an equivalence check that proved the routed netlist equal in about six and a
+half minutes, read from the times of its output files.
 
 ## Verification
 
@@ -316,9 +318,14 @@ queues send one XGEM frame per SDU and fill the rest of a grant with idle
 XGEM (test plan, Closed-loop targets). The rows `top_loop`, `top_loop_hs`
 and `top_idle` feed those queues with a source that cuts each frame's last
 SDU short, so a steady source offers the same units every frame; the rows
-`top_loop_sdu`, `top_loop_hs_sdu` and `top_idle_sdu` and the `sdu` cases of
-`make model-check` use sources whose SDUs arrive whole, at a constant byte
-rate with 1,500-byte SDUs or the mix, or as Poisson arrivals. The forecast rows drive the
+`top_loop_sdu`, `top_loop_hs_sdu`, `top_loop_alone`, `top_loop_alone_gpon`,
+`top_idle_sdu` and `top_idle_periodic` and the `sdu` cases of `make
+model-check` use sources whose SDUs arrive whole, at a constant byte rate
+with 64-byte or 1,500-byte SDUs or the mix, or as Poisson arrivals. The
+`sdu` cases step between loads given in units on the line, headers
+included, and `make model-check` also prints, for information, the longest
+run of fully used readings that each source gives at a constant grant
+inside the settling band. The forecast rows drive the
 forecast stream with a valid-ready agent and a mobile-scheduler model whose
 links send one record per slot ahead of time and put exactly the forecast
 bytes into their ONU queues in each frame of the slot. The low-power rows
@@ -340,13 +347,13 @@ granted only its probes and a dozing forecast frame, with every taking inside
 the 512 records and every other taking inside the guaranteed budget (`make
 formal`, `formal/README.rst`).
 The mutants in `dv/mutants/mutants.tsv` are deliberate test bugs, applied to a
-copy of `rtl/` only. The table has 94 rows. The pad rule of a fully used
-reading and the jump test of the PI lane added three (`pi_lane-19` to `-21`),
-drawn with `dv/mutants/draw.sh -s` over the lines they changed (two in control
-logic and one other). They were run with `dv/mutants/run.sh` beside the three
-PI lane rows whose lines moved, and all six are killed. The proofs of
-`pi_lane-01` and `pi_lane-13`, whose lines did not move, were not repeated
-for this change. The last revision of release 1.3
+copy of `rtl/` only. The table has 96 rows. The last revision's pad rule
+and jump test added `pi_lane-19` to `-24`, drawn with `dv/mutants/draw.sh
+-s` over the lines they changed, and took out `pi_lane-19` again, whose line
+the floor of the jump test replaced. The five rows left are killed, and so
+are the PI lane rows whose lines moved (`dv/mutants/run.sh`). An earlier
+revision of release 1.3
+took out the nine rows whose lines the PI update by epochs removed
 took out the nine rows whose lines the PI update by epochs removed
 (`pi_lane-03` to `-10` and `dbru_demand-02`) and added 11, drawn with
 `dv/mutants/draw.sh -s` over the lines changed since release 1.3 (eight in the
@@ -399,10 +406,11 @@ out of the miter (`formal/README.rst`).
 | Largest computation latency, 8 ports of 1,024, one-frame DBA cycle, all syncs aligned, all four surplus rounds running, a forecast on every channel of every port in every frame | 75% of the frame | 26,377 clock cycles (49.7%), no missed list over nine frames at a 75% sync period, all 4,096 forecast records counted and none late or refused | `make test T=top_deadline_xgs` |
 | Largest computation latency, 16 GPON ports of 512, all four surplus rounds running, a forecast on every channel of every port in every frame | 75% of the frame | 27,153 clock cycles (51.1%), no missed list, all 4,096 forecast records counted and none late or refused | `make test T=top_deadline_gpon` |
 | Granted share of the capacity, every T-CONT backlogged at full population (two ports) | 95% | at least 99.4% (XGS-PON) and 98.9% (GPON) from the fifth list on | `make test T=top_utilization_xgs`, `T=top_utilization_gpon` |
-| Granted share of the capacity, 1,024 best-effort T-CONTs of at most 50 words on 256 ONUs with 32-word gaps, and weights 3 and 1 on a second port | 95%, and a weight-3 to weight-1 share between 2.5 and 3.5 | port 0 78.2%, 78.2%, 83.4% and 88.6% in lists 5 to 8 and 100% from list 9, port 1 88.3% in lists 5 and 6 and 100% from list 7 (listed known failure, see the known issues); share 2.96, no T-CONT left unserved from list 7 | `make test T=top_besteffort` |
+| Granted share of the capacity, 1,024 best-effort T-CONTs of at most 50 words on 256 ONUs with 32-word gaps, and weights 3 and 1 on a second port | 95%, and a weight-3 to weight-1 share between 2.5 and 3.5 | 100% from the fifth list on, on both ports (port 0 78.2%, 78.2%, 83.4% and 88.6% in lists 1 to 4, port 1 88.3%, 88.3%, 100% and 100%); share 3.00, no T-CONT left unserved in lists 7 to 15 | `make test T=top_besteffort` |
 | Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 96.5% (XGS-PON) and 97.4% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
-| PI steps on the RTL in closed loop with an ONU queue of 4 DBA cycles at the maximum, one XGEM frame per SDU of the test plan's mix, and the recommended gains: 20% to 80% and 80% to 20% of the maximum, and to 20% after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 14, 3 and 7 DBA cycles to within 5% of the final grant, the same as the floating-point loop, and the RTL's grant stays within 61.3 units of that loop's in every DBA cycle compared and within 5.0 once settled (bands 104.5 and 417.6); 14, 3 and 7 to within 5% of the units the ONU sends with their headers; the grant never passes the maximum. The low-rate step with `lo` 0 (PiLowRate, 200 to 30 units per frame) settles in 3 DBA cycles and holds 36 units over its last 20 (final grant 36.8, band 1.84) | `make test T=top_loop` |
-| Idle words with on-off sources and ONU queues of SDUs that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | source that cuts each frame's last SDU short: port worst 8.86% and median 7.49% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen), worst 12.19% and median 10.86% over every DBA cycle; on-off T-CONTs alone worst 11.86% and median 9.40% converged, 15.77% and 13.56% over every DBA cycle; seed 133 7.69% and 10.66%. Sources of whole SDUs: port worst 11.55% and median 10.61% converged, 14.69% and 13.47% over every DBA cycle, one seed of eight within the target; on-off T-CONTs alone 15.61% and 13.96% converged; seed 184 9.59% and 12.76% (see the known issues) | `make idle-seeds`, `make idle-seeds-sdu`; `make test T=top_idle` runs seed 133 and `T=top_idle_sdu` seed 184 |
+| PI steps on the RTL in closed loop with an ONU queue of 4 DBA cycles at the maximum, one XGEM frame per SDU of the test plan's mix, and the recommended gains: 20% to 80% and 80% to 20% of the maximum, and to 20% after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 14, 3 and 7 DBA cycles to within 5% of the final grant, the same as the floating-point loop, and the RTL's grant stays within 61.3 units of that loop's in every DBA cycle compared and within 5.7 once settled (bands 104.5 and 417.6); 14, 3 and 7 to within 5% of the units the ONU sends with their headers; the grant never passes the maximum. The low-rate step with `lo` 0 (PiLowRate, 200 to 30 units per frame) settles in 3 DBA cycles and holds 36 units over its last 20 (final grant 36.8, band 1.84) | `make test T=top_loop` |
+| PI steps on the RTL with ONU sources of whole SDUs, a T-CONT alone on its port, queue of 4 DBA cycles at the maximum, recommended settings: 64-byte SDUs from 400 to 1,600 and back to 400 words a frame on the line (maximum 2,000 words) and from 800 to 3,200 and back to 800 bytes (GPON, maximum 4,000 bytes), 30 DBA cycles each; 1,500-byte SDUs from 2,000 to 8,000 words (maximum 10,000) | 16 DBA cycles to within 5% of the units sent, grant never above the maximum | 64-byte SDUs: up 13 and down 3 DBA cycles (XGS-PON), up 13 and down 8 (GPON); 1,500-byte SDUs: up 13; the grant never passes the maximum. Other whole-SDU steps miss the target (see the known issues) | `make test T=top_loop_alone`, `T=top_loop_alone_gpon` |
+| Idle words with on-off sources and ONU queues of SDUs that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | source that cuts each frame's last SDU short: port worst 8.86% and median 7.65% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen), worst 12.19% and median 11.04% over every DBA cycle; on-off T-CONTs alone worst 11.86% and median 9.63% converged, 15.77% and 13.81% over every DBA cycle; seed 133 7.69% and 10.66%. Sources of whole SDUs: port worst 11.50% and median 10.67% converged, 14.65% and 13.44% over every DBA cycle, one seed of eight within the target; on-off T-CONTs alone 15.54% and 14.04% converged; seed 184 9.57% and 12.76% (see the known issues). Eight T-CONTs alone on their ONUs, no assured figure, polls of 20 words every 8 frames, the mix at 20% to 55% of a 2,000-word maximum, on for 40 to 68 frames and off for 40 to 61: 9.61% in on periods that have lasted 16 DBA cycles, 19.54% over every DBA cycle | `make idle-seeds`, `make idle-seeds-sdu`; `make test T=top_idle` runs seed 133, `T=top_idle_sdu` seed 184, `T=top_idle_periodic` the periodic case |
 | Best-effort shares over 256 DBA cycles under oversubscription, weights 1 to 8 | within 2% of the weight ratios, guarantees met in every cycle | every T-CONT and every weight group within 0.00% (largest share error +0.00%), every fixed and assured figure met | `make test T=top_fairness` |
 | Best-effort shares with records run out, 1,024 T-CONTs with weights 3 and 1, 256 DBA cycles after 48 of start-up | within 2% for each T-CONT | single T-CONTs from -0.95% to +0.50%, weight groups within 0.09%, longest wait for surplus 15 DBA cycles | `make test T=top_records_out` |
 | Shares inside each tier at full population: 1,024 T-CONTs, non-assured and best-effort on alternate indices, 256 with guarantees, records run out, 256 DBA cycles | each T-CONT within 2% of its weight share inside its tier, guarantees met in every cycle | busy non-assured T-CONTs each +0.00% (every one got its whole need), best-effort T-CONTs from -0.90% to +0.82%, weight groups within 0.07%, no fixed or assured shortfall in 344 lists, every list against the model, on an earlier revision of release 1.3 before the PI update by epochs, and not run again on this revision (before the timing work of release 1.2's last revision: -1.82% to +0.82% and 0.06%, see the known issues) | `make fairness-full` |
@@ -411,7 +419,7 @@ out of the miter (`formal/README.rst`).
 | Cyclic sleep at full population: 224 sleeping ONUs with `2^ks` at half their aware period on both halves of the guaranteed pointer's turn, 512 assured T-CONTs spending the guaranteed record budget | every due probe granted, a probe in every aware period | 1,996 of 1,996 due probes granted, 388 aware periods each with a probe, 59 assured T-CONTs refused by the budget | `make test T=top_power_cyclic_full` |
 | Estimator through doze: a non-reporting T-CONT at 60% of its maximum dozes for 50 DBA cycles, then the same load, and one at 20% that returns to 80% | demand and integral as the model's through the doze, grant within 5% of the offered rate from the first update after the hold, the step within 16 DBA cycles | demand 6,364 and integral 1,629,472 held through the doze and the two held openings after it; grants from 6,364 falling to 6,290 over the 24 lists after the wake, for 6,000 units offered and a settled grant of 6,266.0 (band 313.3); the step to 80% settled within 5% of its final grant of 8,352.0 14 DBA cycles after the wake | `make test T=top_power_estimator` |
 | The same three steps on the bit-exact and floating-point loop models, ONU queue of 4 DBA cycles, maxima 300 to 65,535, `lo` at 0 and 5% of the maximum, DBA cycles of 1 to 8 frames | 16 DBA cycles | to within 5% of the final grant at most 15, 3 and 8 DBA cycles, 14, 3 and 7 for the `top_loop` probe; within 5% of the units sent 14, 3 and 8 from a maximum of 2,000 up (with 300 see the known issues); the grant never passes the maximum. With a queue of 8 DBA cycles (information) at most 15, 3 and 14 | `make model-check` |
-| Steps between every two of 11 loads from 1% to 100% of the maximum on the bit-exact loop model, maxima 300 to 65,535, `lo` at 0 and 5% | every step settles (no limit cycle), worst settling reported | every one of the 880 steps settles into the 5% band around its final grant and none passes the maximum; worst 29 DBA cycles (2,000 units, `lo` 0, 65% to 50%), 26 at a maximum of 300; no step passes through a grant of 0 | `make model-check` |
+| Steps between every two of 11 loads from 1% to 100% of the maximum on the bit-exact loop model, maxima 300 to 65,535, `lo` at 0 and 5% | every step settles (no limit cycle), worst settling reported | every one of the 880 steps settles into the 5% band around its final grant and none passes the maximum; worst 35 DBA cycles (2,000 units, `lo` 0, 2% to 80%), 26 at a maximum of 300; no step passes through a grant of 0 | `make model-check` |
 | Queueing delay of forecast traffic: eight links of about 600 words a frame, slots of 1, 2, 4 and 8 frames, leads from 2 frames to the largest, beside the same traffic on a port with forecasts disabled | none set | with forecasts mean 0.00 frames and worst 0 (every unit leaves in the frame in which it reaches the ONU); estimator alone mean 0.86 frames and worst 14 frames, with 2,069 units still queued at the end | `make test T=top_forecast` |
 | Largest computation latency on the 25G/50G build, 8 ports of 1,024 T-CONTs and 256 ONUs, one-frame DBA cycle, all syncs aligned, all four surplus rounds running, FEC on every profile of every port and the ONUs spread over the three rates | 75% of the frame | 26,377 clock cycles (49.7%), no missed list over nine frames, every list against the model with parity in the invariants | `make test T=top_deadline_hs` |
 | Granted share of the quanta outside gaps, parity and quiet windows, every T-CONT backlogged, 2 ports of 1,024 T-CONTs on 256 ONUs each: every ONU at 50G with FEC, at 25G with FEC, at 12.5G with FEC, and the rates and FEC mixed | 95% | from the fifth list on at least 99.5% (50G FEC), 99.2% (25G FEC), 100.0% (12.5G FEC) and 99.4% (mixed), on the earlier revision 10555ba, not run again since. On the reduced build of 2 ports of 64 T-CONTs and 16 ONUs, which CI runs, on this revision: 99.9%, 99.7%, 99.6% and 99.8% | `make test REGISTRY=dv/tests/long.tsv T=top_fec_utilization_full`; `make test T=top_fec_utilization` |
@@ -419,12 +427,12 @@ out of the miter (`formal/README.rst`).
 | Best-effort shares over 256 DBA cycles, weights 1 to 8 on ONUs of four profiles (12.5G, 50G with FEC, 25G with FEC, 50G without), reduced 25G/50G build | within 2% of the weight ratios, guarantees met | every T-CONT within 0.58% of its weight share of data quanta, each profile's pair within 0.05%, every fixed and assured figure met in every DBA cycle | `make test T=top_fairness_hs` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
 | Line and branch coverage of the RTL over the rows on the four reduced builds (two ports of 64 T-CONTs in each variant, four ports with 16 forecast channels), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv`; cover points over every row marked `verilator` | 90% each, every cover point of the test plan hit | 94.6% of lines (3,213 of 3,398 points), 93.2% of branches (4,908 of 5,266); every cover point hit over the 90 rows, the eleven of doze and cyclic sleep included, but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues); 293 passed, 0 failed, with the 9 listed known failures of `top_besteffort`, `top_loop_sdu` and `top_loop_hs_sdu` and one case skipped by design. From a run of six rows at a time on this revision. Release 1.2 before the rows on full-size builds took `COVERAGE=points` counted every build's lines and branches, 93.0% and 90.1% of 7,835 and 11,994 points; the figures are not comparable | `make coverage` |
-| Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +380.5 ps (slow) and +693.8 ps (fast), hold +35.7 ps (slow) and +13.0 ps (fast), shortest period 1,972.49 ps, 0 router violations, 0 wiring faults; the routed netlist proved equal to the RTL by the same equivalence job run again after `make pnr`'s own run of it ran out of its 1,800 s budget on a loaded machine, which `make pnr` counted as a failure (see the known issues); 435,989 cells and +37.8877 ps netlist slack in synthesis; on revision 509c3f2, whose RTL is this revision's. Revision 447f735, before the PI update by epochs, had +429.8 ps and +716.7 ps of setup slack and its routed netlist proved equal | `make pnr` |
-| Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity) in 2,608 s, on the same revision as the layout, whose RTL is this revision's | `make netlist-test` (run by `make pnr`) |
-| Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320); on the same revision as the layout, whose RTL is this revision's | `make netlist-reset` (run by `make pnr`) |
-| Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 808,699 cells, 370 macros, +135 ps by the synthesis estimate, +117.8164 ps netlist slack before repair, 4 endpoints within 150 ps (the guaranteed allocator's frame capacity into its record budget), see the known issues; release 1.2: +179.7 ps, none | `make synth BUILD=xgs` |
-| Full GPON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 1,065,608 cells, 494 macros, +105 ps by the synthesis estimate, +144.4800 ps netlist slack before repair (the surplus allocator's ONU totals into their charge sum), 1 endpoint within 150 ps, see the known issues; release 1.2: +41.5 ps, 23 | `make synth BUILD=gpon` |
-| Full 25G/50G build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 823,111 cells, 370 macros, +88 ps by the synthesis estimate, +130.0137 ps netlist slack before repair (the forecast need's sum into the demand stage's need register), 14 endpoints within 150 ps, see the known issues; release 1.2: +4.3 ps, 44 | `make synth BUILD=hs` |
+| Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +534.4 ps (slow) and +749.5 ps (fast), hold +30.9 ps (slow) and +14.4 ps (fast), shortest period 1,818.56 ps, 0 router violations, 0 wiring faults, routed netlist proved equal to the RTL; 435,473 cells and -6.8408 ps netlist slack in synthesis, before repair (see the known issues) | `make pnr` |
+| Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity) in 3,009 s, on this revision | `make netlist-test` (run by `make pnr`) |
+| Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320); on this revision | `make netlist-reset` (run by `make pnr`) |
+| Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 809,769 cells, 370 macros, +129 ps by the synthesis estimate, +38.3645 ps netlist slack before repair, 14 endpoints within 150 ps (the report demand's need register from the PI lane's output, and the guaranteed allocator's record budget), see the known issues; release 1.2: +179.7 ps, none | `make synth BUILD=xgs` |
+| Full GPON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 1,066,964 cells, 494 macros, +66 ps by the synthesis estimate, +10.3884 ps netlist slack before repair (the placement pass's write-back from its answer queue), 108 endpoints within 150 ps, see the known issues; release 1.2: +41.5 ps, 23 | `make synth BUILD=gpon` |
+| Full 25G/50G build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 823,347 cells, 370 macros, +111 ps by the synthesis estimate, +10.7405 ps netlist slack before repair (the placement pass's write-back from its answer queue), 7 endpoints within 150 ps, see the known issues; release 1.2: +4.3 ps, 44 | `make synth BUILD=hs` |
 
 The deadline loads split no grant and grant no software slot, so the latency
 figures stay below the worst case of the budget (Casiquiare-DBA
@@ -434,18 +442,20 @@ microarchitecture, Scheduling engine).
 
 | Issue | Reason |
 | --- | --- |
-| Idle target met only on the converged reading, and not by every seed with whole SDUs | With the source that cuts each frame's last SDU short, the port's idle share over seeds 1 to 8 is at most 8.86% (median 7.49%) in the DBA cycles in which a T-CONT's source has held its state for 16 cycles, but 12.19% (median 10.86%) over every cycle, and the on-off T-CONTs alone reach 11.86% (median 9.40%) converged (`make idle-seeds`). With sources of whole SDUs the port reaches 11.55% (median 10.61%) converged and only seed 3 meets 10%; the row `top_idle_sdu` (seed 184) meets it at 9.59% (`make idle-seeds-sdu`). The converged reading was chosen after the first figures were seen. Most of the rest is the assured grant of on-off T-CONTs whose source is off (review row 14) and the probes that follow each switch on. |
+| Idle target met only on the converged reading, and not by every seed with whole SDUs | With the source that cuts each frame's last SDU short, the port's idle share over seeds 1 to 8 is at most 8.86% (median 7.65%) in the DBA cycles in which a T-CONT's source has held its state for 16 cycles, but 12.19% (median 11.04%) over every cycle, and the on-off T-CONTs alone reach 11.86% (median 9.63%) converged (`make idle-seeds`). With sources of whole SDUs the port reaches 11.50% (median 10.67%) converged and only seed 3 meets 10%; the row `top_idle_sdu` (seed 184) meets it at 9.57% (`make idle-seeds-sdu`). The converged reading was chosen after the first figures were seen. Most of the rest is the assured grant of on-off T-CONTs whose source is off (review row 14) and the probes that follow each switch on. |
 | Settled grant more than 5% above small offered rates | The idle allowance of one XGEM header and one unit (3 units for XGS-PON, 6 for GPON) puts the settled grant at (W + A) / (1 - Sidle), with W the units the ONU sends for its SDUs, headers included. That lies within 5% of W only from about 175 units per frame for XGS-PON and 349 for GPON. With a maximum of 300 the steps down to 20% (60 units of SDUs, 63.2 sent) settle on a grant of 68.3, 8.1% above the units sent, and the step up to 80% with DBA cycles of 1 to 8 frames comes within 5% of the 245.3 units sent only after 17 to 19 DBA cycles, because its final grant of 256.3 is 4.5% above them (`make model-check`, listed known failures `pi_loop.sweep_down`, `pi_loop.sweep_pinned` and `pi_loop.sweep_up`; the step up was inside the target before the ONU model sent headers and before the allowance gained its unit). The allowance keeps a backlogged T-CONT whose grant ends in header padding from reading as over-served (design review P5), and its extra unit keeps such padding from holding a grant below the offered rate (design review P6). |
-| Steps other than those of the requirements can take longer than 16 DBA cycles | The level sweep of the bit-exact loop model steps between every two of 11 loads from 1% to 100% of the maximum (`make model-check`). Every step settles, but the worst takes 29 DBA cycles (maximum 2,000, `lo` 0, 65% to 50%), because a fall of less than a quarter of the estimate follows the plain update (see below). No step passes through a grant of 0. |
-| Steps of traffic in whole SDUs miss 16 DBA cycles at the small maxima | With ONU sources that release whole 1,500-byte SDUs or the mix at a constant byte rate, the steps of the requirements settle within 5% of the offered rate within 16 DBA cycles at maxima of 10,000 and 65,535 words in most runs, but not at 2,000 words or 4,000 bytes (`make model-check`, listed known failures `pi_loop.sdu_*`; `make test T=top_loop_sdu` and `T=top_loop_hs_sdu`). At 20% of a 2,000-word maximum a source sends about one SDU a frame, and the frame that gets a second SDU leaves a backlog that a grant within 5% of the rate drains only over about ten fully used readings. A step to 80% must start its probe after two fully used readings for its backlog to drain at the maximum less the rate within 16 DBA cycles, so the settled state at 20% either probes on those runs, which takes the grant to the maximum and out of the band, or learns caution and follows the next rise late. The estimator sees only data and idle units, which are the same in both cases, so no setting meets both; the update takes the second course. The idle target is met with these sources (see the idle row). |
-| Poisson arrivals never stay within 5% of the offered rate | With Poisson arrivals of SDUs of the mix, none of the 96 step runs of the loop model per variant stays within the band after 16 DBA cycles at any maximum (`pi_loop.sdu_poisson_*`). The arrivals vary by about 15% a frame even at 13,107 words a frame, so a grant within 5% of the offered rate leaves the queue busy for tens of DBA cycles, and the estimate moves across the band. |
+| Steps other than those of the requirements can take longer than 16 DBA cycles | The level sweep of the bit-exact loop model steps between every two of 11 loads from 1% to 100% of the maximum (`make model-check`). Every step settles, but the worst takes 35 DBA cycles (maximum 2,000, `lo` 0, 2% to 80%): at 2% of the maximum the source that cuts its last SDU short leaves pads, which open epochs at the old rate, so the epoch of the first probe after the step holds one reading of the old rate and snaps 8% low, and the probes that follow take the weighted PI and raise `caution`. The next worst steps take 29 DBA cycles, because a fall of less than a quarter of the estimate follows the plain update (see below). No step passes through a grant of 0. |
+| Steps of traffic in whole SDUs of 1,500 bytes or of the mix miss 16 DBA cycles in many cases | With 64-byte SDUs every step of the loop model settles within 16 DBA cycles but the step up at 20% of 4,000 bytes (22, `pi_loop.sdu_small_up_gpon`), and the RTL rows `top_loop_alone` and `top_loop_alone_gpon` meet the target. With 1,500-byte SDUs or the mix at a constant byte rate, 2 to 8 of the 12 runs of each step and variant settle within 16 DBA cycles (`make model-check`, listed known failures `pi_loop.sdu_fixed_*` and `pi_loop.sdu_mix_*`, with the slowest runs by maximum); the RTL rows `top_loop_sdu` and `top_loop_hs_sdu` miss it in all four of their cases with these sources (22 to 34 DBA cycles), and `top_loop_alone` meets it for 1,500-byte SDUs stepping from 2,000 to 8,000 words (13). The steps need their probe after two fully used readings, because the grant stays at the old rate for the loop delay and the backlog then drains at only the maximum less the new rate, 20% of the maximum. The settled state at 20% must not probe, or its grant leaves the band. Where whole SDUs leave runs of two or more fully used readings at every grant inside the band, as `make model-check` prints for 1,500-byte SDUs at 2,000 words, 4,000 and 10,000 bytes and the mix at 2,000 and 10,000 words and 4,000 to 65,535 bytes, a T-CONT cannot tell the step from such a run, so it either probes in the settled state or learns `caution` and follows the next rise late; the update takes the second course. The settling figures of these sources move by more than ten DBA cycles with changes of the rate of half a percent (levels in payload units, 0.5% lower, gave 14 instead of 33 DBA cycles for the step up of 1,500-byte SDUs at 10,000 words), and after a warm-up of 300 DBA cycles the design reviewer's model of the update took 23 to 50 DBA cycles for these steps (design review E11). |
+| Poisson arrivals never stay within 5% of the offered rate | With Poisson arrivals of SDUs of the mix, 2 of the 144 step runs of the loop model on XGS-PON and none of 144 on GPON stay within the band after 16 DBA cycles (`pi_loop.sdu_poisson_*`), and the RTL rows miss the target (`top_loop_sdu`, `top_loop_hs_sdu`; 20 DBA cycles for the step up on the 50G ONU, the others not within the 40 run). The arrivals vary by about 15% a frame even at 13,107 words a frame, so a grant within 5% of the offered rate leaves the queue busy for tens of DBA cycles, the T-CONT learns `caution` 3, and the estimate moves across the band. |
 | A T-CONT that has learned caution follows a rise late | `caution` rises with every probe that found only a short backlog and falls only when the state is initialized (interface specification, PI update). A T-CONT at `caution` 1 to 3 waits 4, 8 or 16 fully used readings before it probes, so a step from 20% to 80% of a 10,000-unit maximum settles in 22, 53 and 46 DBA cycles instead of 14 (design review E2, by the reviewer's loop model). Letting `caution` fall at each rise took the whole-SDU on-off idle share from about 10% to 18% in the loop model, so it was not done. |
 | Falls of less than a quarter follow the plain update | Only a fall of the data rate below three quarters of the grant estimate snaps. A T-CONT settled at 8,000 units whose load falls to 6,500 or 7,000 takes about 43 and 35 DBA cycles to come within 5%, by the plain update at the recommended gains (design review E4, by the reviewer's loop model). A tighter threshold snapped on single frames that received only small SDUs. |
-| A backlog queued before the first probe makes the first snap high | The epoch that a probe closes counts every unit sent since the queue was last empty, so a backlog that was queued before the T-CONT's first grant is counted as rate. In the `top_loop` warm-up the first snap landed 4.8% above the settled grant and the plain update took 26 DBA cycles to come within 1% of it, and in the 25G/50G rate-move case 24.8% above, 44 DBA cycles from within 5% of the offered rate. The two rows wait 60 and 64 DBA cycles before they measure. |
+| A backlog queued before the first probe makes the first snap high | The epoch that a probe closes counts every unit sent since the queue was last empty, so a backlog that was queued before the T-CONT's first grant is counted as rate. On the revision before the pad rule, in the `top_loop` warm-up the first snap landed 4.8% above the settled grant and the plain update took 26 DBA cycles to come within 1% of it, and in the 25G/50G rate-move case 24.8% above, 44 DBA cycles from within 5% of the offered rate; these two figures were not measured again. The two rows wait 60 and 64 DBA cycles before they measure. |
+| Sources of less than about one SDU a frame probe again and again | A T-CONT that receives one SDU every few frames, such as 1,500-byte SDUs at 5% of a 4,000-byte maximum with an assured figure of 200, probes on each SDU: the short epoch snaps on its rise, which leaves `caution` where it was, and the empty frames that follow snap back to `lo`. The design reviewer's model granted the maximum twice every 7 frames, with 84% of the grants idle; the mix at 5% and 10% of small maxima behaves alike (design review E12). No registry row has such a source. Raising `caution` on a low snap that follows a probe's snap brought the idle share to about 55% in the reviewer's model and moved other cases both ways, so it was not done. |
+| A probe right after a snap that landed low raises `caution` | After a long probe whose queue dropped SDUs, the snap lands low, and the next probe finds a backlog whose rise is under a quarter, so it takes the weighted PI and raises `caution`: a step to 1,600 words of 64-byte SDUs at `caution` 2 took 53 DBA cycles in the reviewer's model (design review E13). |
+| On-off sources with short periods exceed 10% idle | With `lo` 0, no polls and on and off periods of 20 or 50 frames, the reviewer's model read 17% to 55% idle at an on-rate of 20% (design review E15). The grant of the two DBA cycles after each switch off is idle whatever the update does, which for 20-frame periods at 80% is already about 13%. The rows measure periods of 40 frames and more: `top_idle_periodic` (40 + 4k frames on, 40 + 3k off) reads 9.61%. |
 | The loop model takes a delay of two whole DBA cycles | For DBA cycles of 2 to 8 frames the opening at frame `m` reads the lists of frames `m - L - 1` to `m - 2`, so the first reading at a probe's grant comes one reading sooner and the reading of a step carries idle from before it. The loop model of `make model-check` and its settling figures for DBA cycles of several frames do not follow this; the reviewer's frame-level model gave 22 to 32 DBA cycles for a step from 2,000 to 8,000 at `L` of 2 to 8 (design review E3). The closed-loop rows of the registry run one-frame DBA cycles. |
 | Epochs longer than 31 readings keep a moving mean | `epoch_count` saturates at 31, after which the epoch's mean weighs its last 31 readings. A queue of 200,000 units stepped from 2,000 to 8,000 at `caution` 3 snapped 8.6% high and took 98 DBA cycles (design review E5, by the reviewer's loop model). |
 | A probe keeps the maximum through a hold | A T-CONT probing when a forecast, low-power, rescale or lost-burst hold begins is granted its maximum for the whole hold, mostly as idle words (design review E6). Granting the estimate instead sent backlogged T-CONTs back to their last settled grant and let a frame without a grant hold them there. |
-| Best-effort T-CONTs started by polls reach their demand four lists later | A single fully used reading no longer raises the demand, so 1,024 best-effort T-CONTs started from polls probe only at the second round of polls. In `top_besteffort` port 0 grants 78.2%, 78.2%, 83.4% and 88.6% of `CAPACITY_UNITS` in lists 5 to 8 against 95%, and 100% from list 9 (listed known failure; the row's share and starvation checks pass). Port 1, whose 1,024 T-CONTs are also started from polls, grants 88.3% in lists 5 and 6 and 100% from list 7, which the row does not report as a failure because its check stops at port 0's. |
 | Single T-CONT shares with records run out depend on the turn of the free records | A T-CONT without a guaranteed record gets its surplus in one taking every `P` frames, `P` being the T-CONTs that take turns over the free records of a frame, so over 256 DBA cycles its share can be off by up to about `P / 512` of it when 256 is not a multiple of `P` (interface specification, Known limits). `top_records_out` has `P = 16`. Found by reasoning and by the reference model alone with other record reserves, not by a registry row. |
 | Records-out and mixed-tier windows start after 48 lists | Every T-CONT starts from a poll at the same time, and the takings of free records settle into their turn after about 40 lists. The 48 lists were chosen after a first `top_records_out` run that measured from list 32 gave one T-CONT -2.27%. |
 | Mixed-tier row outside CI | `make fairness-full` runs `top_mixed_full` from `dv/tests/long.tsv`, which CI does not run. It took 781 s on an earlier revision of release 1.3, before the PI update by epochs, on one core of a machine whose other cores ran the idle seeds (2,658 s on an earlier revision on a more loaded machine), and has not been run on this revision. The T-CONTs without a guarantee are brought up in batches of 224, because polling all 768 at once takes more records than the guaranteed budget leaves, and the reference model alone then refused some guarantees in the first lists. |
@@ -456,8 +466,8 @@ microarchitecture, Scheduling engine).
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
 | CI time on two cores near or over 45 minutes | The two-core `.ci/run` of revision fee2ce2 (this revision but for three mutant proofs) took 50 min 34 s with the machine's other cores busy. The two-core `.ci/run` of revision 90880b3, before the PI update by epochs, took 36 min 36 s with the machine's other cores running the layout and synthesis (release 1.2's last revision: 32 min 25 s), but that of revision 09d82b5, with another CI run on the other cores, took 52 min 28 s against the aim of 45 minutes (Build and test), and a later session's machine may be loaded as much. In that run the coverage step alone took 31 min 33 s: its nine model builds cost about 180 to 220 CPU seconds each with link-time optimization, and the longest rows (`top_records_out`, the three full-size deadline rows, `top_loop_hs`, `top_reports_*`) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. A profile of the full XGS-PON build found the logic that depends on the top-level inputs evaluated again in every evaluation step, which Verilator does for input-driven logic, and RTL blocks that read every entry of a table each cycle (the packer's work table); both were left as they are. Release 1.1 took the run from 91 to 48 minutes, and the changes of release 1.2 listed under Build and test took its steps from more than 72 minutes to 52 min 28 s. |
-| Paths within 150 ps of the clock in every build | Every build meets the 2,353 ps clock at the netlist, but 9 (small), 1 (GPON), 4 (XGS-PON) and 14 (25G/50G) endpoints stay within 150 ps of it, against none in the aim, on three paths (`make synth`, `make synth BUILD=gpon`, `BUILD=xgs`, `BUILD=hs`): the guaranteed allocator's frame capacity into its record budget in the small build (+37.8877 to +132.7861 ps, 9 endpoints) and the XGS-PON build (+117.8164 to +146.9221 ps, 4 endpoints), the ONU totals' marks into their charge sum in the surplus allocator of the GPON build (+144.4800 ps, 1 endpoint), and the forecast need's sum into the demand stage's need register in the 25G/50G build (+130.0137 to +138.6902 ps, 14 endpoints). None of the three units at the start of these paths changed in this revision. Release 1.2 left four paths and 81 endpoints within 150 ps, and the release 1.3 RTL before the PI update by epochs left 12 (small), 23 (GPON), 7 (XGS-PON) and 9 (25G/50G) on three other paths. The forecast need was shortened once (the lack of `hi` and of the sum formed before the cap picks one), and synthesis then shares one subtractor behind the cap's compare. Between runs that change one unit, the worst slack of another moves by more than 100 ps, because synthesis spends on area what its estimate leaves (`syn/README.rst`): the guaranteed allocator, which this revision did not change, had no endpoint within 150 ps in any build before the PI update by epochs and gives the small build's worst slack, +37.8877 ps, on this RTL. |
-| The layout's equivalence check can run out of its budget on a loaded machine | In `make pnr` on this revision the equivalence check of the routed small build ran out of its 1,800 s budget while the machine ran the coverage rows, the idle seeds, the netlist test and mutant proofs beside it, and gave no answer, so `make pnr` failed. The same job on the same routed netlist, run again when the machine was quieter, proved it equal to the RTL in about three minutes. `make pnr` was not run again whole. |
+| Paths within 150 ps of the clock, and the small build's netlist short by 6.8 ps before repair | The full builds meet the 2,353 ps clock at the netlist, but 14 (XGS-PON), 108 (GPON) and 7 (25G/50G) endpoints stay within 150 ps of it, against none in the aim (`make synth BUILD=xgs`, `BUILD=gpon`, `BUILD=hs`): the report demand's need register from the PI lane's output (13 endpoints, +38.3645 ps) and the guaranteed allocator's record budget (1) in the XGS-PON build, the port registers from the AXI write address (97, from +55.9 ps), the placement pass's write-back from its answer queue (9, +10.3884 ps) and the surplus allocator's ONU totals (2) in the GPON build, and the placement pass's write-back (7, +10.7405 ps) in the 25G/50G build. In the small build the guaranteed allocator's frame capacity into its record budget misses the clock by 6.8408 ps at the netlist before repair (one endpoint, and 18 more within 150 ps), and the layout then meets it with +534.4 ps at the slow corner (`make pnr`). None of these units changed in this revision but the PI lane, whose change added a compare in a stage that had none; the same paths gave +37.8877 ps (small), +117.8164 ps (XGS-PON), +144.4800 ps (GPON) and +130.0137 ps (25G/50G) on the revision before, because synthesis spends on area what its estimate leaves and the worst slack of one unit moves by more than 100 ps between runs that change another (`syn/README.rst`). |
+| The layout's equivalence check can run out of its budget on a loaded machine | An earlier revision's `make pnr` ran out of the check's 1,800 s budget while the machine ran coverage rows, idle seeds, a netlist test and mutant proofs beside it. On this revision the check proved the routed netlist equal in about two minutes, with the netlist test, idle seeds and synthesis of the full builds running beside it. |
 | The packer's layout split not proved at XGS-PON size | The three units past the split size were split into modules of their own and each split was proved equal to the unit before it with `make equiv-unit` in all four builds, except the move of the packer's layout walk and trim into `cq_burst_layout` and `cq_burst_trim` at XGS-PON size, where the equivalence checker gave no answer twice (registers free, then the reset named with 900 s). That move was proved equal in the small, GPON and 25G/50G builds, the last with the same ONU count and more logic, and rests at XGS-PON size on the packer's unit rows, the engine row and the packer proofs (`syn/README.rst`). |
 | The reference model takes a clear of `IRQ.ONU_WAKE` inside a computation that wakes an ONU as a clear | The block sets the bit when the wake happens during the computation, so a clear written in that window may or may not leave it set, while the model applies the wake at the window's start and lets the clear remove it. The power-management software model of the rows reads and clears the bit only while no computation of any port runs, so no row meets the case; a test that clears it inside a window would fail falsely. Found by the verifier of `top_power_wake`. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
