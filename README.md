@@ -426,7 +426,7 @@ out of the miter (`formal/README.rst`).
 | PI steps on the RTL in closed loop on the reduced 25G/50G build, a 12.4416 Gb/s ONU and a 49.7664 Gb/s ONU with FEC, the ONU models sending at their profile's rate: 20% to 80% and 80% to 20% of the maximum, and a step down after 100 DBA cycles pinned at the maximum | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 14, 3 and 7 DBA cycles at both rates, the same as the floating-point loop; the grant never passes the maximum | `make test T=top_loop_hs` |
 | Best-effort shares over 256 DBA cycles, weights 1 to 8 on ONUs of four profiles (12.5G, 50G with FEC, 25G with FEC, 50G without), reduced 25G/50G build | within 2% of the weight ratios, guarantees met | every T-CONT within 0.58% of its weight share of data quanta, each profile's pair within 0.05%, every fixed and assured figure met in every DBA cycle | `make test T=top_fairness_hs` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
-| Line and branch coverage of the RTL over the rows on the four reduced builds (two ports of 64 T-CONTs in each variant, four ports with 16 forecast channels), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv`; cover points over every row marked `verilator` | 90% each, every cover point of the test plan hit | 94.6% of lines (3,213 of 3,398 points), 93.2% of branches (4,908 of 5,266); every cover point hit over the 90 rows, the eleven of doze and cyclic sleep included, but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues); 293 passed, 0 failed, with the 9 listed known failures of `top_besteffort`, `top_loop_sdu` and `top_loop_hs_sdu` and one case skipped by design. From a run of six rows at a time on this revision. Release 1.2 before the rows on full-size builds took `COVERAGE=points` counted every build's lines and branches, 93.0% and 90.1% of 7,835 and 11,994 points; the figures are not comparable | `make coverage` |
+| Line and branch coverage of the RTL over the rows on the four reduced builds (two ports of 64 T-CONTs in each variant, four ports with 16 forecast channels), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv`; cover points over every row marked `verilator` | 90% each, every cover point of the test plan hit | 94.6% of lines (3,213 of 3,398 points), 93.2% of branches (4,914 of 5,272); every cover point hit over the 93 rows, the eleven of doze and cyclic sleep included, but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues); 298 passed, 0 failed, with the 8 listed known failures of `top_loop_sdu` and `top_loop_hs_sdu` and one case skipped by design. From the `.ci/run` of this revision's tests on four cores. Release 1.2 before the rows on full-size builds took `COVERAGE=points` counted every build's lines and branches, 93.0% and 90.1% of 7,835 and 11,994 points; the figures are not comparable | `make coverage` |
 | Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +534.4 ps (slow) and +749.5 ps (fast), hold +30.9 ps (slow) and +14.4 ps (fast), shortest period 1,818.56 ps, 0 router violations, 0 wiring faults, routed netlist proved equal to the RTL; 435,473 cells and -6.8408 ps netlist slack in synthesis, before repair (see the known issues) | `make pnr` |
 | Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity) in 3,009 s, on this revision | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320); on this revision | `make netlist-reset` (run by `make pnr`) |
