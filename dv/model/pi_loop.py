@@ -39,13 +39,16 @@ def sent_rate(loop, offered):
     return onu_queue.sent_rate(int(round(offered)), variant)
 
 
+def settled_grant_of_sent(loop, sent):
+    """The settled grant (W + A) / (1 - Sidle) of W units sent per frame, unclamped."""
+    return (sent + loop.header + 1) / (1.0 - loop.idle_setpoint / SETPOINT_ONE)
+
+
 def settled_grant(loop, offered):
     """Grant at rest, G = (W + A) / (1 - s), with W the units sent and A = H + 1 idle
     above the setpoint's share: the grant estimate at which the idle error of the plain
     update, s G + A - (G - W), is 0."""
-    s = loop.idle_setpoint / SETPOINT_ONE
-    return min(max((sent_rate(loop, offered) + loop.header + 1) / (1.0 - s), loop.lo),
-               loop.maximum)
+    return min(max(settled_grant_of_sent(loop, sent_rate(loop, offered)), loop.lo), loop.maximum)
 
 
 def characteristic_roots(loop):
@@ -117,8 +120,7 @@ class SduPlant:
         self.source = source
         self.payload_share = 1.0
         if line_rate:
-            sizes = getattr(source, "sizes", ())
-            mean = sum(sizes) / len(sizes)
+            mean = sum(source.sizes) / len(source.sizes)
             self.payload_share = mean / (mean + loop.header)
         variant = onu_queue.HEADER_UNITS.index(loop.header)
         depth = loop.buffer_cycles * loop.frames * loop.maximum
@@ -513,7 +515,6 @@ SDU_AFTER = 40
 SDU_PINNED = 100
 SDU_CLIMB = 10
 SDU_STEPS = ("up", "down", "pinned")
-SDU_KINDS = ("fixed", "mix", "poisson", "small")
 SDU_SHOWN = 4
 
 
@@ -594,7 +595,7 @@ def sdu_sweep(base):
                 for low in SWEEP_LOW:
                     loop = Loop(**{**base.__dict__, "maximum": maximum, "lo": int(maximum * low),
                                    "frames": frames, "header": onu_queue.HEADER_UNITS[variant]})
-                    for kind in SDU_KINDS:
+                    for kind in onu_queue.SOURCE_KINDS:
                         for seed in (SDU_SEEDS if kind == "poisson" else (0,)):
                             items.append((loop, kind, seed))
     found = parallel_map(sdu_steps, items)
@@ -674,11 +675,6 @@ def fully_used_runs(item):
             longest = max(longest, run)
         found.append((grant, longest, used / RUN_FRAMES))
     return sent, found
-
-
-def settled_grant_of_sent(loop, sent):
-    """The settled grant (W + A) / (1 - Sidle) of W units sent per frame."""
-    return (sent + loop.header + 1) / (1.0 - loop.idle_setpoint / SETPOINT_ONE)
 
 
 def print_runs():
