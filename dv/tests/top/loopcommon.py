@@ -239,6 +239,18 @@ class SourceLog:
         return all(self.states.get(frame - back, {}).get(alloc_id) == state for back in range(hold))
 
 
+def idle_logs(test, specs):
+    """A GrantLog, a WordLog and a SourceLog of port 0 for `specs`, hooked to the test's
+    scoreboard, deframer and syncs."""
+    grants = GrantLog(0, test.params.ploamu)
+    words = WordLog(0)
+    sources = SourceLog(test.model, 0, specs)
+    test.scoreboard.list_hooks.append(grants.on_list)
+    test.env.deframer.listeners.append(words.on_burst)
+    test.env.sync.listeners.append(sources.on_sync)
+    return grants, words, sources
+
+
 def idle_figures(grants, words, sources, frames, alloc_ids, hold, state=None):
     """Return (idle, granted) over every frame and over the frames in which the loop has converged,
     those in which the source has held its state, or the given `state`, for `hold` frames."""

@@ -7,8 +7,7 @@ import pyuvm
 from cqenv import CqBaseTest
 
 from top.loopcommon import (CBR_TCONTS, IDLE_TARGET, RECOMMENDED_GAINS, RECOMMENDED_SETPOINTS,
-                            SETTLE_TARGET, GrantLog, SourceLog, WordLog, idle_figures,
-                            onoff_population)
+                            SETTLE_TARGET, idle_figures, idle_logs, onoff_population)
 
 PERIOD = 3000
 GAPS = (32, 48, 64, 64)
@@ -39,14 +38,8 @@ class OnOffIdle(CqBaseTest):
         return onoff_population()
 
     async def body(self):
-        params = self.params
         specs = self.population()
-        grants = GrantLog(0, params.ploamu)
-        words = WordLog(0)
-        sources = SourceLog(self.model, 0, specs)
-        self.scoreboard.list_hooks.append(grants.on_list)
-        self.env.deframer.listeners.append(words.on_burst)
-        self.env.sync.listeners.append(sources.on_sync)
+        grants, words, sources = idle_logs(self, specs)
         await self.configure_port(0, gaps=GAPS, setpoints=RECOMMENDED_SETPOINTS,
                                   gains=RECOMMENDED_GAINS)
         await self.provision(0, specs, onu_profiles={onu: onu % 4 for onu in range(16)})

@@ -6,8 +6,8 @@ from cqenv import CqBaseTest
 from cqmodel import regs
 
 from top.loopcommon import (IDLE_TARGET, PERIODIC_POLL, PERIODIC_TCONTS, RECOMMENDED_GAINS,
-                            RECOMMENDED_SETPOINTS, SETTLE_TARGET, GrantLog, SourceLog, WordLog,
-                            idle_figures, periodic_population, periodic_timing)
+                            RECOMMENDED_SETPOINTS, SETTLE_TARGET, idle_figures, idle_logs,
+                            periodic_population, periodic_timing)
 
 PERIOD = 2500
 GAPS = (32, 48, 64, 64)
@@ -38,12 +38,7 @@ class PeriodicOnOffIdle(CqBaseTest):
     async def body(self):
         params = self.params
         specs = periodic_population(params.variant)
-        grants = GrantLog(0, params.ploamu)
-        words = WordLog(0)
-        sources = SourceLog(self.model, 0, specs)
-        self.scoreboard.list_hooks.append(grants.on_list)
-        self.env.deframer.listeners.append(words.on_burst)
-        self.env.sync.listeners.append(sources.on_sync)
+        grants, words, sources = idle_logs(self, specs)
         await self.configure_port(0, gaps=GAPS, setpoints=RECOMMENDED_SETPOINTS,
                                   gains=RECOMMENDED_GAINS)
         await self.regs.write_port(0, regs.POLL, PERIODIC_POLL)
