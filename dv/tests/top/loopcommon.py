@@ -63,6 +63,28 @@ class WordLog:
             words[descriptor["alloc_id"]] = (data, idle)
 
 
+async def run_levels(test, levels, period, grants, offer):
+    """Run port 0 through `levels`, each (level, DBA cycles), calling `offer(level)` ahead of the
+    sync that starts the level, and wait for every list of the levels.
+
+    `offer` returns the units per frame the level offers. Return the frames of
+    the levels and the offered units of each.
+    """
+    first = None
+    offered = []
+    for level, cycles in levels:
+        sync = test.env.sync.upcoming(0)
+        await test.ticker.until(sync - 100)
+        if first is None:
+            first = test.model.ports[0].frame_counter
+        offered += [offer(level)] * cycles
+        await test.ticker.until(sync + (cycles - 1) * period + 10)
+    frames = list(range(first, first + len(offered)))
+    while not grants.has(frames):
+        await test.ticker.wait(64)
+    return frames, offered
+
+
 def set_rate(population, alloc_id, rate, buffer_frames=0, maximum=0):
     """Change a CBR T-CONT's rate, with an ONU queue of `buffer_frames` frames at `maximum`.
 

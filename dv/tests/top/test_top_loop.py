@@ -9,7 +9,7 @@ from cqmodel import regs
 
 from top.loopcommon import (PROBE_ALLOC_ID, PROBE_ASSURED, PROBE_MAXIMUM, QUEUE_CYCLES,
                             RECOMMENDED_GAINS, RECOMMENDED_SETPOINTS, SETTLE_BAND, GrantLog,
-                            set_rate, step_analysis, step_loop, step_population)
+                            run_levels, set_rate, step_analysis, step_loop, step_population)
 
 PERIOD = 2500
 GAPS = (32, 48, 64, 64)
@@ -55,21 +55,13 @@ class StepBase(CqBaseTest):
         await self.frames(0, self.WARM)
 
         # Change the offered load ahead of the syncs that start each level
-        first = None
-        offered = []
-        for rate, cycles in self.LEVELS:
-            sync = self.env.sync.upcoming(0)
-            await self.ticker.until(sync - 100)
-            if first is None:
-                first = self.model.ports[0].frame_counter
+        def offer(rate):
             self.offer(population, rate)
-            offered += [rate] * cycles
             self.logger.info(f"probe offered {rate} units per frame from frame "
                              f"{self.model.ports[0].frame_counter}")
-            await self.ticker.until(sync + (cycles - 1) * PERIOD + 10)
-        frames = list(range(first, first + len(offered)))
-        while not grants.has(frames):
-            await self.ticker.wait(64)
+            return rate
+
+        frames, offered = await run_levels(self, self.LEVELS, PERIOD, grants, offer)
 
         # Compare with the loop model
         measured = grants.series(PROBE_ALLOC_ID, frames)

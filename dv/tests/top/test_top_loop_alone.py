@@ -10,7 +10,8 @@ import pi_loop
 from cqenv import CqBaseTest, TcontSpec
 
 from top.loopcommon import (PROBE_ALLOC_ID, QUEUE_CYCLES, RECOMMENDED_GAINS,
-                            RECOMMENDED_SETPOINTS, SETTLE_BAND, SETTLE_TARGET, GrantLog)
+                            RECOMMENDED_SETPOINTS, SETTLE_BAND, SETTLE_TARGET, GrantLog,
+                            run_levels)
 
 PERIOD = 2500
 GAPS = (32, 48, 64, 64)
@@ -70,25 +71,18 @@ class AloneStepBase(CqBaseTest):
 
         # Set each level's rate ahead of the sync that starts it, and keep a copy of the source,
         # which releases the same SDUs over the level
-        first = None
-        offered = []
         copies = []
-        for share, cycles in self.LEVELS:
-            sync = self.env.sync.upcoming(0)
-            await self.ticker.until(sync - 100)
-            if first is None:
-                first = self.model.ports[0].frame_counter
+
+        def offer(share):
             level = round(share * maximum)
             traffic.source.rate = self.payload_rate(share, maximum, size, header)
             copies.append(deepcopy(traffic.source))
-            offered += [level] * cycles
             self.logger.info(f"offered {level} units per frame with headers "
                              f"({traffic.source.rate:.2f} of payload) from frame "
                              f"{self.model.ports[0].frame_counter}")
-            await self.ticker.until(sync + (cycles - 1) * PERIOD + 10)
-        frames = list(range(first, first + len(offered)))
-        while not grants.has(frames):
-            await self.ticker.wait(64)
+            return level
+
+        frames, offered = await run_levels(self, self.LEVELS, PERIOD, grants, offer)
         measured = grants.series(PROBE_ALLOC_ID, frames)
 
         # Units that reached the queue in each frame, one header per SDU

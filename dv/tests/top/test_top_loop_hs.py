@@ -9,7 +9,7 @@ from cqenv import CqBaseTest
 
 from top.loopcommon import (PROBE_ALLOC_ID, PROBE_ASSURED, PROBE_MAXIMUM, QUEUE_CYCLES,
                             RECOMMENDED, RECOMMENDED_GAINS, RECOMMENDED_SETPOINTS, SETTLE_BAND,
-                            SETTLE_TARGET, GrantLog, step_population)
+                            SETTLE_TARGET, GrantLog, run_levels, step_population)
 from top.profilecommon import (check_outcome, require_profile_input, scale_sources,
                                words_per_quantum)
 
@@ -124,21 +124,13 @@ class HsStepBase(CqBaseTest):
         await self.frames(0, self.WARM)
 
         # Change the offered load ahead of the syncs that start each level
-        first = None
-        offered = []
-        for rate, cycles in self.LEVELS:
-            sync = self.env.sync.upcoming(0)
-            await self.ticker.until(sync - 100)
-            if first is None:
-                first = self.model.ports[0].frame_counter
+        def offer(rate):
             self.offer(probe, rate, words)
-            offered += [rate] * cycles
             self.logger.info(f"probe offered {rate} quanta per frame from frame "
                              f"{self.model.ports[0].frame_counter}")
-            await self.ticker.until(sync + (cycles - 1) * PERIOD + 10)
-        frames = list(range(first, first + len(offered)))
-        while not grants.has(frames):
-            await self.ticker.wait(64)
+            return rate
+
+        frames, offered = await run_levels(self, self.LEVELS, PERIOD, grants, offer)
         measured = grants.series(PROBE_ALLOC_ID, frames)
         step = len(offered) - self.LEVELS[-1][1]
         self.check_response(shift, words, measured, offered, step)
