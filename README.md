@@ -217,8 +217,10 @@ row hits and is not listed below, or on a failing row. It ends with the same
 `N passed, N failed` line (Test plan, Coverage). The tools behind each step
 are listed in `tools/README.rst`.
 
-`.ci/run` on a clean clone of revision 378834b, whose RTL, tests and scripts
-are this revision's, with an empty HOME, restricted to two cores (`taskset -c
+`.ci/run` on a clean clone of revision 378834b, whose RTL and scripts are
+this revision's and whose tests differ only in the level loop of the
+closed-loop step rows, which now runs through one helper (those six rows were
+run again after it and gave the same figures), with an empty HOME, restricted to two cores (`taskset -c
 0,1 .ci/run`) on an 8-core machine whose other cores ran almost nothing,
 passed in 65 min 15 s (834 passed, 0 failed), over the 60 minutes that a
 two-core run must stay within (see the known issues). The step times below
@@ -458,7 +460,7 @@ microarchitecture, Scheduling engine).
 | A forecast backlog that a frame without a forecast clears is not counted | The interface specification (Forecasts, Forecast need) clears the backlog in any computation without a forecast frame and hands the T-CONT back to its estimator or reports at once, so the units an isolated forecast frame could not place are left to the estimator, which sees them only through its loop delay, and `FC_DROPPED_UNITS` counts only what the backlog cap removes. Found by the top-level test writer while building `top_forecast_congestion`, whose stimulus keeps the forecasts running until the backlogs drain. Traffic that was queued at the ONU before its link starts forecasting is likewise asked for only by the estimator, which holds during the forecasts. |
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
-| CI time on two cores over 60 minutes | The two-core `.ci/run` of revision 378834b (this revision's tests) took 65 min 15 s with the machine's other cores nearly idle, against 60 minutes that a two-core run must stay within and the aim of 45 (Build and test). Its user CPU time was 126 min 56 s, so the run is bound by the two cores: the coverage step's 93 rows took 3,575 s of row time and its nine model builds about three minutes each. The rows that this revision adds (`top_loop_alone`, `top_loop_alone_gpon`, `top_idle_periodic`, 94 s of row time) and its five mutant rows account for about two minutes of the two-core wall time; the revision before was not run on this machine, and on an earlier machine of this kind the two-core run of revision fee2ce2 took 50 min 34 s with its other cores busy. The longest rows (`top_records_out` 295 s, `top_deadline_gpon` 224 s, `top_deadline_xgs` 181 s, `top_loop_hs` 139 s) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. Shortening them would shorten what they check, and it was not done. The run stays far inside the 120 minutes past which a submission does not land. |
+| CI time on two cores over 60 minutes | The two-core `.ci/run` of revision 378834b (this revision's RTL and tests but for a shared helper of the closed-loop step rows) took 65 min 15 s with the machine's other cores nearly idle, against 60 minutes that a two-core run must stay within and the aim of 45 (Build and test). Its user CPU time was 126 min 56 s, so the run is bound by the two cores: the coverage step's 93 rows took 3,575 s of row time and its nine model builds about three minutes each. The rows that this revision adds (`top_loop_alone`, `top_loop_alone_gpon`, `top_idle_periodic`, 94 s of row time) and its five mutant rows account for about two minutes of the two-core wall time; the revision before was not run on this machine, and on an earlier machine of this kind the two-core run of revision fee2ce2 took 50 min 34 s with its other cores busy. The longest rows (`top_records_out` 295 s, `top_deadline_gpon` 224 s, `top_deadline_xgs` 181 s, `top_loop_hs` 139 s) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. Shortening them would shorten what they check, and it was not done. The run stays far inside the 120 minutes past which a submission does not land. |
 | Paths within 150 ps of the clock, and the small build's netlist short by 6.8 ps before repair | The full builds meet the 2,353 ps clock at the netlist, but 14 (XGS-PON), 108 (GPON) and 7 (25G/50G) endpoints stay within 150 ps of it, against none in the aim (`make synth BUILD=xgs`, `BUILD=gpon`, `BUILD=hs`): the report demand's need register from the PI lane's output (13 endpoints, +38.3645 ps) and the guaranteed allocator's record budget (1) in the XGS-PON build, the port registers from the AXI write address (97, from +55.9 ps), the placement pass's write-back from its answer queue (9, +10.3884 ps) and the surplus allocator's ONU totals (2) in the GPON build, and the placement pass's write-back (7, +10.7405 ps) in the 25G/50G build. In the small build the guaranteed allocator's frame capacity into its record budget misses the clock by 6.8408 ps at the netlist before repair (one endpoint, and 18 more within 150 ps), and the layout then meets it with +534.4 ps at the slow corner (`make pnr`). None of these units changed in this revision but the PI lane, whose change added a compare in a stage that had none; the same paths gave +37.8877 ps (small), +117.8164 ps (XGS-PON), +144.4800 ps (GPON) and +130.0137 ps (25G/50G) on the revision before, because synthesis spends on area what its estimate leaves and the worst slack of one unit moves by more than 100 ps between runs that change another (`syn/README.rst`). |
 | The layout's equivalence check can run out of its budget on a loaded machine | An earlier revision's `make pnr` ran out of the check's 1,800 s budget while the machine ran coverage rows, idle seeds, a netlist test and mutant proofs beside it. On this revision the check proved the routed netlist equal in about two minutes, with the netlist test, idle seeds and synthesis of the full builds running beside it. |
 | The packer's layout split not proved at XGS-PON size | The three units past the split size were split into modules of their own and each split was proved equal to the unit before it with `make equiv-unit` in all four builds, except the move of the packer's layout walk and trim into `cq_burst_layout` and `cq_burst_trim` at XGS-PON size, where the equivalence checker gave no answer twice (registers free, then the reset named with 900 s). That move was proved equal in the small, GPON and 25G/50G builds, the last with the same ONU count and more logic, and rests at XGS-PON size on the packer's unit rows, the engine row and the packer proofs (`syn/README.rst`). |
