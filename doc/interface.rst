@@ -587,9 +587,8 @@ The update takes the first case of the table that applies.
      - the reading is fully used
      - If ``low = 1``: ``epoch_count = 0`` and ``low = 0``. Then
        ``mean(D)``. If ``probe = 1``, the new ``epoch_count >= K``, or ``E
-       <= lo + A`` and ``D > E + (E >> 2) + A``: ``probe = 1``, ``demand =
-       hi`` and ``integral = clamp(integral, lo << 8, hi << 8)``. Otherwise
-       held.
+       <= lo + A`` and ``D > E + (E >> 2) + A``: held, then ``probe = 1``
+       and the probe grant below. Otherwise held.
    * - epoch
      - ``epoch_count > 0`` and ``low = 0``
      - ``mean(D)``, giving ``n`` and the epoch's rate ``r = epoch_mean``. If
@@ -601,9 +600,12 @@ The update takes the first case of the table that applies.
    * - low
      - the reading is low
      - If ``low = 0``: ``epoch_count = 0``, ``epoch_mean = 0`` and ``low =
-       1``. Then ``mean(D)``. If the new ``epoch_count`` is 2: snapped to
-       ``epoch_mean``, ``low = 0``, ``epoch_count = 0`` and ``epoch_mean =
-       0``. Otherwise PI with the rate ``D`` and the weight 1.
+       1``. Then ``mean(D)``. If the new ``epoch_count`` is at least 2 and
+       the new ``epoch_mean`` is not 0, or at least ``K`` and the new
+       ``epoch_mean`` is 0: snapped to ``epoch_mean``, ``low = 0``,
+       ``epoch_count = 0`` and ``epoch_mean = 0``, and if ``fresh = 1``,
+       ``caution = min(caution + 1, 3)`` and ``fresh = 0``. Otherwise PI
+       with the rate ``D`` and the weight 1.
    * - plain
      - every other reading
      - ``low = 0``, ``epoch_count = 0``, ``epoch_mean = 0``, then PI with the
@@ -614,6 +616,12 @@ are:
 
 * held: ``demand = clamp(demand, lo, hi)``, ``integral = clamp(integral, lo
   << 8, hi << 8)``
+* the probe grant: if ``probe = 0`` before the update, ``demand = hi`` at
+  ``caution = 0`` and ``demand = clamp(max(E, D) << (4 - caution), lo,
+  hi)`` otherwise (8, 4 or 2 times the larger of the estimate and the data
+  rate). If ``probe = 1`` before the update and ``G >= demand - (demand >>
+  4)``, with the held demand, ``demand = min(hi, demand << 1)``. Otherwise
+  the held demand.
 * snapped to ``x``: ``demand = clamp(T(x), lo, hi)`` and ``integral = demand
   << 8``
 * PI with the rate ``r`` and the weight ``n``:
@@ -654,10 +662,21 @@ used readings. ``caution`` falls only when the state is initialized, so a
 T-CONT that has learned it follows a rise only after ``K`` fully used
 readings. The epoch after a snap probes with the threshold of two caution
 steps less, because a queue that overflowed while the rate rose makes the
-snapped rate too low. A freeze or a hold during a probe keeps the maximum,
-because the estimate has not followed the rate while the queue stayed full:
-granting it would send a backlogged T-CONT back to its last settled grant,
-and a frame without a grant would then hold it there.
+snapped rate too low. A freeze or a hold during a probe keeps the probe
+grant, because the estimate has not followed the rate while the queue stayed
+full: granting it would send a backlogged T-CONT back to its last settled
+grant, and a frame without a grant would then hold it there.
+
+A T-CONT at ``caution = 0`` probes with its maximum, which empties a queue
+that a rise has filled as fast as the port allows. A T-CONT that has learned
+caution carries SDUs that are large against its rate, so most of its probes
+find one or two SDUs, and a probe of the maximum would leave the maximum idle
+for the two DBA cycles that the loop's delay keeps it granted. It therefore
+probes with 8, 4 or 2 times its rate and doubles the probe grant each time
+the ONU fills one, so a real rise still reaches the maximum. The test allows
+the probe grant less 1/16 because ``G`` is the frame mean of the granted
+units, which the reciprocal rounds down, and the port can grant a little
+less than the demand.
 
 A T-CONT whose estimate has fallen to its floor, ``E <= lo + A``, is granted
 more than its demand by a poll grant, or by the grant decided before the
@@ -672,7 +691,14 @@ a few SDUs.
 Two low readings in a row, each with its data rate below three quarters of
 the grant estimate, snap to their mean, so a fall in the offered rate is
 followed within two DBA cycles. A single low reading, which a frame that
-received only small SDUs gives, takes the plain update.
+received only small SDUs gives, takes the plain update. A run of readings
+that carried no data snaps only after ``K`` of them, because a source of
+less than one SDU a frame leaves such runs between its SDUs, most of all
+after a probe has emptied its queue, and a snap to 0 there would put the
+estimate at ``lo``, below the rate, where the next SDU starts a probe again.
+A T-CONT that learned no caution still follows a source that stops within
+two DBA cycles. A low snap that follows a snapped probe shows that the
+probe found no lasting rise, so it raises ``caution`` and clears ``fresh``.
 
 A freeze or a hold keeps every field of this section but the demand and the
 integral. A freeze in the middle of an epoch therefore keeps the epoch open,

@@ -107,6 +107,12 @@ def fully_used(idle, header):
     return idle <= header
 
 
+def probe_start(units, caution, hi):
+    """The first probe grant: the maximum at caution 0, else `units` times 8, 4 or 2, at most the
+    maximum."""
+    return hi if caution == 0 else min(hi, units << (4 - caution))
+
+
 def jumped(rate, grant, lo, header):
     """The grant estimate lies at its floor, lo + A at most, and the data rate more than a
     quarter and one allowance above it."""
@@ -186,8 +192,11 @@ def pi_update(state, lo, hi, received, idle, freeze, idle_setpoint, kp, ki,
         new.epoch_mean, new.epoch_count = mean_step(new.epoch_mean, new.epoch_count, rate)
         if state.probe or new.epoch_count >= limit or jumped(rate, grant, lo, header):
             new = held(new, lo, hi)
+            if not state.probe:
+                new.demand = clamp(probe_start(max(grant, rate), state.caution, hi), lo, hi)
+            elif received >= new.demand - (new.demand >> 4):
+                new.demand = min(hi, new.demand << 1)
             new.probe = 1
-            new.demand = hi
             return new, Case("full", "probe")
         return held(new, lo, hi), Case("full", "held")
 
@@ -211,15 +220,19 @@ def pi_update(state, lo, hi, received, idle, freeze, idle_setpoint, kp, ki,
         new.epoch_mean = 0
         return new, case
 
-    # Snap the second low reading in a row to the mean of both
+    # Snap a low run to its mean at its second reading, or at the threshold while its mean is 0;
+    # a snap after a snapped probe shows that the probe found no lasting rise
     if 4 * rate < 3 * grant:
         new = replace(state) if state.low else replace(state, epoch_count=0, epoch_mean=0, low=1)
         new.epoch_mean, new.epoch_count = mean_step(new.epoch_mean, new.epoch_count, rate)
-        if new.epoch_count == 2:
+        if new.epoch_count >= (limit if new.epoch_mean == 0 else 2):
             new = snapped(new, new.epoch_mean, lo, hi, idle_setpoint, header)
             new.low = 0
             new.epoch_count = 0
             new.epoch_mean = 0
+            if state.fresh:
+                new.caution = min(state.caution + 1, CAUTION_MAX)
+                new.fresh = 0
             return new, Case("low", "snap")
         new, branch = pi_step(new, rate, 1, lo, hi, idle_setpoint, kp, ki, header)
         return new, Case("low", "pi", branch)

@@ -91,8 +91,13 @@ def pi_update(state, low, high, data, idle, invalid, frames, idle_setpoint, kp, 
         add_reading()
         hold()
         if state.probe or state.epoch_count >= threshold or jump:
+            if not state.probe:
+                start = max(estimate, rate)
+                state.demand = high if state.caution == 0 else \
+                    clamp(start << (4 - state.caution), low, high)
+            elif received >= state.demand - (state.demand >> 4):
+                state.demand = min(high, 2 * state.demand)
             state.probe = 1
-            state.demand = high
         return "full"
 
     # Close the epoch, the queue having run empty
@@ -112,16 +117,20 @@ def pi_update(state, low, high, data, idle, invalid, frames, idle_setpoint, kp, 
         close()
         return "epoch"
 
-    # Snap on the second reading in a row below three quarters of the estimate
+    # Snap a run of readings below three quarters of the estimate at its second reading, or at
+    # the threshold while the run has carried no data
     if 4 * rate < 3 * estimate:
         if not state.low:
             close()
             state.low = 1
         add_reading()
-        if state.epoch_count == 2:
+        if state.epoch_count >= (threshold if state.epoch_mean == 0 else 2):
             snap(state.epoch_mean)
             state.low = 0
             close()
+            if state.fresh:
+                state.caution = min(state.caution + 1, CAUTION_MAX)
+                state.fresh = 0
         else:
             control(rate, 1)
         return "low"

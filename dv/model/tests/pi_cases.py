@@ -78,22 +78,24 @@ case("GPON pad inside an epoch", dict(integral=1000 << 8, demand=1000, epoch_mea
      settings=_settings(header=5))
 
 # Thresholds: D = 1004 against a mean of 1000; K = 2 << caution, or 2 << max(caution - 2, 0)
-# with fresh. Means: n = 2 +2, n = 3 and 4 +1, n = 7, 8, 15 and 16 +0
+# with fresh. Means: n = 2 +2, n = 3 and 4 +1, n = 7, 8, 15 and 16 +0. A probe starts at hi
+# for caution 0, else at max(E, D) = 1004 times 8, 4 or 2: 8032 capped at 5000, 4016, 2008
 BASE = dict(integral=1000 << 8, demand=1000, epoch_mean=1000)
-for caution, fresh, count, mean, probes in (
-        (0, 0, 1, 1002, True), (1, 0, 2, 1001, False), (1, 0, 3, 1001, True),
-        (2, 0, 6, 1000, False), (2, 0, 7, 1000, True), (3, 0, 14, 1000, False),
-        (3, 0, 15, 1000, True), (3, 1, 2, 1001, False), (3, 1, 3, 1001, True),
-        (2, 1, 1, 1002, True), (1, 1, 1, 1002, True), (0, 1, 1, 1002, True)):
+for caution, fresh, count, mean, demand in (
+        (0, 0, 1, 1002, 5000), (1, 0, 2, 1001, None), (1, 0, 3, 1001, 5000),
+        (2, 0, 6, 1000, None), (2, 0, 7, 1000, 4016), (3, 0, 14, 1000, None),
+        (3, 0, 15, 1000, 2008), (3, 1, 2, 1001, None), (3, 1, 3, 1001, 2008),
+        (2, 1, 1, 1002, 4016), (1, 1, 1, 1002, 5000), (0, 1, 1, 1002, 5000)):
     after = dict(epoch_mean=mean, epoch_count=count + 1)
-    if probes:
-        after.update(probe=1, demand=5000)
+    if demand is not None:
+        after.update(probe=1, demand=demand)
     case(f"threshold caution {caution} fresh {fresh} reading {count + 1}",
          dict(BASE, epoch_count=count, caution=caution, fresh=fresh), 100, 5000, (1004, 0, 1),
-         after, ("full", "probe" if probes else "held"))
+         after, ("full", "held" if demand is None else "probe"))
 case("first reading of an epoch", dict(integral=1000 << 8, demand=1000), 100, 5000,
      (1004, 0, 1), dict(epoch_mean=1004, epoch_count=1), ("full", "held"))
-# A probe keeps granting hi below its threshold; the integral is held, clamped to hi << 8
+# A probe whose reading falls short keeps its demand: G = 1004 < 5000 - 312; the integral is
+# held, clamped to hi << 8
 case("probe continues", dict(integral=6000 << 8, demand=5000, epoch_mean=1000, epoch_count=1,
                              probe=1, caution=3), 100, 5000, (1004, 0, 1),
      dict(integral=5000 << 8, epoch_mean=1002, epoch_count=2), ("full", "probe"))
@@ -101,6 +103,47 @@ case("probe continues", dict(integral=6000 << 8, demand=5000, epoch_mean=1000, e
 case("full at 31 readings", dict(integral=2000 << 8, demand=5000, epoch_mean=2000,
                                  epoch_count=31, probe=1), 100, 5000, (2310, 0, 1),
      dict(epoch_mean=2009), ("full", "probe"))
+
+# Probe start at caution 0: hi whatever E, here 20000 against 16 x 1000; n = 2 = K
+START_0 = dict(integral=1000 << 8, demand=1000, epoch_mean=1000, epoch_count=1)
+for hi in (20000, 1200):
+    case(f"probe start at caution 0, hi {hi}", START_0, 100, hi, (1000, 0, 1),
+         dict(demand=hi, probe=1, epoch_count=2), ("full", "probe"))
+# Caution 1, K = 4: E = 400 over D = 390, 400 << 3 = 3200; mean 400 + floor(-163840 / 65536)
+# = 397
+START_1 = dict(integral=400 << 8, demand=400, epoch_mean=400, epoch_count=3, caution=1)
+case("probe start at caution 1", START_1, 100, 5000, (390, 0, 1),
+     dict(demand=3200, probe=1, epoch_mean=397, epoch_count=4), ("full", "probe"))
+case("probe start at caution 1 capped at hi", START_1, 100, 3000, (390, 0, 1),
+     dict(demand=3000, probe=1, epoch_mean=397, epoch_count=4), ("full", "probe"))
+# Caution 2, K = 8: D = 620 over E = 600, 620 << 2 = 2480; mean 600 + (163840 >> 16) = 602
+START_2 = dict(integral=600 << 8, demand=600, epoch_mean=600, epoch_count=7, caution=2)
+case("probe start at caution 2", START_2, 100, 5000, (620, 0, 1),
+     dict(demand=2480, probe=1, epoch_mean=602, epoch_count=8), ("full", "probe"))
+case("probe start at caution 2 capped at hi", START_2, 100, 2000, (620, 0, 1),
+     dict(demand=2000, probe=1, epoch_mean=602, epoch_count=8), ("full", "probe"))
+# Caution 3, K = 16: E = 1500 over D = 1480, 1500 << 1 = 3000; mean 1500 + floor(-81920 /
+# 65536) = 1498
+START_3 = dict(integral=1500 << 8, demand=1500, epoch_mean=1500, epoch_count=15, caution=3)
+case("probe start at caution 3", START_3, 100, 5000, (1480, 0, 1),
+     dict(demand=3000, probe=1, epoch_mean=1498, epoch_count=16), ("full", "probe"))
+case("probe start at caution 3 capped at hi", START_3, 100, 2500, (1480, 0, 1),
+     dict(demand=2500, probe=1, epoch_mean=1498, epoch_count=16), ("full", "probe"))
+
+# Probe escalation: demand 1600 doubles when G >= 1600 - 100 = 1500. n = 3, RECIP[3] = 21845:
+# 600 x 21845 >> 16 = 199, 498 x 21845 >> 16 = 165, 499 x 21845 >> 16 = 166
+ESCALATE = dict(integral=1000 << 8, demand=1600, epoch_mean=1000, epoch_count=2, probe=1,
+                caution=2)
+case("probe escalates at G = demand", ESCALATE, 100, 5000, (1600, 0, 1),
+     dict(demand=3200, epoch_mean=1199, epoch_count=3), ("full", "probe"))
+# G = 1500 with a pad of 2, so D = 1498 lies below the bound and only G reaches it
+case("probe escalates at G = demand - demand / 16", ESCALATE, 100, 5000, (1498, 2, 1),
+     dict(demand=3200, epoch_mean=1165, epoch_count=3), ("full", "probe"))
+case("probe keeps its demand one below the bound", ESCALATE, 100, 5000, (1499, 0, 1),
+     dict(epoch_mean=1166, epoch_count=3), ("full", "probe"))
+# 3200 doubles to 6400, capped at 5000; 2200 x 21845 >> 16 = 733
+case("probe escalation capped at hi", dict(ESCALATE, demand=3200), 100, 5000, (3200, 0, 1),
+     dict(demand=5000, epoch_mean=1733, epoch_count=3), ("full", "probe"))
 
 # Epoch ending a long probe: G = 5000, I = 3000, D = 2000; n = 5, 500 x 13107 >> 16 = 99,
 # r = 1599 and n > K + 2 = 4: T(1599) = 1599 + (128 x 1599 >> 12) + 3 = 1599 + 49 + 3 = 1651
@@ -210,6 +253,43 @@ case("low run then full", LOW_ONE, 100, 5000, (2000, 0, 1),
 case("pad after a low run opens an epoch", LOW_ONE, 100, 5000, (1998, 2, 1),
      dict(low=0, epoch_count=1, epoch_mean=1998), ("full", "held"))
 
+# Low run of D = 0 with G = I = E: the new mean 0 snaps at K, here 2 at caution 0, to
+# T(0) = A = 3 with lo = 0
+ZERO_RUN = dict(integral=1000 << 8, demand=1000, low=1, epoch_count=1, epoch_mean=0)
+case("zero low run snaps at 2 at caution 0", ZERO_RUN, 0, 5000, (0, 1000, 1),
+     dict(integral=3 << 8, demand=3, low=0, **CLEARED), ("low", "snap"))
+# Caution 2, K = 8, so n = 2 takes the PI with D = 0 and weight 1: e = 31 + 3 - 1000 = -966,
+# P = floor(-247296 / 4096) = -61, u = 939, integral += -247296 >> 4 = -15456
+case("zero low run at caution 2 continues at 2", dict(ZERO_RUN, caution=2), 0, 5000,
+     (0, 1000, 1), dict(integral=256000 - 15456, demand=939, epoch_count=2),
+     ("low", "pi", "inside_integrate"))
+# A run of 1 then 0 has the mean 1 + floor(-32768 / 65536) = 0, so it waits for K as well
+case("low run whose mean floors to 0 continues at 2",
+     dict(ZERO_RUN, epoch_mean=1, caution=2), 0, 5000, (0, 1000, 1),
+     dict(integral=256000 - 15456, demand=939, epoch_mean=0, epoch_count=2),
+     ("low", "pi", "inside_integrate"))
+# E = 900, n = 7 < 8: e = 28 + 3 - 900 = -869, P = floor(-222464 / 4096) = -55, u = 845,
+# integral += -222464 >> 4 = -13904
+ZERO_LATE = dict(ZERO_RUN, integral=900 << 8, demand=900, caution=2)
+case("zero low run at caution 2 continues at 7", dict(ZERO_LATE, epoch_count=6), 0, 5000,
+     (0, 900, 1), dict(integral=230400 - 13904, demand=845, epoch_count=7),
+     ("low", "pi", "inside_integrate"))
+case("zero low run at caution 2 snaps at 8", dict(ZERO_LATE, epoch_count=7), 0, 5000,
+     (0, 900, 1), dict(integral=3 << 8, demand=3, low=0, **CLEARED), ("low", "snap"))
+# Mean 400 + (-100 x 32768 >> 16) = 350 is not 0, so the run snaps at 2 whatever K:
+# T(350) = 350 + (44800 >> 12) + 3 = 363
+RUN = dict(integral=1000 << 8, demand=1000, low=1, epoch_count=1, epoch_mean=400)
+case("low run with data at caution 2 snaps at 2", dict(RUN, caution=2), 0, 5000, (300, 700, 1),
+     dict(integral=363 << 8, demand=363, low=0, **CLEARED), ("low", "snap"))
+# A low snap with fresh raises caution and clears fresh
+case("fresh low snap raises caution 1", dict(RUN, caution=1, fresh=1), 0, 5000, (300, 700, 1),
+     dict(integral=363 << 8, demand=363, low=0, caution=2, fresh=0, **CLEARED), ("low", "snap"))
+# Caution 3 with fresh: K = 4 from the fields before the update, so n = 4 of D = 0 snaps to
+# T(0) = 3, clamped to lo = 100; caution stays 3
+case("fresh low snap at caution 3", dict(ZERO_RUN, epoch_count=3, caution=3, fresh=1), 100,
+     5000, (0, 1000, 1),
+     dict(integral=100 << 8, demand=100, low=0, caution=3, fresh=0, **CLEARED), ("low", "snap"))
+
 # Plain: E = 7500, D = 7400, e = 234 + 3 - 100 = 137, P = 8, integral += 2192
 PLAIN = dict(integral=7500 << 8, demand=7500)
 case("plain", PLAIN, 500, 10000, (7400, 600, 1), dict(integral=1920000 + 2192, demand=7508),
@@ -243,6 +323,12 @@ case("GPON jump on a pad", JUMP, 100, 2000, (132, 5, 1),
 # E = 0 after a fall to lo = 0: a poll of 50 that the ONU fills probes
 case("jump from a demand of 0", dict(integral=0, demand=0), 0, 50, (50, 0, 1),
      dict(demand=50, probe=1, epoch_mean=50, epoch_count=1), ("full", "probe"))
+
+# Jump at caution > 0: E = lo = 100, D = 300 > 128 with K not reached at n = 1, and D over E
+# sizes the probe: 300 << 3 = 2400 capped at 2000, 300 << 2 = 1200, 300 << 1 = 600
+for caution, demand in ((1, 2000), (2, 1200), (3, 600)):
+    case(f"jump probes at caution {caution}", dict(JUMP, caution=caution), 100, 2000, (300, 0, 1),
+         dict(demand=demand, probe=1, epoch_mean=300, epoch_count=1), ("full", "probe"))
 
 # Clamps and integration
 # E = 1000, D = 1000, e = 34, P = 2, u = 1002 > hi with e > 0: no integration

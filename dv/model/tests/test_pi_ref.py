@@ -138,12 +138,31 @@ def test_random_updates_keep_their_fields_in_range():
                                      rng.randint(0, 0xFFFF), rng.randint(0, 0xFFFF),
                                      rng.randint(0, 0xFFFF), header)
         cases.add(case[:2])
-        assert lo << 8 <= new.integral <= hi << 8 and lo <= new.demand <= hi
+        # Check the probe grant: hi or E and D scaled at its start, doubled while filled
+        if case.action == "probe":
+            grant, rate = state.integral >> 8, received - idle
+            demand = min(max(state.demand, lo), hi)
+            if not state.probe:
+                expected = hi if state.caution == 0 \
+                    else min(max(max(grant, rate) << (4 - state.caution), lo), hi)
+            elif received >= demand - (demand >> 4):
+                expected = min(hi, demand << 1)
+            else:
+                expected = demand
+            assert new.demand == expected and new.probe == 1
+        assert lo << 8 <= new.integral <= hi << 8 and lo <= new.demand <= hi, \
+            (state, lo, hi, received, idle, case)
         assert 0 <= new.epoch_mean <= 65535 and 0 <= new.epoch_count <= 31
         assert new.caution >= state.caution and new.caution <= 3
         assert new.low in (0, 1) and new.probe in (0, 1) and new.fresh in (0, 1)
-        if case.action == "probe":
-            assert new.demand == hi and new.probe == 1
+        # Check that a low run snaps at 2, or at K while its mean is 0, and what fresh does
+        limit = 2 << (max(state.caution - 2, 0) if state.fresh else state.caution)
+        if case[:2] == ("low", "pi"):
+            assert new.low == 1 and new.epoch_count < (limit if new.epoch_mean == 0 else 2)
+        if case[:2] == ("low", "snap"):
+            count = min((state.epoch_count if state.low else 0) + 1, 31)
+            assert count >= 2 and new.low == 0 and new.fresh == 0
+            assert new.caution == (min(state.caution + 1, 3) if state.fresh else state.caution)
         if case.name in ("freeze", "hold"):
             assert dataclasses.asdict(new) | {"integral": 0, "demand": 0} \
                 == dataclasses.asdict(state) | {"integral": 0, "demand": 0}
