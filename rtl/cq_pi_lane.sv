@@ -60,6 +60,7 @@ module cq_pi_lane
   localparam int TRIPLE_UNIT_W = UNIT_W + 2;
   localparam int COMPARE_W = UNIT_W + 2;
   localparam int STEP_W = UNIT_W + 1;
+  localparam int GROW_W = UNIT_W + 3;
   localparam int OFFSET_W = UNIT_W + 2;
   localparam int MULTIPLY_W = 34;
   localparam int SCALED_W = 2 * UNIT_W - SETPOINT_FRAC;
@@ -96,6 +97,8 @@ module cq_pi_lane
   localparam logic [GAIN_W-1:0] GAIN_UNIT = GAIN_W'(1 << GAIN_FRAC);
   localparam logic [EPOCH_COUNT_W-1:0] PROBE_BASE = EPOCH_COUNT_W'(2);
   localparam int FRESH_STEPS = 2;
+  localparam logic [EPOCH_COUNT_W-1:0] LOW_SNAP_COUNT = EPOCH_COUNT_W'(2);
+  localparam logic [CAUTION_W:0] PROBE_SHIFT_MAX = (CAUTION_W + 1)'(4);
 
   if (SUM_PARTS * SUM_PART_W != SUM_W) begin : g_sum_check
     $error("cq_pi_lane needs the sums in whole parts of %0d bits", SUM_PART_W);
@@ -198,7 +201,8 @@ module cq_pi_lane
     logic signed [OFFSET_W-1:0]            mean_less_recip;
     logic                                  probe_due;
     logic                                  probe_snap;
-    logic                                  low_snap;
+    logic                                  low_second;
+    logic                                  low_threshold;
     // stage 3
     logic [WEIGHTED_W-1:0]                 kp_weighted;
     logic [WEIGHTED_W-1:0]                 ki_weighted;
@@ -219,11 +223,19 @@ module cq_pi_lane
     // stage 5
     logic [RATE_W-1:0]                     estimate_rise;
     logic [RATE_W-1:0]                     floor;
+    logic [UNIT_W-1:0]                     probe_held;
+    // stage 6
+    logic [UNIT_W-1:0]                     probe_fill;
     // stage 7
     logic signed [ERROR_W-1:0]             error_base;
+    logic                                  probe_filled;
     // stage 8
     logic signed [ERROR_W-1:0]             error;
     logic [UNIT_W-1:0]                     mean;
+    logic [UNIT_W-1:0]                     probe_base;
+    // stage 9
+    logic [UNIT_W-1:0]                     probe_demand;
+    logic                                  low_snap;
     // stage 11
     logic [TARGET_W-1:0]                   target;
     // stage 12
@@ -261,6 +273,7 @@ module cq_pi_lane
   logic signed [PROPORTIONAL_W-1:0] proportional;
   logic signed [INCREMENT_FULL_W-1:0] increment_full;
   logic [UNIT_W-1:0] held_source;
+  logic [GROW_W-1:0] probe_grow;
   logic epoch_snap;
   logic pi_runs;
   logic snap;
@@ -378,7 +391,8 @@ module cq_pi_lane
     stage_nxt[2].probe_due = stage_r[1].pi.probe | (full_count >= stage_r[1].threshold);
     stage_nxt[2].probe_snap = stage_r[1].pi.probe &
         (stage_r[1].count > stage_r[1].threshold + EPOCH_COUNT_W'(2));
-    stage_nxt[2].low_snap = stage_r[1].count == EPOCH_COUNT_W'(2);
+    stage_nxt[2].low_second = stage_r[1].count >= LOW_SNAP_COUNT;
+    stage_nxt[2].low_threshold = stage_r[1].count >= stage_r[1].threshold;
 
     // Saturate G, I, As and lo, sum the weighted gains, pick the update case but for a low reading
     // I <= H is compared on the unsaturated idle average, which is the same test.
@@ -431,7 +445,8 @@ module cq_pi_lane
       stage_nxt[4].ki_gain = stage_r[3].ki_single;
     end
 
-    // Take a low reading, 4 x D < 3 x E, from the plain case, form E + (E >> 2) and lo + A
+    // Take a low reading, 4 x D < 3 x E, from the plain case, form E + (E >> 2) and lo + A, clamp
+    // the demand a probe holds
     stage_nxt[5] = stage_r[4];
     if (stage_r[4].update_case == CASE_PLAIN &&
         {stage_r[4].rate, 2'b00} < stage_r[4].estimate_triple) begin
@@ -439,28 +454,64 @@ module cq_pi_lane
     end
     stage_nxt[5].estimate_rise = RATE_W'(stage_r[4].estimate) + RATE_W'(stage_r[4].estimate >> 2);
     stage_nxt[5].floor = RATE_W'(stage_r[4].lo) + RATE_W'(stage_r[4].allowance);
+    if (stage_r[4].demand > stage_r[4].hi) begin
+      stage_nxt[5].probe_held = stage_r[4].hi;
+    end else if (stage_r[4].demand < stage_r[4].lo) begin
+      stage_nxt[5].probe_held = stage_r[4].lo;
+    end else begin
+      stage_nxt[5].probe_held = stage_r[4].demand;
+    end
 
-    // Probe at once on a jump from the floor while Sidle x E and the mean step multiply
+    // Probe at once on a jump from the floor while Sidle x E and the mean step multiply, take the
+    // held demand less 1/16, the least reading that fills a probe grant
     stage_nxt[6] = stage_r[5];
+    stage_nxt[6].probe_fill = stage_r[5].probe_held - (stage_r[5].probe_held >> 4);
     if (RATE_W'(stage_r[5].estimate) <= stage_r[5].floor &&
         RATE_W'(stage_r[5].rate) > stage_r[5].estimate_rise + RATE_W'(stage_r[5].allowance)) begin
       stage_nxt[6].probe_due = 1'b1;
     end
 
-    // Form ((Sidle x E) >> 12) + A - E, the idle error less the rate
+    // Form ((Sidle x E) >> 12) + A - E, the idle error less the rate, test the fill of a probe
     stage_nxt[7] = stage_r[6];
+    stage_nxt[7].probe_filled = stage_r[6].received >= stage_r[6].probe_fill;
     stage_nxt[7].error_base = $signed(ERROR_W'(estimate_product[SETPOINT_FRAC+:SCALED_W])) +
         $signed(ERROR_W'(stage_r[6].allowance)) - $signed(ERROR_W'(stage_r[6].estimate));
 
-    // Finish the mean step and add the rate to the idle error, the epoch's mean or D
+    // Finish the mean step and add the rate to the idle error, the epoch's mean or D, take
+    // max(E, D) for a probe start
     stage_nxt[8] = stage_r[7];
     mean_rate = mean_product[RECIP_FRAC+:UNIT_W];
     stage_nxt[8].mean = stage_r[7].first ? stage_r[7].rate : mean_rate;
     stage_nxt[8].error = stage_r[7].error_base +
         $signed(ERROR_W'((stage_r[7].update_case == CASE_EPOCH) ? mean_rate : stage_r[7].rate));
+    stage_nxt[8].probe_base = (stage_r[7].rate > stage_r[7].estimate) ? stage_r[7].rate
+        : stage_r[7].estimate;
+
+    // Size the probe grant, decide the low snap
+    // A probe starts at max(E, D) times 8, 4 or 2 for caution 1 to 3, and hi at caution 0, and
+    // doubles its held demand while its grants are filled, inside [lo, hi]. A low run whose mean
+    // is still 0 waits for K readings before it snaps.
+    stage_nxt[9] = stage_r[8];
+    if (stage_r[8].pi.probe) begin
+      probe_grow = GROW_W'(stage_r[8].probe_held) << 1;
+    end else begin
+      probe_grow = GROW_W'(stage_r[8].probe_base) <<
+          (PROBE_SHIFT_MAX - {1'b0, stage_r[8].pi.caution});
+    end
+    if (stage_r[8].pi.probe && !stage_r[8].probe_filled) begin
+      stage_nxt[9].probe_demand = stage_r[8].probe_held;
+    end else if ((!stage_r[8].pi.probe && stage_r[8].pi.caution == '0) ||
+                 probe_grow > GROW_W'(stage_r[8].hi)) begin
+      stage_nxt[9].probe_demand = stage_r[8].hi;
+    end else if (probe_grow < GROW_W'(stage_r[8].lo)) begin
+      stage_nxt[9].probe_demand = stage_r[8].lo;
+    end else begin
+      stage_nxt[9].probe_demand = probe_grow[UNIT_W-1:0];
+    end
+    stage_nxt[9].low_snap = (stage_r[8].mean == '0) ? stage_r[8].low_threshold
+        : stage_r[8].low_second;
 
     // Wait for Kpn x e and Kin x e, form the snap target T(epoch_mean) and clamp it
-    stage_nxt[9] = stage_r[8];
     stage_nxt[10] = stage_r[9];
     stage_nxt[11] = stage_r[10];
     stage_nxt[11].target = TARGET_W'(stage_r[10].mean) +
@@ -545,7 +596,7 @@ module cq_pi_lane
         stage_nxt[15].pi.low = 1'b0;
         stage_nxt[15].pi.probe = stage_r[14].probe_due;
         if (stage_r[14].probe_due) begin
-          stage_nxt[15].demand = stage_r[14].hi;
+          stage_nxt[15].demand = stage_r[14].probe_demand;
         end
       end
       CASE_EPOCH: begin
@@ -565,6 +616,13 @@ module cq_pi_lane
         stage_nxt[15].pi.low = !stage_r[14].low_snap;
         stage_nxt[15].pi.epoch_count = stage_r[14].low_snap ? '0 : stage_r[14].count;
         stage_nxt[15].pi.epoch_mean = stage_r[14].low_snap ? '0 : stage_r[14].mean;
+        // Raise caution on a low snap after a probe snap, which found no lasting rise
+        if (stage_r[14].low_snap && stage_r[14].pi.fresh) begin
+          if (stage_r[14].pi.caution != CAUTION_MAX) begin
+            stage_nxt[15].pi.caution = stage_r[14].pi.caution + 1'b1;
+          end
+          stage_nxt[15].pi.fresh = 1'b0;
+        end
       end
       CASE_PLAIN: begin
         stage_nxt[15].pi.low = 1'b0;
@@ -694,9 +752,15 @@ module cq_pi_lane
       o_valid && stage_r[LAST].update
       |-> o_integral >= {o_lo, INTEGRAL_FRAC'(0)} && o_integral <= {o_hi, INTEGRAL_FRAC'(0)});
 
-  // A probe grants hi, and the end of an epoch closes it
+  // A probe starts at hi at caution 0, never lowers the held demand once on, and the end of an
+  // epoch closes it
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && stage_r[LAST].update_case == CASE_FULL && o_pi.probe |-> o_demand == o_hi);
+      valid_r[LAST-1] && stage_r[LAST-1].update_case == CASE_FULL && stage_r[LAST-1].probe_due
+      && !stage_r[LAST-1].pi.probe && stage_r[LAST-1].pi.caution == '0
+      |-> stage_nxt[LAST].demand == stage_r[LAST-1].hi);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[LAST-1] && stage_r[LAST-1].update_case == CASE_FULL && stage_r[LAST-1].pi.probe
+      |-> stage_nxt[LAST].demand >= stage_r[LAST-1].demand_held);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && stage_r[LAST].update_case == CASE_EPOCH |-> o_pi.epoch_count == '0
       && o_pi.epoch_mean == '0 && !o_pi.probe && !o_pi.low);

@@ -272,8 +272,8 @@ def chain(first, observations):
 
 
 def table_items():
-    """Epochs, probes at each caution with and without fresh, snaps, low runs, pads, and freeze
-    and hold in the middle of them."""
+    """Epochs, probes at each caution with and without fresh, probe sizes, snaps, low runs, pads,
+    and freeze and hold in the middle of them."""
     base = dict(init=False, update=True, freeze=False, gsum=2000, isum=0, count=1,
                 fixed_size=0, fixed_interval=0, assured=500, maximum=20000, scale=65536,
                 integral=2000 << 8, demand=2000, **RECOMMENDED)
@@ -390,6 +390,50 @@ def table_items():
         for data, idle in ((1400, 800), (1600, 500), (2050, 60), (10, 2000)):
             items.append(item(assured=assured, maximum=maximum, **emptied(data, idle)))
 
+    # Probe starts at each caution: max(E, D) times 8, 4 or 2 below hi, at it and capped, E or D
+    # the larger, and hi at caution 0
+    for caution in range(CAUTION_MAX + 1):
+        limit = pi_ref.threshold(caution, 0)
+        for maximum in (20000, 16000, 9000, 8000, 4500, 4000):
+            for data in (1800, 2600):
+                items.append(item(caution=caution, maximum=maximum, epoch_count=limit - 1,
+                                  epoch_mean=2000, **used(data)))
+
+    # A probe start from an estimate below lo, after lo rose, is raised to lo
+    items.append(item(caution=2, assured=3000, integral=500 << 8, demand=3000, epoch_count=7,
+                      epoch_mean=400, **used(400)))
+
+    # A probe on: a reading that filled the grant, G >= H - (H >> 4) of the held demand H,
+    # doubles H up to hi, and one unit less keeps H; demands inside, below lo and above hi
+    for demand in (3200, 12000, 20000, 25000, 400, 17):
+        held = min(max(demand, base["assured"]), base["maximum"])
+        fill = held - (held >> 4)
+        for received in (fill - 1, fill, held):
+            items.append(item(probe=1, caution=1, epoch_count=3, epoch_mean=2000, demand=demand,
+                              **used(received)))
+
+    # A probe that starts at 4 x D and doubles on each filled grant up to hi, then ends
+    items += chain(item(caution=2, epoch_count=7, epoch_mean=2000, **used(2100)),
+                   [used(8400), used(16000), used(20000), used(19000), emptied(4000, 10000)])
+
+    # Low runs of no data keep their mean at 0 and snap at K, at each caution with and without
+    # fresh, then start again
+    for caution in range(CAUTION_MAX + 1):
+        for fresh in (0, 1):
+            limit = pi_ref.threshold(caution, fresh)
+            items += chain(item(caution=caution, fresh=fresh, **emptied(0, 1200)),
+                           [emptied(0, 1200)] * limit)
+
+    # A low run of no data that a step leaves at mean 0, then data that snaps it past 2 readings
+    items += chain(item(caution=3, **emptied(0, 1200)),
+                   [emptied(0, 1200)] * 2 + [emptied(1, 1200), emptied(300, 1200)])
+    items.append(item(low=1, epoch_count=5, epoch_mean=700, **emptied(800, 1200)))
+
+    # Low snaps with fresh set raise caution up to its maximum and clear fresh
+    for caution in range(CAUTION_MAX + 1):
+        items += chain(item(caution=caution, fresh=1, **emptied(800, 1200)),
+                       [emptied(820, 1200), emptied(820, 1200)])
+
     # Pass-through and init with every kind of PI fields held
     for fields in (dict(epoch_count=3, epoch_mean=700), dict(low=1, epoch_count=1),
                    dict(probe=1, epoch_count=9, caution=2, fresh=1)):
@@ -500,14 +544,44 @@ def expect_table(log, bench, where):
 
 def table_coverage(items):
     """Count what the reference does with `items`: epoch PI updates by n, probe decisions by
-    caution and fresh, caution raised at its limit, and weighted gains at the cap."""
+    caution and fresh, probe sizes, low snaps by cause, caution raised at its limit, and weighted
+    gains at the cap."""
     counts = Counter()
     for x in items:
         if x.init or not x.update:
             continue
         out = reference(x)
         name, action = out.case.name, out.case.action
-        _, idle = pi_ref.averages(x.gsum, x.isum, x.count)
+        received, idle = pi_ref.averages(x.gsum, x.isum, x.count)
+        rate = received - idle
+        if name == "full" and action == "probe" and not x.probe:
+            units = max(pi_ref.estimate(x.integral), rate)
+            if x.caution == 0:
+                counts["probe_start", 0, "hi"] += 1
+            else:
+                scaled = units << (4 - x.caution)
+                side = "capped" if scaled > out.hi else "at_hi" if scaled == out.hi else "scaled"
+                counts["probe_start", x.caution, side] += 1
+            if x.caution > 0 and units << (4 - x.caution) < out.lo:
+                counts["probe_start_lo"] += 1
+        if name == "full" and action == "probe" and x.probe:
+            held = pi_ref.clamp(x.demand, out.lo, out.hi)
+            if received >= held - (held >> 4):
+                counts["probe_grow", "capped" if held << 1 > out.hi else "doubled"] += 1
+            else:
+                counts["probe_grow", "kept"] += 1
+        if name == "low":
+            if x.low:
+                mean, count = pi_ref.mean_step(x.epoch_mean, x.epoch_count, rate)
+            else:
+                mean, count = pi_ref.mean_step(0, 0, rate)
+            if action == "snap":
+                cause = "zero_mean" if mean == 0 else "count_2" if count == 2 else "past_2"
+                counts["low_snap", cause] += 1
+                if x.fresh:
+                    counts["low_snap_fresh", x.caution] += 1
+            elif mean == 0 and count >= 2:
+                counts["low_wait"] += 1
         if name == "epoch" and action == "pi":
             weight = min(x.epoch_count + 1, COUNT_MAX)
             counts["epoch_n", weight] += 1
@@ -583,8 +657,19 @@ async def test_table(dut):
             assert counts["snap_bound", name, side] > 0, f"no {name} snap at {side}"
     for cause in ("long", "rise"):
         assert counts["snap_cause", cause] > 0, f"no probe snap after a {cause} probe"
+    assert counts["probe_start", 0, "hi"] > 0, "no probe start at caution 0"
+    for caution in range(1, CAUTION_MAX + 1):
+        for side in ("scaled", "at_hi", "capped"):
+            assert counts["probe_start", caution, side] > 0, \
+                f"no probe start at caution {caution} {side.replace('_', ' ')}"
+    for grow in ("doubled", "capped", "kept"):
+        assert counts["probe_grow", grow] > 0, f"no probe on whose demand was {grow}"
+    for cause in ("zero_mean", "count_2", "past_2"):
+        assert counts["low_snap", cause] > 0, f"no low snap by {cause.replace('_', ' ')}"
+    for caution in range(CAUTION_MAX + 1):
+        assert counts["low_snap_fresh", caution] > 0, f"no fresh low snap at caution {caution}"
     for key in ("gain_capped", "count_saturated", "pad_in_epoch", "pad_opens_epoch", "jump",
-                "held_probe"):
+                "held_probe", "probe_start_lo", "low_wait"):
         assert counts[key] > 0, f"no {key.replace('_', ' ')} case"
 
 
