@@ -554,7 +554,7 @@ before the update:
 * the target grant of a data rate ``x``, ``T(x) = x + ((Sidle x x) >> 12) +
   A``
 * the probe threshold ``K = 2 << caution`` (2, 4, 8 or 16), or ``2 <<
-  max(caution - 2, 0)`` when ``fresh`` is set (2, 2, 2 or 4)
+  max(caution - 1, 0)`` when ``fresh`` is set (2, 2, 4 or 8)
 * the mean step ``mean(x)``: ``epoch_count`` becomes ``n = min(epoch_count
   + 1, 31)`` and ``epoch_mean`` becomes ``epoch_mean + (((x - epoch_mean) x
   RECIP[n]) >> 16)``, the difference and the product signed, so the first
@@ -660,9 +660,10 @@ to it. Any other probe found only the backlog that whole SDUs leave now and
 then, and raises ``caution``, so the next probe waits for twice as many fully
 used readings. ``caution`` falls only when the state is initialized, so a
 T-CONT that has learned it follows a rise only after ``K`` fully used
-readings. The epoch after a snap probes with the threshold of two caution
-steps less, because a queue that overflowed while the rate rose makes the
-snapped rate too low. A freeze or a hold during a probe keeps the probe
+readings. The epoch after a snap probes with the threshold of one caution
+step less, because a queue that overflowed while the rate rose makes the
+snapped rate too low. It keeps most of the threshold, because the probe of a
+source of less than one SDU a frame often snaps on the SDU it found. A freeze or a hold during a probe keeps the probe
 grant, because the estimate has not followed the rate while the queue stayed
 full: granting it would send a backlogged T-CONT back to its last settled
 grant, and a frame without a grant would then hold it there.

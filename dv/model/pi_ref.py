@@ -93,7 +93,7 @@ def target(rate, idle_setpoint, header):
 
 def threshold(caution, fresh):
     """K, the fully used readings in a row that start a probe."""
-    return 2 << (max(caution - 2, 0) if fresh else caution)
+    return 2 << (max(caution - 1, 0) if fresh else caution)
 
 
 def mean_step(mean, count, rate):

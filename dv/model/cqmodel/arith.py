@@ -49,7 +49,7 @@ def pi_update(state, low, high, data, idle, invalid, frames, idle_setpoint, kp, 
     epoch_open = state.epoch_count > 0 and state.low == 0
     fully_used = idle_rate <= header
     jump = estimate <= low + allowance and rate > estimate + (estimate >> 2) + allowance
-    threshold = 2 << (max(state.caution - 2, 0) if state.fresh else state.caution)
+    threshold = 2 << (max(state.caution - 1, 0) if state.fresh else state.caution)
 
     def hold():
         state.demand = clamp(state.demand, low, high)

@@ -77,15 +77,16 @@ case("GPON pad inside an epoch", dict(integral=1000 << 8, demand=1000, epoch_mea
      dict(demand=5000, probe=1, epoch_mean=997, epoch_count=2), ("full", "probe"),
      settings=_settings(header=5))
 
-# Thresholds: D = 1004 against a mean of 1000; K = 2 << caution, or 2 << max(caution - 2, 0)
+# Thresholds: D = 1004 against a mean of 1000; K = 2 << caution, or 2 << max(caution - 1, 0)
 # with fresh. Means: n = 2 +2, n = 3 and 4 +1, n = 7, 8, 15 and 16 +0. A probe starts at hi
 # for caution 0, else at max(E, D) = 1004 times 8, 4 or 2: 8032 capped at 5000, 4016, 2008
 BASE = dict(integral=1000 << 8, demand=1000, epoch_mean=1000)
 for caution, fresh, count, mean, demand in (
         (0, 0, 1, 1002, 5000), (1, 0, 2, 1001, None), (1, 0, 3, 1001, 5000),
         (2, 0, 6, 1000, None), (2, 0, 7, 1000, 4016), (3, 0, 14, 1000, None),
-        (3, 0, 15, 1000, 2008), (3, 1, 2, 1001, None), (3, 1, 3, 1001, 2008),
-        (2, 1, 1, 1002, 4016), (1, 1, 1, 1002, 5000), (0, 1, 1, 1002, 5000)):
+        (3, 0, 15, 1000, 2008), (3, 1, 6, 1000, None), (3, 1, 7, 1000, 2008),
+        (2, 1, 2, 1001, None), (2, 1, 3, 1001, 4016), (1, 1, 1, 1002, 5000),
+        (0, 1, 1, 1002, 5000)):
     after = dict(epoch_mean=mean, epoch_count=count + 1)
     if demand is not None:
         after.update(probe=1, demand=demand)
@@ -157,7 +158,8 @@ case("probe snap clamps to hi", PROBED, 100, 1600, (2000, 3000, 1),
      dict(integral=1600 << 8, demand=1600, fresh=1, **CLEARED), ("epoch", "snap"))
 case("probe snap clamps to lo", PROBED, 1700, 5000, (2000, 3000, 1),
      dict(integral=1700 << 8, demand=1700, fresh=1, **CLEARED), ("epoch", "snap"))
-# caution 3 with fresh: K = 4, n = 7 > 6; 500 x 9362 >> 16 = 71, r = 1571, T = 1571 + 49 + 3
+# caution 3 with fresh: K = 8, n = 7 is not above K + 2, but 500 x 9362 >> 16 = 71, r = 1571,
+# T = 1571 + 49 + 3 = 1623 > 1000 + 250, a rise
 case("fresh probe snap keeps caution", dict(PROBED, epoch_count=6, caution=3, fresh=1), 100, 5000,
      (2000, 3000, 1), dict(integral=1623 << 8, demand=1623, **CLEARED), ("epoch", "snap"))
 
@@ -173,7 +175,7 @@ case("short probe raises caution", SHORT, 100, 5000, (1200, 3800, 1),
 case("short probe at caution 3", dict(SHORT, epoch_count=17, caution=3), 100, 5000,
      (1200, 3800, 1), dict(integral=256000 + 59904, demand=1234, **CLEARED),
      ("epoch", "pi", "inside_integrate"))
-# fresh, caution 3: K = 4, n = 6 = K + 2; Kpn = 1536, P = 359424 >> 12 = 87, += 22464
+# fresh, caution 3: K = 8, n = 6 < K + 2; Kpn = 1536, P = 359424 >> 12 = 87, += 22464
 case("short probe clears fresh", dict(SHORT, epoch_count=5, caution=3, fresh=1), 100, 5000,
      (1200, 3800, 1), dict(integral=256000 + 22464, demand=1087, fresh=0, **CLEARED),
      ("epoch", "pi", "inside_integrate"))
@@ -284,9 +286,9 @@ case("low run with data at caution 2 snaps at 2", dict(RUN, caution=2), 0, 5000,
 # A low snap with fresh raises caution and clears fresh
 case("fresh low snap raises caution 1", dict(RUN, caution=1, fresh=1), 0, 5000, (300, 700, 1),
      dict(integral=363 << 8, demand=363, low=0, caution=2, fresh=0, **CLEARED), ("low", "snap"))
-# Caution 3 with fresh: K = 4 from the fields before the update, so n = 4 of D = 0 snaps to
+# Caution 3 with fresh: K = 8 from the fields before the update, so n = 8 of D = 0 snaps to
 # T(0) = 3, clamped to lo = 100; caution stays 3
-case("fresh low snap at caution 3", dict(ZERO_RUN, epoch_count=3, caution=3, fresh=1), 100,
+case("fresh low snap at caution 3", dict(ZERO_RUN, epoch_count=7, caution=3, fresh=1), 100,
      5000, (0, 1000, 1),
      dict(integral=100 << 8, demand=100, low=0, caution=3, fresh=0, **CLEARED), ("low", "snap"))
 

@@ -52,7 +52,7 @@ def test_figures_and_averages():
 
 def test_threshold_and_target():
     assert [pi_ref.threshold(caution, 0) for caution in range(4)] == [2, 4, 8, 16]
-    assert [pi_ref.threshold(caution, 1) for caution in range(4)] == [2, 2, 2, 4]
+    assert [pi_ref.threshold(caution, 1) for caution in range(4)] == [2, 2, 4, 8]
     # T(1599) = 1599 + 49 + 3; T(0) is the allowance alone
     assert pi_ref.target(1599, 0x0080, 2) == 1651
     assert pi_ref.target(0, 0x0080, 5) == 6
@@ -156,7 +156,7 @@ def test_random_updates_keep_their_fields_in_range():
         assert new.caution >= state.caution and new.caution <= 3
         assert new.low in (0, 1) and new.probe in (0, 1) and new.fresh in (0, 1)
         # Check that a low run snaps at 2, or at K while its mean is 0, and what fresh does
-        limit = 2 << (max(state.caution - 2, 0) if state.fresh else state.caution)
+        limit = 2 << (max(state.caution - 1, 0) if state.fresh else state.caution)
         if case[:2] == ("low", "pi"):
             assert new.low == 1 and new.epoch_count < (limit if new.epoch_mean == 0 else 2)
         if case[:2] == ("low", "snap"):
