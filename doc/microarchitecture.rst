@@ -1111,7 +1111,7 @@ stage 2.
        ``epoch_mean - RECIP[n]``,
        the probe test of a fully used reading (``K`` against the count,
        which restarts at 1 after a low run) and the snap tests (``n > K +
-       2`` with ``probe`` set, and ``n = 2``)
+       2`` with ``probe`` set, and ``n >= 2`` and ``n >= K`` for a low run)
    * - 3
      - saturated ``G``, ``I``, ``As`` and ``lo``, ``n x Kp`` and ``n x Ki``,
        the update case (``I <= H`` compared on the unsaturated idle
@@ -1122,17 +1122,23 @@ stage 2.
        and the digits of ``Sidle x E``
    * - 5
      - a low reading taken from the plain case, ``E + (E >> 2)``, ``lo + A``,
-       and the digits of the mean step
+       the digits of the mean step, and the demand clamped to ``[lo, hi]``
+       for a probe
    * - 6
      - the jump test of a fully used reading, ``E <= lo + A`` and ``D > E +
-       (E >> 2) + A``, which sets the probe test
+       (E >> 2) + A``, which sets the probe test, and the clamped demand less
+       1/16
    * - 7
-     - ``((Sidle x E) >> 12) + A - E``
+     - ``((Sidle x E) >> 12) + A - E``, and whether ``G`` fills the probe
+       grant
    * - 8
-     - the new ``epoch_mean`` (the mean step or ``D``), the error, and the
-       digits of ``Sidle x epoch_mean``
+     - the new ``epoch_mean`` (the mean step or ``D``), the error, the
+       digits of ``Sidle x epoch_mean``, and ``max(E, D)``
    * - 9
-     - three times the error (``cq_pi_gain_multiply``)
+     - three times the error (``cq_pi_gain_multiply``), the probe grant
+       (``hi`` at caution 0, else ``max(E, D)`` shifted by ``4 - caution``
+       or the clamped demand doubled, bounded to ``[lo, hi]``), and the low
+       snap (``n >= K`` while the new mean is 0, else ``n >= 2``)
    * - 10
      - the error times each 2-bit digit of ``Kpn`` and of ``Kin``, selected
        from the error, twice it and three times it (``cq_pi_gain_multiply``)

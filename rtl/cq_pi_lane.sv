@@ -96,7 +96,7 @@ module cq_pi_lane
   localparam logic [CAUTION_W-1:0] CAUTION_MAX = '1;
   localparam logic [GAIN_W-1:0] GAIN_UNIT = GAIN_W'(1 << GAIN_FRAC);
   localparam logic [EPOCH_COUNT_W-1:0] PROBE_BASE = EPOCH_COUNT_W'(2);
-  localparam int FRESH_STEPS = 2;
+  localparam int FRESH_STEPS = 1;
   localparam logic [EPOCH_COUNT_W-1:0] LOW_SNAP_COUNT = EPOCH_COUNT_W'(2);
   localparam logic [CAUTION_W:0] PROBE_SHIFT_MAX = (CAUTION_W + 1)'(4);
 
