@@ -215,8 +215,13 @@ def float_update(loop, state, received, idle):
         state.integral = min(max(state.integral, lo), hi)
         state.demand = min(max(state.demand, lo), hi)
         if state.probe or state.epoch_count >= limit or jump:
+            if not state.probe:
+                start = max(estimate, whole_received - whole_idle)
+                state.demand = hi if state.caution == 0 else \
+                    min(max(start * 2 ** (4 - state.caution), lo), hi)
+            elif whole_received >= state.demand * 15 / 16:
+                state.demand = min(hi, 2 * state.demand)
             state.probe = 1
-            state.demand = hi
         return
 
     # Close the epoch
@@ -245,11 +250,14 @@ def float_update(loop, state, received, idle):
             state.epoch_mean = 0.0
             state.low = 1
         float_mean(state, rate)
-        if state.epoch_count == 2:
+        if state.epoch_count >= (limit if state.epoch_mean == 0 else 2):
             float_snap(loop, state, state.epoch_mean)
             state.low = 0
             state.epoch_count = 0
             state.epoch_mean = 0.0
+            if state.fresh:
+                state.caution = min(state.caution + 1, pi_ref.CAUTION_MAX)
+                state.fresh = 0
         else:
             float_pi(loop, state, rate, 1)
         return
@@ -261,15 +269,16 @@ def float_update(loop, state, received, idle):
     float_pi(loop, state, rate, 1)
 
 
-def run(loop, offered, exact, plant=None):
+def run(loop, offered, exact, plant=None, from_lo=False):
     """Iterate the loop over the offered load of each DBA cycle, return the grants.
 
     The observation of cycle t is read by the update at the start of cycle t + 1,
     whose demand is the grant of cycle t + 2. The ONU is `plant`, or else a
-    Plant of the loop.
+    Plant of the loop. The loop starts at the settled grant of the first load,
+    or with `from_lo` where state initialization leaves it, at lo.
     """
     plant = Plant(loop) if plant is None else plant
-    start = settled_grant(loop, offered[0])
+    start = loop.lo if from_lo else settled_grant(loop, offered[0])
     if exact:
         demand = int(start)
         state = pi_ref.PiState(integral=demand << pi_ref.INTEGRAL_FRAC, demand=demand)
@@ -769,6 +778,104 @@ def sdu_idle(base):
     return cases
 
 
+SPARSE_SOURCES = ((0, 2000, 100, 100, "fixed"), (0, 2000, 100, 140, "fixed"),
+                  (0, 4000, 200, 200, "fixed"), (1, 4000, 200, 200, "fixed"),
+                  (1, 4000, 200, 280, "fixed"), (1, 8000, 400, 400, "fixed"),
+                  (0, 2000, 100, 100, "mix"), (1, 4000, 200, 200, "mix"))
+SPARSE_CYCLES = 160
+SPARSE_FROM = 64
+
+
+def sparse_source(item):
+    """Idle share of the granted units and grants of the maximum over the cycles from SPARSE_FROM
+    on, for one T-CONT started at lo whose source of whole SDUs offers less than about one SDU a
+    frame, on the bit-exact and the floating loop."""
+    variant, maximum, lo, rate, kind = item
+    loop = Loop(maximum=maximum, lo=lo, frames=1, header=onu_queue.HEADER_UNITS[variant])
+    found = []
+    for exact in (True, False):
+        plant = SduPlant(loop, onu_queue.whole_sdus(kind, rate, variant))
+        grants = run(loop, [rate] * SPARSE_CYCLES, exact, plant, from_lo=True)
+        idle = sum(plant.idle[SPARSE_FROM:]) / sum(plant.granted[SPARSE_FROM:])
+        found.append((idle, int(np.sum(grants[SPARSE_FROM:] >= maximum))))
+    return found
+
+
+def sparse(base):
+    """Constant sources of less than about one SDU a frame must converge: at most 10% of the
+    granted units idle and no grant of the maximum once the loop has run SPARSE_FROM cycles."""
+    found = parallel_map(sparse_source, SPARSE_SOURCES)
+    print(f"\nsources of less than about one SDU a frame, started at lo, DBA cycles {SPARSE_FROM} to "
+          f"{SPARSE_CYCLES - 1}: idle share of the granted units and grants of the maximum, "
+          "bit-exact and floating")
+    print("variant maximum     lo   rate source    bit-exact        floating")
+    cases = {}
+    for (variant, maximum, lo, rate, kind), runs in zip(SPARSE_SOURCES, found):
+        print(f"{VARIANT_NAMES[variant]:>7s} {maximum:7d} {lo:6d} {rate:6d} {kind:7s}"
+              + "".join(f"{idle:10.2%} {grants:4d}  " for idle, grants in runs))
+        for (idle, grants), kind_name, suffix in zip(runs, ("bit-exact", "floating"),
+                                                     ("", "_floating")):
+            name = f"sparse_{kind}{suffix}"
+            problems = cases.setdefault(f"pi_loop.{name}", Result(name, 0, 0, 0.0, [])).problems
+            label = f"{VARIANT_NAMES[variant]} m{maximum} lo{lo} rate{rate}"
+            if idle > IDLE_TARGET:
+                problems.append(f"{label}: {kind_name} idle {idle:.2%} of granted units, target "
+                                f"{IDLE_TARGET:.0%}")
+            if grants:
+                problems.append(f"{label}: {kind_name} grants the maximum {grants} times")
+    return cases
+
+
+LOW_ONOFF_MAXIMA = (2000, 4000)
+LOW_ONOFF_CYCLES = 600
+
+
+def low_onoff_port(item):
+    """Idle over granted units of eight on-off T-CONTs at 5% to 12% of the maximum while on, each
+    in its own loop started at lo with an assured figure of 5%, on for 40 + 4k frames and off
+    for 40 + 3k, in on periods that have lasted SETTLE_TARGET cycles, bit-exact and floating."""
+    variant, kind = item
+    maximum = LOW_ONOFF_MAXIMA[variant]
+    loop = Loop(maximum=maximum, lo=maximum // 20, frames=1, header=onu_queue.HEADER_UNITS[variant])
+    shares = []
+    for exact in (True, False):
+        totals = [0, 0]
+        for number in range(8):
+            rate = (0.05 + 0.01 * number) * maximum
+            source = onu_queue.PeriodicSdus(onu_queue.whole_sdus(kind, rate, variant),
+                                            40 + 4 * number, 40 + 3 * number, on=number % 2 == 0)
+            plant = SduPlant(loop, source)
+            run(loop, [rate] * LOW_ONOFF_CYCLES, exact, plant, from_lo=True)
+            for cycle in range(IDLE_CONVERGE, LOW_ONOFF_CYCLES):
+                if all(plant.on[cycle - back] for back in range(SETTLE_TARGET)):
+                    totals[0] += plant.idle[cycle]
+                    totals[1] += plant.granted[cycle]
+        shares.append(totals[0] / totals[1])
+    return shares
+
+
+def low_onoff(base):
+    """On-off sources of a few percent of the maximum must stay at or below 10% idle in on periods
+    that have lasted SETTLE_TARGET cycles."""
+    items = [(variant, kind) for variant in range(len(LOW_ONOFF_MAXIMA)) for kind in ("fixed", "mix")]
+    found = parallel_map(low_onoff_port, items)
+    print(f"\non-off T-CONTs at 5% to 12% of the maximum while on, assured 5%, on for 40 to 68 "
+          f"frames and off for 40 to 61; idle over granted units in on periods that have lasted "
+          f"{SETTLE_TARGET} cycles, bit-exact and floating")
+    cases = {}
+    for (variant, kind), shares in zip(items, found):
+        name = VARIANT_NAMES[variant]
+        print(f"{name:>7s} {LOW_ONOFF_MAXIMA[variant]:7d} {kind:7s}"
+              + "".join(f"{share:10.2%}" for share in shares))
+        problems = cases.setdefault(f"pi_loop.low_onoff_{name}", Result(f"low_onoff_{name}", 0, 0,
+                                                                         0.0, [])).problems
+        for share, kind_name in zip(shares, ("bit-exact", "floating")):
+            if share > IDLE_TARGET:
+                problems.append(f"{kind} {kind_name} idle {share:.2%} of granted units in on "
+                                f"periods, target {IDLE_TARGET:.0%}")
+    return cases
+
+
 def read_known(path):
     """Case names of this check's rows in a known-failures file: row, case and reason, tab
     separated."""
@@ -848,6 +955,8 @@ def main():
     if not args.no_sweep:
         whole = sdu_sweep(loop)
         whole.update(sdu_idle(loop))
+        whole.update(sparse(loop))
+        whole.update(low_onoff(loop))
         print_runs()
     else:
         whole = {}
