@@ -842,7 +842,9 @@ The rules for pads and for a T-CONT at the estimate's floor were later
 changed, and a reviewer with a closed-loop model of the changed plan worked
 the rows below through it. Rows E8 and E9 are the faults that the change
 mends. The first version of the jump test had no floor, and row E10 is the
-case that added it.
+case that added it. Row E12 was later mended by the probe grant of a
+cautious T-CONT and the rules for low runs, and rows E16 and E17 come from
+that change.
 
 .. list-table::
    :header-rows: 1
@@ -911,10 +913,18 @@ case that added it.
        84% of its grants are idle; the same happens for the mix at 5% and
        10% of small maxima.
      - high
-     - None found. Raising ``caution`` on a low snap that follows a probe's
-       snap lowered the idle share to about 55% in the reviewer's model and
-       moved other cases both ways. The case stands in the known issues.
-     - not yet covered
+     - A low snap that follows a probe's snap raises ``caution``, a run of
+       readings that carried no data snaps only after ``K`` of them, a
+       T-CONT that has learned caution probes with 8, 4 or 2 times its rate,
+       doubling while the ONU fills the probe grant, and the epoch after a
+       snap takes one caution step off ``K`` instead of two. The case now
+       grants no maximum after its start and leaves 4.70% of its grants
+       idle in DBA cycles 64 to 159 on the RTL. The mix at the same rates
+       still leaves 11.23% (GPON) and 19.64% (XGS-PON), listed in the known
+       issues.
+     - ``top_loop_sparse``, ``top_loop_sparse_gpon``, ``pi_loop.sparse_*``
+       of ``make model-check``, and the model's hand-worked cases of the
+       probe grant, the low runs and the low snap after a snapped probe
    * - E13
      - XGS-PON, maximum 2,000 words, 64-byte SDUs at ``caution`` 2, step to
        1,600. The snap after the long probe lands low because of the drops,
@@ -943,3 +953,25 @@ case that added it.
      - medium
      - None. The rows measure on and off periods of 40 frames and more.
      - ``top_idle``, ``top_idle_sdu``, ``top_idle_periodic``
+   * - E16
+     - On-off sources of 5% to 12% of a 2,000-word or 4,000-byte maximum,
+       1,500-byte SDUs or the mix, assured 5%, on for 40 to 68 frames and
+       off for 40 to 61. Each on period starts at ``lo``, below the rate,
+       and the probes that its SDUs start before ``caution`` is learned
+       again leave 43% to 70% of the grants of on periods that have lasted
+       16 DBA cycles idle.
+     - high
+     - Partly, by the fixes of E12: 23.12% to 29.97% on the bit-exact loop
+       model. The rest stands in the known issues.
+     - ``pi_loop.low_onoff_*`` of ``make model-check`` (known failures)
+   * - E17
+     - A T-CONT at ``caution`` 3 whose rate rises probes with twice its
+       rate and doubles from there, so a step from 20% to 80% of a
+       10,000-unit maximum settles in 57 DBA cycles, against 46 with probes
+       of the maximum (37 and 53 at ``caution`` 2, where the shorter
+       threshold after the snap helps more than the smaller probe costs).
+     - low
+     - None. Caution of 2 or 3 follows runs of 8 or more fully used
+       readings, which steps of the requirements cannot follow within 16
+       DBA cycles whatever the probe grant.
+     - the caution line of ``make model-check``, for information

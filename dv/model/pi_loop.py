@@ -457,6 +457,36 @@ def low_rate(base):
                   max(float(np.max(grants)) for grants in runs.values()), problems)
 
 
+CAUTION_MAXIMUM = 10000
+
+
+def caution_step(caution):
+    """Settling of the step from 20% to 80% of a 10,000-unit maximum on the bit-exact loop, for a
+    T-CONT settled at 20% that has learned `caution`."""
+    loop = Loop(maximum=CAUTION_MAXIMUM, lo=CAUTION_MAXIMUM // 20)
+    low, high = 0.2 * CAUTION_MAXIMUM, 0.8 * CAUTION_MAXIMUM
+    plant = Plant(loop)
+    start = int(settled_grant(loop, low))
+    state = pi_ref.PiState(integral=start << pi_ref.INTEGRAL_FRAC, demand=start, caution=caution)
+    pending = [start] * LOOP_DELAY
+    grants = []
+    for load in [low] * 60 + [high] * 60:
+        grants.append(pending[0])
+        received, idle = pi_ref.averages(*plant.cycle(pending[0], load), loop.frames)
+        state, _ = pi_ref.pi_update(state, loop.lo, loop.maximum, received, idle, False,
+                                    loop.idle_setpoint, loop.kp, loop.ki, loop.header)
+        pending = pending[1:] + [state.demand]
+    return settling_cycles(np.array(grants[60:], dtype=float), settled_grant(loop, high))
+
+
+def print_caution_steps():
+    """For information: how late a T-CONT that has learned caution follows a rise."""
+    settles = [caution_step(caution) for caution in range(pi_ref.CAUTION_MAX + 1)]
+    print(f"\nstep from 20% to 80% of a maximum of {CAUTION_MAXIMUM} from a settled state, for "
+          "information: DBA cycles to within 5% of the final grant at caution 0 to 3: "
+          + ", ".join(map(str, settles)))
+
+
 LEVELS = (0.01, 0.02, 0.05, 0.1, 0.2, 0.35, 0.5, 0.65, 0.8, 0.95, 1.0)
 LEVEL_BEFORE = 40
 LEVEL_AFTER = 80
@@ -948,8 +978,9 @@ def main():
             print(f"  {case}: worst settling {worst} DBA cycles with a queue of "
                   f"{INFO_BUFFER_CYCLES} DBA cycles")
 
-        # Steps between levels
+        # Steps between levels, and the step at each caution
         cases["pi_loop.level_sweep"] = level_sweep(loop)
+        print_caution_steps()
 
     # Sources of whole SDUs
     if not args.no_sweep:
