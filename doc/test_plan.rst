@@ -674,8 +674,9 @@ not those of the requirements.
      - ``top_loop_sdu``: the population of ``top_loop`` with a probe of
        maximum 2,000 and assured 100 whose queue is 4 DBA cycles deep at the
        maximum. Fixed SDUs step from 400 to 1,600 words per frame, the mix
-       from 1,600 to 400, and Poisson arrivals from 3,000 (110 DBA cycles,
-       100 on the maximum) to 400. Poisson arrivals also step from 2,000 to
+       from 1,600 to 400, and Poisson arrivals from 3,000 (120 DBA cycles,
+       the last 100 on the maximum, because a T-CONT that learned caution in
+       the warm-up doubles its probe grant up to the maximum) to 400. Poisson arrivals also step from 2,000 to
        8,000 for the probe of ``top_loop`` (maximum 10,000, assured 500).
      - settling from the step to within 5% of the offered rate, over the 40
        DBA cycles after it. The largest grant over the run must not pass the
@@ -766,6 +767,23 @@ not those of the requirements.
        idle, and the figure over the cycles in which the source has held
        either state for 16 cycles, as ``top_idle`` counts, are given beside
        it.
+   * - A constant source of less than about one SDU a frame converges,
+       with idle words at or below 10% of granted words
+     - ``top_loop_sparse`` and ``top_loop_sparse_gpon``: one non-reporting
+       T-CONT alone on port 0, non-assured figure equal to the maximum,
+       weight 1, recommended settings, no polls, ONU queue of 4 DBA cycles
+       at the maximum, state initialized at activation. Fixed 1,500-byte
+       SDUs at the floor (100 payload words a frame with maximum 2,000 and
+       assured 100 on XGS-PON, 200 bytes with maximum 4,000 and assured 200
+       on GPON), the same at 7% of the maximum (140 words, 280 bytes), and
+       SDUs of the mix at the floor. ``make model-check`` runs these and a
+       few more on the bit-exact and floating loops (``pi_loop.sparse_*``),
+       and on-off sources of 5% to 12% of the maximum, on for 40 to 68
+       frames and off for 40 to 61 (``pi_loop.low_onoff_*``).
+     - in DBA cycles 64 to 159, counted from the first list that is not
+       missed: no grant of the maximum, and idle at most 10% of the granted
+       units, as the ONU answered them. The on-off sources of the model are
+       measured in on periods that have lasted 16 DBA cycles.
    * - Best-effort shares within 2% of their weights over 256 DBA cycles
      - ``top_fairness``: 8 guaranteed T-CONTs (fixed intervals 1 to 4 and
        assured figures) and 8 backlogged best-effort T-CONTs with weights 1,

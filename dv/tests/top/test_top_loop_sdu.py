@@ -101,7 +101,7 @@ class SduStepDownFromMaximumPoisson(SduStepBase):
     SEED = 183
     KIND = "poisson"
     WATCHDOG_CYCLES = 800000
-    LEVELS = ((400, 4), (3000, 110), (400, 40))
+    LEVELS = ((400, 4), (3000, 120), (400, 40))
     PINNED = 100
 
 
