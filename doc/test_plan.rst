@@ -62,8 +62,11 @@ Unit tests
        (snapping, at each caution), epochs that end with every weight from 2
        to 31 and weighted gains at their bound, the count saturated at 31, a
        pad of one header inside an epoch and opening one, jumps at the
-       floor, at its top and above it and at the jump's bound, low runs that snap
-       and single low readings, snaps clamped at each bound, and freeze and
+       floor, at its top and above it and at the jump's bound, probe grants
+       at their start at each caution, capped at ``hi`` and raised to ``lo``,
+       doubled when filled and kept when not, low runs that snap at two, runs
+       of empty readings that wait for ``K``, low snaps with ``fresh`` set,
+       single low readings, snaps clamped at each bound, and freeze and
        hold inside an epoch, a probe and a low run; record budget and splits;
        no poll in a forecast frame
    * - Surplus allocator
@@ -861,9 +864,17 @@ Measured with ``make test`` on these rows, and with ``make model-check``:
        the 12 runs of each step and variant settle within 16, and with
        Poisson arrivals 2 of the 144 runs on XGS-PON and none on GPON. The
        grant reaches the maximum and never passes it. The on-off idle case
-       reads at worst 9.19% (median 7.28%) on XGS-PON and 9.24% (7.40%) on
+       reads at worst 7.55% (median 6.82%) on XGS-PON and 7.53% (6.88%) on
        GPON in on periods that have lasted 16 DBA cycles. The 18 cases of
-       fixed SDUs, the mix and Poisson arrivals are known failures
+       fixed SDUs, the mix and Poisson arrivals are known failures. The
+       sources of less than one SDU a frame read 3.98% to 9.49% idle with
+       1,500-byte SDUs on the bit-exact loop (up to 11.35% on the floating
+       loop, known failure ``pi_loop.sparse_fixed_floating``) and 18.70%
+       and 12.22% with the mix (known failures ``pi_loop.sparse_mix*``),
+       with no grant of the maximum; the on-off sources of 5% to 12% read
+       23.12% to 29.97% (known failures ``pi_loop.low_onoff_*``). The
+       step at each caution, printed for information, settles in 14, 22, 37
+       and 57 DBA cycles at ``caution`` 0 to 3
    * - ``top_loop_hs`` (``make coverage``)
      - on the 12.4416 Gb/s ONU within 5% of the offered rate and of the
        final grant after 14 DBA cycles for the step up, 3 for the step down
@@ -875,15 +886,15 @@ Measured with ``make test`` on these rows, and with ``make model-check``:
        frame at 12.4416 Gb/s from the first list at the new rate, so it
        settles after 0 DBA cycles (target 16)
    * - ``top_loop_sdu``
-     - within 5% of the offered rate after 32 DBA cycles for the step up
-       with fixed SDUs (1,611.7 words offered with headers) and after 34 for
-       the step down with the mix (399.9); the pinned step with Poisson
-       arrivals (388.0) and the step up with Poisson arrivals at a maximum of
-       10,000 (7,817.8) do not settle within the 40 DBA cycles run. The grant
+     - within 5% of the offered rate after 37 DBA cycles for the step up
+       with fixed SDUs (1,611.7 words offered with headers), after 34 for
+       the step down with the mix (399.9), after 37 for the pinned step with
+       Poisson arrivals (508.6) and after 25 for the step up with Poisson
+       arrivals at a maximum of 10,000 (7,817.8). The grant
        sits on the maximum for the 100 DBA cycles before the step down and
        never passes it. All four cases are known failures
    * - ``top_loop_hs_sdu``
-     - within 5% of the offered rate after 33 DBA cycles for the step up of
+     - within 5% of the offered rate after 29 DBA cycles for the step up of
        the mix on the 12.4416 Gb/s ONU, after 22 for the step down of fixed
        SDUs on the 49.7664 Gb/s ONU with FEC and after 20 for its step up
        with Poisson arrivals; the pinned step with Poisson arrivals on the
@@ -897,29 +908,37 @@ Measured with ``make test`` on these rows, and with ``make model-check``:
        the step up. The grant reaches the maximum and never passes it
    * - ``top_loop_alone_gpon``
      - within 5% of the 3,199.3 bytes sent per frame after 13 DBA cycles for
-       the step up and of the 800.4 bytes after 8 for the step down. The
+       the step up and of the 800.4 bytes after 3 for the step down. The
        grant reaches the maximum of 4,000 bytes and never passes it
+   * - ``top_loop_sparse``
+     - 1,500-byte SDUs at 100 words a frame 5.20% idle and at 140 words
+       3.98% in DBA cycles 64 to 159, no grant of the maximum; the mix at
+       100 words a frame 19.64%, a known failure
+   * - ``top_loop_sparse_gpon``
+     - 1,500-byte SDUs at 200 bytes a frame 4.70% idle and at 280 bytes
+       4.14% in DBA cycles 64 to 159, no grant of the maximum; the mix at
+       200 bytes a frame 11.23%, a known failure
    * - ``top_idle``
-     - 7.69% idle words in converged cycles on seed 133; 9.66% for the on-off
+     - 7.68% idle words in converged cycles on seed 133; 9.56% for the on-off
        T-CONTs alone
    * - ``make idle-seeds``
-     - ``top_idle`` on seeds 1 to 8, worst and median: 8.86% and 7.65% in
-       converged cycles, 12.19% and 11.04% over every cycle; for the on-off
-       T-CONTs alone 11.86% and 9.63% converged, 15.77% and 13.81% over
+     - ``top_idle`` on seeds 1 to 8, worst and median: 9.13% and 8.24% in
+       converged cycles, 12.10% and 11.14% over every cycle; for the on-off
+       T-CONTs alone 12.21% and 10.51% converged, 15.69% and 14.12% over
        every cycle
    * - ``top_idle_sdu``
-     - 9.57% idle words in converged cycles on seed 184; 12.22% for the
+     - 8.73% idle words in converged cycles on seed 184; 10.99% for the
        on-off T-CONTs alone
    * - ``make idle-seeds-sdu``
-     - ``top_idle_sdu`` on seeds 1 to 8, worst and median: 11.50% and 10.67%
-       in converged cycles, 14.65% and 13.44% over every cycle; for the on-off
-       T-CONTs alone 15.54% and 14.04% converged. Seven seeds of eight fail
+     - ``top_idle_sdu`` on seeds 1 to 8, worst and median: 10.40% and 9.93%
+       in converged cycles, 15.37% and 14.42% over every cycle; for the on-off
+       T-CONTs alone 13.93% and 12.96% converged. Four seeds of eight fail
        the target
    * - ``top_idle_periodic``
-     - 9.61% idle words in on periods that have lasted 16 DBA cycles, 19.54%
-       over every cycle and 11.57% in the cycles in which the source has
-       held either state for 16 cycles. The T-CONTs read from 4.58% (55% of
-       the maximum while on) to 19.06% (20%)
+     - 8.81% idle words in on periods that have lasted 16 DBA cycles, 22.73%
+       over every cycle and 11.07% in the cycles in which the source has
+       held either state for 16 cycles. The T-CONTs read from 4.41% (55% of
+       the maximum while on) to 16.22% (35%)
    * - ``top_fairness``
      - every T-CONT and every weight group within 0.01% of its weight share;
        every guarantee met in every DBA cycle

@@ -44,12 +44,17 @@ it is granted in full again as soon as its probes show traffic (interface
 specification, ONU doze and cyclic sleep). Its estimator is a PI update
 over epochs that end when the ONU's queue runs empty, with probes to the
 maximum whose threshold the T-CONT learns (interface specification, PI
-update). Its last revision counts the pad that a backlogged ONU leaves at the
-end of a grant as a fully used reading, and lets a T-CONT whose estimate sits
-at its floor probe from the first poll it fills, which brings the steps of
-64-byte SDUs and the polled start-up of best-effort T-CONTs inside their
-targets. Steps of larger whole SDUs and of Poisson arrivals still miss the
-settling target in many cases (see the known issues). The measured results below name
+update). A backlogged ONU's pad at the end of a grant counts as a fully used
+reading, and a T-CONT whose estimate sits at its floor probes from the first
+poll it fills, which brings the steps of 64-byte SDUs and the polled start-up
+of best-effort T-CONTs inside their targets. Its last revision sizes the
+probe of a T-CONT that has learned caution by its rate, lets a run of empty
+readings wait for the probe threshold before it snaps, and raises caution
+when a probe's snap is followed by a low snap, so a source of less than one
+SDU a frame settles instead of probing its maximum again and again. Steps of
+larger whole SDUs and of Poisson arrivals still miss the settling target in
+many cases, and sources of the mix and on-off sources at a few percent of
+the maximum still leave more than 10% idle (see the known issues). The measured results below name
 the make target that measured each, and the revision where it is not this
 one. Every target that is missed or measured only in part stands in the
 known issues with its best figure. None of the known issues is data
@@ -118,7 +123,7 @@ Only what works today is listed here.
 - Frame sequencer with per-port request snapshots, replaced requests, quiet
   windows with spill and late detection, and computation latency.
 - Two scheduling engines. The estimate pass runs the PI lane (bit-exact to the
-  specification's formats, with its epochs of fully used readings, probes that learn caution and snaps to the epoch's or a low run's mean) and the guaranteed allocator with poll grants, the
+  specification's formats, with its epochs of fully used readings, probes that learn caution and are sized by it, and snaps to the epoch's or a low run's mean) and the guaranteed allocator with poll grants, the
   record budget, carry and rotating start pointer. Four surplus rounds share
   the capacity left over between the non-assured and best-effort tiers with
   deficits, debt and their own start pointers, and carry a refused
@@ -217,32 +222,30 @@ row hits and is not listed below, or on a failing row. It ends with the same
 `N passed, N failed` line (Test plan, Coverage). The tools behind each step
 are listed in `tools/README.rst`.
 
-`.ci/run` on a clean clone of revision 378834b, whose RTL and scripts are
-this revision's and whose tests differ only in the level loop of the
-closed-loop step rows, which now runs through one helper (those six rows were
-run again after it and gave the same figures), with an empty HOME, restricted to two cores (`taskset -c
-0,1 .ci/run`) on an 8-core machine whose other cores ran almost nothing,
-passed in 65 min 15 s (834 passed, 0 failed), over the 60 minutes that a
-two-core run must stay within (see the known issues). The step times below
-are read from the times of the steps' output folders, so they are close but
-not exact. The earlier column is the two-core run of revision 90880b3, an
-earlier revision of release 1.3 before the PI update by epochs, on another
-machine of the same kind whose other cores ran the layout and synthesis
-(36 min 36 s in all).
+`.ci/run` on a clean clone of revision 99775de, whose RTL, tests and scripts
+are this revision's (the commits after it change only documents), with an
+empty HOME, restricted to two cores (`taskset -c 0,1 .ci/run`) on an 8-core
+machine whose other cores ran the idle seeds and the synthesis of the full
+builds for its first 25 minutes, passed in 47 min 54 s (843 passed, 0
+failed). The step times below are read from the times of the files in the
+steps' output folders, so they are close but not exact. The earlier column is
+the two-core run of revision 378834b, the revision before this one, on the
+same machine with its other cores nearly idle (65 min 15 s in all); why it
+took longer was not found.
 
-| Step | Two-core wall time | Revision 90880b3 |
+| Step | Two-core wall time | Revision 378834b |
 | --- | --- | --- |
-| package installs, `make lint` and `make test SIM=simulator` | about 7 min 30 s, all passed | about 3 min 45 s |
-| `make coverage` | about 46 min, 298 passed, 0 failed (one case skipped by design), 94.6% of lines and 93.2% of branches | about 26 min 50 s |
-| `make model-check` and `make elab` | about 45 s, all passed | about 15 s |
-| `make formal` | about 3 min 40 s, 33 passed, 0 failed | about 2 min 35 s |
-| `make mutants` | about 7 min 20 s, 96 passed, 0 failed | about 3 min 20 s |
+| package installs, `make lint` and `make test SIM=simulator` | about 3 min 40 s, all passed | about 7 min 30 s |
+| `make coverage` | about 32 min 40 s, 302 passed, 0 failed (one case skipped by design), 94.5% of lines and 93.2% of branches | about 46 min |
+| `make model-check` and `make elab` | about 40 s, all passed | about 45 s |
+| `make formal` | about 3 min 30 s, 33 passed, 0 failed | about 3 min 40 s |
+| `make mutants` | about 7 min 20 s, 101 passed, 0 failed | about 7 min 20 s |
 
 Every row, proof and mutant of release 1.2 still runs, and the nine
 `top_power_*` rows, the low-power proof with its three planted faults and
 harness simulation, the unit rows `power_gate`, `place_pipe` and
-`place_pipe_gpon`, the closed-loop rows of whole SDUs and their mutant rows
-are new. These changes keep the time down:
+`place_pipe_gpon`, the closed-loop rows of whole SDUs and of sources of less than one SDU a
+frame, and their mutant rows, are new. These changes keep the time down:
 
 - The top-level rows under Verilator share nine builds. The rows on the
   builds of full-size ports count their cover points only
@@ -288,11 +291,11 @@ before the PI update by epochs, `make pnr JOBS=4` took 25 minutes on six
 cores of a machine whose other two ran a CI run, while the same six cores
 also ran the synthesis of the full builds and of every unit. The netlist test
 ran for 1,481 s of them, beside the layout (394 s), timing and equivalence
-proof. On this revision `make pnr JOBS=4` passed in 51 min 37 s on a machine
-that also ran the synthesis of the full builds, idle seeds and closed-loop
-rows: the netlist test ran for 3,009 s, beside the layout (814 s), timing and
-an equivalence check that proved the routed netlist equal in about six and a
-half minutes, read from the times of its output files.
+proof. On this revision `make pnr JOBS=4` passed in 28 min 34 s on a machine
+that also ran `make coverage`, mutant runs and a CI run: the netlist test ran
+for 1,654 s, beside the layout (541 s), timing and an equivalence check that
+proved the routed netlist equal in about three minutes, read from the times
+of its output files.
 
 ## Verification
 
@@ -342,13 +345,15 @@ granted only its probes and a dozing forecast frame, with every taking inside
 the 512 records and every other taking inside the guaranteed budget (`make
 formal`, `formal/README.rst`).
 The mutants in `dv/mutants/mutants.tsv` are deliberate test bugs, applied to a
-copy of `rtl/` only. The table has 96 rows. The last revision's pad rule
-and jump test added `pi_lane-19` to `-24`, drawn with `dv/mutants/draw.sh
--s` over the lines they changed, and took out `pi_lane-19` again, whose line
-the floor of the jump test replaced. The five rows left are killed, and so
-are the PI lane rows whose lines moved (`dv/mutants/run.sh`). An earlier
-revision of release 1.3
-took out the nine rows whose lines the PI update by epochs removed
+copy of `rtl/` only. The table has 101 rows. The last revision's probe grant
+and low-run rules took out `pi_lane-15`, whose line now selects the probe
+grant, and added `pi_lane-25` to `-30`, drawn with `dv/mutants/draw.sh -s`
+over the lines they changed (three in control logic). All six are killed, and
+so are the PI lane rows whose lines moved; the proofs of `pi_lane-01` and
+`pi_lane-13` pass on this revision's RTL (47 s and 218 s on a loaded
+machine, `dv/mutants/run.sh`). The revision before it, with the pad rule and
+jump test, added `pi_lane-19` to `-24` and took out `pi_lane-19` again, whose
+line the floor of the jump test replaced. An earlier revision of release 1.3
 took out the nine rows whose lines the PI update by epochs removed
 (`pi_lane-03` to `-10` and `dbru_demand-02`) and added 11, drawn with
 `dv/mutants/draw.sh -s` over the lines changed since release 1.3 (eight in the
@@ -404,8 +409,9 @@ out of the miter (`formal/README.rst`).
 | Granted share of the capacity, 1,024 best-effort T-CONTs of at most 50 words on 256 ONUs with 32-word gaps, and weights 3 and 1 on a second port | 95%, and a weight-3 to weight-1 share between 2.5 and 3.5 | 100% from the fifth list on, on both ports (port 0 78.2%, 78.2%, 83.4% and 88.6% in lists 1 to 4, port 1 88.3%, 88.3%, 100% and 100%); share 3.00, no T-CONT left unserved in lists 7 to 15 | `make test T=top_besteffort` |
 | Granted share of the capacity with reported demand above the guarantees, all four surplus rounds running | 95% | at least 96.5% (XGS-PON) and 97.4% (GPON) from the fifth list on | `make test T=top_deadline_xgs`, `T=top_deadline_gpon` |
 | PI steps on the RTL in closed loop with an ONU queue of 4 DBA cycles at the maximum, one XGEM frame per SDU of the test plan's mix, and the recommended gains: 20% to 80% and 80% to 20% of the maximum, and to 20% after 100 DBA cycles at the maximum clamp | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 14, 3 and 7 DBA cycles to within 5% of the final grant, the same as the floating-point loop, and the RTL's grant stays within 61.3 units of that loop's in every DBA cycle compared and within 5.7 once settled (bands 104.5 and 417.6); 14, 3 and 7 to within 5% of the units the ONU sends with their headers; the grant never passes the maximum. The low-rate step with `lo` 0 (PiLowRate, 200 to 30 units per frame) settles in 3 DBA cycles and holds 36 units over its last 20 (final grant 36.8, band 1.84) | `make test T=top_loop` |
-| PI steps on the RTL with ONU sources of whole SDUs, a T-CONT alone on its port, queue of 4 DBA cycles at the maximum, recommended settings: 64-byte SDUs from 400 to 1,600 and back to 400 words a frame on the line (maximum 2,000 words) and from 800 to 3,200 and back to 800 bytes (GPON, maximum 4,000 bytes), 30 DBA cycles each; 1,500-byte SDUs from 2,000 to 8,000 words (maximum 10,000) | 16 DBA cycles to within 5% of the units sent, grant never above the maximum | 64-byte SDUs: up 13 and down 3 DBA cycles (XGS-PON), up 13 and down 8 (GPON); 1,500-byte SDUs: up 13; the grant never passes the maximum. Other whole-SDU steps miss the target (see the known issues) | `make test T=top_loop_alone`, `T=top_loop_alone_gpon` |
-| Idle words with on-off sources and ONU queues of SDUs that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | source that cuts each frame's last SDU short: port worst 8.86% and median 7.65% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen), worst 12.19% and median 11.04% over every DBA cycle; on-off T-CONTs alone worst 11.86% and median 9.63% converged, 15.77% and 13.81% over every DBA cycle; seed 133 7.69% and 10.66%. Sources of whole SDUs: port worst 11.50% and median 10.67% converged, 14.65% and 13.44% over every DBA cycle, one seed of eight within the target; on-off T-CONTs alone 15.54% and 14.04% converged; seed 184 9.57% and 12.76% (see the known issues). Eight T-CONTs alone on their ONUs, no assured figure, polls of 20 words every 8 frames, the mix at 20% to 55% of a 2,000-word maximum, on for 40 to 68 frames and off for 40 to 61: 9.61% in on periods that have lasted 16 DBA cycles, 19.54% over every DBA cycle | `make idle-seeds`, `make idle-seeds-sdu`; `make test T=top_idle` runs seed 133, `T=top_idle_sdu` seed 184, `T=top_idle_periodic` the periodic case |
+| PI steps on the RTL with ONU sources of whole SDUs, a T-CONT alone on its port, queue of 4 DBA cycles at the maximum, recommended settings: 64-byte SDUs from 400 to 1,600 and back to 400 words a frame on the line (maximum 2,000 words) and from 800 to 3,200 and back to 800 bytes (GPON, maximum 4,000 bytes), 30 DBA cycles each; 1,500-byte SDUs from 2,000 to 8,000 words (maximum 10,000) | 16 DBA cycles to within 5% of the units sent, grant never above the maximum | 64-byte SDUs: up 13 and down 3 DBA cycles (XGS-PON), up 13 and down 3 (GPON); 1,500-byte SDUs: up 13; the grant never passes the maximum. Other whole-SDU steps miss the target (see the known issues) | `make test T=top_loop_alone`, `T=top_loop_alone_gpon` |
+| Idle words with on-off sources and ONU queues of SDUs that keep their backlog, recommended gains, seeds 1 to 8 | at most 10% of granted words | source that cuts each frame's last SDU short: port worst 9.13% and median 8.24% once each source has held its state for 16 DBA cycles (a reading chosen after the first figures were seen), worst 12.10% and median 11.14% over every DBA cycle; on-off T-CONTs alone worst 12.21% and median 10.51% converged, 15.69% and 14.12% over every DBA cycle; seed 133 7.68% and 10.76%. Sources of whole SDUs: port worst 10.40% and median 9.93% converged, 15.37% and 14.42% over every DBA cycle, four seeds of eight within the target; on-off T-CONTs alone 13.93% and 12.96% converged; seed 184 8.73% and 13.68% (see the known issues). Eight T-CONTs alone on their ONUs, no assured figure, polls of 20 words every 8 frames, the mix at 20% to 55% of a 2,000-word maximum, on for 40 to 68 frames and off for 40 to 61: 8.81% in on periods that have lasted 16 DBA cycles, 22.73% over every DBA cycle | `make idle-seeds`, `make idle-seeds-sdu`; `make test T=top_idle` runs seed 133, `T=top_idle_sdu` seed 184, `T=top_idle_periodic` the periodic case |
+| Constant sources of less than about one SDU a frame, a T-CONT alone on its port started at `lo`, no polls: 1,500-byte SDUs at the floor (100 payload words a frame, maximum 2,000, assured 100; 200 bytes, maximum 4,000, assured 200) and at 7% of the maximum, and SDUs of the mix at the floor | converged: no grant of the maximum and at most 10% of the granted units idle, in DBA cycles 64 to 159 | 1,500-byte SDUs: 5.20% and 3.98% idle (XGS-PON), 4.70% and 4.14% (GPON), no grant of the maximum (84% idle with 25 grants of the maximum on the revision before, GPON at the floor); the mix: 19.64% (XGS-PON) and 11.23% (GPON), no grant of the maximum, listed known failures. The bit-exact loop model gives 3.98% to 9.49% for six fixed-SDU cases and 18.70% and 12.22% for the mix | `make test T=top_loop_sparse`, `T=top_loop_sparse_gpon`; `make model-check` |
 | Best-effort shares over 256 DBA cycles under oversubscription, weights 1 to 8 | within 2% of the weight ratios, guarantees met in every cycle | every T-CONT and every weight group within 0.00% (largest share error +0.00%), every fixed and assured figure met | `make test T=top_fairness` |
 | Best-effort shares with records run out, 1,024 T-CONTs with weights 3 and 1, 256 DBA cycles after 48 of start-up | within 2% for each T-CONT | single T-CONTs from -0.95% to +0.50%, weight groups within 0.09%, longest wait for surplus 15 DBA cycles | `make test T=top_records_out` |
 | Shares inside each tier at full population: 1,024 T-CONTs, non-assured and best-effort on alternate indices, 256 with guarantees, records run out, 256 DBA cycles | each T-CONT within 2% of its weight share inside its tier, guarantees met in every cycle | busy non-assured T-CONTs each +0.00% (every one got its whole need), best-effort T-CONTs from -0.90% to +0.82%, weight groups within 0.07%, no fixed or assured shortfall in 344 lists, every list against the model, on an earlier revision of release 1.3 before the PI update by epochs, and not run again on this revision (before the timing work of release 1.2's last revision: -1.82% to +0.82% and 0.06%, see the known issues) | `make fairness-full` |
@@ -421,13 +427,13 @@ out of the miter (`formal/README.rst`).
 | PI steps on the RTL in closed loop on the reduced 25G/50G build, a 12.4416 Gb/s ONU and a 49.7664 Gb/s ONU with FEC, the ONU models sending at their profile's rate: 20% to 80% and 80% to 20% of the maximum, and a step down after 100 DBA cycles pinned at the maximum | 16 DBA cycles to within 5% of the offered rate, grant never above the maximum | 14, 3 and 7 DBA cycles at both rates, the same as the floating-point loop; the grant never passes the maximum | `make test T=top_loop_hs` |
 | Best-effort shares over 256 DBA cycles, weights 1 to 8 on ONUs of four profiles (12.5G, 50G with FEC, 25G with FEC, 50G without), reduced 25G/50G build | within 2% of the weight ratios, guarantees met | every T-CONT within 0.58% of its weight share of data quanta, each profile's pair within 0.05%, every fixed and assured figure met in every DBA cycle | `make test T=top_fairness_hs` |
 | Alloc-ID map at full population, 200 random sets per variant | no refusal | no refusal | `make test T=hash_xgs`, `T=hash_gpon` |
-| Line and branch coverage of the RTL over the rows on the four reduced builds (two ports of 64 T-CONTs in each variant, four ports with 16 forecast channels), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv`; cover points over every row marked `verilator` | 90% each, every cover point of the test plan hit | 94.6% of lines (3,213 of 3,398 points), 93.2% of branches (4,914 of 5,272); every cover point hit over the 93 rows, the eleven of doze and cyclic sleep included, but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues); 298 passed, 0 failed, with the 8 listed known failures of `top_loop_sdu` and `top_loop_hs_sdu` and one case skipped by design. From the `.ci/run` of this revision's tests on four cores. Release 1.2 before the rows on full-size builds took `COVERAGE=points` counted every build's lines and branches, 93.0% and 90.1% of 7,835 and 11,994 points; the figures are not comparable | `make coverage` |
-| Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +534.4 ps (slow) and +749.5 ps (fast), hold +30.9 ps (slow) and +14.4 ps (fast), shortest period 1,818.56 ps, 0 router violations, 0 wiring faults, routed netlist proved equal to the RTL; 435,473 cells and -6.8408 ps netlist slack in synthesis, before repair (see the known issues) | `make pnr` |
-| Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity) in 3,009 s, on this revision | `make netlist-test` (run by `make pnr`) |
+| Line and branch coverage of the RTL over the rows on the four reduced builds (two ports of 64 T-CONTs in each variant, four ports with 16 forecast channels), counted per instance and parameter set, exclusions in `dv/coverage_exclusions.tsv`; cover points over every row marked `verilator` | 90% each, every cover point of the test plan hit | 94.5% of lines (3,232 of 3,419 points), 93.2% of branches (4,944 of 5,302); every cover point hit over the 95 rows, the eleven of doze and cyclic sleep included, but `c_fc_frame_wrap`, only by the frame-number wrap row outside CI (see the known issues); 302 passed, 0 failed, with the 10 listed known failures of `top_loop_sdu`, `top_loop_hs_sdu`, `top_loop_sparse` and `top_loop_sparse_gpon` and one case skipped by design. From `make coverage JOBS=4` on this revision's RTL, before the pinned Poisson case of `top_loop_sdu` got 20 DBA cycles to reach the maximum (that row was run again after it). Release 1.2 before the rows on full-size builds took `COVERAGE=points` counted every build's lines and branches, 93.0% and 90.1% of 7,835 and 11,994 points; the figures are not comparable | `make coverage` |
+| Small build with 8 forecast channels and the FEC logic laid out at 2,353 ps (425 MHz), slow and fast corners | no negative slack, every net routed, no router violation, routed netlist equal to the RTL | setup +454.6 ps (slow) and +721.6 ps (fast), hold +37.3 ps (slow) and +13.9 ps (fast), shortest period 1,898.44 ps, 0 router violations, 0 wiring faults, routed netlist proved equal to the RTL; 437,555 cells and +12.3691 ps netlist slack in synthesis, before repair, 38 endpoints within 150 ps (see the known issues) | `make pnr` |
+| Small build's synthesized netlist on the simulator with the PDK's cell models, top-level smoke test at 2 ports of 128 T-CONTs, 32 ONUs and 8 forecast channels | passes one top-level test | all 4 cases of the smoke test pass against the reference model (reset values, address map, table commands, map filled to capacity) in 1,654 s, on this revision | `make netlist-test` (run by `make pnr`) |
 | Small build's synthesized netlist started from unknown values, with no random start, through 16 clock cycles of reset, the init sweep, register reads and writes and three lists a port | every control output known after reset | no unknown valid, ready, interrupt or AXI response output from the first clock edge in reset to 9,262 clock cycles after it; `init_done` read 258 cycles after reset (bound 320); on this revision | `make netlist-reset` (run by `make pnr`) |
-| Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 809,769 cells, 370 macros, +129 ps by the synthesis estimate, +38.3645 ps netlist slack before repair, 14 endpoints within 150 ps (the report demand's need register from the PI lane's output, and the guaranteed allocator's record budget), see the known issues; release 1.2: +179.7 ps, none | `make synth BUILD=xgs` |
-| Full GPON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 1,066,964 cells, 494 macros, +66 ps by the synthesis estimate, +10.3884 ps netlist slack before repair (the placement pass's write-back from its answer queue), 108 endpoints within 150 ps, see the known issues; release 1.2: +41.5 ps, 23 | `make synth BUILD=gpon` |
-| Full 25G/50G build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 823,347 cells, 370 macros, +111 ps by the synthesis estimate, +10.7405 ps netlist slack before repair (the placement pass's write-back from its answer queue), 7 endpoints within 150 ps, see the known issues; release 1.2: +4.3 ps, 44 | `make synth BUILD=hs` |
+| Full XGS-PON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 812,226 cells, 370 macros, +65 ps by the synthesis estimate, +142.1316 ps netlist slack before repair, 1 endpoint within 150 ps (the guaranteed allocator's record budget), see the known issues; release 1.2: +179.7 ps, none | `make synth BUILD=xgs` |
+| Full GPON build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 1,067,043 cells, 494 macros, +61 ps by the synthesis estimate, +59.1062 ps netlist slack before repair (the surplus rounds' charge totals), 8 endpoints within 150 ps, see the known issues; release 1.2: +41.5 ps, 23 | `make synth BUILD=gpon` |
+| Full 25G/50G build synthesized at 2,353 ps | timed, no negative slack, no path within 150 ps of the clock | 826,672 cells, 370 macros, +107 ps by the synthesis estimate, +45.3850 ps netlist slack before repair (the placement pass's write-back from its answer queue), 12 endpoints within 150 ps, see the known issues; release 1.2: +4.3 ps, 44 | `make synth BUILD=hs` |
 
 The deadline loads split no grant and grant no software slot, so the latency
 figures stay below the worst case of the budget (Casiquiare-DBA
@@ -437,17 +443,19 @@ microarchitecture, Scheduling engine).
 
 | Issue | Reason |
 | --- | --- |
-| Idle target met only on the converged reading, and not by every seed with whole SDUs | With the source that cuts each frame's last SDU short, the port's idle share over seeds 1 to 8 is at most 8.86% (median 7.65%) in the DBA cycles in which a T-CONT's source has held its state for 16 cycles, but 12.19% (median 11.04%) over every cycle, and the on-off T-CONTs alone reach 11.86% (median 9.63%) converged (`make idle-seeds`). With sources of whole SDUs the port reaches 11.50% (median 10.67%) converged and only seed 3 meets 10%; the row `top_idle_sdu` (seed 184) meets it at 9.57% (`make idle-seeds-sdu`). The converged reading was chosen after the first figures were seen. Most of the rest is the assured grant of on-off T-CONTs whose source is off (review row 14) and the probes that follow each switch on. |
+| Idle target met only on the converged reading, and not by every seed with whole SDUs | With the source that cuts each frame's last SDU short, the port's idle share over seeds 1 to 8 is at most 9.13% (median 8.24%) in the DBA cycles in which a T-CONT's source has held its state for 16 cycles, but 12.10% (median 11.14%) over every cycle, and the on-off T-CONTs alone reach 12.21% (median 10.51%) converged (`make idle-seeds`). With sources of whole SDUs the port reaches 10.40% (median 9.93%) converged and four seeds of eight meet 10%; the row `top_idle_sdu` (seed 184) meets it at 8.73% (`make idle-seeds-sdu`). The converged reading was chosen after the first figures were seen. Most of the rest is the assured grant of on-off T-CONTs whose source is off (review row 14), the probes that follow each switch on, and the grant that a cautious T-CONT keeps after its source stops (see below). |
 | Settled grant more than 5% above small offered rates | The idle allowance of one XGEM header and one unit (3 units for XGS-PON, 6 for GPON) puts the settled grant at (W + A) / (1 - Sidle), with W the units the ONU sends for its SDUs, headers included. That lies within 5% of W only from about 175 units per frame for XGS-PON and 349 for GPON. With a maximum of 300 the steps down to 20% (60 units of SDUs, 63.2 sent) settle on a grant of 68.3, 8.1% above the units sent, and the step up to 80% with DBA cycles of 1 to 8 frames comes within 5% of the 245.3 units sent only after 17 to 19 DBA cycles, because its final grant of 256.3 is 4.5% above them (`make model-check`, listed known failures `pi_loop.sweep_down`, `pi_loop.sweep_pinned` and `pi_loop.sweep_up`; the step up was inside the target before the ONU model sent headers and before the allowance gained its unit). The allowance keeps a backlogged T-CONT whose grant ends in header padding from reading as over-served (design review P5), and its extra unit keeps such padding from holding a grant below the offered rate (design review P6). |
 | Steps other than those of the requirements can take longer than 16 DBA cycles | The level sweep of the bit-exact loop model steps between every two of 11 loads from 1% to 100% of the maximum (`make model-check`). Every step settles, but the worst takes 35 DBA cycles (maximum 2,000, `lo` 0, 2% to 80%): at 2% of the maximum the source that cuts its last SDU short leaves pads, which open epochs at the old rate, so the epoch of the first probe after the step holds one reading of the old rate and snaps 8% low, and the probes that follow take the weighted PI and raise `caution`. The next worst steps take 29 DBA cycles, because a fall of less than a quarter of the estimate follows the plain update (see below). No step passes through a grant of 0. |
-| Steps of traffic in whole SDUs of 1,500 bytes or of the mix miss 16 DBA cycles in many cases | With 64-byte SDUs every step of the loop model settles within 16 DBA cycles but the step up at 20% of 4,000 bytes (22, `pi_loop.sdu_small_up_gpon`), and the RTL rows `top_loop_alone` and `top_loop_alone_gpon` meet the target. With 1,500-byte SDUs or the mix at a constant byte rate, 2 to 8 of the 12 runs of each step and variant settle within 16 DBA cycles (`make model-check`, listed known failures `pi_loop.sdu_fixed_*` and `pi_loop.sdu_mix_*`, with the slowest runs by maximum); the RTL rows `top_loop_sdu` and `top_loop_hs_sdu` miss it in all four of their cases with these sources (22 to 34 DBA cycles), and `top_loop_alone` meets it for 1,500-byte SDUs stepping from 2,000 to 8,000 words (13). The steps need their probe after two fully used readings, because the grant stays at the old rate for the loop delay and the backlog then drains at only the maximum less the new rate, 20% of the maximum. The settled state at 20% must not probe, or its grant leaves the band. Where whole SDUs leave runs of two or more fully used readings at every grant inside the band, as `make model-check` prints for 1,500-byte SDUs at 2,000 words, 4,000 and 10,000 bytes and the mix at 2,000 and 10,000 words and 4,000 to 65,535 bytes, a T-CONT cannot tell the step from such a run, so it either probes in the settled state or learns `caution` and follows the next rise late; the update takes the second course. The settling figures of these sources move by more than ten DBA cycles with changes of the rate of half a percent (levels in payload units, 0.5% lower, gave 14 instead of 33 DBA cycles for the step up of 1,500-byte SDUs at 10,000 words), and after a warm-up of 300 DBA cycles the design reviewer's model of the update took 23 to 50 DBA cycles for these steps (design review E11). |
-| Poisson arrivals never stay within 5% of the offered rate | With Poisson arrivals of SDUs of the mix, 2 of the 144 step runs of the loop model on XGS-PON and none of 144 on GPON stay within the band after 16 DBA cycles (`pi_loop.sdu_poisson_*`), and the RTL rows miss the target (`top_loop_sdu`, `top_loop_hs_sdu`; 20 DBA cycles for the step up on the 50G ONU, the others not within the 40 run). The arrivals vary by about 15% a frame even at 13,107 words a frame, so a grant within 5% of the offered rate leaves the queue busy for tens of DBA cycles, the T-CONT learns `caution` 3, and the estimate moves across the band. |
-| A T-CONT that has learned caution follows a rise late | `caution` rises with every probe that found only a short backlog and falls only when the state is initialized (interface specification, PI update). A T-CONT at `caution` 1 to 3 waits 4, 8 or 16 fully used readings before it probes, so a step from 20% to 80% of a 10,000-unit maximum settles in 22, 53 and 46 DBA cycles instead of 14 (design review E2, by the reviewer's loop model). Letting `caution` fall at each rise took the whole-SDU on-off idle share from about 10% to 18% in the loop model, so it was not done. |
+| Steps of traffic in whole SDUs of 1,500 bytes or of the mix miss 16 DBA cycles in many cases | With 64-byte SDUs every step of the loop model settles within 16 DBA cycles, with DBA cycles of one and two frames, but the step up at 20% of 4,000 bytes with one-frame DBA cycles (22, `pi_loop.sdu_small_up_gpon`), and the RTL rows `top_loop_alone` and `top_loop_alone_gpon` meet the target. That step is not covered by the reasoning below: its source leaves runs of two fully used readings at the settled grant T(W) but none at 1.05 W, so a settled grant about 1% higher would let the T-CONT keep `caution` 0 and follow the step. The update has no such headroom, the setpoint being a register, and the case stays a listed known failure. With 1,500-byte SDUs or the mix at a constant byte rate, 2 to 8 of the 12 runs of each step and variant settle within 16 DBA cycles (`make model-check`, listed known failures `pi_loop.sdu_fixed_*` and `pi_loop.sdu_mix_*`, with the slowest runs by maximum); the RTL rows `top_loop_sdu` and `top_loop_hs_sdu` miss it in all four of their cases with these sources (22 to 37 DBA cycles), and `top_loop_alone` meets it for 1,500-byte SDUs stepping from 2,000 to 8,000 words (13). The steps need their probe after two fully used readings, because the grant stays at the old rate for the loop delay and the backlog then drains at only the maximum less the new rate, 20% of the maximum. The settled state at 20% must not probe, or its grant leaves the band. Where whole SDUs leave runs of two or more fully used readings at every grant inside the band, as `make model-check` prints for 1,500-byte SDUs at 2,000 words, 4,000 and 10,000 bytes and the mix at 2,000 and 10,000 words and 4,000 to 65,535 bytes, a T-CONT cannot tell the step from such a run, so it either probes in the settled state or learns `caution` and follows the next rise late; the update takes the second course. The settling figures of these sources move by more than ten DBA cycles with changes of the rate of half a percent (levels in payload units, 0.5% lower, gave 14 instead of 33 DBA cycles for the step up of 1,500-byte SDUs at 10,000 words), and after a warm-up of 300 DBA cycles the design reviewer's model of the update took 23 to 50 DBA cycles for these steps (design review E11). |
+| Poisson arrivals never stay within 5% of the offered rate | With Poisson arrivals of SDUs of the mix, 2 of the 144 step runs of the loop model on XGS-PON and none of 144 on GPON stay within the band after 16 DBA cycles (`pi_loop.sdu_poisson_*`), and the RTL rows miss the target (`top_loop_sdu`, `top_loop_hs_sdu`; 25 and 37 DBA cycles for the step up and the pinned step on XGS-PON, 20 for the step up on the 50G ONU, the pinned step on the 12.4416 Gb/s ONU not within the 40 run). The arrivals vary by about 15% a frame even at 13,107 words a frame, so a grant within 5% of the offered rate leaves the queue busy for tens of DBA cycles, the T-CONT learns `caution` 3, and the estimate moves across the band. |
+| A T-CONT that has learned caution follows a rise late | `caution` rises with every probe that found only a short backlog and with a low snap that follows a snapped probe, and falls only when the state is initialized (interface specification, PI update). A T-CONT at `caution` 1 to 3 waits 4, 8 or 16 fully used readings before it probes, and at 2 or 3 its probe starts at 4 or 2 times its rate and doubles while the ONU fills it, so a step from 20% to 80% of a 10,000-unit maximum settles in 22, 37 and 57 DBA cycles instead of 14 (the caution line of `make model-check`; 22, 53 and 46 with the probes of the maximum of the revision before, design review E17). Letting `caution` fall at each rise took the whole-SDU on-off idle share from about 10% to 18% in the loop model, so it was not done. |
 | Falls of less than a quarter follow the plain update | Only a fall of the data rate below three quarters of the grant estimate snaps. A T-CONT settled at 8,000 units whose load falls to 6,500 or 7,000 takes about 43 and 35 DBA cycles to come within 5%, by the plain update at the recommended gains (design review E4, by the reviewer's loop model). A tighter threshold snapped on single frames that received only small SDUs. |
 | A backlog queued before the first probe makes the first snap high | The epoch that a probe closes counts every unit sent since the queue was last empty, so a backlog that was queued before the T-CONT's first grant is counted as rate. On the revision before the pad rule, in the `top_loop` warm-up the first snap landed 4.8% above the settled grant and the plain update took 26 DBA cycles to come within 1% of it, and in the 25G/50G rate-move case 24.8% above, 44 DBA cycles from within 5% of the offered rate; these two figures were not measured again. The two rows wait 60 and 64 DBA cycles before they measure. |
-| Sources of less than about one SDU a frame probe again and again | A T-CONT that receives one SDU every few frames, such as 1,500-byte SDUs at 5% of a 4,000-byte maximum with an assured figure of 200, probes on each SDU: the short epoch snaps on its rise, which leaves `caution` where it was, and the empty frames that follow snap back to `lo`. The design reviewer's model granted the maximum twice every 7 frames, with 84% of the grants idle; the mix at 5% and 10% of small maxima behaves alike (design review E12). No registry row has such a source. Raising `caution` on a low snap that follows a probe's snap brought the idle share to about 55% in the reviewer's model and moved other cases both ways, so it was not done. |
+| Sources of the mix at a few percent of the maximum leave more than 10% idle | A T-CONT whose SDUs arrive a few frames apart no longer probes its maximum again and again (design review E12): 1,500-byte SDUs at the floor and at 7% of the maximum leave 3.98% to 5.20% of their grants idle in DBA cycles 64 to 159 (`top_loop_sparse`, `top_loop_sparse_gpon`), against 84% on the revision before for 200 bytes a frame on GPON. SDUs of the mix at the floor still leave 19.64% (XGS-PON, 100 words a frame) and 11.23% (GPON, 200 bytes) with no grant of the maximum (listed known failures; 18.70% and 12.22% on the bit-exact loop model, `pi_loop.sparse_mix`): runs of fully used readings at the settled grant still start probes of two to four times the rate, and the empty frames after them take the plain update one at a time. The floating-point loop leaves 11.35% for 1,500-byte SDUs at 100 words a frame, where the bit-exact loop and the RTL leave under 5.3% (`pi_loop.sparse_fixed_floating`). |
 | A probe right after a snap that landed low raises `caution` | After a long probe whose queue dropped SDUs, the snap lands low, and the next probe finds a backlog whose rise is under a quarter, so it takes the weighted PI and raises `caution`: a step to 1,600 words of 64-byte SDUs at `caution` 2 took 53 DBA cycles in the reviewer's model (design review E13). |
 | On-off sources with short periods exceed 10% idle | With `lo` 0, no polls and on and off periods of 20 or 50 frames, the reviewer's model read 17% to 55% idle at an on-rate of 20% (design review E15). The grant of the two DBA cycles after each switch off is idle whatever the update does, which for 20-frame periods at 80% is already about 13%. The rows measure periods of 40 frames and more: `top_idle_periodic` (40 + 4k frames on, 40 + 3k off) reads 9.61%. |
+| On-off sources of a few percent of the maximum exceed 10% idle | On-off sources of 5% to 12% of a 2,000-word or 4,000-byte maximum, 1,500-byte SDUs or the mix, assured 5%, on for 40 to 68 frames and off for 40 to 61, leave 23.12% to 29.97% of the grants of on periods that have lasted 16 DBA cycles idle on the bit-exact loop model (`make model-check`, known failures `pi_loop.low_onoff_xgs` and `pi_loop.low_onoff_gpon`; 43% to 72% with the rules of the revision before). Each on period starts at `lo`, below the rate, and the probes that its SDUs start before `caution` is learned again find the backlog of one or two SDUs (design review E16). No registry row has such a source. |
+| A cautious T-CONT whose source stops keeps part of its grant for up to `K` DBA cycles | A run of readings that carried no data snaps only at the probe threshold `K`, so a T-CONT at `caution` 1 to 3 whose source stops takes the plain update for 4, 8 or 16 DBA cycles, which lowers its grant by about a sixteenth each cycle, before it snaps to `lo`. At `caution` 0 it still snaps after two. This raised the idle share over every DBA cycle of the on-off cases of `make model-check` from 26.5% to 29.1% and of `make idle-seeds-sdu` from 14.65% to 15.37% (worst seed), while the converged figures fell. |
 | The loop model takes a delay of two whole DBA cycles | For DBA cycles of 2 to 8 frames the opening at frame `m` reads the lists of frames `m - L - 1` to `m - 2`, so the first reading at a probe's grant comes one reading sooner and the reading of a step carries idle from before it. The loop model of `make model-check` and its settling figures for DBA cycles of several frames do not follow this; the reviewer's frame-level model gave 22 to 32 DBA cycles for a step from 2,000 to 8,000 at `L` of 2 to 8 (design review E3). The closed-loop rows of the registry run one-frame DBA cycles. |
 | Epochs longer than 31 readings keep a moving mean | `epoch_count` saturates at 31, after which the epoch's mean weighs its last 31 readings. A queue of 200,000 units stepped from 2,000 to 8,000 at `caution` 3 snapped 8.6% high and took 98 DBA cycles (design review E5, by the reviewer's loop model). |
 | A probe keeps the maximum through a hold | A T-CONT probing when a forecast, low-power, rescale or lost-burst hold begins is granted its maximum for the whole hold, mostly as idle words (design review E6). Granting the estimate instead sent backlogged T-CONTs back to their last settled grant and let a frame without a grant hold them there. |
@@ -460,8 +468,8 @@ microarchitecture, Scheduling engine).
 | A forecast backlog that a frame without a forecast clears is not counted | The interface specification (Forecasts, Forecast need) clears the backlog in any computation without a forecast frame and hands the T-CONT back to its estimator or reports at once, so the units an isolated forecast frame could not place are left to the estimator, which sees them only through its loop delay, and `FC_DROPPED_UNITS` counts only what the backlog cap removes. Found by the top-level test writer while building `top_forecast_congestion`, whose stimulus keeps the forecasts running until the backlogs drain. Traffic that was queued at the ONU before its link starts forecasting is likewise asked for only by the estimator, which holds during the forecasts. |
 | Forecast proofs bounded and started from an assumed state | `make formal` proves the forecast unit's conservation, placement and read properties at 2 ports and 2 channels to depth 8 in CI (depth 9 and 10 were run once outside CI), from the state the init sweep leaves with arbitrary calendar contents in the frames near the counter, and with syncs at least 12 clock cycles apart. Reset, the init sweep, the 64-cycle write bound, the refusal reasons and the late-share count are checked by the harness simulation and the unit testbenches, not by the proofs (`formal/README.rst`). |
 | Descriptor queue overflow cannot be reached from the ports at the specified rate | The overflow path is tested in the burst accounting unit test only. |
-| CI time on two cores over 60 minutes | The two-core `.ci/run` of revision 378834b (this revision's RTL and tests but for a shared helper of the closed-loop step rows) took 65 min 15 s with the machine's other cores nearly idle, against 60 minutes that a two-core run must stay within and the aim of 45 (Build and test). Its user CPU time was 126 min 56 s, so the run is bound by the two cores: the coverage step's 93 rows took 3,575 s of row time and its nine model builds about three minutes each. The rows that this revision adds (`top_loop_alone`, `top_loop_alone_gpon`, `top_idle_periodic`, 94 s of row time) and its five mutant rows account for about two minutes of the two-core wall time; the revision before was not run on this machine, and on an earlier machine of this kind the two-core run of revision fee2ce2 took 50 min 34 s with its other cores busy. The longest rows (`top_records_out` 295 s, `top_deadline_gpon` 224 s, `top_deadline_xgs` 181 s, `top_loop_hs` 139 s) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. Shortening them would shorten what they check, and it was not done. The run stays far inside the 120 minutes past which a submission does not land. |
-| Paths within 150 ps of the clock, and the small build's netlist short by 6.8 ps before repair | The full builds meet the 2,353 ps clock at the netlist, but 14 (XGS-PON), 108 (GPON) and 7 (25G/50G) endpoints stay within 150 ps of it, against none in the aim (`make synth BUILD=xgs`, `BUILD=gpon`, `BUILD=hs`): the report demand's need register from the PI lane's output (13 endpoints, +38.3645 ps) and the guaranteed allocator's record budget (1) in the XGS-PON build, the port registers from the AXI write address (97, from +55.9 ps), the placement pass's write-back from its answer queue (9, +10.3884 ps) and the surplus allocator's ONU totals (2) in the GPON build, and the placement pass's write-back (7, +10.7405 ps) in the 25G/50G build. In the small build the guaranteed allocator's frame capacity into its record budget misses the clock by 6.8408 ps at the netlist before repair (one endpoint, and 18 more within 150 ps), and the layout then meets it with +534.4 ps at the slow corner (`make pnr`). None of these units changed in this revision but the PI lane, whose change added a compare in a stage that had none; the same paths gave +37.8877 ps (small), +117.8164 ps (XGS-PON), +144.4800 ps (GPON) and +130.0137 ps (25G/50G) on the revision before, because synthesis spends on area what its estimate leaves and the worst slack of one unit moves by more than 100 ps between runs that change another (`syn/README.rst`). |
+| CI time on two cores above its aim | The two-core `.ci/run` of revision 99775de took 47 min 54 s, within the 60 minutes that a two-core run must stay within but well above the half hour that CI aims at; the revision before took 65 min 15 s on the same machine, and the cause of the difference was not found, so a later run can come closer to 60. The coverage step's 95 rows take most of it. The longest rows (`top_records_out`, `top_deadline_gpon`, `top_deadline_xgs`, `top_loop_hs`) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. Shortening them would shorten what they check, and it was not done. The run stays far inside the 120 minutes past which a submission does not land. |
+| Paths within 150 ps of the clock | The full builds meet the 2,353 ps clock at the netlist, but 1 (XGS-PON), 8 (GPON) and 12 (25G/50G) endpoints stay within 150 ps of it, against none in the aim (`make synth BUILD=xgs`, `BUILD=gpon`, `BUILD=hs`): the guaranteed allocator's record budget (+142.1316 ps) in the XGS-PON build, the surplus rounds' charge totals (6, from +59.1062 ps) and the report demand's need register from the PI lane's output (2) in the GPON build, and the placement pass's write-back from its answer queue (7, from +45.3850 ps) and the commit check's charge (5) in the 25G/50G build. The small build meets the clock at the netlist before repair with +12.3691 ps, the guaranteed allocator's frame capacity into its record budget, and 38 endpoints stay within 150 ps (28 of them the report demand's need register from the PI lane's output); the layout meets it with +454.6 ps at the slow corner (`make pnr`). On the revision before, with the same units but for the PI lane, the same builds gave 14, 108 and 7 endpoints within 150 ps and the small build missed by 6.8408 ps before repair, because synthesis spends on area what its estimate leaves and the worst slack of one unit moves by tens of picoseconds between runs that change another (`syn/README.rst`). |
 | The layout's equivalence check can run out of its budget on a loaded machine | An earlier revision's `make pnr` ran out of the check's 1,800 s budget while the machine ran coverage rows, idle seeds, a netlist test and mutant proofs beside it. On this revision the check proved the routed netlist equal in about two minutes, with the netlist test, idle seeds and synthesis of the full builds running beside it. |
 | The packer's layout split not proved at XGS-PON size | The three units past the split size were split into modules of their own and each split was proved equal to the unit before it with `make equiv-unit` in all four builds, except the move of the packer's layout walk and trim into `cq_burst_layout` and `cq_burst_trim` at XGS-PON size, where the equivalence checker gave no answer twice (registers free, then the reset named with 900 s). That move was proved equal in the small, GPON and 25G/50G builds, the last with the same ONU count and more logic, and rests at XGS-PON size on the packer's unit rows, the engine row and the packer proofs (`syn/README.rst`). |
 | The reference model takes a clear of `IRQ.ONU_WAKE` inside a computation that wakes an ONU as a clear | The block sets the bit when the wake happens during the computation, so a clear written in that window may or may not leave it set, while the model applies the wake at the window's start and lets the clear remove it. The power-management software model of the rows reads and clears the bit only while no computation of any port runs, so no row meets the case; a test that clears it inside a window would fail falsely. Found by the verifier of `top_power_wake`. |
