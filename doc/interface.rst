@@ -505,9 +505,10 @@ The update therefore collects the fully used readings of a T-CONT in an
 epoch, which ends at the first reading that shows the queue empty, and
 integrates the idle error of the whole epoch at its end. While the readings
 stay fully used it probes: after a number of fully used readings in a row it
-grants the maximum until the queue runs empty. The number depends on what
-earlier probes found, so a source whose SDUs arrive whole and fill a grant
-near its rate now and then stops being probed.
+grants the maximum, or a multiple of its rate that doubles while it is
+filled, until the queue runs empty. The number and the multiple depend on
+what earlier probes found, so a source whose SDUs arrive whole and fill a
+grant near its rate now and then stops being probed.
 
 The update keeps these state fields besides the demand and the integral, all
 0 when the state is initialized:

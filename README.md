@@ -42,9 +42,8 @@ sleep: an ONU in low power gets only small probes at a rate you set, its
 share of the frame goes to the ONUs that are awake, its estimators hold, and
 it is granted in full again as soon as its probes show traffic (interface
 specification, ONU doze and cyclic sleep). Its estimator is a PI update
-over epochs that end when the ONU's queue runs empty, with probes to the
-maximum whose threshold the T-CONT learns (interface specification, PI
-update). A backlogged ONU's pad at the end of a grant counts as a fully used
+over epochs that end when the ONU's queue runs empty, with probes whose
+threshold and size the T-CONT learns (interface specification, PI update). A backlogged ONU's pad at the end of a grant counts as a fully used
 reading, and a T-CONT whose estimate sits at its floor probes from the first
 poll it fills, which brings the steps of 64-byte SDUs and the polled start-up
 of best-effort T-CONTs inside their targets. Its last revision sizes the
