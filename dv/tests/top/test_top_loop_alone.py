@@ -18,6 +18,19 @@ GAPS = (32, 48, 64, 64)
 SDU_SIZES = {"small": onu_queue.sdu_small, "fixed": onu_queue.sdu_fixed}
 
 
+async def provision_alone(test, specs, maximum):
+    """Provision the T-CONT of `specs` alone on port 0 with the recommended settings, enable the
+    port and give its ONU a queue of QUEUE_CYCLES DBA cycles at the maximum; return its traffic."""
+    await test.configure_port(0, gaps=GAPS, setpoints=RECOMMENDED_SETPOINTS,
+                              gains=RECOMMENDED_GAINS)
+    await test.provision(0, specs, onu_profiles={0: 0})
+    await test.regs.commit(1)
+    await test.enable(0)
+    traffic = test.env.deframer.population(0).tconts[PROBE_ALLOC_ID]
+    traffic.queue_limit = QUEUE_CYCLES * maximum
+    return traffic
+
+
 class AloneStepBase(CqBaseTest):
     """One non-reporting T-CONT alone on port 0, its source of whole SDUs of KIND following LEVELS
     after WARM DBA cycles at the first level.
@@ -58,13 +71,7 @@ class AloneStepBase(CqBaseTest):
                            nonassured=maximum, weight=1, source=source)]
         grants = GrantLog(0, params.ploamu)
         self.scoreboard.list_hooks.append(grants.on_list)
-        await self.configure_port(0, gaps=GAPS, setpoints=RECOMMENDED_SETPOINTS,
-                                  gains=RECOMMENDED_GAINS)
-        await self.provision(0, specs, onu_profiles={0: 0})
-        await self.regs.commit(1)
-        await self.enable(0)
-        traffic = self.env.deframer.population(0).tconts[PROBE_ALLOC_ID]
-        traffic.queue_limit = QUEUE_CYCLES * maximum
+        traffic = await provision_alone(self, specs, maximum)
         traffic.source.rate = self.payload_rate(self.LEVELS[0][0], maximum, size, header)
         self.start_syncs({0: PERIOD}, {})
         await self.frames(0, self.WARM)

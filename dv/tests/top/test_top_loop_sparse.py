@@ -5,9 +5,8 @@ import pyuvm
 import onu_queue
 from cqenv import CqBaseTest, TcontSpec
 
-from top.loopcommon import (IDLE_TARGET, PROBE_ALLOC_ID, QUEUE_CYCLES, RECOMMENDED_GAINS,
-                            RECOMMENDED_SETPOINTS, SETTLE_TARGET, idle_figures, idle_logs)
-from top.test_top_loop_alone import GAPS, PERIOD
+from top.loopcommon import IDLE_TARGET, PROBE_ALLOC_ID, SETTLE_TARGET, idle_figures, idle_logs
+from top.test_top_loop_alone import PERIOD, provision_alone
 
 FIRST = 64
 MEASURED = 96
@@ -59,13 +58,7 @@ class SparseBase(CqBaseTest):
         specs = [TcontSpec(0, PROBE_ALLOC_ID, 0, assured=assured, maximum=maximum,
                            nonassured=maximum, weight=1, source=source)]
         grants, words, sources = idle_logs(self, specs)
-        await self.configure_port(0, gaps=GAPS, setpoints=RECOMMENDED_SETPOINTS,
-                                  gains=RECOMMENDED_GAINS)
-        await self.provision(0, specs, onu_profiles={0: 0})
-        await self.regs.commit(1)
-        await self.enable(0)
-        traffic = self.env.deframer.population(0).tconts[PROBE_ALLOC_ID]
-        traffic.queue_limit = QUEUE_CYCLES * maximum
+        await provision_alone(self, specs, maximum)
         self.start_syncs({0: PERIOD}, {})
 
         # Run in blocks and report each block's grants and idle share
