@@ -472,6 +472,7 @@ microarchitecture, Scheduling engine).
 | CI time on two cores above its aim | The two-core `.ci/run` of revision 99775de took 47 min 54 s, within the 60 minutes that a two-core run must stay within but well above the half hour that CI aims at; the revision before took 65 min 15 s on the same machine, and the cause of the difference was not found, so a later run can come closer to 60. The coverage step's 95 rows take most of it. The longest rows (`top_records_out`, `top_deadline_gpon`, `top_deadline_xgs`, `top_loop_hs`) are bound by the simulated model, whose clock edges cost the same in every clock cycle whether the design is busy or not. Shortening them would shorten what they check, and it was not done. The run stays far inside the 120 minutes past which a submission does not land. |
 | Paths within 150 ps of the clock | The full builds meet the 2,353 ps clock at the netlist, but 1 (XGS-PON), 8 (GPON) and 12 (25G/50G) endpoints stay within 150 ps of it, against none in the aim (`make synth BUILD=xgs`, `BUILD=gpon`, `BUILD=hs`): the guaranteed allocator's record budget (+142.1316 ps) in the XGS-PON build, the surplus rounds' charge totals (6, from +59.1062 ps) and the report demand's need register from the PI lane's output (2) in the GPON build, and the placement pass's write-back from its answer queue (7, from +45.3850 ps) and the commit check's charge (5) in the 25G/50G build. The small build meets the clock at the netlist before repair with +12.3691 ps, the guaranteed allocator's frame capacity into its record budget, and 38 endpoints stay within 150 ps (28 of them the report demand's need register from the PI lane's output); the layout meets it with +454.6 ps at the slow corner (`make pnr`). On the revision before, with the same units but for the PI lane, the same builds gave 14, 108 and 7 endpoints within 150 ps and the small build missed by 6.8408 ps before repair, because synthesis spends on area what its estimate leaves and the worst slack of one unit moves by tens of picoseconds between runs that change another (`syn/README.rst`). |
 | The layout's equivalence check can run out of its budget on a loaded machine | An earlier revision's `make pnr` ran out of the check's 1,800 s budget while the machine ran coverage rows, idle seeds, a netlist test and mutant proofs beside it. On this revision the check proved the routed netlist equal in about two minutes, with the netlist test, idle seeds and synthesis of the full builds running beside it. |
+| The PI lane is past the split size | The probe grant and the low-run rules took `rtl/cq_pi_lane.sv` from 590 to 642 lines of logic (769 in all), past the split size of about 600 of the requirements. The held clamp now stands in stage 5 for the probe grant and in stage 14 for the other cases; taking the first for both would save about seven lines, not enough, and a split of the lane's stages into a module of its own with an equivalence proof of the split was not done in this revision. |
 | The packer's layout split not proved at XGS-PON size | The three units past the split size were split into modules of their own and each split was proved equal to the unit before it with `make equiv-unit` in all four builds, except the move of the packer's layout walk and trim into `cq_burst_layout` and `cq_burst_trim` at XGS-PON size, where the equivalence checker gave no answer twice (registers free, then the reset named with 900 s). That move was proved equal in the small, GPON and 25G/50G builds, the last with the same ONU count and more logic, and rests at XGS-PON size on the packer's unit rows, the engine row and the packer proofs (`syn/README.rst`). |
 | The reference model takes a clear of `IRQ.ONU_WAKE` inside a computation that wakes an ONU as a clear | The block sets the bit when the wake happens during the computation, so a clear written in that window may or may not leave it set, while the model applies the wake at the window's start and lets the clear remove it. The power-management software model of the rows reads and clears the bit only while no computation of any port runs, so no row meets the case; a test that clears it inside a window would fail falsely. Found by the verifier of `top_power_wake`. |
 | The netlist reset check sees only unknowns that reach the control outputs in its own sequence | It failed on a copy of the RTL whose write response valid had no reset, but passed on a copy whose list buffer's ready flags had no reset, because no unknown from those flags reached an output in its reset, init sweep, register accesses and three syncs (`make netlist-reset` on the netlists of both copies). |
