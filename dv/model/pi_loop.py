@@ -269,21 +269,23 @@ def float_update(loop, state, received, idle):
     float_pi(loop, state, rate, 1)
 
 
-def run(loop, offered, exact, plant=None, from_lo=False):
+def run(loop, offered, exact, plant=None, from_lo=False, caution=0):
     """Iterate the loop over the offered load of each DBA cycle, return the grants.
 
     The observation of cycle t is read by the update at the start of cycle t + 1,
     whose demand is the grant of cycle t + 2. The ONU is `plant`, or else a
     Plant of the loop. The loop starts at the settled grant of the first load,
-    or with `from_lo` where state initialization leaves it, at lo.
+    or with `from_lo` where state initialization leaves it, at lo, with the
+    state's caution at `caution`.
     """
     plant = Plant(loop) if plant is None else plant
     start = loop.lo if from_lo else settled_grant(loop, offered[0])
     if exact:
         demand = int(start)
-        state = pi_ref.PiState(integral=demand << pi_ref.INTEGRAL_FRAC, demand=demand)
+        state = pi_ref.PiState(integral=demand << pi_ref.INTEGRAL_FRAC, demand=demand,
+                               caution=caution)
     else:
-        state = FloatState(integral=start, demand=start)
+        state = FloatState(integral=start, demand=start, caution=caution)
         demand = start
     pending = [demand] * LOOP_DELAY
     grants = []
@@ -465,18 +467,8 @@ def caution_step(caution):
     T-CONT settled at 20% that has learned `caution`."""
     loop = Loop(maximum=CAUTION_MAXIMUM, lo=CAUTION_MAXIMUM // 20)
     low, high = 0.2 * CAUTION_MAXIMUM, 0.8 * CAUTION_MAXIMUM
-    plant = Plant(loop)
-    start = int(settled_grant(loop, low))
-    state = pi_ref.PiState(integral=start << pi_ref.INTEGRAL_FRAC, demand=start, caution=caution)
-    pending = [start] * LOOP_DELAY
-    grants = []
-    for load in [low] * 60 + [high] * 60:
-        grants.append(pending[0])
-        received, idle = pi_ref.averages(*plant.cycle(pending[0], load), loop.frames)
-        state, _ = pi_ref.pi_update(state, loop.lo, loop.maximum, received, idle, False,
-                                    loop.idle_setpoint, loop.kp, loop.ki, loop.header)
-        pending = pending[1:] + [state.demand]
-    return settling_cycles(np.array(grants[60:], dtype=float), settled_grant(loop, high))
+    grants = run(loop, [low] * 60 + [high] * 60, exact=True, caution=caution)
+    return settling_cycles(grants[60:], settled_grant(loop, high))
 
 
 def print_caution_steps():
@@ -743,6 +735,17 @@ IDLE_MEASURED = 512
 IDLE_TARGET = 0.10
 
 
+def on_period_units(plant, cycles):
+    """Idle and granted units of `plant` over the cycles in which its source has been on for
+    SETTLE_TARGET cycles."""
+    totals = [0, 0]
+    for cycle in cycles:
+        if all(plant.on[cycle - back] for back in range(SETTLE_TARGET)):
+            totals[0] += plant.idle[cycle]
+            totals[1] += plant.granted[cycle]
+    return totals
+
+
 def idle_port(item):
     """Idle and granted units of eight on-off T-CONTs of whole SDUs of the mix, each in its own
     loop, over the measured cycles: (on periods that have lasted SETTLE_TARGET cycles, every
@@ -761,12 +764,12 @@ def idle_port(item):
                                          IDLE_MEAN, seed * 100 + number, on=number % 2 == 0)
             plant = SduPlant(loop, source)
             run(loop, [rate] * (IDLE_CONVERGE + IDLE_MEASURED), exact, plant)
-            for cycle in range(IDLE_CONVERGE, IDLE_CONVERGE + IDLE_MEASURED):
-                every[0] += plant.idle[cycle]
-                every[1] += plant.granted[cycle]
-                if all(plant.on[cycle - back] for back in range(SETTLE_TARGET)):
-                    converged[0] += plant.idle[cycle]
-                    converged[1] += plant.granted[cycle]
+            measured = range(IDLE_CONVERGE, IDLE_CONVERGE + IDLE_MEASURED)
+            every[0] += sum(plant.idle[cycle] for cycle in measured)
+            every[1] += sum(plant.granted[cycle] for cycle in measured)
+            idle, granted = on_period_units(plant, measured)
+            converged[0] += idle
+            converged[1] += granted
         totals[exact] = (converged, every)
     return totals
 
@@ -876,10 +879,9 @@ def low_onoff_port(item):
                                             40 + 4 * number, 40 + 3 * number, on=number % 2 == 0)
             plant = SduPlant(loop, source)
             run(loop, [rate] * LOW_ONOFF_CYCLES, exact, plant, from_lo=True)
-            for cycle in range(IDLE_CONVERGE, LOW_ONOFF_CYCLES):
-                if all(plant.on[cycle - back] for back in range(SETTLE_TARGET)):
-                    totals[0] += plant.idle[cycle]
-                    totals[1] += plant.granted[cycle]
+            idle, granted = on_period_units(plant, range(IDLE_CONVERGE, LOW_ONOFF_CYCLES))
+            totals[0] += idle
+            totals[1] += granted
         shares.append(totals[0] / totals[1])
     return shares
 
