@@ -222,9 +222,10 @@ row hits and is not listed below, or on a failing row. It ends with the same
 are listed in `tools/README.rst`.
 
 `.ci/run` on a clean clone of revision 99775de, whose RTL and scripts are
-this revision's (the commits after it change documents and move the
-provisioning of the alone and sparse rows into one helper; those four rows
-were run again after it and gave the same figures), with an
+this revision's (the commits after it change documents, move the
+provisioning of the alone and sparse rows into one helper, whose four rows
+were run again and gave the same figures, and share code inside the loop
+model, whose `make model-check` output was the same), with an
 empty HOME, restricted to two cores (`taskset -c 0,1 .ci/run`) on an 8-core
 machine whose other cores ran the idle seeds and the synthesis of the full
 builds for its first 25 minutes, passed in 47 min 54 s (843 passed, 0
